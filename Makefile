@@ -1,0 +1,67 @@
+# Elmwood core: lint, elaboration and test targets. Run from the repository root.
+# make lint  - Verilator -Wall and slang on each configuration, Verible format check
+# make elab  - Yosys (read_slang) elaboration of each configuration with structural checks
+# make test  - unit tests and the top-level suite; ends with "N passed, N failed"
+
+BUILD     ?= build
+VERILATOR ?= verilator
+PYTHON    ?= python3
+CONFIGS   := app mgmt
+VERIBLE_FLAGS := --flagfile=lint/verible.flags
+
+RTL_SV := $(shell find rtl -name '*.sv' | sort)
+DV_SV  := $(shell find dv -name '*.sv' | sort)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests clean
+
+all: lint elab test
+
+# ---------------------------------------------------------------------------------------------
+# lint
+# ---------------------------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  echo "== verilator lint elm_core_$$c"; \
+	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/elm_core_$$c.f \
+	    --top-module elm_core_$$c || exit 1; \
+	done
+
+lint-slang:
+	@for c in $(CONFIGS); do \
+	  echo "== slang elm_core_$$c"; \
+	  slang -q -f rtl/elm_core_$$c.f --top elm_core_$$c || exit 1; \
+	done
+
+lint-format:
+	@echo "== verible format check"
+	@fail=0; for f in $(RTL_SV) $(DV_SV); do \
+	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1 || \
+	    { echo "format: $$f"; fail=1; }; \
+	done; exit $$fail
+
+# ---------------------------------------------------------------------------------------------
+# elab
+# ---------------------------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for c in $(CONFIGS); do \
+	  echo "== yosys elaboration elm_core_$$c"; \
+	  TMPDIR=/tmp CONFIG=$$c yosys -q -l $(BUILD)/elab/elm_core_$$c.log \
+	    -c syn/elab.tcl || exit 1; \
+	done
+
+# ---------------------------------------------------------------------------------------------
+# test
+# ---------------------------------------------------------------------------------------------
+include dv/unit/common/tests.mk
+-include dv/tests/tests.mk
+
+test:
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/scripts/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
+	  --python $(PYTHON)
+
+clean:
+	rm -rf $(BUILD)

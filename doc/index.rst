@@ -1,0 +1,25 @@
+Elmwood core specification
+==========================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   integration
+   registers
+   common
+   frontend
+   icache
+   decode
+   rename
+   rob
+   issue
+   exu
+   lsu
+   dcache
+   mmu
+   biu
+   commit
+   testplan
+   testbench

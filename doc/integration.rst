@@ -1,0 +1,98 @@
+Integration
+===========
+
+Top level and configurations
+----------------------------
+
+``elm_core`` (``rtl/top/elm_core.sv``) is the block. Its parameters:
+
+* ``Cfg`` - the configuration struct ``elm_pkg::elm_cfg_t``; ``ElmCfgApplication`` and
+  ``ElmCfgManagement`` are the two shipped values. Every unit checks at elaboration that the
+  configuration fits the shared struct widths (``elm_cfg_fits``).
+* ``axi_req_t``, ``axi_rsp_t`` - AXI4 request and response structs with the field names of
+  ``elm_pkg::elm_axi_req_t`` and ``elm_axi_rsp_t`` (PULP-style channel bundles: ``aw``,
+  ``aw_valid``, ``w``, ``w_valid``, ``b_ready``, ``ar``, ``ar_valid``, ``r_ready`` out;
+  ``aw_ready``, ``w_ready``, ``b``, ``b_valid``, ``ar_ready``, ``r``, ``r_valid`` in).
+* ``snoop_req_t``, ``snoop_rsp_t`` - snoop channel structs with the field names of
+  ``elm_snoop_req_t`` and ``elm_snoop_rsp_t``.
+
+``elm_core_app`` and ``elm_core_mgmt`` (``rtl/top/``) bind the two configurations to the
+default structs; ``rtl/elm_core_app.f`` and ``rtl/elm_core_mgmt.f`` list their files in
+compile order, relative to the repository root.
+
+Ports
+-----
+
+================================ === ============================================================
+Port                             Dir Meaning
+================================ === ============================================================
+``clk_i``                        in  core clock (400 MHz target)
+``rst_ni``                       in  asynchronous reset, active low; synchronized per domain
+``clk_ref_i``                    in  safety reference clock (100 MHz target)
+``hart_id_i[63:0]``              in  value of ``mhartid``; static after reset
+``boot_addr_i[63:0]``            in  first fetch address after reset; static after reset
+``axi_req_o`` / ``axi_rsp_i``    out AXI4 master, 128-bit data, 56-bit address, 16 IDs (4 in
+                                     Management); INCR and WRAP bursts
+``snoop_req_i`` / ``snoop_rsp_o`` in snoop channel from the cluster L2 (AC request, CR response,
+                                     CD data)
+``irq_{m,s}_{ext,timer,soft}_i`` in  interrupt levels, asynchronous (synchronized inside)
+``time_i[63:0]``                 in  platform time, synchronous to ``clk_i``
+``fault_corrected_o``            out sticky; cleared by ``fault_corrected_ack_i`` (clk_ref_i)
+``fault_uncorrected_o``          out sticky; cleared by ``fault_uncorrected_ack_i``
+``fault_fatal_o``                out sticky; cleared by ``fault_fatal_ack_i``
+``safe_state_req_o``             out safe-state request; ``safe_state_gnt_i`` grants it
+================================ === ============================================================
+
+AXI4 use
+--------
+
+* Line refills: 4-beat WRAP reads of 16 bytes (``ARLEN`` 3, ``ARSIZE`` 4), critical row first.
+  Write-backs: 4-beat INCR writes of a whole line. Device accesses: single beat, exact size
+  and strobes.
+* Every outstanding transaction holds its own ID: responses may come in any order and R beats
+  of different IDs may interleave.
+* ``AxPROT[2]`` marks instruction fetches, ``AxPROT[0]`` privileged accesses; ``AxCACHE`` is
+  ``0000`` for device accesses and ``1111`` for cacheable ones.
+* SLVERR or DECERR on a refill or device read is a precise access fault on the fetch or load
+  that uses the data; on a write-back it raises the imprecise bus-error interrupt (local
+  interrupt 16, ``mip``/``mie`` bit 16) and an error record.
+
+Snoop channel and coherence contract
+------------------------------------
+
+* AC (L2 to core): ``op`` (invalidate, clean, clean-and-invalidate) and the physical line
+  address. CR (core to L2): one response per request, in request order, with ``hit``,
+  ``dirty`` and ``data_follows``. CD (core to L2): four 16-byte beats of the line, in line
+  order, with ``last``, after a CR with ``data_follows``.
+* Invalidate drops the line; dirty data is discarded and reported with ``dirty``. Clean writes
+  dirty data back through CD and keeps the line clean. Clean-and-invalidate does both.
+* Every data read (D-cache refill) grants the core a unique copy; every fetch read grants a
+  shared copy; a fetch read of a line the core's D-cache holds dirty is preceded by a clean
+  snoop from the L2.
+* The L2 never makes an R or B response wait on a snoop response of this core, and the core
+  never makes a snoop response wait on an AXI response: a snoop on a line under refill is
+  answered after the refill beats have arrived and been used; a snoop on a line in the
+  write-back buffer is answered with that buffer's data (its write, if not yet sent, is
+  dropped). Snoops also probe the I-cache (both candidate sets) and the LR reservation.
+
+Memory map (PMA)
+----------------
+
+The PMA regions are fields of ``elm_cfg_t`` (``Pma``). Both shipped configurations use:
+
+====================================== ===========================================================
+Region                                 Attributes
+====================================== ===========================================================
+``0x0000_0000`` - ``0x7FFF_FFFF``      device: non-cacheable, read and write, no fetch, no AMO;
+                                       accessed only at the ROB head, single beat
+``0x8000_0000`` - ``0xFFFF_FFFF``      main memory: cacheable, fetch, read, write, AMO
+anything else                          access fault
+====================================== ===========================================================
+
+Clocks, resets and constraints
+------------------------------
+
+* The core clock may stop (clock gate in safe state and WFI); the reference domain keeps
+  running.
+* ``syn/`` holds the SDC and the OpenROAD flow settings (ASAP7, ``clk_i`` 2.5 ns,
+  ``clk_ref_i`` 10 ns, the two clocks asynchronous to each other).

@@ -1,0 +1,94 @@
+Test plan
+=========
+
+Verification is a module-based Verilator testbench (no UVM), written from this specification
+and not from the RTL. Expected values come from Spike (the instruction-set reference, run on
+the same ELF with the same memory map), from the transaction-level memory model of the
+testbench, or from reference models written in the testbenches; never from the design.
+``testbench.rst`` describes the environment; this chapter lists what is checked and how.
+The README's known-issues list says which items are not yet built or not yet passing.
+
+Method
+------
+
+* Top-level programs are built at test time with ``riscv64-unknown-elf-gcc`` from sources in
+  ``dv/tests/cases/`` and run on both configurations. The commit monitor, bound to the commit
+  unit, logs every retired instruction (privilege, PC, instruction, destination and value);
+  the comparator checks it against Spike's ``--log-commits`` stream and fails on the first
+  difference.
+* Random programs come from a constrained-random generator on fixed, named seeds.
+* The AXI slave BFM randomizes latency, reorders across IDs, interleaves R beats and
+  back-pressures every channel; it injects SLVERR and DECERR by address range and can drop a
+  response.
+* Every run starts from random initial state of every flop (Verilator random reset) with the
+  assertions on; a cycle watchdog fails a hung test. Reset under traffic re-runs a program
+  after a reset asserted mid-run.
+
+Features and tests
+------------------
+
+================================== ==========================================================
+Feature                            Tests
+================================== ==========================================================
+Common cells                       ``common.*`` unit tests: FIFO (all depths, fall-through),
+                                   spill register, round-robin fairness bound, age arbiter
+                                   against a brute-force search, credit counter, SECDED (every
+                                   single-bit position, random double errors), RAM wrapper
+                                   and its ASAP7 macro view
+Integer ISA                        ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``isa_muldiv``,
+                                   ``isa_rvc`` against Spike, both configurations
+M-mode CSRs and traps              ``csr_trap``: mscratch, mtvec direct and vectored, ECALL,
+                                   EBREAK, illegal instruction, mepc/mcause/mtval, MRET
+Random integer streams             ``random_<seed>``: ALU, RVC, branches, aliasing loads and
+                                   stores, multiply/divide corners, CSR, traps
+Front end                          prediction, redirect from every source, resume-buffer hit,
+                                   RAS repair after a mispredict, RVC straddling a packet,
+                                   I-cache miss and prefetch (front-end unit testbench)
+Rename and checkpoints             checkpoint take and restore against a reference map model,
+                                   free-list conservation, kill by mask under random traffic
+                                   (rename unit testbench)
+D-cache and MSHRs                  random loads and stores against a reference memory,
+                                   merging, eviction with write-back, refill after write-back,
+                                   random AXI latency and back-pressure (D-cache testbench)
+BIU                                ID reuse, reordering, interleaving, error responses (BIU
+                                   testbench)
+Bus errors                         SLVERR/DECERR on fetch, load (precise access faults) and
+                                   write-back (bus-error interrupt 16)
+Performance                        ``perf_sort_hash`` (IPC), ``perf_load_use``,
+                                   ``perf_mispredict``, ``perf_stream`` (bytes per cycle,
+                                   30-cycle memory)
+================================== ==========================================================
+
+Performance targets (Application configuration)
+------------------------------------------------
+
+=============================================== ==========
+Measure                                         Target
+=============================================== ==========
+IPC, L1-resident integer sort-and-hash kernel   >= 1.6
+Load-to-use                                     3 cycles
+Branch resolution to correct-path rename        <= 8 cycles
+Streaming loads, 30-cycle memory                >= 12 B/cycle
+DAXPY, L1-resident, unrolled four times         <= 2.0 cycles per element
+=============================================== ==========
+
+Covergroups
+-----------
+
+* Queue occupancy: ROB, integer and memory issue queues, load and store queues, fetch queue
+  (empty, low, high, full bins).
+* Hazard pairs: producer class x consumer class (ALU, multiply, divide, load) at distances
+  0 to 3; store-to-load forwarding (full, partial, two stores, unknown address).
+* Trap causes: every exception cause and interrupt, per privilege.
+* MSHR states: allocation, merge, full, refill beat order, refill after write-back.
+
+Verification races
+------------------
+
+Each is a directed or targeted-random test once the features it needs are built:
+
+* a snoop on a line whose refill has already forwarded to a younger load;
+* a mispredict flush in the cycle of an ECC replay, and a walk completing for a squashed load;
+* SFENCE.VMA during an A/D update;
+* a misaligned load forwarding from two stores and faulting on its second page;
+* an interrupt while a device load is outstanding.

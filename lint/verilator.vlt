@@ -1,0 +1,11 @@
+`verilator_config
+// Project-wide Verilator waivers. Each line carries its reason.
+
+// elm_pkg holds widths, encodings and helper functions for every unit and both
+// configurations; a given configuration leaves some of them unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
+
+// Concurrent assertions use `disable iff (!rst_ni)`, which samples the asynchronous reset;
+// Verilator 5.052 reports every such use as a net used both synchronously and asynchronously.
+lint_off -rule SYNCASYNCNET
