@@ -1,0 +1,88 @@
+Bus interface unit
+==================
+
+Function
+--------
+
+``elm_biu`` (``rtl/biu/elm_biu.sv``) connects four clients to the one AXI4 master (128-bit
+data, ``Cfg.AxiIds`` IDs: 16 in Application, 4 in Management): I-cache refill and prefetch,
+D-cache refill, D-cache write-back and device accesses from the LSU. The AXI types are the
+type parameters ``axi_req_t`` and ``axi_rsp_t`` with the fields of ``elm_axi_req_t`` and
+``elm_axi_rsp_t``.
+
+Request path
+------------
+
+A request is granted in the cycle it is presented (``*_req_ready_o`` depends on valid) when an
+AXI ID is free and its channel has room: the AR skid register for reads, the AW skid register
+and the write-data FIFO for writes. Priority: D-cache refill, I-cache, device, write-back. Each
+client has a 3-bit age counter of the cycles it has waited; a client at the limit (7) is
+urgent and urgent clients go first, so no client waits more than a bounded time once eligible.
+
+The granted request takes the lowest free ID and writes its ID table entry (flops): client,
+client tag, operation, next beat row, beat count, error-recorded flag, address, and a 4-bit
+response-timer field reserved for the safety unit. The AXI address is built in the same
+cycle and leaves from a two-entry skid register (``elm_spill_reg``) in the next cycle.
+
+==============  ======  ======  =====  ==========  ==============
+Operation       AxLEN   AxSIZE  Burst  AxCACHE     Address
+==============  ======  ======  =====  ==========  ==============
+``BiuRdLine``   3       4       WRAP   1111        critical row
+``BiuWrLine``   3       4       INCR   1111        line aligned
+``BiuRdWord``   0       size    INCR   0000        exact
+``BiuWrWord``   0       size    INCR   0000        exact
+==============  ======  ======  =====  ==========  ==============
+
+AxPROT is {instr, 0 (secure), priv}; AxLOCK and AxQOS are 0. W beats leave from a two-entry
+FIFO of whole writes in AW order: a line write sends ``wdata[511:0]`` row 0 first with WSTRB
+all ones, a word write one beat with ``wdata[127:0]`` and ``wstrb``. Every AXI output comes
+from a flop or from state: AR and AW from the skid registers, W from the FIFO head and a beat
+counter, RREADY is constant high, BREADY is computed from registered state only.
+
+Response path
+-------------
+
+R and B are registered on entry. In the next cycle the ID table entry of the registered beat
+gives the client, the tag and the row index; the client's response port (``elm_biu_rsp_t``,
+always accepted) shows the beat with ``tag``, ``beat`` (WRAP order: first beat at address
+bits [5:4], then +1 modulo 4), ``last``, ``data`` and ``err``. R beats of different IDs may
+interleave and return in any order. A write returns one response with ``last`` and ``err``.
+The ID is freed with the last R beat or the B response. A registered B waits (BREADY low)
+when the R beat of the same cycle goes to the same client, or when both carry an error (one
+error event per cycle). Latency: the client sees a beat two cycles after it is on the AXI R
+channel.
+
+Errors
+------
+
+SLVERR becomes ``BusSlvErr`` and DECERR ``BusDecErr`` in ``err``. The first error of a
+transaction raises ``err_o`` (``ErrSrcBusRead`` or ``ErrSrcBusWrite``, ``SevUncorrected``,
+the request address, syndrome = the AXI response code). A write-back (client ``wb``) error
+also pulses ``bus_err_irq_o``. ``BusTimeout`` and the response timers come with the safety
+unit; the ID table has the field reserved.
+
+Assertions
+----------
+
+AXI master: AR, AW and W valid held and payload stable until ready; WRAP only with length 3
+and a 16-byte aligned address; AxSIZE at most 16 bytes; line writes INCR and line aligned (no
+4 KB crossing); no reserved burst type; WLAST on the fourth beat of a line write. Slave side:
+R and B only for outstanding IDs of the right direction and within the configured IDs; RLAST
+on the last beat of the burst. Arbitration: grant one-hot and only to a requester; the
+allocated ID is free; client requests held and stable until granted.
+
+What was run
+------------
+
+Verilator ``-Wall`` and slang lint clean for both configurations, Yosys ``check -assert``
+clean. A smoke test in the build folder (not committed) against a behavioral AXI slave with random
+ready on every channel, random R interleaving and reordering across IDs, delayed and
+reordered B responses and SLVERR/DECERR by address, with all four clients issuing random
+traffic for 40,000 cycles: data, beat order, tags, errors, interrupt count, no ID reuse while
+busy and completion of every transaction were checked in both configurations with assertions
+on.
+
+Not built
+---------
+
+Response timers, timeout errors and ID quarantine (safety unit); exclusive accesses.

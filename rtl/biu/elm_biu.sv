@@ -1,0 +1,682 @@
+// elm_biu: bus interface unit. Arbitrates four clients (I-cache refill and prefetch, D-cache
+// refill, D-cache write-back, device accesses) onto one AXI4 master.
+// Request: valid/ready per client; a request is granted in the cycle it is presented when an
+// AXI ID is free and its address channel has room (ready depends on valid). Bounded priority:
+// D-cache refill, I-cache, device, write-back; a client waiting AgeMax cycles is urgent and
+// goes first. Every granted transaction holds its own AXI ID from the free pool until its last
+// R beat or its B response; the ID table (flops) keeps client, tag, operation, beat index,
+// address and a reserved response-timer field.
+// AXI: AR and AW leave from two-entry skid registers one cycle after the grant; W beats leave
+// from a write-data FIFO in AW order (line writes: 4 beats, row 0 first, WSTRB all ones).
+// Line reads: ARLEN 3, ARSIZE 4, WRAP at the critical row; words: one beat, exact size.
+// R and B are registered on entry; RREADY is always high and BREADY drops only while a
+// registered B waits behind an R beat for the same client (one response per client and
+// cycle). Responses (elm_biu_rsp_t) reach the client two cycles after the AXI beat, with the
+// client's tag, the row index (WRAP order) and the error code.
+// Errors: SLVERR/DECERR go to the client in err; the first error of a transaction also raises
+// err_o (ErrSrcBusRead or ErrSrcBusWrite, SevUncorrected, address); a write-back error pulses
+// bus_err_irq_o. All AXI master outputs are driven by flops or by state only.
+// SVA: AXI master handshake and burst rules, ID pool and ID table consistency.
+module elm_biu
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t Cfg       = ElmCfgApplication,
+    parameter type      axi_req_t = elm_axi_req_t,
+    parameter type      axi_rsp_t = elm_axi_rsp_t
+) (
+    // Clock and reset
+    input  logic           clk_i,
+    // The SVA disable iff samples this asynchronous reset (simulation only).
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // I-cache refill and prefetch
+    input  logic           ic_req_valid_i,
+    input  elm_biu_req_t   ic_req_i,
+    output logic           ic_req_ready_o,
+    output elm_biu_rsp_t   ic_rsp_o,
+    // D-cache refill
+    input  logic           dc_req_valid_i,
+    input  elm_biu_req_t   dc_req_i,
+    output logic           dc_req_ready_o,
+    output elm_biu_rsp_t   dc_rsp_o,
+    // D-cache write-back
+    input  logic           wb_req_valid_i,
+    input  elm_biu_req_t   wb_req_i,
+    output logic           wb_req_ready_o,
+    output elm_biu_rsp_t   wb_rsp_o,
+    // Device accesses from the load-store unit
+    input  logic           dev_req_valid_i,
+    input  elm_biu_req_t   dev_req_i,
+    output logic           dev_req_ready_o,
+    output elm_biu_rsp_t   dev_rsp_o,
+    // AXI4 master
+    output axi_req_t       axi_req_o,
+    input  axi_rsp_t       axi_rsp_i,
+    // Imprecise bus-error interrupt (write-back error) and error events
+    output logic           bus_err_irq_o,
+    output elm_err_event_t err_o
+);
+
+  // Clients in priority order (index 0 first)
+  localparam int unsigned NumCli = 4;
+  localparam int unsigned CliW = 2;
+  localparam logic [CliW-1:0] CliDc = 2'd0;
+  localparam logic [CliW-1:0] CliIc = 2'd1;
+  localparam logic [CliW-1:0] CliDev = 2'd2;
+  localparam logic [CliW-1:0] CliWb = 2'd3;
+
+  localparam int unsigned NumIds = Cfg.AxiIds;
+  localparam int unsigned IdIdxW = (Cfg.AxiIds > 1) ? $clog2(Cfg.AxiIds) : 1;
+  localparam int unsigned AgeW = 3;
+  localparam logic [AgeW-1:0] AgeMax = '1;  // cycles of waiting before a client is urgent
+  localparam int unsigned TimerW = 4;  // reserved: response timer of the safety work
+  localparam int unsigned WFifoDepth = 2;  // line writes buffered for the W channel
+
+  localparam logic [7:0] LenLine = 8'd3;
+  localparam logic [2:0] SizeRow = 3'd4;  // 16 bytes
+  localparam logic [3:0] CacheWbAlloc = 4'b1111;  // write-back, read and write allocate
+  localparam logic [3:0] CacheDevice = 4'b0000;  // device non-bufferable
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_biu: configuration does not fit the shared struct widths");
+  end
+  if (NumIds > (1 << AxiIdW)) begin : gen_chk_ids
+    $fatal(1, "elm_biu: Cfg.AxiIds exceeds the AXI ID width");
+  end
+
+  // One outstanding transaction
+  typedef struct packed {
+    logic [CliW-1:0]   client;
+    logic [3:0]        tag;      // client's slot, returned with every response
+    elm_biu_op_e       op;
+    logic [1:0]        beat;     // row index of the next R beat (WRAP order)
+    logic [1:0]        cnt;      // R beats received so far
+    logic              err_seen; // an error of this transaction was already recorded
+    logic [PaddrW-1:0] addr;     // request address, for the error record
+    logic [TimerW-1:0] timer;    // reserved for the response timer
+  } id_entry_t;
+
+  typedef struct packed {
+    logic [LineBytes*8-1:0] data;
+    logic [AxiStrbW-1:0]    strb;
+    logic                   line;  // four beats from data, else one beat from data[127:0]
+  } wbuf_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Client request vectors (priority order)
+  // ---------------------------------------------------------------------------------------------
+  logic         [NumCli-1:0] cli_valid;
+  elm_biu_req_t [NumCli-1:0] cli_req;
+  logic         [NumCli-1:0] cli_write;
+  logic         [NumCli-1:0] cli_elig;
+  logic         [NumCli-1:0] cli_urgent;
+  logic         [NumCli-1:0] gnt;
+  logic         [CliW-1:0]   gnt_idx;
+  logic                      gnt_valid;
+  elm_biu_req_t              gnt_req;
+  logic                      gnt_write;
+
+  assign cli_valid[CliDc]  = dc_req_valid_i;
+  assign cli_valid[CliIc]  = ic_req_valid_i;
+  assign cli_valid[CliDev] = dev_req_valid_i;
+  assign cli_valid[CliWb]  = wb_req_valid_i;
+  assign cli_req[CliDc]    = dc_req_i;
+  assign cli_req[CliIc]    = ic_req_i;
+  assign cli_req[CliDev]   = dev_req_i;
+  assign cli_req[CliWb]    = wb_req_i;
+
+  assign dc_req_ready_o  = gnt[CliDc];
+  assign ic_req_ready_o  = gnt[CliIc];
+  assign dev_req_ready_o = gnt[CliDev];
+  assign wb_req_ready_o  = gnt[CliWb];
+
+  // ---------------------------------------------------------------------------------------------
+  // ID pool
+  // ---------------------------------------------------------------------------------------------
+  logic      [NumIds-1:0] id_free_q;
+  logic      [NumIds-1:0] id_free_d;
+  id_entry_t [NumIds-1:0] idt_q;
+  logic      [IdIdxW-1:0] alloc_id;
+  logic                   no_free_id;
+
+  elm_lzc #(
+      .Width   (NumIds),
+      .Trailing(1'b1)
+  ) u_free_lzc (
+      .in_i   (id_free_q),
+      .cnt_o  (alloc_id),
+      .empty_o(no_free_id)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Address and write-data channel buffers
+  // ---------------------------------------------------------------------------------------------
+  elm_axi_ax_t ax_d;
+  logic        ar_in_valid;
+  logic        ar_in_ready;
+  logic        ar_out_valid;
+  elm_axi_ax_t ar_out;
+  logic        aw_in_valid;
+  logic        aw_in_ready;
+  logic        aw_out_valid;
+  elm_axi_ax_t aw_out;
+  logic        wf_in_valid;
+  logic        wf_in_ready;
+  wbuf_t       wf_in;
+  logic        wf_out_valid;
+  logic        wf_out_ready;
+  wbuf_t       wf_out;
+  logic [1:0]  w_beat_q;
+  logic        w_last;
+  logic [$clog2(WFifoDepth+1)-1:0] wf_count;
+
+  // Response stage 1 (declared here: BREADY is an AXI output)
+  logic       r_valid_q;
+  elm_axi_r_t r_q;
+  logic       b_valid_q;
+  elm_axi_b_t b_q;
+  logic       b_ready;
+  logic       b_consume;
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbitration: eligible = valid, an ID free and room in the channel buffers
+  // ---------------------------------------------------------------------------------------------
+  logic [NumCli-1:0][AgeW-1:0] age_q;
+  logic [NumCli-1:0]           pick_set;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCli; c++) begin
+      cli_write[c] = (cli_req[c].op == BiuWrLine) || (cli_req[c].op == BiuWrWord);
+      cli_elig[c]  = cli_valid[c] && !no_free_id &&
+          (cli_write[c] ? (aw_in_ready && wf_in_ready) : ar_in_ready);
+      cli_urgent[c] = cli_elig[c] && (age_q[c] == AgeMax);
+    end
+  end
+
+  // Urgent clients first, then the fixed order; lowest index wins within a set.
+  assign pick_set = (cli_urgent != '0) ? cli_urgent : cli_elig;
+
+  always_comb begin
+    gnt     = '0;
+    gnt_idx = '0;
+    for (int c = NumCli - 1; c >= 0; c--) begin
+      if (pick_set[c]) begin
+        gnt     = '0;
+        gnt[c]  = 1'b1;
+        gnt_idx = CliW'(c);
+      end
+    end
+  end
+
+  assign gnt_valid = |gnt;
+  assign gnt_req   = cli_req[gnt_idx];
+  assign gnt_write = cli_write[gnt_idx];
+
+  // Age counters: count cycles of waiting, saturate, clear on grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCli; c++) begin
+        if (!cli_valid[c] || gnt[c]) begin
+          age_q[c] <= '0;
+        end else if (age_q[c] != AgeMax) begin
+          age_q[c] <= age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Address channel payload of the granted request
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ax_d       = '0;
+    ax_d.id    = AxiIdW'(alloc_id);
+    ax_d.prot  = {gnt_req.instr, 1'b0, gnt_req.priv};
+    ax_d.qos   = '0;
+    ax_d.lock  = 1'b0;
+    case (gnt_req.op)
+      BiuRdLine: begin
+        ax_d.addr  = {gnt_req.addr[PaddrW-1:4], 4'b0};
+        ax_d.len   = LenLine;
+        ax_d.size  = SizeRow;
+        ax_d.burst = AxiBurstWrap;
+        ax_d.cache = CacheWbAlloc;
+      end
+      BiuWrLine: begin
+        ax_d.addr  = {gnt_req.addr[PaddrW-1:LineOffW], {LineOffW{1'b0}}};
+        ax_d.len   = LenLine;
+        ax_d.size  = SizeRow;
+        ax_d.burst = AxiBurstIncr;
+        ax_d.cache = CacheWbAlloc;
+      end
+      default: begin
+        ax_d.addr  = gnt_req.addr;
+        ax_d.len   = 8'd0;
+        ax_d.size  = gnt_req.size;
+        ax_d.burst = AxiBurstIncr;
+        ax_d.cache = CacheDevice;
+      end
+    endcase
+  end
+
+  assign ar_in_valid = gnt_valid && !gnt_write;
+  assign aw_in_valid = gnt_valid && gnt_write;
+  assign wf_in_valid = gnt_valid && gnt_write;
+  assign wf_in.data  = gnt_req.wdata;
+  assign wf_in.strb  = (gnt_req.op == BiuWrLine) ? '1 : gnt_req.wstrb;
+  assign wf_in.line  = (gnt_req.op == BiuWrLine);
+
+  elm_spill_reg #(
+      .T(elm_axi_ax_t)
+  ) u_ar_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_in_valid),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ax_d),
+      .out_valid_o(ar_out_valid),
+      .out_ready_i(axi_rsp_i.ar_ready),
+      .out_data_o (ar_out)
+  );
+
+  elm_spill_reg #(
+      .T(elm_axi_ax_t)
+  ) u_aw_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_in_valid),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (ax_d),
+      .out_valid_o(aw_out_valid),
+      .out_ready_i(axi_rsp_i.aw_ready),
+      .out_data_o (aw_out)
+  );
+
+  // Write data in AW order; the FIFO's in_ready is a flop (count compare).
+  elm_fifo #(
+      .T          (wbuf_t),
+      .Depth      (WFifoDepth),
+      .FallThrough(1'b0),
+      .CheckIn    (1'b0)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wf_in_valid),
+      .in_ready_o (wf_in_ready),
+      .in_data_i  (wf_in),
+      .out_valid_o(wf_out_valid),
+      .out_ready_i(wf_out_ready),
+      .out_data_o (wf_out),
+      .count_o    (wf_count)
+  );
+
+  assign w_last       = !wf_out.line || (w_beat_q == 2'd3);
+  assign wf_out_ready = axi_rsp_i.w_ready && w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (wf_out_valid && axi_rsp_i.w_ready) begin
+      w_beat_q <= w_last ? 2'd0 : w_beat_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI master outputs (from flops or from state)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar       = ar_out;
+    axi_req_o.ar_valid = ar_out_valid;
+    axi_req_o.aw       = aw_out;
+    axi_req_o.aw_valid = aw_out_valid;
+    axi_req_o.w_valid  = wf_out_valid;
+    axi_req_o.w.data   = wf_out.line ? wf_out.data[w_beat_q*AxiDataW+:AxiDataW]
+                                     : wf_out.data[AxiDataW-1:0];
+    axi_req_o.w.strb   = wf_out.strb;
+    axi_req_o.w.last   = w_last;
+    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.b_ready  = b_ready;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response stage 1: R and B registered on entry
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= axi_rsp_i.r_valid;
+      if (b_ready) begin
+        b_valid_q <= axi_rsp_i.b_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (axi_rsp_i.r_valid) begin
+      r_q <= axi_rsp_i.r;
+    end
+    if (b_ready && axi_rsp_i.b_valid) begin
+      b_q <= axi_rsp_i.b;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response stage 2: ID table lookup and routing to the client
+  // ---------------------------------------------------------------------------------------------
+  id_entry_t    r_ent;
+  id_entry_t    b_ent;
+  logic [IdIdxW-1:0] r_id;
+  logic [IdIdxW-1:0] b_id;
+
+  // IDs above Cfg.AxiIds - 1 are never issued (checked by SVA)
+  assign r_id = r_q.id[IdIdxW-1:0];
+  assign b_id = b_q.id[IdIdxW-1:0];
+  logic         r_err;
+  logic         b_err;
+  elm_bus_err_e r_code;
+  elm_bus_err_e b_code;
+  logic         r_done;
+
+  assign r_ent  = idt_q[r_id];
+  assign b_ent  = idt_q[b_id];
+  assign r_err  = r_q.resp[1];
+  assign b_err  = b_q.resp[1];
+  assign r_code = !r_err ? BusOkay : (r_q.resp[0] ? BusDecErr : BusSlvErr);
+  assign b_code = !b_err ? BusOkay : (b_q.resp[0] ? BusDecErr : BusSlvErr);
+  assign r_done = r_valid_q && r_q.last;
+
+  // A B response waits when the R beat of this cycle goes to the same client or both record
+  // an error (one response per client and one error event per cycle).
+  assign b_consume = b_valid_q &&
+      !(r_valid_q && ((r_ent.client == b_ent.client) || (r_err && b_err)));
+  assign b_ready = !b_valid_q || b_consume;
+
+  elm_biu_rsp_t [NumCli-1:0] cli_rsp;
+
+  always_comb begin
+    cli_rsp = '0;
+    if (r_valid_q) begin
+      cli_rsp[r_ent.client].valid = 1'b1;
+      cli_rsp[r_ent.client].tag   = r_ent.tag;
+      cli_rsp[r_ent.client].beat  = r_ent.beat;
+      cli_rsp[r_ent.client].last  = r_q.last;
+      cli_rsp[r_ent.client].data  = r_q.data;
+      cli_rsp[r_ent.client].err   = r_code;
+    end
+    if (b_consume) begin
+      cli_rsp[b_ent.client].valid = 1'b1;
+      cli_rsp[b_ent.client].tag   = b_ent.tag;
+      cli_rsp[b_ent.client].last  = 1'b1;
+      cli_rsp[b_ent.client].err   = b_code;
+    end
+  end
+
+  assign dc_rsp_o  = cli_rsp[CliDc];
+  assign ic_rsp_o  = cli_rsp[CliIc];
+  assign dev_rsp_o = cli_rsp[CliDev];
+  assign wb_rsp_o  = cli_rsp[CliWb];
+
+  // ---------------------------------------------------------------------------------------------
+  // ID table and free pool
+  // ---------------------------------------------------------------------------------------------
+  logic alloc;
+
+  assign alloc = gnt_valid;
+
+  always_comb begin
+    id_free_d = id_free_q;
+    if (alloc) begin
+      id_free_d[alloc_id] = 1'b0;
+    end
+    if (r_done) begin
+      id_free_d[r_id] = 1'b1;
+    end
+    if (b_consume) begin
+      id_free_d[b_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_free_q <= '1;
+    end else begin
+      id_free_q <= id_free_d;
+    end
+  end
+
+  // Table payload: written at allocation, beat index and error flag updated per response.
+  // An allocation never hits the ID of a response in the same cycle (that ID is still busy).
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      idt_q[alloc_id].client   <= gnt_idx;
+      idt_q[alloc_id].tag      <= gnt_req.tag;
+      idt_q[alloc_id].op       <= gnt_req.op;
+      idt_q[alloc_id].beat     <= gnt_req.addr[5:4];
+      idt_q[alloc_id].cnt      <= '0;
+      idt_q[alloc_id].err_seen <= 1'b0;
+      idt_q[alloc_id].addr     <= gnt_req.addr;
+      idt_q[alloc_id].timer    <= '0;
+    end
+    if (r_valid_q) begin
+      idt_q[r_id].beat <= r_ent.beat + 1'b1;
+      idt_q[r_id].cnt  <= r_ent.cnt + 1'b1;
+      if (r_err) begin
+        idt_q[r_id].err_seen <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error events and the write-back bus-error interrupt
+  // ---------------------------------------------------------------------------------------------
+  elm_err_event_t err_d;
+  logic           err_valid_q;
+  elm_err_event_t err_pl_q;
+  logic           irq_d;
+  logic           irq_q;
+
+  always_comb begin
+    err_d = '0;
+    irq_d = 1'b0;
+    if (b_consume && b_err) begin
+      err_d.valid    = 1'b1;
+      err_d.src      = ErrSrcBusWrite;
+      err_d.sev      = SevUncorrected;
+      err_d.addr     = b_ent.addr;
+      err_d.syndrome = 16'(b_q.resp);
+      irq_d          = (b_ent.client == CliWb);
+    end else if (r_valid_q && r_err && !r_ent.err_seen) begin
+      err_d.valid    = 1'b1;
+      err_d.src      = ErrSrcBusRead;
+      err_d.sev      = SevUncorrected;
+      err_d.addr     = r_ent.addr;
+      err_d.syndrome = 16'(r_q.resp);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      irq_q       <= 1'b0;
+    end else begin
+      err_valid_q <= err_d.valid;
+      irq_q       <= irq_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_d.valid) begin
+      err_pl_q <= err_d;
+    end
+  end
+
+  always_comb begin
+    err_o       = err_pl_q;
+    err_o.valid = err_valid_q;
+  end
+
+  assign bus_err_irq_o = irq_q;
+
+  // The timer field is reserved for the response timers of the safety work; the table's
+  // operation field and the FIFO count are used by the assertions only.
+  logic unused_fields;
+
+  assign unused_fields = ^{r_ent.timer, b_ent.timer, b_ent.beat, b_ent.cnt, b_ent.err_seen,
+                           r_ent.op, b_ent.op, wf_count, err_pl_q.valid, r_q.id, b_q.id};
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------------------------
+  // AXI master rules
+  // ---------------------------------------------------------------------------------------------
+  a_ar_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid)
+  else $error("elm_biu: ARVALID dropped before ARREADY");
+
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> $stable(
+      axi_req_o.ar
+  ))
+  else $error("elm_biu: AR payload changed before ARREADY");
+
+  a_aw_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid)
+  else $error("elm_biu: AWVALID dropped before AWREADY");
+
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
+      axi_req_o.aw
+  ))
+  else $error("elm_biu: AW payload changed before AWREADY");
+
+  a_w_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid)
+  else $error("elm_biu: WVALID dropped before WREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(
+      axi_req_o.w
+  ))
+  else $error("elm_biu: W payload changed before WREADY");
+
+  a_ar_wrap_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && (axi_req_o.ar.burst == AxiBurstWrap) |->
+      (axi_req_o.ar.len == 8'd3) && (axi_req_o.ar.addr[3:0] == 4'd0))
+  else $error("elm_biu: WRAP burst with a bad length or an unaligned address");
+
+  a_ar_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid |-> axi_req_o.ar.size <= SizeRow)
+  else $error("elm_biu: ARSIZE wider than the data bus");
+
+  a_aw_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid |-> axi_req_o.aw.size <= SizeRow)
+  else $error("elm_biu: AWSIZE wider than the data bus");
+
+  a_aw_incr_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid && (axi_req_o.aw.len != 8'd0) |->
+      (axi_req_o.aw.burst == AxiBurstIncr) && (axi_req_o.aw.addr[LineOffW-1:0] == '0))
+  else $error("elm_biu: line write not line aligned (would cross a 4 KB boundary)");
+
+  a_aw_burst_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid |-> axi_req_o.aw.burst != 2'b11)
+  else $error("elm_biu: reserved AWBURST");
+
+  a_ar_burst_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid |-> axi_req_o.ar.burst != 2'b11)
+  else $error("elm_biu: reserved ARBURST");
+
+  // A write beat is never the last of a line write before its fourth beat
+  a_w_last_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && wf_out.line |-> axi_req_o.w.last == (w_beat_q == 2'd3))
+  else $error("elm_biu: WLAST on the wrong beat");
+
+  // ---------------------------------------------------------------------------------------------
+  // Responses from the slave (protocol checks of the interconnect)
+  // ---------------------------------------------------------------------------------------------
+  a_r_id_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> !id_free_q[r_id])
+  else $error("elm_biu: R beat for an ID that is not outstanding");
+
+  a_b_id_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> !id_free_q[b_id])
+  else $error("elm_biu: B response for an ID that is not outstanding");
+
+  if (IdIdxW < AxiIdW) begin : gen_sva_id_range
+    a_r_id_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r_valid_q |-> r_q.id[AxiIdW-1:IdIdxW] == '0)
+    else $error("elm_biu: R beat with an ID that is never issued");
+
+    a_b_id_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        b_valid_q |-> b_q.id[AxiIdW-1:IdIdxW] == '0)
+    else $error("elm_biu: B response with an ID that is never issued");
+  end
+
+  a_r_is_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_q |-> (r_ent.op == BiuRdLine) || (r_ent.op == BiuRdWord))
+  else $error("elm_biu: R beat for a write transaction");
+
+  a_b_is_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> (b_ent.op == BiuWrLine) || (b_ent.op == BiuWrWord))
+  else $error("elm_biu: B response for a read transaction");
+
+  a_r_last_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_q |-> r_q.last == (r_ent.cnt == ((r_ent.op == BiuRdLine) ? 2'd3 : 2'd0)))
+  else $error("elm_biu: RLAST does not match the burst length");
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbitration and ID pool
+  // ---------------------------------------------------------------------------------------------
+  a_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt))
+  else $error("elm_biu: grant not one-hot");
+
+  a_gnt_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt & ~cli_valid) == '0)
+  else $error("elm_biu: grant without request");
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> id_free_q[alloc_id])
+  else $error("elm_biu: allocated ID is not free");
+
+
+  for (genvar c = 0; c < NumCli; c++) begin : gen_sva_cli
+    a_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cli_valid[c] && !gnt[c] |=> cli_valid[c])
+    else $error("elm_biu: client request dropped before grant");
+
+    a_req_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cli_valid[c] && !gnt[c] |=> $stable(
+        cli_req[c]
+    ))
+    else $error("elm_biu: client request changed before grant");
+  end
+`endif
+
+endmodule
