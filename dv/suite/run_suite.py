@@ -2,7 +2,9 @@
 """Run the self-checking test suite and print one line per test and a closing summary.
 
 Tests are listed in dv/suite/tests.txt, one per line: `name | command` (run from the
-repository root with BUILD, VERILATOR and PYTHON in the environment). A test passes when its
+repository root with BUILD, VERILATOR and PYTHON in the environment). Lines whose name starts
+with `@` are build steps: they run first, one after the other, and a failed step fails every
+test (the suite reports it as a failure of its own). A test passes when its
 command exits 0 and prints a line starting with "PASS". A test that fails and is named in the
 known-issues list of README.md (a line containing `test:<name>`) is reported as a known
 failure and does not fail the suite; every other failure, a crash or a time-out does.
@@ -40,19 +42,20 @@ def read_known_failures(readme):
     return known
 
 
-def run_one(test, env, logdir, timeout):
+def run_one(test, env, logdir, timeout, need_pass=True):
     name, cmd = test
-    log = os.path.join(logdir, name + ".log")
+    log = os.path.join(logdir, name.lstrip("@") + ".log")
     start = time.time()
     try:
         proc = subprocess.run(cmd, shell=True, cwd=ROOT, env=env, timeout=timeout,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         out = proc.stdout
-        ok = proc.returncode == 0 and re.search(r"^PASS", out, re.M) is not None
+        ok = proc.returncode == 0 and (not need_pass or re.search(r"^PASS", out, re.M))
         why = "" if ok else f"exit {proc.returncode}"
     except subprocess.TimeoutExpired as exc:
         out = exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
         ok, why = False, f"time-out after {timeout} s"
+    ok = bool(ok)
     with open(log, "w", encoding="utf-8") as f:
         f.write(out)
     if not ok:
@@ -76,7 +79,10 @@ def main():
                PYTHON=args.python)
     logdir = os.path.join(args.build, "suite")
     os.makedirs(logdir, exist_ok=True)
-    tests = read_tests(os.path.join(ROOT, "dv", "suite", "tests.txt"), args.select)
+    entries = read_tests(os.path.join(ROOT, "dv", "suite", "tests.txt"), "")
+    steps = [e for e in entries if e[0].startswith("@")]
+    tests = [e for e in entries
+             if not e[0].startswith("@") and (not args.select or re.search(args.select, e[0]))]
     known = read_known_failures(os.path.join(ROOT, "README.md"))
     if not tests:
         print("FAIL suite: no tests selected")
@@ -84,6 +90,11 @@ def main():
         return 1
 
     passed = failed = known_failed = 0
+    for step in steps:
+        name, ok, why, secs = run_one(step, env, logdir, args.timeout, need_pass=False)
+        print(f"{'BUILD' if ok else 'FAIL '} {name:32s} {secs:6.1f} s  {why}")
+        if not ok:
+            failed += 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, ok, why, secs in pool.map(
                 lambda t: run_one(t, env, logdir, args.timeout), tests):

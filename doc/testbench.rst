@@ -1,0 +1,184 @@
+Top-level testbench
+===================
+
+The top-level testbench runs RISC-V programs on ``elm_core`` (through the
+``elm_core_app`` / ``elm_core_mgmt`` wrappers) and compares every retired
+instruction with the Spike ISA simulator.
+
+Architecture
+------------
+
+``dv/tb/tb_elm_core.sv`` (parameter ``CfgSel``: 0 application, 1 management)
+
+* Clocks: core 400 MHz (2.5 ns), reference 100 MHz (10 ns), both timing based.
+  Reset is low for 10 core cycles; the reference-domain blocks leave reset on the
+  next reference edge. ``hart_id_i`` = 0, ``boot_addr_i`` = 0x8000_0000,
+  ``time_i`` counts reference-clock cycles.
+* ``dv/bfm/elm_axi_mem_bfm.sv``: AXI4 slave with a sparse memory of 128-bit rows
+  (SV associative array) loaded from ``+elf_image`` (rows made from the ELF by
+  ``objcopy -O verilog``).  Random per-transaction latency, reordering across IDs,
+  R-beat interleaving across IDs, random ready back-pressure on AW/W/AR, random
+  B/R valid gaps, INCR and WRAP bursts of len 0..3 at 128 bits; FIXED bursts and
+  other violations get SLVERR and count as protocol errors; SLVERR/DECERR
+  injection by address range; a drop-response address; a fixed-latency mode.
+  W beats may arrive before their AW.  A write to ``tohost`` ends the test.
+* ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model; no snoops by default.
+* ``dv/bfm/elm_irq_bfm.sv``: six interrupt lines from a plusarg schedule; idle by
+  default.
+* ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,
+  grants safe state after a delay (reference clock).
+* ``dv/tb/elm_commit_monitor.sv``, bound into ``elm_core`` by
+  ``dv/tb/elm_commit_monitor_bind.sv``: reads ``u_commit.retire_o`` and
+  ``u_exu.u_int_rf.rf_q`` and writes a Spike-format commit log.
+
+Software: ``dv/sw/crt0.S`` (clears x1..x31, sets mtvec, mstatus.FS, gp, sp,
+clears .bss, calls ``main``; ``main``'s return value is the test code; the weak
+default trap handler fails the test with code 1000 + mcause), ``dv/sw/link.ld``
+(text at 0x8000_0000; ``tohost`` 0x6000_0000, ``fromhost`` 0x6000_0040,
+performance results 0x6000_0080 and 0x6000_0088), ``dv/sw/elm_test.h``
+(``TEST_PASS``, ``TEST_FAIL(code)``, ``CHECK(reg, value, code)``,
+``CHECK_REG``; C helpers ``elm_pass``, ``elm_fail``, ``ELM_CSR_READ``,
+``elm_perf_store``).  A test ends by storing ``(code << 1) | 1`` to ``tohost``.
+
+How to run
+----------
+
+From the repository root (the Makefile includes ``dv/tests/tests.mk``)::
+
+  make -f dv/tests/tests.mk BUILD=build/dv VERILATOR=verilator PYTHON=python3 dv-spike-selftest
+  make ... dv-build-app | dv-build-mgmt        # Verilator models
+  make ... dv-test-app | dv-test-mgmt | dv-test  # the whole suite on the core
+  python3 dv/scripts/run_test.py [--spike-only] [--cfg app|mgmt] [--seed N] \
+      [--plusarg=+axi_bp_pct=50 ...] <test>
+
+Each test prints ``PASS <name>`` or ``FAIL <name>: reason``; the suite targets
+finish with ``<target>: N passed, N failed`` and fail when any test fails.
+
+``run_test.py`` compiles with ``riscv64-unknown-elf-gcc -march=rv64gc
+-mabi=lp64d -mcmodel=medany -nostdlib -static -ffreestanding -O2 -T
+dv/sw/link.ld dv/sw/crt0.S <test>`` (``-mcmodel=medany`` is needed because the
+code lives at 0x8000_0000), runs Spike, and unless ``--spike-only`` runs the
+model and the comparison.  Outputs go to ``<build>/tests/<name>/``.
+
+Spike: ``dv/scripts/find_spike.py`` prints the binary path (``$SPIKE``, then
+the binary shipped in the PyPI package ``spike`` under ``riscv/data/bin``, then
+``PATH``) and fails when there is none.  Spike needs ``dtc`` (Debian package
+``device-tree-compiler``) at run time.  Command line::
+
+  spike --isa=rv64gc -m0x60000000:0x1000,0x80000000:0x10000000 \
+        --log-commits --log=<file> <elf>
+
+Spike's exit status is the tohost code.  Spike starts in its boot ROM at
+0x1000 (5 instructions, then a jump to the ELF entry).
+
+Plusargs of the model: ``+elf_image``, ``+commit_log``, ``+test``,
+``+max_cycles`` (watchdog, default 2,000,000 core cycles), ``+reset_at=N``
+(reset under traffic at core cycle N: reset again for 10 cycles, reload the
+image, re-run), ``+seed``, ``+safety_allow_faults``; AXI: ``+axi_seed``,
+``+axi_lat_min``/``+axi_lat_max`` (default 1..16), ``+axi_fixed_latency=N``,
+``+axi_bp_pct`` (default 20), ``+axi_gap_pct`` (default 20),
+``+axi_no_reorder``, ``+axi_no_interleave``, ``+axi_slverr_lo``/``_hi``,
+``+axi_decerr_lo``/``_hi`` (hex, [lo, hi)), ``+axi_drop_addr``; snoop:
+``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base``, ``+snoop_seed``; IRQ:
+``+irq_<line>_set=N`` / ``+irq_<line>_clr=N`` (reference cycles, line one of
+m_ext, s_ext, m_timer, s_timer, m_soft, s_soft); safety: ``+safety_ack_max``,
+``+safe_gnt_delay``.
+
+Commit log format and comparison
+--------------------------------
+
+Spike's ``--log-commits`` line (one per retired instruction; trapping
+instructions, including ECALL and EBREAK, print nothing)::
+
+  core   0: 3 0x0000000080000004 (0x00b50633) x12 0x000000000000000c
+  core   0: 3 0x0000000080000008 (0x0605) x12 0x000000000000000d
+  core   0: 3 0x0000000080000012 (0x00c2b023) mem 0x0000000080000038 0x000000000000000d
+  core   0: 3 0x0000000080000016 (0x0002b683) x13 0x000000000000000d mem 0x0000000080000038
+  core   0: 3 0x000000008000001e (0x34069073) c832_mscratch 0x000000000000000d
+
+Hart as ``%3d``, privilege digit, pc in 16 hex digits, the instruction in 8
+hex digits (4 for RVC), then writes: ``x<n>`` padded to two columns, one space,
+the value; ``f<n>`` FP registers; ``c<num>_<name>`` CSRs; ``mem <addr>`` for a
+load, ``mem <addr> <data>`` for a store (data as wide as the access).  x0 writes
+are not printed.  The monitor writes the same format for pc, instruction and
+integer writes; it cannot print memory addresses (no source in ``retire_o``).
+
+``dv/scripts/compare_commits.py`` rules:
+
+* Spike entries before the first one at the ELF entry point (boot ROM) are
+  dropped.  The Spike log ends at the store to tohost (Spike runs on for a while
+  polling the mailbox).  A DUT line ``# reset`` drops the DUT entries before it.
+* Per instruction: privilege, pc, instruction bits and the list of integer
+  register writes (register and value) must match.  CSR and FP writes are
+  ignored.  Memory addresses are compared only when both lines have them.
+* Values of CSR reads of counters (mcycle, minstret, mhpmcounter, cycle, time,
+  instret, hpmcounter) and of misa, mvendorid, marchid, mimpid, mhartid,
+  mconfigptr are not compared (the destination register is).
+* The first difference fails, with the 3 preceding entries of each log.  An
+  empty log fails; a DUT log shorter than Spike's fails; a longer DUT log passes
+  only after the tohost store (the core retires the wait loop until the
+  testbench stops).
+
+Tests
+-----
+
+Directed (``dv/tests/cases``), all self-checking with per-check codes:
+
+* ``isa_alu``: add/sub/logic/shift/compare, W forms, LUI, AUIPC, x0.
+* ``isa_branch``: all conditional branches taken and not taken, forward and
+  backward loops, nested loops, JAL/JALR link and target (bit 0 cleared,
+  rd = rs1), a jump table, recursive fib(12) (call depth 11) and a call chain.
+* ``isa_ldst``: every load and store size, sign/zero extension at every byte
+  offset, store merging, store-to-load forwarding with partial overlap, negative
+  offsets, load into x0, initialised data.
+* ``isa_muldiv``: all M instructions, division by zero, signed overflow, W forms
+  ignoring upper bits, dependent chains.
+* ``isa_rvc``: RV64C integer forms, 32-bit instructions straddling a 16-byte
+  block, a 64-byte line (a taken branch and a jump target) and a 4 KiB page.
+* ``csr_trap``: mscratch CSR forms, mepc bit 0, mtvec direct and vectored,
+  ECALL, EBREAK, C.EBREAK, illegal instruction (32- and 16-bit), misaligned load
+  and store with mepc/mcause/mtval, mstatus MPP/MPIE/MIE and MRET, supervisor
+  software interrupt through mip.SSIP (direct: BASE, vectored: BASE + 4).
+* ``perf_sort_hash`` (C): 4 rounds of fill, Shell sort and hash of a 1 KB
+  array, result checked against a constant from an independent host model.
+* ``perf_stream``: 64 KB sequential 8-byte loads, unrolled by 8.
+* ``perf_load_use``: dependent pointer chase on a 1 KB circular list.
+* ``perf_mispredict``: data-dependent branch on xorshift64 bits.
+
+The perf tests store mcycle/minstret deltas at 0x6000_0080/0x6000_0088; the
+testbench prints ``PERF <test>: mcycle N minstret N IPC x``.  Use
+``--plusarg=+axi_fixed_latency=30`` for bandwidth runs.
+
+Random: ``rand_<seed>`` tests come from ``dv/scripts/gen_random_test.py``
+(written to the build folder at test time): ALU, RVC, forward branches, counted
+loops, JAL/JALR/C.JR/C.J, leaf calls, loads/stores in a 256-byte window with
+aliasing, M-extension with corner operands, mscratch CSR accesses, and traps
+(illegal 32/16-bit, ECALL, EBREAK, C.EBREAK, misaligned load/store) skipped by
+a handler that counts them; the count is checked.  Spike must reach tohost pass
+within 20,000 instructions (checked by ``run_test.py``).  The suite runs
+``rand_1`` .. ``rand_6``.
+
+BFM self-test (``dv/tb/tb_axi_bfm_selftest.sv`` with the random master
+``dv/tb/elm_axi_rand_master.sv``): 20,000 random reads and writes (INCR, WRAP,
+single-beat device accesses with exact strobes, an SLVERR range, an unmapped
+address for DECERR), checked against the master's own byte-level expected
+memory, then one FIXED read (expects SLVERR and exactly one BFM protocol
+error).  The random run requires reordering, interleaving, W-before-AW and
+back-pressure to have occurred; the fixed-latency run (30) checks the first beat
+latency (exactly 30 when the R channel was idle, never less) and back-to-back
+beats.  Three seeds each.
+
+Not yet checked
+---------------
+
+* No run on the core: the RTL does not run yet, and the monitor needs
+  ``u_exu.u_int_rf.rf_q``, which the EXU does not have yet.  The core build and
+  the flow up to the watchdog were exercised only with a stub core.
+* FP register writes, memory addresses and store data are not compared.
+* ``mtval`` of an illegal instruction: the directed test accepts 0 or the
+  instruction bits, but the commit comparison follows Spike (instruction bits).
+* Snoop data and coherence effects are not checked (protocol only); random
+  snoops, the interrupt schedule, the drop-response mode, reset under traffic and
+  the safety handshakes have not been run against a core.
+* The BFM reads memory when a beat is sent, so a read racing a write to the same
+  bytes may see either value (legal in AXI); the core must order them itself.

@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+"""Constrained-random RV64GC test generator for the Elmwood top-level tests.
+
+A test named rand_<seed> (seed: decimal integer) is a deterministic function of
+the seed.  The program (assembly, linked with dv/sw/crt0.S) mixes:
+  integer ALU register/immediate forms (incl. W forms, LUI, AUIPC), RVC forms,
+  forward branches over short blocks, counted backward loops, JAL/JALR/C.JR,
+  calls to leaf subroutines, loads and stores of every size in a 256-byte data
+  window (aliasing, store-to-load forwarding pairs), M-extension multiply and
+  divide with corner operands (zero divisor, most-negative / -1), CSR accesses
+  to mscratch, and traps: illegal instruction (32-bit and 16-bit), ECALL,
+  EBREAK, C.EBREAK, misaligned loads and stores.
+The trap handler (elm_trap_vector) skips the trapping instruction (2 or 4
+bytes from the parcel at mepc) and counts traps; the test fails unless the
+count equals the number of trapping instructions generated.  Traps are placed
+in straight-line code only, so every one of them executes exactly once.
+
+Register use: x2 = data window base, x3/x4 = trap handler scratch,
+x30 = loop counter, x31 = trap counter; random operands use x1, x5..x29.
+"""
+import argparse
+import random
+import sys
+
+POOL = [1] + list(range(5, 30))
+CREG = list(range(8, 16))
+WINDOW = 256
+CORNERS = [0, 1, -1, 2, -2, (1 << 63) - 1, -(1 << 63), (1 << 31) - 1, -(1 << 31),
+           0xFFFFFFFF, 0x80000000, 0x7FF, -0x800, 0x5555555555555555, -0x5555555555555556]
+
+ALU_RR = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and",
+          "addw", "subw", "sllw", "srlw", "sraw"]
+ALU_RI = ["addi", "slti", "sltiu", "xori", "ori", "andi", "addiw"]
+SHIFT_I = [("slli", 63), ("srli", 63), ("srai", 63), ("slliw", 31), ("srliw", 31),
+           ("sraiw", 31)]
+MULDIV = ["mul", "mulh", "mulhsu", "mulhu", "mulw", "div", "divu", "rem", "remu",
+          "divw", "divuw", "remw", "remuw"]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4), ("lwu", 4), ("ld", 8)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4), ("sd", 8)]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+
+
+def s64(val):
+    """Two's complement 64-bit value as a signed Python int."""
+    val &= (1 << 64) - 1
+    return val - (1 << 64) if val >> 63 else val
+
+
+class Gen:
+    """Instruction stream generator state."""
+
+    def __init__(self, seed):
+        self.rnd = random.Random(seed)
+        self.lines = []
+        self.subs = []
+        self.label = 0
+        self.traps = 0
+
+    def new_label(self):
+        self.label += 1
+        return f".Lr{self.label}"
+
+    def reg(self):
+        return f"x{self.rnd.choice(POOL)}"
+
+    def creg(self):
+        return f"x{self.rnd.choice(CREG)}"
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def value(self):
+        if self.rnd.random() < 0.5:
+            return self.rnd.choice(CORNERS)
+        return s64(self.rnd.getrandbits(64))
+
+    # ---- non-trapping, non-control instructions -------------------------------
+    def alu(self):
+        kind = self.rnd.random()
+        if kind < 0.40:
+            self.emit(f"{self.rnd.choice(ALU_RR)} {self.reg()}, {self.reg()}, {self.reg()}")
+        elif kind < 0.70:
+            imm = self.rnd.randint(-2048, 2047)
+            self.emit(f"{self.rnd.choice(ALU_RI)} {self.reg()}, {self.reg()}, {imm}")
+        elif kind < 0.85:
+            op, mx = self.rnd.choice(SHIFT_I)
+            self.emit(f"{op} {self.reg()}, {self.reg()}, {self.rnd.randint(0, mx)}")
+        elif kind < 0.93:
+            self.emit(f"lui {self.reg()}, {self.rnd.randint(0, 0xFFFFF)}")
+        else:
+            self.emit(f"auipc {self.reg()}, {self.rnd.randint(0, 0xFFFFF)}")
+
+    def rvc(self):
+        r = self.rnd
+        kind = r.randrange(16)
+        nz6 = r.choice([i for i in range(-32, 32) if i != 0])
+        if kind == 0:
+            self.emit(f"c.addi {self.reg()}, {nz6}")
+        elif kind == 1:
+            self.emit(f"c.li {self.reg()}, {r.randint(-32, 31)}")
+        elif kind == 2:
+            nzimm = r.choice(list(range(1, 32)) + list(range(0xFFFE0, 0x100000)))
+            self.emit(f"c.lui {self.reg()}, {nzimm}")
+        elif kind == 3:
+            self.emit(f"c.mv {self.reg()}, {self.reg()}")
+        elif kind == 4:
+            self.emit(f"c.add {self.reg()}, {self.reg()}")
+        elif kind == 5:
+            op = r.choice(["c.sub", "c.xor", "c.or", "c.and", "c.subw", "c.addw"])
+            self.emit(f"{op} {self.creg()}, {self.creg()}")
+        elif kind == 6:
+            self.emit(f"c.andi {self.creg()}, {r.randint(-32, 31)}")
+        elif kind == 7:
+            self.emit(f"{r.choice(['c.srli', 'c.srai'])} {self.creg()}, {r.randint(1, 63)}")
+        elif kind == 8:
+            self.emit(f"c.slli {self.reg()}, {r.randint(1, 63)}")
+        elif kind == 9:
+            self.emit(f"c.addiw {self.reg()}, {r.randint(-32, 31)}")
+        elif kind == 10:
+            self.emit(f"c.ldsp {self.reg()}, {r.randrange(0, WINDOW, 8)}(sp)")
+        elif kind == 11:
+            self.emit(f"c.lwsp {self.reg()}, {r.randrange(0, WINDOW, 4)}(sp)")
+        elif kind == 12:
+            self.emit(f"c.sdsp {self.reg()}, {r.randrange(0, WINDOW, 8)}(sp)")
+        elif kind == 13:
+            self.emit(f"c.swsp {self.reg()}, {r.randrange(0, WINDOW, 4)}(sp)")
+        elif kind == 14:
+            self.emit(f"c.addi4spn {self.creg()}, sp, {r.randrange(4, 1024, 4)}")
+        else:
+            self.emit("c.nop")
+
+    def mem(self):
+        r = self.rnd
+        if r.random() < 0.5:
+            op, size = r.choice(LOADS)
+        else:
+            op, size = r.choice(STORES)
+        off = r.randrange(0, WINDOW, size)
+        self.emit(f"{op} {self.reg()}, {off}(sp)")
+        if r.random() < 0.3:
+            # dependent access to an overlapping address (forwarding / aliasing)
+            lop, lsize = r.choice(LOADS)
+            off2 = max(0, min(WINDOW - lsize, off - (off % lsize)))
+            self.emit(f"{lop} {self.reg()}, {off2}(sp)")
+
+    def muldiv(self):
+        r = self.rnd
+        op = r.choice(MULDIV)
+        rs1, rs2 = self.reg(), self.reg()
+        while rs2 == rs1:
+            rs2 = self.reg()
+        pick = r.random()
+        if pick < 0.15:
+            self.emit(f"li {rs2}, 0")
+        elif pick < 0.30:
+            wide = not op.endswith("w")
+            self.emit(f"li {rs1}, {-(1 << 63) if wide else -(1 << 31)}")
+            self.emit(f"li {rs2}, -1")
+        elif pick < 0.40:
+            self.emit(f"li {rs2}, {r.choice(CORNERS)}")
+        self.emit(f"{op} {self.reg()}, {rs1}, {rs2}")
+
+    def csr(self):
+        r = self.rnd
+        kind = r.randrange(5)
+        if kind == 0:
+            self.emit(f"csrrw {self.reg()}, mscratch, {self.reg()}")
+        elif kind == 1:
+            self.emit(f"csrrs {self.reg()}, mscratch, {self.reg()}")
+        elif kind == 2:
+            self.emit(f"csrrc {self.reg()}, mscratch, {self.reg()}")
+        elif kind == 3:
+            op = r.choice(["csrrwi", "csrrsi", "csrrci"])
+            self.emit(f"{op} {self.reg()}, mscratch, {r.randint(0, 31)}")
+        else:
+            self.emit(f"csrr {self.reg()}, mscratch")
+
+    def simple(self):
+        """One instruction without control flow and without traps."""
+        pick = self.rnd.random()
+        if pick < 0.40:
+            self.alu()
+        elif pick < 0.60:
+            self.rvc()
+        elif pick < 0.80:
+            self.mem()
+        elif pick < 0.93:
+            self.muldiv()
+        else:
+            self.csr()
+
+    # ---- control flow and traps ----------------------------------------------
+    def fwd_branch(self):
+        lab = self.new_label()
+        r = self.rnd
+        if r.random() < 0.2:
+            self.emit(f"{r.choice(['c.beqz', 'c.bnez'])} {self.creg()}, {lab}")
+        else:
+            self.emit(f"{r.choice(BRANCHES)} {self.reg()}, {self.reg()}, {lab}")
+        for _ in range(r.randint(1, 5)):
+            self.simple()
+        self.lines.append(f"{lab}:")
+
+    def loop(self):
+        lab = self.new_label()
+        self.emit(f"li x30, {self.rnd.randint(2, 5)}")
+        self.lines.append(f"{lab}:")
+        for _ in range(self.rnd.randint(3, 8)):
+            self.simple()
+        self.emit("addi x30, x30, -1")
+        self.emit(f"bnez x30, {lab}")
+
+    def jump(self):
+        r = self.rnd
+        lab = self.new_label()
+        kind = r.randrange(4)
+        if kind == 0:
+            self.emit(f"jal x1, {lab}")
+        elif kind == 1:
+            tmp = self.reg()
+            self.emit(f"la {tmp}, {lab}")
+            self.emit(f"jalr {self.reg()}, 0({tmp})")
+        elif kind == 2:
+            tmp = self.reg()
+            self.emit(f"la {tmp}, {lab}")
+            self.emit(f"c.jr {tmp}")
+        else:
+            self.emit(f"c.j {lab}")
+        for _ in range(r.randint(0, 3)):
+            self.simple()
+        self.lines.append(f"{lab}:")
+
+    def call(self):
+        lab = f".Lsub{len(self.subs)}"
+        body = [f"{lab}:"]
+        saved, self.lines = self.lines, []
+        for _ in range(self.rnd.randint(1, 6)):
+            self.alu()
+        body += [ln for ln in self.lines if " x1," not in ln and not ln.strip().startswith("c.")]
+        body.append("  ret")
+        self.lines = saved
+        self.subs.append(body)
+        self.emit(f"jal x1, {lab}")
+
+    def trap(self):
+        r = self.rnd
+        kind = r.randrange(7)
+        if kind == 0:
+            self.emit("csrrw x0, cycle, x0  # illegal: write to a read-only CSR")
+        elif kind == 1:
+            self.emit(".2byte 0x0000  # illegal 16-bit parcel")
+        elif kind == 2:
+            self.emit("ecall")
+        elif kind == 3:
+            self.emit(".4byte 0x00100073  # ebreak")
+        elif kind == 4:
+            self.emit("c.ebreak")
+        elif kind == 5:
+            op, size = r.choice(LOADS[2:])
+            self.emit(f"{op} {self.reg()}, {r.randrange(1, WINDOW - size, 2) | 1}(sp)")
+        else:
+            op, size = r.choice(STORES[1:])
+            self.emit(f"{op} {self.reg()}, {r.randrange(1, WINDOW - size, 2) | 1}(sp)")
+        self.traps += 1
+
+    def body(self, count):
+        choices = [(self.simple, 60), (self.fwd_branch, 10), (self.loop, 6), (self.jump, 6),
+                   (self.call, 4), (self.trap, 6)]
+        funcs = [f for f, _ in choices]
+        weights = [w for _, w in choices]
+        for _ in range(count):
+            self.rnd.choices(funcs, weights)[0]()
+
+
+HEADER = """/* Generated by dv/scripts/gen_random_test.py for {name} (seed {seed}); do not edit. */
+#include "elm_test.h"
+  .option rvc
+  .text
+  .globl main
+main:
+  la    sp, rand_data
+  li    x31, 0
+  csrw  mscratch, zero
+"""
+
+HANDLER = """
+/* Trap handler: skip the trapping instruction, count the trap. */
+  .balign 4
+  .globl elm_trap_vector
+elm_trap_vector:
+  csrr  x3, mepc
+  lhu   x4, 0(x3)
+  andi  x4, x4, 3
+  addi  x3, x3, 2
+  addi  x4, x4, -3
+  bnez  x4, 1f
+  addi  x3, x3, 2
+1:
+  csrw  mepc, x3
+  csrr  x4, mcause
+  addi  x31, x31, 1
+  mret
+"""
+
+
+def generate(name):
+    """Return the assembly text of test name (rand_<seed>)."""
+    try:
+        seed = int(name.split("_", 1)[1])
+    except (IndexError, ValueError) as exc:
+        raise SystemExit(f"gen_random_test: bad test name {name!r} (want rand_<int>)") from exc
+    gen = Gen(seed)
+    out = [HEADER.format(name=name, seed=seed)]
+    for reg in POOL:
+        gen.emit(f"li x{reg}, {gen.value()}")
+    gen.body(700)
+    out += gen.lines
+    out.append(f"  li    x3, {gen.traps}")
+    out.append("  beq   x31, x3, 2f")
+    out.append("  li    t5, 2")
+    out.append("  j     elm_fail")
+    out.append("2:")
+    out.append("  j     elm_pass")
+    for sub in gen.subs:
+        out += sub
+    out.append(HANDLER)
+    out.append("  .data")
+    out.append("  .balign 16")
+    out.append("rand_data:")
+    for _ in range(WINDOW // 8):
+        out.append(f"  .dword 0x{gen.rnd.getrandbits(64):016x}")
+    return "\n".join(out) + "\n"
+
+
+def write_test(name, path):
+    """Write test name to path."""
+    with open(path, "w", encoding="utf-8") as fh:
+        fh.write(generate(name))
+
+
+def main():
+    ap = argparse.ArgumentParser(description="generate a random test")
+    ap.add_argument("name", help="rand_<seed>")
+    ap.add_argument("-o", "--output", required=True)
+    args = ap.parse_args()
+    write_test(args.name, args.output)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

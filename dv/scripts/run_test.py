@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+"""Build and run one Elmwood top-level test.
+
+Flow for test NAME:
+  1. source: dv/tests/cases/NAME.S or NAME.c; a name rand_<seed> is generated
+     by gen_random_test.py into the build folder first.
+  2. ELF: riscv64-unknown-elf-gcc -march=rv64gc -mabi=lp64d -mcmodel=medany
+     -nostdlib -static -T dv/sw/link.ld dv/sw/crt0.S <source>
+  3. Spike: reference commit log (--log-commits); Spike's exit status is the
+     tohost code, 0 = pass.
+  4. unless --spike-only: ELF -> memory image (objcopy -O verilog, then 128-bit
+     rows), run the Verilator model of tb_elm_core, then compare_commits.py.
+The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
+status is 0 only on PASS.
+"""
+import argparse
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.normpath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, HERE)
+
+import compare_commits  # noqa: E402
+import find_spike  # noqa: E402
+import gen_random_test  # noqa: E402
+
+CROSS = "riscv64-unknown-elf-"
+ARCH_FLAGS = ["-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany"]
+SPIKE_MEM = "-m0x60000000:0x1000,0x80000000:0x10000000"
+SPIKE_ISA = "--isa=rv64gc"
+SPIKE_TIMEOUT_S = 120
+DUT_TIMEOUT_S = 3600
+RANDOM_MAX_INSTR = 20000
+MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
+
+
+class TestError(Exception):
+    """A failed step; the message is the FAIL reason."""
+
+
+def run(cmd, log, timeout, cwd=None):
+    """Run cmd, send stdout+stderr to log, return the exit status."""
+    with open(log, "w", encoding="utf-8") as fh:
+        fh.write("$ " + " ".join(cmd) + "\n")
+        fh.flush()
+        try:
+            proc = subprocess.run(cmd, stdout=fh, stderr=subprocess.STDOUT,
+                                  timeout=timeout, cwd=cwd, check=False)
+        except subprocess.TimeoutExpired as exc:
+            raise TestError(f"{os.path.basename(cmd[0])} timed out after {timeout} s "
+                            f"(see {log})") from exc
+        except OSError as exc:
+            raise TestError(f"cannot run {cmd[0]}: {exc}") from exc
+    return proc.returncode
+
+
+def find_source(name, wdir):
+    """Return the source path of test name, generating random tests."""
+    if name.startswith("rand_"):
+        out = os.path.join(wdir, name + ".S")
+        gen_random_test.write_test(name, out)
+        return out
+    for ext in (".S", ".c"):
+        src = os.path.join(REPO, "dv", "tests", "cases", name + ext)
+        if os.path.isfile(src):
+            return src
+    raise TestError(f"no source dv/tests/cases/{name}.S or .c")
+
+
+def build_elf(name, src, wdir):
+    """Compile and link; return the ELF path."""
+    elf = os.path.join(wdir, name + ".elf")
+    sw = os.path.join(REPO, "dv", "sw")
+    cmd = [CROSS + "gcc"] + ARCH_FLAGS + [
+        "-nostdlib", "-static", "-ffreestanding", "-fno-builtin", "-O2", "-g",
+        "-Wl,--no-warn-rwx-segments", "-I" + sw, "-T", os.path.join(sw, "link.ld"),
+        os.path.join(sw, "crt0.S"), src, "-o", elf]
+    if run(cmd, os.path.join(wdir, "gcc.log"), 120) != 0:
+        raise TestError(f"compile failed (see {os.path.join(wdir, 'gcc.log')})")
+    with open(os.path.join(wdir, name + ".dis"), "w", encoding="utf-8") as fh:
+        subprocess.run([CROSS + "objdump", "-d", "-M", "no-aliases", elf], stdout=fh,
+                       check=False)
+    return elf
+
+
+def run_spike(name, elf, wdir):
+    """Run Spike; return the commit log path."""
+    spike = find_spike.find_spike()
+    if spike is None:
+        raise TestError("Spike not found (dv/scripts/find_spike.py)")
+    clog = os.path.join(wdir, "spike_commits.log")
+    cmd = [spike, SPIKE_ISA, SPIKE_MEM, "--log-commits", "--log=" + clog, elf]
+    rc = run(cmd, os.path.join(wdir, "spike.log"), SPIKE_TIMEOUT_S)
+    if rc != 0:
+        raise TestError(f"Spike reports tohost code {rc} (see {os.path.join(wdir, 'spike.log')})")
+    entries = compare_commits.parse_log(clog, "spike")
+    entries = compare_commits.trim_spike(entries, compare_commits.entry_point(elf))
+    if not entries:
+        raise TestError("Spike commit log is empty")
+    if name.startswith("rand_") and len(entries) > RANDOM_MAX_INSTR:
+        raise TestError(f"random test ran {len(entries)} instructions on Spike "
+                        f"(limit {RANDOM_MAX_INSTR})")
+    print(f"INFO {name}: Spike retired {len(entries)} instructions from the entry point")
+    return clog
+
+
+def elf_to_image(elf, wdir):
+    """ELF -> image of 128-bit rows for elm_axi_mem_bfm: lines 'ROWADDR DATA' (hex)."""
+    vhex = os.path.join(wdir, "image.vh")
+    if run([CROSS + "objcopy", "-O", "verilog", elf, vhex],
+           os.path.join(wdir, "objcopy.log"), 60) != 0:
+        raise TestError("objcopy failed")
+    rows = {}
+    addr = 0
+    with open(vhex, encoding="ascii") as fh:
+        for line in fh:
+            line = line.strip()
+            if not line:
+                continue
+            if line.startswith("@"):
+                addr = int(line[1:], 16)
+                continue
+            for byte in line.split():
+                row = addr >> 4
+                rows.setdefault(row, bytearray(16))[addr & 15] = int(byte, 16)
+                addr += 1
+    img = os.path.join(wdir, "image.hex")
+    with open(img, "w", encoding="ascii") as fh:
+        for row in sorted(rows):
+            fh.write(f"{row:x} {bytes(reversed(rows[row])).hex()}\n")
+    return img
+
+
+def run_dut(name, elf, wdir, args):
+    """Run the Verilator model; return the DUT commit log path."""
+    model = os.path.join(args.build, MODEL[args.cfg])
+    if not os.access(model, os.X_OK):
+        raise TestError(f"no Verilator model {model} (make dv-build-{args.cfg})")
+    img = elf_to_image(elf, wdir)
+    clog = os.path.join(wdir, f"dut_commits_{args.cfg}.log")
+    cmd = [model, f"+elf_image={img}", f"+commit_log={clog}", f"+test={name}",
+           f"+max_cycles={args.max_cycles}", f"+seed={args.seed}",
+           f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"] + args.plusarg
+    log = os.path.join(wdir, f"dut_{args.cfg}.log")
+    rc = run(cmd, log, DUT_TIMEOUT_S)
+    with open(log, encoding="utf-8", errors="replace") as fh:
+        lines = [ln.rstrip("\n") for ln in fh]
+    for ln in lines:
+        if ln.startswith("PERF "):
+            print(ln)
+    last = [ln for ln in lines if ln.startswith(("PASS ", "FAIL "))]
+    if rc != 0 or not last or not last[-1].startswith("PASS "):
+        why = last[-1] if last else f"no PASS/FAIL line, exit status {rc}"
+        raise TestError(f"simulation: {why} (see {log})")
+    return clog
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("name", help="test name (dv/tests/cases/<name>.S|.c or rand_<seed>)")
+    ap.add_argument("--spike-only", action="store_true", help="run the reference model only")
+    ap.add_argument("--cfg", choices=sorted(MODEL), default="app")
+    ap.add_argument("--build", default=os.path.join(REPO, "build", "dv"),
+                    help="build folder (holds obj_app/, obj_mgmt/, tests/)")
+    ap.add_argument("--seed", type=int, default=1, help="testbench seed")
+    ap.add_argument("--max-cycles", type=int, default=2000000)
+    ap.add_argument("--plusarg", action="append", default=[],
+                    help="extra plusarg for the simulation, e.g. --plusarg=+axi_bp_pct=30")
+    args = ap.parse_args()
+    name = args.name
+    wdir = os.path.join(os.path.abspath(args.build), "tests", name)
+    os.makedirs(wdir, exist_ok=True)
+    try:
+        src = find_source(name, wdir)
+        elf = build_elf(name, src, wdir)
+        spike_log = run_spike(name, elf, wdir)
+        if not args.spike_only:
+            dut_log = run_dut(name, elf, wdir, args)
+            ok, msg = compare_commits.compare_files(spike_log, dut_log, elf)
+            print(msg)
+            if not ok:
+                raise TestError("commit logs differ")
+    except TestError as exc:
+        print(f"FAIL {name}: {exc}")
+        return 1
+    print(f"PASS {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,118 @@
+/*
+ * crt0.S - start-up code for Elmwood top-level tests (M-mode, bare metal).
+ *
+ * _start clears x1..x31 (Spike's boot ROM leaves values in a0, a1, t0 that the
+ * core does not have, so no test may depend on reset register contents), sets
+ * mtvec to elm_trap_vector, enables the FPU state (mstatus.FS = Initial), sets
+ * gp and sp, clears .bss and calls main().  main()'s return value is the test
+ * code: 0 passes, anything else fails.
+ *
+ * elm_trap_vector is weak: a test that defines its own global
+ * elm_trap_vector (4-byte aligned) replaces the default handler, which ends
+ * the test with code 1000 + (mcause & 0xff).
+ *
+ * elm_fail: jump here with the failure code in t5.
+ */
+#include "elm_test.h"
+
+  .section .text.init, "ax", @progbits
+  .globl _start
+_start:
+  .option push
+  .option norelax
+  li    x1, 0
+  li    x2, 0
+  li    x3, 0
+  li    x4, 0
+  li    x5, 0
+  li    x6, 0
+  li    x7, 0
+  li    x8, 0
+  li    x9, 0
+  li    x10, 0
+  li    x11, 0
+  li    x12, 0
+  li    x13, 0
+  li    x14, 0
+  li    x15, 0
+  li    x16, 0
+  li    x17, 0
+  li    x18, 0
+  li    x19, 0
+  li    x20, 0
+  li    x21, 0
+  li    x22, 0
+  li    x23, 0
+  li    x24, 0
+  li    x25, 0
+  li    x26, 0
+  li    x27, 0
+  li    x28, 0
+  li    x29, 0
+  li    x30, 0
+  li    x31, 0
+  la    t0, elm_trap_vector
+  csrw  mtvec, t0
+  li    t0, (1 << 13)          /* mstatus.FS = Initial */
+  csrs  mstatus, t0
+  la    gp, __global_pointer$
+  la    sp, __stack_top
+  .option pop
+  la    t0, __bss_start
+  la    t1, __bss_end
+1:
+  bgeu  t0, t1, 2f
+  sd    zero, 0(t0)
+  addi  t0, t0, 8
+  j     1b
+2:
+  li    t0, 0
+  li    t1, 0
+  call  main
+  mv    t5, a0
+  beqz  t5, elm_pass
+  /* fall through to elm_fail with the code in t5 */
+
+  .globl elm_fail
+elm_fail:
+  slli  t5, t5, 1
+  ori   t5, t5, 1
+  la    t6, tohost
+  sd    t5, 0(t6)
+3:
+  j     3b
+
+  .globl elm_pass
+elm_pass:
+  li    t5, 1
+  la    t6, tohost
+  sd    t5, 0(t6)
+4:
+  j     4b
+
+/* Default trap handler: any trap fails the test with 1000 + mcause[7:0]. */
+  .balign 4
+  .weak elm_trap_vector
+elm_trap_vector:
+  csrr  t5, mcause
+  andi  t5, t5, 0xff
+  addi  t5, t5, ELM_TRAP_FAIL_BASE
+  j     elm_fail
+
+/* Mailbox: layout fixed by the testbench and Spike's HTIF. */
+  .section .tohost, "aw", @progbits
+  .balign 64
+  .globl tohost
+tohost:
+  .dword 0
+  .org 0x40
+  .globl fromhost
+fromhost:
+  .dword 0
+  .org 0x80
+  .globl elm_perf_cycles
+elm_perf_cycles:
+  .dword 0
+  .globl elm_perf_instret
+elm_perf_instret:
+  .dword 0

@@ -1,0 +1,254 @@
+// tb_elm_core: top-level testbench of the Elmwood core. CfgSel 0 instantiates elm_core_app
+// (16 AXI IDs), 1 elm_core_mgmt (4 AXI IDs). Clocks: core 400 MHz (2.5 ns), reference
+// 100 MHz (10 ns); reset low for 10 core cycles. hart_id_i = 0, boot_addr_i = 0x8000_0000,
+// time_i counts reference-clock cycles. Memory: elm_axi_mem_bfm loaded from +elf_image.
+// The test ends when the program writes tohost: (code << 1) | 1 with code 0 is a pass.
+// +max_cycles=N (default 2,000,000 core cycles) fails a hung test. +reset_at=N asserts
+// reset again at core cycle N for 10 cycles, reloads the image and re-runs the program.
+// An AXI, snoop or safety protocol error, or an uncorrected/fatal fault
+// (unless +safety_allow_faults), fails the test at once. On a pass, a non-zero cycle count
+// at 0x6000_0080 (stored by perf tests) is reported with the instruction count at
+// 0x6000_0088 as "PERF <test> ...". Final line: "PASS <test>" or "FAIL <test>: reason"
+// (+test=NAME); a failure then ends the simulation with a non-zero exit status.
+module tb_elm_core #(
+    parameter int unsigned CfgSel = 0
+);
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int unsigned CfgApp = 0;
+  localparam int unsigned CfgMgmt = 1;
+  localparam int unsigned NumIds = (CfgSel == CfgMgmt) ? 4 : 16;
+  localparam int unsigned ResetCycles = 10;
+  localparam time CoreHalfPeriod = 1250ps;
+  localparam time RefHalfPeriod = 5000ps;
+  localparam logic [63:0] BootAddr = 64'h0000_0000_8000_0000;
+  localparam logic [55:0] PerfCyclesAddr = 56'h6000_0080;
+  localparam logic [55:0] PerfInstretAddr = 56'h6000_0088;
+
+  if (CfgSel > CfgMgmt) begin : gen_chk_cfgsel
+    $fatal(1, "tb_elm_core: CfgSel must be 0 (application) or 1 (management)");
+  end
+
+  // clocks and reset
+  logic clk = 1'b0;
+  logic clk_ref = 1'b0;
+  logic rst_n = 1'b0;
+  logic rst_ref_n;
+  logic [63:0] time_cnt;
+
+  // DUT interfaces
+  elm_pkg::elm_axi_req_t axi_req;
+  elm_pkg::elm_axi_rsp_t axi_rsp;
+  elm_pkg::elm_snoop_req_t snoop_req;
+  elm_pkg::elm_snoop_rsp_t snoop_rsp;
+  logic irq_m_ext, irq_s_ext, irq_m_timer, irq_s_timer, irq_m_soft, irq_s_soft;
+  logic fault_corrected, fault_corrected_ack;
+  logic fault_uncorrected, fault_uncorrected_ack;
+  logic fault_fatal, fault_fatal_ack;
+  logic safe_state_req, safe_state_gnt;
+
+  // testbench status
+  logic tohost_valid;
+  logic [63:0] tohost_data;
+  logic axi_error, snoop_error, safety_error, safety_fault;
+
+  initial forever #(CoreHalfPeriod) clk = ~clk;
+  initial forever #(RefHalfPeriod) clk_ref = ~clk_ref;
+
+  // reference-domain reset: released on a reference edge after the core reset
+  always @(posedge clk_ref or negedge rst_n) begin
+    if (!rst_n) rst_ref_n <= 1'b0;
+    else rst_ref_n <= 1'b1;
+  end
+
+  // time_i: reference-clock cycle count (mtime)
+  always @(posedge clk_ref or negedge rst_ref_n) begin
+    if (!rst_ref_n) time_cnt <= '0;
+    else time_cnt <= time_cnt + 1;
+  end
+
+  if (CfgSel == CfgMgmt) begin : gen_mgmt
+    elm_core_mgmt u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .clk_ref_i(clk_ref),
+        .hart_id_i(64'd0),
+        .boot_addr_i(BootAddr),
+        .axi_req_o(axi_req),
+        .axi_rsp_i(axi_rsp),
+        .snoop_req_i(snoop_req),
+        .snoop_rsp_o(snoop_rsp),
+        .irq_m_ext_i(irq_m_ext),
+        .irq_s_ext_i(irq_s_ext),
+        .irq_m_timer_i(irq_m_timer),
+        .irq_s_timer_i(irq_s_timer),
+        .irq_m_soft_i(irq_m_soft),
+        .irq_s_soft_i(irq_s_soft),
+        .time_i(time_cnt),
+        .fault_corrected_o(fault_corrected),
+        .fault_corrected_ack_i(fault_corrected_ack),
+        .fault_uncorrected_o(fault_uncorrected),
+        .fault_uncorrected_ack_i(fault_uncorrected_ack),
+        .fault_fatal_o(fault_fatal),
+        .fault_fatal_ack_i(fault_fatal_ack),
+        .safe_state_req_o(safe_state_req),
+        .safe_state_gnt_i(safe_state_gnt)
+    );
+  end else begin : gen_app
+    elm_core_app u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .clk_ref_i(clk_ref),
+        .hart_id_i(64'd0),
+        .boot_addr_i(BootAddr),
+        .axi_req_o(axi_req),
+        .axi_rsp_i(axi_rsp),
+        .snoop_req_i(snoop_req),
+        .snoop_rsp_o(snoop_rsp),
+        .irq_m_ext_i(irq_m_ext),
+        .irq_s_ext_i(irq_s_ext),
+        .irq_m_timer_i(irq_m_timer),
+        .irq_s_timer_i(irq_s_timer),
+        .irq_m_soft_i(irq_m_soft),
+        .irq_s_soft_i(irq_s_soft),
+        .time_i(time_cnt),
+        .fault_corrected_o(fault_corrected),
+        .fault_corrected_ack_i(fault_corrected_ack),
+        .fault_uncorrected_o(fault_uncorrected),
+        .fault_uncorrected_ack_i(fault_uncorrected_ack),
+        .fault_fatal_o(fault_fatal),
+        .fault_fatal_ack_i(fault_fatal_ack),
+        .safe_state_req_o(safe_state_req),
+        .safe_state_gnt_i(safe_state_gnt)
+    );
+  end
+
+  elm_axi_mem_bfm #(
+      .axi_req_t(elm_pkg::elm_axi_req_t),
+      .axi_rsp_t(elm_pkg::elm_axi_rsp_t),
+      .NumIds(NumIds)
+  ) u_axi (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_i(axi_req),
+      .rsp_o(axi_rsp),
+      .tohost_valid_o(tohost_valid),
+      .tohost_data_o(tohost_data),
+      .error_o(axi_error)
+  );
+
+  elm_snoop_bfm #(
+      .snoop_req_t(elm_pkg::elm_snoop_req_t),
+      .snoop_rsp_t(elm_pkg::elm_snoop_rsp_t)
+  ) u_snoop (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_o(snoop_req),
+      .rsp_i(snoop_rsp),
+      .error_o(snoop_error)
+  );
+
+  elm_irq_bfm u_irq (
+      .clk_i(clk_ref),
+      .rst_ni(rst_ref_n),
+      .irq_m_ext_o(irq_m_ext),
+      .irq_s_ext_o(irq_s_ext),
+      .irq_m_timer_o(irq_m_timer),
+      .irq_s_timer_o(irq_s_timer),
+      .irq_m_soft_o(irq_m_soft),
+      .irq_s_soft_o(irq_s_soft)
+  );
+
+  elm_safety_bfm u_safety (
+      .clk_i(clk_ref),
+      .rst_ni(rst_ref_n),
+      .fault_corrected_i(fault_corrected),
+      .fault_corrected_ack_o(fault_corrected_ack),
+      .fault_uncorrected_i(fault_uncorrected),
+      .fault_uncorrected_ack_o(fault_uncorrected_ack),
+      .fault_fatal_i(fault_fatal),
+      .fault_fatal_ack_o(fault_fatal_ack),
+      .safe_state_req_i(safe_state_req),
+      .safe_state_gnt_o(safe_state_gnt),
+      .error_o(safety_error),
+      .fault_o(safety_fault)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test control
+  // ---------------------------------------------------------------------------
+  string test_name;
+  string image;
+  longint max_cycles;
+  longint reset_at;
+  longint cycles;
+  bit allow_faults;
+  bit reset_done;
+
+  task automatic finish(input bit pass, input string why);
+    if (pass) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", test_name, why);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  task automatic report_perf();
+    automatic logic [63:0] cyc = u_axi.peek64(PerfCyclesAddr);
+    automatic logic [63:0] ins = u_axi.peek64(PerfInstretAddr);
+    if (cyc != 0) begin
+      $display("PERF %s: mcycle %0d minstret %0d IPC %0.3f (kernel, as measured by the program)",
+               test_name, cyc, ins, real'(ins) / real'(cyc));
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tb_elm_core";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    allow_faults = $test$plusargs("safety_allow_faults");
+    if (!$value$plusargs("elf_image=%s", image)) begin
+      #1ps finish(0, "no +elf_image=FILE given");
+    end
+    reset_done = 1'b0;
+    apply_reset();
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (tohost_valid) begin
+        if (!tohost_data[0]) finish(0, $sformatf("tohost 0x%h is not an exit code", tohost_data));
+        else if (tohost_data[63:1] != 0) begin
+          finish(0, $sformatf("program reports failure code %0d", tohost_data[63:1]));
+        end else begin
+          report_perf();
+          finish(1, "");
+        end
+      end
+      if (axi_error) finish(0, "AXI protocol error (see ERROR lines above)");
+      if (snoop_error) finish(0, "snoop protocol error (see ERROR lines above)");
+      if (safety_error) finish(0, "safety handshake error (see ERROR lines above)");
+      if (safety_fault && !allow_faults) finish(0, "uncorrected or fatal fault reported");
+      if (cycles >= max_cycles) begin
+        finish(0, $sformatf("watchdog: no tohost write after %0d core cycles", max_cycles));
+      end
+      if (!reset_done && reset_at > 0 && cycles == reset_at) begin
+        reset_done = 1'b1;
+        $display("INFO reset under traffic at core cycle %0d: re-running the program", cycles);
+        rst_n <= 1'b0;
+        repeat (ResetCycles) @(posedge clk);
+        if (u_axi.load_image(image) < 0) finish(0, "cannot reload the image");
+        rst_n <= 1'b1;
+      end
+    end
+  end
+
+endmodule
