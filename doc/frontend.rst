@@ -1,0 +1,202 @@
+Front end
+=========
+
+The front end (``rtl/frontend``, top ``elm_frontend``) fetches 16-byte packets from the
+L1 instruction cache, predicts the path with a BTB, a gshare direction predictor and a return
+stack, keeps the fall-through packets of predicted-taken branches in a resume buffer, queues the
+packets and presents up to ``Cfg.DecodeWidth`` realigned instructions to decode (D0). Its ports
+and the timing contracts with the I-cache, decode, rename and ALU0 are those of the unit
+interfaces chapter.
+
+Modules
+-------
+
+================== ============================================================================
+Module             Function
+================== ============================================================================
+elm_frontend       top: kill conditions, checkpoint state and restore, F1 prediction select,
+                   request bookkeeping, F2/F3 register, F3 state, wiring
+elm_fetch_pc       F0 next-PC select and the I-cache request handshake
+elm_btb            branch target buffer with its training pipeline
+elm_gshare         gshare counters with their training pipeline and reset sweep
+elm_ras            speculative return stack with one-cycle restore
+elm_predecode_f3   F3 scan, target check, history and stack updates, RVC expansion per parcel
+elm_rvc_expand     expansion of one RV64C instruction
+elm_resume_buf     resume-buffer entries, their binding to checkpoints and checkpoint order
+elm_fetch_queue    packet queue read by D0
+elm_realign        D0 realigner
+elm_fe_pkg         local types (packet, request bookkeeping, scan result, resume entry)
+================== ============================================================================
+
+Structures and sizes
+--------------------
+
+============================== ================================ ================================
+Structure                      Application                      Management
+============================== ================================ ================================
+gshare                         4096 counters, 512 rows x 16 b,  1024 counters, 128 rows x 16 b,
+                               two copies (``elm_ram_1r1w``)    two copies (``elm_ram_1r1w``)
+BTB                            512 entries, 4 ways x 128 sets   128 entries, 4 ways x 32 sets
+BTB entry (RAM per way)        tag 29 b, end parcel 3 b, class  tag 31 b, end parcel, class,
+                               3 b, target 39 b; key copy       target; key copy 34 b
+                               32 b; valid bits in flops
+Return stack                   16 x 40 b flops                  8 x 40 b flops
+Checkpoint state               8 x ``elm_fe_state_t``           4 x ``elm_fe_state_t``
+Resume buffer                  4 entries (one packet each)      2 entries
+Fetch queue                    8 packets (flops)                4 packets (flops)
+Request bookkeeping FIFO       8 entries                        4 entries
+============================== ================================ ================================
+
+The BTB replacement is round robin per set (invalid ways first). Arrays over 4,096 bits map to
+macros through ``elm_ram_1r1w``; smaller ones stay flops in the same wrapper.
+
+Pipeline
+--------
+
+F0
+  ``elm_fetch_pc`` selects the request address: commit flush (``flush_i.pc``), then execute
+  mispredict (``br_update_i.target``, or the restart address behind a resume-buffer packet), both
+  combinational in the cycle they arrive; then the registered F3 correction; then the register,
+  which holds the sequential packet or the F1 target. The request (aligned packet address) is
+  issued when the fetch queue has room for one more packet counting every packet in flight,
+  ``fetch_stop_i`` is low, the gshare reset sweep is done and fetch is not halted after a fault.
+  The same address indexes the BTB ways and the gshare row; the row index is the packet address
+  bits [4 +: RowW] xor the 12-bit history folded to RowW bits. After a mispredict the index uses
+  the restored history of the same cycle.
+F1
+  BTB hit per way (valid, tag, end parcel at or after the first fetched parcel), direction from
+  the gshare row for conditional branches, jumps always taken. The taken hit with the lowest end
+  parcel wins; a return takes the current return-stack top as target. A taken prediction writes
+  the F0 register (one bubble). The request accepted in that cycle is the sequential packet: it
+  becomes a resume-buffer bubble (an entry is allocated when the winner is a conditional branch
+  whose last parcel is parcel 7, so its fall-through starts that packet, and an entry is free),
+  or is discarded. The request bookkeeping (address, lookup history, prediction, gshare
+  directions, resume-buffer index) is pushed into a FIFO in request order.
+F2
+  The I-cache response (in order) pops the bookkeeping FIFO into the F3 register. A response in
+  a cycle with ``ic_flush_o`` high belongs to a flushed request and is ignored.
+F3
+  ``elm_predecode_f3`` finds the instruction starts (from the first fetched parcel, or parcel 1
+  when a 32-bit instruction straddles in from the previous packet; that instruction is
+  predecoded again from the saved last parcel), takes the class of each from the I-cache
+  predecode bits, and finds the first taken instruction: a jump, call or return, a conditional
+  branch its gshare counter predicts taken, or an indirect jump the BTB predicted. Its target is
+  pc + immediate (one adder per parcel), the return-stack top, or the BTB target. When this
+  differs from the F1 prediction (missing, other parcel, other target, or a prediction of an
+  instruction that is not there) F3 registers a redirect and a BTB training write; the next
+  cycle F0 fetches the corrected address with ``ic_flush_o``. The packet, cut after the taken
+  instruction, goes into the fetch queue with the front-end state at packet entry; the global
+  history shifts in one bit per conditional branch of the packet (1 for a taken one); the first
+  call pushes its return address, the first return pops. Every parcel is RVC-expanded here in
+  parallel, so D0 only selects. A bubble packet is scanned the same way without predictions and
+  its result written into its resume-buffer entry instead.
+D0
+  ``elm_realign`` treats the two oldest packets as a window of 16 parcels from the parcel
+  pointer and selects up to ``DecodeWidth`` instruction starts with a prefix count; a 32-bit
+  instruction in parcel 7 waits for the next packet; a group never passes a packet that ends
+  taken. Prediction, resume-buffer, front-end state and fault fields come from the packet holding
+  the instruction's last parcel. Packets without remaining starts are popped (0 to 2 per cycle).
+
+Prediction positions
+--------------------
+
+Every prediction is attached to the parcel holding the last half of the instruction: the BTB
+offset, the gshare counter within the row, the F1 ``pred_end`` and the fetch-queue
+``taken_end``. A 32-bit instruction that straddles two packets is therefore predicted with the
+second packet and processed in that packet's F3. Training uses the same rule (address
+``pc + 2`` for a 32-bit instruction).
+
+Global history and checkpoint state
+-----------------------------------
+
+The speculative history register is updated in F3. The lookup of a packet uses the value of
+the register at its F0 (older packets still in F1 to F3 are not in it), and that value travels
+with the packet. ``fe_state.ghist`` of every instruction is its packet's lookup history, so the
+training index at resolution is exactly the lookup index. ``fe_state.ras_ptr`` and
+``ras_top`` are the stack state at packet entry (before the packet's push or pop). Rename
+echoes the state on ``ckpt_take_i``; the front end keeps one copy per checkpoint. On a
+mispredict of checkpoint c, in the same cycle: the history becomes the saved history shifted by
+the actual direction (conditional branches), the stack pointer and its top entry are restored
+and the resolved instruction's own push (indirect call) or pop (return) is applied again.
+Because the saved history is the packet's lookup history, a restore drops the conditional
+branches of the packets that were in F1 to F3 when the branch's packet was looked up; the
+history after a mispredict is a deterministic function of the path, but not the full one.
+
+Training
+--------
+
+gshare: every resolved conditional branch, read-modify-write (T0 reads the second copy of the
+array, T1 writes both copies; forwarding of the row written in the previous cycle). BTB: taken
+conditional branches and mispredicted jumps at resolution; otherwise the F3 corrections of
+direct jumps, direct branches and returns (resolution has priority in the same cycle, an F3
+training of that cycle is dropped). T0 reads the key copy, T1 writes the way that already holds
+the instruction, else an invalid way, else the round-robin way.
+
+Resume buffer
+-------------
+
+An entry is allocated in F1 with the redirect and the bubble request accepted in the same cycle;
+it is filled in F3 with the scanned bubble packet; it is marked when its branch leaves F3 with
+``rb_valid``/``rb_idx``, and bound to the branch's checkpoint by ``ckpt_take_i``. On
+``br_update_i`` of that checkpoint with mispredict, not taken, class conditional branch, and the
+entry filled: the packet enters the fetch queue in that cycle (with the restored front-end
+state, its conditional branches predicted not taken, a return in it predicted to the restored
+stack top), the history and stack are updated for the packet, and F0 requests the packet after
+it (or the target of a jump in it). Freed on any other resolution of the checkpoint, on a
+mispredict when unbound or when its checkpoint is killed (the front end keeps the checkpoint
+order from ``ckpt_take_i``: per checkpoint the checkpoints live at its take), on a flush, and
+the cycle after an F3 correction when its branch had not left F3. An entry whose bubble is
+still in flight is reused only after the response or an ``ic_flush_o``.
+
+Latency
+-------
+
+Measured in the smoke test, from the cycle ``br_update_i`` is valid with a mispredict to the
+cycle the first correct-path instruction is at ``dec_valid_o`` (I-cache hit, decode ready):
+4 cycles without a resume-buffer hit (F0 +0, F1 +1, F2 +2, F3 +3, D0 +4), 1 cycle with a hit.
+Relative to branch resolution at the end of E1 this is D0 at +5 and +2, so rename at +6 and +3.
+An F1 taken prediction costs one bubble, an F3 correction three cycles.
+
+Hazards and kill rules
+----------------------
+
+* Flush or mispredict (``kill_all``): the fetch queue, D0, F1 to F3, the bookkeeping FIFO and
+  the requests in flight (``ic_flush_o``) are dropped; the request of the same cycle is the first
+  of the new path and is not dropped by the I-cache (assumed I-cache behaviour); ``dec_valid_o``
+  is low in that cycle. A flush wins over a mispredict. A ``ckpt_take_i`` in that cycle is
+  ignored (its branch is killed).
+* F3 correction: the cycle after, F1 to F3 and the requests in flight are dropped, the fetch
+  queue is kept.
+* The request is held stable until accepted. An F1 redirect that meets an unaccepted request
+  waits; the request, once accepted, is discarded.
+* F3 never stalls: every accepted request has a fetch-queue slot reserved until it leaves F3.
+* A fetch fault gives one instruction at the first parcel with ``fault`` (or ``fault_hi`` on
+  the instruction straddling into the faulting packet), ``instr`` zero; fetch then halts until a
+  flush or mispredict.
+* Illegal or reserved RVC encodings expand to an all-zero ``instr`` (``raw`` kept), so decode's
+  illegal-instruction check fires.
+* After reset the gshare rows are written weakly not-taken, one row per cycle (512 cycles in
+  Application, 128 in Management) before the first request.
+
+Assertions
+----------
+
+I-cache request held with a stable address until accepted (``elm_fetch_pc``); packet-aligned
+requests; a response only with an outstanding request and in request order; packets in flight
+plus queued never above the fetch-queue size; fetch-queue no overflow and no underflow;
+one-hot F1 way select and D0 slot selects; D0 slots contiguous and stable while waiting;
+resume-buffer: at most one entry per checkpoint, binding only of an owned and unbound entry,
+allocation only of a free entry, one match per resolving checkpoint; one BTB entry per
+instruction; no F1 redirect while another waits; no gshare training during the reset sweep.
+
+Not yet built / known limits
+----------------------------
+
+* Indirect jumps without a BTB entry are not predicted (they mispredict at execute). Only the
+  first call or return of a packet updates the return stack.
+* A BTB entry that F3 finds wrong is not invalidated (it is only overwritten by training).
+* Conditional branches in a resumed packet are predicted not taken.
+* The history is not repaired for packets in flight at lookup time (see above).
+* The I-cache way predictor, ITLB and next-line prefetch are the I-cache's.
+* A D0 group spans at most two packets.
+* No committed unit testbench; a local smoke test only (see the verification plan).

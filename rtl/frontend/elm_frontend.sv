@@ -1,0 +1,636 @@
+// elm_frontend: fetch and prediction (F0 to F3) and the D0 realigner of the Elmwood core.
+// F0 selects the next fetch address (commit flush > execute mispredict > F3 correction > F1
+// prediction > sequential), requests one 16-byte packet from the I-cache and indexes the BTB
+// and the gshare rows. F1 takes the BTB hits and gshare directions; a predicted-taken
+// instruction redirects F0 (one bubble; the bubble packet is kept in the resume buffer when
+// it holds the branch's fall-through). F2 receives the I-cache response (in order). F3 scans
+// the packet, updates the global history and the return stack, checks direct targets
+// (redirecting F0 on a miss or a wrong target) and writes the fetch queue. D0 presents up to
+// Cfg.DecodeWidth realigned instructions.
+// Latency: a mispredict on br_update_i restarts F0 in the same cycle; its first instruction is
+// at dec_valid_o 4 cycles later on an I-cache hit, 1 cycle later on a resume-buffer hit.
+// Handshakes: ic_req valid/ready (request held until accepted unless ic_flush_o); responses
+// in order, two or more cycles after the request, dropped in an ic_flush_o cycle; the decode
+// group is taken whole when dec_ready_i is high. Requests are issued only with room in the
+// fetch queue for every packet in flight, so F3 never stalls.
+module elm_frontend
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_fe_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic            [                 63:0] boot_addr_i,      // first fetch after reset
+    // I-cache fetch port (F0 request, F2 response, in order)
+    output logic                                    ic_req_valid_o,
+    output elm_ic_req_t                             ic_req_o,
+    input  logic                                    ic_req_ready_i,
+    output logic                                    ic_flush_o,       // drop fetches in flight
+    input  logic                                    ic_rsp_valid_i,
+    input  elm_ic_rsp_t                             ic_rsp_i,
+    // Decode (D0): contiguous valid slots from 0, the whole group taken when dec_ready_i
+    output logic            [Cfg.DecodeWidth-1:0]   dec_valid_o,
+    output elm_fetch_instr_t [Cfg.DecodeWidth-1:0]  dec_instr_o,
+    input  logic                                    dec_ready_i,
+    // Rename: front-end state of each checkpoint taken
+    input  elm_ckpt_take_t                          ckpt_take_i,
+    // Branch resolution (ALU0, registered) and commit flush
+    input  elm_br_update_t                          br_update_i,
+    input  elm_flush_t                              flush_i,
+    // Fetch stop (WFI sleep, safe state): no new requests while high
+    input  logic                                    fetch_stop_i
+);
+
+  localparam int unsigned FqEntries = Cfg.FetchQueueEntries;
+  localparam int unsigned FqCntW = $clog2(FqEntries + 1);
+  localparam int unsigned Ckpts = Cfg.Checkpoints;
+  localparam int unsigned Ways = Cfg.BtbWays;
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_frontend: configuration does not fit the shared struct widths");
+  end
+  if (Cfg.DecodeWidth > FetchParcels) begin : gen_chk_width
+    $fatal(1, "elm_frontend: DecodeWidth must not exceed the parcels of a packet");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Kill conditions of this cycle
+  // ---------------------------------------------------------------------------------------------
+  logic    br_mispredict;  // execute mispredict (not overridden by a flush)
+  logic    kill_all;       // flush or mispredict: everything in the front end is dropped
+  logic    f3_redir_q;     // F3 correction registered: F1 to F3 are dropped
+  elm_pc_t f3_redir_pc_q;
+  logic    kill_fe;        // F1 to F3 and the requests in flight are dropped
+
+  assign br_mispredict = br_update_i.valid && br_update_i.mispredict && !flush_i.valid;
+  assign kill_all      = flush_i.valid || br_mispredict;
+  assign kill_fe       = kill_all || f3_redir_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checkpointed front-end state and restore
+  // ---------------------------------------------------------------------------------------------
+  elm_fe_state_t [Ckpts-1:0] ckpt_state_q;
+  elm_fe_state_t             saved;   // state of the resolving checkpoint
+  logic                      rb_hit;
+  elm_rb_data_t              rb_hit_data;
+
+  always_ff @(posedge clk_i) begin
+    if (ckpt_take_i.valid && !kill_all) begin
+      ckpt_state_q[ckpt_take_i.ckpt[$clog2(Ckpts)-1:0]] <= ckpt_take_i.fe_state;
+    end
+  end
+
+  assign saved = ckpt_state_q[br_update_i.ckpt[$clog2(Ckpts)-1:0]];
+
+  // History after the resolved branch (and after the resumed packet on a resume-buffer hit)
+  logic [GhistW-1:0] ghist_restored;
+  logic [GhistW-1:0] ghist_resumed;
+
+  assign ghist_restored = (br_update_i.cf == CfBranch) ? {saved.ghist[GhistW-2:0],
+                                                          br_update_i.taken} : saved.ghist;
+  assign ghist_resumed  = rb_hit ? (ghist_restored << rb_hit_data.n_br) : ghist_restored;
+
+  // Return-stack operation of the resolved instruction (or of the resumed packet)
+  elm_ras_op_e restore_op;
+  elm_pc_t     restore_push_addr;
+
+  always_comb begin
+    restore_op        = RasNone;
+    restore_push_addr = br_update_i.pc + (br_update_i.is_rvc ? PcW'(2) : PcW'(4));
+    if ((br_update_i.cf == CfCall) || (br_update_i.cf == CfCallInd)) begin
+      restore_op = RasPush;
+    end else if (br_update_i.cf == CfRet) begin
+      restore_op = RasPop;
+    end else if (rb_hit) begin
+      restore_op        = rb_hit_data.ras_op;
+      restore_push_addr = rb_hit_data.ras_push_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Speculative history, F3 carry state, fetch halt after a fault
+  // ---------------------------------------------------------------------------------------------
+  logic [GhistW-1:0]  ghist_q;
+  logic [GhistW-1:0]  lookup_ghist;
+  logic               straddle_q;     // the last queued packet ends with a split 32-bit instr
+  logic [ParcelW-1:0] last_parcel_q;
+  logic               halt_q;         // a faulting packet was queued: fetch waits for a flush
+
+  assign lookup_ghist = flush_i.valid ? '0 : (br_mispredict ? ghist_resumed : ghist_q);
+
+  // ---------------------------------------------------------------------------------------------
+  // F0: next-PC select and request
+  // ---------------------------------------------------------------------------------------------
+  logic            f1_redirect;
+  elm_pc_t         f1_target;
+  logic            room;
+  logic            gshare_init;
+  logic            fire;
+  elm_pc_t         fire_pc;
+  logic            fire_bubble;
+  logic            fire_drop;
+  elm_pc_t         req_addr;
+  elm_pc_t         br_restart_pc;
+  logic [FqCntW-1:0] fq_count;
+  logic [FqCntW-1:0] inflight_q;  // accepted requests not yet through F3
+
+  always_comb begin
+    if (rb_hit) begin
+      br_restart_pc = rb_hit_data.taken_is_ret ? saved.ras_top : rb_hit_data.next_pc;
+    end else begin
+      br_restart_pc = br_update_i.target;
+    end
+  end
+
+  // Room: after a flush or mispredict only the resumed packet can be queued; after an F3
+  // correction nothing is in flight any more.
+  always_comb begin
+    if (kill_all) begin
+      room = 1'b1;
+    end else if (f3_redir_q) begin
+      room = (fq_count < FqCntW'(FqEntries));
+    end else begin
+      room = ((fq_count + inflight_q) < FqCntW'(FqEntries));
+    end
+  end
+
+  elm_fetch_pc u_fetch_pc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .boot_pc_i     (boot_addr_i[PcW-1:0]),
+      .flush_i       (flush_i.valid),
+      .flush_pc_i    (flush_i.pc),
+      .br_i          (br_mispredict),
+      .br_pc_i       (br_restart_pc),
+      .f3_i          (f3_redir_q),
+      .f3_pc_i       (f3_redir_pc_q),
+      .f1_i          (f1_redirect),
+      .f1_pc_i       (f1_target),
+      .room_i        (room),
+      .stop_i        (fetch_stop_i || gshare_init || (halt_q && !kill_all)),
+      .ic_req_valid_o(ic_req_valid_o),
+      .ic_req_addr_o (req_addr),
+      .ic_req_ready_i(ic_req_ready_i),
+      .ic_flush_o    (ic_flush_o),
+      .fire_o        (fire),
+      .fire_pc_o     (fire_pc),
+      .fire_bubble_o (fire_bubble),
+      .fire_drop_o   (fire_drop)
+  );
+
+  assign ic_req_o.vaddr = req_addr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Predictors (indexed in F0, read in F1)
+  // ---------------------------------------------------------------------------------------------
+  logic [FetchParcels-1:0]    f1_ctr_taken;
+  logic [Ways-1:0]            btb_hit;
+  elm_parcel_idx_t [Ways-1:0] btb_offset;
+  elm_cf_e [Ways-1:0]         btb_cf;
+  elm_pc_t [Ways-1:0]         btb_target;
+  logic                       gs_train;
+  elm_pc_t                    br_end_pc;  // address of the resolved instruction's last parcel
+  logic                       btb_train;
+  elm_pc_t                    btb_train_pc;
+  elm_cf_e                    btb_train_cf;
+  elm_pc_t                    btb_train_target;
+  elm_f3_scan_t               scan;
+  logic                       f3_go;       // F3 packet processed this cycle
+  logic                       f3_predict;  // ... as a normal packet
+
+  assign br_end_pc = br_update_i.pc + (br_update_i.is_rvc ? PcW'(0) : PcW'(2));
+  assign gs_train  = br_update_i.valid && !flush_i.valid && (br_update_i.cf == CfBranch);
+
+  // BTB training: taken branches and mispredicted jumps at resolution, else F3 corrections.
+  always_comb begin
+    btb_train        = 1'b0;
+    btb_train_pc     = br_end_pc;
+    btb_train_cf     = br_update_i.cf;
+    btb_train_target = br_update_i.target;
+    if (br_update_i.valid && !flush_i.valid && br_update_i.taken &&
+        (br_update_i.cf != CfNone) && ((br_update_i.cf == CfBranch) || br_update_i.mispredict))
+    begin
+      btb_train = 1'b1;
+    end else if (f3_predict && scan.train_valid) begin
+      btb_train        = 1'b1;
+      btb_train_pc     = scan.train_pc;
+      btb_train_cf     = scan.train_cf;
+      btb_train_target = scan.train_target;
+    end
+  end
+
+  elm_gshare #(
+      .Cfg(Cfg)
+  ) u_gshare (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_busy_o   (gshare_init),
+      .lookup_valid_i(fire),
+      .lookup_pc_i   (fire_pc),
+      .lookup_ghist_i(lookup_ghist),
+      .ctr_taken_o   (f1_ctr_taken),
+      .train_valid_i (gs_train),
+      .train_pc_i    (br_end_pc),
+      .train_ghist_i (saved.ghist),
+      .train_taken_i (br_update_i.taken)
+  );
+
+  elm_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_valid_i(fire),
+      .lookup_pc_i   (fire_pc),
+      .hit_o         (btb_hit),
+      .offset_o      (btb_offset),
+      .cf_o          (btb_cf),
+      .target_o      (btb_target),
+      .train_valid_i (btb_train),
+      .train_pc_i    (btb_train_pc),
+      .train_cf_i    (btb_train_cf),
+      .train_target_i(btb_train_target)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // F1: prediction of the packet requested in the previous cycle
+  // ---------------------------------------------------------------------------------------------
+  logic              f1_valid_q;
+  elm_pc_t           f1_pc_q;
+  elm_fe_kind_e      f1_kind_q;
+  logic [GhistW-1:0] f1_ghist_q;
+  logic [RbIdxW-1:0] f1_rb_idx_q;   // entry to fill (bubble)
+  elm_pc_t           ras_top;
+  logic [RasPtrW-1:0] ras_ptr;
+  logic              rb_alloc_ok;
+  logic [RbIdxW-1:0] rb_alloc_idx;
+  logic              rb_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      f1_pc_q     <= fire_pc;
+      f1_kind_q   <= fire_bubble ? (rb_alloc ? KindBubble : KindDrop) :
+                     (fire_drop ? KindDrop : KindPredict);
+      f1_ghist_q  <= lookup_ghist;
+      f1_rb_idx_q <= rb_alloc_idx;
+    end
+  end
+
+  // Taken hits at or after the first fetched parcel; the lowest offset wins.
+  logic [Ways-1:0] f1_way_taken;
+  logic [Ways-1:0] f1_way_sel;
+  logic            f1_taken;
+  elm_parcel_idx_t f1_end;
+  elm_cf_e         f1_cf;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      f1_way_taken[w] = btb_hit[w] && (btb_offset[w] >= f1_pc_q[3:1]) &&
+          (btb_cf[w] != CfNone) &&
+          ((btb_cf[w] != CfBranch) || f1_ctr_taken[btb_offset[w]]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      f1_way_sel[w] = f1_way_taken[w];
+      for (int unsigned v = 0; v < Ways; v++) begin
+        if (f1_way_taken[v] && ((btb_offset[v] < btb_offset[w]) ||
+                                ((btb_offset[v] == btb_offset[w]) && (v < w)))) begin
+          f1_way_sel[w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    f1_taken  = 1'b0;
+    f1_end    = '0;
+    f1_cf     = CfNone;
+    f1_target = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (f1_way_sel[w]) begin
+        f1_taken  = 1'b1;
+        f1_end    = btb_offset[w];
+        f1_cf     = btb_cf[w];
+        f1_target = (btb_cf[w] == CfRet) ? ras_top : btb_target[w];
+      end
+    end
+  end
+
+  logic f1_predict;
+
+  assign f1_predict  = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
+  assign f1_redirect = f1_predict && f1_taken;
+  // A resume-buffer entry for a taken conditional branch whose fall-through starts the next
+  // packet, when the fall-through request is accepted in this cycle.
+  assign rb_alloc    = f1_redirect && (f1_cf == CfBranch) &&
+      (f1_end == elm_parcel_idx_t'(FetchParcels - 1)) && fire_bubble && rb_alloc_ok;
+
+  // Bookkeeping of requests in flight (pushed in F1, popped by the response in F2)
+  elm_fe_meta_t f1_meta;
+  elm_fe_meta_t f2_meta;
+  logic         f2_meta_valid;
+  logic         rsp_take;
+
+  always_comb begin
+    f1_meta             = '0;
+    f1_meta.pc          = f1_pc_q;
+    f1_meta.kind        = f1_kind_q;
+    f1_meta.ghist       = f1_ghist_q;
+    f1_meta.ctr_taken   = f1_ctr_taken;
+    f1_meta.pred_taken  = f1_redirect;
+    f1_meta.pred_end    = f1_end;
+    f1_meta.pred_target = f1_target;
+    if (f1_kind_q == KindBubble) begin
+      f1_meta.rb_valid = 1'b1;
+      f1_meta.rb_idx   = f1_rb_idx_q;
+    end else begin
+      f1_meta.rb_valid = rb_alloc;
+      f1_meta.rb_idx   = rb_alloc_idx;
+    end
+  end
+
+  assign rsp_take = ic_rsp_valid_i && !ic_flush_o;
+
+  // The bookkeeping FIFO never fills: it has one entry per packet of fetch-queue room.
+  logic                               inflight_ready;
+  logic [$clog2(FqEntries+1)-1:0]     inflight_count;
+
+  elm_fifo #(
+      .T          (elm_fe_meta_t),
+      .Depth      (FqEntries),
+      .FallThrough(1'b0)
+  ) u_inflight_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (kill_fe),
+      .in_valid_i (f1_valid_q && !kill_fe),
+      .in_ready_o (inflight_ready),
+      .in_data_i  (f1_meta),
+      .out_valid_o(f2_meta_valid),
+      .out_ready_i(rsp_take),
+      .out_data_o (f2_meta),
+      .count_o    (inflight_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // F2 -> F3 register
+  // ---------------------------------------------------------------------------------------------
+  logic         f3_valid_q;
+  elm_ic_rsp_t  f3_rsp_q;
+  elm_fe_meta_t f3_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_valid_q <= 1'b0;
+    end else begin
+      f3_valid_q <= rsp_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) begin
+      f3_rsp_q  <= ic_rsp_i;
+      f3_meta_q <= f2_meta;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // F3: scan, history and return-stack update, direct-target check, fetch-queue write
+  // ---------------------------------------------------------------------------------------------
+  logic f3_bubble;
+
+  assign f3_go      = f3_valid_q && !kill_fe;
+  assign f3_bubble  = (f3_meta_q.kind == KindBubble);
+  assign f3_predict = f3_go && (f3_meta_q.kind == KindPredict) && !halt_q;
+
+  elm_predecode_f3 u_predecode_f3 (
+      .bubble_i     (f3_bubble),
+      .pc_i         (f3_bubble ? {f3_meta_q.pc[PcW-1:4], 4'b0000} : f3_meta_q.pc),
+      .parcel_i     (f3_rsp_q.data),
+      .pdc_i        (f3_rsp_q.pdc),
+      .fault_i      (f3_rsp_q.fault),
+      .cause_i      (f3_rsp_q.cause),
+      .straddle_i   (straddle_q && !f3_bubble),
+      .last_parcel_i(last_parcel_q),
+      .pred_taken_i (f3_meta_q.pred_taken),
+      .pred_end_i   (f3_meta_q.pred_end),
+      .pred_target_i(f3_meta_q.pred_target),
+      .ctr_taken_i  (f3_meta_q.ctr_taken),
+      .ras_top_i    (ras_top),
+      .scan_o       (scan)
+  );
+
+  elm_fe_packet_t f3_pkt;
+  logic           f3_rb_keep;  // the taken branch keeps its resume-buffer entry
+
+  assign f3_rb_keep = f3_meta_q.rb_valid && !scan.redirect;
+
+  always_comb begin
+    f3_pkt                  = scan.pkt;
+    f3_pkt.rb_valid         = f3_rb_keep;
+    f3_pkt.rb_idx           = f3_meta_q.rb_idx;
+    f3_pkt.fe_state.ghist   = f3_meta_q.ghist;
+    f3_pkt.fe_state.ras_ptr = ras_ptr;
+    f3_pkt.fe_state.ras_top = ras_top;
+  end
+
+  // Resume-buffer content of a bubble packet
+  elm_rb_data_t rb_fill_data;
+
+  always_comb begin
+    rb_fill_data               = '0;
+    rb_fill_data.pkt           = scan.pkt;
+    rb_fill_data.taken_is_ret  = scan.taken_is_ret;
+    rb_fill_data.next_pc       = scan.next_pc;
+    rb_fill_data.n_br          = scan.n_br;
+    rb_fill_data.ras_op        = scan.ras_op;
+    rb_fill_data.ras_push_addr = scan.ras_push_addr;
+    rb_fill_data.straddle      = scan.straddle;
+    rb_fill_data.last_parcel   = scan.last_parcel;
+  end
+
+  // Packet of a resume-buffer hit: front-end state after the restore
+  elm_fe_packet_t rb_pkt;
+
+  always_comb begin
+    rb_pkt                  = rb_hit_data.pkt;
+    rb_pkt.rb_valid         = 1'b0;
+    rb_pkt.rb_idx           = '0;
+    rb_pkt.fe_state.ghist   = ghist_restored;
+    rb_pkt.fe_state.ras_ptr = saved.ras_ptr;
+    rb_pkt.fe_state.ras_top = saved.ras_top;
+    if (rb_hit_data.taken_is_ret) begin
+      rb_pkt.pred_target = saved.ras_top;
+    end
+  end
+
+  // F3 state registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghist_q       <= '0;
+      straddle_q    <= 1'b0;
+      halt_q        <= 1'b0;
+      f3_redir_q    <= 1'b0;
+    end else begin
+      f3_redir_q <= f3_predict && scan.redirect;
+      if (flush_i.valid) begin
+        ghist_q    <= '0;
+        straddle_q <= 1'b0;
+        halt_q     <= 1'b0;
+      end else if (br_mispredict) begin
+        ghist_q    <= ghist_resumed;
+        straddle_q <= rb_hit && rb_hit_data.straddle;
+        halt_q     <= rb_hit && rb_hit_data.pkt.fault;
+      end else if (f3_predict) begin
+        ghist_q    <= (ghist_q << scan.n_br) | GhistW'(scan.taken_is_br);
+        straddle_q <= scan.straddle;
+        halt_q     <= scan.pkt.fault;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f3_predict && scan.redirect) begin
+      f3_redir_pc_q <= scan.redirect_pc;
+    end
+    if (br_mispredict && rb_hit) begin
+      last_parcel_q <= rb_hit_data.last_parcel;
+    end else if (f3_predict) begin
+      last_parcel_q <= scan.last_parcel;
+    end
+  end
+
+  // In-flight count: +1 per accepted request, -1 per packet through F3 (any kind)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else if (kill_fe) begin
+      inflight_q <= FqCntW'(fire);
+    end else begin
+      inflight_q <= inflight_q + FqCntW'(fire) - FqCntW'(f3_go);
+    end
+  end
+
+  elm_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .top_o              (ras_top),
+      .ptr_o              (ras_ptr),
+      .op_i               (f3_predict ? scan.ras_op : RasNone),
+      .push_addr_i        (scan.ras_push_addr),
+      .restore_i          (br_mispredict),
+      .restore_ptr_i      (saved.ras_ptr),
+      .restore_top_i      (saved.ras_top),
+      .restore_op_i       (restore_op),
+      .restore_push_addr_i(restore_push_addr)
+  );
+
+  elm_resume_buf #(
+      .Cfg(Cfg)
+  ) u_resume_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_ok_o (rb_alloc_ok),
+      .alloc_idx_o(rb_alloc_idx),
+      .alloc_i    (rb_alloc),
+      .fill_i     (f3_go && f3_bubble),
+      .fill_idx_i (f3_meta_q.rb_idx),
+      .fill_data_i(rb_fill_data),
+      .pass_i     (f3_predict && f3_rb_keep),
+      .pass_idx_i (f3_meta_q.rb_idx),
+      .fe_kill_i  (f3_redir_q),
+      .ic_flush_i (ic_flush_o),
+      .ckpt_take_i(ckpt_take_i),
+      .br_update_i(br_update_i),
+      .flush_i    (flush_i),
+      .hit_o      (rb_hit),
+      .hit_data_o (rb_hit_data)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fetch queue and D0 realigner
+  // ---------------------------------------------------------------------------------------------
+  logic                 fq_push;
+  elm_fe_packet_t       fq_push_pkt;
+  logic [1:0]           fq_head_valid;
+  elm_fe_packet_t [1:0] fq_head_pkt;
+  logic [1:0]           fq_pop_cnt;
+
+  assign fq_push     = (br_mispredict && rb_hit) || f3_predict;
+  assign fq_push_pkt = (br_mispredict && rb_hit) ? rb_pkt : f3_pkt;
+
+  elm_fetch_queue #(
+      .Cfg(Cfg)
+  ) u_fetch_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (kill_all),
+      .push_i      (fq_push),
+      .push_pkt_i  (fq_push_pkt),
+      .head_valid_o(fq_head_valid),
+      .head_pkt_o  (fq_head_pkt),
+      .pop_cnt_i   (fq_pop_cnt),
+      .count_o     (fq_count)
+  );
+
+  elm_realign #(
+      .Cfg(Cfg)
+  ) u_realign (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill_all),
+      .head_valid_i(fq_head_valid),
+      .head_pkt_i  (fq_head_pkt),
+      .pop_cnt_o   (fq_pop_cnt),
+      .dec_valid_o (dec_valid_o),
+      .dec_instr_o (dec_instr_o),
+      .dec_ready_i (dec_ready_i)
+  );
+
+  // Upper bits of the boot address beyond the PC width are not used; the response address is
+  // only checked by an assertion; the bookkeeping FIFO status is implied by the room check.
+  logic unused_bits;
+
+  assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^ ^inflight_count;
+
+`ifndef SYNTHESIS
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> f2_meta_valid)
+  else $error("elm_frontend: I-cache response without an outstanding request");
+
+  a_rsp_vaddr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take |-> ic_rsp_i.vaddr[PcW-1:4] == f2_meta.pc[PcW-1:4])
+  else $error("elm_frontend: I-cache response out of request order");
+
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !kill_fe |-> (32'(fq_count) + 32'(inflight_q)) <= FqEntries)
+  else $error("elm_frontend: more packets in flight than fetch-queue room");
+
+  a_f1_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(f1_way_sel))
+  else $error("elm_frontend: F1 way select is not one-hot");
+
+  a_req_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ic_req_valid_o |-> ic_req_o.vaddr[3:0] == 4'd0)
+  else $error("elm_frontend: request not packet aligned");
+`endif
+
+endmodule

@@ -1,0 +1,251 @@
+// elm_resume_buf: resume buffer of Cfg.ResumeBufEntries entries. Each entry holds the one
+// fall-through packet fetched in the bubble cycle after a predicted-taken conditional branch
+// whose fall-through starts the next packet, already scanned by F3.
+// Life of an entry: allocated in F1 with the redirect (the bubble request is accepted in the
+// same cycle), filled when the bubble packet leaves F2, marked when its branch leaves F3,
+// bound to the branch's checkpoint by ckpt_take. When that checkpoint resolves mispredicted
+// not-taken and the entry is filled, hit_o presents it in the same cycle (the caller writes the
+// packet into the fetch queue and restarts fetch behind it). Any other resolution of the
+// checkpoint, a kill of the checkpoint (a mispredict of an older one, tracked here from the
+// checkpoint order of ckpt_take), a mispredict while unbound, a commit flush, or an F3
+// correction before the branch left F3 frees the entry. An entry whose bubble request is still
+// in flight is reused only after the response arrives or the I-cache is flushed.
+module elm_resume_buf
+  import elm_pkg::*;
+  import elm_fe_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Allocation (F1)
+    output logic                  alloc_ok_o,     // an entry is free
+    output logic [RbIdxW-1:0]     alloc_idx_o,
+    input  logic                  alloc_i,        // take alloc_idx_o
+    // Fill with the scanned bubble packet (F3)
+    input  logic                  fill_i,
+    input  logic [RbIdxW-1:0]     fill_idx_i,
+    input  elm_rb_data_t          fill_data_i,
+    // The branch owning an entry left F3
+    input  logic                  pass_i,
+    input  logic [RbIdxW-1:0]     pass_idx_i,
+    // F3 correction (cycle after the F3 redirect): frees entries whose branch is still in F1-F3
+    input  logic                  fe_kill_i,
+    input  logic                  ic_flush_i,     // every bubble request in flight is dropped
+    // Checkpoints, branch resolution and flush
+    input  elm_ckpt_take_t        ckpt_take_i,
+    input  elm_br_update_t        br_update_i,
+    input  elm_flush_t            flush_i,
+    // Resume (same cycle as br_update_i)
+    output logic                  hit_o,
+    output elm_rb_data_t          hit_data_o
+);
+
+  localparam int unsigned Entries = Cfg.ResumeBufEntries;
+  localparam int unsigned Ckpts = Cfg.Checkpoints;
+
+  if ((Entries < 1) || (Entries > (1 << RbIdxW))) begin : gen_chk_entries
+    $fatal(1, "elm_resume_buf: ResumeBufEntries must be between 1 and 2^RbIdxW");
+  end
+  if ((Ckpts < 2) || (Ckpts > MaxCheckpoints)) begin : gen_chk_ckpts
+    $fatal(1, "elm_resume_buf: Checkpoints out of range");
+  end
+
+  localparam int unsigned CkptIdxW = $clog2(Ckpts);
+  localparam int unsigned EntIdxW = (Entries > 1) ? $clog2(Entries) : 1;
+
+  typedef logic [Ckpts-1:0] ckpt_mask_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checkpoint order: live checkpoints and, per checkpoint, the older ones live at its take
+  // ---------------------------------------------------------------------------------------------
+  logic                   br_resolve;
+  logic                   br_mispredict;
+  logic                   take;
+  ckpt_mask_t             live_q;
+  ckpt_mask_t [Ckpts-1:0] older_q;
+  ckpt_mask_t             resolved;  // freed this cycle by a correct prediction
+  ckpt_mask_t             killed;    // killed this cycle by a mispredict
+
+  assign br_resolve    = br_update_i.valid && !br_update_i.mispredict && !flush_i.valid;
+  assign br_mispredict = br_update_i.valid && br_update_i.mispredict && !flush_i.valid;
+  // A checkpoint taken in the cycle of a mispredict or flush belongs to a killed branch.
+  assign take          = ckpt_take_i.valid && !br_mispredict && !flush_i.valid;
+
+  always_comb begin
+    resolved = '0;
+    killed   = '0;
+    if (br_resolve) begin
+      resolved[br_update_i.ckpt[CkptIdxW-1:0]] = 1'b1;
+    end
+    if (br_mispredict) begin
+      killed[br_update_i.ckpt[CkptIdxW-1:0]] = 1'b1;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        if (older_q[c][br_update_i.ckpt[CkptIdxW-1:0]]) begin
+          killed[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q  <= '0;
+      older_q <= '0;
+    end else if (flush_i.valid) begin
+      live_q  <= '0;
+      older_q <= '0;
+    end else begin
+      live_q <= live_q & ~resolved & ~killed;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        older_q[c] <= older_q[c] & ~resolved;
+      end
+      if (take) begin
+        live_q[ckpt_take_i.ckpt[CkptIdxW-1:0]]  <= 1'b1;
+        older_q[ckpt_take_i.ckpt[CkptIdxW-1:0]] <= live_q & ~resolved;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------------------------
+  logic [Entries-1:0] alloc_q;      // owned by a branch
+  logic [Entries-1:0] pending_q;    // bubble request in flight
+  logic [Entries-1:0] filled_q;
+  logic [Entries-1:0] passed_q;     // the branch left F3
+  logic [Entries-1:0] bound_q;      // bound to checkpoint ckpt_q
+  elm_ckpt_t [Entries-1:0] ckpt_q;
+  elm_rb_data_t [Entries-1:0] data_q;
+
+  // Allocation: the lowest entry that is neither owned nor waiting for its bubble.
+  always_comb begin
+    alloc_ok_o  = 1'b0;
+    alloc_idx_o = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!alloc_q[e] && !pending_q[e]) begin
+        alloc_ok_o  = 1'b1;
+        alloc_idx_o = RbIdxW'(e);
+      end
+    end
+  end
+
+  // Entry bound to the resolving checkpoint
+  logic [Entries-1:0] br_match;
+  logic               resume_cond;
+
+  assign resume_cond = br_mispredict && !br_update_i.taken && (br_update_i.cf == CfBranch);
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      br_match[e] = alloc_q[e] && bound_q[e] && (ckpt_q[e] == br_update_i.ckpt);
+    end
+  end
+
+  always_comb begin
+    hit_o      = 1'b0;
+    hit_data_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (br_match[e] && filled_q[e]) begin
+        hit_o      = resume_cond;
+        hit_data_o = data_q[e];
+      end
+    end
+  end
+
+  // Entries freed this cycle
+  logic [Entries-1:0] free;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      free[e] = flush_i.valid ||
+          (br_update_i.valid && br_match[e]) ||
+          (br_mispredict && (!bound_q[e] || killed[ckpt_q[e][CkptIdxW-1:0]])) ||
+          (fe_kill_i && !passed_q[e] && !bound_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q   <= '0;
+      pending_q <= '0;
+      filled_q  <= '0;
+      passed_q  <= '0;
+      bound_q   <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (ic_flush_i || (fill_i && (fill_idx_i == RbIdxW'(e)))) begin
+          pending_q[e] <= 1'b0;
+        end
+        if (free[e]) begin
+          alloc_q[e]  <= 1'b0;
+          filled_q[e] <= 1'b0;
+          passed_q[e] <= 1'b0;
+          bound_q[e]  <= 1'b0;
+        end else begin
+          if (fill_i && (fill_idx_i == RbIdxW'(e)) && alloc_q[e]) begin
+            filled_q[e] <= 1'b1;
+          end
+          if (pass_i && (pass_idx_i == RbIdxW'(e))) begin
+            passed_q[e] <= 1'b1;
+          end
+          if (take && ckpt_take_i.rb_valid && (ckpt_take_i.rb_idx == RbIdxW'(e))) begin
+            bound_q[e] <= 1'b1;
+          end
+        end
+        if (alloc_i && (alloc_idx_o == RbIdxW'(e))) begin
+          alloc_q[e]   <= 1'b1;
+          pending_q[e] <= 1'b1;
+          filled_q[e]  <= 1'b0;
+          passed_q[e]  <= 1'b0;
+          bound_q[e]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (take && ckpt_take_i.rb_valid && (ckpt_take_i.rb_idx == RbIdxW'(e))) begin
+        ckpt_q[e] <= ckpt_take_i.ckpt;
+      end
+      if (fill_i && (fill_idx_i == RbIdxW'(e))) begin
+        data_q[e] <= fill_data_i;
+      end
+    end
+  end
+
+  // Only the checkpoint, resume-buffer and resolution fields of the inputs are used here.
+  logic unused_bits;
+
+  assign unused_bits = ^ckpt_take_i.fe_state ^ ^br_update_i.rob_idx ^ ^br_update_i.target ^
+      ^br_update_i.pc ^ br_update_i.is_rvc ^ ^flush_i.pc;
+
+`ifndef SYNTHESIS
+  // At most one entry per checkpoint.
+  for (genvar a = 0; a < Entries; a++) begin : gen_sva_a
+    for (genvar b = a + 1; b < Entries; b++) begin : gen_sva_b
+      a_unique_ckpt :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(bound_q[a] && bound_q[b] && (ckpt_q[a] == ckpt_q[b])))
+      else $error("elm_resume_buf: two entries bound to one checkpoint");
+    end
+  end
+
+  a_bind_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && ckpt_take_i.rb_valid |-> alloc_q[ckpt_take_i.rb_idx[EntIdxW-1:0]] &&
+      !bound_q[ckpt_take_i.rb_idx[EntIdxW-1:0]])
+  else $error("elm_resume_buf: binding of an entry that is not owned or already bound");
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ok_o)
+  else $error("elm_resume_buf: allocation without a free entry");
+
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(br_match))
+  else $error("elm_resume_buf: several entries match the resolving checkpoint");
+`endif
+
+endmodule
