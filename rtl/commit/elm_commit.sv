@@ -1,0 +1,105 @@
+// elm_commit: in-order retirement, precise traps, interrupts, privilege and the CSR file.
+// Retires up to Cfg.CommitWidth instructions per cycle from the ROB head (one store at most),
+// takes exceptions and interrupts at the head, executes MRET, SRET, WFI, FENCE, FENCE.I and
+// SFENCE.VMA there, and answers CSR accesses from ALU0.
+// Timing: rob_retire_cnt_o is combinational from the ROB head in cycle t; retire_o describes
+// the same instructions in cycle t + 1 (registered); flush_o is registered (t + 1) and the ROB
+// is empty in t + 2. CSR state changes of a decision (trap entry, return, FP flags) are
+// visible from t + 1. csr_rsp_o is combinational from csr_req_i; a legal write takes effect
+// at the end of the request cycle.
+// Interrupts are blocked while dev_ld_pending_i is high and from the cycle csr_req_i.valid is
+// seen until that CSR uop retires (or a flush). fencei_req_o is held until fencei_done_i;
+// tlb_flush_o is a one-cycle pulse with the flush of its SFENCE.VMA; wfi_sleep_o stays high
+// from the cycle after a WFI retires until an interrupt is pending (mip & mie != 0).
+// Submodules: elm_trap_ctrl (retirement and traps), elm_csr_file (CSRs, with elm_counters and
+// elm_pmp_csrs).
+module elm_commit
+  import elm_pkg::*;
+  import elm_commit_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic           [63:0]                  hart_id_i,
+    // ROB head
+    input  elm_rob_entry_t [Cfg.CommitWidth-1:0]   rob_head_i,
+    input  logic           [Cfg.CommitWidth-1:0]   rob_head_valid_i,
+    input  elm_rob_idx_t                           rob_head_idx_i,
+    output logic           [2:0]                   rob_retire_cnt_o,
+    // Retirement and flush
+    output elm_retire_t    [Cfg.CommitWidth-1:0]   retire_o,
+    output elm_flush_t                             flush_o,
+    // CSR access from ALU0 and CSR state broadcast
+    input  elm_csr_req_t                           csr_req_i,
+    output elm_csr_rsp_t                           csr_rsp_o,
+    output elm_csr_ctrl_t                          csr_ctrl_o,
+    // Load-store unit state
+    input  logic                                   sb_empty_i,       // store buffer drained
+    input  logic                                   dev_ld_pending_i, // device load in flight
+    // Cache and TLB maintenance
+    output logic                                   fencei_req_o,
+    input  logic                                   fencei_done_i,
+    output logic                                   tlb_flush_o,
+    // Interrupts (synchronized), bus-error interrupt and time
+    input  elm_irq_t                               irq_i,
+    input  logic                                   bus_err_irq_i,    // pulse: sets mip bit 16
+    input  logic           [63:0]                  time_i,
+    // WFI sleep: fetch stops until an interrupt is pending
+    output logic                                   wfi_sleep_o
+);
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_commit: configuration does not fit the shared struct widths");
+  end
+
+  elm_commit_cmd_t    cmd;
+  elm_trap_csr_t      trap_csr;
+  elm_commit_events_t events;
+
+  // The head index is not needed: retirement works on the head slots in order.
+  logic unused_head_idx;
+  assign unused_head_idx = ^rob_head_idx_i;
+
+  elm_trap_ctrl #(
+      .Cfg(Cfg)
+  ) u_trap_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rob_head_i      (rob_head_i),
+      .rob_head_valid_i(rob_head_valid_i),
+      .rob_retire_cnt_o(rob_retire_cnt_o),
+      .retire_o        (retire_o),
+      .flush_o         (flush_o),
+      .cmd_o           (cmd),
+      .csr_i           (trap_csr),
+      .csr_req_valid_i (csr_req_i.valid),
+      .sb_empty_i      (sb_empty_i),
+      .dev_ld_pending_i(dev_ld_pending_i),
+      .fencei_req_o    (fencei_req_o),
+      .fencei_done_i   (fencei_done_i),
+      .tlb_flush_o     (tlb_flush_o),
+      .wfi_sleep_o     (wfi_sleep_o),
+      .events_o        (events)
+  );
+
+  elm_csr_file #(
+      .Cfg(Cfg)
+  ) u_csr_file (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_id_i    (hart_id_i),
+      .csr_req_i    (csr_req_i),
+      .csr_rsp_o    (csr_rsp_o),
+      .block_wr_i   (flush_o.valid),
+      .cmd_i        (cmd),
+      .events_i     (events),
+      .irq_i        (irq_i),
+      .bus_err_irq_i(bus_err_irq_i),
+      .time_i       (time_i),
+      .csr_ctrl_o   (csr_ctrl_o),
+      .trap_csr_o   (trap_csr)
+  );
+
+endmodule

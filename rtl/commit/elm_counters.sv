@@ -1,0 +1,172 @@
+// elm_counters: machine counters and their CSRs: mcycle, minstret, mhpmcounter3-10 with
+// mhpmevent3-10, mcountinhibit, and the read-only user views cycle, time, instret and
+// hpmcounter3-31. mhpmcounter11-31 and mhpmevent11-31 read zero and ignore writes.
+// Events come registered from the trap controller (one cycle after the retirement they
+// describe); a CSR write in the same cycle as an increment wins over it. The CSR instruction
+// that writes minstret does not count itself, so the next instruction reads the value written.
+// Access checks (privilege, counteren) are done by the CSR file; this module only decodes.
+// Latency: rdata_o is combinational from raddr_i; writes take effect at the next edge.
+module elm_counters
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_commit_pkg::*;
+#(
+    parameter int unsigned NumHpm = 8
+) (
+    // Clock and reset
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Commit events (registered) and time
+    input  elm_commit_events_t  events_i,
+    input  logic [63:0]         time_i,
+    // CSR read port
+    input  logic [CsrAddrW-1:0] raddr_i,
+    output logic                hit_o,     // raddr_i is a CSR of this module
+    output logic [63:0]         rdata_o,
+    // CSR write port (already checked for legality)
+    input  logic                we_i,
+    input  logic [CsrAddrW-1:0] waddr_i,
+    input  logic [63:0]         wdata_i
+);
+
+  if ((NumHpm < 1) || (NumHpm > 29)) begin : gen_chk_hpm
+    $fatal(1, "elm_counters: NumHpm must be 1 to 29");
+  end
+
+  localparam logic [CsrAddrW-1:0] AddrMcycle = CsrAddrW'(CsrMcycle);
+  localparam logic [CsrAddrW-1:0] AddrMinstret = CsrAddrW'(CsrMinstret);
+  localparam logic [CsrAddrW-1:0] AddrInhibit = CsrAddrW'(CsrMcountinhibit);
+  // mcountinhibit: CY (0), IR (2) and one bit per implemented hpm counter; TM (1) is zero.
+  localparam logic [31:0] InhibitMask = 32'(((64'd1 << (NumHpm + 3)) - 1) & ~64'd2);
+
+  logic [63:0]               mcycle_q;
+  logic [63:0]               minstret_q;
+  logic [63:0]               hpm_q    [NumHpm];
+  elm_hpm_event_e            hpm_sel_q[NumHpm];
+  logic [31:0]               inhibit_q;
+  logic                      instret_skip_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------------------
+  // Counter number of a counter address (0xB00-0xB1F, 0xC00-0xC1F) or of an event selector
+  // (0x323-0x33F).
+  logic [4:0] rnum;
+  logic [4:0] wnum;
+  logic       w_hpm;
+  logic       w_event;
+
+  assign rnum = raddr_i[4:0];
+  assign wnum = waddr_i[4:0];
+  assign w_hpm = we_i && (waddr_i[11:5] == 7'(12'hB00 >> 5)) && (wnum >= 5'd3) &&
+      (wnum < 5'(NumHpm + 3));
+  assign w_event = we_i && (waddr_i[11:5] == 7'(12'h320 >> 5)) && (wnum >= 5'd3) &&
+      (wnum < 5'(NumHpm + 3));
+
+  always_comb begin
+    hit_o   = 1'b0;
+    rdata_o = '0;
+    if ((raddr_i[11:5] == 7'(12'hB00 >> 5)) || (raddr_i[11:5] == 7'(12'hC00 >> 5))) begin
+      // 0xB01 has no machine counter; 0xC01 is time
+      hit_o = (raddr_i != 12'hB01);
+      if (rnum == 5'd0) begin
+        rdata_o = mcycle_q;
+      end else if (rnum == 5'd1) begin
+        rdata_o = time_i;
+      end else if (rnum == 5'd2) begin
+        rdata_o = minstret_q;
+      end else begin
+        for (int i = 0; i < NumHpm; i++) begin
+          if (rnum == 5'(i + 3)) begin
+            rdata_o = hpm_q[i];
+          end
+        end
+      end
+    end else if (raddr_i == AddrInhibit) begin
+      hit_o   = 1'b1;
+      rdata_o = {32'd0, inhibit_q};
+    end else if ((raddr_i[11:5] == 7'(12'h320 >> 5)) && (rnum >= 5'd3)) begin
+      hit_o = 1'b1;
+      for (int i = 0; i < NumHpm; i++) begin
+        if (rnum == 5'(i + 3)) begin
+          rdata_o = 64'(hpm_sel_q[i]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Event amounts per selector value
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [2:0] event_amount(elm_hpm_event_e sel, elm_commit_events_t ev);
+    unique case (sel)
+      EvNoRetire:  return {2'd0, ev.no_retire};
+      EvLoads:     return ev.loads;
+      EvStores:    return ev.stores;
+      EvBranches:  return ev.branches;
+      EvException: return {2'd0, ev.exc_taken};
+      EvInterrupt: return {2'd0, ev.irq_taken};
+      EvFlush:     return {2'd0, ev.flush};
+      EvRobEmpty:  return {2'd0, ev.rob_empty};
+      EvHeadWait:  return {2'd0, ev.head_wait};
+      EvRetired:   return ev.retired;
+      default:     return 3'd0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Counters: write wins over increment
+  // ---------------------------------------------------------------------------------------
+  logic [2:0] instret_inc;
+
+  // The writer of minstret retires after its write: its own retirement is not counted.
+  assign instret_inc = events_i.retired - 3'(instret_skip_q && (events_i.retired != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mcycle_q       <= '0;
+      minstret_q     <= '0;
+      inhibit_q      <= '0;
+      instret_skip_q <= 1'b0;
+    end else begin
+      if (we_i && (waddr_i == AddrMcycle)) begin
+        mcycle_q <= wdata_i;
+      end else if (!inhibit_q[0]) begin
+        mcycle_q <= mcycle_q + 64'd1;
+      end
+      if (we_i && (waddr_i == AddrMinstret)) begin
+        minstret_q     <= wdata_i;
+        instret_skip_q <= 1'b1;
+      end else begin
+        if (!inhibit_q[2]) begin
+          minstret_q <= minstret_q + 64'(instret_inc);
+        end
+        if (events_i.retired != '0) begin
+          instret_skip_q <= 1'b0;
+        end
+      end
+      if (we_i && (waddr_i == AddrInhibit)) begin
+        inhibit_q <= wdata_i[31:0] & InhibitMask;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumHpm; i++) begin : gen_hpm
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hpm_q[i]     <= '0;
+        hpm_sel_q[i] <= EvNone;
+      end else begin
+        if (w_hpm && (wnum == 5'(i + 3))) begin
+          hpm_q[i] <= wdata_i;
+        end else if (!inhibit_q[i+3]) begin
+          hpm_q[i] <= hpm_q[i] + 64'(event_amount(hpm_sel_q[i], events_i));
+        end
+        if (w_event && (wnum == 5'(i + 3))) begin
+          hpm_sel_q[i] <= elm_hpm_event_e'(wdata_i[EventW-1:0]);
+        end
+      end
+    end
+  end
+
+endmodule

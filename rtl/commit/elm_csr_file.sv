@@ -1,0 +1,558 @@
+// elm_csr_file: machine- and supervisor-level CSRs, privilege mode and interrupt pending state.
+// Access: csr_req_i comes from ALU0 in E1 for the uop at the ROB head; csr_rsp_o (read data
+// and illegal) is combinational in the same cycle; a legal write takes effect at the end of
+// that cycle unless block_wr_i (commit flush cycle: the request belongs to a killed uop).
+// Illegal: no such CSR, addr[9:8] above the current privilege, a write to a read-only CSR
+// (addr[11:10] == 3), FP CSRs with mstatus.FS off, user counters without counteren, satp in
+// S-mode with TVM.
+// cmd_i (trap entry, MRET, SRET, accrued FP flags) from the trap controller takes effect at
+// the end of its cycle; it never coincides with a CSR write (a CSR uop at the ROB head is not
+// complete while it accesses the file).
+// Sub-blocks: elm_counters (counters and their CSRs) and elm_pmp_csrs (PMP storage).
+// The custom safety CSRs 0x7C0-0x7C9 are reserved: reads return zero, writes are ignored.
+// misa reports I, M, C, S and U (the units that execute today). satp accepts MODE Bare only:
+// a write with another MODE has no effect.
+module elm_csr_file
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_commit_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic [63:0]        hart_id_i,
+    // CSR access from ALU0
+    input  elm_csr_req_t       csr_req_i,
+    output elm_csr_rsp_t       csr_rsp_o,
+    input  logic               block_wr_i,   // commit flush cycle: ignore the request's write
+    // Commit side effects and events
+    input  elm_commit_cmd_t    cmd_i,
+    input  elm_commit_events_t events_i,
+    // Interrupt lines (synchronized), bus-error interrupt pulse and time
+    input  elm_irq_t           irq_i,
+    input  logic               bus_err_irq_i,
+    input  logic [63:0]        time_i,
+    // CSR state to the core and to the trap controller
+    output elm_csr_ctrl_t      csr_ctrl_o,
+    output elm_trap_csr_t      trap_csr_o
+);
+
+  localparam int unsigned NumHpm = 8;
+  // Implemented modes; a later release adds the Sv39 MODE to satp.
+  localparam logic SatpSv39Supported = 1'b0;
+  localparam logic [1:0] MxlRv64 = 2'd2;
+  localparam logic [1:0] FsOff = 2'd0;
+  localparam logic [1:0] FsDirty = 2'd3;
+  // misa extension bits: C (2), I (8), M (12), S (18), U (20)
+  localparam logic [25:0] MisaExt = 26'(1 << 2) | 26'(1 << 8) | 26'(1 << 12) | 26'(1 << 18) |
+      26'(1 << 20);
+  localparam logic [63:0] MisaValue = {MxlRv64, 36'd0, MisaExt};
+  // Delegable exceptions: all synchronous causes except ECALL from M (11) and the reserved
+  // codes 10 and 14.
+  localparam logic [ExcW-1:0] MedelegMask = ExcW'(20'b1000_1011_0011_1111_1111);
+  // Delegable interrupts: SSI, STI, SEI
+  localparam logic [IrqW-1:0] MidelegMask = IrqW'((1 << 1) | (1 << 5) | (1 << 9));
+  // Implemented interrupt enables: SSI, MSI, STI, MTI, SEI, MEI and the bus error (16)
+  localparam logic [IrqW-1:0] MieMask = IrqW'((1 << 1) | (1 << 3) | (1 << 5) | (1 << 7) |
+                                              (1 << 9) | (1 << 11) | (1 << 16));
+  // Software-writable mip bits: SSIP, STIP, SEIP and the bus-error bit
+  localparam logic [IrqW-1:0] MipSwMask = IrqW'((1 << 1) | (1 << 5) | (1 << 9) | (1 << 16));
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_csr_file: configuration does not fit the shared struct widths");
+  end
+
+  typedef struct packed {
+    logic       sie;
+    logic       mie;
+    logic       spie;
+    logic       mpie;
+    logic       spp;
+    priv_e      mpp;
+    logic [1:0] fs;
+    logic       mprv;
+    logic       sum;
+    logic       mxr;
+    logic       tvm;
+    logic       tw;
+    logic       tsr;
+  } mstatus_t;
+
+  typedef struct packed {
+    logic       irq;
+    logic [4:0] code;
+  } cause_t;
+
+  // ---------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------
+  priv_e            priv_q;
+  priv_e            priv_d;
+  mstatus_t         mstatus_q;
+  mstatus_t         mstatus_d;
+  logic [ExcW-1:0]  medeleg_q;
+  logic [IrqW-1:0]  mideleg_q;
+  logic [IrqW-1:0]  mie_q;
+  logic [IrqW-1:0]  mip_sw_q;       // software-writable mip bits (and the bus-error bit)
+  logic [IrqW-1:0]  mip_sw_d;
+  logic [63:2]      mtvec_base_q;
+  logic             mtvec_vec_q;
+  logic [63:2]      stvec_base_q;
+  logic             stvec_vec_q;
+  logic [63:0]      mscratch_q;
+  logic [63:0]      sscratch_q;
+  logic [63:1]      mepc_q;
+  logic [63:1]      sepc_q;
+  cause_t           mcause_q;
+  cause_t           scause_q;
+  logic [63:0]      mtval_q;
+  logic [63:0]      stval_q;
+  logic [31:0]      mcounteren_q;
+  logic [31:0]      scounteren_q;
+  logic             menvcfg_fiom_q;
+  logic             senvcfg_fiom_q;
+  logic [3:0]       satp_mode_q;
+  logic [15:0]      satp_asid_q;
+  logic [43:0]      satp_ppn_q;
+  logic [4:0]       fflags_q;
+  logic [2:0]       frm_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Views
+  // ---------------------------------------------------------------------------------------
+  logic [63:0]     mstatus_rd;
+  logic [63:0]     sstatus_rd;
+  logic [IrqW-1:0] mip_rd;
+  logic [63:0]     sstatus_mask;
+
+  always_comb begin
+    mstatus_rd = '0;
+    mstatus_rd[MstatusSie] = mstatus_q.sie;
+    mstatus_rd[MstatusMie] = mstatus_q.mie;
+    mstatus_rd[MstatusSpie] = mstatus_q.spie;
+    mstatus_rd[MstatusMpie] = mstatus_q.mpie;
+    mstatus_rd[MstatusSpp] = mstatus_q.spp;
+    mstatus_rd[MstatusMppHi:MstatusMppLo] = mstatus_q.mpp;
+    mstatus_rd[MstatusFsHi:MstatusFsLo] = mstatus_q.fs;
+    mstatus_rd[MstatusMprv] = mstatus_q.mprv;
+    mstatus_rd[MstatusSum] = mstatus_q.sum;
+    mstatus_rd[MstatusMxr] = mstatus_q.mxr;
+    mstatus_rd[MstatusTvm] = mstatus_q.tvm;
+    mstatus_rd[MstatusTw] = mstatus_q.tw;
+    mstatus_rd[MstatusTsr] = mstatus_q.tsr;
+    mstatus_rd[MstatusUxlLo+:2] = MxlRv64;
+    mstatus_rd[MstatusSxlLo+:2] = MxlRv64;
+    mstatus_rd[MstatusSd] = (mstatus_q.fs == FsDirty);
+  end
+
+  // sstatus: SIE, SPIE, UBE, SPP, VS, FS, XS, SUM, MXR, UXL, SD
+  assign sstatus_mask = 64'h8000_0003_000D_E762;
+  assign sstatus_rd = mstatus_rd & sstatus_mask;
+
+  // MEIP, MTIP, MSIP come from the lines; SEIP, STIP, SSIP are the software bits ORed with
+  // the supervisor lines; bit 16 is the sticky bus-error bit.
+  always_comb begin
+    mip_rd = mip_sw_q;
+    mip_rd[IrqMExt] = irq_i.m_ext;
+    mip_rd[IrqMTimer] = irq_i.m_timer;
+    mip_rd[IrqMSoft] = irq_i.m_soft;
+    mip_rd[IrqSExt] = mip_sw_q[IrqSExt] || irq_i.s_ext;
+    mip_rd[IrqSTimer] = mip_sw_q[IrqSTimer] || irq_i.s_timer;
+    mip_rd[IrqSSoft] = mip_sw_q[IrqSSoft] || irq_i.s_soft;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read and access check
+  // ---------------------------------------------------------------------------------------
+  logic [CsrAddrW-1:0] addr;
+  logic [63:0]         rdata;
+  logic [63:0]         rmw_old;     // old value for set and clear (software bits of mip/sip)
+  logic                exists;
+  logic                is_fp_csr;
+  logic                is_user_cnt;
+  logic                illegal;
+  logic                cnt_hit;
+  logic [63:0]         cnt_rdata;
+  logic                pmp_hit;
+  logic [63:0]         pmp_rdata;
+
+  assign addr = csr_req_i.addr;
+
+  always_comb begin
+    exists = 1'b1;
+    rdata  = '0;
+    unique case (addr)
+      CsrFflags:     rdata = {59'd0, fflags_q};
+      CsrFrm:        rdata = {61'd0, frm_q};
+      CsrFcsr:       rdata = {56'd0, frm_q, fflags_q};
+      CsrSstatus:    rdata = sstatus_rd;
+      CsrSie:        rdata = 64'(mie_q & mideleg_q);
+      CsrStvec:      rdata = {stvec_base_q, 1'b0, stvec_vec_q};
+      CsrScounteren: rdata = {32'd0, scounteren_q};
+      CsrSenvcfg:    rdata = {63'd0, senvcfg_fiom_q};
+      CsrSscratch:   rdata = sscratch_q;
+      CsrSepc:       rdata = {sepc_q, 1'b0};
+      CsrScause:     rdata = {scause_q.irq, 58'd0, scause_q.code};
+      CsrStval:      rdata = stval_q;
+      CsrSip:        rdata = 64'(mip_rd & mideleg_q);
+      CsrSatp:       rdata = {satp_mode_q, satp_asid_q, satp_ppn_q};
+      CsrMstatus:    rdata = mstatus_rd;
+      CsrMisa:       rdata = MisaValue;
+      CsrMedeleg:    rdata = 64'(medeleg_q);
+      CsrMideleg:    rdata = 64'(mideleg_q);
+      CsrMie:        rdata = 64'(mie_q);
+      CsrMtvec:      rdata = {mtvec_base_q, 1'b0, mtvec_vec_q};
+      CsrMcounteren: rdata = {32'd0, mcounteren_q};
+      CsrMenvcfg:    rdata = {63'd0, menvcfg_fiom_q};
+      CsrMscratch:   rdata = mscratch_q;
+      CsrMepc:       rdata = {mepc_q, 1'b0};
+      CsrMcause:     rdata = {mcause_q.irq, 58'd0, mcause_q.code};
+      CsrMtval:      rdata = mtval_q;
+      CsrMip:        rdata = 64'(mip_rd);
+      CsrMvendorid:  rdata = Cfg.MvendorId;
+      CsrMarchid:    rdata = Cfg.MarchId;
+      CsrMimpid:     rdata = Cfg.MimpId;
+      CsrMhartid:    rdata = hart_id_i;
+      CsrMconfigptr: rdata = '0;
+      default: begin
+        if (cnt_hit) begin
+          rdata = cnt_rdata;
+        end else if (pmp_hit) begin
+          rdata = pmp_rdata;
+        end else if ((addr >= CsrErrSel) && (addr <= CsrSafeCtrl)) begin
+          rdata = '0;
+        end else begin
+          exists = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign is_fp_csr   = (addr == CsrFflags) || (addr == CsrFrm) || (addr == CsrFcsr);
+  assign is_user_cnt = (addr[11:5] == 7'(12'hC00 >> 5));
+
+  always_comb begin
+    illegal = !exists;
+    // addr[9:8] is the lowest privilege allowed to access the CSR
+    if (addr[9:8] > priv_q) begin
+      illegal = 1'b1;
+    end
+    if ((addr[11:10] == 2'b11) && csr_req_i.write) begin
+      illegal = 1'b1;
+    end
+    if (is_fp_csr && (mstatus_q.fs == FsOff)) begin
+      illegal = 1'b1;
+    end
+    if (is_user_cnt && (priv_q != PrivM) && !mcounteren_q[addr[4:0]]) begin
+      illegal = 1'b1;
+    end
+    if (is_user_cnt && (priv_q == PrivU) && !scounteren_q[addr[4:0]]) begin
+      illegal = 1'b1;
+    end
+    if ((addr == CsrSatp) && (priv_q == PrivS) && mstatus_q.tvm) begin
+      illegal = 1'b1;
+    end
+  end
+
+  assign csr_rsp_o.rdata   = rdata;
+  assign csr_rsp_o.illegal = illegal;
+
+  // ---------------------------------------------------------------------------------------
+  // Write value
+  // ---------------------------------------------------------------------------------------
+  logic        we;
+  logic [63:0] wval;
+
+  always_comb begin
+    rmw_old = rdata;
+    if (addr == CsrMip) begin
+      rmw_old = 64'(mip_sw_q);
+    end else if (addr == CsrSip) begin
+      rmw_old = 64'(mip_sw_q & mideleg_q);
+    end
+  end
+
+  always_comb begin
+    unique case (csr_req_i.op)
+      CsrRs:   wval = rmw_old | csr_req_i.wdata;
+      CsrRc:   wval = rmw_old & ~csr_req_i.wdata;
+      default: wval = csr_req_i.wdata;
+    endcase
+  end
+
+  assign we = csr_req_i.valid && csr_req_i.write && !illegal && !block_wr_i;
+
+  function automatic logic wr(csr_addr_e a);
+    return we && (addr == a);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Privilege and mstatus: CSR write, then trap entry or return, then FP dirty
+  // ---------------------------------------------------------------------------------------
+  // MPP is WARL over M, S and U; the reserved value 2 becomes U.
+  function automatic priv_e legal_priv(logic [1:0] p);
+    return (p == 2'b10) ? PrivU : priv_e'(p);
+  endfunction
+
+  always_comb begin
+    mstatus_d = mstatus_q;
+    priv_d    = priv_q;
+    if (wr(CsrMstatus)) begin
+      mstatus_d.sie  = wval[MstatusSie];
+      mstatus_d.mie  = wval[MstatusMie];
+      mstatus_d.spie = wval[MstatusSpie];
+      mstatus_d.mpie = wval[MstatusMpie];
+      mstatus_d.spp  = wval[MstatusSpp];
+      mstatus_d.mpp  = legal_priv(wval[MstatusMppHi:MstatusMppLo]);
+      mstatus_d.fs   = wval[MstatusFsHi:MstatusFsLo];
+      mstatus_d.mprv = wval[MstatusMprv];
+      mstatus_d.sum  = wval[MstatusSum];
+      mstatus_d.mxr  = wval[MstatusMxr];
+      mstatus_d.tvm  = wval[MstatusTvm];
+      mstatus_d.tw   = wval[MstatusTw];
+      mstatus_d.tsr  = wval[MstatusTsr];
+    end else if (wr(CsrSstatus)) begin
+      mstatus_d.sie  = wval[MstatusSie];
+      mstatus_d.spie = wval[MstatusSpie];
+      mstatus_d.spp  = wval[MstatusSpp];
+      mstatus_d.fs   = wval[MstatusFsHi:MstatusFsLo];
+      mstatus_d.sum  = wval[MstatusSum];
+      mstatus_d.mxr  = wval[MstatusMxr];
+    end
+    if (cmd_i.trap && cmd_i.to_s) begin
+      mstatus_d.spie = mstatus_q.sie;
+      mstatus_d.sie  = 1'b0;
+      mstatus_d.spp  = priv_q[0];
+      priv_d         = PrivS;
+    end else if (cmd_i.trap) begin
+      mstatus_d.mpie = mstatus_q.mie;
+      mstatus_d.mie  = 1'b0;
+      mstatus_d.mpp  = priv_q;
+      priv_d         = PrivM;
+    end else if (cmd_i.mret) begin
+      priv_d         = mstatus_q.mpp;
+      mstatus_d.mie  = mstatus_q.mpie;
+      mstatus_d.mpie = 1'b1;
+      mstatus_d.mpp  = PrivU;
+      if (mstatus_q.mpp != PrivM) begin
+        mstatus_d.mprv = 1'b0;
+      end
+    end else if (cmd_i.sret) begin
+      priv_d         = mstatus_q.spp ? PrivS : PrivU;
+      mstatus_d.sie  = mstatus_q.spie;
+      mstatus_d.spie = 1'b1;
+      mstatus_d.spp  = 1'b0;
+      mstatus_d.mprv = 1'b0;
+    end
+    // Any write of FP state marks it dirty
+    if (cmd_i.fp_dirty || wr(CsrFflags) || wr(CsrFrm) || wr(CsrFcsr)) begin
+      mstatus_d.fs = FsDirty;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt pending bits: the bus-error pulse wins over a clear by software
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    mip_sw_d = mip_sw_q;
+    if (wr(CsrMip)) begin
+      mip_sw_d = IrqW'(wval) & MipSwMask;
+    end else if (wr(CsrSip) && mideleg_q[IrqSSoft]) begin
+      mip_sw_d[IrqSSoft] = wval[int'(IrqSSoft)];
+    end
+    if (bus_err_irq_i) begin
+      mip_sw_d[IrqBusErr] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers with reset: privilege, status, enables, delegation, counter enables
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priv_q         <= PrivM;
+      mstatus_q      <= '0;
+      medeleg_q      <= '0;
+      mideleg_q      <= '0;
+      mie_q          <= '0;
+      mip_sw_q       <= '0;
+      mtvec_base_q   <= '0;
+      mtvec_vec_q    <= 1'b0;
+      mcounteren_q   <= '0;
+      scounteren_q   <= '0;
+      menvcfg_fiom_q <= 1'b0;
+      senvcfg_fiom_q <= 1'b0;
+      satp_mode_q    <= SatpModeBare;
+      satp_asid_q    <= '0;
+      satp_ppn_q     <= '0;
+      mcause_q       <= '0;
+      fflags_q       <= '0;
+      frm_q          <= '0;
+    end else begin
+      priv_q    <= priv_d;
+      mstatus_q <= mstatus_d;
+      mip_sw_q  <= mip_sw_d;
+      if (wr(CsrMedeleg)) medeleg_q <= ExcW'(wval) & MedelegMask;
+      if (wr(CsrMideleg)) mideleg_q <= IrqW'(wval) & MidelegMask;
+      if (wr(CsrMie)) begin
+        mie_q <= IrqW'(wval) & MieMask;
+      end else if (wr(CsrSie)) begin
+        mie_q <= (mie_q & ~mideleg_q) | (IrqW'(wval) & mideleg_q);
+      end
+      if (wr(CsrMtvec)) begin
+        mtvec_base_q <= wval[63:2];
+        mtvec_vec_q  <= wval[0];
+      end
+      if (wr(CsrMcounteren)) mcounteren_q <= wval[31:0];
+      if (wr(CsrScounteren)) scounteren_q <= wval[31:0];
+      if (wr(CsrMenvcfg)) menvcfg_fiom_q <= wval[0];
+      if (wr(CsrSenvcfg)) senvcfg_fiom_q <= wval[0];
+      // An unsupported MODE makes the whole write have no effect
+      if (wr(
+              CsrSatp
+          ) && ((wval[63:60] == SatpModeBare) ||
+                (SatpSv39Supported && (wval[63:60] == SatpModeSv39)))) begin
+        satp_mode_q <= wval[63:60];
+        satp_asid_q <= wval[59:44];
+        satp_ppn_q  <= wval[43:0];
+      end
+      if (cmd_i.trap && !cmd_i.to_s) begin
+        mcause_q <= '{irq: cmd_i.irq, code: cmd_i.cause};
+      end else if (wr(CsrMcause)) begin
+        mcause_q <= '{irq: wval[63], code: wval[4:0]};
+      end
+      if (wr(CsrFflags)) begin
+        fflags_q <= wval[4:0] | cmd_i.fflags;
+      end else if (wr(CsrFcsr)) begin
+        fflags_q <= wval[4:0] | cmd_i.fflags;
+      end else begin
+        fflags_q <= fflags_q | cmd_i.fflags;
+      end
+      if (wr(CsrFrm)) begin
+        frm_q <= wval[2:0];
+      end else if (wr(CsrFcsr)) begin
+        frm_q <= wval[7:5];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Data registers (no reset): scratch, trap pc, cause and value, stvec
+  // ---------------------------------------------------------------------------------------
+  logic [63:0] epc_sext;
+  assign epc_sext = elm_pc_sext(cmd_i.epc);
+
+  // epc bit 0 is zero (mepc and sepc do not store it); the request's ROB index is not needed
+  // (a CSR request always belongs to the head uop); read has no side effect here.
+  logic unused_bits;
+  assign unused_bits = ^{epc_sext[0], csr_req_i.rob_idx, csr_req_i.read};
+
+  always_ff @(posedge clk_i) begin
+    if (wr(CsrMscratch)) mscratch_q <= wval;
+    if (wr(CsrSscratch)) sscratch_q <= wval;
+    if (wr(CsrStvec)) begin
+      stvec_base_q <= wval[63:2];
+      stvec_vec_q  <= wval[0];
+    end
+    if (cmd_i.trap && !cmd_i.to_s) begin
+      mepc_q  <= epc_sext[63:1];
+      mtval_q <= cmd_i.tval;
+    end else begin
+      if (wr(CsrMepc)) mepc_q <= wval[63:1];
+      if (wr(CsrMtval)) mtval_q <= wval;
+    end
+    if (cmd_i.trap && cmd_i.to_s) begin
+      sepc_q   <= epc_sext[63:1];
+      scause_q <= '{irq: cmd_i.irq, code: cmd_i.cause};
+      stval_q  <= cmd_i.tval;
+    end else begin
+      if (wr(CsrSepc)) sepc_q <= wval[63:1];
+      if (wr(CsrScause)) scause_q <= '{irq: wval[63], code: wval[4:0]};
+      if (wr(CsrStval)) stval_q <= wval;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counters and PMP
+  // ---------------------------------------------------------------------------------------
+  elm_counters #(
+      .NumHpm(NumHpm)
+  ) u_counters (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(events_i),
+      .time_i  (time_i),
+      .raddr_i (addr),
+      .hit_o   (cnt_hit),
+      .rdata_o (cnt_rdata),
+      .we_i    (we),
+      .waddr_i (addr),
+      .wdata_i (wval)
+  );
+
+  elm_pmp_csrs #(
+      .Regions(Cfg.PmpRegions)
+  ) u_pmp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i(addr),
+      .hit_o  (pmp_hit),
+      .rdata_o(pmp_rdata),
+      .we_i   (we),
+      .waddr_i(addr),
+      .wdata_i(wval)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Broadcast
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    csr_ctrl_o.priv      = priv_q;
+    csr_ctrl_o.mprv      = mstatus_q.mprv;
+    csr_ctrl_o.mpp       = mstatus_q.mpp;
+    csr_ctrl_o.sum       = mstatus_q.sum;
+    csr_ctrl_o.mxr       = mstatus_q.mxr;
+    csr_ctrl_o.tvm       = mstatus_q.tvm;
+    csr_ctrl_o.tw        = mstatus_q.tw;
+    csr_ctrl_o.tsr       = mstatus_q.tsr;
+    csr_ctrl_o.fs        = mstatus_q.fs;
+    csr_ctrl_o.frm       = frm_q;
+    csr_ctrl_o.satp_mode = satp_mode_q;
+    csr_ctrl_o.satp_asid = satp_asid_q;
+    csr_ctrl_o.satp_ppn  = satp_ppn_q;
+  end
+
+  always_comb begin
+    trap_csr_o.priv       = priv_q;
+    trap_csr_o.mie        = mstatus_q.mie;
+    trap_csr_o.sie        = mstatus_q.sie;
+    trap_csr_o.tw         = mstatus_q.tw;
+    trap_csr_o.tsr        = mstatus_q.tsr;
+    trap_csr_o.tvm        = mstatus_q.tvm;
+    trap_csr_o.medeleg    = medeleg_q;
+    trap_csr_o.mideleg    = mideleg_q;
+    trap_csr_o.irq_pend   = mip_rd & mie_q;
+    trap_csr_o.mtvec_base = {mtvec_base_q[PcW-1:2], 2'b00};
+    trap_csr_o.mtvec_vec  = mtvec_vec_q;
+    trap_csr_o.stvec_base = {stvec_base_q[PcW-1:2], 2'b00};
+    trap_csr_o.stvec_vec  = stvec_vec_q;
+    trap_csr_o.mepc       = {mepc_q[PcW-1:1], 1'b0};
+    trap_csr_o.sepc       = {sepc_q[PcW-1:1], 1'b0};
+  end
+
+`ifndef SYNTHESIS
+  a_no_write_with_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      we |-> !(cmd_i.trap || cmd_i.mret || cmd_i.sret))
+  else $error("elm_csr_file: CSR write in the cycle of a trap or return");
+
+  a_one_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {cmd_i.trap, cmd_i.mret, cmd_i.sret}
+  ))
+  else $error("elm_csr_file: more than one of trap, mret, sret");
+`endif
+
+endmodule

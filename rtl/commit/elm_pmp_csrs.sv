@@ -1,0 +1,131 @@
+// elm_pmp_csrs: physical memory protection CSRs: pmpcfg0/2/.../14 and pmpaddr0-63 of RV64, of
+// which the first Regions entries are implemented (storage only; the address checks belong to
+// the MMU). Unimplemented entries read zero and ignore writes; the odd pmpcfg addresses do
+// not exist in RV64 (no hit).
+// WARL: pmpcfg bits 6:5 read zero; W without R is not kept (W clears); A takes all four
+// values (OFF, TOR, NA4, NAPOT; granularity 4 bytes). pmpaddr holds bits 55:2 of the address.
+// Lock: an entry with L set ignores writes to its pmpcfg byte and its pmpaddr; pmpaddr i also
+// ignores writes when entry i + 1 is locked with A = TOR. Locks clear only at reset.
+// Latency: rdata_o is combinational from raddr_i; writes take effect at the next edge.
+module elm_pmp_csrs
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+#(
+    parameter int unsigned Regions = 16
+) (
+    // Clock and reset
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // CSR read port
+    input  logic [CsrAddrW-1:0] raddr_i,
+    output logic                hit_o,     // raddr_i is a PMP CSR
+    output logic [63:0]         rdata_o,
+    // CSR write port (already checked for legality)
+    input  logic                we_i,
+    input  logic [CsrAddrW-1:0] waddr_i,
+    input  logic [63:0]         wdata_i
+);
+
+  if (Regions > 64) begin : gen_chk_regions
+    $fatal(1, "elm_pmp_csrs: at most 64 regions");
+  end
+
+  localparam int unsigned AddrW = PaddrW - 2;
+  localparam int unsigned NumRegs = (Regions > 0) ? Regions : 1;
+  localparam logic [1:0] ATor = 2'd1;
+
+  typedef struct packed {
+    logic       l;
+    logic [1:0] a;
+    logic       x;
+    logic       w;
+    logic       r;
+  } pmp_cfg_t;
+
+  pmp_cfg_t               cfg_q [NumRegs];
+  logic     [AddrW-1:0]   addr_q[NumRegs];
+
+  // pmpcfg registers are at 0x3A0 + 2n (entries 8n to 8n + 7); pmpaddr at 0x3B0 + i.
+  logic r_is_cfg;
+  logic r_is_addr;
+  logic w_is_cfg;
+  logic w_is_addr;
+
+  assign r_is_cfg  = (raddr_i[11:4] == 8'h3A) && !raddr_i[0];
+  assign r_is_addr = (raddr_i[11:4] >= 8'h3B) && (raddr_i[11:4] <= 8'h3E);
+  assign w_is_cfg  = (waddr_i[11:4] == 8'h3A) && !waddr_i[0];
+  assign w_is_addr = (waddr_i[11:4] >= 8'h3B) && (waddr_i[11:4] <= 8'h3E);
+
+  function automatic logic [7:0] cfg_byte(pmp_cfg_t c);
+    return {c.l, 2'b00, c.a, c.x, c.w, c.r};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Read
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    logic [5:0] idx;
+    hit_o   = r_is_cfg || r_is_addr;
+    rdata_o = '0;
+    idx     = 6'(raddr_i - 12'h3B0);
+    for (int i = 0; i < Regions; i++) begin
+      if (r_is_cfg && (raddr_i[3:1] == 3'(i / 8))) begin
+        rdata_o[8*(i%8)+:8] = cfg_byte(cfg_q[i]);
+      end
+      if (r_is_addr && (idx == 6'(i))) begin
+        rdata_o = 64'(addr_q[i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Write
+  // ---------------------------------------------------------------------------------------
+  for (genvar i = 0; i < Regions; i++) begin : gen_entry
+    logic     cfg_we;
+    logic     addr_we;
+    logic     addr_locked;
+    pmp_cfg_t cfg_new;
+    logic [7:0] wbyte;
+
+    assign wbyte = wdata_i[8*(i%8)+:8];
+
+    // Bits 6:5 of a pmpcfg byte are reserved and read zero.
+    logic unused_rsvd;
+    assign unused_rsvd = ^wbyte[6:5];
+    assign cfg_we = we_i && w_is_cfg && (waddr_i[3:1] == 3'(i / 8)) && !cfg_q[i].l;
+
+    if (i + 1 < Regions) begin : gen_tor_lock
+      assign addr_locked = cfg_q[i].l || (cfg_q[i+1].l && (cfg_q[i+1].a == ATor));
+    end else begin : gen_no_tor_lock
+      assign addr_locked = cfg_q[i].l;
+    end
+    assign addr_we = we_i && w_is_addr && (6'(waddr_i - 12'h3B0) == 6'(i)) && !addr_locked;
+
+    always_comb begin
+      cfg_new.l = wbyte[7];
+      cfg_new.a = wbyte[4:3];
+      cfg_new.x = wbyte[2];
+      cfg_new.r = wbyte[0];
+      cfg_new.w = wbyte[1] && wbyte[0];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cfg_q[i] <= '0;
+      end else if (cfg_we) begin
+        cfg_q[i] <= cfg_new;
+      end
+    end
+
+    // Architectural state visible to software: reset to zero like pmpcfg.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        addr_q[i] <= '0;
+      end else if (addr_we) begin
+        addr_q[i] <= wdata_i[AddrW-1:0];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,518 @@
+// elm_trap_ctrl: retirement, trap, interrupt and system-instruction control at the ROB head.
+// Each cycle it looks at the CommitWidth oldest ROB entries and either retires a group of
+// them, or acts on slot 0 alone (exception, refetch, interrupt, system or serializing
+// instruction). Retirement is in order, up to CommitWidth per cycle and one store at most,
+// and stops at the first entry that is not complete, has an exception or refetch, is a system
+// or serializing instruction, or has flush_after; such an entry is handled when it reaches
+// slot 0, alone. rob_retire_cnt_o is combinational; retire_o, flush_o, tlb_flush_o and the
+// counter events are registered (the cycle after the decision, which is the cycle in which
+// the ROB head has moved). No decision is made in the flush cycle.
+// CSR side effects (trap entry, MRET/SRET, FP flags) go to the CSR file on cmd_o and take
+// effect at the end of the decision cycle.
+// Interrupts: the highest-priority enabled pending interrupt is registered (one cycle) and
+// taken before the head instruction, which does not retire; blocked while a device load is
+// pending and from a CSR request until that CSR uop retires.
+// FENCE waits for the store buffer; FENCE.I waits for it, then holds fencei_req_o until
+// fencei_done_i; SFENCE.VMA waits for it and pulses tlb_flush_o; WFI retires, then
+// wfi_sleep_o is held until an interrupt is pending.
+module elm_trap_ctrl
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_commit_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic                                   clk_i,
+    // The SVA disable iff samples this asynchronous reset (simulation only).
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // ROB head
+    input  elm_rob_entry_t [Cfg.CommitWidth-1:0]   rob_head_i,
+    input  logic           [Cfg.CommitWidth-1:0]   rob_head_valid_i,
+    output logic           [2:0]                   rob_retire_cnt_o,
+    // Retirement, flush and CSR side effects
+    output elm_retire_t    [Cfg.CommitWidth-1:0]   retire_o,
+    output elm_flush_t                             flush_o,
+    output elm_commit_cmd_t                        cmd_o,
+    // CSR state and CSR request presence (interrupt block)
+    input  elm_trap_csr_t                          csr_i,
+    input  logic                                   csr_req_valid_i,
+    // Load-store unit state
+    input  logic                                   sb_empty_i,
+    input  logic                                   dev_ld_pending_i,
+    // Cache and TLB maintenance
+    output logic                                   fencei_req_o,
+    input  logic                                   fencei_done_i,
+    output logic                                   tlb_flush_o,
+    // WFI sleep
+    output logic                                   wfi_sleep_o,
+    // Counter events (registered)
+    output elm_commit_events_t                     events_o
+);
+
+  localparam int unsigned CommitW = Cfg.CommitWidth;
+
+  if ((CommitW < 1) || (CommitW > MaxWidth)) begin : gen_chk_width
+    $fatal(1, "elm_trap_ctrl: CommitWidth out of range");
+  end
+
+  typedef enum logic [1:0] {
+    StRun    = 2'd0,  // retire and take traps
+    StFenceI = 2'd1,  // FENCE.I at the head: I-cache invalidation requested
+    StWfi    = 2'd2   // WFI retired: sleep until an interrupt is pending
+  } state_e;
+
+  typedef struct packed {
+    logic      valid;
+    logic      to_s;
+    logic [4:0] cause;
+  } irq_cand_t;
+
+  state_e          state_q;
+  state_e          state_d;
+  elm_flush_t      flush_q;
+  elm_flush_t      flush_d;
+  logic            tlb_flush_q;
+  logic            tlb_flush_d;
+  irq_cand_t       irq_cand_q;
+  irq_cand_t       irq_cand_d;
+  logic            irq_any_q;
+  logic            csr_block_q;
+  logic            csr_block_d;
+  logic            csr_block;
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt candidate: M-level (not delegated) interrupts first, in the order MEI, MSI,
+  // MTI, SEI, SSI, STI, bus error (16); M-level ones are enabled below M or with MIE,
+  // delegated ones below S or in S with SIE. Registered: every change of priv, mstatus,
+  // mie or mideleg is followed by a flush cycle or covered by the CSR block, so the
+  // one-cycle-old candidate is never stale when used.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NumPrio = 7;
+  localparam logic [4:0] IrqPrio[NumPrio] = '{
+      5'(IrqMExt),
+      5'(IrqMSoft),
+      5'(IrqMTimer),
+      5'(IrqSExt),
+      5'(IrqSSoft),
+      5'(IrqSTimer),
+      5'(IrqBusErr)
+  };
+
+  always_comb begin
+    logic [IrqW-1:0] m_pend;
+    logic [IrqW-1:0] s_pend;
+    logic            m_en;
+    logic            s_en;
+    m_pend = csr_i.irq_pend & ~csr_i.mideleg;
+    s_pend = csr_i.irq_pend & csr_i.mideleg;
+    m_en   = (csr_i.priv != PrivM) || csr_i.mie;
+    s_en   = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.sie);
+    irq_cand_d = '0;
+    for (int i = NumPrio - 1; i >= 0; i--) begin
+      if (s_en && s_pend[IrqPrio[i]]) begin
+        irq_cand_d = '{valid: 1'b1, to_s: 1'b1, cause: IrqPrio[i]};
+      end
+    end
+    if (m_en && (m_pend != '0)) begin
+      for (int i = NumPrio - 1; i >= 0; i--) begin
+        if (m_pend[IrqPrio[i]]) begin
+          irq_cand_d = '{valid: 1'b1, to_s: 1'b0, cause: IrqPrio[i]};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Slot 0 classification
+  // ---------------------------------------------------------------------------------------
+  elm_rob_entry_t  head0;
+  logic            head0_ok;       // allocated and complete
+  logic            active;         // decisions allowed this cycle
+  logic            irq_take;
+  logic            sys_illegal;
+  logic            exc_take;
+  logic            refetch_take;
+  logic            special;        // slot 0 must be handled alone
+  logic [4:0]      exc_cause;
+  logic [63:0]     exc_tval;
+  elm_pc_t         next_pc;
+
+  assign head0 = rob_head_i[0];
+
+  // Destination fields of slot 0 are used through rob_head_i by the retirement report.
+  logic unused_head0;
+  assign unused_head0 = ^head0;
+  assign head0_ok = rob_head_valid_i[0] && head0.complete;
+  assign active   = !flush_q.valid && (state_q == StRun);
+  assign next_pc  = head0.pc + (head0.is_rvc ? PcW'(2) : PcW'(4));
+
+  // From a CSR request until that CSR uop retires no interrupt is taken: the CSR write is
+  // performed at the request and must belong to a retiring instruction.
+  assign csr_block = csr_block_q || csr_req_valid_i;
+
+  assign irq_take = active && irq_cand_q.valid && rob_head_valid_i[0] && !dev_ld_pending_i &&
+      !csr_block;
+
+  // Privilege checks of the system instructions (decode checks them too; priv cannot change
+  // between decode and commit without a flush).
+  always_comb begin
+    unique case (head0.sys)
+      SysMret:   sys_illegal = (csr_i.priv != PrivM);
+      SysSret:   sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tsr);
+      SysWfi:    sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tw);
+      SysSfence: sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tvm);
+      default:   sys_illegal = 1'b0;
+    endcase
+  end
+
+  assign exc_take = active && !irq_take && head0_ok &&
+      (head0.exc_valid || sys_illegal || (head0.sys == SysEcall) || (head0.sys == SysEbreak));
+  assign refetch_take = active && !irq_take && head0_ok && !exc_take && head0.refetch;
+  assign special = (head0.sys != SysNone) || head0.serialize || head0.flush_after;
+
+  // ECALL's cause follows the privilege (8 + priv: U 8, S 9, M 11).
+  always_comb begin
+    if (head0.sys == SysEcall) begin
+      exc_cause = 5'(ExcEcallU) + {3'd0, csr_i.priv};
+      exc_tval  = '0;
+    end else if (head0.sys == SysEbreak) begin
+      exc_cause = 5'(ExcBreakpoint);
+      exc_tval  = elm_pc_sext(head0.pc);
+    end else if (head0.exc_valid) begin
+      exc_cause = 5'(head0.exc_cause);
+      exc_tval  = head0.tval;
+    end else begin
+      exc_cause = 5'(ExcIllegalInstr);
+      exc_tval  = {32'd0, head0.raw};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------------------
+  logic [CommitW-1:0] group_ok;      // prefix of normal entries
+  logic [2:0]         group_cnt;
+  logic               slot0_retire;  // slot 0 special entry retires alone
+  logic               slot0_flush;   // and flushes to the next pc
+  logic               fence_ready;
+  logic [2:0]         retire_cnt;
+
+  always_comb begin
+    logic store_seen;
+    logic ok;
+    store_seen = 1'b0;
+    ok = 1'b1;
+    for (int k = 0; k < CommitW; k++) begin
+      ok = ok && rob_head_valid_i[k] && rob_head_i[k].complete && !rob_head_i[k].exc_valid &&
+          !rob_head_i[k].refetch && (rob_head_i[k].sys == SysNone) &&
+          !rob_head_i[k].serialize && !rob_head_i[k].flush_after &&
+          !(rob_head_i[k].is_store && store_seen);
+      store_seen = store_seen || rob_head_i[k].is_store;
+      group_ok[k] = ok;
+    end
+  end
+
+  elm_popcount #(
+      .Width(CommitW)
+  ) u_group_cnt (
+      .in_i (group_ok),
+      .cnt_o(group_cnt[$clog2(CommitW+1)-1:0])
+  );
+  if ($clog2(CommitW + 1) < 3) begin : gen_cnt_pad
+    assign group_cnt[2:$clog2(CommitW+1)] = '0;
+  end
+
+  assign fence_ready = sb_empty_i;
+
+  // Slot 0 special entry: system instructions other than ECALL/EBREAK, serializing and
+  // flush_after instructions.
+  always_comb begin
+    slot0_retire = 1'b0;
+    slot0_flush  = 1'b0;
+    state_d      = state_q;
+    tlb_flush_d  = 1'b0;
+    unique case (state_q)
+      StRun: begin
+        if (active && !irq_take && head0_ok && !exc_take && !refetch_take && special) begin
+          unique case (head0.sys)
+            SysFence: begin
+              slot0_retire = fence_ready;
+              slot0_flush  = fence_ready && head0.flush_after;
+            end
+            SysFenceI: begin
+              if (fence_ready) begin
+                state_d = StFenceI;
+              end
+            end
+            SysSfence: begin
+              slot0_retire = fence_ready;
+              slot0_flush  = fence_ready;
+              tlb_flush_d  = fence_ready;
+            end
+            SysMret, SysSret: begin
+              slot0_retire = 1'b1;
+            end
+            SysWfi: begin
+              slot0_retire = 1'b1;
+              slot0_flush  = head0.flush_after;
+              if (!irq_any_q) begin
+                state_d = StWfi;
+              end
+            end
+            default: begin
+              slot0_retire = 1'b1;
+              slot0_flush  = head0.flush_after;
+            end
+          endcase
+        end
+      end
+      StFenceI: begin
+        if (fencei_done_i) begin
+          slot0_retire = 1'b1;
+          slot0_flush  = 1'b1;
+          state_d      = StRun;
+        end
+      end
+      StWfi: begin
+        if (irq_any_q) begin
+          state_d = StRun;
+        end
+      end
+      default: state_d = StRun;
+    endcase
+  end
+
+  always_comb begin
+    retire_cnt = '0;
+    if (slot0_retire) begin
+      retire_cnt = 3'd1;
+    end else if (active && !irq_take && !exc_take && !refetch_take && !(head0_ok && special)) begin
+      retire_cnt = group_cnt;
+    end
+  end
+
+  assign rob_retire_cnt_o = retire_cnt;
+
+  // ---------------------------------------------------------------------------------------
+  // Trap target and flush
+  // ---------------------------------------------------------------------------------------
+  logic    trap_take;
+  logic    trap_irq;
+  logic    trap_to_s;
+  logic [4:0] trap_cause;
+  elm_pc_t trap_target;
+
+  assign trap_take  = irq_take || exc_take;
+  assign trap_irq   = irq_take;
+  assign trap_cause = irq_take ? irq_cand_q.cause : exc_cause;
+  assign trap_to_s  = irq_take ? irq_cand_q.to_s :
+      ((csr_i.priv != PrivM) && csr_i.medeleg[exc_cause]);
+
+  // Vectored mode adds 4 * cause for interrupts only.
+  always_comb begin
+    elm_pc_t base;
+    logic    vec;
+    base = trap_to_s ? csr_i.stvec_base : csr_i.mtvec_base;
+    vec  = trap_to_s ? csr_i.stvec_vec : csr_i.mtvec_vec;
+    trap_target = base + ((vec && trap_irq) ? PcW'({trap_cause, 2'b00}) : PcW'(0));
+  end
+
+  always_comb begin
+    flush_d = '0;
+    if (trap_take) begin
+      flush_d = '{valid: 1'b1, pc: trap_target};
+    end else if (refetch_take) begin
+      flush_d = '{valid: 1'b1, pc: head0.pc};
+    end else if (slot0_retire && (head0.sys == SysMret)) begin
+      flush_d = '{valid: 1'b1, pc: csr_i.mepc};
+    end else if (slot0_retire && (head0.sys == SysSret)) begin
+      flush_d = '{valid: 1'b1, pc: csr_i.sepc};
+    end else if (slot0_flush) begin
+      flush_d = '{valid: 1'b1, pc: next_pc};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // CSR side effects of this cycle
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    cmd_o          = '0;
+    cmd_o.trap     = trap_take;
+    cmd_o.irq      = trap_irq;
+    cmd_o.to_s     = trap_to_s;
+    cmd_o.cause    = trap_cause;
+    cmd_o.tval     = irq_take ? '0 : exc_tval;
+    cmd_o.epc      = head0.pc;
+    cmd_o.mret     = slot0_retire && (head0.sys == SysMret);
+    cmd_o.sret     = slot0_retire && (head0.sys == SysSret);
+    for (int k = 0; k < CommitW; k++) begin
+      if (3'(k) < retire_cnt) begin
+        cmd_o.fflags   = cmd_o.fflags | rob_head_i[k].fflags;
+        cmd_o.fp_dirty = cmd_o.fp_dirty || (rob_head_i[k].rd_type == RtFp) ||
+            (rob_head_i[k].fflags != '0);
+      end
+    end
+  end
+
+  // CSR block: set by a CSR request, cleared when a CSR uop retires or by a flush. A request
+  // seen in the flush cycle belongs to a killed uop.
+  always_comb begin
+    logic csr_retire;
+    csr_retire = 1'b0;
+    for (int k = 0; k < CommitW; k++) begin
+      csr_retire = csr_retire || ((3'(k) < retire_cnt) && rob_head_i[k].is_csr);
+    end
+    csr_block_d = csr_block_q;
+    if (flush_q.valid || csr_retire) begin
+      csr_block_d = 1'b0;
+    end
+    if (csr_req_valid_i && !flush_q.valid) begin
+      csr_block_d = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StRun;
+      flush_q     <= '0;
+      tlb_flush_q <= 1'b0;
+      irq_cand_q  <= '0;
+      irq_any_q   <= 1'b0;
+      csr_block_q <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      flush_q     <= flush_d;
+      tlb_flush_q <= tlb_flush_d;
+      irq_cand_q  <= irq_cand_d;
+      irq_any_q   <= (csr_i.irq_pend != '0);
+      csr_block_q <= csr_block_d;
+    end
+  end
+
+  assign flush_o      = flush_q;
+  assign tlb_flush_o  = tlb_flush_q;
+  assign fencei_req_o = (state_q == StFenceI);
+  assign wfi_sleep_o  = (state_q == StWfi);
+
+  // Retirement report: valid bits reset, payload registered only when a slot retires.
+  logic [CommitW-1:0] retire_valid_q;
+  elm_retire_t [CommitW-1:0] retire_q;
+
+  for (genvar k = 0; k < CommitW; k++) begin : gen_retire
+    logic slot_retire;
+    assign slot_retire = (3'(k) < retire_cnt);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retire_valid_q[k] <= 1'b0;
+      end else begin
+        retire_valid_q[k] <= slot_retire;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (slot_retire) begin
+        retire_q[k].valid    <= 1'b1;
+        retire_q[k].pc       <= rob_head_i[k].pc;
+        retire_q[k].instr    <= rob_head_i[k].raw;
+        retire_q[k].is_rvc   <= rob_head_i[k].is_rvc;
+        retire_q[k].rd_we    <= (rob_head_i[k].rd_type != RtNone);
+        retire_q[k].rd_fp    <= (rob_head_i[k].rd_type == RtFp);
+        retire_q[k].rd       <= rob_head_i[k].rd;
+        retire_q[k].pdst     <= rob_head_i[k].pdst;
+        retire_q[k].is_load  <= rob_head_i[k].is_load;
+        retire_q[k].is_store <= rob_head_i[k].is_store;
+        retire_q[k].priv     <= csr_i.priv;
+        retire_q[k].old_pdst <= rob_head_i[k].old_pdst;
+      end
+    end
+
+    always_comb begin
+      retire_o[k]       = retire_q[k];
+      retire_o[k].valid = retire_valid_q[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counter events (registered with the retirement report)
+  // ---------------------------------------------------------------------------------------
+  elm_commit_events_t events_d;
+  elm_commit_events_t events_q;
+
+  always_comb begin
+    events_d = '0;
+    events_d.retired   = retire_cnt;
+    events_d.no_retire = (retire_cnt == '0);
+    events_d.exc_taken = exc_take;
+    events_d.irq_taken = irq_take;
+    events_d.flush     = flush_d.valid;
+    events_d.rob_empty = !rob_head_valid_i[0];
+    events_d.head_wait = rob_head_valid_i[0] && !head0.complete;
+    for (int k = 0; k < CommitW; k++) begin
+      if (3'(k) < retire_cnt) begin
+        events_d.loads    = events_d.loads + 3'(rob_head_i[k].is_load);
+        events_d.stores   = events_d.stores + 3'(rob_head_i[k].is_store);
+        events_d.branches = events_d.branches + 3'(rob_head_i[k].is_br);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_d;
+    end
+  end
+
+  assign events_o = events_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_retire_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_cnt <= 3'(CommitW))
+  else $error("elm_trap_ctrl: retire count above CommitWidth");
+
+  a_one_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (retire_cnt > 3'd1) |-> (events_d.stores <= 3'd1))
+  else $error("elm_trap_ctrl: more than one store retired in a cycle");
+
+  a_no_retire_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_q.valid |-> (retire_cnt == '0) && !trap_take)
+  else $error("elm_trap_ctrl: decision in the flush cycle");
+
+  a_trap_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trap_take || refetch_take |-> (retire_cnt == '0))
+  else $error("elm_trap_ctrl: retirement together with a trap or refetch");
+
+  a_no_trap_with_csr_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_req_valid_i && !flush_q.valid |-> !trap_take)
+  else $error("elm_trap_ctrl: trap in the cycle of a CSR request");
+
+  a_fencei_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fencei_req_o && !fencei_done_i |=> fencei_req_o)
+  else $error("elm_trap_ctrl: fencei_req_o dropped before fencei_done_i");
+
+  for (genvar k = 0; k < CommitW; k++) begin : gen_chk_retire
+    a_retire_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (3'(k) < retire_cnt) |-> rob_head_valid_i[k] && rob_head_i[k].complete &&
+        !rob_head_i[k].exc_valid && !rob_head_i[k].refetch)
+    else $error("elm_trap_ctrl: slot %0d retired while not ready", k);
+  end
+`endif
+
+endmodule
