@@ -1,0 +1,495 @@
+// elm_ldq: load queue of Cfg.LdqEntries entries, circular with wrap-bit head and tail.
+// Entries are allocated at dispatch in program order and freed in order at retirement; a
+// mispredict moves the tail back to the oldest killed entry, a flush empties the queue. Each
+// entry tracks one load through execution: the address pipes write the M2 result (data
+// taken, miss, replay, forwarding stall, device, fault); refill beats, store-data and
+// store-drain events and device responses move waiting loads on; loads that want a replay or
+// a write-back slot request one from elm_lsu_replay. Ordering checks of store addresses (M3)
+// and snoop invalidations mark executed loads for a refetch, which is reported through the
+// completion port of the unit when the load has completed.
+// Latency: every event is applied at the end of its cycle; outputs come from registers
+// except the report pick (combinational over the registered entries).
+module elm_ldq
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_lsu_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication,
+    localparam int unsigned N = Cfg.LdqEntries,
+    localparam int unsigned NP = Cfg.NumAddrPipes
+) (
+    // Clock and reset
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Dispatch: allocation in program order
+    input  elm_uop_t       [Cfg.DecodeWidth-1:0]   dis_uop_i,
+    input  logic           [Cfg.DecodeWidth-1:0]   dis_valid_i,
+    output elm_ldq_idx_t                           tail_o,
+    output logic           [LdqIdxW:0]             free_o,
+    // Queue contents for the address pipes, the replay picker and the device unit
+    output lsu_lq_entry_t  [N-1:0]                 entries_o,
+    output logic           [N-1:0]                 valid_o,
+    output elm_ldq_idx_t                           head_o,
+    output logic           [N-1:0]                 slot_req_o,    // wants a pipe slot
+    // Address pipes: M2 results, picks for injection, store ordering checks (M3)
+    input  lsu_lq_upd_t    [NP-1:0]                upd_i,
+    input  lsu_inject_t    [NP-1:0]                pick_i,
+    input  lsu_st_chk_t    [NP-1:0]                st_chk_i,
+    input  elm_stq_idx_t                           stq_head_i,
+    // Wakeup events of waiting loads
+    input  elm_dc_refill_t                         dc_refill_i,
+    input  lsu_sq_event_t                          std_evt_i,     // store data written
+    input  lsu_sq_event_t                          drain_evt_i,   // store left the queue
+    // Device loads: request sent, response returned
+    input  logic                                   dev_sent_i,
+    input  logic           [LdqIdxW-1:0]           dev_idx_i,
+    input  logic                                   dev_done_i,
+    input  lsu_row_t                               dev_data_i,
+    input  logic                                   dev_err_i,
+    // Snoop invalidation (load-load ordering)
+    input  logic                                   snoop_inv_valid_i,
+    input  logic           [PaddrW-1:LineOffW]     snoop_inv_line_i,
+    // Refetch report of a completed load (through the unit's completion port)
+    output logic                                   rpt_valid_o,
+    output elm_rob_idx_t                           rpt_rob_idx_o,
+    output elm_br_mask_t                           rpt_br_mask_o,
+    input  logic                                   rpt_take_i,
+    // Commit, branch resolution and flush (valid)
+    input  elm_retire_t    [Cfg.CommitWidth-1:0]   retire_i,
+    input  lsu_br_t                                br_i,
+    input  logic                                   flush_i
+);
+
+  localparam int unsigned PosW = LdqIdxW;
+  localparam int unsigned DW = Cfg.DecodeWidth;
+  localparam int unsigned CW = Cfg.CommitWidth;
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+
+  if (N < 2 || N > MaxLdqEntries) begin : gen_chk_entries
+    $fatal(1, "elm_ldq: LdqEntries must be between 2 and MaxLdqEntries");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pointer helpers (not a power of two: increment by compare)
+  // ---------------------------------------------------------------------------------------------
+  function automatic elm_ldq_idx_t ptr_add(elm_ldq_idx_t p, logic [2:0] k);
+    logic [PosW:0] sum;
+    elm_ldq_idx_t r;
+    sum = {1'b0, p[PosW-1:0]} + (PosW + 1)'(k);
+    if (sum >= (PosW + 1)'(N)) begin
+      r = {!p[PosW], PosW'(sum - (PosW + 1)'(N))};
+    end else begin
+      r = {p[PosW], sum[PosW-1:0]};
+    end
+    return r;
+  endfunction
+
+  // Position pos lies in [lo, hi) of the circular queue.
+  function automatic logic in_range(logic [PosW-1:0] pos, elm_ldq_idx_t lo, elm_ldq_idx_t hi);
+    logic ge_lo;
+    logic lt_hi;
+    ge_lo = pos >= lo[PosW-1:0];
+    lt_hi = pos < hi[PosW-1:0];
+    return (lo[PosW] == hi[PosW]) ? (ge_lo && lt_hi) : (ge_lo || lt_hi);
+  endfunction
+
+  function automatic logic stq_in_range(logic [StqIdxW-1:0] pos, elm_stq_idx_t lo,
+                                        elm_stq_idx_t hi);
+    logic ge_lo;
+    logic lt_hi;
+    ge_lo = pos >= lo[StqIdxW-1:0];
+    lt_hi = pos < hi[StqIdxW-1:0];
+    return (lo[StqIdxW] == hi[StqIdxW]) ? (ge_lo && lt_hi) : (ge_lo || lt_hi);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  elm_ldq_idx_t head_q;
+  elm_ldq_idx_t tail_q;
+  elm_ldq_idx_t head_d;
+  elm_ldq_idx_t tail_d;
+  lsu_lq_entry_t [N-1:0] ent_q;
+  lsu_lq_entry_t [N-1:0] ent_d;
+  logic [N-1:0] ent_we;
+  logic [N-1:0] valid;
+  logic [N-1:0] kill;
+  logic snoop_q;
+  logic [PaddrW-1:LineOffW] snoop_line_q;
+
+  for (genvar i = 0; i < N; i++) begin : gen_valid
+    assign valid[i] = in_range(PosW'(i), head_q, tail_q);
+    assign kill[i] = valid[i] && (flush_i || lsu_killed(ent_q[i].br_mask, br_i));
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation at dispatch
+  // ---------------------------------------------------------------------------------------------
+  logic [DW-1:0] alloc;
+  logic [2:0] alloc_cnt;
+  elm_ldq_idx_t [DW-1:0] alloc_idx;
+
+  always_comb begin
+    alloc_cnt = '0;
+    for (int unsigned k = 0; k < DW; k++) begin
+      alloc[k] = dis_valid_i[k] && (dis_uop_i[k].fu == FuLd) && !flush_i &&
+          !lsu_killed(dis_uop_i[k].br_mask, br_i);
+      alloc_idx[k] = ptr_add(tail_q, alloc_cnt);
+      alloc_cnt = alloc_cnt + 3'(alloc[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------------------------
+  logic [2:0] retire_cnt;
+
+  always_comb begin
+    retire_cnt = '0;
+    for (int unsigned k = 0; k < CW; k++) begin
+      retire_cnt = retire_cnt + 3'(retire_i[k].valid && retire_i[k].is_load);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Kill: the killed entries are a suffix of the queue; the tail moves to the first of them.
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] kill_first;
+  logic [IdxW-1:0] kill_pos;
+  logic kill_any;
+
+  always_comb begin
+    kill_pos = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      kill_first[i] = kill[i] &&
+          ((PosW'(i) == head_q[PosW-1:0]) || !kill[(i == 0) ? (N - 1) : (i - 1)]);
+      kill_pos = kill_pos | (kill_first[i] ? IdxW'(i) : '0);
+    end
+    kill_any = |kill;
+  end
+
+  always_comb begin
+    head_d = ptr_add(head_q, retire_cnt);
+    tail_d = ptr_add(tail_q, alloc_cnt);
+    if (flush_i) begin
+      tail_d = head_d;
+    end else if (kill_any) begin
+      // Uops dispatched in this cycle are younger than the killed ones: none was allocated.
+      tail_d = (PosW'(kill_pos) >= head_q[PosW-1:0]) ? {head_q[PosW], PosW'(kill_pos)}
+                                                     : {!head_q[PosW], PosW'(kill_pos)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ordering marks: store-address checks and snoop invalidations
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] viol_mark;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      viol_mark[i] = 1'b0;
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (st_chk_i[p].valid && valid[i] && ent_q[i].exec && ent_q[i].addr_known &&
+            (ent_q[i].paddr_hi == st_chk_i[p].paddr_hi) &&
+            (ent_q[i].vaddr[PageOffW-1:RowOffW] == st_chk_i[p].row) &&
+            ((ent_q[i].mask & st_chk_i[p].mask) != '0) &&
+            stq_in_range(
+                st_chk_i[p].idx, stq_head_i, ent_q[i].stq_idx
+            )) begin
+          viol_mark[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A snoop invalidation marks a load that holds its data while an older load to the same
+  // line (or of unknown address) has not yet got its data: the younger may have read the
+  // old value and the older will read the new one.
+  logic [N-1:0] held;
+  logic [N-1:0] line_hit;
+  logic [N-1:0] blocker;
+  logic [N-1:0][RobIdxW:0] rob_age;
+  logic [N-1:0] blk_gnt;
+  logic [IdxW-1:0] blk_idx;
+  logic blk_any;
+  elm_rob_idx_t blk_rob;
+  logic [N-1:0] snoop_mark;
+  logic [NP-1:0] snoop_mark_upd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_q <= 1'b0;
+    end else begin
+      snoop_q <= snoop_inv_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_inv_valid_i) begin
+      snoop_line_q <= snoop_inv_line_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      held[i] = ent_q[i].exec && (ent_q[i].state != LqMissWait);
+      line_hit[i] = ent_q[i].addr_known &&
+          ({ent_q[i].paddr_hi, ent_q[i].vaddr[PageOffW-1:LineOffW]} == snoop_line_q);
+      blocker[i] = valid[i] && !held[i] && (line_hit[i] || !ent_q[i].addr_known);
+      rob_age[i] = ent_q[i].rob_idx;
+    end
+  end
+
+  elm_age_arb #(
+      .N   (N),
+      .AgeW(RobIdxW + 1)
+  ) u_blk_arb (
+      .req_i    (blocker),
+      .age_i    (rob_age),
+      .gnt_o    (blk_gnt),
+      .gnt_idx_o(blk_idx),
+      .valid_o  (blk_any)
+  );
+
+  assign blk_rob = ent_q[blk_idx].rob_idx;
+
+  logic unused_gnt;
+
+  assign unused_gnt = ^{blk_gnt, tail_d[PosW]};
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      snoop_mark[i] = snoop_q && blk_any && valid[i] && held[i] && line_hit[i] &&
+          elm_rob_older(blk_rob, ent_q[i].rob_idx);
+    end
+    // Loads in M2 of this cycle take their data now.
+    for (int unsigned p = 0; p < NP; p++) begin
+      snoop_mark_upd[p] = snoop_q && blk_any && upd_i[p].valid && !upd_i[p].state_only &&
+          upd_i[p].exec &&
+          (upd_i[p].state != LqMissWait) &&
+          ({upd_i[p].paddr_hi, upd_i[p].vaddr[PageOffW-1:LineOffW]} == snoop_line_q) &&
+          elm_rob_older(blk_rob, ent_q[upd_i[p].idx[IdxW-1:0]].rob_idx);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Refetch report pick: oldest completed load with an unreported refetch mark
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] rpt_req;
+  logic [N-1:0] rpt_gnt;
+  logic [IdxW-1:0] rpt_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      rpt_req[i] = valid[i] && !kill[i] && (ent_q[i].state == LqDone) && ent_q[i].refetch &&
+          !ent_q[i].refetch_sent;
+    end
+  end
+
+  elm_age_arb #(
+      .N   (N),
+      .AgeW(RobIdxW + 1)
+  ) u_rpt_arb (
+      .req_i    (rpt_req),
+      .age_i    (rob_age),
+      .gnt_o    (rpt_gnt),
+      .gnt_idx_o(rpt_idx),
+      .valid_o  (rpt_valid_o)
+  );
+
+  assign rpt_rob_idx_o = ent_q[rpt_idx].rob_idx;
+  assign rpt_br_mask_o = ent_q[rpt_idx].br_mask;
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry next state
+  // ---------------------------------------------------------------------------------------------
+  // Waiting loads move on: refill beat of their bank, store data, store drain.
+  function automatic lsu_lq_entry_t wait_events(lsu_lq_entry_t e, elm_dc_refill_t rf,
+                                                lsu_sq_event_t sd, lsu_sq_event_t dr);
+    lsu_lq_entry_t r;
+    r = e;
+    if ((e.state == LqMissWait) && rf.valid && (rf.mshr_id == e.mshr_id) &&
+        (rf.beat == e.vaddr[LineOffW-1:RowOffW])) begin
+      if (rf.err) begin
+        r.state = LqResult;
+        r.exc_valid = 1'b1;
+        r.exc_cause = ExcLoadAccess;
+      end else if (!e.fwd && !lsu_dw_cross(e.vaddr[2:0], e.size)) begin
+        r.state = LqResult;
+        r.data = e.vaddr[3] ? rf.data[127:64] : rf.data[63:0];
+      end else begin
+        // Bytes merged from the store queue or split over both doublewords: read again.
+        r.state = LqReplay;
+        r.exec = 1'b0;
+      end
+    end
+    if ((e.state == LqWaitData) && sd.valid && (sd.idx == e.wait_stq[StqIdxW-1:0])) begin
+      r.state = LqReplay;
+    end
+    if ((e.state == LqWaitDrain) && dr.valid && (dr.idx == e.wait_stq[StqIdxW-1:0])) begin
+      r.state = LqReplay;
+    end
+    return r;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      ent_d[i] = wait_events(ent_q[i], dc_refill_i, std_evt_i, drain_evt_i);
+      ent_d[i].br_mask = lsu_mask_clear(ent_q[i].br_mask, br_i);
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (pick_i[p].valid && !pick_i[p].is_store && (pick_i[p].idx == PosW'(i))) begin
+          ent_d[i].state = (ent_q[i].state == LqResult) ? LqWbPipe : LqInPipe;
+        end
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && upd_i[p].state_only) begin
+          ent_d[i].state = upd_i[p].state;
+          ent_d[i].refetch_sent = ent_q[i].refetch_sent || upd_i[p].refetch_sent;
+          ent_d[i].refetch = ent_q[i].refetch || snoop_mark_upd[p];
+        end
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && !upd_i[p].state_only) begin
+          ent_d[i].state = upd_i[p].state;
+          ent_d[i].addr_known = upd_i[p].addr_known;
+          ent_d[i].vaddr = upd_i[p].vaddr;
+          ent_d[i].paddr_hi = upd_i[p].paddr_hi;
+          ent_d[i].mask = upd_i[p].mask;
+          ent_d[i].exec = upd_i[p].exec;
+          ent_d[i].fwd = upd_i[p].fwd;
+          ent_d[i].mshr_id = upd_i[p].mshr_id;
+          ent_d[i].wait_stq = upd_i[p].wait_stq;
+          ent_d[i].data = upd_i[p].data;
+          ent_d[i].exc_valid = upd_i[p].exc_valid;
+          ent_d[i].exc_cause = upd_i[p].exc_cause;
+          ent_d[i].refetch_sent = ent_q[i].refetch_sent || upd_i[p].refetch_sent;
+          ent_d[i].refetch = ent_q[i].refetch || snoop_mark_upd[p];
+        end
+      end
+      if (dev_sent_i && (dev_idx_i == PosW'(i))) begin
+        ent_d[i].state = LqDevPend;
+      end
+      if (dev_done_i && (dev_idx_i == PosW'(i)) && (ent_q[i].state == LqDevPend)) begin
+        ent_d[i].state = LqResult;
+        ent_d[i].data = ent_q[i].vaddr[3] ? dev_data_i[127:64] : dev_data_i[63:0];
+        ent_d[i].exc_valid = dev_err_i;
+        ent_d[i].exc_cause = ExcLoadAccess;
+      end
+      if (viol_mark[i] || snoop_mark[i]) begin
+        ent_d[i].refetch = 1'b1;
+      end
+      if (rpt_take_i && rpt_gnt[i]) begin
+        ent_d[i].refetch_sent = 1'b1;
+      end
+      // Allocation (the entry is free)
+      for (int unsigned k = 0; k < DW; k++) begin
+        if (alloc[k] && (alloc_idx[k][PosW-1:0] == PosW'(i))) begin
+          ent_d[i] = '0;
+          ent_d[i].state = LqIdle;
+          ent_d[i].ldq_idx = alloc_idx[k];
+          ent_d[i].rob_idx = dis_uop_i[k].rob_idx;
+          ent_d[i].br_mask = lsu_mask_clear(dis_uop_i[k].br_mask, br_i);
+          ent_d[i].stq_idx = dis_uop_i[k].stq_idx;
+          ent_d[i].size = dis_uop_i[k].mem_size;
+          ent_d[i].is_unsigned = dis_uop_i[k].mem_unsigned;
+          ent_d[i].rd_type = dis_uop_i[k].rd_type;
+          ent_d[i].pdst = dis_uop_i[k].pdst;
+        end
+      end
+    end
+  end
+
+  // Write enable: allocation or any change of a live entry.
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      ent_we[i] = 1'b0;
+      for (int unsigned k = 0; k < DW; k++) begin
+        ent_we[i] = ent_we[i] || (alloc[k] && (alloc_idx[k][PosW-1:0] == PosW'(i)));
+      end
+      ent_we[i] = ent_we[i] || (valid[i] && !kill[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      if (ent_we[i]) begin
+        ent_q[i] <= ent_d[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  logic [LdqIdxW:0] count;
+
+  assign count = (tail_q[PosW] == head_q[PosW]) ?
+      (LdqIdxW + 1)'(tail_q[PosW-1:0] - head_q[PosW-1:0]) :
+      (LdqIdxW + 1)'(N) - (LdqIdxW + 1)'(head_q[PosW-1:0]) + (LdqIdxW + 1)'(tail_q[PosW-1:0]);
+  assign free_o = (LdqIdxW + 1)'(N) - count;
+  assign tail_o = tail_q;
+  assign head_o = head_q;
+  assign entries_o = ent_q;
+  assign valid_o = valid;
+
+  for (genvar i = 0; i < N; i++) begin : gen_slot_req
+    assign slot_req_o[i] = valid[i] && !kill[i] &&
+        ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult));
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [N-1:0] retire_slot;
+
+  for (genvar i = 0; i < N; i++) begin : gen_retire_slot
+    assign retire_slot[i] = valid[i] && in_range(PosW'(i), head_q, head_d) && (retire_cnt != '0);
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (LdqIdxW + 1)'(alloc_cnt) <= free_o)
+  else $error("elm_ldq: dispatch allocates more loads than free entries");
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (LdqIdxW + 1)'(retire_cnt) <= count)
+  else $error("elm_ldq: retirement of more loads than held");
+
+  a_retire_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (retire_cnt != '0) |-> ((retire_slot & ~valid) == '0))
+  else $error("elm_ldq: retired load not in the queue");
+
+  for (genvar i = 0; i < N; i++) begin : gen_sva_entry
+    a_retire_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_slot[i] |-> (ent_q[i].state == LqDone))
+    else $error("elm_ldq: load retired before it completed");
+  end
+
+  for (genvar k = 0; k < DW; k++) begin : gen_sva_alloc
+    a_alloc_idx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc[k] |-> (dis_uop_i[k].ldq_idx == alloc_idx[k]))
+    else $error("elm_ldq: dispatch load-queue index differs from the queue tail");
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : gen_sva_upd
+    a_upd_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        upd_i[p].valid |-> valid[upd_i[p].idx[IdxW-1:0]])
+    else $error("elm_ldq: address-pipe result for a free entry");
+  end
+
+  a_rpt_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_take_i |-> rpt_valid_o)
+  else $error("elm_ldq: report taken without a request");
+`endif
+
+endmodule

@@ -1,0 +1,400 @@
+// elm_lsu: load-store unit.
+// Load queue (elm_ldq) and store queue (elm_stq, its committed part the store buffer),
+// allocated at dispatch in program order; Cfg.NumAddrPipes address pipes (elm_lsu_pipe:
+// M0 address add and D-cache index, M1 DTLB lookup and store-queue search, M2 tag, forwarding
+// merge, align; write-back in M0 + 3); the data TLB u_dtlb with one port per pipe; replay and
+// write-back slot picks that reserve issue slots through mem_block_o (elm_lsu_replay);
+// device accesses at the ROB head (elm_lsu_device); store-buffer drain into the D-cache.
+// Completion ports: one per address pipe (loads in M3) and the last one for the unit's own
+// completions (stores, refetch reports), oldest-first picks alternating between the queues.
+// mem_block_o[p] in cycle t: the issue unit selects nothing for pipe p in t+1, so no
+// mem_issue_i[p] arrives in t+3 (that slot carries a replay or a refill write-back).
+// Loads wake their consumers in M0 (ld_wakeup_o) and cancel in M2 (ld_cancel_o) when they
+// will not write back in M0 + 3.
+module elm_lsu
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication
+) (
+    // Clock and reset
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Dispatch: allocate load/store queue entries (uops with fu FuLd, FuSt, FuAmo)
+    input  elm_uop_t        [Cfg.DecodeWidth-1:0]    dis_uop_i,
+    input  logic            [Cfg.DecodeWidth-1:0]    dis_valid_i,
+    output elm_ldq_idx_t                             ldq_tail_o,
+    output logic            [LdqIdxW:0]              ldq_free_o,
+    output elm_stq_idx_t                             stq_tail_o,
+    output logic            [StqIdxW:0]              stq_free_o,
+    // Issue (M0) after register read
+    input  elm_mem_issue_t  [Cfg.NumAddrPipes-1:0]   mem_issue_i,
+    input  elm_std_issue_t                           std_issue_i,
+    output logic            [Cfg.NumAddrPipes-1:0]   mem_block_o,   // no select for pipe next
+    // Speculative load wakeup (M0), cancel (M2), write-back (M0 + 3) and completion
+    output elm_wakeup_t     [Cfg.NumAddrPipes-1:0]   ld_wakeup_o,
+    output elm_wakeup_t     [Cfg.NumAddrPipes-1:0]   ld_cancel_o,
+    output elm_wb_t         [Cfg.NumAddrPipes-1:0]   ld_wb_o,
+    output elm_complete_t   [Cfg.NumAddrPipes:0]     complete_o,
+    // DTLB control
+    input  elm_csr_ctrl_t                            csr_ctrl_i,
+    input  logic                                     tlb_flush_i,
+    // D-cache load pipes, refill beats and committed stores
+    output elm_dc_ld_req_t  [Cfg.NumAddrPipes-1:0]   dc_ld_req_o,
+    output elm_dc_ld_tag_t  [Cfg.NumAddrPipes-1:0]   dc_ld_tag_o,
+    input  elm_dc_ld_rsp_t  [Cfg.NumAddrPipes-1:0]   dc_ld_rsp_i,
+    input  elm_dc_refill_t                           dc_refill_i,
+    output logic                                     dc_st_valid_o,
+    output elm_dc_st_req_t                           dc_st_req_o,
+    input  logic                                     dc_st_ready_i,
+    input  logic                                     dc_st_idle_i,   // merge buffer empty
+    // Snoop invalidation seen by the D-cache (load-load ordering)
+    input  logic                                     snoop_inv_valid_i,
+    input  logic            [PaddrW-1:LineOffW]      snoop_inv_line_i,
+    // Device accesses through the bus interface unit
+    output logic                                     dev_req_valid_o,
+    output elm_biu_req_t                             dev_req_o,
+    input  logic                                     dev_req_ready_i,
+    input  elm_biu_rsp_t                             dev_rsp_i,
+    // Commit
+    input  elm_retire_t     [Cfg.CommitWidth-1:0]    retire_i,
+    input  elm_rob_idx_t                             rob_head_i,
+    output logic                                     sb_empty_o,
+    output logic                                     dev_ld_pending_o,
+    // Branch resolution and commit flush
+    input  elm_br_update_t                           br_update_i,
+    input  elm_flush_t                               flush_i
+);
+
+  import elm_isa_pkg::*;
+  import elm_lsu_pkg::*;
+
+  localparam int unsigned NP = Cfg.NumAddrPipes;
+  localparam int unsigned NL = Cfg.LdqEntries;
+  localparam int unsigned NS = Cfg.StqEntries;
+  localparam int unsigned LIdxW = (NL > 1) ? $clog2(NL) : 1;
+  localparam int unsigned SIdxW = (NS > 1) ? $clog2(NS) : 1;
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_lsu: configuration does not fit the shared struct widths");
+  end
+  if (Cfg.DcacheMshrs > (1 << MshrIdW)) begin : gen_chk_mshr
+    $fatal(1, "elm_lsu: DcacheMshrs exceeds the MSHR identifier width");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------------------------
+  lsu_lq_entry_t [NL-1:0] lq_entries;
+  logic [NL-1:0] lq_valid;
+  logic [NL-1:0] lq_slot_req;
+  elm_ldq_idx_t lq_head;
+  lsu_sq_entry_t [NS-1:0] sq_entries;
+  logic [NS-1:0] sq_valid;
+  logic [NS-1:0] sq_slot_req;
+  elm_stq_idx_t sq_head;
+  elm_stq_idx_t sq_cmt;
+  elm_stq_idx_t sq_tail;
+  lsu_lq_upd_t [NP-1:0] lq_upd;
+  lsu_sq_upd_t [NP-1:0] sq_upd;
+  lsu_st_chk_t [NP-1:0] st_chk;
+  lsu_inject_t [NP-1:0] pick;
+  lsu_inject_t [NP-1:0] inject;
+  lsu_sq_event_t std_evt;
+  lsu_sq_event_t drain_evt;
+  elm_tlb_req_t [NP-1:0] tlb_req;
+  elm_tlb_rsp_t [NP-1:0] tlb_rsp;
+  logic sb_empty;
+  logic dev_ld_sent;
+  logic dev_st_sent;
+  logic dev_ld_done;
+  logic dev_st_done;
+  logic [LdqIdxW-1:0] dev_idx;
+  lsu_row_t dev_rdata;
+  logic dev_err;
+  logic rpt_valid;
+  elm_rob_idx_t rpt_rob_idx;
+  elm_br_mask_t rpt_br_mask;
+  logic rpt_take;
+  logic st_cmpl_valid;
+  elm_complete_t st_cmpl;
+  elm_br_mask_t st_cmpl_br_mask;
+  logic st_cmpl_take;
+
+  lsu_br_t br;
+  logic flush;
+  logic unused_inputs;
+
+  assign br.kill = br_update_i.valid && br_update_i.mispredict;
+  assign br.clear = br_update_i.valid;
+  assign br.ckpt = br_update_i.ckpt;
+  assign flush = flush_i.valid;
+  // Fields of the branch update and flush that only the front end and the ROB use.
+  assign unused_inputs = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
+                           br_update_i.pc, br_update_i.is_rvc, br_update_i.cf, flush_i.pc,
+                           lq_head[LdqIdxW], st_cmpl.valid, st_cmpl.refetch, st_cmpl.fflags,
+                           csr_ctrl_i};
+  assign stq_tail_o = sq_tail;
+  assign sb_empty_o = sb_empty;
+
+  // ---------------------------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------------------------
+  elm_ldq #(
+      .Cfg(Cfg)
+  ) u_ldq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dis_uop_i        (dis_uop_i),
+      .dis_valid_i      (dis_valid_i),
+      .tail_o           (ldq_tail_o),
+      .free_o           (ldq_free_o),
+      .entries_o        (lq_entries),
+      .valid_o          (lq_valid),
+      .head_o           (lq_head),
+      .slot_req_o       (lq_slot_req),
+      .upd_i            (lq_upd),
+      .pick_i           (pick),
+      .st_chk_i         (st_chk),
+      .stq_head_i       (sq_head),
+      .dc_refill_i      (dc_refill_i),
+      .std_evt_i        (std_evt),
+      .drain_evt_i      (drain_evt),
+      .dev_sent_i       (dev_ld_sent),
+      .dev_idx_i        (dev_idx),
+      .dev_done_i       (dev_ld_done),
+      .dev_data_i       (dev_rdata),
+      .dev_err_i        (dev_err),
+      .snoop_inv_valid_i(snoop_inv_valid_i),
+      .snoop_inv_line_i (snoop_inv_line_i),
+      .rpt_valid_o      (rpt_valid),
+      .rpt_rob_idx_o    (rpt_rob_idx),
+      .rpt_br_mask_o    (rpt_br_mask),
+      .rpt_take_i       (rpt_take),
+      .retire_i         (retire_i),
+      .br_i             (br),
+      .flush_i          (flush)
+  );
+
+  elm_stq #(
+      .Cfg(Cfg)
+  ) u_stq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dis_uop_i     (dis_uop_i),
+      .dis_valid_i   (dis_valid_i),
+      .tail_o        (sq_tail),
+      .free_o        (stq_free_o),
+      .entries_o     (sq_entries),
+      .valid_o       (sq_valid),
+      .head_o        (sq_head),
+      .cmt_o         (sq_cmt),
+      .slot_req_o    (sq_slot_req),
+      .upd_i         (sq_upd),
+      .pick_i        (pick),
+      .std_issue_i   (std_issue_i),
+      .std_evt_o     (std_evt),
+      .dc_st_valid_o (dc_st_valid_o),
+      .dc_st_req_o   (dc_st_req_o),
+      .dc_st_ready_i (dc_st_ready_i),
+      .dc_st_idle_i  (dc_st_idle_i),
+      .drain_evt_o   (drain_evt),
+      .sb_empty_o    (sb_empty),
+      .dev_sent_i    (dev_st_sent),
+      .dev_idx_i     (dev_idx[StqIdxW-1:0]),
+      .dev_done_i    (dev_st_done),
+      .dev_err_i     (dev_err),
+      .cmpl_valid_o  (st_cmpl_valid),
+      .cmpl_o        (st_cmpl),
+      .cmpl_br_mask_o(st_cmpl_br_mask),
+      .cmpl_take_i   (st_cmpl_take),
+      .retire_i      (retire_i),
+      .br_i          (br),
+      .flush_i       (flush)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay and write-back slots
+  // ---------------------------------------------------------------------------------------------
+  elm_lsu_replay #(
+      .Cfg(Cfg)
+  ) u_replay (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lq_req_i    (lq_slot_req),
+      .lq_entries_i(lq_entries),
+      .sq_req_i    (sq_slot_req),
+      .sq_entries_i(sq_entries),
+      .pick_o      (pick),
+      .mem_block_o (mem_block_o),
+      .inject_o    (inject),
+      .flush_i     (flush)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Data TLB and address pipes
+  // ---------------------------------------------------------------------------------------------
+  elm_tlb #(
+      .Cfg     (Cfg),
+      .Entries (Cfg.DtlbEntries),
+      .NumPorts(NP),
+      .IsInstr (1'b0)
+  ) u_dtlb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .csr_ctrl_i(csr_ctrl_i),
+      .flush_i   (tlb_flush_i),
+      .req_i     (tlb_req),
+      .rsp_o     (tlb_rsp)
+  );
+
+  for (genvar p = 0; p < NP; p++) begin : gen_pipe
+    elm_lsu_pipe #(
+        .Cfg(Cfg)
+    ) u_pipe (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .mem_issue_i (mem_issue_i[p]),
+        .inject_i    (inject[p]),
+        .lq_entries_i(lq_entries),
+        .lq_valid_i  (lq_valid),
+        .sq_entries_i(sq_entries),
+        .sq_valid_i  (sq_valid),
+        .sq_head_i   (sq_head),
+        .sq_bypass_i (sq_upd),
+        .std_evt_i   (std_evt),
+        .drain_evt_i (drain_evt),
+        .tlb_req_o   (tlb_req[p]),
+        .tlb_rsp_i   (tlb_rsp[p]),
+        .dc_ld_req_o (dc_ld_req_o[p]),
+        .dc_ld_tag_o (dc_ld_tag_o[p]),
+        .dc_ld_rsp_i (dc_ld_rsp_i[p]),
+        .dc_refill_i (dc_refill_i),
+        .ld_wakeup_o (ld_wakeup_o[p]),
+        .ld_cancel_o (ld_cancel_o[p]),
+        .ld_wb_o     (ld_wb_o[p]),
+        .complete_o  (complete_o[p]),
+        .lq_upd_o    (lq_upd[p]),
+        .sq_upd_o    (sq_upd[p]),
+        .st_chk_o    (st_chk[p]),
+        .br_i        (br),
+        .flush_i     (flush)
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Device accesses
+  // ---------------------------------------------------------------------------------------------
+  elm_lsu_device #(
+      .Cfg(Cfg)
+  ) u_device (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lq_head_i       (lq_entries[lq_head[LIdxW-1:0]]),
+      .lq_head_valid_i (lq_valid[lq_head[LIdxW-1:0]]),
+      .lq_head_pos_i   (lq_head[LdqIdxW-1:0]),
+      .sq_cmt_i        (sq_entries[sq_cmt[SIdxW-1:0]]),
+      .sq_cmt_valid_i  (sq_cmt != sq_tail),
+      .sq_cmt_pos_i    (sq_cmt[StqIdxW-1:0]),
+      .rob_head_i      (rob_head_i),
+      .sb_empty_i      (sb_empty),
+      .priv_i          (csr_ctrl_i.priv),
+      .dev_req_valid_o (dev_req_valid_o),
+      .dev_req_o       (dev_req_o),
+      .dev_req_ready_i (dev_req_ready_i),
+      .dev_rsp_i       (dev_rsp_i),
+      .ld_sent_o       (dev_ld_sent),
+      .st_sent_o       (dev_st_sent),
+      .ld_done_o       (dev_ld_done),
+      .st_done_o       (dev_st_done),
+      .idx_o           (dev_idx),
+      .rdata_o         (dev_rdata),
+      .err_o           (dev_err),
+      .retire_i        (retire_i),
+      .dev_ld_pending_o(dev_ld_pending_o),
+      .flush_i         (flush)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion port of the unit: store completions and refetch reports, oldest first within
+  // each queue, alternating priority between the queues when both request.
+  // ---------------------------------------------------------------------------------------------
+  logic prio_st_q;
+  logic take_st;
+  elm_complete_t own_cmpl_q;
+  logic own_valid_q;
+  elm_br_mask_t own_mask_q;
+
+  assign take_st = st_cmpl_valid && (!rpt_valid || prio_st_q);
+  assign st_cmpl_take = take_st && !flush &&
+      !lsu_killed(st_cmpl_br_mask, br);
+  assign rpt_take = rpt_valid && !take_st && !flush &&
+      !lsu_killed(rpt_br_mask, br);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_st_q <= 1'b0;
+      own_valid_q <= 1'b0;
+    end else begin
+      if (st_cmpl_valid && rpt_valid) begin
+        prio_st_q <= !prio_st_q;
+      end
+      own_valid_q <= st_cmpl_take || rpt_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_cmpl_take) begin
+      own_cmpl_q.valid <= 1'b1;
+      own_cmpl_q.rob_idx <= st_cmpl.rob_idx;
+      own_cmpl_q.exc_valid <= st_cmpl.exc_valid;
+      own_cmpl_q.exc_cause <= st_cmpl.exc_cause;
+      own_cmpl_q.tval <= st_cmpl.tval;
+      own_cmpl_q.refetch <= 1'b0;
+      own_cmpl_q.fflags <= '0;
+      own_mask_q <= lsu_mask_clear(st_cmpl_br_mask, br);
+    end else if (rpt_take) begin
+      own_cmpl_q.valid <= 1'b1;
+      own_cmpl_q.rob_idx <= rpt_rob_idx;
+      own_cmpl_q.exc_valid <= 1'b0;
+      own_cmpl_q.exc_cause <= ExcInstrMisaligned;
+      own_cmpl_q.tval <= '0;
+      own_cmpl_q.refetch <= 1'b1;
+      own_cmpl_q.fflags <= '0;
+      own_mask_q <= lsu_mask_clear(rpt_br_mask, br);
+    end
+  end
+
+  logic unused_own_valid;
+
+  assign unused_own_valid = own_cmpl_q.valid;
+
+  always_comb begin
+    complete_o[NP] = own_cmpl_q;
+    complete_o[NP].valid = own_valid_q && !flush &&
+        !lsu_killed(own_mask_q, br);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NP; p++) begin : gen_sva_pipe
+    // A reserved slot stays free: no issue three cycles after mem_block_o.
+    a_mem_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        mem_block_o[p], 3
+    ) |-> !mem_issue_i[p].valid)
+    else $error("elm_lsu: issue into a pipe slot reserved by mem_block_o");
+  end
+
+  a_dev_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dev_ld_sent || dev_st_sent) |-> !dev_req_valid_o)
+  else $error("elm_lsu: device access started while another is outstanding");
+
+  a_cmpl_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_cmpl_take && rpt_take))
+  else $error("elm_lsu: two completions on the unit's completion port");
+`endif
+
+endmodule

@@ -1,0 +1,514 @@
+// elm_lsu_pipe: one load/store address pipe.
+// M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry,
+//     byte mask and row-crossing check, D-cache index request (vidx = address[11:0]) and the
+//     speculative wakeup of a load with an integer destination.
+// M1: DTLB lookup request (registered response in M2), store-queue search on bits [11:0]
+//     for the youngest older overlapping store (elm_lsu_forward).
+// M2: DTLB response and fault checks, physical tag to the D-cache (dc_ld_tag_o) with its
+//     response in the same cycle, full physical compare of the forwarding store, byte merge
+//     of store and cache row, align and extend; the result is written into the load queue
+//     (data taken, miss, replay, forwarding stall, device, fault) and ld_cancel_o withdraws
+//     the wakeup of a load that will not write back in M3. A store writes its translated
+//     address into the store queue (and bypasses it to the M1 searches of all pipes).
+// M3: registered ld_wb_o (valid in M0 + 3) and complete_o; store ordering check to the
+//     load queue.
+// Kill: br_i and flush_i kill the op in every stage, outputs included.
+module elm_lsu_pipe
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_lsu_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication,
+    localparam int unsigned NL = Cfg.LdqEntries,
+    localparam int unsigned NS = Cfg.StqEntries,
+    localparam int unsigned NP = Cfg.NumAddrPipes
+) (
+    // Clock and reset
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Issue (M0) and injection from the load or store queue (M0)
+    input  elm_mem_issue_t                         mem_issue_i,
+    input  lsu_inject_t                            inject_i,
+    // Queues
+    input  lsu_lq_entry_t  [NL-1:0]                lq_entries_i,
+    input  logic           [NL-1:0]                lq_valid_i,
+    input  lsu_sq_entry_t  [NS-1:0]                sq_entries_i,
+    input  logic           [NS-1:0]                sq_valid_i,
+    input  elm_stq_idx_t                           sq_head_i,
+    input  lsu_sq_upd_t    [NP-1:0]                sq_bypass_i,
+    input  lsu_sq_event_t                          std_evt_i,
+    input  lsu_sq_event_t                          drain_evt_i,
+    // DTLB port
+    output elm_tlb_req_t                           tlb_req_o,
+    input  elm_tlb_rsp_t                           tlb_rsp_i,
+    // D-cache load pipe and refill beats
+    output elm_dc_ld_req_t                         dc_ld_req_o,
+    output elm_dc_ld_tag_t                         dc_ld_tag_o,
+    input  elm_dc_ld_rsp_t                         dc_ld_rsp_i,
+    input  elm_dc_refill_t                         dc_refill_i,
+    // Wakeup (M0), cancel (M2), write-back and completion (M3)
+    output elm_wakeup_t                            ld_wakeup_o,
+    output elm_wakeup_t                            ld_cancel_o,
+    output elm_wb_t                                ld_wb_o,
+    output elm_complete_t                          complete_o,
+    // Results to the queues
+    output lsu_lq_upd_t                            lq_upd_o,
+    output lsu_sq_upd_t                            sq_upd_o,
+    output lsu_st_chk_t                            st_chk_o,
+    // Branch resolution and commit flush (valid)
+    input  lsu_br_t                                br_i,
+    input  logic                                   flush_i
+);
+
+  localparam int unsigned LIdxW = (NL > 1) ? $clog2(NL) : 1;
+  localparam int unsigned SIdxW = (NS > 1) ? $clog2(NS) : 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // M0
+  // ---------------------------------------------------------------------------------------------
+  lsu_lq_entry_t inj_lq;
+  lsu_sq_entry_t inj_sq;
+  logic inj_ld;
+  logic inj_st;
+  logic [XLEN-1:0] agen;
+  lsu_pipe_t m0;
+  logic [2*RowBytes-1:0] m0_mask_wide;
+  logic m0_live;
+  logic m0_wake;
+
+  assign inj_lq = lq_entries_i[inject_i.idx[LIdxW-1:0]];
+  assign inj_sq = sq_entries_i[inject_i.idx[SIdxW-1:0]];
+  // The entry may have been killed (and even reallocated) since its pick.
+  assign inj_ld = inject_i.valid && !inject_i.is_store && lq_valid_i[inject_i.idx[LIdxW-1:0]] &&
+      ((inj_lq.state == LqInPipe) || (inj_lq.state == LqWbPipe));
+  assign inj_st = inject_i.valid && inject_i.is_store && sq_valid_i[inject_i.idx[SIdxW-1:0]] &&
+      inj_sq.in_pipe;
+  assign agen = mem_issue_i.base + {{(XLEN - 32) {mem_issue_i.uop.imm[31]}}, mem_issue_i.uop.imm};
+
+  always_comb begin
+    m0 = '0;
+    if (mem_issue_i.valid) begin
+      m0.valid = 1'b1;
+      m0.kind = (mem_issue_i.uop.fu == FuSt) ? PkStore : PkLoad;
+      m0.rob_idx = mem_issue_i.uop.rob_idx;
+      m0.br_mask = mem_issue_i.uop.br_mask;
+      m0.ldq_idx = mem_issue_i.uop.ldq_idx;
+      m0.stq_idx = mem_issue_i.uop.stq_idx;
+      m0.size = mem_issue_i.uop.mem_size;
+      m0.is_unsigned = mem_issue_i.uop.mem_unsigned;
+      m0.rd_type = mem_issue_i.uop.rd_type;
+      m0.pdst = mem_issue_i.uop.pdst;
+      m0.vaddr = agen;
+    end else if (inj_ld) begin
+      m0.valid = 1'b1;
+      m0.kind = (inj_lq.state == LqWbPipe) ? PkResult : PkLoad;
+      m0.rob_idx = inj_lq.rob_idx;
+      m0.br_mask = inj_lq.br_mask;
+      m0.ldq_idx = inj_lq.ldq_idx;
+      m0.stq_idx = inj_lq.stq_idx;
+      m0.size = inj_lq.size;
+      m0.is_unsigned = inj_lq.is_unsigned;
+      m0.rd_type = inj_lq.rd_type;
+      m0.pdst = inj_lq.pdst;
+      m0.vaddr = inj_lq.vaddr;
+      m0.data = inj_lq.data;
+      m0.exc_valid = inj_lq.exc_valid;
+      m0.exc_cause = inj_lq.exc_cause;
+    end else if (inj_st) begin
+      m0.valid = 1'b1;
+      m0.kind = PkStore;
+      m0.rob_idx = inj_sq.rob_idx;
+      m0.br_mask = inj_sq.br_mask;
+      m0.stq_idx = {1'b0, inject_i.idx[StqIdxW-1:0]};
+      m0.size = inj_sq.size;
+      m0.vaddr = inj_sq.vaddr;
+    end
+    m0_mask_wide = lsu_mask_wide(m0.vaddr[RowOffW-1:0], m0.size);
+    m0.mask = m0_mask_wide[RowBytes-1:0];
+    m0.row_cross = (m0_mask_wide[2*RowBytes-1:RowBytes] != '0) && (m0.kind != PkResult);
+  end
+
+  assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
+  assign m0_wake = m0_live && (m0.rd_type == RtInt) &&
+      (((m0.kind == PkLoad) && !m0.row_cross) || ((m0.kind == PkResult) && !m0.exc_valid));
+
+  assign dc_ld_req_o.valid = m0_live && (m0.kind == PkLoad) && !m0.row_cross;
+  assign dc_ld_req_o.vidx = m0.vaddr[PageOffW-1:0];
+  assign ld_wakeup_o.valid = m0_wake;
+  assign ld_wakeup_o.pdst = m0.pdst;
+  assign ld_wakeup_o.fp = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // M1
+  // ---------------------------------------------------------------------------------------------
+  lsu_pipe_t m1_q;
+  lsu_pipe_t m1_d;
+  logic m1_valid_q;
+  logic m1_live;
+  lsu_fwd_t m1_fwd;
+
+  always_comb begin
+    m1_d = m0;
+    m1_d.br_mask = lsu_mask_clear(m0.br_mask, br_i);
+    m1_d.woke = m0_wake;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_valid_q <= 1'b0;
+    end else begin
+      m1_valid_q <= m0_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m0_live) begin
+      m1_q <= m1_d;
+    end
+  end
+
+  assign m1_live = m1_valid_q && !flush_i && !lsu_killed(m1_q.br_mask, br_i);
+  assign tlb_req_o.valid = m1_live && (m1_q.kind != PkResult) && !m1_q.row_cross;
+  assign tlb_req_o.vaddr = m1_q.vaddr;
+  assign tlb_req_o.access = (m1_q.kind == PkStore) ? AccStore : AccLoad;
+
+  elm_lsu_forward #(
+      .Cfg(Cfg)
+  ) u_forward (
+      .entries_i   (sq_entries_i),
+      .valid_i     (sq_valid_i),
+      .head_i      (sq_head_i),
+      .bypass_i    (sq_bypass_i),
+      .ld_stq_idx_i(m1_q.stq_idx),
+      .ld_row_i    (m1_q.vaddr[PageOffW-1:RowOffW]),
+      .ld_mask_i   (m1_q.mask),
+      .fwd_o       (m1_fwd)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // M2
+  // ---------------------------------------------------------------------------------------------
+  lsu_pipe_t m2_q;
+  lsu_pipe_t m2_d;
+  lsu_fwd_t m2_fwd_q;
+  logic m2_valid_q;
+  logic m2_live;
+
+  always_comb begin
+    m2_d = m1_q;
+    m2_d.br_mask = lsu_mask_clear(m1_q.br_mask, br_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_valid_q <= 1'b0;
+    end else begin
+      m2_valid_q <= m1_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m1_live) begin
+      m2_q <= m2_d;
+      m2_fwd_q <= (m1_q.kind == PkLoad) ? m1_fwd : '0;
+    end
+  end
+
+  assign m2_live = m2_valid_q && !flush_i && !lsu_killed(m2_q.br_mask, br_i);
+
+  // Translation and faults
+  logic [PaddrHiW-1:0] paddr_hi;
+  logic tlb_ok;
+  logic fault;
+  exc_cause_e fault_cause;
+  logic unaligned;
+  logic is_ld;
+  logic is_st;
+
+  assign paddr_hi = tlb_rsp_i.paddr[PaddrW-1:PageOffW];
+  assign tlb_ok = tlb_rsp_i.valid && tlb_rsp_i.hit;
+  assign unaligned = lsu_unaligned(m2_q.vaddr[2:0], m2_q.size);
+  assign is_ld = m2_q.kind == PkLoad;
+  assign is_st = m2_q.kind == PkStore;
+
+  always_comb begin
+    fault = 1'b0;
+    fault_cause = is_st ? ExcStoreAccess : ExcLoadAccess;
+    if (m2_q.row_cross) begin
+      fault = 1'b1;
+      fault_cause = is_st ? ExcStoreMisaligned : ExcLoadMisaligned;
+    end else if (tlb_ok && tlb_rsp_i.page_fault) begin
+      fault = 1'b1;
+      fault_cause = is_st ? ExcStorePage : ExcLoadPage;
+    end else if (tlb_ok && (tlb_rsp_i.access_fault || !tlb_rsp_i.pma.hit ||
+                            (is_st ? !tlb_rsp_i.pma.write : !tlb_rsp_i.pma.read) ||
+                            (tlb_rsp_i.pma.device && unaligned))) begin
+      // Misaligned device accesses raise an access fault.
+      fault = 1'b1;
+    end
+  end
+
+  // Forwarding: confirm the youngest older store found in M1 with the full address.
+  lsu_sq_entry_t fst;
+  logic s_live;
+  logic s_full;
+  lsu_mask_t fwd_mask;
+  lsu_row_t fwd_row;
+  lsu_row_t merged;
+  logic need_cache;
+  logic stall_data;
+  logic stall_drain;
+  logic [StqIdxW-1:0] s_pos;
+
+  assign s_pos = m2_fwd_q.idx;
+  assign fst = sq_entries_i[s_pos[SIdxW-1:0]];
+  assign s_live = m2_fwd_q.valid && sq_valid_i[s_pos[SIdxW-1:0]] && fst.addr_valid &&
+      !fst.device && !fst.exc_valid;
+  assign s_full = s_live && (fst.paddr_hi == paddr_hi);
+  assign stall_data = s_full && !fst.data_valid;
+  assign stall_drain = (s_live && !s_full && m2_fwd_q.others_any) ||
+      (s_full && m2_fwd_q.others_only);
+
+  always_comb begin
+    if (m2_q.kind == PkResult) begin
+      fwd_mask = '1;
+      fwd_row = {m2_q.data, m2_q.data};
+    end else begin
+      fwd_mask = s_full ? (fst.mask & m2_q.mask) : '0;
+      fwd_row = lsu_row_place(fst.data, fst.vaddr[RowOffW-1:0]);
+    end
+    for (int unsigned b = 0; b < RowBytes; b++) begin
+      merged[8*b+:8] = fwd_mask[b] ? fwd_row[8*b+:8] : dc_ld_rsp_i.data[8*b+:8];
+    end
+    need_cache = (m2_q.mask & ~fwd_mask) != '0;
+  end
+
+  // Load outcome
+  lsu_lq_upd_t lq_upd;
+  logic wb_now;
+  logic cmpl_now;
+  logic cmpl_exc;
+  exc_cause_e cmpl_cause;
+  logic refill_now;
+  logic tag_valid;
+
+  assign tag_valid = m2_live && is_ld && !m2_q.row_cross && tlb_ok && !fault &&
+      !tlb_rsp_i.pma.device;
+  assign refill_now = dc_refill_i.valid && (dc_refill_i.mshr_id == dc_ld_rsp_i.mshr_id) &&
+      (dc_refill_i.beat == m2_q.vaddr[LineOffW-1:RowOffW]);
+
+  always_comb begin
+    lq_upd = '0;
+    lq_upd.valid = m2_live && !is_st;
+    lq_upd.idx = m2_q.ldq_idx[LdqIdxW-1:0];
+    lq_upd.vaddr = m2_q.vaddr;
+    lq_upd.paddr_hi = paddr_hi;
+    lq_upd.mask = m2_q.mask;
+    lq_upd.state = LqReplay;
+    lq_upd.mshr_id = dc_ld_rsp_i.mshr_id;
+    lq_upd.fwd = fwd_mask != '0;
+    lq_upd.exc_cause = fault_cause;
+    wb_now = 1'b0;
+    cmpl_now = 1'b0;
+    cmpl_exc = 1'b0;
+    cmpl_cause = fault_cause;
+    if (m2_q.kind == PkResult) begin
+      lq_upd.state_only = 1'b1;
+      lq_upd.state = LqDone;
+      wb_now = !m2_q.exc_valid;
+      cmpl_now = 1'b1;
+      cmpl_exc = m2_q.exc_valid;
+      cmpl_cause = m2_q.exc_cause;
+    end else if (fault) begin
+      lq_upd.state = LqDone;
+      lq_upd.exc_valid = 1'b1;
+      cmpl_now = 1'b1;
+      cmpl_exc = 1'b1;
+    end else if (!tlb_ok) begin
+      lq_upd.state = LqReplay;  // DTLB miss: the DTLB refills, try again
+    end else if (tlb_rsp_i.pma.device) begin
+      lq_upd.state = LqDevWait;
+      lq_upd.addr_known = 1'b1;
+    end else begin
+      lq_upd.addr_known = 1'b1;
+      if (stall_data) begin
+        lq_upd.state = (std_evt_i.valid && (std_evt_i.idx == s_pos)) ? LqReplay : LqWaitData;
+        lq_upd.wait_stq = {1'b0, s_pos};
+      end else if (stall_drain) begin
+        lq_upd.state = (drain_evt_i.valid && (drain_evt_i.idx == s_pos)) ? LqReplay
+                                                                         : LqWaitDrain;
+        lq_upd.wait_stq = {1'b0, s_pos};
+      end else if (!need_cache) begin
+        lq_upd.state = LqDone;
+        lq_upd.exec = 1'b1;
+        wb_now = 1'b1;
+        cmpl_now = 1'b1;
+      end else if (dc_ld_rsp_i.nack) begin
+        lq_upd.state = LqReplay;
+      end else if (dc_ld_rsp_i.hit && dc_ld_rsp_i.ecc_double) begin
+        // Uncorrectable data error in a dirty line: precise hardware-error exception.
+        lq_upd.state = LqDone;
+        lq_upd.exc_valid = 1'b1;
+        lq_upd.exc_cause = ExcHwError;
+        cmpl_now = 1'b1;
+        cmpl_exc = 1'b1;
+        cmpl_cause = ExcHwError;
+      end else if (dc_ld_rsp_i.hit && dc_ld_rsp_i.ecc_single) begin
+        lq_upd.state = LqReplay;  // the D-cache scrubs the row
+      end else if (dc_ld_rsp_i.hit) begin
+        lq_upd.state = LqDone;
+        lq_upd.exec = 1'b1;
+        wb_now = 1'b1;
+        cmpl_now = 1'b1;
+      end else if (dc_ld_rsp_i.miss_ok) begin
+        lq_upd.exec = 1'b1;
+        lq_upd.state = LqMissWait;
+        // The refill beat of this bank may come in this very cycle.
+        if (refill_now) begin
+          if (dc_refill_i.err) begin
+            lq_upd.state = LqResult;
+            lq_upd.exc_valid = 1'b1;
+            lq_upd.exc_cause = ExcLoadAccess;
+          end else if ((fwd_mask == '0) && !lsu_dw_cross(m2_q.vaddr[2:0], m2_q.size)) begin
+            lq_upd.state = LqResult;
+            lq_upd.data = m2_q.vaddr[3] ? dc_refill_i.data[127:64] : dc_refill_i.data[63:0];
+          end else begin
+            lq_upd.state = LqReplay;
+            lq_upd.exec = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  logic lq_refetch;
+
+  assign lq_refetch = lq_entries_i[m2_q.ldq_idx[LIdxW-1:0]].refetch;
+  always_comb begin
+    lq_upd_o = lq_upd;
+    lq_upd_o.refetch_sent = cmpl_now && lq_refetch;
+  end
+
+  assign dc_ld_tag_o.valid = tag_valid;
+  assign dc_ld_tag_o.paddr = {paddr_hi, m2_q.vaddr[PageOffW-1:0]};
+  assign dc_ld_tag_o.cacheable = tlb_rsp_i.pma.cacheable;
+  assign dc_ld_tag_o.ldq_idx = m2_q.ldq_idx;
+
+  assign ld_cancel_o.valid = m2_live && m2_q.woke && !wb_now;
+  assign ld_cancel_o.pdst = m2_q.pdst;
+  assign ld_cancel_o.fp = 1'b0;
+
+  // Store outcome
+  always_comb begin
+    sq_upd_o = '0;
+    sq_upd_o.valid = m2_live && is_st;
+    sq_upd_o.idx = m2_q.stq_idx[StqIdxW-1:0];
+    sq_upd_o.tlb_miss = !m2_q.row_cross && !tlb_ok;
+    sq_upd_o.vaddr = m2_q.vaddr;
+    sq_upd_o.paddr_hi = paddr_hi;
+    sq_upd_o.mask = m2_q.mask;
+    sq_upd_o.device = tlb_rsp_i.pma.device;
+    sq_upd_o.exc_valid = fault;
+    sq_upd_o.exc_cause = fault_cause;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // M3
+  // ---------------------------------------------------------------------------------------------
+  elm_wb_t wb_q;
+  elm_complete_t cmpl_q;
+  elm_br_mask_t m3_mask_q;
+  lsu_st_chk_t chk_q;
+  logic wb_valid_q;
+  logic cmpl_valid_q;
+  logic chk_valid_q;
+  logic m3_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      cmpl_valid_q <= 1'b0;
+      chk_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= m2_live && wb_now && (m2_q.rd_type != RtNone);
+      cmpl_valid_q <= m2_live && cmpl_now;
+      chk_valid_q <= sq_upd_o.valid && !sq_upd_o.tlb_miss && !fault && !tlb_rsp_i.pma.device;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m2_live) begin
+      m3_mask_q <= lsu_mask_clear(m2_q.br_mask, br_i);
+      wb_q <= '{
+          valid: 1'b1,
+          pdst: m2_q.pdst,
+          fp: m2_q.rd_type == RtFp,
+          data: lsu_load_align(
+              merged, m2_q.vaddr[RowOffW-1:0], m2_q.size, m2_q.is_unsigned, m2_q.rd_type == RtFp
+          )
+      };
+      cmpl_q <= '{
+          valid: 1'b1,
+          rob_idx: m2_q.rob_idx,
+          exc_valid: cmpl_exc,
+          exc_cause: cmpl_cause,
+          tval: m2_q.vaddr,
+          refetch: lq_refetch,
+          fflags: '0
+      };
+      chk_q <= '{
+          valid: 1'b1,
+          idx: m2_q.stq_idx[StqIdxW-1:0],
+          paddr_hi: paddr_hi,
+          row: m2_q.vaddr[PageOffW-1:RowOffW],
+          mask: m2_q.mask
+      };
+    end
+  end
+
+  assign m3_live = !flush_i && !lsu_killed(m3_mask_q, br_i);
+
+  always_comb begin
+    ld_wb_o = wb_q;
+    ld_wb_o.valid = wb_valid_q && m3_live;
+    complete_o = cmpl_q;
+    complete_o.valid = cmpl_valid_q && m3_live;
+    st_chk_o = chk_q;
+    st_chk_o.valid = chk_valid_q;
+  end
+
+  // Fields of the entries and stage registers that this pipe does not read.
+  logic unused_fields;
+
+  assign unused_fields = ^{inj_lq, inj_sq, fst, m1_q.valid, m2_q.valid, wb_q.valid, cmpl_q.valid,
+                           chk_q.valid, m2_q.woke, m2_fwd_q};
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_issue_or_inject :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mem_issue_i.valid && inject_i.valid))
+  else $error("elm_lsu_pipe: issue into a slot reserved for the load or store queue");
+
+  a_issue_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_issue_i.valid |-> ((mem_issue_i.uop.fu == FuLd) || (mem_issue_i.uop.fu == FuSt)))
+  else $error("elm_lsu_pipe: address pipe issue of a uop that is neither load nor store");
+
+  // Forwarding only from a store older than the load.
+  a_fwd_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m2_live && is_ld && (fwd_mask != '0)) |->
+      ((sq_head_i[StqIdxW] == m2_q.stq_idx[StqIdxW]) ?
+       ((s_pos >= sq_head_i[StqIdxW-1:0]) && (s_pos < m2_q.stq_idx[StqIdxW-1:0])) :
+       ((s_pos >= sq_head_i[StqIdxW-1:0]) || (s_pos < m2_q.stq_idx[StqIdxW-1:0]))))
+  else $error("elm_lsu_pipe: forwarding from a store that is not older than the load");
+
+  a_tlb_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m2_live && (is_ld || is_st) && !m2_q.row_cross) |-> tlb_rsp_i.valid)
+  else $error("elm_lsu_pipe: no DTLB response for the request of the previous cycle");
+`endif
+
+endmodule

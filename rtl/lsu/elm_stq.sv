@@ -1,0 +1,405 @@
+// elm_stq: store queue of Cfg.StqEntries entries, circular with three wrap-bit pointers:
+// head (oldest), commit (first uncommitted) and tail. The committed part [head, commit) is the
+// store buffer. Entries are allocated at dispatch in program order; the address pipes write
+// the translated address in M2 and store data arrives from std_issue_i; a store completes
+// (one per cycle, oldest first, through the unit's completion port) when both are in, or at
+// once with its address fault. retire_i commits at most one store per cycle. The store
+// buffer drains one store per cycle from the head into the D-cache merge buffer
+// (dc_st_valid_o/dc_st_ready_i), data positioned in its 16-byte row with byte enables; a
+// device store, already performed at the ROB head, leaves without a D-cache request.
+// A mispredict moves the tail back to the oldest killed store; a flush moves it to the commit
+// pointer (committed stores survive).
+// Latency: updates at the end of the cycle; dc_st_req_o is a mux of the head entry.
+module elm_stq
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_lsu_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication,
+    localparam int unsigned N = Cfg.StqEntries,
+    localparam int unsigned NP = Cfg.NumAddrPipes
+) (
+    // Clock and reset
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Dispatch: allocation in program order
+    input  elm_uop_t       [Cfg.DecodeWidth-1:0]   dis_uop_i,
+    input  logic           [Cfg.DecodeWidth-1:0]   dis_valid_i,
+    output elm_stq_idx_t                           tail_o,
+    output logic           [StqIdxW:0]             free_o,
+    // Queue contents for the address pipes, the load queue and the device unit
+    output lsu_sq_entry_t  [N-1:0]                 entries_o,
+    output logic           [N-1:0]                 valid_o,
+    output elm_stq_idx_t                           head_o,
+    output elm_stq_idx_t                           cmt_o,
+    output logic           [N-1:0]                 slot_req_o,    // address replay wanted
+    // Address pipes: M2 address results and replay picks
+    input  lsu_sq_upd_t    [NP-1:0]                upd_i,
+    input  lsu_inject_t    [NP-1:0]                pick_i,
+    // Store data
+    input  elm_std_issue_t                         std_issue_i,
+    output lsu_sq_event_t                          std_evt_o,
+    // Store buffer drain into the D-cache merge buffer
+    output logic                                   dc_st_valid_o,
+    output elm_dc_st_req_t                         dc_st_req_o,
+    input  logic                                   dc_st_ready_i,
+    input  logic                                   dc_st_idle_i,
+    output lsu_sq_event_t                          drain_evt_o,
+    output logic                                   sb_empty_o,
+    // Device stores: sent, response returned
+    input  logic                                   dev_sent_i,
+    input  logic           [StqIdxW-1:0]           dev_idx_i,
+    input  logic                                   dev_done_i,
+    input  logic                                   dev_err_i,
+    // Completion of stores (through the unit's completion port)
+    output logic                                   cmpl_valid_o,
+    output elm_complete_t                          cmpl_o,
+    output elm_br_mask_t                           cmpl_br_mask_o,
+    input  logic                                   cmpl_take_i,
+    // Commit, branch resolution and flush (valid)
+    input  elm_retire_t    [Cfg.CommitWidth-1:0]   retire_i,
+    input  lsu_br_t                                br_i,
+    input  logic                                   flush_i
+);
+
+  localparam int unsigned PosW = StqIdxW;
+  localparam int unsigned DW = Cfg.DecodeWidth;
+  localparam int unsigned CW = Cfg.CommitWidth;
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+
+  if (N < 2 || N > MaxStqEntries) begin : gen_chk_entries
+    $fatal(1, "elm_stq: StqEntries must be between 2 and MaxStqEntries");
+  end
+
+  function automatic elm_stq_idx_t ptr_add(elm_stq_idx_t p, logic [2:0] k);
+    logic [PosW:0] sum;
+    elm_stq_idx_t r;
+    sum = {1'b0, p[PosW-1:0]} + (PosW + 1)'(k);
+    if (sum >= (PosW + 1)'(N)) begin
+      r = {!p[PosW], PosW'(sum - (PosW + 1)'(N))};
+    end else begin
+      r = {p[PosW], sum[PosW-1:0]};
+    end
+    return r;
+  endfunction
+
+  function automatic logic in_range(logic [PosW-1:0] pos, elm_stq_idx_t lo, elm_stq_idx_t hi);
+    logic ge_lo;
+    logic lt_hi;
+    ge_lo = pos >= lo[PosW-1:0];
+    lt_hi = pos < hi[PosW-1:0];
+    return (lo[PosW] == hi[PosW]) ? (ge_lo && lt_hi) : (ge_lo || lt_hi);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  elm_stq_idx_t head_q;
+  elm_stq_idx_t cmt_q;
+  elm_stq_idx_t tail_q;
+  elm_stq_idx_t head_d;
+  elm_stq_idx_t cmt_d;
+  elm_stq_idx_t tail_d;
+  lsu_sq_entry_t [N-1:0] ent_q;
+  lsu_sq_entry_t [N-1:0] ent_d;
+  logic [N-1:0] ent_we;
+  logic [N-1:0] valid;
+  logic [N-1:0] committed;
+  logic [N-1:0] kill;
+
+  for (genvar i = 0; i < N; i++) begin : gen_valid
+    assign valid[i] = in_range(PosW'(i), head_q, tail_q);
+    assign committed[i] = in_range(PosW'(i), head_q, cmt_q);
+    assign kill[i] = valid[i] && !committed[i] &&
+        (flush_i || lsu_killed(ent_q[i].br_mask, br_i));
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation, commit and drain
+  // ---------------------------------------------------------------------------------------------
+  logic [DW-1:0] alloc;
+  logic [2:0] alloc_cnt;
+  elm_stq_idx_t [DW-1:0] alloc_idx;
+  logic commit;
+  lsu_sq_entry_t head_ent;
+  logic head_committed;
+  logic drain;
+
+  always_comb begin
+    alloc_cnt = '0;
+    for (int unsigned k = 0; k < DW; k++) begin
+      alloc[k] = dis_valid_i[k] && (dis_uop_i[k].fu == FuSt) && !flush_i &&
+          !lsu_killed(dis_uop_i[k].br_mask, br_i);
+      alloc_idx[k] = ptr_add(tail_q, alloc_cnt);
+      alloc_cnt = alloc_cnt + 3'(alloc[k]);
+    end
+  end
+
+  always_comb begin
+    commit = 1'b0;
+    for (int unsigned k = 0; k < CW; k++) begin
+      commit = commit || (retire_i[k].valid && retire_i[k].is_store);
+    end
+  end
+
+  assign head_ent = ent_q[head_q[IdxW-1:0]];
+  assign head_committed = head_q != cmt_q;
+  // Device stores were performed at the ROB head; they leave without a D-cache request.
+  assign dc_st_valid_o = head_committed && !head_ent.device;
+  assign drain = head_committed && (head_ent.device || dc_st_ready_i);
+  assign dc_st_req_o.paddr = {head_ent.paddr_hi, head_ent.vaddr[PageOffW-1:RowOffW],
+                              {RowOffW{1'b0}}};
+  assign dc_st_req_o.data = lsu_row_place(head_ent.data, head_ent.vaddr[RowOffW-1:0]);
+  assign dc_st_req_o.be = head_ent.mask;
+  assign drain_evt_o.valid = drain;
+  assign drain_evt_o.idx = head_q[PosW-1:0];
+  assign sb_empty_o = !head_committed && dc_st_idle_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Kill: first killed entry becomes the tail
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] kill_first;
+  logic [IdxW-1:0] kill_pos;
+  logic kill_any;
+
+  always_comb begin
+    kill_pos = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      kill_first[i] = kill[i] &&
+          ((PosW'(i) == cmt_q[PosW-1:0]) || !kill[(i == 0) ? (N - 1) : (i - 1)]);
+      kill_pos = kill_pos | (kill_first[i] ? IdxW'(i) : '0);
+    end
+    kill_any = |kill;
+  end
+
+  always_comb begin
+    head_d = ptr_add(head_q, {2'b00, drain});
+    cmt_d = ptr_add(cmt_q, {2'b00, commit});
+    tail_d = ptr_add(tail_q, alloc_cnt);
+    if (flush_i) begin
+      tail_d = cmt_d;
+    end else if (kill_any) begin
+      tail_d = (PosW'(kill_pos) >= cmt_q[PosW-1:0]) ? {cmt_q[PosW], PosW'(kill_pos)}
+                                                    : {!cmt_q[PosW], PosW'(kill_pos)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      cmt_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_d;
+      cmt_q <= cmt_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Store data
+  // ---------------------------------------------------------------------------------------------
+  logic std_we;
+  logic [PosW-1:0] std_pos;
+
+  assign std_pos = std_issue_i.stq_idx[PosW-1:0];
+  assign std_we = std_issue_i.valid && !flush_i &&
+      !lsu_killed(std_issue_i.br_mask, br_i) && valid[std_pos[IdxW-1:0]] &&
+      (ent_q[std_pos[IdxW-1:0]].rob_idx == std_issue_i.rob_idx);
+  assign std_evt_o.valid = std_we;
+  assign std_evt_o.idx = std_pos;
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion pick: oldest store with address and data (or a fault) not yet completed
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] cmpl_req;
+  logic [N-1:0] cmpl_gnt;
+  logic [IdxW-1:0] cmpl_idx;
+  logic [N-1:0][RobIdxW:0] rob_age;
+  lsu_sq_entry_t cmpl_ent;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      cmpl_req[i] = valid[i] && !committed[i] && !kill[i] && !ent_q[i].completed &&
+          ent_q[i].addr_valid &&
+          (ent_q[i].exc_valid || (ent_q[i].device ? ent_q[i].dev_done : ent_q[i].data_valid));
+      rob_age[i] = ent_q[i].rob_idx;
+    end
+  end
+
+  elm_age_arb #(
+      .N   (N),
+      .AgeW(RobIdxW + 1)
+  ) u_cmpl_arb (
+      .req_i    (cmpl_req),
+      .age_i    (rob_age),
+      .gnt_o    (cmpl_gnt),
+      .gnt_idx_o(cmpl_idx),
+      .valid_o  (cmpl_valid_o)
+  );
+
+  assign cmpl_ent = ent_q[cmpl_idx];
+  assign cmpl_br_mask_o = cmpl_ent.br_mask;
+
+  // Entry fields that the drain and completion outputs do not use.
+  logic unused_fields;
+
+  assign unused_fields = ^{head_ent, cmpl_ent};
+
+  always_comb begin
+    cmpl_o = '0;
+    cmpl_o.valid = cmpl_valid_o;
+    cmpl_o.rob_idx = cmpl_ent.rob_idx;
+    cmpl_o.exc_valid = cmpl_ent.exc_valid;
+    cmpl_o.exc_cause = cmpl_ent.exc_cause;
+    cmpl_o.tval = cmpl_ent.vaddr;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry next state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      ent_d[i] = ent_q[i];
+      ent_d[i].br_mask = lsu_mask_clear(ent_q[i].br_mask, br_i);
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (pick_i[p].valid && pick_i[p].is_store && (pick_i[p].idx == PosW'(i))) begin
+          ent_d[i].in_pipe = 1'b1;
+          ent_d[i].addr_replay = 1'b0;
+        end
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i))) begin
+          ent_d[i].in_pipe = 1'b0;
+          ent_d[i].addr_replay = upd_i[p].tlb_miss;
+          ent_d[i].addr_valid = !upd_i[p].tlb_miss;
+          ent_d[i].vaddr = upd_i[p].vaddr;
+          ent_d[i].paddr_hi = upd_i[p].paddr_hi;
+          ent_d[i].mask = upd_i[p].mask;
+          ent_d[i].device = upd_i[p].device;
+          ent_d[i].exc_valid = upd_i[p].exc_valid;
+          ent_d[i].exc_cause = upd_i[p].exc_cause;
+        end
+      end
+      if (std_we && (std_pos == PosW'(i))) begin
+        ent_d[i].data_valid = 1'b1;
+        ent_d[i].data = std_issue_i.data;
+      end
+      if (dev_sent_i && (dev_idx_i == PosW'(i))) begin
+        ent_d[i].dev_sent = 1'b1;
+      end
+      if (dev_done_i && (dev_idx_i == PosW'(i))) begin
+        ent_d[i].dev_done = 1'b1;
+        if (dev_err_i) begin
+          ent_d[i].exc_valid = 1'b1;
+          ent_d[i].exc_cause = ExcStoreAccess;
+        end
+      end
+      if (cmpl_take_i && cmpl_gnt[i]) begin
+        ent_d[i].completed = 1'b1;
+      end
+      for (int unsigned k = 0; k < DW; k++) begin
+        if (alloc[k] && (alloc_idx[k][PosW-1:0] == PosW'(i))) begin
+          ent_d[i] = '0;
+          ent_d[i].rob_idx = dis_uop_i[k].rob_idx;
+          ent_d[i].br_mask = lsu_mask_clear(dis_uop_i[k].br_mask, br_i);
+          ent_d[i].size = dis_uop_i[k].mem_size;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      ent_we[i] = valid[i] && !kill[i];
+      for (int unsigned k = 0; k < DW; k++) begin
+        ent_we[i] = ent_we[i] || (alloc[k] && (alloc_idx[k][PosW-1:0] == PosW'(i)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      if (ent_we[i]) begin
+        ent_q[i] <= ent_d[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  logic [StqIdxW:0] count;
+
+  assign count = (tail_q[PosW] == head_q[PosW]) ?
+      (StqIdxW + 1)'(tail_q[PosW-1:0] - head_q[PosW-1:0]) :
+      (StqIdxW + 1)'(N) - (StqIdxW + 1)'(head_q[PosW-1:0]) + (StqIdxW + 1)'(tail_q[PosW-1:0]);
+  assign free_o = (StqIdxW + 1)'(N) - count;
+  assign tail_o = tail_q;
+  assign head_o = head_q;
+  assign cmt_o = cmt_q;
+  assign entries_o = ent_q;
+  assign valid_o = valid;
+
+  for (genvar i = 0; i < N; i++) begin : gen_slot_req
+    assign slot_req_o[i] = valid[i] && !kill[i] && ent_q[i].addr_replay && !ent_q[i].in_pipe;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [2:0] commit_cnt;
+
+  always_comb begin
+    commit_cnt = '0;
+    for (int unsigned k = 0; k < CW; k++) begin
+      commit_cnt = commit_cnt + 3'(retire_i[k].valid && retire_i[k].is_store);
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (StqIdxW + 1)'(alloc_cnt) <= free_o)
+  else $error("elm_stq: dispatch allocates more stores than free entries");
+
+  a_one_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_cnt <= 3'd1)
+  else $error("elm_stq: more than one store committed in a cycle");
+
+  a_commit_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> ((cmt_q != tail_q) && ent_q[cmt_q[IdxW-1:0]].completed &&
+                  !ent_q[cmt_q[IdxW-1:0]].exc_valid))
+  else $error("elm_stq: commit of a store that is absent, incomplete or faulting");
+
+  a_dc_st_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dc_st_valid_o && !dc_st_ready_i) |=> (dc_st_valid_o && $stable(
+      dc_st_req_o
+  )))
+  else $error("elm_stq: D-cache store request dropped or changed while waiting");
+
+  a_drain_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain |-> (head_ent.addr_valid && !head_ent.exc_valid &&
+                 (head_ent.device ? head_ent.dev_done : head_ent.data_valid)))
+  else $error("elm_stq: store buffer drains an incomplete store");
+
+  a_std_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (std_issue_i.valid && !flush_i && !lsu_killed(
+      std_issue_i.br_mask, br_i
+  )) |-> std_we)
+  else $error("elm_stq: store data for a store not in the queue");
+
+  for (genvar k = 0; k < DW; k++) begin : gen_sva_alloc
+    a_alloc_idx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc[k] |-> (dis_uop_i[k].stq_idx == alloc_idx[k]))
+    else $error("elm_stq: dispatch store-queue index differs from the queue tail");
+  end
+
+  a_cmpl_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_take_i |-> cmpl_valid_o)
+  else $error("elm_stq: completion taken without a request");
+`endif
+
+endmodule
