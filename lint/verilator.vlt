@@ -7,5 +7,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
 
 // Concurrent assertions use `disable iff (!rst_ni)`, which samples the asynchronous reset;
-// Verilator 5.052 reports every such use as a net used both synchronously and asynchronously.
+// the linter (version 5.052) reports every such use as a net used both synchronously and
+// asynchronously.
 lint_off -rule SYNCASYNCNET
