@@ -1,0 +1,133 @@
+Integer execution
+=================
+
+Function
+--------
+
+``elm_exu`` reads the integer register file for the issue packets of ``elm_issue``, bypasses
+every result bus into E1, executes ALU, branch, CSR, multiply and divide uops, writes the
+results back, completes the uops in the ROB, resolves branches and sends address-pipe and
+store-data uops to the LSU.
+
+Files: ``elm_exu`` (top), ``elm_int_regfile`` (register file with SECDED), ``elm_alu``,
+``elm_mul`` (three-stage multiplier), ``elm_div`` (radix-4 divider).
+
+Ports between the issue unit and this unit (each ``elm_issue`` output ``x_o`` drives the
+``elm_exu`` input ``x_i`` through wire ``x`` and the reverse):
+``iss_int_valid``, ``iss_int_uop``, ``iss_int_spec`` (per ALU port),
+``iss_mem_valid``, ``iss_mem_uop``, ``iss_mem_spec`` (per address pipe),
+``iss_std_valid``, ``iss_std_uop``, ``iss_std_spec``,
+``div_wb_req`` and ``div_busy`` (to the issue unit), ``div_wb_gnt`` (from it).
+``*_spec`` is the load-speculation mask, ``3 * NumAddrPipes`` bits.
+
+Structures
+----------
+
+=========================  ===================  ===================
+Structure                  Application          Management
+=========================  ===================  ===================
+Register file              128 x 72 flops       48 x 72 flops
+Read ports                 7                    4
+Write ports                4                    2
+ALU ports                  2                    1
+Multiplier                 1, on P1             1, on P0
+Divider                    1, on P1             1, on P0
+=========================  ===================  ===================
+
+Register file: ``u_int_rf`` (``elm_int_regfile``) stores ``rf_q[i][63:0]`` data and
+``rf_q[i][71:64]`` the check bits of ``elm_secded_72_64_enc``, written on every write.
+Register 0 is constant zero. Read ports: two per ALU port, one per address pipe (base), one
+for store data. Write ports: one per ALU port (its write-back register) and one per load pipe
+(``ld_wb_i``). A read returns a write of the same cycle (forwarding in I1).
+
+Pipeline
+--------
+
+* I1: register read with forwarding; port 0 also computes pc + imm, the link or
+  fall-through pc + 2 / pc + 4 (``is_rvc``) and whether pc + imm equals ``pred_target``.
+* E1: each operand is the I1 value or a matching result bus of the cycle (the write-back
+  register of each port and ``ld_wb_i``), then the source select (rs1, pc, zero, zimm; rs2 or
+  immediate) and the unit:
+
+  - ALU: all RV64I operations and the W forms.
+  - Branch (port 0): compare, JALR target (rs1 + imm) with bit 0 cleared; mispredict when the
+    direction or the target differs from ``pred_taken`` / ``pred_target``. A checkpointed
+    branch or JALR registers ``br_update_o`` (sent in the next cycle) with ckpt = ``br_tag``,
+    the correct next pc as target, taken, pc, is_rvc and cf. JAL has no checkpoint and sends
+    none; an assertion checks that it was predicted taken to pc + imm. JAL and JALR write the
+    link.
+  - CSR (port 0): ``csr_req_o`` with op, addr = imm[11:0], wdata = rs1 or zimm, write for
+    CSRRW or a nonzero rs1 field, read for CSRRS/CSRRC or a nonzero rd; the result is
+    ``csr_rsp_i.rdata``, and ``illegal`` completes with an illegal-instruction exception whose
+    tval is the raw instruction.
+  - Multiply (last port): E1 sixteen 16x16 partial products and the sign corrections, E2 four
+    row sums, E3 the 128-bit sum and the hi/lo/word select; the result enters the port's
+    write-back register after E3.
+  - Divide (last port): the divider takes the uop in E1 and leaves the port free.
+* Write-back: the port's write-back register is the result bus of the next cycle. It writes
+  the register file, bypasses into E1 and completes the uop (``complete_o``). On the last
+  port it takes the divider result in its granted slot, else the multiplier's E3, else the E1
+  single-cycle result; the issue unit guarantees that only one is present.
+* Address pipes and store data: I1 reads the base (rs1) or the data (rs2); in M0
+  ``mem_issue_o`` and ``std_issue_o`` carry the registered value bypassed from the result
+  buses of M0 (the LSU adds the immediate in M0).
+
+Divider
+-------
+
+States: Abs (W-form extension, signs, magnitudes), Norm (leading zeros of both magnitudes
+through ``elm_lzc``; the quotient has at most lz(divisor) - lz(dividend) + 1 bits: the higher
+dividend bits are preloaded into the partial remainder and ceil(bits / 2) steps run; three
+times the divisor), Iter (one radix-4 step per cycle: the remainder shifted by two bits is
+compared with 1, 2 and 3 times the divisor in parallel), Fix (result sign, W sign extension),
+Done (``div_wb_req_o`` until the grant; the result goes into the write-back register two cycles
+after the grant). Divide by zero gives all ones and the dividend; signed overflow gives the
+dividend and zero, as the RISC-V M extension defines. No divide operator is used. Latency
+from E1 to Done: 3 + ceil(n / 2) cycles for an n-bit quotient. One divide in flight; the uop
+leaves the issue queue at issue and younger uops proceed.
+
+Hazards
+-------
+
+* Read after write: full bypass from every result bus into E1 and forwarding in I1 cover a
+  producer in every earlier position; the register file covers the rest.
+* Write-back slot conflicts on the multiply/divide port are prevented by the issue unit.
+* Load speculation: a uop whose mask bit of age three is cancelled by the registered
+  ``ld_cancel_i`` is dropped in I1, E1 or M0 (no write, no completion, no branch update, no
+  LSU packet).
+
+Kill and flush
+--------------
+
+``br_update_o`` is the kill signal inside the unit: in the cycle it is sent, every stage
+(I1, E1, multiplier stages, divider, write-back registers, M0 outputs) drops the uops whose
+mask has bit ``ckpt`` on a mispredict and clears that bit otherwise, including the outgoing
+uops of ``mem_issue_o`` and ``std_issue_o``. ``flush_i`` drops everything.
+
+Register-file errors
+--------------------
+
+Each read of the array (not a forwarded value, not register 0) goes through
+``elm_secded_72_64_dec``. A single or double error on a read that a uop uses raises ``err_o``
+in the next cycle (source ``ErrSrcIntRf``, severity corrected or uncorrected, the physical
+register in ``addr``, the syndrome); with several errors in one cycle the lowest read port is
+reported. The data is used as read: correction, scrubbing, the refetch at the ROB head and the
+hardware-error exception are left to the safety unit's check-and-recover path.
+
+Assertions
+----------
+
+JAL predicted taken to pc + imm and without checkpoint; at most one result for the write-back
+register of the multiply/divide port; divide started only on a free divider; branch and CSR
+uops only on port 0; no two writes to one register in a cycle; divider handshake (start while
+idle, grant only with request, request and payload held until the grant).
+
+Not yet built
+-------------
+
+* ECC correction and recovery of register-file errors (reported only).
+* A JALR target that does not fit the 40-bit pc is truncated; the fault of such a target is
+  not raised here.
+* One divider; a second divide waits in the queue.
+* Synthesis timing of the E3 multiplier sum and the E1 bypass-plus-branch path has not been
+  run.

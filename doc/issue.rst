@@ -1,0 +1,132 @@
+Issue queues
+============
+
+Function
+--------
+
+``elm_issue`` holds the dispatched integer and memory uops until their operands are ready,
+picks the oldest ready uop per port, wakes the consumers of each result at the right time and
+replays the uops that were issued speculatively behind a load that did not produce its data.
+It drives the I1 issue packets of ``elm_exu`` and the wakeup and cancel lists of the rename
+busy table.
+
+Files: ``elm_issue`` (top), ``elm_int_iq`` (integer queue), ``elm_mem_iq`` (memory queue),
+``elm_iq_age_matrix`` (age order and picks), ``elm_iq_src`` (readiness of one entry source),
+``elm_iq_alloc_src`` (readiness of a source entering the queue).
+
+Structures
+----------
+
+=========================  ===================  ===================
+Structure                  Application          Management
+=========================  ===================  ===================
+Integer queue              24 entries, P0 + P1  8 entries, P0 only
+Memory queue               24 entries           8 entries
+Address pipes              2                    1
+Store-data port            1                    1
+Wakeup tags per cycle      4 (NumWb)            2 (NumWb)
+Load-speculation mask      6 bits               3 bits
+Age matrix                 24 x 24 flops each   8 x 8 flops each
+=========================  ===================  ===================
+
+Each entry keeps the uop, its branch mask (updated every cycle), a ready bit and a
+load-speculation mask per source, and an issued flag with the mask of the issued uop. The
+memory queue keeps separate address and data parts per entry.
+
+Port assignment (integer queue): branches and CSR uops go to P0, multiplies and divides to the
+last port (P1; P0 in Management), ALU uops alternate between the ports in dispatch order. The
+port is fixed at allocation so that each port picks from its own request vector in parallel.
+
+Pipeline
+--------
+
+* D2 (allocation): up to ``DecodeWidth`` uops enter the lowest free entries. Each source is
+  ready when the busy bit from rename is clear or a wakeup of the same cycle matches; its mask
+  is taken from the matching wakeup or from the recent speculative wakeups (port wakeups of the
+  last cycle, load wakeups of the last two cycles). A recent wakeup that is already known to
+  be cancelled makes the source wait.
+* I0 (wakeup and select): a request is an entry that is valid, not issued, with both sources
+  ready, of a class the port allows this cycle, and (for ``serialize`` uops) at the ROB head.
+  The age matrix grants per port the requester with no older requester; the address pipes
+  take the oldest and the second oldest (exactly one older requester), both computed in
+  parallel. ``mem_block_i[p]`` takes pipe p out of the pick; the remaining pipe gets the
+  oldest. The selected uop is muxed out and registered into the I1 packet (``iss_*_o``).
+* The wakeup of an ALU-class uop is its select: the selected destination tag is compared by
+  every entry source in the same cycle (back-to-back issue).
+
+Wakeup timing
+-------------
+
+==================  ===========================  ==============================
+Producer            Wakeup                        Select-to-select latency
+==================  ===========================  ==============================
+ALU, branch, CSR    select cycle                 1
+Multiply            select + 2                   3
+Divide              slot grant (write-back - 3)  variable
+Load                M0 (``ld_wakeup_i``)         3 from the load's select
+==================  ===========================  ==============================
+
+The smoke test measured ALU->ALU 1, mul->ALU 3 and load->ALU 3 cycles (select to select) in
+both configurations.
+
+Write-back slot of the multiply/divide port: a multiply selected in t writes back in t+5,
+which is the slot of a single-cycle uop selected in t+2 and of a divide granted in t+2, so
+both are held off while ``mul_sel_q2`` is set. The divider raises ``div_wb_req_i`` when its
+result is ready; the grant ``div_wb_gnt_o`` is given when no multiply holds the slot, blocks
+the port's single-cycle select of that cycle and wakes the divide's destination. While a
+divide request waits, new multiplies on the port are held off, so the grant comes within two
+cycles. A divide is selected only when the divider is free and no divide is in I1 or E1.
+
+Load speculation and replay
+---------------------------
+
+Every ready value carries a mask of (address pipe, age) bits, age 1 to 3 cycles after the
+pipe's load wakeup. Wakeups pass their mask (aged by one) to the consumers, so a uop woken by
+an ALU uop that itself issued speculatively inherits the load's bit. The LSU cancel of M2 is
+registered (``ldc_q``, the cycle after M2); it resolves the bits of age three:
+
+* Sources with a cancelled bit become not ready (they wait for the producer's next wakeup);
+  requests are blocked in that cycle.
+* Issued entries with a cancelled bit return to waiting; issued entries whose mask ages out
+  are freed. An entry with no speculative source is freed at select.
+* ``elm_exu`` drops the uops in I1 and E1 (and M0 of the address pipes and store data) that
+  carry the cancelled bit, with the same registered cancel and the mask sent in the packet.
+* ``cancel_o``: the load's own register in its resolve cycle (unless the LSU wakes it again in
+  the same cycle), and each port wakeup two cycles after it was sent when its mask was
+  cancelled. One withdrawal per port and per load pipe per cycle fits in ``NumWb`` entries.
+  A withdrawal loses against a new wakeup of the same register in the same cycle.
+
+Kill and flush
+--------------
+
+A mispredicting ``br_update_i`` kills every entry, I1 packet and multiply-wakeup stage whose
+mask has bit ``ckpt``; a correct one clears the bit everywhere, including uops allocated or
+selected in that cycle. ``flush_i`` empties both queues and the I1 packets. A killed uop's
+wakeup may already have been sent; its consumers are younger and killed too.
+
+Free entries
+------------
+
+``int_free_o`` and ``mem_free_o`` are registered: in cycle t+1 they give the entries that were
+free in t minus the allocations of t. This is a lower bound of the free entries in t+1 (frees
+of t show one cycle later), so a dispatch that obeys it never overflows a queue.
+
+Assertions
+----------
+
+No dispatch beyond the free entries; every dispatched uop finds an entry; one-hot selects per
+port and per address pipe; no entry granted to two ports; every grant has ready (or
+speculatively ready) operands; no select on a blocked address pipe; divider grant only with a
+request, never twice in a row; divide issue only to a free divider; at most one result per
+write-back slot of the multiply/divide port; a load cancel only two cycles after a wakeup of
+the same pipe; one-hot allocation vectors into free entries (age matrix).
+
+Not yet built
+-------------
+
+* FP store data (rs2 in the FP file) is not issued by the store-data port; the data part of
+  such an entry is marked done at allocation. The FP unit has to supply it.
+* The ALU port of an ALU uop is chosen by alternation, not by queue occupancy.
+* A long run of multiplies on the last port holds off its single-cycle uops (one result bus).
+* The select path (age-matrix pick, 24:1 tag mux, tag compare) has not been through synthesis
+  timing yet.

@@ -1,0 +1,642 @@
+// elm_exu: integer execution: register read (I1), bypass and execute (E1), write-back.
+// I1: the issue packets read elm_int_regfile (u_int_rf; writes of the cycle are forwarded).
+// E1: operands are bypassed from every result bus of the cycle (the write-back register of
+// each ALU port and ld_wb_i of each load pipe), then ALU0 (ALU, branches, JAL/JALR, CSR
+// access), ALU1 (ALU), the three-stage multiplier and the radix-4 divider on the last port
+// (port 0 with one ALU) execute. The port's write-back register is the result bus of the
+// next cycle: it writes the register file, bypasses to E1 and completes the uop in the ROB.
+// Branches resolve in E1; br_update_o is registered and sent in the next cycle. Address
+// pipes and store data leave after I1 (M0: mem_issue_o, std_issue_o, bases bypassed).
+// A uop is dropped in any stage when br_update_o kills it, on flush_i, or when its load
+// speculation is cancelled (registered ld_cancel_i against the mask of age three).
+// Latency: I1 one cycle, ALU result on the bus one cycle after E1, multiply three cycles
+// after E1, divide after the granted slot. Handshake: divider slot via div_wb_req_o/gnt_i.
+module elm_exu
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication,
+    localparam int unsigned SpecW = 3 * Cfg.NumAddrPipes  // load-speculation mask width
+) (
+    // Clock and reset
+    input  logic                                    clk_i,
+    // The SVA disable iff samples this asynchronous reset (simulation only).
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                    rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Issue packets from elm_issue: ports defined with elm_issue
+    // Load results and cancels from the LSU
+    input  elm_wb_t         [Cfg.NumAddrPipes-1:0]  ld_wb_i,
+    input  elm_wakeup_t     [Cfg.NumAddrPipes-1:0]  ld_cancel_i,
+    // Address and store-data issue to the LSU (M0)
+    output elm_mem_issue_t  [Cfg.NumAddrPipes-1:0]  mem_issue_o,
+    output elm_std_issue_t                          std_issue_o,
+    // ROB completion and branch resolution
+    output elm_complete_t   [Cfg.NumAlu-1:0]        complete_o,
+    output elm_br_update_t                          br_update_o,
+    // CSR access (ALU0, uop at the ROB head)
+    output elm_csr_req_t                            csr_req_o,
+    input  elm_csr_rsp_t                            csr_rsp_i,
+    // Commit flush
+    input  elm_flush_t                              flush_i,
+    // Error events (register-file ECC)
+    output elm_err_event_t                          err_o,
+    // Issue packets from elm_issue (I1): integer ports
+    input  logic            [Cfg.NumAlu-1:0]        iss_int_valid_i,
+    input  elm_uop_t        [Cfg.NumAlu-1:0]        iss_int_uop_i,
+    input  logic            [Cfg.NumAlu-1:0][SpecW-1:0] iss_int_spec_i,
+    // Issue packets from elm_issue (I1): address pipes
+    input  logic            [Cfg.NumAddrPipes-1:0]  iss_mem_valid_i,
+    input  elm_uop_t        [Cfg.NumAddrPipes-1:0]  iss_mem_uop_i,
+    input  logic            [Cfg.NumAddrPipes-1:0][SpecW-1:0] iss_mem_spec_i,
+    // Issue packet from elm_issue (I1): store data
+    input  logic                                    iss_std_valid_i,
+    input  elm_uop_t                                iss_std_uop_i,
+    input  logic            [SpecW-1:0]             iss_std_spec_i,
+    // Divider write slot: request (result ready, pdst) and grant from the issue unit
+    output elm_wakeup_t                             div_wb_req_o,
+    output logic                                    div_busy_o,
+    input  logic                                    div_wb_gnt_i
+);
+
+  localparam int unsigned LdShadow = 3;
+  localparam int unsigned P = Cfg.NumAlu;
+  localparam int unsigned A = Cfg.NumAddrPipes;
+  localparam int unsigned NumWb = P + A;
+  localparam int unsigned MdPort = P - 1;
+  localparam int unsigned NumRd = 2 * P + A + 1;
+  localparam int unsigned RdMem = 2 * P;  // first address-pipe read port
+  localparam int unsigned RdStd = 2 * P + A;  // store-data read port
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_exu: configuration does not fit the shared struct widths");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Kill, load-speculation cancel and bypass helpers
+  // ---------------------------------------------------------------------------------------
+  elm_br_update_t br_update_q;
+  logic           br_kill;
+  elm_br_mask_t   br_clear_mask;
+  logic [A-1:0]   ldc_q;
+
+  assign br_kill = br_update_q.valid && br_update_q.mispredict;
+  assign br_clear_mask = (br_update_q.valid && !br_update_q.mispredict) ?
+      (elm_br_mask_t'(1) << br_update_q.ckpt) : '0;
+
+  function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
+    spec_hit = 1'b0;
+    for (int unsigned p = 0; p < A; p++) begin
+      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
+    end
+  endfunction
+
+  function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
+    spec_age = '0;
+    for (int unsigned p = 0; p < A; p++) begin
+      for (int unsigned a = 1; a < LdShadow; a++) begin
+        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
+      end
+    end
+  endfunction
+
+  logic [P-1:0]            wb_valid_q;
+  logic [P-1:0]            wb_wen_q;
+  elm_preg_t [P-1:0]       wb_pdst_q;
+  logic [P-1:0][63:0]      wb_data_q;
+  elm_br_mask_t [P-1:0]    wb_brm_q;
+  elm_wb_t [NumWb-1:0]     bus;
+
+  function automatic logic [63:0] bypass(input elm_preg_t preg, input logic [63:0] rf_val,
+                                         input elm_wb_t [NumWb-1:0] b);
+    bypass = rf_val;
+    for (int unsigned w = 0; w < NumWb; w++) begin
+      if (b[w].valid && (b[w].pdst == preg) && (preg != '0)) begin
+        bypass = b[w].data;
+      end
+    end
+  endfunction
+
+  function automatic logic killed(input elm_br_mask_t m, input logic kill, input elm_ckpt_t c,
+                                  input logic flush);
+    return flush || (kill && m[c]);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldc_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < A; p++) begin
+        ldc_q[p] <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+      end
+    end
+  end
+
+  // Result buses: write-back registers of the ports, then the load pipes.
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      bus[k].valid = wb_valid_q[k] && wb_wen_q[k] && (wb_pdst_q[k] != '0) &&
+          !killed(wb_brm_q[k], br_kill, br_update_q.ckpt, flush_i.valid);
+      bus[k].pdst  = wb_pdst_q[k];
+      bus[k].fp    = 1'b0;
+      bus[k].data  = wb_data_q[k];
+    end
+    for (int unsigned p = 0; p < A; p++) begin
+      bus[P+p].valid = ld_wb_i[p].valid && !ld_wb_i[p].fp && (ld_wb_i[p].pdst != '0);
+      bus[P+p].pdst  = ld_wb_i[p].pdst;
+      bus[P+p].fp    = 1'b0;
+      bus[P+p].data  = ld_wb_i[p].data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register file (I1 read, write-back write)
+  // ---------------------------------------------------------------------------------------
+  elm_preg_t [NumRd-1:0]       rf_raddr;
+  logic      [NumRd-1:0][63:0] rf_rdata;
+  logic      [NumRd-1:0]       rf_checked;
+  logic      [NumRd-1:0]       rf_single;
+  logic      [NumRd-1:0]       rf_double;
+  logic      [NumRd-1:0][7:0]  rf_syndrome;
+  logic      [NumRd-1:0]       rf_read_used;
+  logic      [NumWb-1:0]       rf_we;
+  elm_preg_t [NumWb-1:0]       rf_waddr;
+  logic      [NumWb-1:0][63:0] rf_wdata;
+
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      rf_raddr[2*k]       = iss_int_uop_i[k].prs1;
+      rf_raddr[2*k+1]     = iss_int_uop_i[k].prs2;
+      rf_read_used[2*k]   = iss_int_valid_i[k] && (iss_int_uop_i[k].rs1_type == RtInt);
+      rf_read_used[2*k+1] = iss_int_valid_i[k] && (iss_int_uop_i[k].rs2_type == RtInt);
+    end
+    for (int unsigned p = 0; p < A; p++) begin
+      rf_raddr[RdMem+p]     = iss_mem_uop_i[p].prs1;
+      rf_read_used[RdMem+p] = iss_mem_valid_i[p] && (iss_mem_uop_i[p].rs1_type == RtInt);
+    end
+    rf_raddr[RdStd]     = iss_std_uop_i.prs2;
+    rf_read_used[RdStd] = iss_std_valid_i;
+    for (int unsigned w = 0; w < NumWb; w++) begin
+      rf_we[w]    = bus[w].valid;
+      rf_waddr[w] = bus[w].pdst;
+      rf_wdata[w] = bus[w].data;
+    end
+  end
+
+  elm_int_regfile #(
+      .Cfg  (Cfg),
+      .NumRd(NumRd),
+      .NumWr(NumWb)
+  ) u_int_rf (
+      .clk_i        (clk_i),
+      .we_i         (rf_we),
+      .waddr_i      (rf_waddr),
+      .wdata_i      (rf_wdata),
+      .raddr_i      (rf_raddr),
+      .rdata_o      (rf_rdata),
+      .rd_checked_o (rf_checked),
+      .rd_single_o  (rf_single),
+      .rd_double_o  (rf_double),
+      .rd_syndrome_o(rf_syndrome)
+  );
+
+  // ECC error report: the first read port with an error in the cycle. Not yet corrected or
+  // replayed; the safety unit's check-and-recover path consumes err_o.
+  elm_err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int r = NumRd - 1; r >= 0; r--) begin
+        if (rf_read_used[r] && rf_checked[r] && (rf_single[r] || rf_double[r])) begin
+          err_q.valid    <= 1'b1;
+          err_q.src      <= ErrSrcIntRf;
+          err_q.sev      <= rf_double[r] ? SevUncorrected : SevCorrected;
+          err_q.addr     <= PaddrW'(rf_raddr[r]);
+          err_q.syndrome <= 16'(rf_syndrome[r]);
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Integer ports: I1 -> E1 registers
+  // ---------------------------------------------------------------------------------------
+  logic     [P-1:0]            e1_valid_q;
+  elm_uop_t [P-1:0]            e1_uop_q;
+  logic     [P-1:0][SpecW-1:0] e1_spec_q;
+  logic     [P-1:0][63:0]      e1_rs1_q;
+  logic     [P-1:0][63:0]      e1_rs2_q;
+  // Branch values of port 0 prepared in I1 (they do not depend on registers)
+  elm_pc_t                     e1_tgt_q;      // pc + imm
+  elm_pc_t                     e1_link_q;     // pc + 2 or pc + 4
+  logic                        e1_tgt_ok_q;   // pc + imm equals the predicted target
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < P; k++) begin
+        e1_valid_q[k] <= iss_int_valid_i[k] &&
+            !killed(iss_int_uop_i[k].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
+            !spec_hit(iss_int_spec_i[k], ldc_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < P; k++) begin
+      if (iss_int_valid_i[k]) begin
+        e1_uop_q[k]         <= iss_int_uop_i[k];
+        e1_uop_q[k].br_mask <= iss_int_uop_i[k].br_mask & ~br_clear_mask;
+        e1_spec_q[k]        <= spec_age(iss_int_spec_i[k]);
+        e1_rs1_q[k]         <= rf_rdata[2*k];
+        e1_rs2_q[k]         <= rf_rdata[2*k+1];
+      end
+    end
+    if (iss_int_valid_i[0]) begin
+      e1_tgt_q    <= iss_int_uop_i[0].pc + PcW'($signed(iss_int_uop_i[0].imm));
+      e1_link_q   <= iss_int_uop_i[0].pc + (iss_int_uop_i[0].is_rvc ? PcW'(2) : PcW'(4));
+      e1_tgt_ok_q <= (iss_int_uop_i[0].pc + PcW'($signed(iss_int_uop_i[0].imm))) ==
+          iss_int_uop_i[0].pred_target;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // E1: bypass and execute
+  // ---------------------------------------------------------------------------------------
+  logic [P-1:0]       e1_live;
+  logic [P-1:0][63:0] op1;
+  logic [P-1:0][63:0] op2;
+  logic [P-1:0][63:0] alu_a;
+  logic [P-1:0][63:0] alu_b;
+  logic [P-1:0][63:0] alu_res;
+
+  for (genvar k = 0; k < P; k++) begin : gen_port
+    assign e1_live[k] = e1_valid_q[k] &&
+        !killed(e1_uop_q[k].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
+        !spec_hit(e1_spec_q[k], ldc_q);
+    assign op1[k] = bypass(e1_uop_q[k].prs1, e1_rs1_q[k], bus);
+    assign op2[k] = bypass(e1_uop_q[k].prs2, e1_rs2_q[k], bus);
+
+    always_comb begin
+      unique case (e1_uop_q[k].src1)
+        Src1Pc:   alu_a[k] = elm_pc_sext(e1_uop_q[k].pc);
+        Src1Zero: alu_a[k] = '0;
+        Src1Zimm: alu_a[k] = {59'b0, e1_uop_q[k].rs1};
+        default:  alu_a[k] = op1[k];
+      endcase
+      alu_b[k] = (e1_uop_q[k].src2 == Src2Imm) ? {{32{e1_uop_q[k].imm[31]}}, e1_uop_q[k].imm} :
+          op2[k];
+    end
+
+    elm_alu u_alu (
+        .op_i    (elm_alu_op_e'(e1_uop_q[k].op)),
+        .word_i  (e1_uop_q[k].word),
+        .a_i     (alu_a[k]),
+        .b_i     (alu_b[k]),
+        .result_o(alu_res[k])
+    );
+  end
+
+  // Branch unit (port 0)
+  elm_uop_t       u0;
+  logic           br_is_jal;
+  logic           br_is_jalr;
+  logic           br_cond;
+  logic           br_taken;
+  logic [63:0]    jalr_sum;
+  elm_pc_t        jalr_tgt;
+  elm_pc_t        br_next_pc;
+  logic           br_mispredict;
+  elm_br_update_t br_update_d;
+
+  assign u0 = e1_uop_q[0];
+  assign br_is_jal = (elm_br_op_e'(u0.op) == BrJal);
+  assign br_is_jalr = (elm_br_op_e'(u0.op) == BrJalr);
+  assign jalr_sum = op1[0] + {{32{u0.imm[31]}}, u0.imm};
+  assign jalr_tgt = {jalr_sum[PcW-1:1], 1'b0};
+
+  always_comb begin
+    unique case (elm_br_op_e'(u0.op))
+      BrEq:    br_cond = (op1[0] == op2[0]);
+      BrNe:    br_cond = (op1[0] != op2[0]);
+      BrLt:    br_cond = ($signed(op1[0]) < $signed(op2[0]));
+      BrGe:    br_cond = ($signed(op1[0]) >= $signed(op2[0]));
+      BrLtu:   br_cond = (op1[0] < op2[0]);
+      BrGeu:   br_cond = (op1[0] >= op2[0]);
+      default: br_cond = 1'b1;
+    endcase
+  end
+
+  // The JALR target above PcW bits is not checked here (see the unit chapter).
+  logic unused_jalr_hi;
+  assign unused_jalr_hi = ^{jalr_sum[63:PcW], jalr_sum[0]};
+
+  assign br_taken = br_is_jal || br_is_jalr || br_cond;
+  assign br_next_pc = !br_taken ? e1_link_q : (br_is_jalr ? jalr_tgt : e1_tgt_q);
+  assign br_mispredict = (br_taken != u0.pred_taken) ||
+      (br_taken && (br_is_jalr ? (jalr_tgt != u0.pred_target) : !e1_tgt_ok_q));
+
+  always_comb begin
+    br_update_d            = '0;
+    br_update_d.valid      = e1_live[0] && (u0.fu == FuBr) && u0.needs_ckpt;
+    br_update_d.ckpt       = u0.br_tag;
+    br_update_d.rob_idx    = u0.rob_idx;
+    br_update_d.mispredict = br_mispredict;
+    br_update_d.taken      = br_taken;
+    br_update_d.target     = br_next_pc;
+    br_update_d.pc         = u0.pc;
+    br_update_d.is_rvc     = u0.is_rvc;
+    br_update_d.cf         = u0.cf;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      br_update_q <= '0;
+    end else begin
+      br_update_q <= br_update_d;
+    end
+  end
+
+  assign br_update_o = br_update_q;
+
+  // CSR access (port 0, E1): the CSR file answers in the same cycle.
+  always_comb begin
+    csr_req_o         = '0;
+    csr_req_o.valid   = e1_live[0] && (u0.fu == FuCsr);
+    csr_req_o.op      = elm_csr_op_e'(u0.op);
+    csr_req_o.addr    = u0.imm[11:0];
+    csr_req_o.wdata   = (u0.src1 == Src1Zimm) ? {59'b0, u0.rs1} : op1[0];
+    csr_req_o.write   = (elm_csr_op_e'(u0.op) == CsrRw) || (u0.rs1 != '0);
+    csr_req_o.read    = (elm_csr_op_e'(u0.op) != CsrRw) || (u0.rd != '0);
+    csr_req_o.rob_idx = u0.rob_idx;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Multiplier and divider (port MdPort)
+  // ---------------------------------------------------------------------------------------
+  elm_uop_t     umd;
+  logic         mul_valid;
+  logic [63:0]  mul_data;
+  elm_preg_t    mul_pdst;
+  logic         mul_wen;
+  elm_rob_idx_t mul_rob;
+  elm_br_mask_t mul_brm;
+  logic         div_valid;
+  logic [63:0]  div_data;
+  elm_preg_t    div_pdst;
+  logic         div_wen;
+  elm_rob_idx_t div_rob;
+  elm_br_mask_t div_brm;
+  logic         div_req;
+  elm_preg_t    div_req_pdst;
+
+  assign umd = e1_uop_q[MdPort];
+
+  elm_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (e1_live[MdPort] && (umd.fu == FuMul)),
+      .op_i         (elm_mul_op_e'(umd.op)),
+      .word_i       (umd.word),
+      .a_i          (op1[MdPort]),
+      .b_i          (op2[MdPort]),
+      .pdst_i       (umd.pdst),
+      .wen_i        (umd.rd_type == RtInt),
+      .rob_idx_i    (umd.rob_idx),
+      .br_mask_i    (umd.br_mask),
+      .br_update_i  (br_update_q),
+      .flush_i      (flush_i.valid),
+      .res_valid_o  (mul_valid),
+      .res_data_o   (mul_data),
+      .res_pdst_o   (mul_pdst),
+      .res_wen_o    (mul_wen),
+      .res_rob_idx_o(mul_rob),
+      .res_br_mask_o(mul_brm)
+  );
+
+  elm_div u_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (e1_live[MdPort] && (umd.fu == FuDiv)),
+      .op_i         (elm_div_op_e'(umd.op)),
+      .word_i       (umd.word),
+      .a_i          (op1[MdPort]),
+      .b_i          (op2[MdPort]),
+      .pdst_i       (umd.pdst),
+      .wen_i        (umd.rd_type == RtInt),
+      .rob_idx_i    (umd.rob_idx),
+      .br_mask_i    (umd.br_mask),
+      .busy_o       (div_busy_o),
+      .br_update_i  (br_update_q),
+      .flush_i      (flush_i.valid),
+      .req_o        (div_req),
+      .req_pdst_o   (div_req_pdst),
+      .gnt_i        (div_wb_gnt_i),
+      .res_valid_o  (div_valid),
+      .res_data_o   (div_data),
+      .res_pdst_o   (div_pdst),
+      .res_wen_o    (div_wen),
+      .res_rob_idx_o(div_rob),
+      .res_br_mask_o(div_brm)
+  );
+
+  assign div_wb_req_o = '{valid: div_req, pdst: div_req_pdst, fp: 1'b0};
+
+  // ---------------------------------------------------------------------------------------
+  // Write-back registers (result bus and completion of the next cycle)
+  // ---------------------------------------------------------------------------------------
+  logic         [P-1:0]       one_cycle;
+  logic         [P-1:0]       wb_valid_d;
+  logic         [P-1:0]       wb_wen_d;
+  elm_preg_t    [P-1:0]       wb_pdst_d;
+  logic         [P-1:0][63:0] wb_data_d;
+  elm_rob_idx_t [P-1:0]       wb_rob_d;
+  elm_br_mask_t [P-1:0]       wb_brm_d;
+  logic         [P-1:0]       wb_exc_d;
+  elm_rob_idx_t [P-1:0]       wb_rob_q;
+  logic         [P-1:0]       wb_exc_q;
+  logic         [P-1:0][31:0] wb_raw_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      one_cycle[k] = (e1_uop_q[k].fu == FuAlu) || (e1_uop_q[k].fu == FuBr) ||
+          (e1_uop_q[k].fu == FuCsr);
+      wb_valid_d[k] = e1_live[k] && one_cycle[k];
+      wb_wen_d[k]   = e1_uop_q[k].rd_type == RtInt;
+      wb_pdst_d[k]  = e1_uop_q[k].pdst;
+      wb_rob_d[k]   = e1_uop_q[k].rob_idx;
+      wb_brm_d[k]   = e1_uop_q[k].br_mask & ~br_clear_mask;
+      wb_exc_d[k]   = 1'b0;
+      unique case (e1_uop_q[k].fu)
+        FuBr:    wb_data_d[k] = elm_pc_sext(e1_link_q);
+        FuCsr:   wb_data_d[k] = csr_rsp_i.rdata;
+        default: wb_data_d[k] = alu_res[k];
+      endcase
+      if ((k == 0) && (e1_uop_q[k].fu == FuCsr)) begin
+        wb_exc_d[k] = csr_rsp_i.illegal;
+        wb_wen_d[k] = (e1_uop_q[k].rd_type == RtInt) && !csr_rsp_i.illegal;
+      end
+      if (k == MdPort) begin
+        if (div_valid) begin
+          wb_valid_d[k] = 1'b1;
+          wb_wen_d[k]   = div_wen;
+          wb_pdst_d[k]  = div_pdst;
+          wb_data_d[k]  = div_data;
+          wb_rob_d[k]   = div_rob;
+          wb_brm_d[k]   = div_brm;
+          wb_exc_d[k]   = 1'b0;
+        end else if (mul_valid) begin
+          wb_valid_d[k] = 1'b1;
+          wb_wen_d[k]   = mul_wen;
+          wb_pdst_d[k]  = mul_pdst;
+          wb_data_d[k]  = mul_data;
+          wb_rob_d[k]   = mul_rob;
+          wb_brm_d[k]   = mul_brm;
+          wb_exc_d[k]   = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= '0;
+      wb_brm_q   <= '0;
+    end else begin
+      wb_valid_q <= wb_valid_d;
+      wb_brm_q   <= wb_brm_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < P; k++) begin
+      if (wb_valid_d[k]) begin
+        wb_wen_q[k]  <= wb_wen_d[k];
+        wb_pdst_q[k] <= wb_pdst_d[k];
+        wb_data_q[k] <= wb_data_d[k];
+        wb_rob_q[k]  <= wb_rob_d[k];
+        wb_exc_q[k]  <= wb_exc_d[k];
+        wb_raw_q[k]  <= e1_uop_q[k].raw;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      complete_o[k]           = '0;
+      complete_o[k].valid     = wb_valid_q[k] &&
+          !killed(wb_brm_q[k], br_kill, br_update_q.ckpt, flush_i.valid);
+      complete_o[k].rob_idx   = wb_rob_q[k];
+      complete_o[k].exc_valid = wb_exc_q[k];
+      complete_o[k].exc_cause = elm_isa_pkg::ExcIllegalInstr;
+      complete_o[k].tval      = wb_exc_q[k] ? {32'b0, wb_raw_q[k]} : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Address pipes and store data: I1 read, M0 output with bypass
+  // ---------------------------------------------------------------------------------------
+  logic     [A-1:0]            m0_valid_q;
+  elm_uop_t [A-1:0]            m0_uop_q;
+  logic     [A-1:0][SpecW-1:0] m0_spec_q;
+  logic     [A-1:0][63:0]      m0_base_q;
+  logic                        sd_valid_q;
+  elm_uop_t                    sd_uop_q;
+  logic     [SpecW-1:0]        sd_spec_q;
+  logic     [63:0]             sd_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m0_valid_q <= '0;
+      sd_valid_q <= 1'b0;
+    end else begin
+      for (int unsigned p = 0; p < A; p++) begin
+        m0_valid_q[p] <= iss_mem_valid_i[p] &&
+            !killed(iss_mem_uop_i[p].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
+            !spec_hit(iss_mem_spec_i[p], ldc_q);
+      end
+      sd_valid_q <= iss_std_valid_i && !killed(
+          iss_std_uop_i.br_mask, br_kill, br_update_q.ckpt, flush_i.valid
+      ) && !spec_hit(
+          iss_std_spec_i, ldc_q
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < A; p++) begin
+      if (iss_mem_valid_i[p]) begin
+        m0_uop_q[p]         <= iss_mem_uop_i[p];
+        m0_uop_q[p].br_mask <= iss_mem_uop_i[p].br_mask & ~br_clear_mask;
+        m0_spec_q[p]        <= spec_age(iss_mem_spec_i[p]);
+        m0_base_q[p]        <= rf_rdata[RdMem+p];
+      end
+    end
+    if (iss_std_valid_i) begin
+      sd_uop_q         <= iss_std_uop_i;
+      sd_uop_q.br_mask <= iss_std_uop_i.br_mask & ~br_clear_mask;
+      sd_spec_q        <= spec_age(iss_std_spec_i);
+      sd_data_q        <= rf_rdata[RdStd];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < A; p++) begin
+      mem_issue_o[p].valid = m0_valid_q[p] &&
+          !killed(m0_uop_q[p].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
+          !spec_hit(m0_spec_q[p], ldc_q);
+      mem_issue_o[p].uop = m0_uop_q[p];
+      mem_issue_o[p].uop.br_mask = m0_uop_q[p].br_mask & ~br_clear_mask;
+      mem_issue_o[p].base = bypass(m0_uop_q[p].prs1, m0_base_q[p], bus);
+    end
+    std_issue_o.valid = sd_valid_q &&
+        !killed(sd_uop_q.br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
+        !spec_hit(sd_spec_q, ldc_q);
+    std_issue_o.stq_idx = sd_uop_q.stq_idx;
+    std_issue_o.rob_idx = sd_uop_q.rob_idx;
+    std_issue_o.br_mask = sd_uop_q.br_mask & ~br_clear_mask;
+    std_issue_o.data = bypass(sd_uop_q.prs2, sd_data_q, bus);
+  end
+
+  // Fields of the inputs and uops that this unit does not use.
+  logic unused_inputs;
+  always_comb begin
+    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q);
+    for (int unsigned p = 0; p < A; p++) begin
+      unused_inputs ^= ld_cancel_i[p].pdst[0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // JAL has no checkpoint: the front end must have predicted it taken to pc + imm.
+  a_jal_predicted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e1_live[0] && (u0.fu == FuBr) && br_is_jal) |-> (u0.pred_taken && e1_tgt_ok_q))
+  else $error("elm_exu: JAL with a wrong prediction");
+  a_jal_no_ckpt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e1_live[0] && (u0.fu == FuBr) && br_is_jal) |-> !u0.needs_ckpt)
+  else $error("elm_exu: JAL with a checkpoint");
+  a_md_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {div_valid, mul_valid, e1_live[MdPort] && one_cycle[MdPort]}
+  ))
+  else $error("elm_exu: two results for one write-back register");
+  a_div_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e1_live[MdPort] && (umd.fu == FuDiv)) |-> !div_busy_o)
+  else $error("elm_exu: divide started while the divider is busy");
+  for (genvar k = 1; k < P; k++) begin : gen_sva_p0_only
+    a_p0_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e1_valid_q[k] |-> (e1_uop_q[k].fu != FuBr) && (e1_uop_q[k].fu != FuCsr))
+    else $error("elm_exu: branch or CSR uop on a port other than 0");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,184 @@
+// elm_mul: three-stage pipelined 64x64 multiplier for MUL, MULH, MULHSU, MULHU and MULW.
+// E1: sixteen 16x16 partial products of the unsigned operands and the two sign corrections
+// (for a signed operand with its top bit set, the other operand times 2^64 is subtracted).
+// E2: four 80-bit row sums (one 64x16 product each) and the sum of the corrections.
+// E3: the 128-bit product from the rows minus the corrections, then the hi/lo/word select.
+// The stages carry the uop tag and its branch mask; a mispredict or flush drops the stages.
+// Latency: operands in E1 (cycle t), result on res_* in E3 (t+2), written back in t+3.
+// Handshake: none (fully pipelined, one multiply per cycle).
+module elm_mul
+  import elm_pkg::*;
+(
+    // Clock and reset
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // E1 input
+    input  logic                valid_i,
+    input  elm_mul_op_e         op_i,
+    input  logic                word_i,
+    input  logic         [63:0] a_i,
+    input  logic         [63:0] b_i,
+    input  elm_preg_t           pdst_i,
+    input  logic                wen_i,       // writes a register
+    input  elm_rob_idx_t        rob_idx_i,
+    input  elm_br_mask_t        br_mask_i,
+    // Kill
+    input  elm_br_update_t      br_update_i,
+    input  logic                flush_i,
+    // E3 output
+    output logic                res_valid_o,
+    output logic         [63:0] res_data_o,
+    output elm_preg_t           res_pdst_o,
+    output logic                res_wen_o,
+    output elm_rob_idx_t        res_rob_idx_o,
+    output elm_br_mask_t        res_br_mask_o
+);
+
+  localparam int unsigned Pieces = 4;  // 16-bit pieces per operand
+  localparam int unsigned PieceW = 16;
+  localparam int unsigned RowW = 80;  // 64x16 product
+
+  typedef struct packed {
+    elm_mul_op_e  op;
+    logic         word;
+    elm_preg_t    pdst;
+    logic         wen;
+    elm_rob_idx_t rob_idx;
+  } tag_t;
+
+  logic         br_kill;
+  elm_br_mask_t br_clear_mask;
+
+  assign br_kill = br_update_i.valid && br_update_i.mispredict;
+  assign br_clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
+      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+
+  // Only the kill fields of the update are used.
+  logic unused_br_fields;
+  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
+                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf};
+
+  // ---------------------------------------------------------------------------------------
+  // E1: partial products
+  // ---------------------------------------------------------------------------------------
+  logic [Pieces-1:0][Pieces-1:0][2*PieceW-1:0] pp_d;
+  logic [63:0] corr_a_d;
+  logic [63:0] corr_b_d;
+  logic        a_signed;
+  logic        b_signed;
+
+  assign a_signed = (op_i == MulH) || (op_i == MulHsu);
+  assign b_signed = (op_i == MulH);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Pieces; i++) begin
+      for (int unsigned j = 0; j < Pieces; j++) begin
+        pp_d[i][j] = a_i[i*PieceW+:PieceW] * b_i[j*PieceW+:PieceW];
+      end
+    end
+  end
+
+  assign corr_a_d = (a_signed && a_i[63]) ? b_i : '0;
+  assign corr_b_d = (b_signed && b_i[63]) ? a_i : '0;
+
+  logic         e2_valid_q;
+  tag_t         e2_tag_q;
+  elm_br_mask_t e2_brm_q;
+  logic [Pieces-1:0][Pieces-1:0][2*PieceW-1:0] e2_pp_q;
+  logic [63:0]  e2_corr_a_q;
+  logic [63:0]  e2_corr_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+      e2_brm_q   <= '0;
+    end else begin
+      e2_valid_q <= valid_i && !flush_i && !(br_kill && br_mask_i[br_update_i.ckpt]);
+      e2_brm_q   <= br_mask_i & ~br_clear_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      e2_tag_q    <= '{op: op_i, word: word_i, pdst: pdst_i, wen: wen_i, rob_idx: rob_idx_i};
+      e2_pp_q     <= pp_d;
+      e2_corr_a_q <= corr_a_d;
+      e2_corr_b_q <= corr_b_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // E2: row sums
+  // ---------------------------------------------------------------------------------------
+  logic [Pieces-1:0][RowW-1:0] row_d;
+  logic [64:0] corr_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Pieces; i++) begin
+      row_d[i] = '0;
+      for (int unsigned j = 0; j < Pieces; j++) begin
+        row_d[i] = row_d[i] + (RowW'(e2_pp_q[i][j]) << (j * PieceW));
+      end
+    end
+  end
+
+  assign corr_d = {1'b0, e2_corr_a_q} + {1'b0, e2_corr_b_q};
+
+  logic         e3_valid_q;
+  tag_t         e3_tag_q;
+  elm_br_mask_t e3_brm_q;
+  logic [Pieces-1:0][RowW-1:0] e3_row_q;
+  logic [64:0]  e3_corr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e3_valid_q <= 1'b0;
+      e3_brm_q   <= '0;
+    end else begin
+      e3_valid_q <= e2_valid_q && !flush_i && !(br_kill && e2_brm_q[br_update_i.ckpt]);
+      e3_brm_q   <= e2_brm_q & ~br_clear_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e2_valid_q) begin
+      e3_tag_q  <= e2_tag_q;
+      e3_row_q  <= row_d;
+      e3_corr_q <= corr_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // E3: final sum and result select
+  // ---------------------------------------------------------------------------------------
+  logic [127:0] prod;
+
+  always_comb begin
+    prod = '0;
+    for (int unsigned i = 0; i < Pieces; i++) begin
+      prod = prod + (128'(e3_row_q[i]) << (i * PieceW));
+    end
+    prod = prod - {e3_corr_q[63:0], 64'b0};
+  end
+
+  // The carry of the corrections leaves the 128-bit product (arithmetic modulo 2^128).
+  logic unused_corr_carry;
+  assign unused_corr_carry = e3_corr_q[64];
+
+  always_comb begin
+    if (e3_tag_q.word) begin
+      res_data_o = {{32{prod[31]}}, prod[31:0]};
+    end else if (e3_tag_q.op == MulLo) begin
+      res_data_o = prod[63:0];
+    end else begin
+      res_data_o = prod[127:64];
+    end
+  end
+
+  assign res_valid_o   = e3_valid_q && !flush_i && !(br_kill && e3_brm_q[br_update_i.ckpt]);
+  assign res_pdst_o    = e3_tag_q.pdst;
+  assign res_wen_o     = e3_tag_q.wen;
+  assign res_rob_idx_o = e3_tag_q.rob_idx;
+  assign res_br_mask_o = e3_brm_q & ~br_clear_mask;
+
+endmodule

@@ -1,0 +1,548 @@
+// elm_mem_iq: memory issue queue (Cfg.MemIqEntries entries) for loads, stores and AMOs.
+// Every entry has an address part (waits for prs1, issues to an address pipe) and, for
+// integer store data (stores, SC and AMOs with an integer rs2), a data part (waits for prs2,
+// issues to the store-data port); the entry leaves when both parts are issued and their load
+// speculation is resolved. Age order is kept by an age matrix: the address pipes take the
+// oldest and second-oldest ready address parts, the store-data port the oldest ready data
+// part. mem_block_i[p] keeps pipe p free for the LSU; the other pipe then takes the oldest.
+// Serializing uops request only at the ROB head. Kill by branch mask and flush as in the
+// integer queue. FP store data (rs2 in the FP file) is not issued here.
+// Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
+// Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
+module elm_mem_iq
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t    Cfg      = ElmCfgApplication,
+    parameter int unsigned NumWb    = elm_int_wb_ports(Cfg),
+    parameter int unsigned NumRc    = Cfg.NumAlu + 2 * Cfg.NumAddrPipes,
+    parameter int unsigned LdShadow = 3,
+    localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,
+    localparam int unsigned N     = Cfg.MemIqEntries,
+    localparam int unsigned W     = Cfg.DecodeWidth,
+    localparam int unsigned A     = Cfg.NumAddrPipes
+) (
+    // Clock and reset
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // Dispatch
+    input  elm_uop_t       [W-1:0]                dis_uop_i,
+    input  logic           [W-1:0]                dis_valid_i,
+    output logic           [5:0]                  free_o,
+    // Wakeups of this cycle and recent speculative wakeups
+    input  logic           [NumWb-1:0]            wk_valid_i,
+    input  elm_preg_t      [NumWb-1:0]            wk_pdst_i,
+    input  logic           [NumWb-1:0][SpecW-1:0] wk_spec_i,
+    input  logic           [NumRc-1:0]            rc_valid_i,
+    input  elm_preg_t      [NumRc-1:0]            rc_pdst_i,
+    input  logic           [NumRc-1:0][SpecW-1:0] rc_spec_i,
+    input  logic           [NumRc-1:0]            rc_dead_i,
+    // Registered load cancels
+    input  logic           [A-1:0]                ldc_i,
+    // Select conditions
+    input  elm_rob_idx_t                          rob_head_i,
+    input  logic           [A-1:0]                mem_block_i,
+    // Branch resolution and flush
+    input  elm_br_update_t                        br_update_i,
+    input  elm_flush_t                            flush_i,
+    // Select (I0), combinational
+    output logic           [A-1:0]                addr_valid_o,
+    output elm_uop_t       [A-1:0]                addr_uop_o,
+    output logic           [A-1:0][SpecW-1:0]     addr_spec_o,
+    output logic                                  std_valid_o,
+    output elm_uop_t                              std_uop_o,
+    output logic           [SpecW-1:0]            std_spec_o
+);
+
+  localparam int unsigned CntW = $clog2(N + 1);
+  localparam int unsigned SlotCntW = $clog2(W + 1);
+  localparam int unsigned ReqAddr = 0;
+  localparam int unsigned ReqData = 1;
+
+  if (N < 2 || N > 63) begin : gen_chk_n
+    $fatal(1, "elm_mem_iq: MemIqEntries must be 2 to 63");
+  end
+  if (A < 1 || A > 2) begin : gen_chk_a
+    $fatal(1, "elm_mem_iq: NumAddrPipes must be 1 or 2");
+  end
+
+  function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
+    spec_age = '0;
+    for (int unsigned p = 0; p < A; p++) begin
+      for (int unsigned a = 1; a < LdShadow; a++) begin
+        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
+      end
+    end
+  endfunction
+
+  function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
+    spec_hit = 1'b0;
+    for (int unsigned p = 0; p < A; p++) begin
+      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
+    end
+  endfunction
+
+  function automatic logic has_data(input elm_rtype_e rs2_type, input elm_fu_e fu);
+    return (rs2_type == RtInt) && ((fu == FuSt) || (fu == FuAmo));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------
+  elm_uop_t                 uop_q   [N];
+  logic         [N-1:0]     valid_q;
+  logic         [N-1:0]     a_iss_q;     // address part selected, speculation pending
+  logic         [N-1:0]     a_done_q;    // address part issued for good
+  logic         [SpecW-1:0] a_spec_q [N];
+  logic         [N-1:0]     d_iss_q;
+  logic         [N-1:0]     d_done_q;
+  logic         [SpecW-1:0] d_spec_q [N];
+  elm_br_mask_t             brm_q   [N];
+
+  logic         [N-1:0]     s1_rdy;
+  logic         [N-1:0]     s2_rdy;
+  logic         [SpecW-1:0] s1_spec [N];
+  logic         [SpecW-1:0] s2_spec [N];
+
+  // ---------------------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------------------
+  logic [W-1:0][SlotCntW-1:0] rank;
+  logic [W-1:0][N-1:0]        nth_free;
+  logic [W-1:0][N-1:0]        alloc_vec;
+  logic [N-1:0]               alloc_any;
+  logic [N-1:0][W-1:0]        alloc_slot;
+  logic [W-1:0]               slot_rdy1;
+  logic [W-1:0]               slot_rdy2;
+  logic [W-1:0][SpecW-1:0]    slot_spec1;
+  logic [W-1:0][SpecW-1:0]    slot_spec2;
+
+  always_comb begin
+    logic [SlotCntW-1:0] acc;
+    acc = '0;
+    for (int unsigned s = 0; s < W; s++) begin
+      rank[s] = acc;
+      acc = acc + SlotCntW'(dis_valid_i[s]);
+    end
+  end
+
+  always_comb begin
+    logic [CntW-1:0] cnt;
+    nth_free = '0;
+    cnt = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      for (int unsigned r = 0; r < W; r++) begin
+        if (!valid_q[e] && (cnt == CntW'(r))) begin
+          nth_free[r][e] = 1'b1;
+        end
+      end
+      cnt = cnt + CntW'(!valid_q[e]);
+    end
+  end
+
+  always_comb begin
+    alloc_any = '0;
+    alloc_slot = '0;
+    for (int unsigned s = 0; s < W; s++) begin
+      alloc_vec[s] = dis_valid_i[s] ? nth_free[rank[s]] : '0;
+      alloc_any |= alloc_vec[s];
+      for (int unsigned e = 0; e < N; e++) begin
+        alloc_slot[e][s] = alloc_vec[s][e];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < W; s++) begin : gen_alloc_src
+    elm_iq_alloc_src #(
+        .NumWb(NumWb),
+        .NumRc(NumRc),
+        .SpecW(SpecW)
+    ) u_src1 (
+        .needed_i  ((dis_uop_i[s].rs1_type == RtInt) && (dis_uop_i[s].prs1 != '0)),
+        .preg_i    (dis_uop_i[s].prs1),
+        .busy_i    (dis_uop_i[s].prs1_busy),
+        .wk_valid_i(wk_valid_i),
+        .wk_pdst_i (wk_pdst_i),
+        .wk_spec_i (wk_spec_i),
+        .rc_valid_i(rc_valid_i),
+        .rc_pdst_i (rc_pdst_i),
+        .rc_spec_i (rc_spec_i),
+        .rc_dead_i (rc_dead_i),
+        .rdy_o     (slot_rdy1[s]),
+        .spec_o    (slot_spec1[s])
+    );
+    elm_iq_alloc_src #(
+        .NumWb(NumWb),
+        .NumRc(NumRc),
+        .SpecW(SpecW)
+    ) u_src2 (
+        .needed_i  (has_data(dis_uop_i[s].rs2_type, dis_uop_i[s].fu) && (dis_uop_i[s].prs2 != '0)),
+        .preg_i    (dis_uop_i[s].prs2),
+        .busy_i    (dis_uop_i[s].prs2_busy),
+        .wk_valid_i(wk_valid_i),
+        .wk_pdst_i (wk_pdst_i),
+        .wk_spec_i (wk_spec_i),
+        .rc_valid_i(rc_valid_i),
+        .rc_pdst_i (rc_pdst_i),
+        .rc_spec_i (rc_spec_i),
+        .rc_dead_i (rc_dead_i),
+        .rdy_o     (slot_rdy2[s]),
+        .spec_o    (slot_spec2[s])
+    );
+  end
+
+  elm_uop_t             ent_new_uop [N];
+  logic     [N-1:0]     ent_new_rdy1;
+  logic     [N-1:0]     ent_new_rdy2;
+  logic     [SpecW-1:0] ent_new_spec1 [N];
+  logic     [SpecW-1:0] ent_new_spec2 [N];
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      ent_new_uop[e]   = '0;
+      ent_new_rdy1[e]  = 1'b0;
+      ent_new_rdy2[e]  = 1'b0;
+      ent_new_spec1[e] = '0;
+      ent_new_spec2[e] = '0;
+      for (int unsigned s = 0; s < W; s++) begin
+        if (alloc_slot[e][s]) begin
+          ent_new_uop[e] |= dis_uop_i[s];
+          ent_new_rdy1[e] |= slot_rdy1[s];
+          ent_new_rdy2[e] |= slot_rdy2[s];
+          ent_new_spec1[e] |= slot_spec1[s];
+          ent_new_spec2[e] |= slot_spec2[s];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Sources: prs1 for the address, prs2 for store data
+  // ---------------------------------------------------------------------------------------
+  for (genvar e = 0; e < N; e++) begin : gen_ent_src
+    elm_iq_src #(
+        .NumWb   (NumWb),
+        .NumPipes(A),
+        .LdShadow(LdShadow)
+    ) u_src1 (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .preg_i      (uop_q[e].prs1),
+        .alloc_i     (alloc_any[e]),
+        .alloc_rdy_i (ent_new_rdy1[e]),
+        .alloc_spec_i(ent_new_spec1[e]),
+        .wk_valid_i  (wk_valid_i),
+        .wk_pdst_i   (wk_pdst_i),
+        .wk_spec_i   (wk_spec_i),
+        .ldc_i       (ldc_i),
+        .rdy_o       (s1_rdy[e]),
+        .spec_o      (s1_spec[e])
+    );
+    elm_iq_src #(
+        .NumWb   (NumWb),
+        .NumPipes(A),
+        .LdShadow(LdShadow)
+    ) u_src2 (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .preg_i      (uop_q[e].prs2),
+        .alloc_i     (alloc_any[e]),
+        .alloc_rdy_i (ent_new_rdy2[e]),
+        .alloc_spec_i(ent_new_spec2[e]),
+        .wk_valid_i  (wk_valid_i),
+        .wk_pdst_i   (wk_pdst_i),
+        .wk_spec_i   (wk_spec_i),
+        .ldc_i       (ldc_i),
+        .rdy_o       (s2_rdy[e]),
+        .spec_o      (s2_spec[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Select (I0)
+  // ---------------------------------------------------------------------------------------
+  logic [1:0][N-1:0] req;
+  logic [1:0][N-1:0] oldest;
+  logic [1:0][N-1:0] second;
+  logic [A-1:0][N-1:0] a_gnt;
+  logic [N-1:0]      a_gnt_any;
+  logic [N-1:0]      d_gnt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      req[ReqAddr][e] = valid_q[e] && !a_iss_q[e] && !a_done_q[e] && s1_rdy[e] &&
+          (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
+      req[ReqData][e] = valid_q[e] && !d_iss_q[e] && !d_done_q[e] && s2_rdy[e];
+    end
+  end
+
+  elm_iq_age_matrix #(
+      .N     (N),
+      .Slots (W),
+      .NumReq(2)
+  ) u_age (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .alloc_i   (alloc_vec),
+      .occupied_i(valid_q),
+      .req_i     (req),
+      .oldest_o  (oldest),
+      .second_o  (second)
+  );
+
+  // Unblocked pipes take the oldest, then the second oldest, in pipe order.
+  if (A == 1) begin : gen_pick_one
+    assign a_gnt[0] = mem_block_i[0] ? '0 : oldest[ReqAddr];
+    logic unused_second_addr;
+    assign unused_second_addr = ^second[ReqAddr];
+  end else begin : gen_pick_two
+    always_comb begin
+      a_gnt = '0;
+      unique case (mem_block_i)
+        2'b00: begin
+          a_gnt[0] = oldest[ReqAddr];
+          a_gnt[1] = second[ReqAddr];
+        end
+        2'b01: a_gnt[1] = oldest[ReqAddr];
+        2'b10: a_gnt[0] = oldest[ReqAddr];
+        default: a_gnt = '0;
+      endcase
+    end
+  end
+
+  assign d_gnt = oldest[ReqData];
+
+  always_comb begin
+    a_gnt_any = '0;
+    for (int unsigned p = 0; p < A; p++) begin
+      a_gnt_any |= a_gnt[p];
+      addr_valid_o[p] = |a_gnt[p];
+      addr_uop_o[p]   = '0;
+      addr_spec_o[p]  = '0;
+      for (int unsigned e = 0; e < N; e++) begin
+        if (a_gnt[p][e]) begin
+          addr_uop_o[p] |= uop_q[e];
+          addr_spec_o[p] |= s1_spec[e];
+        end
+      end
+      addr_uop_o[p].br_mask = '0;
+      for (int unsigned e = 0; e < N; e++) begin
+        if (a_gnt[p][e]) begin
+          addr_uop_o[p].br_mask |= brm_q[e];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    std_valid_o = |d_gnt;
+    std_uop_o   = '0;
+    std_spec_o  = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      if (d_gnt[e]) begin
+        std_uop_o |= uop_q[e];
+        std_spec_o |= s2_spec[e];
+      end
+    end
+    std_uop_o.br_mask = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      if (d_gnt[e]) begin
+        std_uop_o.br_mask |= brm_q[e];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Entry next state
+  // ---------------------------------------------------------------------------------------
+  logic [N-1:0]     killed;
+  logic             br_kill;
+  logic             br_clear;
+  logic [N-1:0]     a_iss_d;
+  logic [N-1:0]     a_done_d;
+  logic [SpecW-1:0] a_spec_d [N];
+  logic [N-1:0]     d_iss_d;
+  logic [N-1:0]     d_done_d;
+  logic [SpecW-1:0] d_spec_d [N];
+
+  // Only the kill fields of the update and the flush are used here.
+  logic unused_br_fields;
+  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
+                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf, flush_i.pc};
+  assign br_kill  = br_update_i.valid && br_update_i.mispredict;
+  assign br_clear = br_update_i.valid && !br_update_i.mispredict;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      killed[e] = flush_i.valid || (br_kill && brm_q[e][br_update_i.ckpt]);
+    end
+  end
+
+  // Address part
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      a_iss_d[e]  = a_iss_q[e];
+      a_done_d[e] = a_done_q[e];
+      a_spec_d[e] = a_spec_q[e];
+      if (a_gnt_any[e]) begin
+        a_spec_d[e] = spec_age(s1_spec[e]);
+        a_iss_d[e]  = (a_spec_d[e] != '0);
+        a_done_d[e] = (a_spec_d[e] == '0);
+      end else if (a_iss_q[e]) begin
+        if (spec_hit(a_spec_q[e], ldc_i)) begin
+          a_iss_d[e]  = 1'b0;
+          a_spec_d[e] = '0;
+        end else begin
+          a_spec_d[e] = spec_age(a_spec_q[e]);
+          a_iss_d[e]  = (a_spec_d[e] != '0);
+          a_done_d[e] = (a_spec_d[e] == '0);
+        end
+      end
+    end
+  end
+
+  // Data part
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      d_iss_d[e]  = d_iss_q[e];
+      d_done_d[e] = d_done_q[e];
+      d_spec_d[e] = d_spec_q[e];
+      if (d_gnt[e]) begin
+        d_spec_d[e] = spec_age(s2_spec[e]);
+        d_iss_d[e]  = (d_spec_d[e] != '0);
+        d_done_d[e] = (d_spec_d[e] == '0);
+      end else if (d_iss_q[e]) begin
+        if (spec_hit(d_spec_q[e], ldc_i)) begin
+          d_iss_d[e]  = 1'b0;
+          d_spec_d[e] = '0;
+        end else begin
+          d_spec_d[e] = spec_age(d_spec_q[e]);
+          d_iss_d[e]  = (d_spec_d[e] != '0);
+          d_done_d[e] = (d_spec_d[e] == '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      a_iss_q  <= '0;
+      a_done_q <= '0;
+      d_iss_q  <= '0;
+      d_done_q <= '0;
+      for (int unsigned e = 0; e < N; e++) begin
+        a_spec_q[e] <= '0;
+        d_spec_q[e] <= '0;
+        brm_q[e]    <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < N; e++) begin
+        if (alloc_any[e]) begin
+          valid_q[e]  <= 1'b1;
+          a_iss_q[e]  <= 1'b0;
+          a_done_q[e] <= 1'b0;
+          d_iss_q[e]  <= 1'b0;
+          d_done_q[e] <= !has_data(ent_new_uop[e].rs2_type, ent_new_uop[e].fu);
+          a_spec_q[e] <= '0;
+          d_spec_q[e] <= '0;
+          brm_q[e]    <= ent_new_uop[e].br_mask &
+              ~(br_clear ? (elm_br_mask_t'(1) << br_update_i.ckpt) : '0);
+        end else if (valid_q[e]) begin
+          if (br_clear) begin
+            brm_q[e][br_update_i.ckpt] <= 1'b0;
+          end
+          if (killed[e]) begin
+            valid_q[e] <= 1'b0;
+            a_iss_q[e] <= 1'b0;
+            d_iss_q[e] <= 1'b0;
+          end else begin
+            valid_q[e]  <= !(a_done_d[e] && d_done_d[e]);
+            a_iss_q[e]  <= a_iss_d[e];
+            a_done_q[e] <= a_done_d[e];
+            a_spec_q[e] <= a_spec_d[e];
+            d_iss_q[e]  <= d_iss_d[e];
+            d_done_q[e] <= d_done_d[e];
+            d_spec_q[e] <= d_spec_d[e];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < N; e++) begin
+      if (alloc_any[e]) begin
+        uop_q[e] <= ent_new_uop[e];
+      end
+    end
+  end
+
+  // Free entries for the next dispatch (lower bound, as in the integer queue)
+  logic [CntW-1:0]     used_cnt;
+  logic [SlotCntW-1:0] alloc_cnt;
+  logic [5:0]          free_q;
+
+  elm_popcount #(
+      .Width(N)
+  ) u_used_cnt (
+      .in_i (valid_q),
+      .cnt_o(used_cnt)
+  );
+
+  elm_popcount #(
+      .Width(W)
+  ) u_alloc_cnt (
+      .in_i (dis_valid_i),
+      .cnt_o(alloc_cnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= 6'(N);
+    end else begin
+      free_q <= 6'(N) - 6'(used_cnt) - 6'(alloc_cnt);
+    end
+  end
+
+  assign free_o = free_q;
+
+  // The second pick of the data request is not used (one store-data port).
+  logic unused_second;
+  assign unused_second = ^second[ReqData];
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 6'(alloc_cnt) <= free_q)
+  else $error("elm_mem_iq: dispatch beyond the free entries");
+  for (genvar s = 0; s < W; s++) begin : gen_sva_slot
+    a_alloc_found :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dis_valid_i[s] |-> alloc_vec[s] != '0)
+    else $error("elm_mem_iq: allocation found no free entry");
+  end
+  for (genvar p = 0; p < A; p++) begin : gen_sva_pipe
+    a_gnt_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(a_gnt[p]))
+    else $error("elm_mem_iq: address select not one-hot");
+    a_gnt_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (a_gnt[p] & ~(valid_q & ~a_iss_q & ~a_done_q & s1_rdy)) == '0)
+    else $error("elm_mem_iq: address select without a ready base");
+    a_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mem_block_i[p] |-> a_gnt[p] == '0)
+    else $error("elm_mem_iq: select on a blocked address pipe");
+  end
+  if (A > 1) begin : gen_sva_two
+    a_pipes_disjoint :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (a_gnt[0] & a_gnt[1]) == '0)
+    else $error("elm_mem_iq: two grants of one entry");
+  end
+  a_std_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(d_gnt))
+  else $error("elm_mem_iq: store-data select not one-hot");
+  a_std_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (d_gnt & ~(valid_q & ~d_iss_q & ~d_done_q & s2_rdy)) == '0)
+  else $error("elm_mem_iq: store-data select without ready data");
+`endif
+
+endmodule

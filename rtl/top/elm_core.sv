@@ -1,0 +1,593 @@
+// elm_core: top level of the Elmwood RV64GC out-of-order core.
+// Function: wires the front end, I-cache, decode, rename/dispatch, ROB, issue queues, integer
+//   execution, load-store unit, D-cache, commit/CSR and bus interface unit, synchronizes reset
+//   and the interrupt lines, and presents one AXI4 master, the L2 snoop channel, interrupts,
+//   time and the fault interface.
+// Latency: see the pipeline table of the architecture chapter (F0..F3, D0..D2, I0, I1, E1..).
+// Handshakes: AXI4 (valid/ready per channel, request and response structs as type
+//   parameters); snoop AC/CR/CD valid/ready with one CR per AC in order; fault outputs are
+//   sticky levels on clk_ref_i cleared by their acknowledge; safe_state_req_o/gnt_i 4-phase.
+// Parameters: Cfg is the one configuration struct (ElmCfgApplication or ElmCfgManagement).
+module elm_core
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t Cfg         = ElmCfgApplication,
+    parameter type      axi_req_t   = elm_axi_req_t,
+    parameter type      axi_rsp_t   = elm_axi_rsp_t,
+    parameter type      snoop_req_t = elm_snoop_req_t,
+    parameter type      snoop_rsp_t = elm_snoop_rsp_t
+) (
+    // Clocks, reset and identity
+    input  logic              clk_i,                   // core clock
+    input  logic              rst_ni,                  // asynchronous reset, active low
+    input  logic              clk_ref_i,               // safety reference clock
+    input  logic       [63:0] hart_id_i,               // mhartid value
+    input  logic       [63:0] boot_addr_i,             // first instruction after reset
+    // AXI4 master
+    output axi_req_t          axi_req_o,
+    input  axi_rsp_t          axi_rsp_i,
+    // Snoop channel from the cluster L2
+    input  snoop_req_t        snoop_req_i,
+    output snoop_rsp_t        snoop_rsp_o,
+    // Interrupts (level, asynchronous) and time (synchronous to clk_i)
+    input  logic              irq_m_ext_i,
+    input  logic              irq_s_ext_i,
+    input  logic              irq_m_timer_i,
+    input  logic              irq_s_timer_i,
+    input  logic              irq_m_soft_i,
+    input  logic              irq_s_soft_i,
+    input  logic       [63:0] time_i,
+    // Fault interface (clk_ref_i domain): sticky levels cleared by their acknowledge
+    output logic              fault_corrected_o,
+    input  logic              fault_corrected_ack_i,
+    output logic              fault_uncorrected_o,
+    input  logic              fault_uncorrected_ack_i,
+    output logic              fault_fatal_o,
+    input  logic              fault_fatal_ack_i,
+    // Safe state request and grant (clk_ref_i domain)
+    output logic              safe_state_req_o,
+    input  logic              safe_state_gnt_i
+);
+
+  // -----------------------------------------------------------------------------------------
+  // Elaboration checks
+  // -----------------------------------------------------------------------------------------
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_core: configuration does not fit the widths of elm_pkg");
+  end
+
+  localparam int unsigned W = Cfg.DecodeWidth;
+  localparam int unsigned CW = Cfg.CommitWidth;
+  localparam int unsigned NumAlu = Cfg.NumAlu;
+  localparam int unsigned NumAp = Cfg.NumAddrPipes;
+  localparam int unsigned NumWb = elm_int_wb_ports(Cfg);
+  localparam int unsigned NumComplete = elm_complete_ports(Cfg);
+
+  // -----------------------------------------------------------------------------------------
+  // Reset and interrupt synchronization
+  // -----------------------------------------------------------------------------------------
+  logic rst_core_n;  // core-domain reset, deasserted synchronously to clk_i
+  logic rst_ref_n;  // reference-domain reset, deasserted synchronously to clk_ref_i
+
+  elm_rst_sync u_rst_sync_core (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_core_n)
+  );
+
+  elm_rst_sync u_rst_sync_ref (
+      .clk_i (clk_ref_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_ref_n)
+  );
+
+  elm_irq_t irq_sync;
+
+  elm_sync u_sync_m_ext (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_m_ext_i),
+      .q_o   (irq_sync.m_ext)
+  );
+
+  elm_sync u_sync_s_ext (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_s_ext_i),
+      .q_o   (irq_sync.s_ext)
+  );
+
+  elm_sync u_sync_m_timer (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_m_timer_i),
+      .q_o   (irq_sync.m_timer)
+  );
+
+  elm_sync u_sync_s_timer (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_s_timer_i),
+      .q_o   (irq_sync.s_timer)
+  );
+
+  elm_sync u_sync_m_soft (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_m_soft_i),
+      .q_o   (irq_sync.m_soft)
+  );
+
+  elm_sync u_sync_s_soft (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .d_i   (irq_s_soft_i),
+      .q_o   (irq_sync.s_soft)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Interconnect
+  // -----------------------------------------------------------------------------------------
+  // Global kill, flush and CSR state
+  elm_br_update_t br_update;
+  elm_flush_t flush;
+  elm_csr_ctrl_t csr_ctrl;
+
+  // Front end <-> I-cache
+  logic ic_req_valid;
+  elm_ic_req_t ic_req;
+  logic ic_req_ready;
+  logic ic_flush;
+  logic ic_rsp_valid;
+  elm_ic_rsp_t ic_rsp;
+
+  // Front end -> decode -> rename
+  logic [W-1:0] fe_valid;
+  elm_fetch_instr_t [W-1:0] fe_instr;
+  logic fe_ready;
+  logic [W-1:0] dec_valid;
+  elm_uop_t [W-1:0] dec_uop;
+  elm_fe_state_t [W-1:0] dec_fe_state;
+  logic dec_ready;
+  elm_ckpt_take_t ckpt_take;
+
+  // Dispatch
+  elm_uop_t [W-1:0] dis_uop;
+  logic [W-1:0] dis_rob_valid;
+  logic [W-1:0] dis_int_valid;
+  logic [W-1:0] dis_mem_valid;
+  logic [W-1:0] dis_fp_valid;
+  elm_rob_idx_t rob_tail;
+  logic [RobIdxW:0] rob_free;
+  logic [5:0] int_iq_free;
+  logic [5:0] mem_iq_free;
+  elm_ldq_idx_t ldq_tail;
+  logic [LdqIdxW:0] ldq_free;
+  elm_stq_idx_t stq_tail;
+  logic [StqIdxW:0] stq_free;
+
+  // Wakeup, write-back, completion
+  elm_wakeup_t [NumWb-1:0] wakeup;
+  elm_wakeup_t [NumWb-1:0] cancel;
+  elm_wakeup_t [NumAp-1:0] ld_wakeup;
+  elm_wakeup_t [NumAp-1:0] ld_cancel;
+  elm_wb_t [NumAp-1:0] ld_wb;
+  logic [NumAp-1:0] mem_block;
+  elm_complete_t [NumComplete-1:0] complete;
+  elm_mem_issue_t [NumAp-1:0] mem_issue;
+  elm_std_issue_t std_issue;
+
+  // ROB <-> commit
+  elm_rob_entry_t [CW-1:0] rob_head;
+  logic [CW-1:0] rob_head_valid;
+  elm_rob_idx_t rob_head_idx;
+  logic [2:0] rob_retire_cnt;
+  elm_retire_t [CW-1:0] retire;
+
+  // CSR access and maintenance
+  elm_csr_req_t csr_req;
+  elm_csr_rsp_t csr_rsp;
+  logic sb_empty;
+  logic dev_ld_pending;
+  logic fencei_req;
+  logic fencei_done;
+  logic tlb_flush;
+  logic wfi_sleep;
+  logic bus_err_irq;
+
+  // LSU <-> D-cache
+  elm_dc_ld_req_t [NumAp-1:0] dc_ld_req;
+  elm_dc_ld_tag_t [NumAp-1:0] dc_ld_tag;
+  elm_dc_ld_rsp_t [NumAp-1:0] dc_ld_rsp;
+  elm_dc_refill_t dc_refill;
+  logic dc_st_valid;
+  elm_dc_st_req_t dc_st_req;
+  logic dc_st_ready;
+  logic dc_st_idle;
+  logic lsu_snoop_valid;
+  logic [PaddrW-1:LineOffW] lsu_snoop_line;
+  logic ic_inv_valid;
+  logic [PaddrW-1:LineOffW] ic_inv_line;
+  logic ic_inv_ready;
+
+  // Caches and LSU <-> bus interface unit
+  logic ic_biu_req_valid;
+  elm_biu_req_t ic_biu_req;
+  logic ic_biu_req_ready;
+  elm_biu_rsp_t ic_biu_rsp;
+  logic dc_biu_req_valid;
+  elm_biu_req_t dc_biu_req;
+  logic dc_biu_req_ready;
+  elm_biu_rsp_t dc_biu_rsp;
+  logic wb_biu_req_valid;
+  elm_biu_req_t wb_biu_req;
+  logic wb_biu_req_ready;
+  elm_biu_rsp_t wb_biu_rsp;
+  logic dev_biu_req_valid;
+  elm_biu_req_t dev_biu_req;
+  logic dev_biu_req_ready;
+  elm_biu_rsp_t dev_biu_rsp;
+
+  // Error events toward the safety unit
+  elm_err_event_t ic_err;
+  elm_err_event_t dc_err;
+  elm_err_event_t exu_err;
+  elm_err_event_t biu_err;
+
+  // -----------------------------------------------------------------------------------------
+  // Front end and I-cache
+  // -----------------------------------------------------------------------------------------
+  elm_frontend #(
+      .Cfg(Cfg)
+  ) u_frontend (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .boot_addr_i   (boot_addr_i),
+      .ic_req_valid_o(ic_req_valid),
+      .ic_req_o      (ic_req),
+      .ic_req_ready_i(ic_req_ready),
+      .ic_flush_o    (ic_flush),
+      .ic_rsp_valid_i(ic_rsp_valid),
+      .ic_rsp_i      (ic_rsp),
+      .dec_valid_o   (fe_valid),
+      .dec_instr_o   (fe_instr),
+      .dec_ready_i   (fe_ready),
+      .ckpt_take_i   (ckpt_take),
+      .br_update_i   (br_update),
+      .flush_i       (flush),
+      .fetch_stop_i  (wfi_sleep)
+  );
+
+  elm_icache #(
+      .Cfg(Cfg)
+  ) u_icache (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .ic_req_valid_i   (ic_req_valid),
+      .ic_req_i         (ic_req),
+      .ic_req_ready_o   (ic_req_ready),
+      .ic_flush_i       (ic_flush),
+      .ic_rsp_valid_o   (ic_rsp_valid),
+      .ic_rsp_o         (ic_rsp),
+      .csr_ctrl_i       (csr_ctrl),
+      .tlb_flush_i      (tlb_flush),
+      .fencei_req_i     (fencei_req),
+      .fencei_done_o    (fencei_done),
+      .snoop_inv_valid_i(ic_inv_valid),
+      .snoop_inv_line_i (ic_inv_line),
+      .snoop_inv_ready_o(ic_inv_ready),
+      .biu_req_valid_o  (ic_biu_req_valid),
+      .biu_req_o        (ic_biu_req),
+      .biu_req_ready_i  (ic_biu_req_ready),
+      .biu_rsp_i        (ic_biu_rsp),
+      .err_o            (ic_err)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Decode, rename and dispatch
+  // -----------------------------------------------------------------------------------------
+  elm_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .fe_valid_i    (fe_valid),
+      .fe_instr_i    (fe_instr),
+      .fe_ready_o    (fe_ready),
+      .ren_valid_o   (dec_valid),
+      .ren_uop_o     (dec_uop),
+      .ren_fe_state_o(dec_fe_state),
+      .ren_ready_i   (dec_ready),
+      .csr_ctrl_i    (csr_ctrl),
+      .br_update_i   (br_update),
+      .flush_i       (flush)
+  );
+
+  elm_rename #(
+      .Cfg  (Cfg),
+      .NumWb(NumWb)
+  ) u_rename (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dec_valid_i    (dec_valid),
+      .dec_uop_i      (dec_uop),
+      .dec_fe_state_i (dec_fe_state),
+      .dec_ready_o    (dec_ready),
+      .ckpt_take_o    (ckpt_take),
+      .dis_uop_o      (dis_uop),
+      .dis_rob_valid_o(dis_rob_valid),
+      .dis_int_valid_o(dis_int_valid),
+      .dis_mem_valid_o(dis_mem_valid),
+      .dis_fp_valid_o (dis_fp_valid),
+      .rob_tail_i     (rob_tail),
+      .rob_free_i     (rob_free),
+      .int_iq_free_i  (int_iq_free),
+      .mem_iq_free_i  (mem_iq_free),
+      .fp_iq_free_i   (6'd0),
+      .ldq_tail_i     (ldq_tail),
+      .ldq_free_i     (ldq_free),
+      .stq_tail_i     (stq_tail),
+      .stq_free_i     (stq_free),
+      .wakeup_i       (wakeup),
+      .cancel_i       (cancel),
+      .br_update_i    (br_update),
+      .retire_i       (retire),
+      .flush_i        (flush)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // ROB and commit
+  // -----------------------------------------------------------------------------------------
+  elm_rob #(
+      .Cfg        (Cfg),
+      .NumComplete(NumComplete)
+  ) u_rob (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .dis_uop_i   (dis_uop),
+      .dis_valid_i (dis_rob_valid),
+      .tail_o      (rob_tail),
+      .free_o      (rob_free),
+      .complete_i  (complete),
+      .head_o      (rob_head),
+      .head_valid_o(rob_head_valid),
+      .head_idx_o  (rob_head_idx),
+      .retire_cnt_i(rob_retire_cnt),
+      .br_update_i (br_update),
+      .flush_i     (flush)
+  );
+
+  elm_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .hart_id_i       (hart_id_i),
+      .rob_head_i      (rob_head),
+      .rob_head_valid_i(rob_head_valid),
+      .rob_head_idx_i  (rob_head_idx),
+      .rob_retire_cnt_o(rob_retire_cnt),
+      .retire_o        (retire),
+      .flush_o         (flush),
+      .csr_req_i       (csr_req),
+      .csr_rsp_o       (csr_rsp),
+      .csr_ctrl_o      (csr_ctrl),
+      .sb_empty_i      (sb_empty),
+      .dev_ld_pending_i(dev_ld_pending),
+      .fencei_req_o    (fencei_req),
+      .fencei_done_i   (fencei_done),
+      .tlb_flush_o     (tlb_flush),
+      .irq_i           (irq_sync),
+      .bus_err_irq_i   (bus_err_irq),
+      .time_i          (time_i),
+      .wfi_sleep_o     (wfi_sleep)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Issue and integer execution
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned SpecW = 3 * NumAp;  // load-speculation mask of an issue packet
+
+  logic [NumAlu-1:0] iss_int_valid;
+  elm_uop_t [NumAlu-1:0] iss_int_uop;
+  logic [NumAlu-1:0][SpecW-1:0] iss_int_spec;
+  logic [NumAp-1:0] iss_mem_valid;
+  elm_uop_t [NumAp-1:0] iss_mem_uop;
+  logic [NumAp-1:0][SpecW-1:0] iss_mem_spec;
+  logic iss_std_valid;
+  elm_uop_t iss_std_uop;
+  logic [SpecW-1:0] iss_std_spec;
+  elm_wakeup_t div_wb_req;
+  logic div_busy;
+  logic div_wb_gnt;
+
+  elm_issue #(
+      .Cfg  (Cfg),
+      .NumWb(NumWb)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dis_uop_i      (dis_uop),
+      .dis_int_valid_i(dis_int_valid),
+      .dis_mem_valid_i(dis_mem_valid),
+      .int_free_o     (int_iq_free),
+      .mem_free_o     (mem_iq_free),
+      .ld_wakeup_i    (ld_wakeup),
+      .ld_cancel_i    (ld_cancel),
+      .mem_block_i    (mem_block),
+      .wakeup_o       (wakeup),
+      .cancel_o       (cancel),
+      .rob_head_i     (rob_head_idx),
+      .br_update_i    (br_update),
+      .flush_i        (flush),
+      .iss_int_valid_o(iss_int_valid),
+      .iss_int_uop_o  (iss_int_uop),
+      .iss_int_spec_o (iss_int_spec),
+      .iss_mem_valid_o(iss_mem_valid),
+      .iss_mem_uop_o  (iss_mem_uop),
+      .iss_mem_spec_o (iss_mem_spec),
+      .iss_std_valid_o(iss_std_valid),
+      .iss_std_uop_o  (iss_std_uop),
+      .iss_std_spec_o (iss_std_spec),
+      .div_wb_req_i   (div_wb_req),
+      .div_busy_i     (div_busy),
+      .div_wb_gnt_o   (div_wb_gnt)
+  );
+
+  elm_exu #(
+      .Cfg(Cfg)
+  ) u_exu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .ld_wb_i    (ld_wb),
+      .ld_cancel_i(ld_cancel),
+      .mem_issue_o(mem_issue),
+      .std_issue_o(std_issue),
+      .complete_o (complete[NumAlu-1:0]),
+      .br_update_o(br_update),
+      .csr_req_o  (csr_req),
+      .csr_rsp_i  (csr_rsp),
+      .flush_i    (flush),
+      .err_o      (exu_err),
+      .iss_int_valid_i(iss_int_valid),
+      .iss_int_uop_i  (iss_int_uop),
+      .iss_int_spec_i (iss_int_spec),
+      .iss_mem_valid_i(iss_mem_valid),
+      .iss_mem_uop_i  (iss_mem_uop),
+      .iss_mem_spec_i (iss_mem_spec),
+      .iss_std_valid_i(iss_std_valid),
+      .iss_std_uop_i  (iss_std_uop),
+      .iss_std_spec_i (iss_std_spec),
+      .div_wb_req_o   (div_wb_req),
+      .div_busy_o     (div_busy),
+      .div_wb_gnt_i   (div_wb_gnt)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Load-store unit and D-cache
+  // -----------------------------------------------------------------------------------------
+  elm_lsu #(
+      .Cfg(Cfg)
+  ) u_lsu (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .dis_uop_i        (dis_uop),
+      .dis_valid_i      (dis_mem_valid),
+      .ldq_tail_o       (ldq_tail),
+      .ldq_free_o       (ldq_free),
+      .stq_tail_o       (stq_tail),
+      .stq_free_o       (stq_free),
+      .mem_issue_i      (mem_issue),
+      .std_issue_i      (std_issue),
+      .mem_block_o      (mem_block),
+      .ld_wakeup_o      (ld_wakeup),
+      .ld_cancel_o      (ld_cancel),
+      .ld_wb_o          (ld_wb),
+      .complete_o       (complete[NumComplete-1:NumAlu]),
+      .csr_ctrl_i       (csr_ctrl),
+      .tlb_flush_i      (tlb_flush),
+      .dc_ld_req_o      (dc_ld_req),
+      .dc_ld_tag_o      (dc_ld_tag),
+      .dc_ld_rsp_i      (dc_ld_rsp),
+      .dc_refill_i      (dc_refill),
+      .dc_st_valid_o    (dc_st_valid),
+      .dc_st_req_o      (dc_st_req),
+      .dc_st_ready_i    (dc_st_ready),
+      .dc_st_idle_i     (dc_st_idle),
+      .snoop_inv_valid_i(lsu_snoop_valid),
+      .snoop_inv_line_i (lsu_snoop_line),
+      .dev_req_valid_o  (dev_biu_req_valid),
+      .dev_req_o        (dev_biu_req),
+      .dev_req_ready_i  (dev_biu_req_ready),
+      .dev_rsp_i        (dev_biu_rsp),
+      .retire_i         (retire),
+      .rob_head_i       (rob_head_idx),
+      .sb_empty_o       (sb_empty),
+      .dev_ld_pending_o (dev_ld_pending),
+      .br_update_i      (br_update),
+      .flush_i          (flush)
+  );
+
+  elm_dcache #(
+      .Cfg        (Cfg),
+      .snoop_req_t(snoop_req_t),
+      .snoop_rsp_t(snoop_rsp_t)
+  ) u_dcache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .ld_req_i          (dc_ld_req),
+      .ld_tag_i          (dc_ld_tag),
+      .ld_rsp_o          (dc_ld_rsp),
+      .refill_o          (dc_refill),
+      .st_valid_i        (dc_st_valid),
+      .st_req_i          (dc_st_req),
+      .st_ready_o        (dc_st_ready),
+      .st_idle_o         (dc_st_idle),
+      .refill_req_valid_o(dc_biu_req_valid),
+      .refill_req_o      (dc_biu_req),
+      .refill_req_ready_i(dc_biu_req_ready),
+      .refill_rsp_i      (dc_biu_rsp),
+      .wb_req_valid_o    (wb_biu_req_valid),
+      .wb_req_o          (wb_biu_req),
+      .wb_req_ready_i    (wb_biu_req_ready),
+      .wb_rsp_i          (wb_biu_rsp),
+      .snoop_req_i       (snoop_req_i),
+      .snoop_rsp_o       (snoop_rsp_o),
+      .ic_inv_valid_o    (ic_inv_valid),
+      .ic_inv_line_o     (ic_inv_line),
+      .ic_inv_ready_i    (ic_inv_ready),
+      .lsu_snoop_valid_o (lsu_snoop_valid),
+      .lsu_snoop_line_o  (lsu_snoop_line),
+      .err_o             (dc_err)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Bus interface unit
+  // -----------------------------------------------------------------------------------------
+  elm_biu #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_biu (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .ic_req_valid_i (ic_biu_req_valid),
+      .ic_req_i       (ic_biu_req),
+      .ic_req_ready_o (ic_biu_req_ready),
+      .ic_rsp_o       (ic_biu_rsp),
+      .dc_req_valid_i (dc_biu_req_valid),
+      .dc_req_i       (dc_biu_req),
+      .dc_req_ready_o (dc_biu_req_ready),
+      .dc_rsp_o       (dc_biu_rsp),
+      .wb_req_valid_i (wb_biu_req_valid),
+      .wb_req_i       (wb_biu_req),
+      .wb_req_ready_o (wb_biu_req_ready),
+      .wb_rsp_o       (wb_biu_rsp),
+      .dev_req_valid_i(dev_biu_req_valid),
+      .dev_req_i      (dev_biu_req),
+      .dev_req_ready_o(dev_biu_req_ready),
+      .dev_rsp_o      (dev_biu_rsp),
+      .axi_req_o      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i),
+      .bus_err_irq_o  (bus_err_irq),
+      .err_o          (biu_err)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Safety unit (not yet built): fault outputs and safe-state request held at their idle
+  // values; the error events, acknowledges and the reference clock are not consumed yet.
+  // -----------------------------------------------------------------------------------------
+  assign fault_corrected_o = 1'b0;
+  assign fault_uncorrected_o = 1'b0;
+  assign fault_fatal_o = 1'b0;
+  assign safe_state_req_o = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Consumed by the safety unit once it exists (error records, watchdog, safe state).
+  logic safety_unused;
+  assign safety_unused = ^{ic_err, dc_err, exu_err, biu_err, rst_ref_n, fault_corrected_ack_i,
+                           fault_uncorrected_ack_i, fault_fatal_ack_i, safe_state_gnt_i,
+                           dis_fp_valid};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
