@@ -1,0 +1,219 @@
+L1 data cache
+=============
+
+``elm_dcache`` (``rtl/dcache/``) is the L1 data cache: virtually indexed, physically tagged,
+4 KB per way (the index, address bits [11:6], is untranslated, so there are no synonyms),
+64-byte lines, write-back and write-allocate, line states Invalid, Clean (unique) and Dirty.
+
+Structures
+----------
+
+=============================== ======================= =======================
+Structure                       Application             Management
+=============================== ======================= =======================
+Capacity, ways, sets            32 KB, 8, 64            8 KB, 2, 64
+Load pipes                      2                       1
+Data macros (64 x 144)          4 banks x 8 ways        4 banks x 2 ways
+Tag array (flops)               64 x 8 x 47 bits        64 x 2 x 47 bits
+MSHRs (line buffer each)        8                       2
+Write-back buffer (lines)       4                       2
+Store merge buffer (rows)       4                       2
+=============================== ======================= =======================
+
+* Data: ``elm_dcache_data``, four banks by address bits [5:4], each bank one ``elm_ram_1p`` of
+  64 rows x 144 bits per way (16 bytes plus eight SECDED check bits per 8 bytes, Hsiao
+  (72,64) from ``elm_secded_72_64_enc``/``_dec``). The macros have no write mask: every write
+  writes a whole encoded row.
+* Tags: ``elm_dcache_tags``, flops (under 4096 bits per way): physical tag [55:12], two state
+  bits (Invalid 00, Clean 01, Dirty 11) and even parity over both. Reset clears the array.
+  One read port per load pipe, one for the controller, one write port. Replacement: the first
+  invalid way, else a round-robin pointer per set advanced at every fill.
+* ``elm_dcache_mshr``: one entry per line being refilled (line address, critical row, request
+  sent, beats received, bus error, fill started, 64-byte line buffer).
+* ``elm_dcache_wbbuf``: dirty victim lines waiting for or in their ``BiuWrLine``.
+* ``elm_dcache_merge``: committed stores, one 16-byte row per entry.
+* ``elm_dcache_ctrl``: the maintenance controller: every array access that is not a load.
+* ``elm_dcache_snoop``: the AC/CR/CD channel and the I-cache invalidation port.
+* ``elm_dcache_lookup``: the M2 hit logic of one load pipe.
+
+Load pipeline
+-------------
+
+M0
+  The LSU sends ``vidx`` from the address adder. Bank arbitration per bank: the controller
+  (its bank use comes from its registers) wins and the load is nacked; otherwise pipe 0, then
+  pipe 1. A pipe-1 load to pipe 0's bank with a different set is nacked (bank conflict; the
+  younger load replays); with the same set both share the read. The bank is read in all ways.
+M1
+  The macros deliver the rows; the bank's rows are selected per pipe and registered. The tags
+  of the set are read from the flops with the registered index and registered.
+M2
+  ``elm_dcache_lookup`` compares all ways against ``ld_tag_i.paddr[55:12]`` (state and parity
+  checked per way in parallel), selects the hit way's row (one-hot AND-OR) and corrects it
+  with two SECDED decoders. In parallel the MSHRs are searched for the line, the merge buffer
+  for the set and bank, and the write history for the set and bank. The response is
+  combinational:
+
+  * ``hit``: the line is in the cache (ECC-corrected row), or an MSHR holds the line and the
+    beat of this bank is already in its line buffer (row from the line buffer).
+  * ``miss_ok`` with ``mshr_id``: an MSHR holds the line and the beat has not arrived (merge),
+    or a new MSHR is allocated (cacheable loads only). A second pipe missing on the line pipe 0
+    allocates in the same cycle merges into it.
+  * ``nack``: bank conflict or bank taken in M0; the row or its tag was written in the previous
+    cycle (write history: the data read in M0 may predate that write); the row is held in the
+    merge buffer; a tag parity error in the set; a double ECC error in a clean line; the MSHR
+    of the line has a bus error or has started its fill (its line buffer lacks merged stores);
+    MSHRs full.
+  * a non-cacheable miss gets neither ``miss_ok`` nor ``nack``.
+
+Refill beats arrive from the BIU in cycle t, are written into the line buffer and broadcast on
+``refill_o`` in t+1. A load told ``miss_ok`` in cycle t therefore always sees its beat on
+``refill_o`` in t+1 or later; a load reaching M2 in t+1 or later is answered from the line
+buffer.
+
+Store merge buffer
+------------------
+
+Committed stores are taken one per cycle (``st_valid_i``/``st_ready_o``). A store to the row of
+a waiting entry merges its bytes into it; a store to a row that is in the RMW pipeline waits
+(``st_ready_o`` low); otherwise it takes a free entry. ``st_ready_o`` is also low in the cycle a
+fill takes the merge-buffer stores of its line. Entries hold distinct rows, so they may reach
+the array in any order (the RISC-V weak memory model allows it; a FENCE waits for
+``st_idle_o``). The D-cache does not forward from the merge buffer: a load whose set and bank
+equal an entry's is nacked until the row is written (one more cycle through the write
+history). ``st_idle_o`` is high when the merge buffer is empty and no fill holds merged stores.
+
+Maintenance controller
+----------------------
+
+One operation at a time, in priority order: snoop (only when no MSHR holds its line), fill,
+repair, store read-modify-write. A non-store operation starts only when the RMW pipeline is
+empty, and no store enters the pipeline while a higher operation waits.
+
+Fill
+  Pick cycle: the MSHR's line buffer with the merge-buffer stores of the line applied is
+  registered (the merged entries are freed; the line will be Dirty if any store merged), the
+  victim way is chosen. A dirty victim waits for a free write-back entry and is read (V0 read
+  of all four banks of the victim way, V1 way select, V2 SECDED decode into the write-back
+  buffer). FW: the line is encoded and written to the four banks of the victim way in one
+  cycle, the tag is written, the MSHR is freed and Wait entries of the merge buffer on that
+  MSHR return to Pend. Loads to any bank are nacked in V0 and FW. A refill with a bus error is
+  not filled: the MSHR is freed at once; merge-buffer stores waiting on that line are dropped
+  and reported (``ErrSrcBusRead``, uncorrected).
+Store RMW pipeline (one row per cycle)
+  L: pick a Pend entry (round robin), look up its line in the tags. A hit goes on; a miss
+  merges into the MSHR of the line or allocates one (write-allocate; the store port allocates
+  only in a cycle without a load allocation) and the entry waits (Wait); MSHRs full: retry.
+  R: read the row of the hit way. D1: register it. D2: decode, merge the store bytes. W: encode,
+  write the row, write the tag Dirty, free the entry. An R never meets a W in the same bank
+  (checked at L). A double error in a clean line at W invalidates the line instead and sends
+  every entry in the pipeline back to Pend (they will miss and refill). A double error in a
+  dirty line at W writes the merged row with the unmerged word poisoned (two check bits
+  inverted) so the error stays visible, and is reported uncorrected.
+Repair
+  From M2 (pipe 0 first, one slot): a single error scrubs the row (an RMW without store bytes
+  that writes back the corrected row); a double error in a clean line, or a tag parity error,
+  invalidates the way if it still holds the reported tag or still fails parity. A tag parity
+  error found by the store lookup also posts an invalidation.
+Snoop
+  Probe cycle: a write-back buffer hit is answered with that entry's data (dirty, data follows
+  for cleaning ops) and the write is dropped if not yet sent; a tag hit updates the state in
+  the same cycle (invalidate: Invalid; clean: Clean; clean-and-invalidate: Invalid) and, for a
+  dirty line and a cleaning op, the line is read through V0-V2 and sent on CD.
+
+Evictions, repair invalidations and invalidating snoops pulse ``lsu_snoop_valid_o`` with the
+line (LR reservation and same-address load ordering in the LSU).
+
+Snoop channel
+-------------
+
+One snoop at a time: an AC is taken when the previous one is fully answered. An invalidating op
+is sent to the I-cache at once (``ic_inv_valid_o`` until ``ic_inv_ready_i``); the CR waits for
+the controller's result and for the I-cache to take the invalidation. A snoop to a line with an
+MSHR waits until the fill has been written (its waiting loads have been served by the beats)
+and then applies to the filled line. With ``data_follows`` the CR is followed by four CD beats
+in line order, the last with ``last``. The core never makes a snoop response wait on an AXI
+response: a line in the write-back buffer answers from the buffer, and a refill needs only R
+beats.
+
+Bus interface
+-------------
+
+* Refill: each MSHR sends one ``BiuRdLine`` (``addr`` = critical row, ``tag`` = MSHR index),
+  round robin, once its line is not in the write-back buffer (refill-after-write-back hazard:
+  the read waits for the write response). The request is held until ready.
+* Write-back: each entry is sent once as ``BiuWrLine`` (line address, whole line in ``wdata``,
+  ``tag`` = entry); an entry is freed by its write response.
+
+Errors
+------
+
+``err_o`` carries one registered event per cycle, the most severe of that cycle (a lower one in
+the same cycle is lost; a repeat is found again by the next access).
+
+========================================= =============================================
+Event                                     Action
+========================================= =============================================
+Data single error (load)                  corrected row with ``ecc_single``, scrub;
+                                          ``ErrSrcDcData``, corrected
+Data double error, clean line (load)      nack, invalidate (the replay refills);
+                                          ``ErrSrcDcData``, corrected
+Data double error, dirty line (load)      ``ecc_double`` (cause 19 in the LSU);
+                                          ``ErrSrcDcData``, uncorrected
+Tag parity error, clean way               nack, invalidate (the replay misses);
+                                          ``ErrSrcDcTag``, corrected
+Tag parity error, dirty way               nack, invalidate (data lost);
+                                          ``ErrSrcDcTag``, uncorrected
+Victim or snooped line double error       written back as read; ``ErrSrcDcData``,
+                                          uncorrected
+Refill bus error with waiting stores      stores dropped; ``ErrSrcBusRead``, uncorrected
+========================================= =============================================
+
+Kill and flush
+--------------
+
+The D-cache holds no speculative state. A load whose ``ld_tag_i.valid`` is low in M2 gets no
+response and allocates nothing; an MSHR allocated for a load killed later still completes its
+fill. Stores are committed and never killed.
+
+Throughput
+----------
+
+A load per pipe per cycle on hits (bank conflicts aside). Misses are accepted back to back,
+one MSHR per line; beats are broadcast as they arrive and each line takes one fill write.
+
+Assertions
+----------
+
+MSHR: no two valid entries with the same line; beats only for sent entries, once per row,
+``last`` on the fourth; refill request held until ready with a stable payload; fill select
+one-hot. Write-back buffer: no allocation when full; responses only for sent entries; drop only
+of unsent entries; request held until ready; a line held once. Merge buffer: store held until
+ready; one entry per row; results only for entries in the pipeline. Snoop: CR count equals AC
+count (at most one open); CR, CD and the I-cache invalidation held until ready. Controller:
+hit ways, victim and RMW way one-hot; no read and write in one bank; write-back allocation only
+with room; no RMW during a fill or line read. Tags: write way one-hot. Top: at most one of hit,
+``miss_ok``, ``nack``, and none for a load not in M2. The way multiplexers
+(``elm_onehot_mux``) check their selects.
+
+What was run
+------------
+
+Verilator ``-Wall`` and slang on both configurations and Yosys (``proc; flatten; check
+-assert``) on both. A smoke test of the unit's own (not committed): random loads on all pipes,
+random committed stores with byte enables, a BIU model with random latency and back-pressure
+and a byte-level reference image, checking every hit and every refill-served load, in both
+configurations; a streaming phase with a 30-cycle memory, a BIU that is always ready and at
+most as many outstanding loads as the load queue has entries measured 13.8 bytes per cycle in
+the Application configuration. Snoops, ECC and parity errors, bus errors and the
+I-cache port were not exercised by that test.
+
+Not yet built and known limits
+------------------------------
+
+* No forwarding from the merge buffer: loads to a row with a pending store are nacked.
+* A refill blocked by a full write-back buffer also holds off repairs and stores.
+* A store miss while the MSHRs are full retries the same merge-buffer entry.
+* M2 timing: tag compare, 8-way row multiplexer and SECDED correction in series, then the
+  LSU's alignment; M1 has a bank multiplexer after the macro read.
+* Error events of the same cycle are reduced to the most severe one.

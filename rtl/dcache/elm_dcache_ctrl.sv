@@ -1,0 +1,756 @@
+// elm_dcache_ctrl: maintenance controller: every array access that is not a load.
+// One operation at a time in priority order: snoop (when its line has no MSHR), MSHR fill,
+// repair (scrub or invalidate requested by a load pipe or the store lookup), store RMW.
+// A non-store operation starts only when the RMW pipeline is empty, and no store enters it
+// while a higher operation waits, so the pipeline drains first.
+// Fill: pick the victim (first invalid way, else the set's round-robin way) and merge the
+// line's merge-buffer stores into the line (one cycle, stores held off); a dirty victim is
+// read (V0 request, V1 way select, V2 ECC decode) into the write-back buffer; then the line
+// is written to the four banks of the victim way in one cycle with its tag (FW).
+// Snoop: write-back buffer hit: answer with its data, drop the write when not sent; tag hit:
+// update the state in the probe cycle, read a dirty line through V0-V2 for a cleaning op.
+// Store RMW pipeline, one row per cycle: L (pick, tag lookup; a miss merges into or
+// allocates an MSHR and the entry waits), R (read the row of the hit way), D1 (register the
+// row), D2 (SECDED decode, merge the store bytes), W (encode, write the row, line Dirty). An
+// R never meets a W in the same bank (checked at L). A double error in a clean line at W
+// invalidates it instead and sends every entry in the pipeline back to Pend.
+// Bank use is decided from registers only (R, V0, FW, W stages), so the top can nack loads
+// in M0. Latency: see stages above. Handshakes: request/grant ports of the submodules.
+module elm_dcache_ctrl
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t    Cfg       = ElmCfgApplication,
+    parameter int unsigned MbEntries = 4,
+    localparam int unsigned Ways   = Cfg.DcacheWays,
+    localparam int unsigned Banks  = BeatsPerLine,
+    localparam int unsigned SetW   = PageOffW - LineOffW,
+    localparam int unsigned TagW   = PaddrW - PageOffW,
+    localparam int unsigned EntryW = TagW + 3,
+    localparam int unsigned RowW   = 2 * 72,
+    localparam int unsigned RowDW  = RowBytes * 8,
+    localparam int unsigned LineW  = PaddrW - LineOffW,
+    localparam int unsigned RowAW  = PaddrW - 4,
+    localparam int unsigned DataW  = LineBytes * 8,
+    localparam int unsigned MshrW  = (Cfg.DcacheMshrs > 1) ? $clog2(Cfg.DcacheMshrs) : 1,
+    localparam int unsigned MbIdxW = (MbEntries > 1) ? $clog2(MbEntries) : 1
+) (
+    // Clock and reset
+    input  logic                                   clk_i,            // clock
+    input  logic                                   rst_ni,           // asynchronous reset
+    // Tag array: read port and write port
+    output logic            [SetW-1:0]             tr_set_o,         // set to read
+    input  logic [Ways-1:0] [EntryW-1:0]           tr_entry_i,       // its entries
+    input  logic            [Ways-1:0]             tr_rr_way_i,      // its round-robin way
+    output logic                                   tw_en_o,          // write an entry
+    output logic            [SetW-1:0]             tw_set_o,         // set
+    output logic            [Ways-1:0]             tw_way_o,         // one-hot way
+    output logic            [TagW-1:0]             tw_tag_o,         // tag
+    output logic            [1:0]                  tw_state_o,       // state
+    output logic                                   tw_rr_adv_o,      // advance the pointer
+    // Data array: one access per bank
+    output logic [Banks-1:0]                       dreq_o,           // bank used
+    output logic [Banks-1:0]                       dwe_o,            // write
+    output logic [Banks-1:0][Ways-1:0]             dway_o,           // macros
+    output logic [Banks-1:0][SetW-1:0]             dset_o,           // row
+    output logic [Banks-1:0][RowW-1:0]             dwdata_o,         // encoded row
+    input  logic [Banks-1:0][Ways-1:0][RowW-1:0]   drdata_i,         // read rows
+    // MSHR fill
+    input  logic                                   fill_req_i,       // an MSHR has its line
+    input  logic            [MshrW-1:0]            fill_id_i,        // which
+    input  logic            [LineW-1:0]            fill_line_i,      // its line address
+    input  logic            [DataW-1:0]            fill_data_i,      // its line
+    input  logic                                   fill_err_i,       // refill bus error
+    output logic                                   fill_take_o,      // fill started
+    output logic                                   mshr_free_o,      // free an MSHR
+    output logic            [MshrW-1:0]            mshr_free_id_o,   // which
+    // MSHR lookup and allocation for a store miss; snoop line check
+    output logic            [LineW-1:0]            st_line_o,        // line of the L stage
+    output logic            [1:0]                  st_row_o,         // its row
+    input  logic                                   st_mshr_hit_i,    // an MSHR holds it
+    input  logic            [MshrW-1:0]            st_mshr_id_i,     // that MSHR
+    output logic                                   st_alloc_o,       // allocate for it
+    input  logic                                   st_alloc_gnt_i,   // allocated
+    input  logic            [MshrW-1:0]            st_alloc_id_i,    // new MSHR
+    input  logic                                   snp_mshr_hit_i,   // snoop line has an MSHR
+    // Write-back buffer
+    input  logic                                   wb_free_i,        // an entry is free
+    output logic                                   wb_alloc_o,       // write a victim
+    output logic            [LineW-1:0]            wb_line_o,        // its line
+    output logic            [DataW-1:0]            wb_data_o,        // its data
+    input  logic                                   wb_snp_hit_i,     // snoop line is there
+    input  logic                                   wb_snp_sent_i,    // and already sent
+    input  logic            [DataW-1:0]            wb_snp_data_i,    // its data
+    output logic                                   wb_snp_drop_o,    // drop the unsent write
+    // Merge buffer
+    input  logic                                   mb_pick_valid_i,  // a Pend entry exists
+    input  logic            [MbIdxW-1:0]           mb_pick_idx_i,    // chosen entry
+    input  logic            [RowAW-1:0]            mb_pick_row_i,    // its row address
+    output logic                                   mb_pick_o,        // take it
+    output logic            [MbIdxW-1:0]           mb_rd_idx_o,      // entry read in D2
+    input  logic            [RowDW-1:0]            mb_rd_data_i,     // its data
+    input  logic            [RowBytes-1:0]         mb_rd_be_i,       // its byte enables
+    output logic            [MbEntries-1:0]        mb_done_o,        // entries written
+    output logic            [MbEntries-1:0]        mb_retry_o,       // entries back to Pend
+    output logic                                   mb_wait_o,        // entry waits on MSHR
+    output logic            [MbIdxW-1:0]           mb_wait_idx_o,    // which entry
+    output logic            [MshrW-1:0]            mb_wait_id_o,     // which MSHR
+    input  logic            [Banks-1:0]            mb_fm_hit_i,      // rows with stores
+    input  logic            [Banks-1:0][RowDW-1:0] mb_fm_data_i,     // their data
+    input  logic            [Banks-1:0][RowBytes-1:0] mb_fm_be_i,    // their enables
+    output logic                                   mb_fm_take_o,     // merged into the fill
+    output logic                                   mb_rel_o,         // MSHR freed
+    output logic            [MshrW-1:0]            mb_rel_id_o,      // which
+    output logic                                   mb_st_block_o,    // accept no store
+    output logic                                   fill_st_pend_o,   // fill holds stores
+    // Snoop
+    input  logic                                   snp_valid_i,      // snoop to apply
+    input  elm_snoop_op_e                          snp_op_i,         // its op
+    input  logic            [LineW-1:0]            snp_line_i,       // its line
+    output logic                                   snp_done_o,       // applied
+    output logic                                   snp_hit_o,        // line present
+    output logic                                   snp_dirty_o,      // was dirty
+    output logic                                   snp_data_o,       // line follows
+    output logic            [DataW-1:0]            snp_line_data_o,  // the line
+    // Repair requests from the load pipes
+    input  logic                                   rep_valid_i,      // new request
+    input  logic                                   rep_scrub_i,      // scrub (else inval.)
+    input  logic            [SetW-1:0]             rep_set_i,        // set
+    input  logic            [Ways-1:0]             rep_way_i,        // one-hot way
+    input  logic            [1:0]                  rep_bank_i,       // bank (scrub)
+    input  logic            [TagW-1:0]             rep_tag_i,        // tag as read
+    output logic                                   rep_busy_o,       // slot is full
+    // Line leaving the cache or snooped (LSU reservation and load ordering)
+    output logic                                   lsu_inv_o,        // one-cycle pulse
+    output logic            [LineW-1:0]            lsu_inv_line_o,   // the line
+    // Error event
+    output elm_err_event_t                         err_o             // one event per cycle
+);
+
+  localparam logic [1:0] StInvalid = 2'b00;
+  localparam logic [1:0] StClean = 2'b01;
+  localparam logic [1:0] StDirty = 2'b11;
+
+  typedef enum logic [2:0] {
+    CIdle  = 3'd0,  // choose an operation; RMW pipeline runs
+    CRdV0  = 3'd1,  // line read request (victim or snooped line)
+    CRdV1  = 3'd2,  // way select of the read rows
+    CRdV2  = 3'd3,  // ECC decode of the line
+    CFillW = 3'd4   // refill write of four banks and the tag
+  } ctl_state_e;
+
+  // One stage of the RMW pipeline
+  typedef struct packed {
+    logic              valid;
+    logic              scrub;     // repair: no store bytes, write only when corrected
+    logic              dirty;     // line state at L
+    logic [MbIdxW-1:0] idx;       // merge-buffer entry
+    logic [1:0]        bank;
+    logic [SetW-1:0]   set;
+    logic [Ways-1:0]   way;
+    logic [TagW-1:0]   tag;
+  } rmw_stage_t;
+
+  ctl_state_e                  state_q;
+  ctl_state_e                  state_d;
+  rmw_stage_t                  r_q;
+  rmw_stage_t                  d1_q;
+  rmw_stage_t                  d2_q;
+  rmw_stage_t                  w_q;
+  rmw_stage_t                  r_d;
+  logic       [RowW-1:0]       d2_row_q;      // raw row read by the RMW
+  logic       [RowDW-1:0]      w_data_q;      // merged row
+  logic       [1:0]            w_single_q;
+  logic       [1:0]            w_double_q;
+  logic       [15:0]           w_syn_q;
+  logic       [1:0]            w_full_q;      // store overwrote all bytes of the word
+  logic                        rmw_busy;
+  logic                        w_inval;
+  // Fill and line read state
+  logic       [MshrW-1:0]      fill_id_q;
+  logic       [LineW-1:0]      fill_line_q;
+  logic       [DataW-1:0]      fill_data_q;
+  logic                        fill_dirty_q;
+  logic       [Ways-1:0]       rd_way_q;      // victim or snooped way
+  logic       [SetW-1:0]       rd_set_q;
+  logic       [LineW-1:0]      rd_line_q;     // victim line address
+  logic                        rd_valid_q;    // victim was valid (LSU pulse at FW)
+  logic                        rd_snoop_q;    // line read is for a snoop
+  logic       [Banks-1:0][RowW-1:0] vrow_q;
+  // Repair slot
+  logic                        rep_q;
+  logic                        rep_scrub_q;
+  logic       [SetW-1:0]       rep_set_q;
+  logic       [Ways-1:0]       rep_way_q;
+  logic       [1:0]            rep_bank_q;
+  logic       [TagW-1:0]       rep_tag_q;
+  logic                        rep_set_l;     // L stage posts a parity repair
+  // Operation choice (Idle)
+  logic                        go_snp;
+  logic                        go_fill;
+  logic                        go_fill_err;
+  logic                        go_rep;
+  logic                        go_st;
+  logic                        fill_blocked;
+  logic       [TagW-1:0]       cmp_tag;
+  logic       [Ways-1:0]       way_match;
+  logic       [Ways-1:0]       way_tag_eq;
+  logic       [Ways-1:0]       par_first;
+  logic       [TagW-1:0]       par_tag;
+  logic       [Ways-1:0]       way_dirty;
+  logic       [Ways-1:0]       way_inv;
+  logic       [Ways-1:0]       way_par;
+  logic       [Ways-1:0]       victim;
+  logic                        victim_valid;
+  logic                        victim_dirty;
+  logic       [TagW-1:0]       victim_tag;
+  logic                        lk_hit;
+  logic                        lk_dirty;
+  logic                        st_conflict;
+  logic                        snp_inv_op;
+  // Shared ECC
+  logic       [Banks-1:0][1:0][63:0] dec_in_data;
+  logic       [Banks-1:0][RowW-1:0]  dec_in;
+  logic       [Banks-1:0][RowDW-1:0] dec_data;
+  logic       [Banks-1:0][15:0]      dec_syn;
+  logic       [Banks-1:0][1:0]       dec_single;
+  logic       [Banks-1:0][1:0]       dec_double;
+  logic       [Banks-1:0][RowDW-1:0] enc_in;
+  logic       [Banks-1:0][RowW-1:0]  enc_out;
+  logic       [DataW-1:0]            vline;
+  logic       [DataW-1:0]            fill_merged;
+  logic       [RowDW-1:0]            d2_merged;
+  logic                              v2_single;
+  logic                              v2_double;
+  elm_err_event_t                    err_d;
+  logic                              unused_syn;
+  logic       [RowW-1:0]             w_code;         // W row, poisoned where needed
+
+  // Error records carry the syndrome of the first word pair only.
+  assign unused_syn = ^dec_syn[Banks-1:1];
+
+  assign rmw_busy = r_q.valid || d1_q.valid || d2_q.valid || w_q.valid;
+  assign snp_inv_op = (snp_op_i == SnoopInv) || (snp_op_i == SnoopCleanInv);
+
+  // ------------------------------------------------------------------------------------------
+  // Operation choice and the controller tag read
+  // ------------------------------------------------------------------------------------------
+  logic idle_free;
+  logic snp_elig;
+  assign idle_free = (state_q == CIdle) && !rmw_busy;
+  assign snp_elig  = snp_valid_i && !snp_mshr_hit_i;
+
+  always_comb begin
+    if (snp_elig) begin
+      tr_set_o = snp_line_i[SetW-1:0];
+      cmp_tag  = snp_line_i[LineW-1:SetW];
+    end else if (fill_req_i) begin
+      tr_set_o = fill_line_i[SetW-1:0];
+      cmp_tag  = fill_line_i[LineW-1:SetW];
+    end else if (rep_q) begin
+      tr_set_o = rep_set_q;
+      cmp_tag  = rep_tag_q;
+    end else begin
+      tr_set_o = mb_pick_row_i[SetW+1:2];
+      cmp_tag  = mb_pick_row_i[RowAW-1:SetW+2];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way_par[w]   = ^tr_entry_i[w];
+      way_inv[w]   = (tr_entry_i[w][2:1] == StInvalid);
+      way_dirty[w] = (tr_entry_i[w][2:1] == StDirty);
+      way_tag_eq[w] = !way_inv[w] && (tr_entry_i[w][EntryW-1:3] == cmp_tag);
+      way_match[w]  = way_tag_eq[w] && !way_par[w];
+    end
+  end
+
+  // First way with a tag parity error and its tag as read
+  assign par_first = way_par & (~way_par + 1'b1);
+  always_comb begin
+    par_tag = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (par_first[w]) begin
+        par_tag = par_tag | tr_entry_i[w][EntryW-1:3];
+      end
+    end
+  end
+
+  assign lk_hit   = |way_match;
+  assign lk_dirty = |(way_match & way_dirty);
+  assign victim   = (|way_inv) ? (way_inv & (~way_inv + 1'b1)) : tr_rr_way_i;
+  assign victim_valid = !(|(victim & way_inv));
+  assign victim_dirty = |(victim & way_dirty);
+
+  always_comb begin
+    victim_tag = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (victim[w]) begin
+        victim_tag = victim_tag | tr_entry_i[w][EntryW-1:3];
+      end
+    end
+  end
+
+  assign fill_blocked = victim_dirty && !wb_free_i;
+  assign go_snp       = idle_free && snp_elig;
+  assign go_fill_err  = idle_free && !snp_elig && fill_req_i && fill_err_i;
+  assign go_fill      = idle_free && !snp_elig && fill_req_i && !fill_err_i && !fill_blocked;
+  assign go_rep       = idle_free && !snp_elig && !fill_req_i && rep_q;
+  // The store L stage shares the Idle cycle with a running RMW pipeline.
+  assign st_conflict  = d2_q.valid && (d2_q.bank == mb_pick_row_i[1:0]);
+  assign w_inval      = w_q.valid && !w_q.scrub && (|w_double_q) && !w_q.dirty;
+  assign go_st        = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
+                        mb_pick_valid_i && !st_conflict && !w_inval && !(|way_par);
+  assign rep_set_l    = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
+                        mb_pick_valid_i && (|way_par);
+
+  // Store L stage: hit goes to R; a miss waits on an existing or new MSHR.
+  assign st_line_o     = mb_pick_row_i[RowAW-1:2];
+  assign st_row_o      = mb_pick_row_i[1:0];
+  assign st_alloc_o    = go_st && !lk_hit && !st_mshr_hit_i;
+  assign mb_pick_o     = go_st && (lk_hit || st_mshr_hit_i || st_alloc_gnt_i);
+  assign mb_wait_o     = go_st && !lk_hit && (st_mshr_hit_i || st_alloc_gnt_i);
+  assign mb_wait_idx_o = mb_pick_idx_i;
+  assign mb_wait_id_o  = st_mshr_hit_i ? st_mshr_id_i : st_alloc_id_i;
+
+  always_comb begin
+    r_d = '0;
+    if (go_st && lk_hit) begin
+      r_d.valid = 1'b1;
+      r_d.dirty = lk_dirty;
+      r_d.idx   = mb_pick_idx_i;
+      r_d.bank  = mb_pick_row_i[1:0];
+      r_d.set   = mb_pick_row_i[SetW+1:2];
+      r_d.way   = way_match;
+      r_d.tag   = cmp_tag;
+    end else if (go_rep && rep_scrub_q) begin
+      r_d.valid = 1'b1;
+      r_d.scrub = 1'b1;
+      r_d.bank  = rep_bank_q;
+      r_d.set   = rep_set_q;
+      r_d.way   = rep_way_q;
+      r_d.tag   = rep_tag_q;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Main state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      CIdle: begin
+        if (go_fill) begin
+          state_d = victim_dirty ? CRdV0 : CFillW;
+        end else if (go_snp && !wb_snp_hit_i && lk_hit && lk_dirty && (snp_op_i != SnoopInv)) begin
+          state_d = CRdV0;
+        end
+      end
+      CRdV0:  state_d = CRdV1;
+      CRdV1:  state_d = CRdV2;
+      CRdV2:  state_d = rd_snoop_q ? CIdle : CFillW;
+      CFillW: state_d = CIdle;
+      default: state_d = CIdle;
+    endcase
+  end
+
+  // Fill line with the merge-buffer stores of the line applied
+  always_comb begin
+    fill_merged = fill_data_i;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned k = 0; k < RowBytes; k++) begin
+        if (mb_fm_hit_i[b] && mb_fm_be_i[b][k]) begin
+          fill_merged[RowDW*b+8*k+:8] = mb_fm_data_i[b][8*k+:8];
+        end
+      end
+    end
+  end
+
+  assign fill_take_o   = go_fill;
+  assign mb_fm_take_o  = go_fill || go_fill_err;
+  assign mb_st_block_o = go_fill || go_fill_err;
+  // Stores merged into a fill are not in the array until FW (st_idle_o waits for them).
+  assign fill_st_pend_o = (state_q != CIdle) && !rd_snoop_q && fill_dirty_q;
+
+  // MSHR free: at the fill write, or at once for a refill with a bus error
+  assign mshr_free_o    = go_fill_err || (state_q == CFillW);
+  assign mshr_free_id_o = go_fill_err ? fill_id_i : fill_id_q;
+  assign mb_rel_o       = mshr_free_o;
+  assign mb_rel_id_o    = mshr_free_id_o;
+
+  // ------------------------------------------------------------------------------------------
+  // Snoop results
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    snp_done_o      = 1'b0;
+    snp_hit_o       = 1'b0;
+    snp_dirty_o     = 1'b0;
+    snp_data_o      = 1'b0;
+    snp_line_data_o = vline;
+    wb_snp_drop_o   = 1'b0;
+    if (go_snp) begin
+      if (wb_snp_hit_i) begin
+        snp_done_o      = 1'b1;
+        snp_hit_o       = 1'b1;
+        snp_dirty_o     = 1'b1;
+        snp_data_o      = (snp_op_i != SnoopInv);
+        snp_line_data_o = wb_snp_data_i;
+        wb_snp_drop_o   = !wb_snp_sent_i;
+      end else if (!(lk_hit && lk_dirty && (snp_op_i != SnoopInv))) begin
+        snp_done_o  = 1'b1;
+        snp_hit_o   = lk_hit;
+        snp_dirty_o = lk_dirty;
+      end
+    end else if ((state_q == CRdV2) && rd_snoop_q) begin
+      snp_done_o  = 1'b1;
+      snp_hit_o   = 1'b1;
+      snp_dirty_o = 1'b1;
+      snp_data_o  = 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Tag writes: snoop probe, repair invalidate, fill write, RMW write (only one per cycle)
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    tw_en_o     = 1'b0;
+    tw_set_o    = tr_set_o;
+    tw_way_o    = way_match;
+    tw_tag_o    = cmp_tag;
+    tw_state_o  = StInvalid;
+    tw_rr_adv_o = 1'b0;
+    lsu_inv_o      = 1'b0;
+    lsu_inv_line_o = {cmp_tag, tr_set_o};
+    if (state_q == CFillW) begin
+      tw_en_o     = 1'b1;
+      tw_set_o    = fill_line_q[SetW-1:0];
+      tw_way_o    = rd_way_q;
+      tw_tag_o    = fill_line_q[LineW-1:SetW];
+      tw_state_o  = fill_dirty_q ? StDirty : StClean;
+      tw_rr_adv_o = 1'b1;
+      lsu_inv_o      = rd_valid_q;
+      lsu_inv_line_o = rd_line_q;
+    end else if (w_q.valid) begin
+      tw_en_o    = !w_q.scrub;
+      tw_set_o   = w_q.set;
+      tw_way_o   = w_q.way;
+      tw_tag_o   = w_q.tag;
+      tw_state_o = w_inval ? StInvalid : StDirty;
+      lsu_inv_o      = w_inval;
+      lsu_inv_line_o = {w_q.tag, w_q.set};
+    end else if (go_snp) begin
+      tw_en_o    = !wb_snp_hit_i && lk_hit && (snp_inv_op || lk_dirty);
+      tw_state_o = snp_inv_op ? StInvalid : StClean;
+      lsu_inv_o  = snp_inv_op;
+    end else if (go_rep && !rep_scrub_q) begin
+      // The entry is dropped if it still holds the reported tag or still fails parity.
+      tw_en_o   = |((way_tag_eq | way_par) & rep_way_q);
+      tw_way_o  = rep_way_q;
+      lsu_inv_o = tw_en_o;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Data array requests (from registers only)
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    dreq_o = '0;
+    dwe_o  = '0;
+    dway_o = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      dset_o[b]   = rd_set_q;
+      dwdata_o[b] = enc_out[b];
+    end
+    if (state_q == CRdV0) begin
+      dreq_o = '1;
+      dway_o = {Banks{rd_way_q}};
+    end else if (state_q == CFillW) begin
+      dreq_o = '1;
+      dwe_o  = '1;
+      dway_o = {Banks{rd_way_q}};
+      for (int unsigned b = 0; b < Banks; b++) begin
+        dset_o[b] = fill_line_q[SetW-1:0];
+      end
+    end
+    if (r_q.valid) begin
+      dreq_o[r_q.bank] = 1'b1;
+      dway_o[r_q.bank] = r_q.way;
+      dset_o[r_q.bank] = r_q.set;
+    end
+    // W writes a corrected or merged row; a scrub without a single error and an invalidate
+    // do not write.
+    if (w_q.valid && !w_inval && (!w_q.scrub || (|w_single_q))) begin
+      dreq_o[w_q.bank]   = 1'b1;
+      dwe_o[w_q.bank]    = 1'b1;
+      dway_o[w_q.bank]   = w_q.way;
+      dset_o[w_q.bank]   = w_q.set;
+      dwdata_o[w_q.bank] = w_code;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Shared SECDED decoders (V2: four rows; D2: row 0) and encoders (FW: four rows; W: row 0)
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      dec_in[b] = vrow_q[b];
+      enc_in[b] = fill_data_q[RowDW*b+:RowDW];
+    end
+    if (state_q != CRdV2) begin
+      dec_in[0] = d2_row_q;
+    end
+    if (state_q != CFillW) begin
+      enc_in[0] = w_data_q;
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_ecc
+    for (genvar k = 0; k < 2; k++) begin : gen_word
+      elm_secded_72_64_dec u_dec (
+          .code_i      (dec_in[b][72*k+:72]),
+          .data_o      (dec_in_data[b][k]),
+          .syndrome_o  (dec_syn[b][8*k+:8]),
+          .single_err_o(dec_single[b][k]),
+          .double_err_o(dec_double[b][k])
+      );
+      elm_secded_72_64_enc u_enc (
+          .data_i(enc_in[b][64*k+:64]),
+          .code_o(enc_out[b][72*k+:72])
+      );
+      assign dec_data[b][64*k+:64] = dec_in_data[b][k];
+    end
+  end
+
+  // A word with a double error that the store did not overwrite whole is poisoned: two check
+  // bits are flipped so the next read reports the double error again.
+  always_comb begin
+    w_code = enc_out[0];
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (w_double_q[k] && !w_full_q[k]) begin
+        w_code[72*k+64+:2] = ~enc_out[0][72*k+64+:2];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_vline
+    assign vline[RowDW*b+:RowDW] = dec_data[b];
+  end
+  assign v2_single = |dec_single;
+  assign v2_double = |dec_double;
+
+  // D2 merge of the store bytes into the corrected row
+  always_comb begin
+    d2_merged = dec_data[0];
+    for (int unsigned k = 0; k < RowBytes; k++) begin
+      if (!d2_q.scrub && mb_rd_be_i[k]) begin
+        d2_merged[8*k+:8] = mb_rd_data_i[8*k+:8];
+      end
+    end
+  end
+  assign mb_rd_idx_o = d2_q.idx;
+
+  // Merge-buffer results: W frees its entry or (double error in a clean line) sends it and
+  // every younger stage back to Pend.
+  always_comb begin
+    mb_done_o  = '0;
+    mb_retry_o = '0;
+    if (w_q.valid && !w_q.scrub) begin
+      if (w_inval) begin
+        mb_retry_o[w_q.idx] = 1'b1;
+      end else begin
+        mb_done_o[w_q.idx] = 1'b1;
+      end
+    end
+    if (w_inval) begin
+      if (r_q.valid && !r_q.scrub) mb_retry_o[r_q.idx] = 1'b1;
+      if (d1_q.valid && !d1_q.scrub) mb_retry_o[d1_q.idx] = 1'b1;
+      if (d2_q.valid && !d2_q.scrub) mb_retry_o[d2_q.idx] = 1'b1;
+    end
+  end
+
+  // Write-back buffer allocation at V2 of a fill
+  assign wb_alloc_o = (state_q == CRdV2) && !rd_snoop_q;
+  assign wb_line_o  = rd_line_q;
+  assign wb_data_o  = vline;
+  assign rep_busy_o = rep_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Error events: the most severe of the cycle
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    err_d = '0;
+    if (w_q.valid && !w_q.scrub && (|w_single_q)) begin
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcData,
+          sev: SevCorrected,
+          addr: {w_q.tag, w_q.set, w_q.bank, 4'b0000},
+          syndrome: w_syn_q
+      };
+    end
+    if ((state_q == CRdV2) && v2_single) begin
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcData,
+          sev: SevCorrected,
+          addr: {rd_line_q, 6'b000000},
+          syndrome: 16'(dec_syn[0])
+      };
+    end
+    if (rep_set_l && !rep_q) begin
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcTag,
+          sev: (|(par_first & way_dirty)) ? SevUncorrected : SevCorrected,
+          addr: {mb_pick_row_i, 4'b0000},
+          syndrome: '0
+      };
+    end
+    if (w_q.valid && !w_q.scrub && (|w_double_q)) begin
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcData,
+          sev: w_q.dirty ? SevUncorrected : SevCorrected,
+          addr: {w_q.tag, w_q.set, w_q.bank, 4'b0000},
+          syndrome: w_syn_q
+      };
+    end
+    if ((state_q == CRdV2) && v2_double) begin
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcData,
+          sev: SevUncorrected,
+          addr: {rd_line_q, 6'b000000},
+          syndrome: 16'(dec_syn[0])
+      };
+    end
+    if (go_fill_err && (|mb_fm_hit_i)) begin
+      // committed stores of a line whose refill failed are lost
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcBusRead,
+          sev: SevUncorrected,
+          addr: {fill_line_i, 6'b000000},
+          syndrome: '0
+      };
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CIdle;
+      r_q     <= '0;
+      d1_q    <= '0;
+      d2_q    <= '0;
+      w_q     <= '0;
+      rep_q   <= 1'b0;
+      err_o   <= '0;
+    end else begin
+      state_q <= state_d;
+      err_o   <= err_d;
+      // A W invalidation cancels every younger stage (their entries went back to Pend).
+      r_q        <= w_inval ? '0 : r_d;
+      d1_q       <= w_inval ? '0 : r_q;
+      d2_q       <= w_inval ? '0 : d1_q;
+      w_q        <= w_inval ? '0 : d2_q;
+      if (go_rep) begin
+        rep_q <= 1'b0;
+      end else if (!rep_q && (rep_valid_i || rep_set_l)) begin
+        rep_q <= 1'b1;
+      end
+    end
+  end
+
+  // Repair slot payload: a load pipe request wins over the store lookup.
+  always_ff @(posedge clk_i) begin
+    if (!rep_q && rep_valid_i) begin
+      rep_scrub_q <= rep_scrub_i;
+      rep_set_q   <= rep_set_i;
+      rep_way_q   <= rep_way_i;
+      rep_bank_q  <= rep_bank_i;
+      rep_tag_q   <= rep_tag_i;
+    end else if (!rep_q && rep_set_l) begin
+      rep_scrub_q <= 1'b0;
+      rep_set_q   <= tr_set_o;
+      rep_way_q   <= par_first;
+      rep_bank_q  <= '0;
+      rep_tag_q   <= par_tag;
+    end
+  end
+
+  // RMW datapath
+  always_ff @(posedge clk_i) begin
+    if (d1_q.valid) begin
+      d2_row_q <= drdata_i[d1_q.bank][0];
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (d1_q.way[w]) begin
+          d2_row_q <= drdata_i[d1_q.bank][w];
+        end
+      end
+    end
+    if (d2_q.valid) begin
+      w_data_q   <= d2_merged;
+      w_single_q <= dec_single[0];
+      w_double_q <= dec_double[0];
+      w_syn_q    <= dec_syn[0];
+      w_full_q   <= {&mb_rd_be_i[15:8], &mb_rd_be_i[7:0]} & {2{!d2_q.scrub}};
+    end
+  end
+
+  // Fill and line-read datapath
+  always_ff @(posedge clk_i) begin
+    if (go_fill) begin
+      fill_id_q    <= fill_id_i;
+      fill_line_q  <= fill_line_i;
+      fill_data_q  <= fill_merged;
+      fill_dirty_q <= |mb_fm_hit_i;
+      rd_way_q     <= victim;
+      rd_set_q     <= fill_line_i[SetW-1:0];
+      rd_line_q    <= {victim_tag, fill_line_i[SetW-1:0]};
+      rd_valid_q   <= victim_valid;
+      rd_snoop_q   <= 1'b0;
+    end else if (go_snp) begin
+      rd_way_q   <= way_match;
+      rd_set_q   <= snp_line_i[SetW-1:0];
+      rd_line_q  <= snp_line_i;
+      rd_valid_q <= 1'b0;
+      rd_snoop_q <= 1'b1;
+    end
+    if (state_q == CRdV1) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        vrow_q[b] <= drdata_i[b][0];
+        for (int unsigned w = 0; w < Ways; w++) begin
+          if (rd_way_q[w]) begin
+            vrow_q[b] <= drdata_i[b][w];
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_way_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_match))
+  else $error("elm_dcache_ctrl: line present in two ways");
+  a_victim_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_fill |-> $onehot(victim))
+  else $error("elm_dcache_ctrl: victim way not one-hot");
+  a_rmw_way_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_q.valid |-> $onehot(r_q.way))
+  else $error("elm_dcache_ctrl: RMW way not one-hot");
+  a_no_rw_bank_clash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (r_q.valid && w_q.valid) |-> (r_q.bank != w_q.bank))
+  else $error("elm_dcache_ctrl: RMW read and write in the same bank");
+  a_fill_wb_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_o |-> wb_free_i)
+  else $error("elm_dcache_ctrl: write-back allocation without room");
+  a_ops_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != CIdle) |-> !rmw_busy)
+  else $error("elm_dcache_ctrl: RMW pipeline busy during a fill or line read");
+`endif
+
+endmodule
