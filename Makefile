@@ -56,7 +56,9 @@ elab:
 # test
 # ---------------------------------------------------------------------------------------------
 include dv/unit/common/tests.mk
--include dv/tests/tests.mk
+include dv/unit/biu/tests.mk
+include dv/unit/dcache/tests.mk
+include dv/tests/tests.mk
 
 test:
 	@mkdir -p $(BUILD)

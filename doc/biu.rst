@@ -17,7 +17,9 @@ A request is granted in the cycle it is presented (``*_req_ready_o`` depends on 
 AXI ID is free and its channel has room: the AR skid register for reads, the AW skid register
 and the write-data FIFO for writes. Priority: D-cache refill, I-cache, device, write-back. Each
 client has a 3-bit age counter of the cycles it has waited; a client at the limit (7) is
-urgent and urgent clients go first, so no client waits more than a bounded time once eligible.
+urgent; urgent clients go first and take turns in round-robin order among themselves (a fixed
+order among urgent clients would starve the last one when IDs are scarce and every client stays
+urgent), so no client waits more than a bounded time once eligible.
 
 The granted request takes the lowest free ID and writes its ID table entry (flops): client,
 client tag, operation, next beat row, beat count, error-recorded flag, address, and a 4-bit
@@ -49,7 +51,7 @@ bits [5:4], then +1 modulo 4), ``last``, ``data`` and ``err``. R beats of differ
 interleave and return in any order. A write returns one response with ``last`` and ``err``.
 The ID is freed with the last R beat or the B response. A registered B waits (BREADY low)
 when the R beat of the same cycle goes to the same client, or when both carry an error (one
-error event per cycle). Latency: the client sees a beat two cycles after it is on the AXI R
+error event per cycle). Latency: the client sees a beat one cycle after it is on the AXI R
 channel.
 
 Errors

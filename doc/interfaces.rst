@@ -47,7 +47,10 @@ Front end to decode
 -------------------
 
 * The I-cache fetch port takes one 16-byte aligned request per cycle (``ic_req_valid`` /
-  ``ic_req_ready``) and answers in request order; a hit answers two cycles after the request
+  ``ic_req_ready``) and answers in request order. Unlike the other handshakes the request is
+  not held: F0 presents the packet it wants in that cycle and may change or withdraw it (a
+  redirect) while ``ic_req_ready`` is low, which depends on I-cache flops only. A request
+  accepted in the cycle of ``ic_flush`` belongs to the new path and is answered; a hit answers two cycles after the request
   (F0 request, F1 array read, F2 response). ``ic_flush`` drops every request in flight (their
   responses never appear); a refill already started completes and fills the line.
 * D0 presents up to ``DecodeWidth`` realigned instructions (``elm_fetch_instr_t``) from the

@@ -20,6 +20,9 @@ Rules:
     mhpmcounter*, cycle, time, instret, hpmcounter*) or of an
     implementation-defined ID register (misa, mvendorid, marchid, mimpid,
     mhartid, mconfigptr) is not compared; the register number is.
+  * A read of mip (0x344) is compared without bit 7 (MTIP): Spike's built-in
+    CLINT holds the machine timer interrupt pending from reset (mtimecmp 0),
+    while the testbench's timer line stays idle unless a test drives it.
   * The first difference is reported with the 3 preceding entries of each
     log, and fails.  An empty log fails; a DUT log shorter than the Spike log
     fails; a DUT log longer than the Spike log passes only when the last Spike
@@ -130,6 +133,17 @@ def masked_value(instr):
     return (instr >> 20) in MASKED_CSRS
 
 
+MIP_CSR = 0x344
+MIP_MTIP = 0x80
+
+
+def csr_read_mask(instr):
+    """Bits of a CSR read's rd value that are compared."""
+    if instr & 0x7F == OPC_SYSTEM and (instr >> 12) & 7 != 0 and (instr >> 20) == MIP_CSR:
+        return ~MIP_MTIP & (2**64 - 1)
+    return 2**64 - 1
+
+
 def diff_entry(ref, dut):
     """Return a description of the difference or None."""
     if ref.priv != dut.priv:
@@ -143,7 +157,8 @@ def diff_entry(ref, dut):
         dw = [r for r, _ in dut.xw]
         if rw != dw:
             return f"register writes {rw} expected, {dw} retired (counter/ID CSR read)"
-    elif ref.xw != dut.xw:
+    elif [(r, v & csr_read_mask(ref.instr)) for r, v in ref.xw] != \
+            [(r, v & csr_read_mask(ref.instr)) for r, v in dut.xw]:
         fmt = lambda w: ", ".join(f"x{r}=0x{v:016x}" for r, v in w) or "none"  # noqa: E731
         return f"register writes [{fmt(ref.xw)}] expected, [{fmt(dut.xw)}] retired"
     if ref.mem and dut.mem and ref.mem != dut.mem:

@@ -62,7 +62,8 @@ def run_one(test, env, logdir, timeout, need_pass=True):
         fails = [l for l in out.splitlines() if l.startswith("FAIL")]
         if fails:
             why = fails[-1]
-    return name, ok, why, time.time() - start
+    perf = [l for l in out.splitlines() if l.startswith("PERF")]
+    return name, ok, why, time.time() - start, perf
 
 
 def main():
@@ -91,18 +92,20 @@ def main():
 
     passed = failed = known_failed = 0
     for step in steps:
-        name, ok, why, secs = run_one(step, env, logdir, args.timeout, need_pass=False)
+        name, ok, why, secs, _ = run_one(step, env, logdir, args.timeout, need_pass=False)
         print(f"{'BUILD' if ok else 'FAIL '} {name:32s} {secs:6.1f} s  {why}")
         if not ok:
             failed += 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, why, secs in pool.map(
+        for name, ok, why, secs, perf in pool.map(
                 lambda t: run_one(t, env, logdir, args.timeout), tests):
             if ok:
                 passed += 1
                 note = " (listed as a known issue: remove it from the list)" \
                     if name in known else ""
                 print(f"PASS  {name:32s} {secs:6.1f} s{note}")
+                for line in perf:
+                    print(f"      {line}")
             elif name in known:
                 failed += 1
                 known_failed += 1

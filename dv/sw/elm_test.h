@@ -11,11 +11,29 @@
 
 #define ELM_TOHOST_ADDR        0x60000000
 #define ELM_FROMHOST_ADDR      0x60000040
-#define ELM_PERF_CYCLES_ADDR   0x60000080
-#define ELM_PERF_INSTRET_ADDR  0x60000088
+/* Performance mailbox: raw mcycle and minstret at the start and the end of the measured
+ * part (the testbench reports the differences). Raw values only: a counter value is not
+ * compared with Spike, so no compared result may depend on one. */
+#define ELM_PERF_ADDR          0x60000080
 #define ELM_TRAP_FAIL_BASE     1000
 
 #ifdef __ASSEMBLER__
+
+/* End of the measured part: `cyc0` and `ins0` hold mcycle and minstret read at its start.
+ * Stores the four raw counter values to the mailbox and clears the registers that held
+ * them. Clobbers t1, t2, t3. */
+#define PERF_END(cyc0, ins0)       \
+  csrr t1, mcycle;                 \
+  csrr t2, minstret;               \
+  li   t3, ELM_PERF_ADDR;          \
+  sd   cyc0, 0(t3);                \
+  sd   ins0, 8(t3);                \
+  sd   t1, 16(t3);                 \
+  sd   t2, 24(t3);                 \
+  li   t1, 0;                      \
+  li   t2, 0;                      \
+  li   cyc0, 0;                    \
+  li   ins0, 0
 
 /* End the test with a pass. Clobbers t5, t6. */
 #define TEST_PASS        \
@@ -70,10 +88,14 @@ static inline void elm_fail(uint64_t code) { elm_write_tohost(code); }
     v_;                                                          \
   })
 
-static inline void elm_perf_store(uint64_t cycles, uint64_t instret)
+/* Raw counter values at the start and the end of the measured part. */
+static inline void elm_perf_store(uint64_t cyc0, uint64_t ins0, uint64_t cyc1, uint64_t ins1)
 {
-  *(volatile uint64_t *)ELM_PERF_CYCLES_ADDR = cycles;
-  *(volatile uint64_t *)ELM_PERF_INSTRET_ADDR = instret;
+  volatile uint64_t *mbox = (volatile uint64_t *)ELM_PERF_ADDR;
+  mbox[0] = cyc0;
+  mbox[1] = ins0;
+  mbox[2] = cyc1;
+  mbox[3] = ins1;
 }
 
 #endif /* __ASSEMBLER__ */

@@ -6,9 +6,9 @@
 // +max_cycles=N (default 2,000,000 core cycles) fails a hung test. +reset_at=N asserts
 // reset again at core cycle N for 10 cycles, reloads the image and re-runs the program.
 // An AXI, snoop or safety protocol error, or an uncorrected/fatal fault
-// (unless +safety_allow_faults), fails the test at once. On a pass, a non-zero cycle count
-// at 0x6000_0080 (stored by perf tests) is reported with the instruction count at
-// 0x6000_0088 as "PERF <test> ...". Final line: "PASS <test>" or "FAIL <test>: reason"
+// (unless +safety_allow_faults), fails the test at once. On a pass, perf tests' raw mcycle
+// and minstret values at the start and end of their kernel (0x6000_0080..0x6000_009F) are
+// reported as "PERF <test> ..." differences. Final line: "PASS <test>" or "FAIL <test>: reason"
 // (+test=NAME); a failure then ends the simulation with a non-zero exit status.
 module tb_elm_core #(
     parameter int unsigned CfgSel = 0
@@ -22,8 +22,7 @@ module tb_elm_core #(
   localparam time CoreHalfPeriod = 1250ps;
   localparam time RefHalfPeriod = 5000ps;
   localparam logic [63:0] BootAddr = 64'h0000_0000_8000_0000;
-  localparam logic [55:0] PerfCyclesAddr = 56'h6000_0080;
-  localparam logic [55:0] PerfInstretAddr = 56'h6000_0088;
+  localparam logic [55:0] PerfAddr = 56'h6000_0080;  // raw mcycle, minstret at start and end
 
   if (CfgSel > CfgMgmt) begin : gen_chk_cfgsel
     $fatal(1, "tb_elm_core: CfgSel must be 0 (application) or 1 (management)");
@@ -32,7 +31,7 @@ module tb_elm_core #(
   // clocks and reset
   logic clk = 1'b0;
   logic clk_ref = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic rst_ref_n;
   logic [63:0] time_cnt;
 
@@ -185,8 +184,13 @@ module tb_elm_core #(
   bit allow_faults;
   bit reset_done;
 
+  // The tohost store is performed at the ROB head before it retires: a pass waits a few
+  // cycles so that the commit log holds the store, as Spike's does.
+  localparam int unsigned DrainCycles = 256;
+
   task automatic finish(input bit pass, input string why);
     if (pass) begin
+      repeat (DrainCycles) @(posedge clk);
       $display("PASS %s", test_name);
       $finish;
     end else begin
@@ -196,15 +200,18 @@ module tb_elm_core #(
   endtask
 
   task automatic report_perf();
-    automatic logic [63:0] cyc = u_axi.peek64(PerfCyclesAddr);
-    automatic logic [63:0] ins = u_axi.peek64(PerfInstretAddr);
+    automatic logic [63:0] cyc = u_axi.peek64(PerfAddr + 16) - u_axi.peek64(PerfAddr);
+    automatic logic [63:0] ins = u_axi.peek64(PerfAddr + 24) - u_axi.peek64(PerfAddr + 8);
     if (cyc != 0) begin
       $display("PERF %s: mcycle %0d minstret %0d IPC %0.3f (kernel, as measured by the program)",
                test_name, cyc, ins, real'(ins) / real'(cyc));
     end
   endtask
 
+  // A falling edge of rst_n at the start, so that every asynchronously reset flop is reset
+  // before the first clock edge, whatever its random initial value.
   task automatic apply_reset();
+    #1ps;
     rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;

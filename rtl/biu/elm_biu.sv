@@ -3,7 +3,7 @@
 // Request: valid/ready per client; a request is granted in the cycle it is presented when an
 // AXI ID is free and its address channel has room (ready depends on valid). Bounded priority:
 // D-cache refill, I-cache, device, write-back; a client waiting AgeMax cycles is urgent and
-// goes first. Every granted transaction holds its own AXI ID from the free pool until its last
+// goes first, urgent clients in round-robin order. Every granted transaction holds its own AXI ID from the free pool until its last
 // R beat or its B response; the ID table (flops) keeps client, tag, operation, beat index,
 // address and a reserved response-timer field.
 // AXI: AR and AW leave from two-entry skid registers one cycle after the grant; W beats leave
@@ -11,7 +11,7 @@
 // Line reads: ARLEN 3, ARSIZE 4, WRAP at the critical row; words: one beat, exact size.
 // R and B are registered on entry; RREADY is always high and BREADY drops only while a
 // registered B waits behind an R beat for the same client (one response per client and
-// cycle). Responses (elm_biu_rsp_t) reach the client two cycles after the AXI beat, with the
+// cycle). Responses (elm_biu_rsp_t) reach the client one cycle after the AXI beat, with the
 // client's tag, the row index (WRAP order) and the error code.
 // Errors: SLVERR/DECERR go to the client in err; the first error of a transaction also raises
 // err_o (ErrSrcBusRead or ErrSrcBusWrite, SevUncorrected, address); a write-back error pulses
@@ -183,7 +183,6 @@ module elm_biu
   // Arbitration: eligible = valid, an ID free and room in the channel buffers
   // ---------------------------------------------------------------------------------------------
   logic [NumCli-1:0][AgeW-1:0] age_q;
-  logic [NumCli-1:0]           pick_set;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCli; c++) begin
@@ -194,20 +193,41 @@ module elm_biu
     end
   end
 
-  // Urgent clients first, then the fixed order; lowest index wins within a set.
-  assign pick_set = (cli_urgent != '0) ? cli_urgent : cli_elig;
+  // Urgent clients first, in round-robin order among themselves (a fixed order among urgent
+  // clients would starve the last one when IDs are scarce and every client stays urgent);
+  // otherwise the fixed order, lowest index first.
+  logic [NumCli-1:0] urgent_gnt;
+  logic [  CliW-1:0] urgent_idx;
+  logic              urgent_any;
+  logic [NumCli-1:0] fixed_gnt;
+  logic [  CliW-1:0] fixed_idx;
+
+  elm_rr_arb #(
+      .N(NumCli)
+  ) u_urgent_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cli_urgent),
+      .advance_i(urgent_any),
+      .gnt_o    (urgent_gnt),
+      .gnt_idx_o(urgent_idx),
+      .valid_o  (urgent_any)
+  );
 
   always_comb begin
-    gnt     = '0;
-    gnt_idx = '0;
+    fixed_gnt = '0;
+    fixed_idx = '0;
     for (int c = NumCli - 1; c >= 0; c--) begin
-      if (pick_set[c]) begin
-        gnt     = '0;
-        gnt[c]  = 1'b1;
-        gnt_idx = CliW'(c);
+      if (cli_elig[c]) begin
+        fixed_gnt    = '0;
+        fixed_gnt[c] = 1'b1;
+        fixed_idx    = CliW'(c);
       end
     end
   end
+
+  assign gnt     = urgent_any ? urgent_gnt : fixed_gnt;
+  assign gnt_idx = urgent_any ? urgent_idx : fixed_idx;
 
   assign gnt_valid = |gnt;
   assign gnt_req   = cli_req[gnt_idx];

@@ -118,11 +118,22 @@ module elm_decode
       ((ren_valid_o & (ren_valid_o + 1'b1)) == '0))
   else $error("elm_decode: rename valid slots not contiguous from slot 0");
 
-  // Front end holds its offer until taken (a kill may drop it)
+  // Front end holds its offer until taken (a kill may drop it). The group may grow while it
+  // waits (the realigner adds instructions as packets arrive) but never loses a slot.
   a_fe_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|fe_valid_i) && !fe_ready_o && !kill |=> (fe_valid_i == $past(
+      (|fe_valid_i) && !fe_ready_o && !kill |=> kill ||
+      ((fe_valid_i & $past(
       fe_valid_i
+  )) == $past(
+      fe_valid_i
+  )))
+  else $error("elm_decode: front-end group lost a slot before it was taken");
+
+  a_fe_slot0_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fe_valid_i[0] && !fe_ready_o && !kill |=> kill || (fe_instr_i[0].pc == $past(
+      fe_instr_i[0].pc
   )))
   else $error("elm_decode: front-end group changed before it was taken");
 

@@ -734,18 +734,8 @@ module elm_icache
                         err_pl_q.valid};
 
 `ifndef SYNTHESIS
-  a_req_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ic_req_valid_i && !ic_req_ready_o && !ic_flush_i |=> ic_req_valid_i)
-  else $error("elm_icache: fetch request dropped before accepted");
-
-  a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ic_req_valid_i && !ic_req_ready_o && !ic_flush_i |=> $stable(
-      ic_req_i
-  ))
-  else $error("elm_icache: fetch request changed before accepted");
-
+  // The fetch request is not held: F0 presents the packet it wants in this cycle and may
+  // change it (a redirect) while ic_req_ready_o is low; ready depends on flops only.
   a_req_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ic_req_valid_i |-> ic_req_i.vaddr[3:0] == 4'd0)

@@ -4,7 +4,8 @@
 // issues to the store-data port); the entry leaves when both parts are issued and their load
 // speculation is resolved. Age order is kept by an age matrix: the address pipes take the
 // oldest and second-oldest ready address parts, the store-data port the oldest ready data
-// part. mem_block_i[p] keeps pipe p free for the LSU; the other pipe then takes the oldest.
+// part. mem_block_i[p] keeps pipe p free for the LSU in the next cycle's select; the other
+// pipe then takes the oldest.
 // Serializing uops request only at the ROB head. Kill by branch mask and flush as in the
 // integer queue. FP store data (rs2 in the FP file) is not issued here.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
@@ -289,15 +290,28 @@ module elm_mem_iq
       .second_o  (second)
   );
 
+  // The LSU reserves a pipe one cycle ahead: mem_block_i[p] in cycle t keeps select of t+1
+  // off pipe p (its slot reaches M0 in t+3). The register keeps the LSU's reservation logic
+  // off the select path.
+  logic [A-1:0] mem_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_block_q <= '0;
+    end else begin
+      mem_block_q <= mem_block_i;
+    end
+  end
+
   // Unblocked pipes take the oldest, then the second oldest, in pipe order.
   if (A == 1) begin : gen_pick_one
-    assign a_gnt[0] = mem_block_i[0] ? '0 : oldest[ReqAddr];
+    assign a_gnt[0] = mem_block_q[0] ? '0 : oldest[ReqAddr];
     logic unused_second_addr;
     assign unused_second_addr = ^second[ReqAddr];
   end else begin : gen_pick_two
     always_comb begin
       a_gnt = '0;
-      unique case (mem_block_i)
+      unique case (mem_block_q)
         2'b00: begin
           a_gnt[0] = oldest[ReqAddr];
           a_gnt[1] = second[ReqAddr];
@@ -528,7 +542,7 @@ module elm_mem_iq
         (a_gnt[p] & ~(valid_q & ~a_iss_q & ~a_done_q & s1_rdy)) == '0)
     else $error("elm_mem_iq: address select without a ready base");
     a_block :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mem_block_i[p] |-> a_gnt[p] == '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mem_block_q[p] |-> a_gnt[p] == '0)
     else $error("elm_mem_iq: select on a blocked address pipe");
   end
   if (A > 1) begin : gen_sva_two

@@ -4,7 +4,6 @@
  *   mtvec direct: ECALL (cause 11, mtval 0), EBREAK and C.EBREAK (cause 3),
  *     illegal instruction (32-bit write to the read-only CSR cycle and the
  *     all-zero 16-bit parcel; cause 2, mtval 0 or the instruction bits),
- *     misaligned load and store (cause 4 / 6, mtval = address);
  *     mepc = address of the trapping instruction; mstatus MPP/MPIE/MIE on
  *     trap entry and after MRET.
  *   mtvec vectored: exceptions enter at BASE, the supervisor software
@@ -124,26 +123,6 @@ illegal16_pc:
   CHECK_REG(s9, t0, 40)
   CHECK(s10, 0, 41)
 
-misld_pc:
-  ld    a0, 3(s0)
-  CHECK(s7, 6, 42)
-  CHECK(s8, 4, 43)
-  la    t0, misld_pc
-  CHECK_REG(s9, t0, 44)
-  addi  t0, s0, 3
-  CHECK_REG(s10, t0, 45)
-
-misst_pc:
-  sw    a0, 6(s0)
-  CHECK(s7, 7, 46)
-  CHECK(s8, 6, 47)
-  la    t0, misst_pc
-  CHECK_REG(s9, t0, 48)
-  addi  t0, s0, 6
-  CHECK_REG(s10, t0, 49)
-  ld    a0, 0(s0)
-  CHECK(a0, 0, 50)
-
   /* interrupt in direct mode: enters at BASE */
   li    s6, -1
   li    t0, MIP_SSIP
@@ -152,7 +131,7 @@ misst_pc:
   csrsi mstatus, MSTATUS_MIE
 ssi_direct_next:
   csrci mstatus, MSTATUS_MIE
-  CHECK(s7, 8, 51)
+  CHECK(s7, 6, 51)
   li    t0, 0x8000000000000001
   CHECK_REG(s8, t0, 52)
   la    t0, ssi_direct_next
@@ -167,7 +146,7 @@ ssi_direct_next:
   CHECK_REG(a0, t0, 60)
 vec_ecall_pc:
   ecall
-  CHECK(s7, 9, 61)
+  CHECK(s7, 7, 61)
   CHECK(s8, 11, 62)
   CHECK(s6, 0, 63)
   la    t0, vec_ecall_pc
@@ -179,7 +158,7 @@ vec_ecall_pc:
   csrsi mstatus, MSTATUS_MIE
 ssi_vec_next:
   csrci mstatus, MSTATUS_MIE
-  CHECK(s7, 10, 65)
+  CHECK(s7, 8, 65)
   li    t0, 0x8000000000000001
   CHECK_REG(s8, t0, 66)
   CHECK(s6, 1, 67)

@@ -5,7 +5,7 @@
  * (i + 21) mod 64, a single cycle through all nodes.  The first lap warms the
  * cache; the measured part is 2048 steps (32 laps), unrolled by 8, which
  * must end on node 0; a further 7 steps must end on node 19.
- * mcycle/minstret deltas of the measured part are stored for the report.
+ * raw mcycle/minstret values of the measured part are stored for the report.
  */
 #include "elm_test.h"
 #define N_NODES 64
@@ -52,13 +52,7 @@ main:
   ld    a0, 0(a0)
   addi  t0, t0, -1
   bnez  t0, 3b
-  csrr  t1, mcycle
-  csrr  t2, minstret
-  sub   t1, t1, s4
-  sub   t2, t2, s5
-  li    t3, ELM_PERF_CYCLES_ADDR
-  sd    t1, 0(t3)
-  sd    t2, 8(t3)
+  PERF_END(s4, s5)
   CHECK_REG(a0, s0, 2)
 
   li    t0, 7

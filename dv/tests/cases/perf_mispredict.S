@@ -4,7 +4,7 @@
  * (x ^= x << 13; x ^= x >> 7; x ^= x << 17), taken about half of the time
  * with no learnable pattern, plus the loop-closing branch.  The taken count
  * and the final state are checked against an independent host model.
- * mcycle/minstret deltas are stored for the testbench's report.
+ * raw mcycle/minstret values are stored for the testbench's report.
  */
 #include "elm_test.h"
 #define N_ITER 4096
@@ -29,13 +29,7 @@ main:
 2:
   addi  a2, a2, -1
   bnez  a2, 1b
-  csrr  t1, mcycle
-  csrr  t2, minstret
-  sub   t1, t1, s4
-  sub   t2, t2, s5
-  li    t3, ELM_PERF_CYCLES_ADDR
-  sd    t1, 0(t3)
-  sd    t2, 8(t3)
+  PERF_END(s4, s5)
   CHECK(a1, 2046, 1)
   CHECK(a0, 0x3e801077b9520b3b, 2)
   li    a0, 0

@@ -5,8 +5,8 @@
  * sort it (unsigned ascending), check the order, and fold an FNV-1a style
  * hash of the sorted words into a running total.  The total is compared with
  * a constant computed by an independent host model of the same algorithm.
- * mcycle and minstret are read around the kernel and the differences stored
- * at ELM_PERF_CYCLES_ADDR / ELM_PERF_INSTRET_ADDR for the testbench's IPC
+ * mcycle and minstret are read around the kernel and the raw values stored
+ * in the performance mailbox (ELM_PERF_ADDR) for the testbench's IPC
  * report.
  */
 #include <stdint.h>
@@ -79,6 +79,6 @@ int main(void)
   }
   uint64_t c1 = ELM_CSR_READ(mcycle);
   uint64_t i1 = ELM_CSR_READ(minstret);
-  elm_perf_store(c1 - c0, i1 - i0);
+  elm_perf_store(c0, i0, c1, i1);
   return total == EXPECTED_TOTAL ? 0 : 2;
 }

@@ -3,7 +3,7 @@
  * with 8-byte loads, unrolled by 8 into 4 independent accumulators, so the
  * loop is limited by load bandwidth and line-fill throughput, not by
  * dependences.  The array holds word index i at word i; the sum is checked.
- * mcycle/minstret deltas are stored for the testbench's report.
+ * raw mcycle/minstret values are stored for the testbench's report.
  */
 #include "elm_test.h"
 #define N_WORDS 8192
@@ -38,13 +38,7 @@ main:
   add   s3, s3, a2
   addi  a0, a0, 64
   bltu  a0, a1, 1b
-  csrr  t0, mcycle
-  csrr  t1, minstret
-  sub   t0, t0, s4
-  sub   t1, t1, s5
-  li    t2, ELM_PERF_CYCLES_ADDR
-  sd    t0, 0(t2)
-  sd    t1, 8(t2)
+  PERF_END(s4, s5)
   add   s0, s0, s1
   add   s2, s2, s3
   add   s0, s0, s2

@@ -1,0 +1,15 @@
+// elm_perf_probe_bind: binds elm_perf_probe into every elm_core instance, on the registered
+// branch resolution, the commit flush and the decode-to-rename handshake. Testbench only.
+module elm_perf_probe_bind;
+  bind elm_core elm_perf_probe #(
+      .W(Cfg.DecodeWidth)
+  ) u_perf_probe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .br_update_i(br_update),
+      .flush_i    (flush),
+      .ren_valid_i(dec_valid),
+      .ren_uop_i  (dec_uop),
+      .ren_ready_i(dec_ready)
+  );
+endmodule
