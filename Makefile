@@ -2,6 +2,7 @@
 # make lint  - Verilator -Wall and slang on each configuration, Verible format check
 # make elab  - Yosys (read_slang) elaboration of each configuration with structural checks
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
+# make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
 
 BUILD     ?= build
 VERILATOR ?= verilator
@@ -58,12 +59,19 @@ elab:
 include dv/unit/common/tests.mk
 include dv/unit/biu/tests.mk
 include dv/unit/dcache/tests.mk
+include dv/unit/rename/tests.mk
+include dv/unit/frontend/tests.mk
 include dv/tests/tests.mk
 
 test:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/scripts/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
 	  --python $(PYTHON)
+
+# ---------------------------------------------------------------------------------------------
+# synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst
+# ---------------------------------------------------------------------------------------------
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -21,5 +21,8 @@ Elmwood core specification
    mmu
    biu
    commit
+   physical
    testplan
    testbench
+   testbench_units
+   testbench_units_mem

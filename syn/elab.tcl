@@ -1,7 +1,6 @@
 # Yosys elaboration check of one configuration (CONFIG = app or mgmt).
 # Reads the whole design with read_slang, elaborates it, and fails on any latch other than
 # the clock gate's, any combinational loop, any undriven or multiply driven net.
-yosys -import
 set cfg $::env(CONFIG)
 set top elm_core_$cfg
 set fh [open rtl/elm_core_$cfg.f r]
@@ -11,13 +10,26 @@ foreach line [split [read $fh] "\n"] {
   if {$line ne "" && [string index $line 0] ne "#"} { lappend files $line }
 }
 close $fh
-read_slang -D SYNTHESIS --top $top {*}$files
-hierarchy -check -top $top
-proc
-flatten
-opt_clean
+yosys read_slang -D SYNTHESIS --top $top {*}$files
+yosys hierarchy -check -top $top
+yosys proc
+yosys flatten
+yosys opt_clean
 # The integrated clock gate (elm_clk_gate) holds the only intended latch.
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u c:*clk_gate* %d
-check -assert -noinit
-tee -o build/elab/${top}_stat.txt stat
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u c:*clk_gate* %d
+# Combinational loops and multiply driven nets.
+yosys check -assert -noinit
+# Undriven nets: read_slang drives a net that nothing drives with an all-X constant; find
+# every net whose whole driver is such a constant in the elaborated netlist.
+yosys write_verilog -noattr build/elab/${top}_elab.v
+set fh [open build/elab/${top}_elab.v r]
+set undriven {}
+foreach line [split [read $fh] "\n"] {
+  if {[regexp {^\s*assign\s+(\S+)\s*=\s*[0-9]+'h?x+;} $line -> net]} { lappend undriven $net }
+}
+close $fh
+if {[llength $undriven] > 0} {
+  error "undriven nets: [join [lrange $undriven 0 19] { }]"
+}
+yosys tee -o build/elab/${top}_stat.txt stat
 puts "ELAB PASS $top"

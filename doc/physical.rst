@@ -1,0 +1,157 @@
+Physical design and timing
+==========================
+
+Flow
+----
+
+The reference flow is the OpenROAD flow on ASAP7, with the core clock at 400 MHz (2500 ps)
+at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz. The files:
+
+* ``syn/config.mk`` - the one design configuration. ``TOP`` selects a unit (``elm_decode``,
+  ``elm_rename``, ``elm_rob``, ``elm_commit``, ``elm_frontend``, ``elm_icache``, ``elm_biu``,
+  ``elm_lsu``, ``elm_issue``, ``elm_exu``, ``elm_dcache``) or the whole core
+  (``elm_core_mgmt``, ``elm_core_app``). ``CFG`` (``mgmt`` or ``app``) sets the unit's
+  ``Cfg`` parameter to ``elm_pkg::ElmCfgManagement`` or ``elm_pkg::ElmCfgApplication``
+  through the slang frontend (top-level parameter override), so no wrapper module is needed.
+  Unit file order: ``rtl/pkg/elm_isa_pkg.sv``, ``rtl/pkg/elm_pkg.sv``, ``rtl/common/*.sv``,
+  ``rtl/mmu/elm_tlb.sv`` (``elm_icache`` and ``elm_lsu``), the unit's ``*_pkg.sv``, then the
+  rest of the unit folder. A core top reads ``rtl/elm_core_<cfg>.f``.
+  ``ELM_ASAP7_MACROS`` is defined: arrays over 4,096 bits in ``elm_ram_1p`` /
+  ``elm_ram_1r1w`` become fakeram macros; every fakeram and fakeregfile LEF and Liberty of
+  the platform is listed in ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Synthesis is flat,
+  with ``SYNTH_ARGS = -noabc`` (the flow's own ABC mapping against the slow-corner Liberty
+  still runs, with a 2500 ps target) and an empty ``ADDER_MAP_FILE``; ``CORNERS = WC BC``.
+* ``syn/elm_core.sdc`` - the one SDC. ``clk_i`` is the core clock; on a core top
+  ``clk_ref_i`` is the reference clock, asynchronous to it, with the fault and safe-state
+  ports timed against it. Every other input and output has a fifth of the period (500 ps)
+  outside. ``rst_ni`` (and, on a core top, the interrupt levels) are false paths. A top
+  without ``clk_ref_i`` is a unit: one clock, the same io delays. Port sets are built with
+  Tcl list operations, as OpenSTA has no ``remove_from_collection``.
+* ``syn/syn.mk`` - make targets; ``syn/sta_synth.tcl`` - post-synthesis timing;
+  ``syn/sta_levels.py`` - path summaries and the unit table.
+
+Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
+it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
+
+How to run
+----------
+
+From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
+
+``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt``
+   Flow synthesis of one top, then timing at the slow corner, twice: on the netlist as
+   synthesized (OpenSTA, reports ``sta_wc_*``) and after OpenROAD ``repair_design``, which
+   sizes and buffers nets that synthesis leaves with multi-ns slews (reports
+   ``sta_wc_rep_*``). Both use ideal clocks and no wire load, so they measure logic depth
+   only. Recovery and removal checks are off: the reset is not buffered before placement,
+   so only data pins are timed. ``sta_wc_rep_levels.rpt`` gives cells, area, WNS, TNS, WNS
+   per path group (reg2reg, in2reg, reg2out, in2out) and the five worst paths with start,
+   end and logic levels (cells between start and end, buffers included).
+``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=4``
+   ``synth`` for every unit, ``SYN_JOBS`` at once; table in ``build/syn/units_<cfg>.rpt``.
+``make -f syn/syn.mk pnr``
+   Full flow of the Management configuration: the units are synthesized, and if their cells
+   add up to more than 40,000 (``PNR_MAX_CELLS``) each unit is laid out on its own
+   (``pnr-units``), else the whole core (``pnr-core``). ``NUM_CORES`` (default 4) is passed
+   to OpenROAD.
+``make -f syn/syn.mk pnr-unit-elm_decode``
+   Full flow of one unit; final reports in ``build/syn/<unit>/mgmt/reports/``.
+
+When the repository Makefile includes ``syn/syn.mk``, the same targets are ``make synth``
+and ``make pnr``.
+
+Results: post-synthesis timing, slow corner, 2500 ps
+----------------------------------------------------
+
+Measured with ``make -f syn/syn.mk synth-units CFG=mgmt`` and ``synth TOP=<unit>`` per
+unit (``CFG=app`` where listed). Cells and area from the Yosys statistics (macros
+included), WNS raw: netlist as synthesized; WNS rep: after ``repair_design``; r2r: worst
+register-to-register slack after repair. Slack in ps. No path misses 2500 ps in any unit
+that was run.
+
+============  ====  =======  ==========  =======  =======  =======
+Unit          Cfg   Cells    Area (um2)  WNS raw  WNS rep  r2r rep
+============  ====  =======  ==========  =======  =======  =======
+elm_decode    mgmt    2,578       382.3   1437.5   1437.5   2066.8
+elm_rename    mgmt   30,669     3,845.8    927.6    927.6   1732.4
+elm_rob       mgmt   24,686     3,244.8    683.0    683.0   1078.9
+elm_commit    mgmt   15,445     2,219.3    844.1    844.1   1559.7
+elm_frontend  mgmt  114,627    15,207.0    586.5    586.5    904.7
+elm_icache    mgmt   49,813    10,887.9   -532.3    893.5   1123.5
+elm_biu       mgmt   12,450     1,696.0   1193.1   1193.1   1793.0
+elm_lsu       mgmt   46,786     5,818.5    404.1    404.1    777.0
+elm_issue     mgmt   28,282     4,560.8    659.9    659.9   1475.9
+elm_decode    app     5,111       759.7   1302.6   1302.6   2016.3
+elm_biu       app    18,492     2,425.0   1061.0   1061.0   1697.6
+elm_commit    app    16,500     2,371.2    802.3    802.3   1520.5
+============  ====  =======  ==========  =======  =======  =======
+
+``elm_icache`` (Management) holds 48 ``fakeram7_64x28`` macros (the data RAMs); its raw
+violation (-532 ps, 1,890 end points) is an electrical one: a net of fanout 51 on an
+``INVx1`` (slew 3.4 ns) in the tag-write enable; ``repair_design`` resizes 11 cells and the
+unit then meets 2500 ps with 893 ps slack.
+
+Worst paths (after repair, Management)
+--------------------------------------
+
+``elm_lsu``: ``br_update_i`` to ``u_ldq.entries_o`` (36 levels, 404 ps slack, through the
+500 ps input delay), and ``u_ldq.snoop_line_q`` to ``u_ldq.entries_o`` (31 levels, arrival
+1704 ps, 777 ps slack): the snoop line compare of every LDQ entry (44-bit equality), the
+oldest-blocker age arbiter, the ROB-age compare of the blocker against every entry and the
+entry update are one cycle.
+
+``elm_frontend``: ``br_update_i`` to ``ic_req_o`` (20 levels, 587 ps): a branch-update
+redirect drives the I-cache request address in the same cycle; ``last_parcel_q`` to the
+gshare read register (32 levels, 905 ps).
+
+``elm_rob``: ``complete_i`` to ``tval_q`` / ``tval_idx_q`` (25 levels, 683 ps) and
+``head_idx`` to ``tval_q`` (25 levels, 1079 ps).
+
+``elm_issue``: ``rob_head_i`` to ``cancel_o`` (19 levels, 660 ps), an input-to-output path.
+
+``elm_rename``: ``dec_valid_i`` to ``dec_ready_o`` (12 levels, 928 ps), input to output.
+
+``elm_commit``: ``csr_req_i`` to ``csr_rsp_o`` (15 levels, 844 ps), input to output.
+
+Assessment
+----------
+
+Before placement every unit that was run meets 2500 ps, most register-to-register paths
+with more than 700 ps of slack. These figures carry no wire delay, no clock skew and no
+placement: the tightest paths (``elm_lsu`` snoop ordering, 1.7 ns arrival at 31 levels;
+``elm_frontend`` gshare and redirect, 1.4 to 1.6 ns) are the ones most at risk after layout,
+and grow with the Application sizes (32 LDQ entries instead of 8). Several units have
+combinational input-to-output paths (ready and cancel signals, CSR read data); at the core
+level they join the neighbouring units' logic in one cycle, so their 1500 ps budget here
+(500 ps each side) is only meaningful if the neighbours keep to it.
+
+``elm_frontend`` (Management) has 114,627 cells, of which about 10,500 flops are the BTB: it
+is kept in flops. ``elm_exu`` (Management) synthesized to 92,659 cells from the sources of
+that time; its sources changed during the run and the new synthesis and its timing were
+stopped unfinished, so no timing figure exists for it.
+
+Layout
+------
+
+``make -f syn/syn.mk pnr-unit-elm_decode NUM_CORES=1`` (Management): the first attempt
+stopped at pin placement (1,332 port bits do not fit the die perimeter at 40 %
+utilization), so ``elm_decode`` is laid out at 25 %. The second attempt ran floorplan,
+placement and clock tree synthesis: worst setup slack 1287 ps after detailed placement and
+1385 ps after clock tree synthesis (``4_cts_final.rpt``, estimated parasitics), TNS 0. It
+was stopped during global routing for time; there are no routed figures. Unit tops with
+wide interfaces are pin-limited in general.
+
+Not run
+-------
+
+* ``make pnr`` of the whole Management configuration: its units add up to well over
+  40,000 cells (``elm_frontend`` and ``elm_icache`` alone exceed it), so it runs unit by
+  unit; at about 30,000 cells an hour this takes many hours and was not run. No
+  post-layout figures exist.
+* Post-synthesis timing of ``elm_exu`` and ``elm_dcache`` (Management; both synthesis runs
+  were stopped unfinished) and of the Application units other than those in the table
+  (``elm_rob`` was stopped in synthesis; ``elm_rename``, ``elm_issue``, ``elm_frontend``,
+  ``elm_icache``, ``elm_lsu``, ``elm_exu``, ``elm_dcache`` were not started).
+* Routing of ``elm_decode`` and every other unit layout.
+* Synthesis of ``elm_core_mgmt`` and ``elm_core_app`` as a whole.
+* Hold timing (fast corner) and any multi-corner analysis: only the slow corner was timed.

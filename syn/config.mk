@@ -1,0 +1,93 @@
+# OpenROAD flow design configuration of the Elmwood core, ASAP7, for one top: a unit
+# (TOP = elm_decode, elm_rename, elm_rob, elm_commit, elm_frontend, elm_icache, elm_biu,
+# elm_lsu, elm_issue, elm_exu, elm_dcache) or the whole core (TOP = elm_core_mgmt or
+# elm_core_app). CFG = mgmt or app selects the configuration of a unit top (its Cfg parameter
+# is set to elm_pkg::ElmCfgManagement or elm_pkg::ElmCfgApplication through the slang
+# frontend); a core top carries its configuration in its name.
+# Used through syn/syn.mk, which passes TOP, CFG, WORK_HOME and NUM_CORES; all paths below
+# are derived from the location of this file, so it can be used from any working directory.
+
+ELM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+TOP ?= elm_core_mgmt
+CFG ?= mgmt
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(TOP)
+export DESIGN_NICKNAME  = $(TOP)
+export FLOW_VARIANT     = $(CFG)
+
+# ---------------------------------------------------------------------------------------------
+# Sources
+# ---------------------------------------------------------------------------------------------
+ELM_CORE_TOPS := elm_core_mgmt elm_core_app
+ELM_PKG_FILES := $(ELM_ROOT)/rtl/pkg/elm_isa_pkg.sv $(ELM_ROOT)/rtl/pkg/elm_pkg.sv
+ELM_COMMON    := $(sort $(wildcard $(ELM_ROOT)/rtl/common/*.sv))
+# Units that translate addresses hold a TLB from the MMU folder.
+ELM_TLB_UNITS := elm_icache elm_lsu
+
+ifneq ($(filter $(TOP),$(ELM_CORE_TOPS)),)
+  # Whole core: the configuration's file list, in its compile order.
+  ELM_FLIST     := $(ELM_ROOT)/rtl/$(TOP).f
+  export VERILOG_FILES = $(addprefix $(ELM_ROOT)/,\
+    $(shell grep -v '^\s*\#' $(ELM_FLIST) | grep -v '^\s*$$'))
+else
+  ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(patsubst elm_%,%,$(TOP))
+  ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
+  ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))
+  ELM_UNIT_MMU  := $(if $(filter $(TOP),$(ELM_TLB_UNITS)),$(ELM_ROOT)/rtl/mmu/elm_tlb.sv)
+  export VERILOG_FILES = $(ELM_PKG_FILES) $(ELM_COMMON) $(ELM_UNIT_MMU) \
+    $(ELM_UNIT_PKGS) $(ELM_UNIT_SV)
+  ifeq ($(CFG),mgmt)
+    export VERILOG_TOP_PARAMS = Cfg elm_pkg::ElmCfgManagement
+  else ifeq ($(CFG),app)
+    export VERILOG_TOP_PARAMS = Cfg elm_pkg::ElmCfgApplication
+  else
+    $(error CFG must be mgmt or app)
+  endif
+endif
+
+# RAMs over 4,096 bits become fakeram macros (elm_ram_1p, elm_ram_1r1w).
+export VERILOG_DEFINES = -D ELM_ASAP7_MACROS
+
+# ---------------------------------------------------------------------------------------------
+# Synthesis
+# ---------------------------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 0
+# Adders are mapped by the generic carry-lookahead map of the flow, not the platform's.
+export ADDER_MAP_FILE     =
+
+# ---------------------------------------------------------------------------------------------
+# Constraints and corners
+# ---------------------------------------------------------------------------------------------
+# One SDC for every top: it finds clk_ref_i on a core top and times a unit on clk_i alone.
+export SDC_FILE               = $(ELM_ROOT)/syn/elm_core.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# Macro views: every fakeram and fakeregfile shape of the platform, so that whichever shape
+# the RAM wrappers pick has its abstract and timing model.
+ELM_PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+ELM_MACROS := $(sort $(basename $(notdir \
+  $(wildcard $(ELM_PLATFORM_DIR)/lef/fakeram*.lef) \
+  $(wildcard $(ELM_PLATFORM_DIR)/lef/fakeregfile*.lef))))
+export ADDITIONAL_LEFS = $(foreach m,$(ELM_MACROS),$(ELM_PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ELM_MACROS),$(ELM_PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Slow corner (0.63 V, 100 C) for synthesis and sign-off; the fast corner for hold.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---------------------------------------------------------------------------------------------
+# Floorplan and placement (used by the layout of a unit or of the Management core)
+# ---------------------------------------------------------------------------------------------
+# Units with wide interfaces are pin-limited at 40 %: the die perimeter must hold every port
+# (two tracks apart on M4/M5), so they get a lower utilization.
+ELM_UTIL_elm_decode := 25
+export CORE_UTILIZATION  ?= $(or $(ELM_UTIL_$(TOP)),40)
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 2 2
+export TNS_END_PERCENT   ?= 100

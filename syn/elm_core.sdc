@@ -1,0 +1,88 @@
+# Timing constraints of the Elmwood core and of each of its units, ASAP7 (units: ps).
+# clk_i: core clock 400 MHz. clk_ref_i (core tops only): safety reference clock 100 MHz.
+# The two clocks are asynchronous: every crossing goes through the elm_sync* cells, so the
+# paths between them are not timed (the synchronizer's first flop resolves metastability).
+# A top without clk_ref_i is a unit: one clock on clk_i, every other input and every output
+# with a fifth of the period outside the unit.
+# Written for OpenSTA (OpenROAD): port sets are built with Tcl list operations, as OpenSTA
+# has no remove_from_collection.
+
+# The flow reads the synthesis clock period from the first "set clk_period" line.
+set clk_period 2500
+set ref_period 10000
+set io_fraction 0.2
+
+set core_io_delay [expr {$clk_period * $io_fraction}]
+set ref_io_delay [expr {$ref_period * $io_fraction}]
+
+# Ports of the current design matching the patterns; none is not an error (unit tops).
+proc elm_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+# Elements of list all that are not in list drop (port objects compare by name).
+proc elm_ports_except {all drop} {
+  set drop_names {}
+  foreach port $drop {
+    lappend drop_names [get_full_name $port]
+  }
+  set kept {}
+  foreach port $all {
+    if {[lsearch -exact $drop_names [get_full_name $port]] < 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
+create_clock -name clk_core -period $clk_period [get_ports clk_i]
+
+# Ports timed against the reference clock (core tops only).
+set ref_inputs [elm_ports {fault_*_ack_i safe_state_gnt_i}]
+set ref_outputs [elm_ports {fault_*_o safe_state_req_o}]
+set ref_clock_ports [elm_ports {clk_ref_i}]
+set has_ref_clock [expr {[llength $ref_clock_ports] > 0}]
+
+if {$has_ref_clock} {
+  create_clock -name clk_ref -period $ref_period [get_ports clk_ref_i]
+  set_clock_groups -asynchronous -group {clk_core} -group {clk_ref}
+}
+
+# Core-domain inputs and outputs (AXI, snoop, time, IDs on a core top; every data port of a
+# unit): a fifth of the period outside.
+set reset_ports [elm_ports {rst_ni}]
+set core_inputs [elm_ports_except [all_inputs] \
+    [concat [get_ports clk_i] $ref_clock_ports $reset_ports $ref_inputs]]
+set core_outputs [elm_ports_except [all_outputs] $ref_outputs]
+if {[llength $core_inputs] > 0} {
+  set_input_delay $core_io_delay -clock clk_core $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay $core_io_delay -clock clk_core $core_outputs
+}
+
+if {$has_ref_clock} {
+  # Reference-domain ports (fault interface, safe state).
+  if {[llength $ref_inputs] > 0} {
+    set_input_delay $ref_io_delay -clock clk_ref $ref_inputs
+  }
+  if {[llength $ref_outputs] > 0} {
+    set_output_delay $ref_io_delay -clock clk_ref $ref_outputs
+  }
+}
+
+# The asynchronous reset is synchronized inside the core (elm_rst_sync) and is not buffered
+# before placement: its paths are false paths. The interrupt levels of a core top go through
+# elm_sync.
+set async_inputs [concat $reset_ports [elm_ports {irq_*_i}]]
+if {$has_ref_clock && [llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+} elseif {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
