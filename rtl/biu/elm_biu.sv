@@ -3,9 +3,9 @@
 // Request: valid/ready per client; a request is granted in the cycle it is presented when an
 // AXI ID is free and its address channel has room (ready depends on valid). Bounded priority:
 // D-cache refill, I-cache, device, write-back; a client waiting AgeMax cycles is urgent and
-// goes first, urgent clients in round-robin order. Every granted transaction holds its own AXI ID from the free pool until its last
-// R beat or its B response; the ID table (flops) keeps client, tag, operation, beat index,
-// address and a reserved response-timer field.
+// goes first, urgent clients in round-robin order. Every granted transaction holds its own
+// AXI ID from the free pool until its last R beat or its B response; the ID table (flops)
+// keeps client, tag, operation, beat index, address and a reserved response-timer field.
 // AXI: AR and AW leave from two-entry skid registers one cycle after the grant; W beats leave
 // from a write-data FIFO in AW order (line writes: 4 beats, row 0 first, WSTRB all ones).
 // Line reads: ARLEN 3, ARSIZE 4, WRAP at the critical row; words: one beat, exact size.
