@@ -104,6 +104,12 @@ Kill and flush
 mask has bit ``ckpt`` on a mispredict and clears that bit otherwise, including the outgoing
 uops of ``mem_issue_o`` and ``std_issue_o``. ``flush_i`` drops everything.
 
+The divider keeps the mask of the divide in flight. A correct resolution in the start cycle
+clears its bit in the mask taken from E1 too (the checkpoint may be reused by a younger
+branch). An idle divider ignores the kill: the mask it holds belongs to an older divide, and
+the starting uop has already passed the E1 kill, so a mispredict or flush in the start cycle
+never drops a new divide.
+
 Register-file errors
 --------------------
 
@@ -120,7 +126,8 @@ Assertions
 JAL predicted taken to pc + imm and without checkpoint; at most one result for the write-back
 register of the multiply/divide port; divide started only on a free divider; branch and CSR
 uops only on port 0; no two writes to one register in a cycle; divider handshake (start while
-idle, grant only with request, request and payload held until the grant).
+idle, a start always taken, grant only with request, request and payload held until the
+grant).
 
 Not yet built
 -------------

@@ -80,8 +80,15 @@ module elm_div
   logic [CntW-1:0] steps_q;
   logic [63:0]  res_q;
 
-  logic kill;
-  assign kill = flush_i || (br_update_i.valid && br_update_i.mispredict && brm_q[br_update_i.ckpt]);
+  // The kill applies to the divide in flight only: an idle divider holds the mask of an older
+  // divide, and a starting uop has already been filtered by the E1 kill in elm_exu.
+  logic         kill;
+  elm_br_mask_t br_clear_mask;
+
+  assign kill = (state_q != DivIdle) && (flush_i || (br_update_i.valid &&
+      br_update_i.mispredict && brm_q[br_update_i.ckpt]));
+  assign br_clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
+      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
 
   logic unused_br_fields;
   assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
@@ -230,10 +237,12 @@ module elm_div
       granted_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      // A branch resolved correctly in the start cycle clears its bit in the incoming mask
+      // too: the checkpoint may be reused by a younger branch.
       if ((state_q == DivIdle) && start_i) begin
-        brm_q <= br_mask_i;
-      end else if (br_update_i.valid && !br_update_i.mispredict) begin
-        brm_q[br_update_i.ckpt] <= 1'b0;
+        brm_q <= br_mask_i & ~br_clear_mask;
+      end else begin
+        brm_q <= brm_q & ~br_clear_mask;
       end
       gnt_q     <= kill ? 2'b00 : {gnt_q[0], gnt_i};
       granted_q <= (state_d == DivDone) && (granted_q || gnt_i);
@@ -290,13 +299,16 @@ module elm_div
   assign res_pdst_o    = pdst_q;
   assign res_wen_o     = wen_q;
   assign res_rob_idx_o = rob_q;
-  assign res_br_mask_o = brm_q & ~((br_update_i.valid && !br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0);
+  assign res_br_mask_o = brm_q & ~br_clear_mask;
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == DivIdle)
   else $error("elm_div: start while busy");
+  // A start always enters Abs: kills of the idle cycle apply to no divide.
+  a_start_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> state_q == DivAbs)
+  else $error("elm_div: start dropped");
   a_gnt_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o)
   else $error("elm_div: grant without request");

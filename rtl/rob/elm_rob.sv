@@ -175,8 +175,11 @@ module elm_rob
   for (genvar p = 0; p < NumComplete; p++) begin : gen_cpl
     elm_rob_idx_t idx;
     assign idx = complete_i[p].rob_idx;
+    // An allocated entry is at distance 0 .. count-1 from the head; a distance compare (not
+    // an age compare with the tail) also accepts the head of a full ROB, whose index equals
+    // the tail's but for the wrap bit.
     assign cpl_accept[p] = complete_i[p].valid && !flush_i.valid &&
-        !elm_rob_older(idx, head_q) && elm_rob_older(idx, tail_q) &&
+        (rob_dist(head_q, idx) < count) &&
         !(mispredict && elm_rob_older(br_update_i.rob_idx, idx));
   end
 
