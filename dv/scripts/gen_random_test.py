@@ -9,7 +9,11 @@ the seed.  The program (assembly, linked with dv/sw/crt0.S) mixes:
   window (aliasing, store-to-load forwarding pairs), M-extension multiply and
   divide with corner operands (zero divisor, most-negative / -1), CSR accesses
   to mscratch, and traps: illegal instruction (32-bit and 16-bit), ECALL,
-  EBREAK, C.EBREAK, misaligned loads and stores.
+  EBREAK, C.EBREAK.
+Misaligned loads and stores are not generated: the core performs them in
+hardware (the specification's choice) while the reference, Spike, traps on
+them, so no commit log could match. The self-checking test isa_misaligned
+covers them without Spike.
 The trap handler (elm_trap_vector) skips the trapping instruction (2 or 4
 bytes from the parcel at mepc) and counts traps; the test fails unless the
 count equals the number of trapping instructions generated.  Traps are placed
@@ -244,7 +248,7 @@ class Gen:
 
     def trap(self):
         r = self.rnd
-        kind = r.randrange(7)
+        kind = r.randrange(5)
         if kind == 0:
             self.emit("csrrw x0, cycle, x0  # illegal: write to a read-only CSR")
         elif kind == 1:
@@ -253,14 +257,8 @@ class Gen:
             self.emit("ecall")
         elif kind == 3:
             self.emit(".4byte 0x00100073  # ebreak")
-        elif kind == 4:
-            self.emit("c.ebreak")
-        elif kind == 5:
-            op, size = r.choice(LOADS[2:])
-            self.emit(f"{op} {self.reg()}, {r.randrange(1, WINDOW - size, 2) | 1}(sp)")
         else:
-            op, size = r.choice(STORES[1:])
-            self.emit(f"{op} {self.reg()}, {r.randrange(1, WINDOW - size, 2) | 1}(sp)")
+            self.emit("c.ebreak")
         self.traps += 1
 
     def body(self, count):
