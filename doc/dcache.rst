@@ -141,7 +141,11 @@ Bus interface
 
 * Refill: each MSHR sends one ``BiuRdLine`` (``addr`` = critical row, ``tag`` = MSHR index),
   round robin, once its line is not in the write-back buffer (refill-after-write-back hazard:
-  the read waits for the write response). The request is held until ready.
+  the read waits for the write response) and no snoop data is owed for it (refill-after-snoop
+  hazard: the L2 never orders a read of this core behind this core's CD for the line, so the
+  read would return the old copy). Snoop data is owed from the probe of a dirty line by a
+  cleaning op (the controller's V0-V2 read of the line) through the CR until the last CD beat
+  is taken. The request is held until ready.
 * Write-back: each entry is sent once as ``BiuWrLine`` (line address, whole line in ``wdata``,
   ``tag`` = entry); an entry is freed by its write response.
 
@@ -186,7 +190,8 @@ Assertions
 ----------
 
 MSHR: no two valid entries with the same line; beats only for sent entries, once per row,
-``last`` on the fourth; refill request held until ready with a stable payload; fill select
+``last`` on the fourth; refill request held until ready with a stable payload; no refill
+request for a line whose snoop data is owed; fill select
 one-hot. Write-back buffer: no allocation when full; responses only for sent entries; drop only
 of unsent entries; request held until ready; a line held once. Merge buffer: store held until
 ready; one entry per row; results only for entries in the pipeline. Snoop: CR count equals AC
@@ -206,7 +211,9 @@ and a byte-level reference image, checking every hit and every refill-served loa
 configurations; a streaming phase with a 30-cycle memory, a BIU that is always ready and at
 most as many outstanding loads as the load queue has entries measured 13.8 bytes per cycle in
 the Application configuration. Snoops, ECC and parity errors, bus errors and the
-I-cache port were not exercised by that test.
+I-cache port were not exercised by that test. The committed unit testbench
+(``dv/unit/dcache``, run with ``run-dcache-unit``: Application on two seeds and Management,
+with snoops, bus errors and write-backs) passes on all three.
 
 Not yet built and known limits
 ------------------------------

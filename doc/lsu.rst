@@ -143,10 +143,12 @@ Stores and the store buffer
 ---------------------------
 
 Store data from ``std_issue_i`` is written into its entry (checked against the ROB index).
+A store of x0 (source type ``RtNone``) gets no store-data issue from the issue unit: its entry
+is allocated with the data (zero) already valid.
 A store completes through the unit's completion port ``complete_o[NumAddrPipes]`` when address
 and data are in, or at once with its address fault (``ExcStoreMisaligned``, ``ExcStorePage``,
 ``ExcStoreAccess``, tval = address); one store completion per cycle, oldest first. The same
-port carries the refetch reports of loads; when both request, the priority alternates.
+port carries the refetch reports of loads; a pending report goes first (see Memory ordering).
 
 The store buffer drains one store per cycle from the head: ``dc_st_req_o`` carries the row
 address, the data placed in the row and the byte enables, held until ``dc_st_ready_i``.
@@ -160,8 +162,12 @@ Store to load: a store address written in M2 is checked in M3 against every exec
 store (the store lies in ``[head, load stq_idx)``) and overlaps it in the same row. Every such
 load is marked; a marked load that completes sends its completion with ``refetch = 1``, and a
 load already complete is reported through the unit's port. The ROB refetches from the load
-at its head. Loads in M1 in the store's M2 cycle see the store through the bypass, so no
-window is left between the two checks.
+at its head. So that a marked load never retires together with the store that marks it, the
+store's completion reaches the ROB no earlier than the report: a store is not picked for
+completion in the cycle of its own check (its marks are written at the end of that cycle), nor
+while any refetch report is pending (the report takes the unit's port first). Loads in M1 in
+the store's M2 cycle see the store through the bypass, so no window is left between the two
+checks.
 
 Load to load (snoop): ``snoop_inv_valid_i`` is registered; in the next cycle the oldest load
 that has not taken its data and is to the invalidated line or of unknown address is found,

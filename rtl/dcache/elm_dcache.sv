@@ -210,6 +210,8 @@ module elm_dcache
   logic                                  sn_dirty;
   logic                                  sn_data;
   logic [DataW-1:0]                      sn_line_data;
+  logic                                  sn_cd_owed;
+  logic                                  c_snp_rd;
   // Repair request from the load pipes
   logic                                  rep_busy;
   logic                                  rep_valid;
@@ -502,7 +504,9 @@ module elm_dcache
       .req_o       (refill_req_o),
       .req_ready_i (refill_req_ready_i),
       .rsp_i       (refill_rsp_i),
-      .refill_o    (refill_o)
+      .refill_o    (refill_o),
+      .snp_hold_i  (sn_cd_owed || c_snp_rd),
+      .snp_line_i  (sn_line)
   );
 
   elm_dcache_wbbuf #(
@@ -581,6 +585,7 @@ module elm_dcache
       .res_dirty_i   (sn_dirty),
       .res_data_i    (sn_data),
       .data_i        (sn_line_data),
+      .cd_owed_o     (sn_cd_owed),
       .ic_inv_valid_o(ic_inv_valid_o),
       .ic_inv_line_o (ic_inv_line_o),
       .ic_inv_ready_i(ic_inv_ready_i)
@@ -659,6 +664,7 @@ module elm_dcache
       .snp_dirty_o    (sn_dirty),
       .snp_data_o     (sn_data),
       .snp_line_data_o(sn_line_data),
+      .snp_rd_o       (c_snp_rd),
       .rep_valid_i    (rep_valid && !rep_busy),
       .rep_scrub_i    (rep_scrub),
       .rep_set_i      (rep_set),

@@ -111,6 +111,7 @@ module elm_dcache_ctrl
     output logic                                   snp_dirty_o,      // was dirty
     output logic                                   snp_data_o,       // line follows
     output logic            [DataW-1:0]            snp_line_data_o,  // the line
+    output logic                                   snp_rd_o,         // reading it for CD
     // Repair requests from the load pipes
     input  logic                                   rep_valid_i,      // new request
     input  logic                                   rep_scrub_i,      // scrub (else inval.)
@@ -408,6 +409,10 @@ module elm_dcache_ctrl
       snp_data_o  = 1'b1;
     end
   end
+
+  // The snooped line is read (V0-V2) after its tag was updated in the probe cycle: its CD is
+  // owed from here on, so no refill of the line may be sent (the MSHRs hold it back).
+  assign snp_rd_o = (state_q != CIdle) && rd_snoop_q;
 
   // ------------------------------------------------------------------------------------------
   // Tag writes: snoop probe, repair invalidate, fill write, RMW write (only one per cycle)

@@ -4,10 +4,10 @@
 // requests, so a store and a load never allocate the same line in one cycle; the top merges
 // a second load pipe into the first one's entry for the same line.
 // Each entry sends one BiuRdLine (addr = critical row, tag = entry) once the line is not in
-// the write-back buffer (refill-after-write-back hazard), receives four beats into its line
-// buffer and broadcasts each beat on refill_o in the cycle after it arrives. With all beats
-// in, it requests the fill; the controller frees it at the fill write (or at once on a bus
-// error, without a fill).
+// the write-back buffer (refill-after-write-back hazard) and no snoop data (CD) is owed for
+// it (refill-after-snoop hazard), receives four beats into its line buffer and broadcasts
+// each beat on refill_o in the cycle after it arrives. With all beats in, it requests the
+// fill; the controller frees it at the fill write (or at once on a bus error, without a fill).
 // Lookup ports (combinational CAM on the line address): load pipes (M2) also get whether
 // the beat of their bank is in (then served from the line buffer) and the bus error flag.
 // Latency: lookups and grants combinational; allocation and beats update at the next edge.
@@ -60,7 +60,10 @@ module elm_dcache_mshr
     input  logic                                   req_ready_i,    // request taken
     input  elm_biu_rsp_t                           rsp_i,          // refill beats
     // Beat broadcast to the LSU
-    output elm_dc_refill_t                         refill_o        // beat of the last cycle
+    output elm_dc_refill_t                         refill_o,       // beat of the last cycle
+    // Snoop data still owed for a line (its refill waits until the last CD beat)
+    input  logic                                   snp_hold_i,     // CD of the line owed
+    input  logic            [LineW-1:0]            snp_line_i      // snooped line
 );
 
   if ((N < 1) || (N > MaxMshrs)) begin : gen_chk_n
@@ -159,7 +162,10 @@ module elm_dcache_mshr
       for (int unsigned k = 0; k < WbN; k++) begin
         wb_hit = wb_hit | (wb_valid_i[k] && (wb_line_i[k] == line_q[e]));
       end
-      req_elig[e] = valid_q[e] && !sent_q[e] && !wb_hit;
+      // Snoop-data hazard: the L2 does not order this read behind the snoop data (CD) still
+      // owed for the line, so the read would return the old copy; it waits for the last beat.
+      req_elig[e] = valid_q[e] && !sent_q[e] && !wb_hit &&
+                    !(snp_hold_i && (snp_line_i == line_q[e]));
     end
   end
 
@@ -352,6 +358,11 @@ module elm_dcache_mshr
       req_o
   ))
   else $error("elm_dcache_mshr: refill request dropped or changed before ready");
+  // No refill request for a line whose snoop data is still owed
+  a_req_snoop_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_valid_o && snp_hold_i) |-> (line_q[req_id] != snp_line_i))
+  else $error("elm_dcache_mshr: refill requested while the line's snoop data is owed");
   a_free_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_i |-> valid_q[free_id_i])
   else $error("elm_dcache_mshr: free of an empty entry");

@@ -6,7 +6,7 @@
 // write-back slot picks that reserve issue slots through mem_block_o (elm_lsu_replay);
 // device accesses at the ROB head (elm_lsu_device); store-buffer drain into the D-cache.
 // Completion ports: one per address pipe (loads in M3) and the last one for the unit's own
-// completions (stores, refetch reports), oldest-first picks alternating between the queues.
+// completions (stores, refetch reports), oldest first; a pending report goes before stores.
 // mem_block_o[p] in cycle t: the issue unit selects nothing for pipe p in t+1, so no
 // mem_issue_i[p] arrives in t+3 (that slot carries a replay or a refill write-back).
 // Loads wake their consumers in M0 (ld_wakeup_o) and cancel in M2 (ld_cancel_o) when they
@@ -207,6 +207,8 @@ module elm_lsu
       .cmpl_o        (st_cmpl),
       .cmpl_br_mask_o(st_cmpl_br_mask),
       .cmpl_take_i   (st_cmpl_take),
+      .st_chk_i      (st_chk),
+      .rpt_pend_i    (rpt_valid),
       .retire_i      (retire_i),
       .br_i          (br),
       .flush_i       (flush)
@@ -316,15 +318,15 @@ module elm_lsu
 
   // ---------------------------------------------------------------------------------------------
   // Completion port of the unit: store completions and refetch reports, oldest first within
-  // each queue, alternating priority between the queues when both request.
+  // each queue. A pending report goes first: the store queue holds its completions back while
+  // one is pending, so that a marked load's report reaches the ROB no later than the store.
   // ---------------------------------------------------------------------------------------------
-  logic prio_st_q;
   logic take_st;
   elm_complete_t own_cmpl_q;
   logic own_valid_q;
   elm_br_mask_t own_mask_q;
 
-  assign take_st = st_cmpl_valid && (!rpt_valid || prio_st_q);
+  assign take_st = st_cmpl_valid && !rpt_valid;
   assign st_cmpl_take = take_st && !flush &&
       !lsu_killed(st_cmpl_br_mask, br);
   assign rpt_take = rpt_valid && !take_st && !flush &&
@@ -332,12 +334,8 @@ module elm_lsu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prio_st_q <= 1'b0;
       own_valid_q <= 1'b0;
     end else begin
-      if (st_cmpl_valid && rpt_valid) begin
-        prio_st_q <= !prio_st_q;
-      end
       own_valid_q <= st_cmpl_take || rpt_take;
     end
   end

@@ -431,7 +431,8 @@ module elm_lsu_pipe
       chk_valid_q <= 1'b0;
     end else begin
       wb_valid_q <= m2_live && wb_now && (m2_q.rd_type != RtNone);
-      cmpl_valid_q <= m2_live && cmpl_now;
+      // A store completes through the store queue (the unit's port), never from the pipe.
+      cmpl_valid_q <= m2_live && !is_st && cmpl_now;
       chk_valid_q <= sq_upd_o.valid && !sq_upd_o.tlb_miss && !fault && !tlb_rsp_i.pma.device;
     end
   end

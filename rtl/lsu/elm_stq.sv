@@ -3,8 +3,9 @@
 // store buffer. Entries are allocated at dispatch in program order; the address pipes write
 // the translated address in M2 and store data arrives from std_issue_i; a store completes
 // (one per cycle, oldest first, through the unit's completion port) when both are in, or at
-// once with its address fault. retire_i commits at most one store per cycle. The store
-// buffer drains one store per cycle from the head into the D-cache merge buffer
+// once with its address fault; it is not picked in the cycle of its own ordering check nor
+// while the load queue has a refetch report pending. retire_i commits at most one store per
+// cycle. The store buffer drains one store per cycle from the head into the D-cache merge buffer
 // (dc_st_valid_o/dc_st_ready_i), data positioned in its 16-byte row with byte enables; a
 // device store, already performed at the ROB head, leaves without a D-cache request.
 // A mispredict moves the tail back to the oldest killed store; a flush moves it to the commit
@@ -56,6 +57,9 @@ module elm_stq
     output elm_complete_t                          cmpl_o,
     output elm_br_mask_t                           cmpl_br_mask_o,
     input  logic                                   cmpl_take_i,
+    // Store-to-load ordering: checks in M3 and unreported refetch marks of the load queue
+    input  lsu_st_chk_t    [NP-1:0]                st_chk_i,
+    input  logic                                   rpt_pend_i,
     // Commit, branch resolution and flush (valid)
     input  elm_retire_t    [Cfg.CommitWidth-1:0]   retire_i,
     input  lsu_br_t                                br_i,
@@ -218,10 +222,27 @@ module elm_stq
   logic [N-1:0][RobIdxW:0] rob_age;
   lsu_sq_entry_t cmpl_ent;
 
+  // Ordering hazard: a store must not reach the ROB before the refetch of a younger load
+  // that its address check marks, or both could retire together. The check runs in the M3
+  // cycle after the address is written and its marks are visible one cycle later; a marked
+  // load that has already completed is then reported through the unit's port. So a store is
+  // not picked in its M3 cycle, nor while any refetch report is pending (the report takes the
+  // port first and reaches the ROB no later than the store).
+  logic [N-1:0] chk_now;
+
+  always_comb begin
+    chk_now = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (st_chk_i[p].valid) begin
+        chk_now[st_chk_i[p].idx[IdxW-1:0]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       cmpl_req[i] = valid[i] && !committed[i] && !kill[i] && !ent_q[i].completed &&
-          ent_q[i].addr_valid &&
+          ent_q[i].addr_valid && !chk_now[i] && !rpt_pend_i &&
           (ent_q[i].exc_valid || (ent_q[i].device ? ent_q[i].dev_done : ent_q[i].data_valid));
       rob_age[i] = ent_q[i].rob_idx;
     end
@@ -244,7 +265,7 @@ module elm_stq
   // Entry fields that the drain and completion outputs do not use.
   logic unused_fields;
 
-  assign unused_fields = ^{head_ent, cmpl_ent};
+  assign unused_fields = ^{head_ent, cmpl_ent, st_chk_i};
 
   always_comb begin
     cmpl_o = '0;
@@ -302,6 +323,9 @@ module elm_stq
           ent_d[i].rob_idx = dis_uop_i[k].rob_idx;
           ent_d[i].br_mask = lsu_mask_clear(dis_uop_i[k].br_mask, br_i);
           ent_d[i].size = dis_uop_i[k].mem_size;
+          // A store of x0 (source type RtNone) gets no store-data issue: its data, zero, is
+          // known at dispatch.
+          ent_d[i].data_valid = (dis_uop_i[k].rs2_type == RtNone);
         end
       end
     end
