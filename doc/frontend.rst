@@ -38,8 +38,10 @@ gshare                         4096 counters, 512 rows x 16 b,  1024 counters, 1
                                two copies (``elm_ram_1r1w``)    two copies (``elm_ram_1r1w``)
 BTB                            512 entries, 4 ways x 128 sets   128 entries, 4 ways x 32 sets
 BTB entry (RAM per way)        tag 29 b, end parcel 3 b, class  tag 31 b, end parcel, class,
-                               3 b, target 39 b; key copy       target; key copy 34 b
-                               32 b; valid bits in flops
+                               3 b, target 39 b (128 x 74 b     target (32 x 76 b per way)
+                               per way)
+BTB key copy (one RAM)         128 x 128 b (4 ways x 32 b)      32 x 136 b (4 ways x 34 b)
+BTB valid bits                 512 flops                        128 flops
 Return stack                   16 x 40 b flops                  8 x 40 b flops
 Checkpoint state               8 x ``elm_fe_state_t``           4 x ``elm_fe_state_t``
 Resume buffer                  4 entries (one packet each)      2 entries
@@ -48,7 +50,13 @@ Request bookkeeping FIFO       8 entries                        4 entries
 ============================== ================================ ================================
 
 The BTB replacement is round robin per set (invalid ways first). Arrays over 4,096 bits map to
-macros through ``elm_ram_1r1w``; smaller ones stay flops in the same wrapper.
+macros through ``elm_ram_1r1w``; smaller ones stay flops in the same wrapper. The BTB takes the
+macro-or-flop decision on its whole entry array (all ways together): when that exceeds 4,096
+bits every way's entry RAM is a macro even when one way alone is smaller (Management: 4 x 2,432
+bits). The key copy is one RAM with the keys of all ways of a set in one row (App 16,384 bits,
+Management 4,352 bits: both macros), so training writes the whole row. The fetch queue, the
+resume buffer, the return stack and the checkpoint copies are queues and register files and
+stay flops; the gshare copies are ``elm_ram_1r1w`` (Management: 2 x 2,048 bits, flops).
 
 Pipeline
 --------
@@ -71,7 +79,9 @@ F1
   becomes a resume-buffer bubble (an entry is allocated when the winner is a conditional branch
   whose last parcel is parcel 7, so its fall-through starts that packet, and an entry is free),
   or is discarded. The request bookkeeping (address, lookup history, prediction, gshare
-  directions, resume-buffer index) is pushed into a FIFO in request order.
+  directions, BTB conditional-branch mask, resume-buffer index) is pushed into a FIFO in
+  request order. The speculative history shifts in the packet's BTB-known conditional
+  branches up to the taken instruction (see Global history).
 F2
   The I-cache response (in order) pops the bookkeeping FIFO into the F3 register. A response in
   a cycle with ``ic_flush_o`` high belongs to a flushed request and is ignored.
@@ -84,10 +94,14 @@ F3
   pc + immediate (one adder per parcel), the return-stack top, or the BTB target. When this
   differs from the F1 prediction (missing, other parcel, other target, or a prediction of an
   instruction that is not there) F3 registers a redirect and a BTB training write; the next
-  cycle F0 fetches the corrected address with ``ic_flush_o``. The packet, cut after the taken
-  instruction, goes into the fetch queue with the front-end state at packet entry; the global
-  history shifts in one bit per conditional branch of the packet (1 for a taken one); the first
-  call pushes its return address, the first return pops. Every parcel is RVC-expanded here in
+  cycle F0 fetches the corrected address with ``ic_flush_o``. A conditional branch in the
+  packet that F1 did not count in the history (no BTB entry) also gives a redirect (to the same
+  next address) with the repaired history, and a BTB training write of that branch (class
+  conditional branch, its direct target), so that F1 counts it from then on. The packet, cut
+  after the taken instruction, goes into the fetch queue with the front-end state at packet
+  entry; on an F3 correction the history becomes the packet's lookup history shifted by one
+  bit per conditional branch of the packet up to the taken instruction (1 for a taken one);
+  the first call pushes its return address, the first return pops. Every parcel is RVC-expanded here in
   parallel, so D0 only selects. A bubble packet is scanned the same way without predictions and
   its result written into its resume-buffer entry instead.
 D0
@@ -109,18 +123,30 @@ second packet and processed in that packet's F3. Training uses the same rule (ad
 Global history and checkpoint state
 -----------------------------------
 
-The speculative history register is updated in F3. The lookup of a packet uses the value of
-the register at its F0 (older packets still in F1 to F3 are not in it), and that value travels
-with the packet. ``fe_state.ghist`` of every instruction is its packet's lookup history, so the
-training index at resolution is exactly the lookup index. ``fe_state.ras_ptr`` and
+The speculative history register is updated in F1: each predicted packet shifts in one bit per
+conditional branch the BTB knows in it from the first fetched parcel up to the predicted-taken
+instruction (0 for the not-taken ones, 1 when the taken instruction is a conditional branch).
+The lookup of a packet uses the history after every older packet: the register, and for the
+request accepted in the cycle its predecessor is in F1, the register shifted by that
+predecessor's not-taken count (a request next to an F1 taken prediction is the bubble, whose
+directions are not used, so the forwarded value needs only the BTB hits, not the gshare
+directions). F3 counts the same BTB mask (carried with the packet) plus the branches it finds
+without an entry; a branch F1 did not count is an F3 correction (see F3) that repairs the
+history. The history therefore holds every conditional branch of the path once the BTB holds
+them all. The lookup history travels with the packet; ``fe_state.ghist`` of every instruction
+is its packet's lookup history, so the training index at resolution is exactly the lookup
+index. ``fe_state.ras_ptr`` and
 ``ras_top`` are the stack state at packet entry (before the packet's push or pop). Rename
 echoes the state on ``ckpt_take_i``; the front end keeps one copy per checkpoint. On a
 mispredict of checkpoint c, in the same cycle: the history becomes the saved history shifted by
 the actual direction (conditional branches), the stack pointer and its top entry are restored
-and the resolved instruction's own push (indirect call) or pop (return) is applied again.
-Because the saved history is the packet's lookup history, a restore drops the conditional
-branches of the packets that were in F1 to F3 when the branch's packet was looked up; the
-history after a mispredict is a deterministic function of the path, but not the full one.
+and the resolved instruction's own push (indirect call) or pop (return) is applied again; on a
+resume-buffer hit the resumed packet's branches (as F3 counted them) shift in zeros. The saved
+history is the packet's lookup history, so a restore leaves out the not-taken conditional
+branches before the resolved instruction in its own packet (``elm_fe_state_t`` has no field for
+their number): after a mispredict of an instruction with such branches before it, the next
+twelve history bits lack those zeros. An exact restore needs that count per instruction in
+``elm_fe_state_t`` (three bits).
 
 Training
 --------
@@ -128,9 +154,11 @@ Training
 gshare: every resolved conditional branch, read-modify-write (T0 reads the second copy of the
 array, T1 writes both copies; forwarding of the row written in the previous cycle). BTB: taken
 conditional branches and mispredicted jumps at resolution; otherwise the F3 corrections of
-direct jumps, direct branches and returns (resolution has priority in the same cycle, an F3
+direct jumps, direct branches and returns, and the conditional branches F3 finds without an
+entry, a not-taken one included, for the history (resolution has priority in the same cycle, an F3
 training of that cycle is dropped). T0 reads the key copy, T1 writes the way that already holds
-the instruction, else an invalid way, else the round-robin way.
+the instruction, else an invalid way, else the round-robin way, and the set's key row with the
+new key merged in.
 
 Resume buffer
 -------------
@@ -196,7 +224,10 @@ Not yet built / known limits
   first call or return of a packet updates the return stack.
 * A BTB entry that F3 finds wrong is not invalidated (it is only overwritten by training).
 * Conditional branches in a resumed packet are predicted not taken.
-* The history is not repaired for packets in flight at lookup time (see above).
+* The restore after a mispredict leaves out the earlier not-taken branches of the resolved
+  instruction's packet (see Global history). A commit flush clears the history.
+* Every conditional branch takes a BTB entry (F3 trains the ones without); the F3 training
+  of a cycle with a resolution training is dropped, and the branch is found again later.
 * The I-cache way predictor, ITLB and next-line prefetch are the I-cache's.
 * A D0 group spans at most two packets.
-* No committed unit testbench; a local smoke test only (see the verification plan).
+* Unit testbench: ``dv/unit/frontend`` (Application configuration only).

@@ -2,10 +2,14 @@
 // packet address. An entry holds the tag, the parcel of the instruction's last half, its
 // control-flow class and its target; one packet can have several entries in different ways.
 // Lookup: index in F0 (lookup_valid_i), per-way hit and fields in F1.
-// Training (one per cycle): T0 reads a copy of the tag and offset array (so lookups never
-// stall), T1 finds the entry of the same instruction (or a victim: an invalid way, else the
-// set's round-robin way) and writes the entry. A training read of the set written in the
-// previous cycle takes the written key. Valid bits are flops (reset); the fields are RAMs.
+// Training (one per cycle): T0 reads a copy of the keys (tag and offset) of every way of the
+// set (so lookups never stall), T1 finds the entry of the same instruction (or a victim: an
+// invalid way, else the set's round-robin way), writes that way's entry and the set's key row
+// with the new key merged in. A training read of the set written in the previous cycle takes
+// the written key row. Valid bits are flops (reset); entries and keys are behind the RAM
+// wrapper: one entry RAM per way and one key RAM with all ways in a row. The macro-or-flop
+// choice is made on the whole entry array (all ways), so a BTB over FlopMaxBits never sits
+// in flops.
 module elm_btb
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -34,6 +38,8 @@ module elm_btb
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned TagW = PcW - 4 - SetW;
+  // Arrays above this size are macros (the RAM wrapper's default threshold)
+  localparam int unsigned FlopMaxBits = 4096;
 
   if ((Sets < 2) || ((1 << SetW) != Sets) || (Sets * Ways != Cfg.BtbEntries)) begin : gen_chk_sets
     $fatal(1, "elm_btb: BtbEntries / BtbWays must be a power of two of at least 2");
@@ -107,13 +113,14 @@ module elm_btb
   key_t            t1_key_q;
   elm_cf_e         t1_cf_q;
   logic [PcW-1:1]  t1_target_q;
-  key_t [Ways-1:0] t1_keys;      // tag-copy read data
+  key_t [Ways-1:0] t1_keys_rd;   // key-copy read data
+  key_t [Ways-1:0] t1_keys;      // ... with the write of the previous cycle
+  key_t [Ways-1:0] wr_keys;      // key row written in T1
   logic            wr_en;
   way_t            wr_way;
   logic            fwd_valid_q;  // the write of the previous cycle
   set_t            fwd_set_q;
-  way_t            fwd_way_q;
-  key_t            fwd_key_q;
+  key_t [Ways-1:0] fwd_keys_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,11 +140,14 @@ module elm_btb
       t1_target_q <= train_target_i[PcW-1:1];
     end
     if (wr_en) begin
-      fwd_set_q <= t1_set_q;
-      fwd_way_q <= wr_way;
-      fwd_key_q <= t1_key_q;
+      fwd_set_q  <= t1_set_q;
+      fwd_keys_q <= wr_keys;
     end
   end
+
+  // The key RAM returns the old row on a read of the set written in the same cycle; that
+  // write is the previous cycle's in T1 and is taken from the forwarding register.
+  assign t1_keys = (fwd_valid_q && (fwd_set_q == t1_set_q)) ? fwd_keys_q : t1_keys_rd;
 
   // Find the instruction's entry, else an invalid way, else the round-robin way.
   logic [Ways-1:0] t1_match;
@@ -153,10 +163,6 @@ module elm_btb
       logic v;
       k = t1_keys[w];
       v = valid_q[w][t1_set_q];
-      if (fwd_valid_q && (fwd_set_q == t1_set_q) && (fwd_way_q == way_t'(w))) begin
-        k = fwd_key_q;
-        v = 1'b1;
-      end
       t1_match[w] = v && (k == t1_key_q);
       t1_free[w]  = !v;
     end
@@ -195,11 +201,35 @@ module elm_btb
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Arrays: per way, the entry (lookup) and a copy of the key (training)
+  // Arrays: per way the entry (lookup); one key row per set (training)
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned EntryBits = Sets * $bits(entry_t);
+  // The decision is taken for the whole entry array: a way is a macro when all ways together
+  // exceed FlopMaxBits.
+  localparam int unsigned WayFlopMaxBits = (EntryBits * Ways > FlopMaxBits) ? 1 : EntryBits;
+
   entry_t wr_entry;
 
   assign wr_entry = '{key: t1_key_q, cf: t1_cf_q, target: t1_target_q};
+
+  always_comb begin
+    wr_keys         = t1_keys;
+    wr_keys[wr_way] = t1_key_q;
+  end
+
+  elm_ram_1r1w #(
+      .Depth      (Sets),
+      .Width      (Ways * $bits(key_t)),
+      .FlopMaxBits(FlopMaxBits)
+  ) u_key_ram (
+      .clk_i  (clk_i),
+      .we_i   (wr_en),
+      .waddr_i(t1_set_q),
+      .wdata_i(wr_keys),
+      .re_i   (train_valid_i),
+      .raddr_i(train_set),
+      .rdata_o(t1_keys_rd)
+  );
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way
     logic way_we;
@@ -207,8 +237,9 @@ module elm_btb
     assign way_we = wr_en && (wr_way == way_t'(w));
 
     elm_ram_1r1w #(
-        .Depth(Sets),
-        .Width($bits(entry_t))
+        .Depth      (Sets),
+        .Width      ($bits(entry_t)),
+        .FlopMaxBits(WayFlopMaxBits)
     ) u_entry_ram (
         .clk_i  (clk_i),
         .we_i   (way_we),
@@ -217,19 +248,6 @@ module elm_btb
         .re_i   (lookup_valid_i),
         .raddr_i(lookup_set),
         .rdata_o(f1_entry[w])
-    );
-
-    elm_ram_1r1w #(
-        .Depth(Sets),
-        .Width($bits(key_t))
-    ) u_key_ram (
-        .clk_i  (clk_i),
-        .we_i   (way_we),
-        .waddr_i(t1_set_q),
-        .wdata_i(t1_key_q),
-        .re_i   (train_valid_i),
-        .raddr_i(train_set),
-        .rdata_o(t1_keys[w])
     );
   end
 

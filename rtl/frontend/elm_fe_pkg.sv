@@ -46,6 +46,7 @@ package elm_fe_pkg;
     elm_parcel_idx_t         pred_end;    // last parcel of the predicted-taken instruction
     elm_pc_t                 pred_target;
     logic [FetchParcels-1:0] ctr_taken;   // gshare direction per parcel
+    logic [FetchParcels-1:0] btb_br;      // BTB conditional-branch hits (from the first parcel)
     logic                    rb_valid;    // KindPredict: entry of the taken branch;
     logic [RbIdxW-1:0]       rb_idx;      // KindBubble: entry to fill
   } elm_fe_meta_t;
@@ -60,7 +61,7 @@ package elm_fe_pkg;
   typedef struct packed {
     elm_fe_packet_t  pkt;            // fe_state and rb fields are filled by the caller
     logic            taken_is_ret;   // the taken instruction is a return
-    logic            redirect;       // the F1 prediction was wrong: restart at redirect_pc
+    logic            redirect;       // F1 prediction or history wrong: restart at redirect_pc
     elm_pc_t         redirect_pc;
     elm_pc_t         next_pc;        // where fetch continues after this packet
     logic [NbrW-1:0] n_br;           // conditional branches shifted into the history
@@ -80,12 +81,31 @@ package elm_fe_pkg;
     elm_fe_packet_t  pkt;
     logic            taken_is_ret;
     elm_pc_t         next_pc;
-    logic [NbrW-1:0] n_br;
+    logic [NbrW-1:0] n_br;           // conditional branches in the history (BTB-known ones)
     elm_ras_op_e     ras_op;
     elm_pc_t         ras_push_addr;
     logic            straddle;
     logic [ParcelW-1:0] last_parcel;
   } elm_rb_data_t;
+
+  // Number of set bits of a parcel mask (conditional branches shifted into the history).
+  function automatic logic [NbrW-1:0] elm_fe_count(logic [FetchParcels-1:0] m);
+    logic [NbrW-1:0] n;
+    n = '0;
+    for (int unsigned p = 0; p < FetchParcels; p++) begin
+      n = n + NbrW'(m[p]);
+    end
+    return n;
+  endfunction
+
+  // Parcels strictly before parcel e.
+  function automatic logic [FetchParcels-1:0] elm_fe_below(elm_parcel_idx_t e);
+    logic [FetchParcels-1:0] m;
+    for (int unsigned p = 0; p < FetchParcels; p++) begin
+      m[p] = (p < 32'(e));
+    end
+    return m;
+  endfunction
 
   // Fold the global history into an index of idx_w bits (XOR of idx_w-bit chunks).
   function automatic logic [GhistW-1:0] elm_fe_fold(logic [GhistW-1:0] h, int unsigned idx_w);

@@ -113,13 +113,12 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   // Speculative history, F3 carry state, fetch halt after a fault
   // ---------------------------------------------------------------------------------------------
-  logic [GhistW-1:0]  ghist_q;
+  logic [GhistW-1:0]  ghist_q;        // after every packet that has left F1
   logic [GhistW-1:0]  lookup_ghist;
   logic               straddle_q;     // the last queued packet ends with a split 32-bit instr
   logic [ParcelW-1:0] last_parcel_q;
   logic               halt_q;         // a faulting packet was queued: fetch waits for a flush
 
-  assign lookup_ghist = flush_i.valid ? '0 : (br_mispredict ? ghist_resumed : ghist_q);
 
   // ---------------------------------------------------------------------------------------------
   // F0: next-PC select and request
@@ -331,7 +330,44 @@ module elm_frontend
 
   logic f1_predict;
 
-  assign f1_predict  = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
+  assign f1_predict = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
+
+  // History contribution of the F1 packet: one bit per conditional branch the BTB knows in it,
+  // up to the predicted-taken instruction (0 for the not-taken ones, 1 for a taken branch).
+  // F3 finds the branches without a BTB entry, corrects the history and trains the BTB.
+  logic [FetchParcels-1:0] f1_br_mask;
+  logic [NbrW-1:0]         f1_n_nt;   // all of them: the packet predicted not taken
+  logic [NbrW-1:0]         f1_n;      // up to and including the taken instruction
+  logic                    f1_t_br;   // the taken instruction is a conditional branch
+
+  always_comb begin
+    f1_br_mask = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (btb_hit[w] && (btb_cf[w] == CfBranch) && (btb_offset[w] >= f1_pc_q[3:1])) begin
+        f1_br_mask[btb_offset[w]] = 1'b1;
+      end
+    end
+  end
+
+  assign f1_n_nt = elm_fe_count(f1_br_mask);
+  assign f1_t_br = f1_taken && (f1_cf == CfBranch);
+  assign f1_n    = f1_taken ? (elm_fe_count(f1_br_mask & elm_fe_below(f1_end)) + NbrW'(f1_t_br)) :
+      f1_n_nt;
+
+  // Lookup history of the request of this cycle. The packet in F1 is included: a request
+  // accepted next to an F1 taken prediction is the bubble, whose directions are not used, so
+  // only the not-taken count is forwarded (BTB hits only, no gshare direction in the path).
+  always_comb begin
+    if (flush_i.valid) begin
+      lookup_ghist = '0;
+    end else if (br_mispredict) begin
+      lookup_ghist = ghist_resumed;
+    end else if (f1_predict) begin
+      lookup_ghist = ghist_q << f1_n_nt;
+    end else begin
+      lookup_ghist = ghist_q;
+    end
+  end
   assign f1_redirect = f1_predict && f1_taken;
   // A resume-buffer entry for a taken conditional branch whose fall-through starts the next
   // packet, when the fall-through request is accepted in this cycle.
@@ -350,6 +386,7 @@ module elm_frontend
     f1_meta.kind        = f1_kind_q;
     f1_meta.ghist       = f1_ghist_q;
     f1_meta.ctr_taken   = f1_ctr_taken;
+    f1_meta.btb_br      = f1_br_mask;
     f1_meta.pred_taken  = f1_redirect;
     f1_meta.pred_end    = f1_end;
     f1_meta.pred_target = f1_target;
@@ -429,6 +466,7 @@ module elm_frontend
       .pred_end_i   (f3_meta_q.pred_end),
       .pred_target_i(f3_meta_q.pred_target),
       .ctr_taken_i  (f3_meta_q.ctr_taken),
+      .btb_br_i     (f3_meta_q.btb_br),
       .ras_top_i    (ras_top),
       .scan_o       (scan)
   );
@@ -446,6 +484,11 @@ module elm_frontend
     f3_pkt.fe_state.ras_ptr = ras_ptr;
     f3_pkt.fe_state.ras_top = ras_top;
   end
+
+  // History after the F3 packet (taken on an F3 correction)
+  logic [GhistW-1:0] f3_ghist_fix;
+
+  assign f3_ghist_fix = (f3_meta_q.ghist << scan.n_br) | GhistW'(scan.taken_is_br);
 
   // Resume-buffer content of a bubble packet
   elm_rb_data_t rb_fill_data;
@@ -477,25 +520,37 @@ module elm_frontend
     end
   end
 
+  // Speculative history: restored on a flush or mispredict, repaired on an F3 correction (the
+  // younger packets are dropped), else advanced by the F1 prediction.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghist_q <= '0;
+    end else if (flush_i.valid) begin
+      ghist_q <= '0;
+    end else if (br_mispredict) begin
+      ghist_q <= ghist_resumed;
+    end else if (f3_predict && scan.redirect) begin
+      ghist_q <= f3_ghist_fix;
+    end else if (f1_predict) begin
+      ghist_q <= (ghist_q << f1_n) | GhistW'(f1_t_br);
+    end
+  end
+
   // F3 state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ghist_q       <= '0;
       straddle_q    <= 1'b0;
       halt_q        <= 1'b0;
       f3_redir_q    <= 1'b0;
     end else begin
       f3_redir_q <= f3_predict && scan.redirect;
       if (flush_i.valid) begin
-        ghist_q    <= '0;
         straddle_q <= 1'b0;
         halt_q     <= 1'b0;
       end else if (br_mispredict) begin
-        ghist_q    <= ghist_resumed;
         straddle_q <= rb_hit && rb_hit_data.straddle;
         halt_q     <= rb_hit && rb_hit_data.pkt.fault;
       end else if (f3_predict) begin
-        ghist_q    <= (ghist_q << scan.n_br) | GhistW'(scan.taken_is_br);
         straddle_q <= scan.straddle;
         halt_q     <= scan.pkt.fault;
       end

@@ -6,7 +6,8 @@
 // its target (pc + immediate for direct ones, RAS top for returns, BTB target for indirect
 // ones), and compares with the F1 prediction: a missing or wrong prediction asks for a redirect
 // and a BTB training write. It also gives the history and return-stack updates of the packet
-// and the RVC expansion of every parcel. In bubble mode (a fall-through packet for the resume
+// (a conditional branch that F1 did not count also asks for a redirect and a BTB entry) and
+// the RVC expansion of every parcel. In bubble mode (a fall-through packet for the resume
 // buffer) no prediction is used and no redirect is asked.
 // Purely combinational (one stage, F3).
 module elm_predecode_f3
@@ -29,6 +30,7 @@ module elm_predecode_f3
     input  elm_parcel_idx_t             pred_end_i,
     input  elm_pc_t                     pred_target_i,
     input  logic [FetchParcels-1:0]     ctr_taken_i,    // gshare direction per parcel
+    input  logic [FetchParcels-1:0]     btb_br_i,       // end parcels F1 counted as branches
     // Return stack
     input  elm_pc_t                     ras_top_i,      // return target prediction
     // Result
@@ -199,21 +201,63 @@ module elm_predecode_f3
   end
 
   // ---------------------------------------------------------------------------------------------
-  // History and return-stack updates of the packet
+  // History of the packet: one bit per conditional branch up to the taken instruction, the
+  // branches F1 knew from the BTB and the ones found here. A branch F1 did not count asks for a
+  // correction (the younger packets used a history without it) and a BTB entry, so that F1
+  // counts it the next time.
   // ---------------------------------------------------------------------------------------------
+  logic [Np-1:0]   br_end;     // conditional branches of the region, by last parcel
+  logic [Np-1:0]   br_union;
+  logic            t_is_br;
   logic [NbrW-1:0] n_br;
-  logic            ras_found;
-  elm_ras_op_e     ras_op;
-  elm_pc_t         ras_addr;
+  logic [Np-1:0]   unk;        // branches starting here that F1 did not count
+  logic            s_unk;      // ... the straddling one
+  logic            hist_miss;
+  logic            u_is_s;     // first of them: the straddling one
+  elm_parcel_idx_t u_idx;      // ... else the one starting at this parcel
 
   always_comb begin
-    n_br = (s_valid && (s_pdc.cf == CfBranch)) ? NbrW'(1) : '0;
+    br_end = '0;
+    if (s_valid && (s_pdc.cf == CfBranch)) begin
+      br_end[0] = 1'b1;
+    end
     for (int unsigned k = 0; k < Np; k++) begin
       if (!fault_i && complete[k] && region[k] && (cf[k] == CfBranch)) begin
-        n_br = n_br + NbrW'(1);
+        br_end[end_idx[k]] = 1'b1;
       end
     end
   end
+
+  assign br_union = br_end | btb_br_i;
+  assign t_is_br  = t_valid && (t_cf == CfBranch);
+  assign n_br     = t_valid ? (elm_fe_count(br_union & elm_fe_below(t_end)) + NbrW'(t_is_br)) :
+      elm_fe_count(br_union);
+
+  always_comb begin
+    s_unk = s_valid && (s_pdc.cf == CfBranch) && !btb_br_i[0];
+    for (int unsigned k = 0; k < Np; k++) begin
+      unk[k] = !fault_i && complete[k] && region[k] && (cf[k] == CfBranch) && !btb_br_i[end_idx[k]];
+    end
+  end
+
+  assign hist_miss = !bubble_i && !fault_i && (s_unk || (unk != '0));
+
+  always_comb begin
+    u_is_s = s_unk;
+    u_idx  = '0;
+    for (int k = Np - 1; k >= 0; k--) begin
+      if (unk[k]) begin
+        u_idx = ParcelIdxW'(k);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Return-stack update of the packet
+  // ---------------------------------------------------------------------------------------------
+  logic            ras_found;
+  elm_ras_op_e     ras_op;
+  elm_pc_t         ras_addr;
 
   // Only the first call or return of the packet updates the stack; a later one can only follow
   // an indirect call without a BTB target, which always mispredicts and restores the stack.
@@ -240,6 +284,7 @@ module elm_predecode_f3
   // ---------------------------------------------------------------------------------------------
   logic agree;
   logic redirect;
+  logic train_taken;  // train the taken instruction (else the first uncounted branch)
 
   always_comb begin
     if (t_valid) begin
@@ -249,7 +294,8 @@ module elm_predecode_f3
     end
   end
 
-  assign redirect = !bubble_i && !fault_i && !agree;
+  assign redirect    = !bubble_i && !fault_i && (!agree || hist_miss);
+  assign train_taken = !agree && t_valid && (t_cf != CfJalr) && (t_cf != CfCallInd);
 
   // ---------------------------------------------------------------------------------------------
   // RVC expansion of every parcel (used by D0 for the parcels that start an RVC instruction)
@@ -293,15 +339,21 @@ module elm_predecode_f3
     scan_o.redirect_pc     = t_valid ? t_target : next_pkt_pc;
     scan_o.next_pc         = t_valid ? t_target : next_pkt_pc;
     scan_o.n_br            = n_br;
-    scan_o.taken_is_br     = t_valid && (t_cf == CfBranch);
+    scan_o.taken_is_br     = t_is_br;
     scan_o.ras_op          = ras_op;
     scan_o.ras_push_addr   = ras_addr;
     scan_o.straddle        = !fault_i && !t_valid && reach[Np-1] && is32[Np-1];
     scan_o.last_parcel     = parcel_i[Np-1];
-    scan_o.train_valid     = redirect && t_valid && (t_cf != CfJalr) && (t_cf != CfCallInd);
-    scan_o.train_pc        = {pc_i[PcW-1:4], t_end, 1'b0};
-    scan_o.train_cf        = t_cf;
-    scan_o.train_target    = t_target;
+    scan_o.train_valid     = !bubble_i && !fault_i && (train_taken || hist_miss);
+    if (train_taken) begin
+      scan_o.train_pc     = {pc_i[PcW-1:4], t_end, 1'b0};
+      scan_o.train_cf     = t_cf;
+      scan_o.train_target = t_target;
+    end else begin
+      scan_o.train_pc     = {pc_i[PcW-1:4], (u_is_s ? elm_parcel_idx_t'(0) : end_idx[u_idx]), 1'b0};
+      scan_o.train_cf     = CfBranch;
+      scan_o.train_target = u_is_s ? s_target : dir_target[u_idx];
+    end
   end
 
   // The expander's illegal flag is carried as the all-zero expansion; is32 is taken from the
