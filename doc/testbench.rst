@@ -182,3 +182,107 @@ Not yet checked
   the safety handshakes have not been run against a core.
 * The BFM reads memory when a beat is sent, so a read racing a write to the same
   bytes may see either value (legal in AXI); the core must order them itself.
+
+Feature tests
+-------------
+
+Directed programs for the bus-error, interrupt and reset features of the test plan, plus
+random streams under heavier AXI stress. Each suite line (``dv/suite/tests.txt``) sets the
+plusargs its program needs, uses ``--max-cycles 300000`` and its own ``--tag``; a program
+run without its plusargs fails with a check code (it does not pass by accident).
+
+``run_test.py`` additions used by these tests:
+
+* ``--no-spike``: no Spike run and no commit comparison; the simulation must still end with
+  the program's own pass code. It is used where Spike cannot model the event: the
+  testbench's interrupt lines (Spike has no view of ``elm_irq_bfm``; the interrupt arrives
+  at a different instruction on each side, so the two commit streams cannot match) and
+  write-back bus errors (Spike has no bus-error model and no ``mip``/``mie`` bit 16).
+  ``--spike-only`` with ``--no-spike`` is an error.
+* ``--tag T``: outputs in ``<build>/tests/<name>-T``, so that runs of one program with
+  different plusargs or configurations can run in parallel.
+* Source directives in the first 60 lines: ``ELM_LDFLAGS: <flags>`` adds link flags
+  (``bus_err_fetch`` places its section ``.errpage`` at 0x8FFF_F000);
+  ``ELM_SPIKE_ISA: <isa>`` replaces Spike's ``--isa`` (``rv64gc_zicntr`` for programs that
+  read the ``time`` CSR, which Spike rejects without Zicntr).
+* With a ``+reset_at`` plusarg the simulation log must show the reset under traffic, else
+  the test fails (a program that ends before that cycle would otherwise pass without a
+  reset).
+
+``elm_axi_mem_bfm`` addition: ``+axi_wr_slverr_lo``/``_hi`` and ``+axi_wr_decerr_lo``/``_hi``
+answer only writes in the range with SLVERR / DECERR. The D-cache allocates on a store
+miss, so a line can become dirty in an error range (and its write-back fail) only if its
+refill read succeeds; the read-and-write ranges cannot produce a write-back error.
+
+Spike and bus errors: Spike's memory is 0x8000_0000 + 256 MB, so 0x9000_0000 and up is
+main memory for the core but absent on Spike, and 0x7000_0000 is device memory for the core
+but absent on Spike. A fetch, load or store there is an access fault on Spike with the
+same architectural result that the specification gives for a bus error on the core
+(mcause 1, 5 or 7, mtval = the address, mepc = the instruction). ``bus_err_fetch`` and
+``bus_err_load`` therefore use error ranges there and are compared with Spike on every
+retired instruction. A cacheable store to an error range is not comparable this way: the
+core retires the store and drops it when the refill fails (an error record, no exception),
+while Spike faults.
+
+The interrupt programs also drive Spike's own platform, at addresses that are plain device
+memory for the core: ``irq_timer`` and ``device_ld_irq`` write the CLINT ``mtimecmp``
+(0x0200_4000); ``irq_ext`` enables PLIC source 1 and the UART's transmitter-empty interrupt
+(0x0C00_0000, 0x1000_0000). The BFM schedule counts reference cycles from reset as
+``time_i`` does, so ``+irq_m_timer_set=N`` acts as ``mtimecmp = N``. The same program thus
+takes the same interrupt on Spike, and ``spike.<test>`` lines check the program alone.
+Spike advances ``time`` in steps of 50, which the checks allow for.
+
+================== ====================================================================
+Test               What is checked
+================== ====================================================================
+``bus_err_fetch``  SLVERR page 0x9000_0000, DECERR page 0x9000_1000 (plusargs
+                   ``+axi_slverr_*``, ``+axi_decerr_*``): JALR into each page (link
+                   written, mcause 1, mepc = mtval = target), the same target again (the
+                   errored line was not filled), 2-byte aligned targets, sequential
+                   fetch from the last page of Spike's memory (own 4 KB section
+                   ``.errpage``) into the SLVERR page with a 32-bit instruction straddling
+                   the boundary (mepc 0x8FFF_FFFE, mtval 0x9000_0000), and a JALR and a
+                   branch that go to the error page once and to the correct path
+                   afterwards (a wrong-path fetch from the error page must not trap).
+                   Compared with Spike.
+``bus_err_load``   main page 0x9000_0000 and device page 0x7000_0000, one with SLVERR and
+                   one with DECERR, both ways round (two suite lines): LD, LBU, LH, LW
+                   (mcause 5, mtval = the byte address), precision (no register write, the
+                   next instruction and a later store have not retired at handler entry,
+                   a dependent ADD and store neither), the same load again, a load on a
+                   wrong path (no trap), device SD/SB (store access fault, mcause 7,
+                   precise). Compared with Spike.
+``bus_err_wb``     ``--no-spike``; write-only error pages 0x8800_0000 (SLVERR) and
+                   0x8800_1000 (DECERR): clean evictions raise nothing; a dirty line
+                   evicted by 32 loads to its set raises interrupt 16 (mcause 2^63 + 16,
+                   mtval 0, mip bit 16 set at entry, cleared by CSRRC and read back 0);
+                   with mie bit 16 clear the bit becomes pending without a trap; with
+                   mstatus.MIE clear setting mie bit 16 takes nothing; setting MIE then
+                   takes it at the next instruction.
+``irq_timer``      ``--no-spike``, ``+irq_m_timer_set=2000 +irq_m_timer_clr=2100``: one
+                   interrupt while a loop runs (loads, stores, ALU): mcause 2^63 + 7, mtval
+                   0, MTIP set, MPIE 1 and MIE 0 in the handler, time >= 2000, mepc in the
+                   loop; the handler waits until the line falls, returns; the loop's sum is
+                   intact, MIE is back, no second interrupt.
+``irq_ext``        the same for ``irq_m_ext_i`` (mcause 2^63 + 11, MEIP).
+``device_ld_irq``  ``--no-spike``, timer line at 4000, memory latency 400 cycles: a device
+                   load (0x6000_0100) issued at time 3940 is outstanding when the line
+                   rises; the interrupt must not be taken at the load; mepc is the
+                   dependent ADD after it or the CSR read after that (when the ADD retired
+                   in the load's group), with the loaded value in place.
+``reset_traffic``  ``rand_1`` with ``+reset_at=4000`` (and ``_early``: 700): reset in the
+                   middle of the run, the image reloaded, the program re-run and compared
+                   with Spike after the ``# reset`` mark of the commit log.
+``rand_7`` ..      fixed seeds 7 to 12 with ``+axi_bp_pct=50`` (``_bp50``) and with
+``rand_12``        ``+axi_lat_max=40`` (``_lat40``), both configurations.
+================== ====================================================================
+
+Not covered by these tests: SLVERR/DECERR on an instruction fetch of a non-cacheable
+region (the PMA gives an access fault before the bus) and on a refill that merged stores
+(the dropped stores are visible only in the error record, and the safety CSRs read zero);
+the error record itself (``erraddr``, ``errsynd``); ``+axi_drop_addr`` (a dropped response
+hangs the core until the response timers exist); supervisor interrupts and delegation of
+the testbench lines; interrupts with ``mtvec`` vectored from the testbench lines; nested or
+simultaneous interrupts and their priority; WFI wake-up from a line; that a device load is
+issued exactly once (the BFM device region has no read side effects, so only the
+architectural result, mepc, is checked); reset while an interrupt line is high.

@@ -11,9 +11,11 @@
 // (+axi_no_interleave: whole bursts), B/R valid has random gaps (+axi_gap_pct).
 // Same-ID responses stay in order. Bursts: INCR and WRAP, len 0..3; FIXED and other
 // violations get SLVERR and count as protocol errors. +axi_slverr_lo/_hi and
-// +axi_decerr_lo/_hi (hex, [lo, hi)) inject errors; addresses outside main memory and
-// the device region get DECERR. +axi_drop_addr=HEX: a transaction covering this byte
-// never gets a response. A write to tohost (0x6000_0000) is reported on tohost_*_o.
+// +axi_decerr_lo/_hi (hex, [lo, hi)) inject errors; +axi_wr_slverr_lo/_hi and
+// +axi_wr_decerr_lo/_hi do so for writes only (write-back errors on lines whose refill
+// succeeded); addresses outside main memory and the device region get DECERR.
+// +axi_drop_addr=HEX: a transaction covering this byte never gets a response. A write to
+// tohost (0x6000_0000) is reported on tohost_*_o.
 // Seeded from +axi_seed (default +seed, default 1) with its own generator.
 module elm_axi_mem_bfm #(
     parameter type axi_req_t = elm_pkg::elm_axi_req_t,
@@ -126,6 +128,7 @@ module elm_axi_mem_bfm #(
   int unsigned lat_min, lat_max, fixed_lat, bp_pct, gap_pct;
   bit no_reorder, no_interleave, drop_en;
   addr_t slverr_lo, slverr_hi, decerr_lo, decerr_hi, drop_addr;
+  addr_t wr_slverr_lo, wr_slverr_hi, wr_decerr_lo, wr_decerr_hi;
   int unsigned err_cnt;
 
   initial begin
@@ -152,6 +155,10 @@ module elm_axi_mem_bfm #(
     if (!$value$plusargs("axi_slverr_hi=%h", slverr_hi)) slverr_hi = '0;
     if (!$value$plusargs("axi_decerr_lo=%h", decerr_lo)) decerr_lo = '0;
     if (!$value$plusargs("axi_decerr_hi=%h", decerr_hi)) decerr_hi = '0;
+    if (!$value$plusargs("axi_wr_slverr_lo=%h", wr_slverr_lo)) wr_slverr_lo = '0;
+    if (!$value$plusargs("axi_wr_slverr_hi=%h", wr_slverr_hi)) wr_slverr_hi = '0;
+    if (!$value$plusargs("axi_wr_decerr_lo=%h", wr_decerr_lo)) wr_decerr_lo = '0;
+    if (!$value$plusargs("axi_wr_decerr_hi=%h", wr_decerr_hi)) wr_decerr_hi = '0;
     drop_en = $value$plusargs("axi_drop_addr=%h", drop_addr);
     if (!drop_en) drop_addr = '0;
     err_cnt = 0;
@@ -239,6 +246,8 @@ module elm_axi_mem_bfm #(
       if (!in_range(ax.addr, '0, MainEnd)) t.resp = RespDecErr;
       else if (in_range(ax.addr, slverr_lo, slverr_hi)) t.resp = RespSlvErr;
       else if (in_range(ax.addr, decerr_lo, decerr_hi)) t.resp = RespDecErr;
+      else if (is_write && in_range(ax.addr, wr_slverr_lo, wr_slverr_hi)) t.resp = RespSlvErr;
+      else if (is_write && in_range(ax.addr, wr_decerr_lo, wr_decerr_hi)) t.resp = RespDecErr;
     end
     if (ax.burst == BurstWrap) begin
       lo = ax.addr & ~((addr_t'(1) << ax.size) * (addr_t'(ax.len) + 1) - 1);

@@ -10,11 +10,21 @@ Flow for test NAME:
      tohost code, 0 = pass.
   4. unless --spike-only: ELF -> memory image (objcopy -O verilog, then 128-bit
      rows), run the Verilator model of tb_elm_core, then compare_commits.py.
+--no-spike skips steps 3 and the comparison (tests whose events Spike cannot
+model: testbench interrupt lines, write-back bus errors); the program's own
+pass code is still required. A source line "ELM_LDFLAGS: <flags>" adds link
+flags (e.g. a section placed at a fixed address); "ELM_SPIKE_ISA: <isa>" replaces
+Spike's --isa (e.g. rv64gc_zicntr for a program that reads the time CSR). With a +reset_at plusarg the
+simulation log must show that the reset under traffic happened.
+--tag T writes the outputs to <build>/tests/<name>-T (runs of one program with
+different plusargs or configurations in parallel).
 The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
 status is 0 only on PASS.
 """
 import argparse
 import os
+import re
+import shlex
 import subprocess
 import sys
 
@@ -33,6 +43,10 @@ SPIKE_ISA = "--isa=rv64gc"
 SPIKE_TIMEOUT_S = 120
 DUT_TIMEOUT_S = 3600
 RANDOM_MAX_INSTR = 20000
+LDFLAGS_RE = re.compile(r"ELM_LDFLAGS:(.*)$")
+SPIKE_ISA_RE = re.compile(r"ELM_SPIKE_ISA:\s*(\S+)")
+DIRECTIVE_LINES = 60
+RESET_INFO = "INFO reset under traffic"
 MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
 
 
@@ -69,14 +83,39 @@ def find_source(name, wdir):
     raise TestError(f"no source dv/tests/cases/{name}.S or .c")
 
 
+def source_lines(src):
+    """The first DIRECTIVE_LINES lines of the source (where directives are read)."""
+    with open(src, encoding="utf-8") as fh:
+        return [line for _, line in zip(range(DIRECTIVE_LINES), fh)]
+
+
+def source_ldflags(src):
+    """Extra link flags from "ELM_LDFLAGS:" lines near the top of the source."""
+    flags = []
+    for line in source_lines(src):
+        m = LDFLAGS_RE.search(line)
+        if m:
+            flags += shlex.split(m.group(1).replace("*/", ""))
+    return flags
+
+
+def source_spike_isa(src):
+    """Spike's --isa: from an "ELM_SPIKE_ISA:" line near the top of the source, else rv64gc."""
+    for line in source_lines(src):
+        m = SPIKE_ISA_RE.search(line)
+        if m:
+            return "--isa=" + m.group(1)
+    return SPIKE_ISA
+
+
 def build_elf(name, src, wdir):
     """Compile and link; return the ELF path."""
     elf = os.path.join(wdir, name + ".elf")
     sw = os.path.join(REPO, "dv", "sw")
     cmd = [CROSS + "gcc"] + ARCH_FLAGS + [
         "-nostdlib", "-static", "-ffreestanding", "-fno-builtin", "-O2", "-g",
-        "-Wl,--no-warn-rwx-segments", "-I" + sw, "-T", os.path.join(sw, "link.ld"),
-        os.path.join(sw, "crt0.S"), src, "-o", elf]
+        "-Wl,--no-warn-rwx-segments", "-I" + sw, "-T", os.path.join(sw, "link.ld")
+    ] + source_ldflags(src) + [os.path.join(sw, "crt0.S"), src, "-o", elf]
     if run(cmd, os.path.join(wdir, "gcc.log"), 120) != 0:
         raise TestError(f"compile failed (see {os.path.join(wdir, 'gcc.log')})")
     with open(os.path.join(wdir, name + ".dis"), "w", encoding="utf-8") as fh:
@@ -85,13 +124,13 @@ def build_elf(name, src, wdir):
     return elf
 
 
-def run_spike(name, elf, wdir):
+def run_spike(name, elf, wdir, isa=SPIKE_ISA):
     """Run Spike; return the commit log path."""
     spike = find_spike.find_spike()
     if spike is None:
         raise TestError("Spike not found (dv/scripts/find_spike.py)")
     clog = os.path.join(wdir, "spike_commits.log")
-    cmd = [spike, SPIKE_ISA, SPIKE_MEM, "--log-commits", "--log=" + clog, elf]
+    cmd = [spike, isa, SPIKE_MEM, "--log-commits", "--log=" + clog, elf]
     rc = run(cmd, os.path.join(wdir, "spike.log"), SPIKE_TIMEOUT_S)
     if rc != 0:
         raise TestError(f"Spike reports tohost code {rc} (see {os.path.join(wdir, 'spike.log')})")
@@ -154,6 +193,10 @@ def run_dut(name, elf, wdir, args):
     if rc != 0 or not last or not last[-1].startswith("PASS "):
         why = last[-1] if last else f"no PASS/FAIL line, exit status {rc}"
         raise TestError(f"simulation: {why} (see {log})")
+    if any(p.startswith("+reset_at=") for p in args.plusarg):
+        if not any(ln.startswith(RESET_INFO) for ln in lines):
+            raise TestError(f"+reset_at given but no reset under traffic happened: the "
+                            f"program ended before that cycle (see {log})")
     return clog
 
 
@@ -161,6 +204,9 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("name", help="test name (dv/tests/cases/<name>.S|.c or rand_<seed>)")
     ap.add_argument("--spike-only", action="store_true", help="run the reference model only")
+    ap.add_argument("--no-spike", action="store_true",
+                    help="no Spike run and no comparison; the program's pass code decides")
+    ap.add_argument("--tag", default="", help="suffix of the output folder tests/<name>-<tag>")
     ap.add_argument("--cfg", choices=sorted(MODEL), default="app")
     ap.add_argument("--build", default=os.path.join(REPO, "build", "dv"),
                     help="build folder (holds obj_app/, obj_mgmt/, tests/)")
@@ -170,18 +216,26 @@ def main():
                     help="extra plusarg for the simulation, e.g. --plusarg=+axi_bp_pct=30")
     args = ap.parse_args()
     name = args.name
-    wdir = os.path.join(os.path.abspath(args.build), "tests", name)
+    wdir = os.path.join(os.path.abspath(args.build), "tests",
+                        name + ("-" + args.tag if args.tag else ""))
     os.makedirs(wdir, exist_ok=True)
     try:
+        if args.spike_only and args.no_spike:
+            raise TestError("--spike-only with --no-spike: nothing to run")
         src = find_source(name, wdir)
         elf = build_elf(name, src, wdir)
-        spike_log = run_spike(name, elf, wdir)
-        if not args.spike_only:
-            dut_log = run_dut(name, elf, wdir, args)
-            ok, msg = compare_commits.compare_files(spike_log, dut_log, elf)
-            print(msg)
-            if not ok:
-                raise TestError("commit logs differ")
+        if args.no_spike:
+            print(f"INFO {name}: --no-spike: no Spike run, no commit comparison; "
+                  f"the program's own pass code decides")
+            run_dut(name, elf, wdir, args)
+        else:
+            spike_log = run_spike(name, elf, wdir, source_spike_isa(src))
+            if not args.spike_only:
+                dut_log = run_dut(name, elf, wdir, args)
+                ok, msg = compare_commits.compare_files(spike_log, dut_log, elf)
+                print(msg)
+                if not ok:
+                    raise TestError("commit logs differ")
     except TestError as exc:
         print(f"FAIL {name}: {exc}")
         return 1

@@ -1,0 +1,163 @@
+/*
+ * irq_ext.S - machine external interrupt from the interrupt line irq_m_ext_i.
+ *
+ * Run on the core with --no-spike and +irq_m_ext_set=2000 +irq_m_ext_clr=2100: the
+ * interrupt BFM raises the line at reference cycle 2000 (counted from reset like time_i)
+ * and lowers it at 2100, as an interrupt controller would once the handler has claimed the
+ * source. For Spike the program drives Spike's platform as well: PLIC source 1 (the UART)
+ * enabled for hart 0 M-mode, and at time >= 2000 the UART's transmitter-empty interrupt is
+ * enabled (IER bit 1), which raises MEIP; the handler disables it and claims and completes
+ * the source. On the core these addresses (0x0C00_0000, 0x1000_0000) are plain device
+ * memory. So the same program raises the same interrupt on Spike (run_test.py --spike-only);
+ * the commit logs are not compared. Spike needs Zicntr for the time CSR:
+ * ELM_SPIKE_ISA: rv64gc_zicntr
+ * Checks: the loop starts before the line rises; the interrupt is taken once, with
+ * mcause = 2^63 + 11, mtval = 0, mip.MEIP set, mstatus.MPIE = 1 and MIE = 0 in the handler,
+ * time >= 2000 at entry, mepc inside the loop; the handler clears the source and waits
+ * until mip.MEIP is low, then returns; the loop's running sum is intact afterwards, MIE is
+ * set again and no second interrupt comes.
+ * Handler: s7 count, s8 mcause, s9 mepc, s10 mip, s11 mtval, a6 time, a7 mstatus.
+ */
+#include "elm_test.h"
+#define T_SET         2000
+#define T_LIMIT       40000
+#define PLIC_PRIO1    0x0c000004
+#define PLIC_EN0      0x0c002000
+#define PLIC_THR0     0x0c200000
+#define PLIC_CLAIM0   0x0c200004
+#define UART_IER      0x10000001
+#define UART_IER_THRI 0x2
+#define MIP_MEIP      0x800
+#define MSTATUS_MIE   0x8
+#define MSTATUS_MPIE  0x80
+#define CAUSE_MEI     0x800000000000000b
+  .option rvc
+  .text
+  .globl main
+main:
+  li    s7, 0
+  li    t0, PLIC_PRIO1
+  li    t1, 1
+  sw    t1, 0(t0)
+  li    t0, PLIC_EN0
+  li    t1, 2
+  sw    t1, 0(t0)
+  li    t0, PLIC_THR0
+  sw    zero, 0(t0)
+  li    s3, 0                 /* UART interrupt enabled (Spike's source) */
+  csrr  t0, time
+  li    t1, T_SET - 200
+  bltu  t0, t1, 1f
+  TEST_FAIL(1)                /* started too late to see the line rise */
+1:
+  li    t0, MIP_MEIP
+  csrs  mie, t0
+  csrsi mstatus, MSTATUS_MIE
+  la    s0, buf
+  li    s1, 0                 /* iterations */
+  li    s2, 0                 /* running sum, also kept in memory */
+  sd    zero, 0(s0)
+loop_begin:
+  addi  s1, s1, 1
+  add   s2, s2, s1
+  ld    t2, 0(s0)
+  add   t2, t2, s1
+  sd    t2, 0(s0)
+  bne   t2, s2, bad_sum
+  csrr  t0, time
+  li    t1, T_LIMIT
+  bgeu  t0, t1, timeout
+  bnez  s3, 4f
+  li    t1, T_SET
+  bltu  t0, t1, 4f
+  li    s3, 1
+  li    t0, UART_IER
+  li    t1, UART_IER_THRI
+  sb    t1, 0(t0)
+4:
+  li    t1, 1
+  bne   s7, t1, loop_begin
+loop_end:
+  /* run on after the interrupt: no second one */
+  li    t3, 200
+1:
+  addi  s1, s1, 1
+  add   s2, s2, s1
+  ld    t2, 0(s0)
+  add   t2, t2, s1
+  sd    t2, 0(s0)
+  bne   t2, s2, bad_sum
+  addi  t3, t3, -1
+  bnez  t3, 1b
+  CHECK(s7, 1, 10)
+  CHECK(s8, CAUSE_MEI, 11)
+  CHECK(s11, 0, 12)
+  li    t1, MIP_MEIP
+  and   t0, s10, t1
+  CHECK(t0, MIP_MEIP, 13)
+  li    t0, MSTATUS_MPIE | MSTATUS_MIE
+  and   t0, a7, t0
+  CHECK(t0, MSTATUS_MPIE, 14)
+  li    t0, T_SET
+  bgeu  a6, t0, 2f
+  TEST_FAIL(15)               /* taken before the line rose */
+2:
+  la    t0, loop_begin
+  bltu  s9, t0, 3f
+  la    t0, loop_end
+  bgeu  s9, t0, 3f
+  csrr  t0, mstatus
+  andi  t0, t0, MSTATUS_MIE
+  CHECK(t0, MSTATUS_MIE, 16)
+  csrr  t0, mip
+  li    t1, MIP_MEIP
+  and   t0, t0, t1
+  CHECK(t0, 0, 17)
+  /* sum of 1..s1 */
+  addi  t0, s1, 1
+  mul   t0, t0, s1
+  srli  t0, t0, 1
+  CHECK_REG(s2, t0, 18)
+  csrci mstatus, MSTATUS_MIE
+  li    a0, 0
+  ret
+3:
+  TEST_FAIL(19)               /* mepc outside the loop */
+bad_sum:
+  TEST_FAIL(20)
+timeout:
+  TEST_FAIL(21)               /* no interrupt */
+
+/* Handler: record, clear the source, wait until mip.MEIP is low, return. */
+  .balign 4
+  .globl elm_trap_vector
+elm_trap_vector:
+  addi  s7, s7, 1
+  csrr  s8, mcause
+  csrr  s9, mepc
+  csrr  s10, mip
+  csrr  s11, mtval
+  csrr  a6, time
+  csrr  a7, mstatus
+  li    t4, UART_IER
+  sb    zero, 0(t4)
+  li    t4, PLIC_CLAIM0
+  lw    t6, 0(t4)
+  sw    t6, 0(t4)
+1:
+  csrr  t4, mip
+  li    t6, MIP_MEIP
+  and   t4, t4, t6
+  beqz  t4, 2f
+  csrr  t4, time
+  li    t6, T_LIMIT
+  bltu  t4, t6, 1b
+  li    t5, 22                /* the line never fell */
+  j     elm_fail
+2:
+  mret
+
+  .data
+  .balign 64
+buf:
+  .dword 0

@@ -133,7 +133,8 @@ A failing test named here as `test:<name>` does not fail `make test`.
 - Store-set dependence prediction not built: loads run ahead of older stores with unknown
   addresses and an ordering violation is repaired by refetch.
 - Misaligned accesses that cross a 16-byte row, a line or a page raise the misaligned
-  exception instead of being split in hardware.
+  exception instead of being split in hardware: `test:app.isa_misaligned_cross` and
+  `test:mgmt.isa_misaligned_cross` fail (trap code 1004 at the first row-crossing load).
 - BIU response timers and ID quarantine not built (timer field reserved in the ID table).
 - Clock gating for WFI sleep and safe state not built (`elm_clk_gate` exists, not
   instantiated).
