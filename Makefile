@@ -65,7 +65,7 @@ include dv/tests/tests.mk
 
 test:
 	@mkdir -p $(BUILD)
-	@$(PYTHON) dv/scripts/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
+	@$(PYTHON) dv/suite/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
 	  --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
