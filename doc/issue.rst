@@ -33,9 +33,15 @@ Each entry keeps the uop, its branch mask (updated every cycle), a ready bit and
 load-speculation mask per source, and an issued flag with the mask of the issued uop. The
 memory queue keeps separate address and data parts per entry.
 
-Port assignment (integer queue): branches and CSR uops go to P0, multiplies and divides to the
-last port (P1; P0 in Management), ALU uops alternate between the ports in dispatch order. The
-port is fixed at allocation so that each port picks from its own request vector in parallel.
+Port assignment (integer queue): branches and CSR uops are bound to P0, multiplies and divides
+to the last port (P1; P0 in Management), both at allocation. ALU uops are bound to no port:
+they request on every port whose class check allows a single-cycle uop. P0 grants its oldest
+requester; P1 grants its oldest requester, or its second-oldest when the oldest is the ALU uop
+that P0 granted in the same cycle. The age matrix gives both picks for every request vector in
+parallel, so the P1 choice is one AND-OR compare with the P0 grant and a 2:1 mux after the
+picks, not a second select in series. The two oldest ready ALU uops therefore issue together
+whatever their dispatch order, and a ready ALU uop never waits behind a branch on P0 while P1
+is idle.
 
 Pipeline
 --------
@@ -126,7 +132,6 @@ Not yet built
 
 * FP store data (rs2 in the FP file) is not issued by the store-data port; the data part of
   such an entry is marked done at allocation. The FP unit has to supply it.
-* The ALU port of an ALU uop is chosen by alternation, not by queue occupancy.
 * A long run of multiplies on the last port holds off its single-cycle uops (one result bus).
-* The select path (age-matrix pick, 24:1 tag mux, tag compare) has not been through synthesis
-  timing yet.
+* The select path (age-matrix pick, P1's compare with the P0 grant, 24:1 tag mux, tag
+  compare) has not been through synthesis timing yet.

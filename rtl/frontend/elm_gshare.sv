@@ -5,7 +5,8 @@
 // Training (read-modify-write, no write mask): a second copy of the array serves the training
 // read, so lookups never stall: T0 reads the copy, T1 updates the counter and writes both
 // copies. A training read of the row written in the previous cycle takes the written row.
-// After reset every row is written to weakly not-taken, one row per cycle (init_busy_o).
+// After reset every row is written to weakly taken, one row per cycle (init_busy_o): an
+// untrained counter then predicts taken (a measured choice, see the front-end chapter).
 module elm_gshare
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -32,7 +33,7 @@ module elm_gshare
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned CtrW = 2;
   localparam int unsigned RowBits = FetchParcels * CtrW;
-  localparam logic [CtrW-1:0] CtrWeakNt = 2'b01;
+  localparam logic [CtrW-1:0] CtrInit = 2'b10;  // weakly taken
 
   if ((Rows < 2) || ((1 << RowW) != Rows) || (Rows * FetchParcels != Cfg.GshareCounters))
   begin : gen_chk_rows
@@ -127,7 +128,7 @@ module elm_gshare
 
   assign wr_en  = init_q || t1_valid_q;
   assign wr_idx = init_q ? init_idx_q : t1_idx_q;
-  assign wr_row = init_q ? {FetchParcels{CtrWeakNt}} : t1_row;
+  assign wr_row = init_q ? {FetchParcels{CtrInit}} : t1_row;
 
   elm_ram_1r1w #(
       .Depth(Rows),

@@ -1,11 +1,13 @@
 // elm_int_iq: integer issue queue (Cfg.IntIqEntries entries, Cfg.NumAlu select ports).
 // Allocation (D2): up to DecodeWidth uops into the lowest free entries; each uop gets its port
 // here: branches and CSR uops port 0, multiplies and divides the last port (the same port 0
-// with one ALU), ALU uops alternate between the ports. Each port picks its oldest ready entry
-// through the age matrix (I0). An entry stays allocated after select until its load
-// speculation resolves: it is freed when the mask ages out and returns to waiting when a
-// load it depends on is cancelled. Serializing uops request only at the ROB head. A
-// mispredict kills entries by branch mask, a flush kills all.
+// with one ALU); ALU uops are bound to no port. Port 0 picks the oldest ready entry it may
+// take through the age matrix (I0); with two ports, port 1 picks its oldest ready entry, or
+// its second oldest when the oldest is the ALU uop port 0 picked in the same cycle, so the
+// two oldest ready ALU uops issue together whatever their order of dispatch. An entry stays
+// allocated after select until its load speculation resolves: it is freed when the mask ages
+// out and returns to waiting when a load it depends on is cancelled. Serializing uops request
+// only at the ROB head. A mispredict kills entries by branch mask, a flush kills all.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
 // Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
 module elm_int_iq
@@ -79,7 +81,8 @@ module elm_int_iq
   logic         [N-1:0]      issued_q;     // selected, load speculation not yet resolved
   logic         [SpecW-1:0]  iss_spec_q [N];
   elm_br_mask_t              brm_q   [N];
-  logic         [PortW-1:0]  port_q  [N];
+  logic         [PortW-1:0]  port_q  [N];   // port of a bound uop
+  logic         [N-1:0]      any_q;        // ALU uop: either port
   cls_e                      cls_q   [N];
 
   logic         [N-1:0]      s1_rdy;
@@ -100,8 +103,7 @@ module elm_int_iq
   logic [W-1:0][SpecW-1:0]    slot_spec1;
   logic [W-1:0][SpecW-1:0]    slot_spec2;
   logic [W-1:0][PortW-1:0]    slot_port;
-  logic                       alu_toggle_q;
-  logic                       alu_toggle_d;
+  logic [W-1:0]               slot_any;
 
   always_comb begin
     logic [SlotCntW-1:0] acc;
@@ -138,22 +140,19 @@ module elm_int_iq
     end
   end
 
-  // Port of each incoming uop; ALU uops alternate in dispatch order.
+  // Port of each incoming uop; ALU uops take whichever port selects them.
   always_comb begin
-    logic alt;
-    alt = alu_toggle_q;
     for (int unsigned s = 0; s < W; s++) begin
       slot_port[s] = '0;
+      slot_any[s]  = 1'b0;
       if (P > 1) begin
         if ((dis_uop_i[s].fu == FuMul) || (dis_uop_i[s].fu == FuDiv)) begin
           slot_port[s] = PortW'(MdPort);
         end else if (dis_uop_i[s].fu == FuAlu) begin
-          slot_port[s] = PortW'(alt);
-          alt = alt ^ dis_valid_i[s];
+          slot_any[s] = 1'b1;
         end
       end
     end
-    alu_toggle_d = alt;
   end
 
   for (genvar s = 0; s < W; s++) begin : gen_alloc_src
@@ -202,6 +201,7 @@ module elm_int_iq
   logic     [SpecW-1:0]  ent_new_spec1 [N];
   logic     [SpecW-1:0]  ent_new_spec2 [N];
   logic     [PortW-1:0]  ent_new_port [N];
+  logic     [N-1:0]      ent_new_any;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
@@ -211,6 +211,7 @@ module elm_int_iq
       ent_new_spec1[e] = '0;
       ent_new_spec2[e] = '0;
       ent_new_port[e]  = '0;
+      ent_new_any[e]   = 1'b0;
       for (int unsigned s = 0; s < W; s++) begin
         if (alloc_slot[e][s]) begin
           ent_new_uop[e] |= dis_uop_i[s];
@@ -219,6 +220,7 @@ module elm_int_iq
           ent_new_spec1[e] |= slot_spec1[s];
           ent_new_spec2[e] |= slot_spec2[s];
           ent_new_port[e] |= slot_port[s];
+          ent_new_any[e] |= slot_any[s];
         end
       end
     end
@@ -270,8 +272,9 @@ module elm_int_iq
   // Select (I0)
   // ---------------------------------------------------------------------------------------
   logic [P-1:0][N-1:0] req;
+  logic [P-1:0][N-1:0] oldest;
+  logic [P-1:0][N-1:0] second;
   logic [P-1:0][N-1:0] gnt;
-  logic [P-1:0][N-1:0] unused_second;
   logic [N-1:0]        gnt_any;
 
   always_comb begin
@@ -283,7 +286,8 @@ module elm_int_iq
           ClsDiv:  allowed = allow_div_i[k];
           default: allowed = allow_1c_i[k];
         endcase
-        req[k][e] = valid_q[e] && !issued_q[e] && (port_q[e] == PortW'(k)) && allowed &&
+        req[k][e] = valid_q[e] && !issued_q[e] && (any_q[e] || (port_q[e] == PortW'(k))) &&
+            allowed &&
             s1_rdy[e] && s2_rdy[e] && (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
       end
     end
@@ -299,9 +303,24 @@ module elm_int_iq
       .alloc_i   (alloc_vec),
       .occupied_i(valid_q),
       .req_i     (req),
-      .oldest_o  (gnt),
-      .second_o  (unused_second)
+      .oldest_o  (oldest),
+      .second_o  (second)
   );
+
+  // Port 0 takes its oldest requester. A later port takes its oldest unless that is the
+  // entry port 0 took (an ALU uop requesting on both), then its second oldest; the two picks
+  // and the compare are parallel, one AND-OR level and a 2:1 mux after the age matrix.
+  // The second oldest of port 1 differs from the oldest of port 1, so never equals port 0's.
+  always_comb begin
+    gnt[0] = oldest[0];
+    for (int unsigned k = 1; k < P; k++) begin
+      gnt[k] = ((oldest[k] & oldest[0]) != '0) ? second[k] : oldest[k];
+    end
+  end
+
+  // The second-oldest picks of port 0 are not used.
+  logic unused_second0;
+  assign unused_second0 = ^second[0];
 
   always_comb begin
     gnt_any = '0;
@@ -370,7 +389,7 @@ module elm_int_iq
     if (!rst_ni) begin
       valid_q      <= '0;
       issued_q     <= '0;
-      alu_toggle_q <= 1'b0;
+      any_q        <= '0;
       for (int unsigned e = 0; e < N; e++) begin
         iss_spec_q[e] <= '0;
         brm_q[e]      <= '0;
@@ -378,7 +397,6 @@ module elm_int_iq
         cls_q[e]      <= Cls1c;
       end
     end else begin
-      alu_toggle_q <= alu_toggle_d;
       for (int unsigned e = 0; e < N; e++) begin
         if (alloc_any[e]) begin
           valid_q[e]    <= 1'b1;
@@ -387,6 +405,7 @@ module elm_int_iq
           brm_q[e]      <= ent_new_uop[e].br_mask &
               ~(br_clear ? (elm_br_mask_t'(1) << br_update_i.ckpt) : '0);
           port_q[e]     <= ent_new_port[e];
+          any_q[e]      <= ent_new_any[e];
           cls_q[e]      <= (ent_new_uop[e].fu == FuMul) ? ClsMul :
                            (ent_new_uop[e].fu == FuDiv) ? ClsDiv : Cls1c;
         end else if (valid_q[e]) begin
