@@ -129,15 +129,34 @@ the doubleword holding its bytes and goes to ``LqResult`` (a beat with ``err`` g
 ``ExcLoadAccess``). A load that had store bytes merged, or that spans both doublewords of the
 row, replays instead.
 
-Entries in ``LqReplay`` or ``LqResult``, and stores that missed the DTLB, request a slot on
+Entries in ``LqReplay`` or ``LqResult``, entries in ``LqMissWait`` that take their result
+from the refill beat of the current cycle (beat with ``err``, or no store bytes merged and
+no doubleword crossing), and stores that missed the DTLB, request a slot on
 their home pipe (position modulo ``NumAddrPipes``, so the pipes pick in parallel with
 ``elm_age_arb``, oldest ROB index first, loads against stores by one more compare). A pick in
 cycle t raises ``mem_block_o[p]``: the issue unit selects nothing for pipe p in t+1, so no
 ``mem_issue_i[p]`` arrives in t+3, and the entry is injected into M0 at t+3. An injected load
 runs the whole pipe again; an injected result (``LqWbPipe``) sends a new ``ld_wakeup_o`` in
-M0 and writes back from the held doubleword in M3, three cycles later. An injection whose entry
+M0 and writes back from the held doubleword in M3, three cycles later. A load picked in the
+cycle of its refill beat goes from ``LqMissWait`` straight to ``LqWbPipe`` with the beat's
+doubleword written into its entry; its write-back is six cycles after the beat's broadcast on
+``refill_o`` (pick, three cycles to M0, three to M3). An injection whose entry
 was killed meanwhile is dropped. With two pipes, two refill write-backs can happen per cycle,
-enough for 16 bytes per cycle from streaming refills.
+as many as the two loads of a 16-byte refill beat; the slots they take are taken from new
+loads (see Streaming loads).
+
+Streaming loads
+---------------
+
+Every load of a stream that misses uses its pipe's M0 slot twice (issue, then the refill
+write-back), so two address pipes carry at most one missing load per cycle, 8 bytes per
+cycle with 8-byte loads. A load holds its load-queue entry from dispatch to retirement:
+with a 30-cycle memory (``+axi_fixed_latency=30``) ``perf_stream`` measured about 51 cycles
+per entry (about 8 from dispatch to M2, 34 waiting for the beat, 5 in the write-back slot,
+3 until retirement) when the integer issue queue was enlarged in a private build, so 32
+entries of 8 bytes carry about 5 bytes per cycle. The Application configuration measured
+3.6 bytes per cycle (mcycle 18130 for 64 KB): there the integer issue queue is full in most
+cycles with the additions that wait for the loads, and dispatch stops on it.
 
 Stores and the store buffer
 ---------------------------

@@ -4,11 +4,13 @@
 // entry tracks one load through execution: the address pipes write the M2 result (data
 // taken, miss, replay, forwarding stall, device, fault); refill beats, store-data and
 // store-drain events and device responses move waiting loads on; loads that want a replay or
-// a write-back slot request one from elm_lsu_replay. Ordering checks of store addresses (M3)
+// a write-back slot request one from elm_lsu_replay (a load that takes its result from a
+// refill beat requests in the beat's cycle). Ordering checks of store addresses (M3)
 // and snoop invalidations mark executed loads for a refetch, which is reported through the
 // completion port of the unit when the load has completed.
 // Latency: every event is applied at the end of its cycle; outputs come from registers
-// except the report pick (combinational over the registered entries).
+// except the report pick (combinational over the registered entries) and slot_req_o of a
+// load whose beat is on dc_refill_i (registered in the D-cache) in the same cycle.
 module elm_ldq
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -342,13 +344,27 @@ module elm_ldq
     return r;
   endfunction
 
+  // A load whose refill beat is broadcast in this cycle and that takes its result from it
+  // (LqMissWait to LqResult in wait_events) requests its write-back slot in the same cycle.
+  logic [N-1:0] beat_now;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      beat_now[i] = (ent_q[i].state == LqMissWait) && dc_refill_i.valid &&
+          (dc_refill_i.mshr_id == ent_q[i].mshr_id) &&
+          (dc_refill_i.beat == ent_q[i].vaddr[LineOffW-1:RowOffW]) &&
+          (dc_refill_i.err ||
+           (!ent_q[i].fwd && !lsu_dw_cross(ent_q[i].vaddr[2:0], ent_q[i].size)));
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       ent_d[i] = wait_events(ent_q[i], dc_refill_i, std_evt_i, drain_evt_i);
       ent_d[i].br_mask = lsu_mask_clear(ent_q[i].br_mask, br_i);
       for (int unsigned p = 0; p < NP; p++) begin
         if (pick_i[p].valid && !pick_i[p].is_store && (pick_i[p].idx == PosW'(i))) begin
-          ent_d[i].state = (ent_q[i].state == LqResult) ? LqWbPipe : LqInPipe;
+          ent_d[i].state = ((ent_q[i].state == LqResult) || beat_now[i]) ? LqWbPipe : LqInPipe;
         end
         if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && upd_i[p].state_only) begin
           ent_d[i].state = upd_i[p].state;
@@ -440,7 +456,7 @@ module elm_ldq
 
   for (genvar i = 0; i < N; i++) begin : gen_slot_req
     assign slot_req_o[i] = valid[i] && !kill[i] &&
-        ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult));
+        ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult) || beat_now[i]);
   end
 
   // ---------------------------------------------------------------------------------------------

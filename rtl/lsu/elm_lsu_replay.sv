@@ -2,12 +2,13 @@
 // reserves that slot in the issue unit.
 // Each entry has a home pipe (position modulo NumAddrPipes), so the pipes pick in parallel.
 // Per pipe the oldest requester by ROB index wins: load-queue entries that want a replay or
-// a write-back slot (LqReplay, LqResult) and store-queue entries that want an address replay
-// (DTLB miss). The pick in cycle t raises mem_block_o for that pipe (the issue unit selects
+// a write-back slot (LqReplay, LqResult, or a missing load whose refill beat is on the
+// broadcast this cycle) and store-queue entries that want an address replay (DTLB miss). The pick in cycle t raises mem_block_o for that pipe (the issue unit selects
 // nothing for it in t+1, so its M0 slot in t+3 is free) and the entry is injected into M0 at
 // t+3 through a three-stage delay line. The queues mark a picked entry as in the pipe, so it
 // is not picked twice; the pipe drops an injection whose entry was killed meanwhile.
-// Latency: pick combinational from registered requests; injection three cycles later.
+// Latency: pick combinational from the queues' requests (registered state, plus the
+// registered refill broadcast for beat-cycle write-backs); injection three cycles later.
 module elm_lsu_replay
   import elm_pkg::*;
   import elm_lsu_pkg::*;
