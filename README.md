@@ -107,10 +107,10 @@ Application configuration unless noted; every figure from `make test` (the suite
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
-| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.03 (miss) | `app.perf_sort_hash` |
+| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.12 (miss) | `app.perf_sort_hash` |
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
 | Branch resolution to correct-path rename | <= 8 cycles | min 6, avg 6.00, max 7 over 2118 mispredicts; 3 with a resume-buffer hit | `app.perf_mispredict`, `app.isa_branch` |
-| Streaming loads, 30-cycle memory | >= 12 B/cycle | 3.5 B/cycle (miss) | `app.perf_stream_mem30` |
+| Streaming loads, 30-cycle memory | >= 12 B/cycle | 3.6 B/cycle (miss) | `app.perf_stream_mem30` |
 | DAXPY, L1-resident, unrolled 4 | <= 2.0 cycles/element | not measured (no FPU yet) | - |
 
 ## Known issues
@@ -148,8 +148,18 @@ A failing test named here as `test:<name>` does not fail `make test`.
   leaves out the not-taken branches before the branch in its own packet.
 - A JALR target that does not fit the 40-bit PC is truncated without a fault.
 - `mcause`/`scause` keep bits 63 and 4:0 only.
-- IPC 1.03 against the target of 1.6 on the sort-and-hash kernel.
-- Streaming loads at 3.5 B/cycle against the target of 12 B/cycle.
+- IPC 1.12 against the target of 1.6 on the sort-and-hash kernel, after two attempts (the
+  second moved ALU uops to either port and started the gshare counters weakly taken). The
+  kernel is bound by mispredicts of its data-dependent compare branch (about 2,100 of them,
+  each costing 18 to 21 cycles from its loaded operand to the correct path's dispatch): a
+  perfect version of this pipeline would reach about 1.5 on it.
+- Streaming loads at 3.6 B/cycle against the target of 12 B/cycle, after two attempts (the
+  second let a missing load take its write-back slot in its refill beat's cycle). Bounds, in
+  the order they bite: the 24-entry integer issue queue fills with the adds waiting for load
+  data (about three lines in flight); the 32-entry load queue holds each load about 51
+  cycles (about 5 B/cycle); every missing load uses its address-pipe slot twice, issue and
+  refill write-back (at most 8 B/cycle with two pipes). Reaching 12 B/cycle needs a
+  write-back path that takes no issue slot.
 - Covergroups, `make coverage`, `make formal` and `make mutants` are not yet written (they
   come once every unit runs at the top level).
 - Layout not run: `make synth` ran unit by unit before placement only (doc/physical.rst).
