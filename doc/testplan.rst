@@ -39,7 +39,7 @@ Integer ISA                        ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``
                                    ``isa_rvc`` against Spike, both configurations
 M-mode CSRs and traps              ``csr_trap``: mscratch, mtvec direct and vectored, ECALL,
                                    EBREAK, illegal instruction, mepc/mcause/mtval, MRET
-Random integer streams             ``random_<seed>``: ALU, RVC, branches, aliasing loads and
+Random integer streams             ``rand_<seed>``: ALU, RVC, branches, aliasing loads and
                                    stores, multiply/divide corners, CSR, traps
 Front end                          prediction, redirect from every source, resume-buffer hit,
                                    RAS repair after a mispredict, RVC straddling a packet,
@@ -52,10 +52,21 @@ D-cache and MSHRs                  random loads and stores against a reference m
                                    random AXI latency and back-pressure (D-cache testbench)
 BIU                                ID reuse, reordering, interleaving, error responses (BIU
                                    testbench)
-Bus errors                         SLVERR/DECERR on fetch, load (precise access faults) and
-                                   write-back (bus-error interrupt 16)
+Bus errors                         ``bus_err_fetch``, ``bus_err_load``,
+                                   ``bus_err_load_dev_slv`` (precise access faults, compared
+                                   with Spike), ``bus_err_wb`` (interrupt 16, self-checking)
+Interrupts                         ``irq_timer``, ``irq_ext`` (testbench lines), and
+                                   ``device_ld_irq`` (no interrupt while a device load is
+                                   outstanding), self-checking
+Misaligned accesses                ``isa_misaligned_row`` (inside a 16-byte row),
+                                   ``isa_misaligned_cross`` (across a row, line or page),
+                                   self-checking: Spike traps on misaligned accesses
+Reset and back-pressure            ``reset_traffic``, ``reset_traffic_early`` (reset under
+                                   traffic, then a full re-run); ``rand_7`` to ``rand_12``
+                                   with 50 % back-pressure and with latency up to 40 cycles
 Performance                        ``perf_sort_hash`` (IPC), ``perf_load_use``,
-                                   ``perf_mispredict``, ``perf_stream`` (bytes per cycle,
+                                   ``perf_mispredict`` (with the branch-to-rename probe),
+                                   ``perf_stream`` and ``perf_stream_mem30`` (bytes per cycle,
                                    30-cycle memory)
 ================================== ==========================================================
 
