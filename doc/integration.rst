@@ -23,25 +23,25 @@ compile order, relative to the repository root.
 Ports
 -----
 
-================================ === ============================================================
-Port                             Dir Meaning
-================================ === ============================================================
-``clk_i``                        in  core clock (400 MHz target)
-``rst_ni``                       in  asynchronous reset, active low; synchronized per domain
-``clk_ref_i``                    in  safety reference clock (100 MHz target)
-``hart_id_i[63:0]``              in  value of ``mhartid``; static after reset
-``boot_addr_i[63:0]``            in  first fetch address after reset; static after reset
-``axi_req_o`` / ``axi_rsp_i``    out AXI4 master, 128-bit data, 56-bit address, 16 IDs (4 in
-                                     Management); INCR and WRAP bursts
-``snoop_req_i`` / ``snoop_rsp_o`` in snoop channel from the cluster L2 (AC request, CR response,
-                                     CD data)
-``irq_{m,s}_{ext,timer,soft}_i`` in  interrupt levels, asynchronous (synchronized inside)
-``time_i[63:0]``                 in  platform time, synchronous to ``clk_i``
-``fault_corrected_o``            out sticky; cleared by ``fault_corrected_ack_i`` (clk_ref_i)
-``fault_uncorrected_o``          out sticky; cleared by ``fault_uncorrected_ack_i``
-``fault_fatal_o``                out sticky; cleared by ``fault_fatal_ack_i``
-``safe_state_req_o``             out safe-state request; ``safe_state_gnt_i`` grants it
-================================ === ============================================================
+=================================== === ============================================================
+Port                                Dir Meaning
+=================================== === ============================================================
+``clk_i``                           in  core clock (400 MHz target)
+``rst_ni``                          in  asynchronous reset, active low; synchronized per domain
+``clk_ref_i``                       in  safety reference clock (100 MHz target)
+``hart_id_i[63:0]``                 in  value of ``mhartid``; static after reset
+``boot_addr_i[63:0]``               in  first fetch address after reset; static after reset
+``axi_req_o`` / ``axi_rsp_i``       out AXI4 master, 128-bit data, 56-bit address, 16 IDs (4 in
+                                        Management); INCR and WRAP bursts
+``snoop_req_i`` / ``snoop_rsp_o``   in  snoop channel from the cluster L2 (AC request, CR response,
+                                        CD data)
+``irq_{m,s}_{ext,timer,soft}_i``    in  interrupt levels, asynchronous (synchronized inside)
+``time_i[63:0]``                    in  platform time, synchronous to ``clk_i``
+``fault_corrected_o``               out sticky; cleared by ``fault_corrected_ack_i`` (clk_ref_i)
+``fault_uncorrected_o``             out sticky; cleared by ``fault_uncorrected_ack_i``
+``fault_fatal_o``                   out sticky; cleared by ``fault_fatal_ack_i``
+``safe_state_req_o``                out safe-state request; ``safe_state_gnt_i`` grants it
+=================================== === ============================================================
 
 AXI4 use
 --------
