@@ -286,3 +286,71 @@ the testbench lines; interrupts with ``mtvec`` vectored from the testbench lines
 simultaneous interrupts and their priority; WFI wake-up from a line; that a device load is
 issued exactly once (the BFM device region has no read side effects, so only the
 architectural result, mepc, is checked); reset while an interrupt line is high.
+
+Coverage
+--------
+
+Functional coverage of the test plan's covergroups, collected on a coverage build of the
+top-level model. It is not part of ``make test``.
+
+How to run (from the repository root)::
+
+  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report       # app
+  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report-mgmt  # mgmt
+  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report \
+      COV_ARGS="--suite '^app\.'"      # adds every app run_test.py line of the suite list
+
+``dv-build-cov-app`` / ``dv-build-cov-mgmt`` compile the sources of ``dv-build-app`` /
+``dv-build-mgmt`` plus ``dv/cov/*.sv`` with ``--coverage-user`` into ``$(BUILD)/obj_app`` /
+``$(BUILD)/obj_mgmt``, where ``run_test.py`` looks for the model, so ``BUILD`` must be a folder
+of its own (not the one of the ordinary models). ``dv/cov/cov_report.py`` runs each test through
+``run_test.py`` unchanged (compile, Spike, simulation, commit comparison) with ``--tag cov``
+(suite lines: ``--tag cov_<suite name>``) and
+``+verilator+coverage+file+<test folder>/coverage.dat``; the default test list ``COV_TESTS`` is
+the directed and random tests of ``dv/tests/tests.mk`` (``--max-cycles 300000``, default
+plusargs). Only passing runs count. Their files are merged with ``verilator_coverage --write``
+into ``$(BUILD)/cov_<cfg>/merged.dat``; the report (also in ``report.txt`` there) gives, per
+covergroup and per coverpoint or cross, bins hit / bins total, then every unhit bin. The target
+fails when a test fails, a run writes no coverage file or the merge fails.
+
+Verilator 5.052 limits: ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the figures
+come from ``coverage.dat`` and no cross has ignore or illegal bins (privilege-specific causes
+are separate coverpoints instead). Each covergroup appears once in ``coverage.dat`` whatever
+the number of instances (the two address pipes add up).
+
+``dv/cov/elm_cov_bind.sv`` binds one module per covergroup into ``elm_core`` (and
+``elm_cov_stlf`` into ``elm_lsu_pipe``):
+
+* ``cg_occupancy`` (``elm_cov_occupancy``), every cycle: entries in use of the ROB, integer
+  and memory issue queues, load and store queues (capacity minus the free count reported to
+  dispatch) and fetch-queue packets (``u_frontend.fq_count``), bins empty, low (1 to half),
+  high, full; D0 valid slots (``fe_valid``), one bin per count.
+* ``cg_hazard`` (``elm_cov_hazard``): producer class (ALU, multiply, divide, load, from the
+  issue packet that writes the register) x distance 0 to 3, and producer x consumer class
+  (ALU with branches and CSR uops, multiply, divide, load, store address or data) x distance.
+  Distance = consumer issue packet cycle - producer wakeup cycle (issue unit ``wakeup``) - 2,
+  so 0 is back-to-back issue; a pair closer than that prints a ``WARNING elm_cov_hazard``
+  line at the end of the run. Issues later cancelled in a load shadow count as issued.
+* ``cg_stlf`` (``elm_cov_stlf``, in each address pipe, from its M2 forwarding confirmation):
+  each cacheable load with its translated address classified as none, full (every byte from
+  the youngest older overlapping store), partial (store and cache row), wait_data (store
+  address known, data not), two_stores (bytes from a second store: wait for drain),
+  alias_page (match on address bits [11:0] only), crossed with whether an older store had no
+  address yet (the load goes ahead of it).
+* ``cg_trap`` (``elm_cov_trap``, at each commit flush, from the trap controller's command
+  ``u_commit.u_trap_ctrl.cmd_o``, the privilege and ROB head slot 0 of the decision cycle):
+  flush reason (exception, interrupt, MRET, SRET, refetch, FENCE.I, SFENCE.VMA, FENCE, WFI,
+  CSR write, other serializing uop); every exception cause per privilege taken from
+  (instruction address misaligned left out: it cannot occur with the C extension); every
+  interrupt cause including 16 (bus error) per privilege; trap target M or S.
+* ``cg_mshr`` (``elm_cov_mshr``, signals of ``u_dcache.u_mshr`` by hierarchical reference):
+  allocation for a load or a store, two in a cycle, refused (all entries busy), load merged
+  into an entry in flight or into pipe 0's new entry, load served from a line buffer, refill
+  held by the write-back buffer and sent after it, beat with a bus error; occupancy empty,
+  partial, full; each refill beat as arrival number x row (critical-row-first order).
+
+Not covered: stores merged into an MSHR in flight; FP registers as hazard producers or
+consumers; the mgmt configuration in the default target (``cov-report-mgmt`` runs it).
+The hierarchical references (``u_frontend.fq_count``, ``u_commit.u_trap_ctrl.cmd_o``,
+``u_dcache.u_mshr.*`` and the M2 signals of ``elm_lsu_pipe``) break the coverage build when
+those units rename them.
