@@ -129,7 +129,9 @@ Assertions
 ----------
 
 At most ``CommitWidth`` and at most one store retire per cycle; every retired slot is
-valid, complete, without exception or refetch; no decision in a flush cycle; no retirement
+valid, complete, without exception or refetch; ``retire_o`` valid bits equal the slots
+counted by ``rob_retire_cnt_o`` one cycle before, with the pc, destination, old destination
+and store flag of those head entries (``elm_commit``, against copies of the head entries); no decision in a flush cycle; no retirement
 with a trap or refetch; no trap in the cycle of a CSR request; ``fencei_req_o`` held until
 ``fencei_done_i``; no CSR write in the cycle of a trap or return; trap, MRET and SRET one-hot.
 

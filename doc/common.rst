@@ -146,7 +146,11 @@ RAM wrappers
    state.
 
 Neither wrapper has a reset; addresses must be below ``Depth`` (checked by SVA when
-``Depth`` is not a power of two; that check is not masked before reset).
+``Depth`` is not a power of two; that check is not masked before reset). In the macro view
+the read-pending flop that selects between the macro output and the hold register has no
+feedback (its next value is the read enable of the cycle), so it is defined from the first
+clock edge while the requester's control logic is in reset; ``rdata_o`` is undefined before
+the first read in both views (the hold register is payload), which the contract allows.
 ``dv/unit/common/asap7_macro_stubs.sv`` holds behavioral models of all macros with the
 LEF/LIB pin names, used only to simulate the macro view.
 

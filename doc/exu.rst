@@ -127,7 +127,9 @@ JAL predicted taken to pc + imm and without checkpoint; at most one result for t
 register of the multiply/divide port; divide started only on a free divider; branch and CSR
 uops only on port 0; no two writes to one register in a cycle; divider handshake (start while
 idle, a start always taken, grant only with request, request and payload held until the
-grant).
+grant). Multiplier: each stage valid equals the live (not flushed, not mispredicted) valid of
+the stage before; no result in a flush cycle or under a mispredicted branch; the resolved
+branch bit cleared from the result mask; the E3 tag equals the E2 tag of the cycle before.
 
 Not yet built
 -------------

@@ -220,8 +220,11 @@ requests; a response only with an outstanding request and in request order; pack
 plus queued never above the fetch-queue size; fetch-queue no overflow and no underflow;
 one-hot F1 way select and D0 slot selects; D0 slots contiguous and stable while waiting;
 resume-buffer: at most one entry per checkpoint, binding only of an owned and unbound entry,
-allocation only of a free entry, one match per resolving checkpoint; one BTB entry per
-instruction; no F1 redirect while another waits; no gshare training during the reset sweep.
+allocation only of a free entry, one match per resolving checkpoint; checkpoint tags of
+``ckpt_take`` and ``br_update`` below ``Checkpoints`` (``elm_frontend`` and
+``elm_resume_buf`` index their checkpoint state with the low tag bits); one BTB entry per
+instruction; no F1 redirect while another waits; no gshare training during the reset sweep;
+defined return-stack operations. The BTB F1 way valid bits are reset (they gate the hits).
 
 Not yet built / known limits
 ----------------------------

@@ -125,7 +125,8 @@ port and per address pipe; no entry granted to two ports; every grant has ready 
 speculatively ready) operands; no select on a blocked address pipe; divider grant only with a
 request, never twice in a row; divide issue only to a free divider; at most one result per
 write-back slot of the multiply/divide port; a load cancel only two cycles after a wakeup of
-the same pipe; one-hot allocation vectors into free entries (age matrix).
+the same pipe; one-hot allocation vectors into free entries (age matrix). The free counts are
+``IqCntW`` (6) bits wide; the queue sizes are checked to fit at elaboration.
 
 Not yet built
 -------------

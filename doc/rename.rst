@@ -160,7 +160,13 @@ Assertions
 * Maps: x0 stays mapped to physical register 0; no allocation for x0.
 * Dispatch: slots contiguous, a queue valid only with its ROB valid, no dispatch in a kill
   cycle, unique ROB indices, unique load- and store-queue indices among the group's loads and
-  stores; D2 masks name allocated checkpoints.
+  stores; D2 masks name allocated checkpoints. In ``elm_rename_dispatch`` (whose clock and
+  reset inputs serve only these checks): a dispatched group within the free counts of the
+  ROB, each issue queue and the load and store queues (counted independently of the room
+  logic), at most one issue queue per uop, a uop with a functional unit names a queue.
+* Busy tables: a flush clears every bit, an allocated or cancelled register reads busy in
+  the next cycle, register 0 of the integer class is never busy, allocations in range and
+  distinct within a cycle.
 * Decode side: the decode group is held until ``dec_ready_o``; a split group keeps its rest.
 
 Verification status

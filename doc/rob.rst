@@ -95,7 +95,9 @@ Assertions
 Occupancy never above ``RobEntries``; dispatch never beyond ``free_o``; dispatch slots
 contiguous and ``rob_idx`` equal to ``tail + slot``; ``retire_cnt_i`` not above the number
 of valid head slots; no retirement in a flush cycle; empty the cycle after a flush; a
-mispredicting branch is allocated.
+mispredicting branch is allocated. Per bank (``elm_rob_bank``, whose reset input serves only
+these checks): dispatch and completion rows in range, no completion of the row being
+dispatched, a recorded exception and its cause kept until the row is dispatched again.
 
 Not yet built
 -------------

@@ -102,4 +102,64 @@ module elm_commit
       .trap_csr_o   (trap_csr)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Assertions on the retirement handshake with the ROB and the retirement report
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic           [Cfg.CommitWidth-1:0] sva_slot_ret;    // head slot k retires this cycle
+  logic           [Cfg.CommitWidth-1:0] sva_slot_store;  // head slot k retires, is a store
+  logic           [Cfg.CommitWidth-1:0] sva_ret_q;       // slots retired in the last cycle
+  elm_rob_entry_t [Cfg.CommitWidth-1:0] sva_head_q;      // head entries of the last cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_ret_q <= '0;
+    end else begin
+      sva_ret_q <= sva_slot_ret;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sva_head_q <= rob_head_i;
+  end
+
+  for (genvar k = 0; k < Cfg.CommitWidth; k++) begin : gen_sva_slot
+    assign sva_slot_ret[k]   = (3'(k) < rob_retire_cnt_o);
+    assign sva_slot_store[k] = sva_slot_ret[k] && rob_head_i[k].is_store;
+
+    // Only valid, completed head entries retire.
+    a_retire_valid_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sva_slot_ret[k] |-> rob_head_valid_i[k] && rob_head_i[k].complete)
+    else $error("elm_commit: retirement of an invalid or incomplete head entry");
+
+    // retire_o reports exactly the slots counted in rob_retire_cnt_o one cycle before.
+    a_retire_report :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o[k].valid == sva_ret_q[k])
+    else $error("elm_commit: retire_o does not match the previous retire count");
+
+    a_retire_report_payload :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sva_ret_q[k] |-> (retire_o[k].pc == sva_head_q[k].pc) &&
+        (retire_o[k].pdst == sva_head_q[k].pdst) &&
+        (retire_o[k].old_pdst == sva_head_q[k].old_pdst) &&
+        (retire_o[k].is_store == sva_head_q[k].is_store))
+    else $error("elm_commit: retire_o payload differs from the retired head entry");
+  end
+
+  a_retire_cnt_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rob_retire_cnt_o <= 3'(Cfg.CommitWidth))
+  else $error("elm_commit: retire count above CommitWidth");
+
+  a_one_store_per_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sva_slot_store))
+  else $error("elm_commit: more than one store retired in a cycle");
+
+  // Retirement stops during a flush and with the flush decision.
+  a_no_retire_with_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_o.valid |-> (rob_retire_cnt_o == '0))
+  else $error("elm_commit: retirement in the flush cycle");
+`endif
+
 endmodule

@@ -36,8 +36,26 @@ module elm_counters
   localparam logic [CsrAddrW-1:0] AddrMcycle = CsrAddrW'(CsrMcycle);
   localparam logic [CsrAddrW-1:0] AddrMinstret = CsrAddrW'(CsrMinstret);
   localparam logic [CsrAddrW-1:0] AddrInhibit = CsrAddrW'(CsrMcountinhibit);
-  // mcountinhibit: CY (0), IR (2) and one bit per implemented hpm counter; TM (1) is zero.
-  localparam logic [31:0] InhibitMask = 32'(((64'd1 << (NumHpm + 3)) - 1) & ~64'd2);
+  // Address ranges: machine counters, user counter views, mcountinhibit with the event
+  // selectors. Each range is 32 addresses; the low bits are the counter number.
+  localparam logic [CsrAddrW-1:0] AddrMcntFirst = CsrAddrW'(CsrMcycle);
+  localparam logic [CsrAddrW-1:0] AddrMcntLast = CsrAddrW'(CsrMhpmcounter31);
+  localparam logic [CsrAddrW-1:0] AddrUcntFirst = CsrAddrW'(CsrCycle);
+  localparam logic [CsrAddrW-1:0] AddrUcntLast = CsrAddrW'(CsrHpmcounter31);
+  localparam logic [CsrAddrW-1:0] AddrEventFirst = CsrAddrW'(CsrMcountinhibit);
+  localparam logic [CsrAddrW-1:0] AddrEventLast = CsrAddrW'(CsrMhpmevent31);
+  // Counter numbers (address offset within a range)
+  localparam int unsigned CntNumW = 5;
+  typedef logic [CntNumW-1:0] cnt_num_t;
+  localparam int unsigned CntCycle = 32'(CsrCycle - CsrCycle);
+  localparam int unsigned CntTime = 32'(CsrTime - CsrCycle);
+  localparam int unsigned CntInstret = 32'(CsrInstret - CsrCycle);
+  localparam int unsigned CntHpmFirst = 32'(CsrHpmcounter3 - CsrCycle);
+  // There is no machine-mode view of time (mcycle + CntTime is not a CSR).
+  localparam logic [CsrAddrW-1:0] AddrNoMtime = AddrMcntFirst + CsrAddrW'(CntTime);
+  // mcountinhibit: CY, IR and one bit per implemented hpm counter; TM is zero.
+  localparam logic [31:0] InhibitMask =
+      32'(((64'd1 << (NumHpm + CntHpmFirst)) - 1) & ~(64'd1 << CntTime));
 
   logic [63:0]               mcycle_q;
   logic [63:0]               minstret_q;
@@ -49,35 +67,43 @@ module elm_counters
   // ---------------------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------------------
-  // Counter number of a counter address (0xB00-0xB1F, 0xC00-0xC1F) or of an event selector
-  // (0x323-0x33F).
-  logic [4:0] rnum;
-  logic [4:0] wnum;
-  logic       w_hpm;
-  logic       w_event;
+  // Counter number of a counter address or of an event selector.
+  cnt_num_t rnum;
+  cnt_num_t wnum;
+  logic     r_cnt;
+  logic     r_event;
+  logic     w_mcnt;
+  logic     w_ev_rng;
+  logic     w_hpm_num;
+  logic     w_hpm;
+  logic     w_event;
 
-  assign rnum = raddr_i[4:0];
-  assign wnum = waddr_i[4:0];
-  assign w_hpm = we_i && (waddr_i[11:5] == 7'(12'hB00 >> 5)) && (wnum >= 5'd3) &&
-      (wnum < 5'(NumHpm + 3));
-  assign w_event = we_i && (waddr_i[11:5] == 7'(12'h320 >> 5)) && (wnum >= 5'd3) &&
-      (wnum < 5'(NumHpm + 3));
+  assign rnum      = raddr_i[CntNumW-1:0];
+  assign wnum      = waddr_i[CntNumW-1:0];
+  assign r_cnt     = ((raddr_i >= AddrMcntFirst) && (raddr_i <= AddrMcntLast)) ||
+      ((raddr_i >= AddrUcntFirst) && (raddr_i <= AddrUcntLast));
+  assign r_event   = (raddr_i >= AddrEventFirst) && (raddr_i <= AddrEventLast);
+  assign w_mcnt    = (waddr_i >= AddrMcntFirst) && (waddr_i <= AddrMcntLast);
+  assign w_ev_rng  = (waddr_i >= AddrEventFirst) && (waddr_i <= AddrEventLast);
+  assign w_hpm_num = (wnum >= cnt_num_t'(CntHpmFirst)) && (wnum < cnt_num_t'(NumHpm + CntHpmFirst));
+  assign w_hpm     = we_i && w_mcnt && w_hpm_num;
+  assign w_event   = we_i && w_ev_rng && w_hpm_num;
 
   always_comb begin
     hit_o   = 1'b0;
     rdata_o = '0;
-    if ((raddr_i[11:5] == 7'(12'hB00 >> 5)) || (raddr_i[11:5] == 7'(12'hC00 >> 5))) begin
-      // 0xB01 has no machine counter; 0xC01 is time
-      hit_o = (raddr_i != 12'hB01);
-      if (rnum == 5'd0) begin
+    if (r_cnt) begin
+      // time has a user view only
+      hit_o = (raddr_i != AddrNoMtime);
+      if (rnum == cnt_num_t'(CntCycle)) begin
         rdata_o = mcycle_q;
-      end else if (rnum == 5'd1) begin
+      end else if (rnum == cnt_num_t'(CntTime)) begin
         rdata_o = time_i;
-      end else if (rnum == 5'd2) begin
+      end else if (rnum == cnt_num_t'(CntInstret)) begin
         rdata_o = minstret_q;
       end else begin
         for (int i = 0; i < NumHpm; i++) begin
-          if (rnum == 5'(i + 3)) begin
+          if (rnum == cnt_num_t'(i + CntHpmFirst)) begin
             rdata_o = hpm_q[i];
           end
         end
@@ -85,10 +111,10 @@ module elm_counters
     end else if (raddr_i == AddrInhibit) begin
       hit_o   = 1'b1;
       rdata_o = {32'd0, inhibit_q};
-    end else if ((raddr_i[11:5] == 7'(12'h320 >> 5)) && (rnum >= 5'd3)) begin
+    end else if (r_event && (rnum >= cnt_num_t'(CntHpmFirst))) begin
       hit_o = 1'b1;
       for (int i = 0; i < NumHpm; i++) begin
-        if (rnum == 5'(i + 3)) begin
+        if (rnum == cnt_num_t'(i + CntHpmFirst)) begin
           rdata_o = 64'(hpm_sel_q[i]);
         end
       end
@@ -131,14 +157,14 @@ module elm_counters
     end else begin
       if (we_i && (waddr_i == AddrMcycle)) begin
         mcycle_q <= wdata_i;
-      end else if (!inhibit_q[0]) begin
+      end else if (!inhibit_q[CntCycle]) begin
         mcycle_q <= mcycle_q + 64'd1;
       end
       if (we_i && (waddr_i == AddrMinstret)) begin
         minstret_q     <= wdata_i;
         instret_skip_q <= 1'b1;
       end else begin
-        if (!inhibit_q[2]) begin
+        if (!inhibit_q[CntInstret]) begin
           minstret_q <= minstret_q + 64'(instret_inc);
         end
         if (events_i.retired != '0) begin
@@ -157,12 +183,12 @@ module elm_counters
         hpm_q[i]     <= '0;
         hpm_sel_q[i] <= EvNone;
       end else begin
-        if (w_hpm && (wnum == 5'(i + 3))) begin
+        if (w_hpm && (wnum == cnt_num_t'(i + CntHpmFirst))) begin
           hpm_q[i] <= wdata_i;
-        end else if (!inhibit_q[i+3]) begin
+        end else if (!inhibit_q[i+CntHpmFirst]) begin
           hpm_q[i] <= hpm_q[i] + 64'(event_amount(hpm_sel_q[i], events_i));
         end
-        if (w_event && (wnum == 5'(i + 3))) begin
+        if (w_event && (wnum == cnt_num_t'(i + CntHpmFirst))) begin
           hpm_sel_q[i] <= elm_hpm_event_e'(wdata_i[EventW-1:0]);
         end
       end

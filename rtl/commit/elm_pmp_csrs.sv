@@ -45,16 +45,24 @@ module elm_pmp_csrs
   pmp_cfg_t               cfg_q [NumRegs];
   logic     [AddrW-1:0]   addr_q[NumRegs];
 
-  // pmpcfg registers are at 0x3A0 + 2n (entries 8n to 8n + 7); pmpaddr at 0x3B0 + i.
+  // pmpcfg registers are at pmpcfg0 + 2n (entries 8n to 8n + 7), bits 3:1 of the address
+  // give n; pmpaddr i is at pmpaddr0 + i.
+  localparam logic [CsrAddrW-1:0] AddrCfgFirst = CsrAddrW'(CsrPmpcfg0);
+  localparam logic [CsrAddrW-1:0] AddrCfgLast = CsrAddrW'(CsrPmpcfg14);
+  localparam logic [CsrAddrW-1:0] AddrPmpaddrFirst = CsrAddrW'(CsrPmpaddr0);
+  localparam logic [CsrAddrW-1:0] AddrPmpaddrLast = CsrAddrW'(CsrPmpaddr63);
+  // Entry number of a pmpaddr address (64 entries)
+  localparam int unsigned EntryW = 6;
+
   logic r_is_cfg;
   logic r_is_addr;
   logic w_is_cfg;
   logic w_is_addr;
 
-  assign r_is_cfg  = (raddr_i[11:4] == 8'h3A) && !raddr_i[0];
-  assign r_is_addr = (raddr_i[11:4] >= 8'h3B) && (raddr_i[11:4] <= 8'h3E);
-  assign w_is_cfg  = (waddr_i[11:4] == 8'h3A) && !waddr_i[0];
-  assign w_is_addr = (waddr_i[11:4] >= 8'h3B) && (waddr_i[11:4] <= 8'h3E);
+  assign r_is_cfg  = (raddr_i >= AddrCfgFirst) && (raddr_i <= AddrCfgLast) && !raddr_i[0];
+  assign r_is_addr = (raddr_i >= AddrPmpaddrFirst) && (raddr_i <= AddrPmpaddrLast);
+  assign w_is_cfg  = (waddr_i >= AddrCfgFirst) && (waddr_i <= AddrCfgLast) && !waddr_i[0];
+  assign w_is_addr = (waddr_i >= AddrPmpaddrFirst) && (waddr_i <= AddrPmpaddrLast);
 
   function automatic logic [7:0] cfg_byte(pmp_cfg_t c);
     return {c.l, 2'b00, c.a, c.x, c.w, c.r};
@@ -64,15 +72,15 @@ module elm_pmp_csrs
   // Read
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    logic [5:0] idx;
+    logic [EntryW-1:0] idx;
     hit_o   = r_is_cfg || r_is_addr;
     rdata_o = '0;
-    idx     = 6'(raddr_i - 12'h3B0);
+    idx     = EntryW'(raddr_i - AddrPmpaddrFirst);
     for (int i = 0; i < Regions; i++) begin
       if (r_is_cfg && (raddr_i[3:1] == 3'(i / 8))) begin
         rdata_o[8*(i%8)+:8] = cfg_byte(cfg_q[i]);
       end
-      if (r_is_addr && (idx == 6'(i))) begin
+      if (r_is_addr && (idx == EntryW'(i))) begin
         rdata_o = 64'(addr_q[i]);
       end
     end
@@ -100,7 +108,7 @@ module elm_pmp_csrs
     end else begin : gen_no_tor_lock
       assign addr_locked = cfg_q[i].l;
     end
-    assign addr_we = we_i && w_is_addr && (6'(waddr_i - 12'h3B0) == 6'(i)) && !addr_locked;
+    assign addr_we = we_i && w_is_addr && (EntryW'(waddr_i - AddrPmpaddrFirst) == EntryW'(i)) && !addr_locked;
 
     always_comb begin
       cfg_new.l = wbyte[7];

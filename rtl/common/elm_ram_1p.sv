@@ -179,7 +179,11 @@ module elm_ram_1p #(
     end
 
     // Read bookkeeping: registered with the read, selects the read data next cycle.
-    // No reset port: before the first read rdata_o is undefined, as for the flop view.
+    // rd_pend_q needs no reset: it has no feedback (next value = this cycle's read enable), so
+    // it is defined from the first clock edge during reset, where the requester's reset
+    // control logic holds the read enable low. A reset would not define rdata_o either:
+    // before the first read it comes from hold_q, an unreset payload register, exactly as
+    // the flop view's read register is undefined before the first read (the contract).
     always_ff @(posedge clk_i) begin
       rd_pend_q <= req_i && !we_i;
       if (req_i && !we_i) begin

@@ -167,6 +167,11 @@ module elm_ram_1r1w #(
     end
 
     // Read bookkeeping: registered with the read, selects the read data next cycle.
+    // rd_pend_q needs no reset: it has no feedback (next value = this cycle's read enable), so
+    // it is defined from the first clock edge during reset, where the requester's reset
+    // control logic holds the read enable low. A reset would not define rdata_o either:
+    // before the first read it comes from hold_q, an unreset payload register, exactly as
+    // the flop view's read register is undefined before the first read (the contract).
     always_ff @(posedge clk_i) begin
       rd_pend_q <= re_i;
       if (re_i) begin

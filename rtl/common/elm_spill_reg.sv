@@ -28,6 +28,10 @@ module elm_spill_reg #(
     output T     out_data_o    // output payload
 );
 
+  if ($bits(T) < 1) begin : gen_chk_type
+    $fatal(1, "elm_spill_reg: T must have at least one bit");
+  end
+
   logic a_valid_q;
   logic a_valid_d;
   logic b_valid_q;

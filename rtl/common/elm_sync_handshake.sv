@@ -33,6 +33,13 @@ module elm_sync_handshake #(
     output T     dst_data_o    // payload (stable while dst_valid_o)
 );
 
+  if (Stages < 2) begin : gen_chk_stages
+    $fatal(1, "elm_sync_handshake: Stages must be at least 2");
+  end
+  if ($bits(T) < 1) begin : gen_chk_type
+    $fatal(1, "elm_sync_handshake: T must have at least one bit");
+  end
+
   logic src_req_q;
   logic src_req_d;
   logic src_ack;

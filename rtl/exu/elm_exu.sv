@@ -15,7 +15,9 @@ module elm_exu
   import elm_pkg::*;
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication,
-    localparam int unsigned SpecW = 3 * Cfg.NumAddrPipes  // load-speculation mask width
+    // Load-speculation shadow: mask bits (ages) per address pipe, as in the issue unit
+    localparam int unsigned LdShadow = 3,
+    localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes  // load-speculation mask width
 ) (
     // Clock and reset
     input  logic                                    clk_i,
@@ -58,7 +60,6 @@ module elm_exu
     input  logic                                    div_wb_gnt_i
 );
 
-  localparam int unsigned LdShadow = 3;
   localparam int unsigned P = Cfg.NumAlu;
   localparam int unsigned A = Cfg.NumAddrPipes;
   localparam int unsigned NumWb = P + A;

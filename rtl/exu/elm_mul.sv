@@ -181,4 +181,50 @@ module elm_mul
   assign res_rob_idx_o = e3_tag_q.rob_idx;
   assign res_br_mask_o = e3_brm_q & ~br_clear_mask;
 
+  // ---------------------------------------------------------------------------------------
+  // Assertions: valid pipeline, kill and tag transport
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic e1_live;
+  logic e2_live;
+
+  assign e1_live = valid_i && !flush_i && !(br_kill && br_mask_i[br_update_i.ckpt]);
+  assign e2_live = e2_valid_q && !flush_i && !(br_kill && e2_brm_q[br_update_i.ckpt]);
+
+  // A live multiply advances one stage per cycle; a killed one leaves the pipeline.
+  a_e2_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (e2_valid_q == $past(e1_live)))
+  else $error("elm_mul: E2 valid differs from the live E1 input");
+
+  a_e3_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (e3_valid_q == $past(e2_live)))
+  else $error("elm_mul: E3 valid differs from the live E2 stage");
+
+  a_flush_kills_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !res_valid_o)
+  else $error("elm_mul: result valid in a flush cycle");
+
+  a_mispredict_kills_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (br_kill && e3_brm_q[br_update_i.ckpt]) |-> !res_valid_o)
+  else $error("elm_mul: result valid under a mispredicted branch");
+
+  // The resolved branch's bit is cleared from the mask that leaves with the result.
+  a_result_mask_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (br_update_i.valid && !br_update_i.mispredict) |-> !res_br_mask_o[br_update_i.ckpt])
+  else $error("elm_mul: resolved branch still in the result mask");
+
+  // E3 holds the tag that E2 had (checked against a copy of the E2 tag)
+  tag_t sva_e2_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    sva_e2_tag_q <= e2_tag_q;
+  end
+
+  a_tag_e3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e3_valid_q |-> (e3_tag_q == sva_e2_tag_q))
+  else $error("elm_mul: tag lost between E2 and E3");
+`endif
+
 endmodule

@@ -87,12 +87,20 @@ module elm_btb
   logic [Ways-1:0] f1_valid_q;
   entry_t [Ways-1:0] f1_entry;
 
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) begin
-      f1_tag_q <= lookup_tag;
+  // The way valid bits are control state (they gate hit_o): reset; the tag is payload.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= '0;
+    end else if (lookup_valid_i) begin
       for (int unsigned w = 0; w < Ways; w++) begin
         f1_valid_q[w] <= valid_q[w][lookup_set];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid_i) begin
+      f1_tag_q <= lookup_tag;
     end
   end
 

@@ -47,6 +47,7 @@ module elm_frontend
   localparam int unsigned FqEntries = Cfg.FetchQueueEntries;
   localparam int unsigned FqCntW = $clog2(FqEntries + 1);
   localparam int unsigned Ckpts = Cfg.Checkpoints;
+  localparam int unsigned CkptIdxW = $clog2(Ckpts);  // checkpoint tags are below Ckpts (SVA)
   localparam int unsigned Ways = Cfg.BtbWays;
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
@@ -79,11 +80,11 @@ module elm_frontend
 
   always_ff @(posedge clk_i) begin
     if (ckpt_take_i.valid && !kill_all) begin
-      ckpt_state_q[ckpt_take_i.ckpt[$clog2(Ckpts)-1:0]] <= ckpt_take_i.fe_state;
+      ckpt_state_q[ckpt_take_i.ckpt[CkptIdxW-1:0]] <= ckpt_take_i.fe_state;
     end
   end
 
-  assign saved = ckpt_state_q[br_update_i.ckpt[$clog2(Ckpts)-1:0]];
+  assign saved = ckpt_state_q[br_update_i.ckpt[CkptIdxW-1:0]];
 
   // History after the resolved branch (and after the resumed packet on a resume-buffer hit)
   logic [GhistW-1:0] ghist_restored;
@@ -664,6 +665,17 @@ module elm_frontend
   assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^ ^inflight_count;
 
 `ifndef SYNTHESIS
+  // The checkpoint state is indexed by the low tag bits: a tag must name a checkpoint.
+  a_ckpt_take_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ckpt_take_i.valid |-> (32'(ckpt_take_i.ckpt) < Ckpts))
+  else $error("elm_frontend: checkpoint tag of ckpt_take not below Checkpoints");
+
+  a_br_update_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      br_update_i.valid |-> (32'(br_update_i.ckpt) < Ckpts))
+  else $error("elm_frontend: checkpoint tag of br_update not below Checkpoints");
+
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> f2_meta_valid)
   else $error("elm_frontend: I-cache response without an outstanding request");

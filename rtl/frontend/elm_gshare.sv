@@ -34,6 +34,8 @@ module elm_gshare
   localparam int unsigned CtrW = 2;
   localparam int unsigned RowBits = FetchParcels * CtrW;
   localparam logic [CtrW-1:0] CtrInit = 2'b10;  // weakly taken
+  localparam logic [CtrW-1:0] CtrMax = '1;  // strongly taken
+  localparam logic [CtrW-1:0] CtrMin = '0;  // strongly not taken
 
   if ((Rows < 2) || ((1 << RowW) != Rows) || (Rows * FetchParcels != Cfg.GshareCounters))
   begin : gen_chk_rows
@@ -111,9 +113,9 @@ module elm_gshare
   // Saturating two-bit counter update of the selected parcel.
   always_comb begin
     t1_row = t1_base;
-    if (t1_taken_q && (t1_base[t1_sel_q] != 2'b11)) begin
+    if (t1_taken_q && (t1_base[t1_sel_q] != CtrMax)) begin
       t1_row[t1_sel_q] = t1_base[t1_sel_q] + CtrW'(1);
-    end else if (!t1_taken_q && (t1_base[t1_sel_q] != 2'b00)) begin
+    end else if (!t1_taken_q && (t1_base[t1_sel_q] != CtrMin)) begin
       t1_row[t1_sel_q] = t1_base[t1_sel_q] - CtrW'(1);
     end
   end

@@ -87,7 +87,7 @@ module elm_ras
 
 `ifndef SYNTHESIS
   a_op_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_i != 2'b11)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_i inside {RasNone, RasPush, RasPop})
   else $error("elm_ras: undefined operation");
 `endif
 

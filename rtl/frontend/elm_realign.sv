@@ -30,6 +30,13 @@ module elm_realign
     input  logic                                    dec_ready_i
 );
 
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_realign: configuration does not fit the shared struct widths");
+  end
+  if (Cfg.DecodeWidth > FetchParcels) begin : gen_chk_width
+    $fatal(1, "elm_realign: DecodeWidth must not exceed the parcels of a fetch packet");
+  end
+
   localparam int unsigned W = Cfg.DecodeWidth;
   localparam int unsigned Np = FetchParcels;
   localparam int unsigned Nw = 2 * FetchParcels;  // window parcels

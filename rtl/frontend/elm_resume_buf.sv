@@ -223,6 +223,17 @@ module elm_resume_buf
       ^br_update_i.pc ^ br_update_i.is_rvc ^ ^flush_i.pc;
 
 `ifndef SYNTHESIS
+  // The checkpoint masks are indexed by the low tag bits: a tag must name a checkpoint.
+  a_ckpt_take_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ckpt_take_i.valid |-> (32'(ckpt_take_i.ckpt) < Ckpts))
+  else $error("elm_resume_buf: checkpoint tag of ckpt_take not below Checkpoints");
+
+  a_br_update_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      br_update_i.valid |-> (32'(br_update_i.ckpt) < Ckpts))
+  else $error("elm_resume_buf: checkpoint tag of br_update not below Checkpoints");
+
   // At most one entry per checkpoint.
   for (genvar a = 0; a < Entries; a++) begin : gen_sva_a
     for (genvar b = a + 1; b < Entries; b++) begin : gen_sva_b

@@ -18,6 +18,8 @@ module elm_int_iq
     parameter int unsigned NumRc    = Cfg.NumAlu + 2 * Cfg.NumAddrPipes,
     parameter int unsigned LdShadow = 3,
     localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,
+    // Width of the free count
+    localparam int unsigned IqCntW = 6,
     localparam int unsigned N     = Cfg.IntIqEntries,
     localparam int unsigned W     = Cfg.DecodeWidth,
     localparam int unsigned P     = Cfg.NumAlu
@@ -28,7 +30,7 @@ module elm_int_iq
     // Dispatch
     input  elm_uop_t       [W-1:0]                dis_uop_i,
     input  logic           [W-1:0]                dis_valid_i,
-    output logic           [5:0]                  free_o,
+    output logic           [IqCntW-1:0]           free_o,
     // Wakeups of this cycle and recent speculative wakeups
     input  logic           [NumWb-1:0]            wk_valid_i,
     input  elm_preg_t      [NumWb-1:0]            wk_pdst_i,
@@ -54,6 +56,10 @@ module elm_int_iq
     output logic           [P-1:0]                sel_mul_o,
     output logic           [P-1:0]                sel_div_o
 );
+
+  if (N >= (1 << IqCntW)) begin : gen_chk_free_w
+    $fatal(1, "elm_int_iq: the entry count does not fit the free count");
+  end
 
   localparam int unsigned CntW = $clog2(N + 1);
   localparam int unsigned SlotCntW = $clog2(W + 1);
@@ -447,7 +453,7 @@ module elm_int_iq
   // used; frees of this cycle show one cycle later.
   logic [CntW-1:0]     used_cnt;
   logic [SlotCntW-1:0] alloc_cnt;
-  logic [5:0]          free_q;
+  logic [IqCntW-1:0]   free_q;
 
   elm_popcount #(
       .Width(N)
@@ -465,9 +471,9 @@ module elm_int_iq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= 6'(N);
+      free_q <= IqCntW'(N);
     end else begin
-      free_q <= 6'(N) - 6'(used_cnt) - 6'(alloc_cnt);
+      free_q <= IqCntW'(N) - IqCntW'(used_cnt) - IqCntW'(alloc_cnt);
     end
   end
 
@@ -475,7 +481,7 @@ module elm_int_iq
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 6'(alloc_cnt) <= free_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) IqCntW'(alloc_cnt) <= free_q)
   else $error("elm_int_iq: dispatch beyond the free entries");
   for (genvar s = 0; s < W; s++) begin : gen_sva_slot
     a_alloc_found :

@@ -31,6 +31,16 @@ module elm_iq_alloc_src
     output logic      [SpecW-1:0]         spec_o
 );
 
+  if (NumWb < 1) begin : gen_chk_numwb
+    $fatal(1, "elm_iq_alloc_src: NumWb must be at least 1");
+  end
+  if (NumRc < 1) begin : gen_chk_numrc
+    $fatal(1, "elm_iq_alloc_src: NumRc must be at least 1");
+  end
+  if (SpecW < 1) begin : gen_chk_specw
+    $fatal(1, "elm_iq_alloc_src: SpecW must be at least 1");
+  end
+
   logic             wk_hit;
   logic [SpecW-1:0] wk_spec;
   logic             rc_hit;

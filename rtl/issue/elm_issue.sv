@@ -17,7 +17,12 @@ module elm_issue
 #(
     parameter elm_cfg_t    Cfg   = ElmCfgApplication,
     parameter int unsigned NumWb = elm_int_wb_ports(Cfg),
-    localparam int unsigned SpecW = 3 * Cfg.NumAddrPipes  // load-speculation mask width
+    // Load-speculation shadow: mask bits (ages) per address pipe, from the M0 wakeup to the
+    // registered M2 cancel
+    localparam int unsigned LdShadow = 3,
+    localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,  // load-speculation mask width
+    // Width of the issue-queue free counts
+    localparam int unsigned IqCntW = 6
 ) (
     // Clock and reset
     input  logic                                   clk_i,
@@ -29,8 +34,8 @@ module elm_issue
     input  elm_uop_t       [Cfg.DecodeWidth-1:0]   dis_uop_i,
     input  logic           [Cfg.DecodeWidth-1:0]   dis_int_valid_i,
     input  logic           [Cfg.DecodeWidth-1:0]   dis_mem_valid_i,
-    output logic           [5:0]                   int_free_o,
-    output logic           [5:0]                   mem_free_o,
+    output logic           [IqCntW-1:0]            int_free_o,
+    output logic           [IqCntW-1:0]            mem_free_o,
     // Load wakeups (M0) and cancels (M2) from the LSU; address pipes it reserves
     input  elm_wakeup_t    [Cfg.NumAddrPipes-1:0]  ld_wakeup_i,
     input  elm_wakeup_t    [Cfg.NumAddrPipes-1:0]  ld_cancel_i,
@@ -61,7 +66,6 @@ module elm_issue
     output logic                                   div_wb_gnt_o
 );
 
-  localparam int unsigned LdShadow = 3;
   localparam int unsigned P = Cfg.NumAlu;
   localparam int unsigned A = Cfg.NumAddrPipes;
   localparam int unsigned MdPort = P - 1;

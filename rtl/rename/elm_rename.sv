@@ -17,7 +17,9 @@ module elm_rename
   import elm_pkg::*;
 #(
     parameter elm_cfg_t    Cfg     = ElmCfgApplication,
-    parameter int unsigned NumWb   = elm_int_wb_ports(Cfg)
+    parameter int unsigned NumWb   = elm_int_wb_ports(Cfg),
+    // Width of the issue-queue free counts
+    localparam int unsigned IqCntW = 6
 ) (
     // Clock and reset
     input  logic                                  clk_i,
@@ -41,9 +43,9 @@ module elm_rename
     // Free resources seen by dispatch
     input  elm_rob_idx_t                          rob_tail_i,
     input  logic          [RobIdxW:0]             rob_free_i,
-    input  logic          [5:0]                   int_iq_free_i,
-    input  logic          [5:0]                   mem_iq_free_i,
-    input  logic          [5:0]                   fp_iq_free_i,
+    input  logic          [IqCntW-1:0]            int_iq_free_i,
+    input  logic          [IqCntW-1:0]            mem_iq_free_i,
+    input  logic          [IqCntW-1:0]            fp_iq_free_i,
     input  elm_ldq_idx_t                          ldq_tail_i,
     input  logic          [LdqIdxW:0]             ldq_free_i,
     input  elm_stq_idx_t                          stq_tail_i,
@@ -548,6 +550,8 @@ module elm_rename
   elm_rename_dispatch #(
       .Cfg(Cfg)
   ) u_dispatch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .valid_i        (d2_valid_q),
       .uop_i          (d2_uop),
       .prs1_busy_i    (prs1_busy),

@@ -89,4 +89,50 @@ module elm_rename_busy
     assign rd_busy_o[r] = busy_pad[rd_preg_i[r]];
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Registers allocated or cancelled in the previous cycle (none after a flush)
+  logic [NumPregs-1:0] sva_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_set_q <= '0;
+    end else begin
+      sva_set_q <= flush_i ? '0 : ((alloc_vec | cancel_vec) & keep_mask);
+    end
+  end
+
+  a_flush_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (busy_q == '0))
+  else $error("elm_rename_busy: busy bits left after a flush");
+
+  // Allocation and cancel win over a wakeup of the same cycle.
+  a_alloc_cancel_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_q & sva_set_q) == sva_set_q)
+  else $error("elm_rename_busy: allocated or cancelled register not busy");
+
+  if (ZeroReg) begin : gen_sva_zero
+    a_zero_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q[0])
+    else $error("elm_rename_busy: register 0 busy");
+  end
+
+  for (genvar a = 0; a < NumAlloc; a++) begin : gen_sva_alloc
+    a_alloc_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_en_i[a] |-> (32'(alloc_preg_i[a]) < NumPregs))
+    else $error("elm_rename_busy: allocated register out of range");
+
+    // The free list hands out distinct registers within one group.
+    for (genvar b = a + 1; b < NumAlloc; b++) begin : gen_pair
+      a_alloc_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (alloc_en_i[a] && alloc_en_i[b]) |-> (alloc_preg_i[a] != alloc_preg_i[b]))
+      else $error("elm_rename_busy: one register allocated twice in a cycle");
+    end
+  end
+`endif
+
 endmodule

@@ -10,12 +10,18 @@
 // exception go to the ROB only (complete at dispatch). The busy bits come from the busy
 // tables with this cycle's wakeups and cancels applied.
 // Latency: combinational; the receivers write at the clock edge of the dispatch cycle.
+// The clock and reset serve the assertions only.
 module elm_rename_dispatch
   import elm_pkg::*;
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication,
-    localparam int unsigned Width = Cfg.DecodeWidth
+    localparam int unsigned Width = Cfg.DecodeWidth,
+    // Width of the issue-queue free counts
+    localparam int unsigned IqCntW = 6
 ) (
+    // Clock and reset (assertions only)
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // D1/D2 register content
     input  logic         [Width-1:0]   valid_i,
     input  elm_uop_t     [Width-1:0]   uop_i,
@@ -27,9 +33,9 @@ module elm_rename_dispatch
     // Free resources
     input  elm_rob_idx_t               rob_tail_i,
     input  logic         [RobIdxW:0]   rob_free_i,
-    input  logic         [5:0]         int_iq_free_i,
-    input  logic         [5:0]         mem_iq_free_i,
-    input  logic         [5:0]         fp_iq_free_i,
+    input  logic         [IqCntW-1:0]  int_iq_free_i,
+    input  logic         [IqCntW-1:0]  mem_iq_free_i,
+    input  logic         [IqCntW-1:0]  fp_iq_free_i,
     input  elm_ldq_idx_t               ldq_tail_i,
     input  logic         [LdqIdxW:0]   ldq_free_i,
     input  elm_stq_idx_t               stq_tail_i,
@@ -42,6 +48,17 @@ module elm_rename_dispatch
     output logic         [Width-1:0]   dis_mem_valid_o,
     output logic         [Width-1:0]   dis_fp_valid_o
 );
+
+  if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
+    $fatal(1, "elm_rename_dispatch: configuration does not fit the shared struct widths");
+  end
+  if ((Cfg.RobEntries > (1 << RobIdxW)) || (Cfg.LdqEntries > (1 << LdqIdxW)) ||
+      (Cfg.StqEntries > (1 << StqIdxW))) begin : gen_chk_idx
+    $fatal(1, "elm_rename_dispatch: a queue has more entries than its index can address");
+  end
+  if ((Width > Cfg.LdqEntries) || (Width > Cfg.StqEntries)) begin : gen_chk_group
+    $fatal(1, "elm_rename_dispatch: a group must fit the load and store queues");
+  end
 
   localparam int unsigned CntW = $clog2(Width + 1);
 
@@ -156,5 +173,78 @@ module elm_rename_dispatch
   assign dis_int_valid_o = fire_o ? to_int : '0;
   assign dis_mem_valid_o = fire_o ? to_mem : '0;
   assign dis_fp_valid_o = fire_o ? to_fp : '0;
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // A group dispatches only within the free counts of every receiver (independent count).
+  a_rob_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      dis_rob_valid_o
+  ) <= 32'(rob_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free ROB entries");
+
+  a_int_iq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      dis_int_valid_o
+  ) <= 32'(int_iq_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free integer issue queue entries");
+
+  a_mem_iq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      dis_mem_valid_o
+  ) <= 32'(mem_iq_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free memory issue queue entries");
+
+  a_fp_iq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      dis_fp_valid_o
+  ) <= 32'(fp_iq_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free FP issue queue entries");
+
+  a_ldq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      to_ldq
+  ) <= 32'(ldq_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free load queue entries");
+
+  a_stq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_o |-> ($countones(
+      to_stq
+  ) <= 32'(stq_free_i)))
+  else $error("elm_rename_dispatch: dispatch beyond the free store queue entries");
+
+  a_kill_no_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |-> !fire_o)
+  else $error("elm_rename_dispatch: dispatch in a kill cycle");
+
+  for (genvar s = 0; s < Width; s++) begin : gen_sva_slot
+    // Each dispatched uop goes to at most one issue queue, and only with its ROB entry.
+    a_one_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {dis_int_valid_o[s], dis_mem_valid_o[s], dis_fp_valid_o[s]}
+    ))
+    else $error("elm_rename_dispatch: uop sent to more than one issue queue");
+
+    a_queue_with_rob :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dis_int_valid_o[s] || dis_mem_valid_o[s] || dis_fp_valid_o[s]) |->
+        dis_rob_valid_o[s])
+    else $error("elm_rename_dispatch: issue queue write without a ROB entry");
+
+    // A uop that needs execution names an issue queue.
+    a_iq_named :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fire_o && to_iq[s]) |-> (to_int[s] || to_mem[s] || to_fp[s]))
+    else $error("elm_rename_dispatch: uop with a functional unit but no issue queue");
+
+    if (s > 0) begin : gen_contig
+      a_group_contiguous :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i[s] |-> valid_i[s-1])
+      else $error("elm_rename_dispatch: group not contiguous from slot 0");
+    end
+  end
+`endif
 
 endmodule

@@ -34,6 +34,10 @@ module elm_rename_group
     output logic          [SlotW-1:0]   next_start_o   // offset of the rest otherwise
 );
 
+  if ((Width < 1) || (Width > MaxWidth)) begin : gen_chk_width
+    $fatal(1, "elm_rename_group: Width must be 1 to MaxWidth");
+  end
+
   // -----------------------------------------------------------------------------------------
   // Shift the remaining uops to slot 0
   // -----------------------------------------------------------------------------------------

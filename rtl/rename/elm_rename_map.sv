@@ -52,6 +52,16 @@ module elm_rename_map
     input  elm_preg_t [NumRetire-1:0]          ret_pdst_i
 );
 
+  if ((Width < 1) || (Width > MaxWidth)) begin : gen_chk_width
+    $fatal(1, "elm_rename_map: Width must be 1 to MaxWidth");
+  end
+  if ((NumRetire < 1) || (NumRetire > MaxWidth)) begin : gen_chk_retire
+    $fatal(1, "elm_rename_map: NumRetire must be 1 to MaxWidth");
+  end
+  if ((NumCkpt < 1) || (NumCkpt > MaxCheckpoints)) begin : gen_chk_ckpt
+    $fatal(1, "elm_rename_map: NumCkpt must be 1 to MaxCheckpoints");
+  end
+
   localparam int unsigned ArchRegs = 32;
 
   typedef elm_preg_t [ArchRegs-1:0] map_t;

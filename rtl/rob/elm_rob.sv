@@ -212,6 +212,7 @@ module elm_rob
         .NumComplete(NumComplete)
     ) u_bank (
         .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
         .dis_we_i    (dis_accept && dis_valid_i[dis_slot]),
         .dis_row_i   (dis_row),
         .dis_uop_i   (dis_uop_i[dis_slot]),

@@ -9,6 +9,7 @@
 // Several completions of the same entry in one cycle merge: complete and refetch OR, FP flags
 // OR, the exception of the lowest-numbered port wins unless the entry is already excepting.
 // The tval field of rdata_o is zero: the top keeps one tval for the whole ROB.
+// The bank holds no control state; its reset input serves the assertions only.
 module elm_rob_bank
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -20,8 +21,9 @@ module elm_rob_bank
     localparam int unsigned RowW  = (Rows > 1) ? $clog2(Rows) : 1,
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
 ) (
-    // Clock
+    // Clock and reset (reset for the assertions only)
     input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Dispatch write port
     input  logic                            dis_we_i,     // write a new entry
     input  logic           [RowW-1:0]       dis_row_i,    // row of the new entry
@@ -209,5 +211,65 @@ module elm_rob_bank
     rd_entry_o.refetch     = st.refetch;
     rd_entry_o.fflags      = st.fflags;
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  if ((1 << RowW) != Rows) begin : gen_sva_rows
+    a_dis_row_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dis_we_i |-> (32'(dis_row_i) < Rows))
+    else $error("elm_rob_bank: dispatch row out of range");
+  end
+
+  for (genvar p = 0; p < NumComplete; p++) begin : gen_sva_cpl
+    // An accepted completion of this bank addresses an existing row.
+    a_cpl_row_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (cpl_accept_i[p] && (complete_i[p].rob_idx[BankW-1:0] == BankSel)) |->
+        (32'(complete_i[p].rob_idx[RobIdxW-1:BankW]) < Rows))
+    else $error("elm_rob_bank: completion row out of range");
+  end
+
+  for (genvar r = 0; r < Rows; r++) begin : gen_sva_row
+    logic       sva_exc;
+    exc_cause_e sva_cause;
+    logic       sva_dis_row;
+
+    assign sva_exc     = status_q[r].exc_valid;
+    assign sva_cause   = status_q[r].exc_cause;
+    assign sva_dis_row = dis_we_i && (dis_row_i == RowW'(r));
+
+    // Completions are accepted only for allocated entries, never for the row being written.
+    a_no_cpl_on_dispatch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sva_dis_row |-> !gen_row[r].hit_any)
+    else $error("elm_rob_bank: completion of the row being dispatched");
+
+    // A recorded exception stays until the row is written again (checked against a copy of
+    // the previous cycle).
+    logic       sva_hold_q;
+    exc_cause_e sva_cause_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sva_hold_q <= 1'b0;
+      end else begin
+        sva_hold_q <= sva_exc && !sva_dis_row;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sva_cause_q <= sva_cause;
+    end
+
+    a_exc_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sva_hold_q |-> sva_exc)
+    else $error("elm_rob_bank: recorded exception cleared by a completion");
+
+    a_exc_cause_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sva_hold_q |-> (sva_cause == sva_cause_q))
+    else $error("elm_rob_bank: recorded exception changed by a completion");
+  end
+`endif
 
 endmodule
