@@ -15,8 +15,6 @@ module elm_exu
   import elm_pkg::*;
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication,
-    // Load-speculation shadow: mask bits (ages) per address pipe, as in the issue unit
-    localparam int unsigned LdShadow = 3,
     localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes  // load-speculation mask width
 ) (
     // Clock and reset

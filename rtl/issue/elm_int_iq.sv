@@ -16,10 +16,7 @@ module elm_int_iq
     parameter elm_cfg_t    Cfg      = ElmCfgApplication,
     parameter int unsigned NumWb    = elm_int_wb_ports(Cfg),
     parameter int unsigned NumRc    = Cfg.NumAlu + 2 * Cfg.NumAddrPipes,
-    parameter int unsigned LdShadow = 3,
     localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,
-    // Width of the free count
-    localparam int unsigned IqCntW = 6,
     localparam int unsigned N     = Cfg.IntIqEntries,
     localparam int unsigned W     = Cfg.DecodeWidth,
     localparam int unsigned P     = Cfg.NumAlu
@@ -238,8 +235,7 @@ module elm_int_iq
   for (genvar e = 0; e < N; e++) begin : gen_ent_src
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(Cfg.NumAddrPipes),
-        .LdShadow(LdShadow)
+        .NumPipes(Cfg.NumAddrPipes)
     ) u_src1 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -256,8 +252,7 @@ module elm_int_iq
     );
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(Cfg.NumAddrPipes),
-        .LdShadow(LdShadow)
+        .NumPipes(Cfg.NumAddrPipes)
     ) u_src2 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

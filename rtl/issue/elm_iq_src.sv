@@ -11,7 +11,6 @@ module elm_iq_src
 #(
     parameter int unsigned NumWb    = 4,  // wakeup tags per cycle
     parameter int unsigned NumPipes = 2,  // address pipes (load wakeup sources)
-    parameter int unsigned LdShadow = 3,  // cycles from a load wakeup to its resolved cancel
     localparam int unsigned SpecW = LdShadow * NumPipes
 ) (
     // Clock and reset

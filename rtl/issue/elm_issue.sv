@@ -17,12 +17,7 @@ module elm_issue
 #(
     parameter elm_cfg_t    Cfg   = ElmCfgApplication,
     parameter int unsigned NumWb = elm_int_wb_ports(Cfg),
-    // Load-speculation shadow: mask bits (ages) per address pipe, from the M0 wakeup to the
-    // registered M2 cancel
-    localparam int unsigned LdShadow = 3,
-    localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,  // load-speculation mask width
-    // Width of the issue-queue free counts
-    localparam int unsigned IqCntW = 6
+    localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes  // load-speculation mask width
 ) (
     // Clock and reset
     input  logic                                   clk_i,
@@ -182,8 +177,7 @@ module elm_issue
   elm_int_iq #(
       .Cfg     (Cfg),
       .NumWb   (NumWb),
-      .NumRc   (NumRc),
-      .LdShadow(LdShadow)
+      .NumRc   (NumRc)
   ) u_int_iq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -214,8 +208,7 @@ module elm_issue
   elm_mem_iq #(
       .Cfg     (Cfg),
       .NumWb   (NumWb),
-      .NumRc   (NumRc),
-      .LdShadow(LdShadow)
+      .NumRc   (NumRc)
   ) u_mem_iq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -16,10 +16,7 @@ module elm_mem_iq
     parameter elm_cfg_t    Cfg      = ElmCfgApplication,
     parameter int unsigned NumWb    = elm_int_wb_ports(Cfg),
     parameter int unsigned NumRc    = Cfg.NumAlu + 2 * Cfg.NumAddrPipes,
-    parameter int unsigned LdShadow = 3,
     localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,
-    // Width of the free count
-    localparam int unsigned IqCntW = 6,
     localparam int unsigned N     = Cfg.MemIqEntries,
     localparam int unsigned W     = Cfg.DecodeWidth,
     localparam int unsigned A     = Cfg.NumAddrPipes
@@ -228,8 +225,7 @@ module elm_mem_iq
   for (genvar e = 0; e < N; e++) begin : gen_ent_src
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(A),
-        .LdShadow(LdShadow)
+        .NumPipes(A)
     ) u_src1 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -246,8 +242,7 @@ module elm_mem_iq
     );
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(A),
-        .LdShadow(LdShadow)
+        .NumPipes(A)
     ) u_src2 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

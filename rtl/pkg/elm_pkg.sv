@@ -38,6 +38,11 @@ package elm_pkg;
   localparam int unsigned MaxMshrs = 8;
   localparam int unsigned MaxPmaRegions = 4;
   localparam int unsigned GhistW = 12;
+  // Load-speculation shadow: cycles (mask bits per address pipe) from a load's M0 wakeup to
+  // its registered M2 cancel
+  localparam int unsigned LdShadow = 3;
+  // Width of the issue-queue free counts (entries per queue below 2**IqCntW)
+  localparam int unsigned IqCntW = 6;
   localparam int unsigned RasPtrW = 4;  // up to 16 return-stack entries
 
   // AXI4 master: 128-bit data, 56-bit address, 4-bit ID (the Management configuration uses

@@ -17,9 +17,7 @@ module elm_rename
   import elm_pkg::*;
 #(
     parameter elm_cfg_t    Cfg     = ElmCfgApplication,
-    parameter int unsigned NumWb   = elm_int_wb_ports(Cfg),
-    // Width of the issue-queue free counts
-    localparam int unsigned IqCntW = 6
+    parameter int unsigned NumWb   = elm_int_wb_ports(Cfg)
 ) (
     // Clock and reset
     input  logic                                  clk_i,

@@ -15,9 +15,7 @@ module elm_rename_dispatch
   import elm_pkg::*;
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication,
-    localparam int unsigned Width = Cfg.DecodeWidth,
-    // Width of the issue-queue free counts
-    localparam int unsigned IqCntW = 6
+    localparam int unsigned Width = Cfg.DecodeWidth
 ) (
     // Clock and reset (assertions only)
     input  logic                       clk_i,

@@ -159,8 +159,8 @@ module elm_core
   logic [W-1:0] dis_fp_valid;
   elm_rob_idx_t rob_tail;
   logic [RobIdxW:0] rob_free;
-  logic [5:0] int_iq_free;
-  logic [5:0] mem_iq_free;
+  logic [IqCntW-1:0] int_iq_free;
+  logic [IqCntW-1:0] mem_iq_free;
   elm_ldq_idx_t ldq_tail;
   logic [LdqIdxW:0] ldq_free;
   elm_stq_idx_t stq_tail;
@@ -323,7 +323,7 @@ module elm_core
       .rob_free_i     (rob_free),
       .int_iq_free_i  (int_iq_free),
       .mem_iq_free_i  (mem_iq_free),
-      .fp_iq_free_i   (6'd0),
+      .fp_iq_free_i   ('0),
       .ldq_tail_i     (ldq_tail),
       .ldq_free_i     (ldq_free),
       .stq_tail_i     (stq_tail),
@@ -386,7 +386,7 @@ module elm_core
   // -----------------------------------------------------------------------------------------
   // Issue and integer execution
   // -----------------------------------------------------------------------------------------
-  localparam int unsigned SpecW = 3 * NumAp;  // load-speculation mask of an issue packet
+  localparam int unsigned SpecW = LdShadow * NumAp;  // load-speculation mask of an issue packet
 
   logic [NumAlu-1:0] iss_int_valid;
   elm_uop_t [NumAlu-1:0] iss_int_uop;
