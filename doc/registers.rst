@@ -13,7 +13,8 @@ An access raises an illegal-instruction exception when:
 * ``addr[9:8]`` is above the current privilege (``0`` U, ``1`` S, ``3`` M);
 * it writes a read-only CSR (``addr[11:10] == 3``); CSRRS/CSRRC with ``x0`` (or a zero
   immediate) do not write;
-* it accesses ``fflags``, ``frm`` or ``fcsr`` while ``mstatus.FS`` is Off;
+* it accesses ``fflags``, ``frm`` or ``fcsr`` while the FP unit is not present
+  (``FpuPresent`` of ``elm_pkg``, 0 in this release) or ``mstatus.FS`` is Off;
 * it reads a user counter ``0xC00 + n`` below M-mode with ``mcounteren[n] = 0``, or in
   U-mode with ``scounteren[n] = 0``;
 * it accesses ``satp`` in S-mode with ``mstatus.TVM = 1``.
@@ -32,7 +33,9 @@ Addr     Name      Fields
 0x003    fcsr      [7:5] frm, [4:0] fflags
 =======  ========  ==========================================================================
 
-A write of any of them sets ``mstatus.FS`` to Dirty.
+A write of any of them sets ``mstatus.FS`` to Dirty. While the FP unit is not present these
+CSRs do not exist; ``mstatus.FS`` stays writable (S-mode software may use it to emulate FP
+state, as the privileged specification allows when S-mode is implemented).
 
 Supervisor CSRs
 ---------------
@@ -59,45 +62,45 @@ Addr     Name         Fields and behavior
 Machine CSRs
 ------------
 
-=========  ==============  ===============================================================
-Addr       Name            Fields and behavior
-=========  ==============  ===============================================================
-0x300      mstatus         see below
-0x301      misa            read-only: MXL = 2 (RV64), extensions I, M, C, S, U
-                           (``0x8000_0000_0014_1104``); writes ignored
-0x302      medeleg         writable bits 0-9, 12, 13, 15, 19; bit 11 (ECALL from M), 10,
-                           14 and 16-18 read zero
-0x303      mideleg         writable SSI (1), STI (5), SEI (9); others read zero
-0x304      mie             writable SSIE, MSIE, STIE, MTIE, SEIE, MEIE and bit 16 (bus
-                           error); others read zero
-0x305      mtvec           [63:2] BASE, [0] MODE (0 direct, 1 vectored); bit 1 reads zero
-0x306      mcounteren      [31:0] writable
-0x30A      menvcfg         [0] FIOM writable; other fields read zero
-0x320      mcountinhibit   CY (0), IR (2), HPM3-HPM10 (3-10) writable; others zero
-0x323-33F  mhpmevent3-31   3-10: [3:0] event selector (table below); 11-31 read zero,
-                           writes ignored
-0x340      mscratch        64 bits
-0x341      mepc            [63:1]; bit 0 reads zero (C is implemented)
-0x342      mcause          [63] interrupt, [4:0] code (other bits read zero)
-0x343      mtval           64 bits
-0x344      mip             see below
-0x3A0      pmpcfg0         entries 0-7, one byte each
-0x3A2      pmpcfg2         entries 8-15
-0x3A4-3AE  pmpcfg4-14      even addresses: read zero, writes ignored; odd pmpcfg addresses
-                           do not exist in RV64
-0x3B0-3BF  pmpaddr0-15     [53:0] = physical address bits 55:2
-0x3C0-3EF  pmpaddr16-63    read zero, writes ignored
-0x7C0-7C9  safety CSRs     reserved: read zero, writes ignored (see below)
-0xB00      mcycle          64-bit cycle counter
-0xB02      minstret        64-bit retired-instruction counter
-0xB03-B0A  mhpmcounter3-10 64-bit event counters
-0xB0B-B1F  mhpmcounter11-31 read zero, writes ignored
-0xF11      mvendorid       ``Cfg.MvendorId`` (0)
-0xF12      marchid         ``Cfg.MarchId`` (0)
-0xF13      mimpid          ``Cfg.MimpId`` (Application 0x10000, Management 0x10001)
-0xF14      mhartid         ``hart_id_i``
-0xF15      mconfigptr      0
-=========  ==============  ===============================================================
+=========  =================  ===============================================================
+Addr       Name               Fields and behavior
+=========  =================  ===============================================================
+0x300      mstatus            see below
+0x301      misa               read-only: MXL = 2 (RV64), extensions I, M, C, S, U
+                              (``0x8000_0000_0014_1104``); writes ignored
+0x302      medeleg            writable bits 0-9, 12, 13, 15, 19; bit 11 (ECALL from M), 10,
+                              14 and 16-18 read zero
+0x303      mideleg            writable SSI (1), STI (5), SEI (9); others read zero
+0x304      mie                writable SSIE, MSIE, STIE, MTIE, SEIE, MEIE and bit 16 (bus
+                              error); others read zero
+0x305      mtvec              [63:2] BASE, [0] MODE (0 direct, 1 vectored); bit 1 reads zero
+0x306      mcounteren         [31:0] writable
+0x30A      menvcfg            [0] FIOM writable; other fields read zero
+0x320      mcountinhibit      CY (0), IR (2), HPM3-HPM10 (3-10) writable; others zero
+0x323-33F  mhpmevent3-31      3-10: [3:0] event selector (table below); 11-31 read zero,
+                              writes ignored
+0x340      mscratch           64 bits
+0x341      mepc               [63:1]; bit 0 reads zero (C is implemented)
+0x342      mcause             [63] interrupt, [4:0] code (other bits read zero)
+0x343      mtval              64 bits
+0x344      mip                see below
+0x3A0      pmpcfg0            entries 0-7, one byte each
+0x3A2      pmpcfg2            entries 8-15
+0x3A4-3AE  pmpcfg4-14         even addresses: read zero, writes ignored; odd pmpcfg addresses
+                              do not exist in RV64
+0x3B0-3BF  pmpaddr0-15        [53:0] = physical address bits 55:2
+0x3C0-3EF  pmpaddr16-63       read zero, writes ignored
+0x7C0-7C9  safety CSRs        reserved: read zero, writes ignored (see below)
+0xB00      mcycle             64-bit cycle counter
+0xB02      minstret           64-bit retired-instruction counter
+0xB03-B0A  mhpmcounter3-10    64-bit event counters
+0xB0B-B1F  mhpmcounter11-31   read zero, writes ignored
+0xF11      mvendorid          ``Cfg.MvendorId`` (0)
+0xF12      marchid            ``Cfg.MarchId`` (0)
+0xF13      mimpid             ``Cfg.MimpId`` (Application 0x10000, Management 0x10001)
+0xF14      mhartid            ``hart_id_i``
+0xF15      mconfigptr         0
+=========  =================  ===============================================================
 
 mstatus
 ~~~~~~~
@@ -114,6 +117,7 @@ Bits     Field   Behavior
 10:9     VS      read zero
 12:11    MPP     WARL: M (3), S (1), U (0); the reserved value 2 is written as U
 14:13    FS      writable (Off, Initial, Clean, Dirty); set to Dirty by FP state changes
+                 (writable also without the FP unit, since S-mode is implemented)
 16:15    XS      read zero
 17       MPRV    writable; cleared by MRET to a mode below M and by SRET
 18       SUM     writable
@@ -131,18 +135,18 @@ Reset: privilege M, all writable fields zero (MIE = 0, MPRV = 0, MPP = U, FS = O
 mip
 ~~~
 
-=====  =====  ==============================================================================
-Bit    Name   Behavior
-=====  =====  ==============================================================================
-1      SSIP   software bit, writable; read value ORed with the S software interrupt line
-3      MSIP   read-only, M software interrupt line
-5      STIP   software bit, writable; read value ORed with the S timer line
-7      MTIP   read-only, M timer line
-9      SEIP   software bit, writable; read value ORed with the S external line
-11     MEIP   read-only, M external line
-16     BUSERR set by a bus-error interrupt pulse (sticky); cleared by writing 0 to it (a
-              pulse in the same cycle wins)
-=====  =====  ==============================================================================
+=====  ======  ==============================================================================
+Bit    Name    Behavior
+=====  ======  ==============================================================================
+1      SSIP    software bit, writable; read value ORed with the S software interrupt line
+3      MSIP    read-only, M software interrupt line
+5      STIP    software bit, writable; read value ORed with the S timer line
+7      MTIP    read-only, M timer line
+9      SEIP    software bit, writable; read value ORed with the S external line
+11     MEIP    read-only, M external line
+16     BUSERR  set by a bus-error interrupt pulse (sticky); cleared by writing 0 to it (a
+               pulse in the same cycle wins)
+=====  ======  ==============================================================================
 
 CSRRS and CSRRC on mip (and sip) modify only the software bits: the lines do not take part
 in the read-modify-write.
@@ -150,14 +154,14 @@ in the read-modify-write.
 Counters and user views
 -----------------------
 
-=========  ============  ===============================================================
-Addr       Name          Behavior
-=========  ============  ===============================================================
-0xC00      cycle         read-only view of mcycle
-0xC01      time          ``time_i``
-0xC02      instret       read-only view of minstret
-0xC03-C1F  hpmcounter3-31 read-only views (11-31 read zero)
-=========  ============  ===============================================================
+=========  ===============  ===============================================================
+Addr       Name             Behavior
+=========  ===============  ===============================================================
+0xC00      cycle            read-only view of mcycle
+0xC01      time             ``time_i``
+0xC02      instret          read-only view of minstret
+0xC03-C1F  hpmcounter3-31   read-only views (11-31 read zero)
+=========  ===============  ===============================================================
 
 A write to minstret by a CSR instruction is seen by the next instruction: the writing
 instruction does not count itself. A CSR write to a counter wins over its increment in the

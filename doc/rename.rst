@@ -27,8 +27,8 @@ FP physical registers             128                     40
 Integer free list (entries)       96                      16
 FP free list (entries)            96                      8
 Checkpoints                       8                       4
-Map tables per class              speculative, committed, one copy per checkpoint
-Busy bits per class               one per physical register
+Map tables per class              2 + 8 checkpoint sets   2 + 4 checkpoint sets
+Busy bits per class               128 int, 128 FP         48 int, 40 FP
 ================================  ======================  ======================
 
 All are flops. Physical register 0 of the integer class is the permanent zero: x0 maps to

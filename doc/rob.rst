@@ -13,7 +13,7 @@ Structure
 =========================  ==========================  ==========================
 Entries (``RobEntries``)   96                          32
 Banks (``DecodeWidth``)    4, 24 rows each             2, 16 rows each
-Head slots (``CommitWidth``) 4                         2
+Retire slots               4                           2
 Completion ports           5 (2 ALU, 2 address pipes,  3 (1 ALU, 1 address pipe,
                            1 LSU)                      1 LSU)
 =========================  ==========================  ==========================

@@ -10,7 +10,8 @@
 // complete while it accesses the file).
 // Sub-blocks: elm_counters (counters and their CSRs) and elm_pmp_csrs (PMP storage).
 // The custom safety CSRs 0x7C0-0x7C9 are reserved: reads return zero, writes are ignored.
-// misa reports I, M, C, S and U (the units that execute today). satp accepts MODE Bare only:
+// misa reports I, M, C, S and U, plus A, F, D with their units (FpuPresent, AmoPresent of
+// elm_pkg); without the FP unit the FP CSRs do not exist. satp accepts MODE Bare only:
 // a write with another MODE has no effect.
 module elm_csr_file
   import elm_isa_pkg::*;
@@ -45,9 +46,11 @@ module elm_csr_file
   localparam logic [1:0] MxlRv64 = 2'd2;
   localparam logic [1:0] FsOff = 2'd0;
   localparam logic [1:0] FsDirty = 2'd3;
-  // misa extension bits: C (2), I (8), M (12), S (18), U (20)
+  // misa extension bits: C (2), I (8), M (12), S (18), U (20); A (0), D (3) and F (5) when
+  // their units are present
   localparam logic [25:0] MisaExt = 26'(1 << 2) | 26'(1 << 8) | 26'(1 << 12) | 26'(1 << 18) |
-      26'(1 << 20);
+      26'(1 << 20) | (AmoPresent ? 26'(1 << 0) : 26'd0) |
+      (FpuPresent ? (26'(1 << 3) | 26'(1 << 5)) : 26'd0);
   localparam logic [63:0] MisaValue = {MxlRv64, 36'd0, MisaExt};
   // Delegable exceptions: all synchronous causes except ECALL from M (11) and the reserved
   // codes 10 and 14.
@@ -242,7 +245,8 @@ module elm_csr_file
     if ((addr[11:10] == 2'b11) && csr_req_i.write) begin
       illegal = 1'b1;
     end
-    if (is_fp_csr && (mstatus_q.fs == FsOff)) begin
+    // Without an FP unit the FP CSRs do not exist; with one they need mstatus.FS on.
+    if (is_fp_csr && (!FpuPresent || (mstatus_q.fs == FsOff))) begin
       illegal = 1'b1;
     end
     if (is_user_cnt && (priv_q != PrivM) && !mcounteren_q[addr[4:0]]) begin
@@ -347,7 +351,7 @@ module elm_csr_file
       mstatus_d.mprv = 1'b0;
     end
     // Any write of FP state marks it dirty
-    if (cmd_i.fp_dirty || wr(CsrFflags) || wr(CsrFrm) || wr(CsrFcsr)) begin
+    if (FpuPresent && (cmd_i.fp_dirty || wr(CsrFflags) || wr(CsrFrm) || wr(CsrFcsr))) begin
       mstatus_d.fs = FsDirty;
     end
   end

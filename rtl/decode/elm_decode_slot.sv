@@ -23,11 +23,8 @@ module elm_decode_slot
     output elm_uop_t         uop_o
 );
 
-  // Execution units present in this build. The FP unit and the LR/SC/AMO path are not built
-  // yet: their instructions decode fully and are then raised as illegal instructions. Set a
-  // constant to 1'b1 when its unit lands.
-  localparam logic FpuPresent = 1'b0;
-  localparam logic AmoPresent = 1'b0;
+  // FpuPresent and AmoPresent (elm_pkg): the FP unit and the LR/SC/AMO path are not built
+  // yet, so their instructions decode fully and are then raised as illegal instructions.
 
   // -----------------------------------------------------------------------------------------
   // Encoding decoders

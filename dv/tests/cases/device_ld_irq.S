@@ -17,8 +17,7 @@
  * Spike (run_test.py --spike-only), where the load is not outstanding: there the interrupt
  * comes later, in the wait loop, which the checks accept only if the time read after the
  * load is below 4004 (the load finished before the line rose at 4000, give or take the
- * synchronizer). Spike needs Zicntr:
- * ELM_SPIKE_ISA: rv64gc_zicntr
+ * synchronizer). (Spike runs with Zicntr.)
  * Checks: one interrupt, mcause = 2^63 + 7; the load started before the line rose; mepc is
  * not the load; mepc = the ADD with the loaded value already in a0, or the CSR read with a0
  * and the ADD's a1 in place, or (load done before the line rose) a later instruction of the

@@ -9,8 +9,7 @@
  * enabled (IER bit 1), which raises MEIP; the handler disables it and claims and completes
  * the source. On the core these addresses (0x0C00_0000, 0x1000_0000) are plain device
  * memory. So the same program raises the same interrupt on Spike (run_test.py --spike-only);
- * the commit logs are not compared. Spike needs Zicntr for the time CSR:
- * ELM_SPIKE_ISA: rv64gc_zicntr
+ * the commit logs are not compared. (Spike runs with Zicntr for the time CSR.)
  * Checks: the loop starts before the line rises; the interrupt is taken once, with
  * mcause = 2^63 + 11, mtval = 0, mip.MEIP set, mstatus.MPIE = 1 and MIE = 0 in the handler,
  * time >= 2000 at entry, mepc inside the loop; the handler clears the source and waits

@@ -7,8 +7,7 @@
  * clear takes effect at 2100. The program also writes the CLINT mtimecmp of Spike's
  * platform (0x0200_4000; plain device memory on the core): the same program raises the
  * same interrupt on Spike (run_test.py --spike-only). The commit logs are not compared (the
- * interrupt arrives at a different instruction on each). Spike needs Zicntr for the time CSR:
- * ELM_SPIKE_ISA: rv64gc_zicntr
+ * interrupt arrives at a different instruction on each). (Spike runs with Zicntr for the time CSR.)
  * Checks: the loop starts before the line rises; the interrupt is taken once, with
  * mcause = 2^63 + 7, mtval = 0, mip.MTIP set, mstatus.MPIE = 1 and MIE = 0 in the handler,
  * time >= 2000 at entry, mepc inside the loop; the handler clears the source (mtimecmp on
