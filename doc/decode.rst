@@ -53,7 +53,8 @@ Uop fields
 * ``needs_ckpt``: conditional branches and JALR. JAL has ``FuBr``/``BrJal`` (it writes the
   link) but takes no checkpoint: the front end resolves its target.
 * ``serialize``: every CSR uop and every uop with ``sys != SysNone``. ``flush_after``: every
-  CSR uop, FENCE.I and SFENCE.VMA.
+  CSR uop, FENCE, FENCE.I and SFENCE.VMA. FENCE refetches the younger instructions after the
+  store buffer has drained, so no younger load keeps a value read before the fence.
 * System uops (MRET, SRET, WFI, FENCE, FENCE.I, SFENCE.VMA) have ``fu = FuNone``: they
   complete at dispatch and the commit unit performs them at the ROB head. SFENCE.VMA keeps its
   ``rs1``/``rs2`` fields and types.

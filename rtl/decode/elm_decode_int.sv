@@ -341,7 +341,11 @@ module elm_decode_int
         // FENCE (FENCE.TSO and every pred/succ/fm included) and FENCE.I: fields ignored
         uop_o.serialize = 1'b1;
         if (funct3 == F3Fence) begin
+          // Younger loads may have executed before the fence; refetching them once the store
+          // buffer has drained orders every later access after every earlier one without
+          // tracking which loads saw a line that other harts have since written.
           uop_o.sys = SysFence;
+          uop_o.flush_after = 1'b1;
         end else if (funct3 == F3FenceI) begin
           uop_o.sys = SysFenceI;
           uop_o.flush_after = 1'b1;
