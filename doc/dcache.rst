@@ -98,22 +98,31 @@ Fill
   buffer). FW: the line is encoded and written to the four banks of the victim way in one
   cycle, the tag is written, the MSHR is freed and Wait entries of the merge buffer on that
   MSHR return to Pend. Loads to any bank are nacked in V0 and FW. A refill with a bus error is
-  not filled: the MSHR is freed at once; merge-buffer stores waiting on that line are dropped
-  and reported (``ErrSrcBusRead``, uncorrected).
+  not filled: the MSHR is freed at once; merge-buffer entries (committed stores) of that line
+  go back to Pend, are marked retried and allocate a new refill at their next L stage
+  (``ErrSrcBusRead``, corrected). An entry that is already marked retried when a refill of
+  its line fails again is dropped (``ErrSrcBusRead``, uncorrected); a new entry starts
+  unmarked. So each entry retries at most once and the buffer cannot hold the line forever.
 Store RMW pipeline (one row per cycle)
   L: pick a Pend entry (round robin), look up its line in the tags. A hit goes on; a miss
   merges into the MSHR of the line or allocates one (write-allocate; the store port allocates
   only in a cycle without a load allocation) and the entry waits (Wait); MSHRs full: retry.
   R: read the row of the hit way. D1: register it. D2: decode, merge the store bytes. W: encode,
   write the row, write the tag Dirty, free the entry. An R never meets a W in the same bank
-  (checked at L). A double error in a clean line at W invalidates the line instead and sends
+  (checked at L). The line state carried from L counts as Dirty when the tag says Dirty or an
+  older store in R, D1, D2 or W has the same set and way (the tag flops show its Dirty only
+  after its W). A double error in a line that is clean by that rule at W invalidates it instead
+  and sends
   every entry in the pipeline back to Pend (they will miss and refill). A double error in a
   dirty line at W writes the merged row with the unmerged word poisoned (two check bits
   inverted) so the error stays visible, and is reported uncorrected.
 Repair
   From M2 (pipe 0 first, one slot): a single error scrubs the row (an RMW without store bytes
   that writes back the corrected row); a double error in a clean line, or a tag parity error,
-  invalidates the way if it still holds the reported tag or still fails parity. A tag parity
+  invalidates the way if it still fails parity, or still holds the reported tag and is clean.
+  The repair runs with the RMW pipeline empty, so the tag read is current: a store that made
+  the line Dirty since the report keeps it (invalidating would lose the store); for a double
+  error the data is then lost and reported (``ErrSrcDcData``, uncorrected). A tag parity
   error found by the store lookup also posts an invalidation.
 Snoop
   Probe cycle: a write-back buffer hit is answered with that entry's data (dirty, data follows
@@ -132,9 +141,18 @@ is sent to the I-cache at once (``ic_inv_valid_o`` until ``ic_inv_ready_i``); th
 the controller's result and for the I-cache to take the invalidation. A snoop to a line with an
 MSHR waits until the fill has been written (its waiting loads have been served by the beats)
 and then applies to the filled line. With ``data_follows`` the CR is followed by four CD beats
-in line order, the last with ``last``. The core never makes a snoop response wait on an AXI
-response: a line in the write-back buffer answers from the buffer, and a refill needs only R
-beats.
+in line order, the last with ``last``. A line in the write-back buffer answers from the buffer.
+
+Known limitation (open): the snoop response can wait on an AXI write response. A snoop to a
+line with an MSHR waits for that MSHR's fill; a fill whose victim is dirty waits for a free
+write-back entry (``fill_blocked``); a write-back entry is freed only by the B response of its
+``BiuWrLine``. With every write-back entry busy, the CR of such a snoop therefore waits for a
+B response of another line. An interconnect that holds a B response until an outstanding
+snoop to this core is answered would deadlock; this breaks the rule in the integration
+chapter that a snoop response never depends on an AXI response. Planned remedies: reserve a
+write-back entry when a fill picks a dirty victim early enough, or answer the snoop from the
+MSHR state (line not yet present) and keep the fill, with its merged stores, from installing a
+stale copy.
 
 Bus interface
 -------------
@@ -158,8 +176,9 @@ the same cycle is lost; a repeat is found again by the next access).
 ========================================= =============================================
 Event                                     Action
 ========================================= =============================================
-Data single error (load)                  corrected row with ``ecc_single``, scrub;
-                                          ``ErrSrcDcData``, corrected
+Data single error (load)                  hit with the corrected row and ``ecc_single``
+                                          (the load completes with it), scrub in the
+                                          background; ``ErrSrcDcData``, corrected
 Data double error, clean line (load)      nack, invalidate (the replay refills);
                                           ``ErrSrcDcData``, corrected
 Data double error, dirty line (load)      ``ecc_double`` (cause 19 in the LSU);
@@ -170,7 +189,11 @@ Tag parity error, dirty way               nack, invalidate (data lost);
                                           ``ErrSrcDcTag``, uncorrected
 Victim or snooped line double error       written back as read; ``ErrSrcDcData``,
                                           uncorrected
-Refill bus error with waiting stores      stores dropped; ``ErrSrcBusRead``, uncorrected
+Refill bus error with waiting stores      stores back to Pend, new refill;
+                                          ``ErrSrcBusRead``, corrected
+Repeated refill bus error, same stores    stores dropped; ``ErrSrcBusRead``, uncorrected
+Repair finds a reported clean line Dirty  line kept (store not lost, row data lost);
+                                          ``ErrSrcDcData``, uncorrected
 ========================================= =============================================
 
 Kill and flush
@@ -192,9 +215,12 @@ Assertions
 MSHR: no two valid entries with the same line; beats only for sent entries, once per row,
 ``last`` on the fourth; refill request held until ready with a stable payload; no refill
 request for a line whose snoop data is owed; fill select
-one-hot. Write-back buffer: no allocation when full; responses only for sent entries; drop only
+one-hot; two allocation ports never granted one entry, and only free entries. Elaboration
+checks: ``NumAddrPipes`` 1 or 2 (the bank-clash and new-miss merge logic compare with pipe 0
+only), merge buffer of at least two entries. Write-back buffer: no allocation when full; responses only for sent entries; drop only
 of unsent entries; request held until ready; a line held once. Merge buffer: store held until
-ready; one entry per row; results only for entries in the pipeline. Snoop: CR count equals AC
+ready; one entry per row; results only for entries in the pipeline; no store accepted in the
+cycle of a fill merge or refill error, never both in one cycle. Snoop: CR count equals AC
 count (at most one open); CR, CD and the I-cache invalidation held until ready. Controller:
 hit ways, victim and RMW way one-hot; no read and write in one bank; write-back allocation only
 with room; no RMW during a fill or line read. Tags: write way one-hot. Top: at most one of hit,
@@ -224,3 +250,7 @@ Not yet built and known limits
 * M2 timing: tag compare, 8-way row multiplexer and SECDED correction in series, then the
   LSU's alignment; M1 has a bank multiplexer after the macro read.
 * Error events of the same cycle are reduced to the most severe one.
+* A snoop response can wait on a write-back B response (see Snoop channel, open).
+* A load's double-error severity uses the tag state read in M1, which does not see a store in
+  the RMW pipeline making the line Dirty; the repair re-checks the state before invalidating
+  and then reports the error uncorrected.

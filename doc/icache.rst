@@ -113,7 +113,7 @@ the line.
 
 Snoop invalidation (``snoop_inv_valid_i``/``snoop_inv_ready_o``): one snoop is accepted when
 the snoop engine is idle. It marks ``no_fill`` on a slot holding the line (a line that has not
-been written yet must not enter the cache), then reads the tags of every candidate set (two in
+been written yet must not enter the cache, nor be forwarded from the slot), then reads the tags of every candidate set (two in
 the Application configuration, one in Management) on the array port and, two cycles after
 each read, clears the valid bit of every way whose tag matches or has a parity error. A fetch
 whose array read happened before the invalidation may still return the old line; it is
@@ -122,6 +122,12 @@ ordered before the snoop.
 FENCE.I: ``fencei_req_i`` clears all valid bits in one cycle and marks ``no_fill`` on every
 slot; ``fencei_done_o`` pulses in the next cycle. Requests in flight are removed by the
 commit flush that follows FENCE.I.
+
+A slot with ``no_fill`` no longer answers lookups: its refill may have read memory before
+the store that FENCE.I or the snoop orders, so forwarding its rows would return stale
+instructions. A fetch of such a line in F2 (first pass or held) replays, and does not
+allocate a second slot for the line, until the slot has received its last beat and drained;
+the fetch then misses and allocates a new refill.
 
 Errors
 ------

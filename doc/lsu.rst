@@ -77,7 +77,9 @@ M1
   DTLB request from the M1 register (the DTLB compares in M1 and registers its response for
   M2). ``elm_lsu_forward`` compares the load's row (address bits [11:4]) and byte mask with
   every older store whose address is known, including a store address written by any pipe's M2
-  in the same cycle (bypass), and picks the youngest candidate by parallel priority: the highest
+  in the same cycle (bypass); device and faulting stores are no candidates on either path (M2
+  does not forward from them, so a youngest such candidate would hide an older overlapping
+  store). It picks the youngest candidate by parallel priority: the highest
   position below the load's ``stq_idx``, else the highest position above it (two leading-zero
   counts). It also records whether other candidates exist and whether they cover bytes that
   the youngest does not.
@@ -90,7 +92,7 @@ M2
   queue.
 M3
   Registered ``ld_wb_o`` (valid in M0 + 3) and ``complete_o[p]`` of the pipe; the store
-  ordering check goes to the load queue.
+  ordering check goes to the load queue (not for a store killed in that cycle).
 
 Load-to-use is three cycles: ``ld_wb_o`` is valid three cycles after the load's
 ``mem_issue_i`` (measured in the smoke test).
@@ -111,7 +113,9 @@ only on bits [11:0] while others overlap          store queue; all older stores 
 every byte from the store                         write back, complete
 D-cache ``nack``                                  ``LqReplay``
 ``hit`` with ``ecc_double``                       complete with ``ExcHwError``
-``hit`` with ``ecc_single``                       ``LqReplay`` (the D-cache scrubs the row)
+``hit`` with ``ecc_single``                       as a hit: complete with the corrected row (the
+                                                  D-cache scrubs the row in the background; a
+                                                  replay would not end on a stuck-at bit)
 ``hit``                                           write back (store bytes merged), complete
 ``miss_ok``                                       ``LqMissWait`` on ``mshr_id``
 none of these                                     ``LqReplay``
@@ -204,7 +208,7 @@ only when it is the ROB head (the load-queue head or the first uncommitted store
 ``ExcLoadAccess``) through a write-back slot; a device store completes when its write response
 returns (``err`` gives ``ExcStoreAccess``), retires afterwards and then leaves the store buffer
 without a D-cache request. ``dev_ld_pending_o`` is high from the request until the access
-retires.
+retires, or, after a flush while the access is out, until its response is absorbed.
 
 Kill and flush
 --------------
@@ -228,7 +232,12 @@ Assertions
 * D-cache store handshake: valid held and payload stable until ready; only complete stores
   drain.
 * Device: request held and stable until ready, one access at a time, no response without a
-  request.
+  request, ``dev_ld_pending_o`` high while an access is out.
+* Store queue: an address result only for an entry the store owns (valid, same ROB index;
+  the write is also gated by that check, as for the store data); the first killed entry is
+  one-hot.
+* Replay: no pick of an entry already in a pipe (load in ``LqInPipe``/``LqWbPipe``, store
+  ``in_pipe``).
 * Reservation: no ``mem_issue_i[p]`` three cycles after ``mem_block_o[p]``; an injection only
   into a reserved slot; never both in one slot.
 * Forwarding only from a store older than the load.

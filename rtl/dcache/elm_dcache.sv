@@ -78,6 +78,10 @@ module elm_dcache
   if ((Ways < 1) || (Cfg.DcacheBytes != Ways * 4096)) begin : gen_chk_geometry
     $fatal(1, "elm_dcache: DcacheBytes must be DcacheWays x 4 KB");
   end
+  // The load pipes compare their bank use and new miss line with pipe 0 only.
+  if ((NP < 1) || (NP > 2)) begin : gen_chk_pipes
+    $fatal(1, "elm_dcache: NumAddrPipes must be 1 or 2");
+  end
   if ((WbN < 1) || (WbN > 16)) begin : gen_chk_wb
     $fatal(1, "elm_dcache: WbBufEntries must be 1 to 16");
   end
@@ -197,6 +201,8 @@ module elm_dcache
   logic [Banks-1:0][RowDW-1:0]           mb_fm_data;
   logic [Banks-1:0][RowBytes-1:0]        mb_fm_be;
   logic                                  mb_fm_take;
+  logic                                  mb_fm_err;
+  logic                                  mb_fm_drop;
   logic                                  mb_rel;
   logic [MshrW-1:0]                      mb_rel_id;
   logic                                  mb_st_block;
@@ -216,6 +222,7 @@ module elm_dcache
   logic                                  rep_busy;
   logic                                  rep_valid;
   logic                                  rep_scrub;
+  logic                                  rep_ecc;
   logic [SetW-1:0]                       rep_set;
   logic [Ways-1:0]                       rep_way;
   logic [1:0]                            rep_bank;
@@ -446,6 +453,7 @@ module elm_dcache
   always_comb begin
     rep_valid = 1'b0;
     rep_scrub = 1'b0;
+    rep_ecc   = 1'b0;
     rep_set   = '0;
     rep_way   = '0;
     rep_bank  = '0;
@@ -455,6 +463,7 @@ module elm_dcache
           !(l_hit[p] && l_double[p] && l_dirty[p] && !l_par[p])) begin
         rep_valid = 1'b1;
         rep_scrub = !l_par[p] && l_single[p];
+        rep_ecc   = !l_par[p] && !l_single[p];
         rep_set   = m2_idx_q[p][PageOffW-1:6];
         rep_way   = l_par[p] ? l_par_way[p] : l_hit_way[p];
         rep_bank  = m2_idx_q[p][5:4];
@@ -560,6 +569,8 @@ module elm_dcache
       .fm_data_o   (mb_fm_data),
       .fm_be_o     (mb_fm_be),
       .fm_take_i   (mb_fm_take),
+      .fm_err_i    (mb_fm_err),
+      .fm_drop_o   (mb_fm_drop),
       .rel_i       (mb_rel),
       .rel_id_i    (mb_rel_id),
       .ld_idx_i    (m2_idx_q),
@@ -652,6 +663,8 @@ module elm_dcache
       .mb_fm_data_i   (mb_fm_data),
       .mb_fm_be_i     (mb_fm_be),
       .mb_fm_take_o   (mb_fm_take),
+      .mb_fm_err_o    (mb_fm_err),
+      .mb_fm_drop_i   (mb_fm_drop),
       .mb_rel_o       (mb_rel),
       .mb_rel_id_o    (mb_rel_id),
       .mb_st_block_o  (mb_st_block),
@@ -667,6 +680,7 @@ module elm_dcache
       .snp_rd_o       (c_snp_rd),
       .rep_valid_i    (rep_valid && !rep_busy),
       .rep_scrub_i    (rep_scrub),
+      .rep_ecc_i      (rep_ecc),
       .rep_set_i      (rep_set),
       .rep_way_i      (rep_way),
       .rep_bank_i     (rep_bank),

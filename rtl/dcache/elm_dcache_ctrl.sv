@@ -98,6 +98,8 @@ module elm_dcache_ctrl
     input  logic            [Banks-1:0][RowDW-1:0] mb_fm_data_i,     // their data
     input  logic            [Banks-1:0][RowBytes-1:0] mb_fm_be_i,    // their enables
     output logic                                   mb_fm_take_o,     // merged into the fill
+    output logic                                   mb_fm_err_o,      // refill error: retry
+    input  logic                                   mb_fm_drop_i,     // retried store dropped
     output logic                                   mb_rel_o,         // MSHR freed
     output logic            [MshrW-1:0]            mb_rel_id_o,      // which
     output logic                                   mb_st_block_o,    // accept no store
@@ -115,6 +117,7 @@ module elm_dcache_ctrl
     // Repair requests from the load pipes
     input  logic                                   rep_valid_i,      // new request
     input  logic                                   rep_scrub_i,      // scrub (else inval.)
+    input  logic                                   rep_ecc_i,        // inval. for a double err.
     input  logic            [SetW-1:0]             rep_set_i,        // set
     input  logic            [Ways-1:0]             rep_way_i,        // one-hot way
     input  logic            [1:0]                  rep_bank_i,       // bank (scrub)
@@ -126,6 +129,11 @@ module elm_dcache_ctrl
     // Error event
     output elm_err_event_t                         err_o             // one event per cycle
 );
+
+  // The merge buffer (elm_dcache_merge) has at least two entries; the indices assume it.
+  if (MbEntries < 2) begin : gen_chk_mb
+    $fatal(1, "elm_dcache_ctrl: MbEntries must be at least 2");
+  end
 
   localparam logic [1:0] StInvalid = 2'b00;
   localparam logic [1:0] StClean = 2'b01;
@@ -143,7 +151,7 @@ module elm_dcache_ctrl
   typedef struct packed {
     logic              valid;
     logic              scrub;     // repair: no store bytes, write only when corrected
-    logic              dirty;     // line state at L
+    logic              dirty;     // line Dirty at L or by an older stage in flight
     logic [MbIdxW-1:0] idx;       // merge-buffer entry
     logic [1:0]        bank;
     logic [SetW-1:0]   set;
@@ -180,6 +188,8 @@ module elm_dcache_ctrl
   // Repair slot
   logic                        rep_q;
   logic                        rep_scrub_q;
+  logic                        rep_ecc_q;     // invalidation for a data double error
+  logic                        rep_keep;      // ECC repair finds the line Dirty now
   logic       [SetW-1:0]       rep_set_q;
   logic       [Ways-1:0]       rep_way_q;
   logic       [1:0]            rep_bank_q;
@@ -206,6 +216,7 @@ module elm_dcache_ctrl
   logic       [TagW-1:0]       victim_tag;
   logic                        lk_hit;
   logic                        lk_dirty;
+  logic                        rmw_dirty;     // an RMW stage in flight writes the line Dirty
   logic                        st_conflict;
   logic                        snp_inv_op;
   // Shared ECC
@@ -279,6 +290,24 @@ module elm_dcache_ctrl
 
   assign lk_hit   = |way_match;
   assign lk_dirty = |(way_match & way_dirty);
+
+  // The tag flops show Dirty only from the cycle after an RMW W stage; an older store in R, D1,
+  // D2 or W to the same set and way makes the line Dirty before this store reaches W.
+  always_comb begin
+    rmw_dirty = 1'b0;
+    if (r_q.valid && !r_q.scrub && (r_q.set == tr_set_o) && (|(r_q.way & way_match))) begin
+      rmw_dirty = 1'b1;
+    end
+    if (d1_q.valid && !d1_q.scrub && (d1_q.set == tr_set_o) && (|(d1_q.way & way_match))) begin
+      rmw_dirty = 1'b1;
+    end
+    if (d2_q.valid && !d2_q.scrub && (d2_q.set == tr_set_o) && (|(d2_q.way & way_match))) begin
+      rmw_dirty = 1'b1;
+    end
+    if (w_q.valid && !w_q.scrub && (w_q.set == tr_set_o) && (|(w_q.way & way_match))) begin
+      rmw_dirty = 1'b1;
+    end
+  end
   assign victim   = (|way_inv) ? (way_inv & (~way_inv + 1'b1)) : tr_rr_way_i;
   assign victim_valid = !(|(victim & way_inv));
   assign victim_dirty = |(victim & way_dirty);
@@ -318,7 +347,7 @@ module elm_dcache_ctrl
     r_d = '0;
     if (go_st && lk_hit) begin
       r_d.valid = 1'b1;
-      r_d.dirty = lk_dirty;
+      r_d.dirty = lk_dirty || rmw_dirty;
       r_d.idx   = mb_pick_idx_i;
       r_d.bank  = mb_pick_row_i[1:0];
       r_d.set   = mb_pick_row_i[SetW+1:2];
@@ -368,7 +397,10 @@ module elm_dcache_ctrl
   end
 
   assign fill_take_o   = go_fill;
-  assign mb_fm_take_o  = go_fill || go_fill_err;
+  assign mb_fm_take_o  = go_fill;
+  // A refill bus error sends the line's stores back to Pend (a new refill); stores that
+  // already met an error on the line are dropped.
+  assign mb_fm_err_o   = go_fill_err;
   assign mb_st_block_o = go_fill || go_fill_err;
   // Stores merged into a fill are not in the array until FW (st_idle_o waits for them).
   assign fill_st_pend_o = (state_q != CIdle) && !rd_snoop_q && fill_dirty_q;
@@ -448,8 +480,10 @@ module elm_dcache_ctrl
       tw_state_o = snp_inv_op ? StInvalid : StClean;
       lsu_inv_o  = snp_inv_op;
     end else if (go_rep && !rep_scrub_q) begin
-      // The entry is dropped if it still holds the reported tag or still fails parity.
-      tw_en_o   = |((way_tag_eq | way_par) & rep_way_q);
+      // The entry is dropped if it still fails parity or still holds the reported tag and is
+      // clean. A store may have made the line Dirty since the report (the RMW pipeline is
+      // empty here, so the tag flops are current): dropping it would lose the store.
+      tw_en_o   = |(((way_tag_eq & ~way_dirty) | way_par) & rep_way_q);
       tw_way_o  = rep_way_q;
       lsu_inv_o = tw_en_o;
     end
@@ -578,6 +612,8 @@ module elm_dcache_ctrl
   assign wb_line_o  = rd_line_q;
   assign wb_data_o  = vline;
   assign rep_busy_o = rep_q;
+  assign rep_keep   = go_rep && !rep_scrub_q && rep_ecc_q &&
+                      (|(way_tag_eq & way_dirty & ~way_par & rep_way_q));
 
   // ------------------------------------------------------------------------------------------
   // Error events: the most severe of the cycle
@@ -620,6 +656,16 @@ module elm_dcache_ctrl
           syndrome: w_syn_q
       };
     end
+    if (rep_keep) begin
+      // A data double error reported in a clean line, which is Dirty by the repair
+      err_d = '{
+          valid: 1'b1,
+          src: ErrSrcDcData,
+          sev: SevUncorrected,
+          addr: {rep_tag_q, rep_set_q, rep_bank_q, 4'b0000},
+          syndrome: '0
+      };
+    end
     if ((state_q == CRdV2) && v2_double) begin
       err_d = '{
           valid: 1'b1,
@@ -630,11 +676,11 @@ module elm_dcache_ctrl
       };
     end
     if (go_fill_err && (|mb_fm_hit_i)) begin
-      // committed stores of a line whose refill failed are lost
+      // Committed stores of a line whose refill failed: retried once, then lost
       err_d = '{
           valid: 1'b1,
           src: ErrSrcBusRead,
-          sev: SevUncorrected,
+          sev: mb_fm_drop_i ? SevUncorrected : SevCorrected,
           addr: {fill_line_i, 6'b000000},
           syndrome: '0
       };
@@ -673,12 +719,14 @@ module elm_dcache_ctrl
   always_ff @(posedge clk_i) begin
     if (!rep_q && rep_valid_i) begin
       rep_scrub_q <= rep_scrub_i;
+      rep_ecc_q   <= rep_ecc_i;
       rep_set_q   <= rep_set_i;
       rep_way_q   <= rep_way_i;
       rep_bank_q  <= rep_bank_i;
       rep_tag_q   <= rep_tag_i;
     end else if (!rep_q && rep_set_l) begin
       rep_scrub_q <= 1'b0;
+      rep_ecc_q   <= 1'b0;
       rep_set_q   <= tr_set_o;
       rep_way_q   <= par_first;
       rep_bank_q  <= '0;

@@ -8,6 +8,8 @@
 // Controller ports: pick (round robin over Pend entries, marks Busy), result masks (free,
 // back to Pend), wait (Busy to Wait), fill merge (all Pend or Wait entries of a line are
 // handed to the fill and freed), release (Wait entries of a freed MSHR go back to Pend).
+// Refill bus error (fm_err_i): the line's entries go back to Pend to allocate a new refill
+// and are marked retried; an entry that is already retried is dropped (fm_drop_o).
 // Load check: a load in M2 whose set and bank equal a valid entry's is nacked until the
 // row is written (the D-cache does not forward from this buffer).
 // Latency: st_ready_o, pick and lookups combinational; state changes at the next edge.
@@ -54,6 +56,8 @@ module elm_dcache_merge
     output logic            [BeatsPerLine-1:0][RowDW-1:0] fm_data_o, // its data
     output logic            [BeatsPerLine-1:0][RowBytes-1:0] fm_be_o, // its enables
     input  logic                                     fm_take_i,    // free those entries
+    input  logic                                     fm_err_i,     // refill error: retry
+    output logic                                     fm_drop_o,    // a retried entry dropped
     // Release of Wait entries when an MSHR is freed
     input  logic                                     rel_i,        // MSHR freed
     input  logic            [MshrW-1:0]              rel_id_i,     // which one
@@ -86,6 +90,7 @@ module elm_dcache_merge
   logic      [Entries-1:0]               pick_gnt;
   logic      [Entries-1:0]               fm_ent;
   logic                                  st_busy_hit;
+  logic [Entries-1:0]                    retried_q;  // sent back once by a refill error
   logic                                  st_take;
   logic      [RowAW-1:0]                 st_row;
 
@@ -137,6 +142,8 @@ module elm_dcache_merge
   // ------------------------------------------------------------------------------------------
   // Fill merge: Pend or Wait entries of the line, one per row
   // ------------------------------------------------------------------------------------------
+  assign fm_drop_o = |(fm_ent & retried_q);
+
   always_comb begin
     fm_hit_o  = '0;
     fm_data_o = '0;
@@ -170,14 +177,23 @@ module elm_dcache_merge
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= {Entries{MbEmpty}};
+      state_q   <= {Entries{MbEmpty}};
+      retried_q <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         if (st_alloc[e]) begin
+          retried_q[e] <= 1'b0;
+        end else if (fm_err_i && fm_ent[e]) begin
+          retried_q[e] <= 1'b1;
+        end
+      end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (st_alloc[e]) begin
           state_q[e] <= MbPend;
-        end else if (done_i[e] || (fm_take_i && fm_ent[e])) begin
+        end else if (done_i[e] || (fm_take_i && fm_ent[e]) ||
+                     (fm_err_i && fm_ent[e] && retried_q[e])) begin
           state_q[e] <= MbEmpty;
-        end else if (retry_i[e]) begin
+        end else if (retry_i[e] || (fm_err_i && fm_ent[e])) begin
           state_q[e] <= MbPend;
         end else if (wait_i && (wait_idx_i == IdxW'(e))) begin
           state_q[e] <= MbWait;
@@ -217,6 +233,12 @@ module elm_dcache_merge
       st_req_i
   ))
   else $error("elm_dcache_merge: store dropped or changed before ready");
+  a_fm_no_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fm_take_i || fm_err_i) |-> !st_take)
+  else $error("elm_dcache_merge: store accepted while the fill merge takes entries");
+  a_fm_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fm_take_i && fm_err_i))
+  else $error("elm_dcache_merge: fill merge and refill error in one cycle");
   a_match_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(st_match))
   else $error("elm_dcache_merge: two entries hold the same row");

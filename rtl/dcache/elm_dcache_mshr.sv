@@ -366,6 +366,19 @@ module elm_dcache_mshr
   a_free_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_i |-> valid_q[free_id_i])
   else $error("elm_dcache_mshr: free of an empty entry");
+  // Two allocation ports never receive the same entry
+  for (genvar i = 0; i < NumAlloc; i++) begin : gen_sva_alloc
+    for (genvar j = i + 1; j < NumAlloc; j++) begin : gen_pair
+      a_alloc_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(alloc_gnt_o[i] && alloc_gnt_o[j] && (alloc_id_o[i] == alloc_id_o[j])))
+      else $error("elm_dcache_mshr: two allocation ports granted one entry");
+    end
+    a_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_gnt_o[i] |-> !valid_q[alloc_id_o[i]])
+    else $error("elm_dcache_mshr: allocation of a valid entry");
+  end
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fill_oh))
   else $error("elm_dcache_mshr: fill select not one-hot");

@@ -16,8 +16,8 @@
 // flush cycle is kept. Refills in progress complete and fill.
 // Parity error: invalidate the way, err_o (SevCorrected), treat as a miss. Bus error on a
 // refill: the forwarded response is a fault (ExcInstrAccess) and the line is not filled.
-// fencei_req_i clears all valid bits (flops) and stops pending fills; fencei_done_o pulses
-// in the next cycle. A snoop invalidation probes every candidate set of its physical line.
+// fencei_req_i clears all valid bits and stops pending fills (their slots no longer answer,
+// F2 replays until they drain); fencei_done_o pulses next cycle. Snoops probe all VIPT sets.
 module elm_icache
   import elm_pkg::*;
 #(
@@ -171,6 +171,7 @@ module elm_icache
   logic [FetchBytes*8-1:0]    lk_data;
   elm_pdc_t [FetchParcels-1:0] lk_pdc;
   logic                       lk_err;
+  logic                       lk_pend;
   logic                       pf_req;
   idx_t                       pf_idx;
   ppn_t                       pf_ppn;
@@ -467,6 +468,10 @@ module elm_icache
           d_hold  = !lk_ready;
           d_fwd   = 1'b1;
           d_fault = lk_err;
+        end else if (lk_pend) begin
+          // A slot of this line stopped by FENCE.I or a snoop is still receiving beats: wait
+          // until it drains, then allocate a new refill.
+          d_replay = 1'b1;
         end else if (ms_alloc_ok) begin
           ms_alloc = 1'b1;
           d_hold   = 1'b1;
@@ -522,6 +527,7 @@ module elm_icache
       .lk_data_o         (lk_data),
       .lk_pdc_o          (lk_pdc),
       .lk_err_o          (lk_err),
+      .lk_pend_o         (lk_pend),
       .pf_probe_req_o    (pf_req),
       .pf_probe_idx_o    (pf_idx),
       .pf_probe_ppn_o    (pf_ppn),

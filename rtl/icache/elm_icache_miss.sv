@@ -6,15 +6,15 @@
 // array port is free, PfWait: the result comes two cycles later; present drops the prefetch).
 // Refill: one BIU request register (BiuRdLine, critical row first, tag = slot index), loaded
 // from the lowest slot in Req when empty; beats are written into the slot's line buffer by row.
-// Lookup: lk_line_i (physical line) and lk_row_i give a match on any allocated slot and, when
-// the row and the next row of the line have arrived (parcel 7 predecode needs the next row),
-// the row's data, predecode and bus error for a forwarded response. Combinational from flops.
+// Lookup: lk_line_i (physical line) and lk_row_i match an allocated slot without no_fill and,
+// when the row and the next row have arrived (parcel 7 predecode needs the next row), give the
+// row's data, predecode and bus error for a forwarded response; lk_pend_o flags a no_fill slot
+// of the line (F2 replays, never allocates a second slot). Combinational from flops.
 // Fill: after the last beat a slot without error or no_fill waits one cycle in FillWait with
-// fill_req_o high; the top writes the line in that cycle (fill_req_o is never refused). Every
-// slot then spends one cycle in Drain, still matching, so that a request whose array read came
-// before the write finds the line in the slot.
-// no_fill: set by a snoop invalidation of the slot's line or by FENCE.I; the line is then
-// forwarded to waiting requests but not written into the cache.
+// fill_req_o high; the top writes the line then (never refused). Every slot then spends one
+// cycle in Drain, still matching, so a request whose array read came before the write finds it.
+// no_fill: set by a snoop invalidation of the slot's line or by FENCE.I; the slot no longer
+// answers lookups (its data may predate the store the fence or snoop orders) nor fills.
 // SVA: BIU request held and stable until accepted, responses only for waiting slots.
 module elm_icache_miss
   import elm_pkg::*;
@@ -47,6 +47,7 @@ module elm_icache_miss
     output logic [FetchBytes*8-1:0]             lk_data_o,
     output elm_pdc_t [FetchParcels-1:0]         lk_pdc_o,
     output logic                                lk_err_o,        // bus error on the row
+    output logic                                lk_pend_o,       // a no_fill slot has the line
     // Prefetch tag probe (array port granted by the top)
     output logic                                pf_probe_req_o,
     output logic [IdxW-1:0]                     pf_probe_idx_o,
@@ -361,19 +362,22 @@ module elm_icache_miss
   // ---------------------------------------------------------------------------------------------
   // Lookup for F2
   // ---------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0] lk_hit;
+  logic [NumSlots-1:0] lk_any;  // allocated slots with the line
+  logic [NumSlots-1:0] lk_hit;  // the same without no_fill: may answer the request
   logic [SlotW-1:0]    lk_slot;
   logic [1:0]          lk_next;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      lk_hit[s] = (st_q[s] != SlotFree) && (line_q[s] == lk_line_i);
+      lk_any[s] = (st_q[s] != SlotFree) && (line_q[s] == lk_line_i);
+      lk_hit[s] = lk_any[s] && !no_fill_q[s];
     end
   end
 
   assign lk_slot    = first_of(lk_hit);
   assign lk_next    = lk_row_i + 1'b1;
   assign lk_match_o = |lk_hit;
+  assign lk_pend_o  = |(lk_any & no_fill_q);
   assign lk_ready_o = lk_match_o && row_vld_q[lk_slot][lk_row_i] &&
       ((lk_row_i == 2'd3) || row_vld_q[lk_slot][lk_next]);
   assign lk_data_o  = data_q[lk_slot][lk_row_i*AxiDataW+:AxiDataW];
@@ -417,7 +421,7 @@ module elm_icache_miss
   else $error("elm_icache_miss: refill beat for a slot that is not waiting");
 
   a_one_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lk_hit))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lk_any))
   else $error("elm_icache_miss: two slots hold the same line");
 
   a_one_prefetch :
@@ -425,7 +429,7 @@ module elm_icache_miss
   else $error("elm_icache_miss: more than one prefetch slot");
 
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !lk_match_o ||
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (lk_any == '0) ||
       (lk_line_i != alloc_line_i))
   else $error("elm_icache_miss: allocation of a line already in a slot");
 `endif

@@ -127,9 +127,12 @@ module elm_lsu_device
       end else if (flush_i && (state_q != DevIdle)) begin
         drop_q <= 1'b1;
       end
+      // A flush while the access is out keeps pend_q until its response is absorbed.
       if (ld_go || st_go) begin
         pend_q <= 1'b1;
-      end else if (flush_i || ((state_q == DevIdle) && retire_match)) begin
+      end else if ((state_q == DevIdle) && (flush_i || retire_match)) begin
+        pend_q <= 1'b0;
+      end else if (rsp && (drop_q || flush_i)) begin
         pend_q <= 1'b0;
       end
     end
@@ -169,6 +172,10 @@ module elm_lsu_device
   a_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ld_go || st_go) |-> (state_q == DevIdle))
   else $error("elm_lsu_device: second device access while one is outstanding");
+
+  a_pend_while_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != DevIdle) |-> pend_q)
+  else $error("elm_lsu_device: dev_ld_pending_o low while a device access is out");
 
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_rsp_i.valid |-> (state_q == DevRsp))

@@ -55,7 +55,10 @@ module elm_lsu_forward
       cmask[i] = entries_i[i].mask;
       for (int unsigned p = 0; p < NP; p++) begin
         if (bypass_i[p].valid && !bypass_i[p].tlb_miss && (bypass_i[p].idx == PosW'(i))) begin
-          b_hit = (bypass_i[p].vaddr[PageOffW-1:RowOffW] == ld_row_i) &&
+          // Same exclusions as the queue path: M2 would drop such a youngest candidate and the
+          // load would skip an older overlapping store.
+          b_hit = !bypass_i[p].device && !bypass_i[p].exc_valid &&
+              (bypass_i[p].vaddr[PageOffW-1:RowOffW] == ld_row_i) &&
               ((bypass_i[p].mask & ld_mask_i) != '0);
           cmask[i] = bypass_i[p].mask;
         end

@@ -353,9 +353,9 @@ module elm_lsu_pipe
         cmpl_now = 1'b1;
         cmpl_exc = 1'b1;
         cmpl_cause = ExcHwError;
-      end else if (dc_ld_rsp_i.hit && dc_ld_rsp_i.ecc_single) begin
-        lq_upd.state = LqReplay;  // the D-cache scrubs the row
       end else if (dc_ld_rsp_i.hit) begin
+        // A corrected single error completes with the corrected row; the D-cache scrubs the
+        // row in the background (a replay would never end on a stuck-at bit).
         lq_upd.state = LqDone;
         lq_upd.exec = 1'b1;
         wb_now = 1'b1;
@@ -403,6 +403,7 @@ module elm_lsu_pipe
     sq_upd_o = '0;
     sq_upd_o.valid = m2_live && is_st;
     sq_upd_o.idx = m2_q.stq_idx[StqIdxW-1:0];
+    sq_upd_o.rob_idx = m2_q.rob_idx;
     sq_upd_o.tlb_miss = !m2_q.row_cross && !tlb_ok;
     sq_upd_o.vaddr = m2_q.vaddr;
     sq_upd_o.paddr_hi = paddr_hi;
@@ -475,14 +476,14 @@ module elm_lsu_pipe
     complete_o = cmpl_q;
     complete_o.valid = cmpl_valid_q && m3_live;
     st_chk_o = chk_q;
-    st_chk_o.valid = chk_valid_q;
+    st_chk_o.valid = chk_valid_q && m3_live;  // a killed store orders no load
   end
 
   // Fields of the entries and stage registers that this pipe does not read.
   logic unused_fields;
 
-  assign unused_fields = ^{inj_lq, inj_sq, fst, m1_q.valid, m2_q.valid, wb_q.valid, cmpl_q.valid,
-                           chk_q.valid, m2_q.woke, m2_fwd_q};
+  assign unused_fields = ^{inj_lq, inj_sq, fst, dc_ld_rsp_i.ecc_single, m1_q.valid, m2_q.valid,
+                           wb_q.valid, cmpl_q.valid, chk_q.valid, m2_q.woke, m2_fwd_q};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -134,6 +134,7 @@ package elm_lsu_pkg;
   typedef struct packed {
     logic                valid;
     logic [StqIdxW-1:0]  idx;
+    elm_rob_idx_t        rob_idx;   // owner check of the entry, as for the store data
     logic                tlb_miss;
     logic [XLEN-1:0]     vaddr;
     logic [PaddrHiW-1:0] paddr_hi;

@@ -3,8 +3,9 @@
 // Each entry has a home pipe (position modulo NumAddrPipes), so the pipes pick in parallel.
 // Per pipe the oldest requester by ROB index wins: load-queue entries that want a replay or
 // a write-back slot (LqReplay, LqResult, or a missing load whose refill beat is on the
-// broadcast this cycle) and store-queue entries that want an address replay (DTLB miss). The pick in cycle t raises mem_block_o for that pipe (the issue unit selects
-// nothing for it in t+1, so its M0 slot in t+3 is free) and the entry is injected into M0 at
+// broadcast this cycle) and store-queue entries that want an address replay (DTLB miss).
+// The pick in cycle t raises mem_block_o for that pipe (the issue unit selects nothing for
+// it in t+1, so its M0 slot in t+3 is free) and the entry is injected into M0 at
 // t+3 through a three-stage delay line. The queues mark a picked entry as in the pipe, so it
 // is not picked twice; the pipe drops an injection whose entry was killed meanwhile.
 // Latency: pick combinational from the queues' requests (registered state, plus the
@@ -120,6 +121,13 @@ module elm_lsu_replay
         mem_block_o[p], Delay
     ))
     else $error("elm_lsu_replay: injection without a reserved slot");
+
+    a_pick_not_in_pipe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pick_o[p].valid |-> (pick_o[p].is_store ? !sq_entries_i[pick_o[p].idx[SIdxW-1:0]].in_pipe
+        : ((lq_entries_i[pick_o[p].idx[LIdxW-1:0]].state != LqInPipe) &&
+           (lq_entries_i[pick_o[p].idx[LIdxW-1:0]].state != LqWbPipe))))
+    else $error("elm_lsu_replay: pick of an entry that is already in a pipe");
   end
 `endif
 

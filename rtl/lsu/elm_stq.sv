@@ -288,7 +288,8 @@ module elm_stq
           ent_d[i].in_pipe = 1'b1;
           ent_d[i].addr_replay = 1'b0;
         end
-        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i))) begin
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && valid[i] &&
+            (ent_q[i].rob_idx == upd_i[p].rob_idx)) begin
           ent_d[i].in_pipe = 1'b0;
           ent_d[i].addr_replay = upd_i[p].tlb_miss;
           ent_d[i].addr_valid = !upd_i[p].tlb_miss;
@@ -413,6 +414,20 @@ module elm_stq
       std_issue_i.br_mask, br_i
   )) |-> std_we)
   else $error("elm_stq: store data for a store not in the queue");
+
+  a_kill_first_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(kill_first))
+  else $error("elm_stq: killed entries are not one contiguous range");
+
+  // The address pipes kill a store with its branch or a flush, so an address result always
+  // belongs to the entry it names.
+  for (genvar p = 0; p < NP; p++) begin : gen_sva_upd
+    a_upd_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        upd_i[p].valid |-> (valid[upd_i[p].idx[IdxW-1:0]] &&
+                            (ent_q[upd_i[p].idx[IdxW-1:0]].rob_idx == upd_i[p].rob_idx)))
+    else $error("elm_stq: store address result for an entry the store does not own");
+  end
 
   for (genvar k = 0; k < DW; k++) begin : gen_sva_alloc
     a_alloc_idx :
