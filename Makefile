@@ -49,7 +49,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@for c in $(CONFIGS); do \
 	  echo "== yosys elaboration elm_core_$$c"; \
-	  TMPDIR=/tmp CONFIG=$$c yosys -q -l $(BUILD)/elab/elm_core_$$c.log \
+	  TMPDIR=/tmp CONFIG=$$c ELAB_DIR=$(BUILD)/elab yosys -q -l $(BUILD)/elab/elm_core_$$c.log \
 	    -c syn/elab.tcl || exit 1; \
 	done
 

@@ -3,6 +3,9 @@
 # the clock gate's, any combinational loop, any undriven or multiply driven net.
 set cfg $::env(CONFIG)
 set top elm_core_$cfg
+# Output folder (the Makefile passes its BUILD folder)
+set out build/elab
+if {[info exists ::env(ELAB_DIR)]} { set out $::env(ELAB_DIR) }
 set fh [open rtl/elm_core_$cfg.f r]
 set files {}
 foreach line [split [read $fh] "\n"] {
@@ -21,8 +24,8 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u c:*clk_gate*
 yosys check -assert -noinit
 # Undriven nets: read_slang drives a net that nothing drives with an all-X constant; find
 # every net whose whole driver is such a constant in the elaborated netlist.
-yosys write_verilog -noattr build/elab/${top}_elab.v
-set fh [open build/elab/${top}_elab.v r]
+yosys write_verilog -noattr ${out}/${top}_elab.v
+set fh [open ${out}/${top}_elab.v r]
 set undriven {}
 foreach line [split [read $fh] "\n"] {
   if {[regexp {^\s*assign\s+(\S+)\s*=\s*[0-9]+'h?x+;} $line -> net]} { lappend undriven $net }
@@ -31,5 +34,5 @@ close $fh
 if {[llength $undriven] > 0} {
   error "undriven nets: [join [lrange $undriven 0 19] { }]"
 }
-yosys tee -o build/elab/${top}_stat.txt stat
+yosys tee -o ${out}/${top}_stat.txt stat
 puts "ELAB PASS $top"

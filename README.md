@@ -107,11 +107,16 @@ Application configuration unless noted; every figure from `make test` (the suite
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
-| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.12 (miss) | `app.perf_sort_hash` |
+| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.12 (61758 cycles, 69010 instructions; miss) | `app.perf_sort_hash` |
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
-| Branch resolution to correct-path rename | <= 8 cycles | min 6, avg 6.00, max 7 over 2118 mispredicts; 3 with a resume-buffer hit | `app.perf_mispredict`, `app.isa_branch` |
-| Streaming loads, 30-cycle memory | >= 12 B/cycle | 3.6 B/cycle (miss) | `app.perf_stream_mem30` |
+| Branch resolution to correct-path rename | <= 8 cycles | 6 on each of 2014 mispredicts; min 3, avg 5.97, max 7 over 2080 | `app.perf_mispredict`, `app.perf_sort_hash` |
+| Streaming loads, 30-cycle memory | >= 12 B/cycle | 3.61 B/cycle (65536 bytes in 18130 cycles; miss) | `app.perf_stream_mem30` |
 | DAXPY, L1-resident, unrolled 4 | <= 2.0 cycles/element | not measured (no FPU yet) | - |
+
+Management configuration, same tests: IPC 0.86 on the sort-and-hash kernel, load-to-use
+3.01 cycles, streaming 1.25 B/cycle (no targets). The branch-to-rename probe
+(`dv/tb/elm_perf_probe.sv`) also reports, in the random programs, a few redirects above 8
+cycles (up to 35) where the correct-path target misses in the I-cache.
 
 ## Known issues
 
@@ -140,8 +145,17 @@ A failing test named here as `test:<name>` does not fail `make test`.
   instantiated).
 - Register-file SECDED: errors are only detected and reported on the unit's error port; no
   scrub, refetch or cause-19 exception yet.
-- D-cache: committed stores waiting on a refill that returns a bus error are dropped with an
-  error record only (data loss on a bus error).
+- D-cache: committed stores waiting on a refill that returns a bus error are retried once and
+  dropped with an uncorrected error record if the retry fails too (data loss on a repeated
+  bus error).
+- D-cache: a snoop to a line under refill waits for the fill, and a fill with a dirty victim
+  waits for a free write-back entry, which frees on a B response: a snoop response can wait
+  on an AXI response, against the coherence contract (the D-cache chapter gives the two
+  remedies).
+- D-cache: the tag array (24 Kbit in the Application configuration) is held in flops, not
+  behind the RAM wrapper.
+- An error event is lost when a unit detects two in the same cycle (the most severe one is
+  kept); the safety unit that would record them is not built.
 - I-cache: a wrong way prediction or an ITLB miss costs three cycles instead of one re-read.
 - Front end: indirect jumps without a BTB entry are not predicted; only the first call or
   return of a packet updates the return stack; after a mispredict the restored history
@@ -162,7 +176,14 @@ A failing test named here as `test:<name>` does not fail `make test`.
   write-back path that takes no issue slot.
 - Covergroups, `make coverage`, `make formal` and `make mutants` are not yet written (they
   come once every unit runs at the top level).
-- Layout not run: `make synth` ran unit by unit before placement only (doc/physical.rst).
+- Layout not run: `make synth` ran unit by unit before placement only (doc/physical.rst);
+  `elm_exu`, `elm_dcache` and the whole core were not synthesized. Paths a review marks as
+  at risk for 2.5 ns and that no synthesis has timed: the load pipe's M2 across the D-cache
+  and the LSU (tag compare, way select, SECDED correction, MSHR match, forwarding merge,
+  align), the multiplier's E2/E3 adder chains, the divider's normalization step, the CSR
+  request round trip in E1, and the I-cache's F2 decision.
+- `elm_dcache_ctrl`, `elm_dcache` and `elm_icache` are slightly above the guideline of about
+  600 lines of logic per module.
 
 ## Build and test
 
