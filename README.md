@@ -162,6 +162,9 @@ A failing test named here as `test:<name>` does not fail `make test`.
   leaves out the not-taken branches before the branch in its own packet.
 - A JALR target that does not fit the 40-bit PC is truncated without a fault.
 - `mcause`/`scause` keep bits 63 and 4:0 only.
+- Branch resolution to correct-path rename exceeds 8 cycles when the correct-path target
+  misses in the I-cache (up to 35 cycles in the random programs against the random-latency
+  memory model); on hits it is 6 (3 with a resume-buffer hit).
 - IPC 1.12 against the target of 1.6 on the sort-and-hash kernel, after two attempts (the
   second moved ALU uops to either port and started the gshare counters weakly taken). The
   kernel is bound by mispredicts of its data-dependent compare branch (about 2,100 of them,
