@@ -153,7 +153,8 @@ A failing test named here as `test:<name>` does not fail `make test`.
   on an AXI response, against the coherence contract (the D-cache chapter gives the two
   remedies).
 - D-cache: the tag array (24 Kbit in the Application configuration) is held in flops, not
-  behind the RAM wrapper.
+  behind the RAM wrapper: it is read by both load pipes and the controller in the same cycle,
+  and the one-port macros would need three copies.
 - An error event is lost when a unit detects two in the same cycle (the most severe one is
   kept); the safety unit that would record them is not built.
 - I-cache: a wrong way prediction or an ITLB miss costs three cycles instead of one re-read.
