@@ -4,8 +4,10 @@
 // (br_update with mispredict) is visible one cycle later, so a mispredict visible in cycle t
 // whose target instruction enters rename (D1, accepted by the rename unit) in cycle r counts
 // r - t + 1 cycles. A mispredict replaced by a younger one or by a commit flush before its
-// target reaches rename is not counted. At the end of the run it prints
+// target reaches rename is not counted. Redirects served by the front end's resume buffer
+// (rb_hit_i in the cycle of the mispredict) are counted apart. At the end of the run it prints
 //   PERF branch_to_rename: n <count> min <c> avg <c> max <c> within8 <count>
+//   PERF branch_to_rename_resume_hit: n <count> min <c> avg <c> max <c> within8 <count>
 // Bound into elm_core by elm_perf_probe_bind; reads the core's own signals only.
 module elm_perf_probe #(
     parameter int unsigned W = 4
@@ -19,28 +21,35 @@ module elm_perf_probe #(
     // rename input handshake (decode -> rename)
     input logic                    [W-1:0]   ren_valid_i,
     input elm_pkg::elm_uop_t       [W-1:0]   ren_uop_i,
-    input logic                              ren_ready_i
+    input logic                              ren_ready_i,
+    // front end: the mispredict of this cycle is served from the resume buffer
+    input logic                              rb_hit_i
 );
   localparam int unsigned Budget = 8;  // the specification's limit
 
   longint unsigned cycle;
   longint unsigned start;
-  longint unsigned n;
-  longint unsigned sum;
-  longint unsigned min_lat;
-  longint unsigned max_lat;
-  longint unsigned n_within;
+  // index 0: redirects refetched through the I-cache, 1: resume-buffer hits
+  longint unsigned n[2];
+  longint unsigned sum[2];
+  longint unsigned min_lat[2];
+  longint unsigned max_lat[2];
+  longint unsigned n_within[2];
   bit pending;
+  bit pending_rb;
   elm_pkg::elm_pc_t target;
 
   initial begin
     cycle = 0;
-    n = 0;
-    sum = 0;
-    min_lat = '1;
-    max_lat = 0;
-    n_within = 0;
+    for (int k = 0; k < 2; k++) begin
+      n[k] = 0;
+      sum[k] = 0;
+      min_lat[k] = '1;
+      max_lat[k] = 0;
+      n_within[k] = 0;
+    end
     pending = 1'b0;
+    pending_rb = 1'b0;
   end
 
   always @(posedge clk_i) begin
@@ -50,17 +59,19 @@ module elm_perf_probe #(
       cycle++;
       if (pending && ren_ready_i && ren_valid_i[0] && ren_uop_i[0].pc == target) begin
         automatic longint unsigned lat = cycle - start + 1;
+        automatic int k = pending_rb ? 1 : 0;
         pending = 1'b0;
-        n++;
-        sum += lat;
-        if (lat < min_lat) min_lat = lat;
-        if (lat > max_lat) max_lat = lat;
-        if (lat <= longint'(Budget)) n_within++;
+        n[k]++;
+        sum[k] += lat;
+        if (lat < min_lat[k]) min_lat[k] = lat;
+        if (lat > max_lat[k]) max_lat[k] = lat;
+        if (lat <= longint'(Budget)) n_within[k]++;
       end
       if (flush_i.valid) begin
         pending = 1'b0;
       end else if (br_update_i.valid && br_update_i.mispredict) begin
         pending = 1'b1;
+        pending_rb = rb_hit_i;
         start = cycle;
         target = br_update_i.target;
       end
@@ -68,9 +79,13 @@ module elm_perf_probe #(
   end
 
   final begin
-    if (n != 0) begin
-      $display("PERF branch_to_rename: n %0d min %0d avg %0.2f max %0d within%0d %0d", n, min_lat,
-               real'(sum) / real'(n), max_lat, Budget, n_within);
+    if (n[0] != 0) begin
+      $display("PERF branch_to_rename: n %0d min %0d avg %0.2f max %0d within%0d %0d", n[0],
+               min_lat[0], real'(sum[0]) / real'(n[0]), max_lat[0], Budget, n_within[0]);
+    end
+    if (n[1] != 0) begin
+      $display("PERF branch_to_rename_resume_hit: n %0d min %0d avg %0.2f max %0d within%0d %0d",
+               n[1], min_lat[1], real'(sum[1]) / real'(n[1]), max_lat[1], Budget, n_within[1]);
     end
   end
 endmodule

@@ -1,5 +1,6 @@
 // elm_perf_probe_bind: binds elm_perf_probe into every elm_core instance, on the registered
-// branch resolution, the commit flush and the decode-to-rename handshake. Testbench only.
+// branch resolution, the commit flush, the decode-to-rename handshake and the front end's
+// resume-buffer hit (hierarchical reference u_frontend.rb_hit). Testbench only.
 module elm_perf_probe_bind;
   bind elm_core elm_perf_probe #(
       .W(Cfg.DecodeWidth)
@@ -10,6 +11,7 @@ module elm_perf_probe_bind;
       .flush_i    (flush),
       .ren_valid_i(dec_valid),
       .ren_uop_i  (dec_uop),
-      .ren_ready_i(dec_ready)
+      .ren_ready_i(dec_ready),
+      .rb_hit_i   (u_frontend.rb_hit)
   );
 endmodule

@@ -109,7 +109,7 @@ Application configuration unless noted; every figure from `make test` (the suite
 |---|---|---|---|
 | IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.12 (61758 cycles, 69010 instructions; miss) | `app.perf_sort_hash` |
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
-| Branch resolution to correct-path rename | <= 8 cycles | 6 on each of 2014 mispredicts; min 3, avg 5.97, max 7 over 2080 | `app.perf_mispredict`, `app.perf_sort_hash` |
+| Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 on each of 2014 mispredicts, avg 6.00 and max 7 over 2058; resume-buffer hit: 3 on each of 22 | `app.perf_mispredict`, `app.perf_sort_hash` |
 | Streaming loads, 30-cycle memory | >= 12 B/cycle | 3.61 B/cycle (65536 bytes in 18130 cycles; miss) | `app.perf_stream_mem30` |
 | DAXPY, L1-resident, unrolled 4 | <= 2.0 cycles/element | not measured (no FPU yet) | - |
 
