@@ -97,8 +97,10 @@ Only what works and is tested is listed here; everything else is in the known-is
   clock gate, RAM wrappers with an ASAP7 macro tiling view, SECDED (72,64), parity.
 - Testbench: AXI slave BFM (random latency, reordering, interleaving, back-pressure, error
   injection, fixed 30-cycle mode), snoop, interrupt and safety BFMs, commit monitor compared
-  with Spike on every retired instruction, constrained-random programs on fixed seeds, unit
-  testbenches of rename, front end, D-cache and BIU.
+  with Spike on every retired instruction, constrained-random programs on fixed seeds,
+  directed feature tests (bus errors on fetch, load and write-back, interrupts, an interrupt
+  during a device load, reset under traffic, misaligned accesses), unit testbenches of
+  rename, front end, D-cache and BIU, and covergroups of the test plan.
 
 ## Measured results
 
@@ -178,8 +180,11 @@ A failing test named here as `test:<name>` does not fail `make test`.
   cycles (about 5 B/cycle); every missing load uses its address-pipe slot twice, issue and
   refill write-back (at most 8 B/cycle with two pipes). Reaching 12 B/cycle needs a
   write-back path that takes no issue slot.
-- Covergroups, `make coverage`, `make formal` and `make mutants` are not yet written (they
-  come once every unit runs at the top level).
+- `make coverage` (line and branch coverage with exclusions), `make formal` and
+  `make mutants` are not yet written (they come once every unit runs at the top level). The
+  test plan's covergroups exist (`make -f dv/cov/cov.mk BUILD=build/cov cov-report`) but are
+  not run by CI; over the 16 directed and random programs they hit 178 of 265 bins (67 %),
+  with trap causes the least covered (10 of 70: no S or U mode yet).
 - Layout not run: `make synth` ran unit by unit before placement only (doc/physical.rst);
   `elm_exu`, `elm_dcache` and the whole core were not synthesized. Paths a review marks as
   at risk for 2.5 ns and that no synthesis has timed: the load pipe's M2 across the D-cache
