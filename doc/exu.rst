@@ -60,9 +60,13 @@ Pipeline
     CSRRW or a nonzero rs1 field, read for CSRRS/CSRRC or a nonzero rd; the result is
     ``csr_rsp_i.rdata``, and ``illegal`` completes with an illegal-instruction exception whose
     tval is the raw instruction.
-  - Multiply (last port): E1 sixteen 16x16 partial products and the sign corrections, E2 four
-    row sums, E3 the 128-bit sum and the hi/lo/word select; the result enters the port's
-    write-back register after E3.
+  - Multiply (last port): E1 sixteen 16x16 partial products and the sign corrections; E2 a
+    carry-save reduction without carry propagation: the products packed into seven 128-bit
+    rows (products whose diagonals differ by two do not overlap), the two inverted
+    corrections and the constant 2^65 of their two's complement, ten rows through five
+    levels of 3:2 counters (the last, with the constant, a half-adder level) to a sum and a
+    carry row; E3 one 128-bit carry-propagate add and the hi/lo/word select. The result
+    enters the port's write-back register after E3.
   - Divide (last port): the divider takes the uop in E1 and leaves the port free.
 * Write-back: the port's write-back register is the result bus of the next cycle. It writes
   the register file, bypasses into E1 and completes the uop (``complete_o``). On the last
@@ -76,15 +80,18 @@ Divider
 -------
 
 States: Abs (W-form extension, signs, magnitudes), Norm (leading zeros of both magnitudes
-through ``elm_lzc``; the quotient has at most lz(divisor) - lz(dividend) + 1 bits: the higher
-dividend bits are preloaded into the partial remainder and ceil(bits / 2) steps run; three
-times the divisor), Iter (one radix-4 step per cycle: the remainder shifted by two bits is
-compared with 1, 2 and 3 times the divisor in parallel), Fix (result sign, W sign extension),
-Done (``div_wb_req_o`` until the grant; the result goes into the write-back register two cycles
-after the grant). Divide by zero gives all ones and the dividend; signed overflow gives the
-dividend and zero, as the RISC-V M extension defines. No divide operator is used. Latency
-from E1 to Done: 3 + ceil(n / 2) cycles for an n-bit quotient. One divide in flight; the uop
-leaves the issue queue at issue and younger uops proceed.
+through ``elm_lzc``, registered; three times the divisor), Shift (the quotient has at most
+lz(divisor) - lz(dividend) + 1 bits: the subtract of the registered counts selects the early
+out, and one shift preloads the higher dividend bits into the partial remainder so that only
+ceil(bits / 2) steps run), Iter (one radix-4 step per cycle: the remainder shifted by two bits
+is compared with 1, 2 and 3 times the divisor in parallel), Fix (result sign, W sign
+extension), Done (``div_wb_req_o`` until the grant; the result goes into the write-back
+register two cycles after the grant). Divide by zero gives all ones and the dividend; signed
+overflow gives the dividend and zero, as the RISC-V M extension defines. No divide operator is
+used. Latency from E1 to Done: 4 + ceil(n / 2) cycles for an n-bit quotient (4 with early out:
+zero dividend, divide by zero, a dividend magnitude with fewer significant bits than the
+divisor's); the Norm/Shift split keeps the leading-zero count and the 128-bit shift in separate
+cycles. One divide in flight; the uop leaves the issue queue at issue and younger uops proceed.
 
 Hazards
 -------
@@ -138,5 +145,6 @@ Not yet built
 * A JALR target that does not fit the 40-bit pc is truncated; the fault of such a target is
   not raised here.
 * One divider; a second divide waits in the queue.
-* Synthesis timing of the E3 multiplier sum and the E1 bypass-plus-branch path has not been
-  run.
+* Synthesis timing of the multiplier stages, the divider Norm and Shift states and the E1
+  bypass-plus-branch path has not been run; the multiplier's E2 has no carry-propagate add
+  and E3 one 128-bit add.

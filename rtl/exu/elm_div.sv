@@ -1,15 +1,16 @@
 // elm_div: non-blocking radix-4 integer divider (DIV, DIVU, REM, REMU and the W forms).
 // States: Abs (W-form extension, operand signs and magnitudes), Norm (leading zeros of both
-// magnitudes by elm_lzc: the quotient has at most lz(divisor) - lz(dividend) + 1 bits, so the
-// dividend bits above are preloaded into the partial remainder and only ceil(bits / 2)
-// radix-4 steps run; divisor times three), Iter (one radix-4 step per cycle: the shifted
-// remainder is compared with 1, 2 and 3 times the divisor in parallel), Fix (result sign),
+// magnitudes by elm_lzc, registered; divisor times three), Shift (the quotient has at most
+// lz(divisor) - lz(dividend) + 1 bits, so the dividend bits above are preloaded into the
+// partial remainder by one shift and only ceil(bits / 2) radix-4 steps run), Iter (one
+// radix-4 step per cycle: the shifted remainder is compared with 1, 2 and 3 times the
+// divisor in parallel), Fix (result sign),
 // Done (the result waits for a write slot: req_o until gnt_i; the result goes to the port's
 // write-back register two cycles after the grant, in the slot the issue unit kept free).
 // Divide by zero gives all ones and the dividend, signed overflow gives the dividend and zero,
 // as the RISC-V M extension defines. One divide in flight; a mispredict of its branch mask or
 // a flush returns the divider to idle.
-// Latency: 3 + ceil(n / 2) cycles from E1 to Done for an n-bit quotient (3 with early out).
+// Latency: 4 + ceil(n / 2) cycles from E1 to Done for an n-bit quotient (4 with early out).
 // Handshake: start_i only when busy_o is low; req_o held until gnt_i.
 module elm_div
   import elm_pkg::*;
@@ -45,12 +46,13 @@ module elm_div
 );
 
   typedef enum logic [2:0] {
-    DivIdle = 3'd0,
-    DivAbs  = 3'd1,
-    DivNorm = 3'd2,
-    DivIter = 3'd3,
-    DivFix  = 3'd4,
-    DivDone = 3'd5
+    DivIdle  = 3'd0,
+    DivAbs   = 3'd1,
+    DivNorm  = 3'd2,
+    DivShift = 3'd3,
+    DivIter  = 3'd4,
+    DivFix   = 3'd5,
+    DivDone  = 3'd6
   } state_e;
 
   localparam int unsigned CntW = 6;  // up to 32 radix-4 steps
@@ -79,6 +81,10 @@ module elm_div
   logic [63:0]  nrem_q;      // dividend bits still to shift in, top first
   logic [CntW-1:0] steps_q;
   logic [63:0]  res_q;
+  logic [5:0]   lz_a_q;      // leading zeros of the dividend magnitude
+  logic [5:0]   lz_b_q;      // leading zeros of the divisor magnitude
+  logic         a_zero_q;
+  logic         b_zero_q;
 
   // The kill applies to the divide in flight only: an idle divider holds the mask of an older
   // divide, and a starting uop has already been filtered by the E1 kill in elm_exu.
@@ -117,16 +123,12 @@ module elm_div
   assign b_neg = is_signed && ext_b[63];
 
   // ---------------------------------------------------------------------------------------
-  // Norm: early out by leading zeros
+  // Norm: leading zeros (registered, so the subtract and the shift below start from flops)
   // ---------------------------------------------------------------------------------------
   logic [5:0]   lz_a;
   logic [5:0]   lz_b;
   logic         a_zero;
   logic         b_zero;
-  logic [7:0]   qbits;       // lz_b - lz_a + 1, signed
-  logic [CntW:0] steps;
-  logic [6:0]   shift;       // 2 * steps, 0..64
-  logic [127:0] split;
 
   elm_lzc #(
       .Width   (64),
@@ -146,9 +148,17 @@ module elm_div
       .empty_o(b_zero)
   );
 
-  assign qbits = {2'b0, lz_b} - {2'b0, lz_a} + 8'd1;
+  // ---------------------------------------------------------------------------------------
+  // Shift: early out by the quotient length, preload of the partial remainder
+  // ---------------------------------------------------------------------------------------
+  logic [7:0]   qbits;       // lz_b - lz_a + 1, signed
+  logic [CntW:0] steps;
+  logic [6:0]   shift;       // 2 * steps, 0..64
+  logic [127:0] split;
+
+  assign qbits = {2'b0, lz_b_q} - {2'b0, lz_a_q} + 8'd1;
   always_comb begin
-    if (a_zero || b_zero || qbits[7] || (qbits == '0)) begin
+    if (a_zero_q || b_zero_q || qbits[7] || (qbits == '0)) begin
       steps = '0;
     end else begin
       steps = 7'((qbits + 8'd1) >> 1);
@@ -216,13 +226,14 @@ module elm_div
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DivIdle: if (start_i) state_d = DivAbs;
-      DivAbs:  state_d = DivNorm;
-      DivNorm: state_d = (steps == '0) ? DivFix : DivIter;
-      DivIter: if (steps_q == CntW'(1)) state_d = DivFix;
-      DivFix:  state_d = DivDone;
-      DivDone: if (gnt_q[1]) state_d = DivIdle;
-      default: state_d = DivIdle;
+      DivIdle:  if (start_i) state_d = DivAbs;
+      DivAbs:   state_d = DivNorm;
+      DivNorm:  state_d = DivShift;
+      DivShift: state_d = (steps == '0) ? DivFix : DivIter;
+      DivIter:  if (steps_q == CntW'(1)) state_d = DivFix;
+      DivFix:   state_d = DivDone;
+      DivDone:  if (gnt_q[1]) state_d = DivIdle;
+      default:  state_d = DivIdle;
     endcase
     if (kill) begin
       state_d = DivIdle;
@@ -271,7 +282,13 @@ module elm_div
         b_q        <= b_neg ? (~ext_b + 64'd1) : ext_b;
       end
       DivNorm: begin
-        b3_q    <= {2'b0, b_q} + {1'b0, b_q, 1'b0};
+        b3_q     <= {2'b0, b_q} + {1'b0, b_q, 1'b0};
+        lz_a_q   <= lz_a;
+        lz_b_q   <= lz_b;
+        a_zero_q <= a_zero;
+        b_zero_q <= b_zero;
+      end
+      DivShift: begin
         rem_q   <= split[127:64];
         nrem_q  <= split[63:0];
         quo_q   <= '0;

@@ -1,8 +1,10 @@
 // elm_mul: three-stage pipelined 64x64 multiplier for MUL, MULH, MULHSU, MULHU and MULW.
 // E1: sixteen 16x16 partial products of the unsigned operands and the two sign corrections
 // (for a signed operand with its top bit set, the other operand times 2^64 is subtracted).
-// E2: four 80-bit row sums (one 64x16 product each) and the sum of the corrections.
-// E3: the 128-bit product from the rows minus the corrections, then the hi/lo/word select.
+// E2: carry-save reduction, no carry propagation: the partial products packed into seven
+// 128-bit rows, the two inverted corrections and the constant of their two's complement
+// (ten rows) go through five levels of 3:2 counters down to a sum and a carry row.
+// E3: one 128-bit carry-propagate add of the two rows, then the hi/lo/word select.
 // The stages carry the uop tag and its branch mask; a mispredict or flush drops the stages.
 // Latency: operands in E1 (cycle t), result on res_* in E3 (t+2), written back in t+3.
 // Handshake: none (fully pipelined, one multiply per cycle).
@@ -36,7 +38,6 @@ module elm_mul
 
   localparam int unsigned Pieces = 4;  // 16-bit pieces per operand
   localparam int unsigned PieceW = 16;
-  localparam int unsigned RowW = 80;  // 64x16 product
 
   typedef struct packed {
     elm_mul_op_e  op;
@@ -108,27 +109,93 @@ module elm_mul
   end
 
   // ---------------------------------------------------------------------------------------
-  // E2: row sums
+  // E2: carry-save reduction
   // ---------------------------------------------------------------------------------------
-  logic [Pieces-1:0][RowW-1:0] row_d;
-  logic [64:0] corr_d;
+  // Partial product [i][j] has weight 2^(16 * (i + j)) and is 32 bits wide, so products whose
+  // diagonals i + j differ by two do not overlap. Even diagonals (0, 2, 4, 6 with 1, 3, 3, 1
+  // products) pack into rows ev[0..2], odd diagonals (1, 3, 5 with 2, 4, 2 products) into
+  // rows od[0..3]; no column holds more than seven product bits.
+  // The corrections are subtracted as -(c * 2^64) = (~c * 2^64) + 2^64 (modulo 2^128): the
+  // inverted corrections fill the upper half of two rows and the two 2^64 make one constant
+  // 2^65. Ten rows need five levels of 3:2 counters; the constant enters the last one, where a
+  // counter with a constant input is a half adder (one XOR level).
+  localparam int unsigned ProdW = 128;
+  localparam int unsigned EvRows = 3;
+  localparam int unsigned OdRows = 4;
+
+  typedef logic [ProdW-1:0] row_t;
+
+  typedef struct packed {
+    row_t s;  // sum row
+    row_t c;  // carry row, already shifted to its weight
+  } csa_t;
+
+  // 3:2 counter per bit: sum = x ^ y ^ z, carry = majority one column up. The carry out of
+  // bit 127 leaves the product (arithmetic modulo 2^128).
+  function automatic csa_t csa32(input row_t x, input row_t y, input row_t z);
+    csa_t r;
+    r.s = x ^ y ^ z;
+    r.c = ((x & y) | (x & z) | (y & z)) << 1;
+    return r;
+  endfunction
+
+  row_t [EvRows-1:0] ev_row;
+  row_t [OdRows-1:0] od_row;
+  row_t              corr_a_row;
+  row_t              corr_b_row;
+  row_t              corr_k_row;
+  int unsigned       row_sel;
 
   always_comb begin
+    ev_row = '0;
+    od_row = '0;
     for (int unsigned i = 0; i < Pieces; i++) begin
-      row_d[i] = '0;
       for (int unsigned j = 0; j < Pieces; j++) begin
-        row_d[i] = row_d[i] + (RowW'(e2_pp_q[i][j]) << (j * PieceW));
+        // Products of one diagonal take distinct rows, numbered by i from the first i present
+        // on that diagonal (0 up to diagonal 3, then i + j - 3).
+        if ((i + j) < Pieces) begin
+          row_sel = i;
+        end else begin
+          row_sel = i + Pieces - 1 - (i + j);
+        end
+        if (((i + j) & 1) == 0) begin
+          ev_row[row_sel][(i+j)*PieceW+:2*PieceW] = e2_pp_q[i][j];
+        end else begin
+          od_row[row_sel][(i+j)*PieceW+:2*PieceW] = e2_pp_q[i][j];
+        end
       end
     end
   end
 
-  assign corr_d = {1'b0, e2_corr_a_q} + {1'b0, e2_corr_b_q};
+  assign corr_a_row = {~e2_corr_a_q, 64'b0};
+  assign corr_b_row = {~e2_corr_b_q, 64'b0};
+  assign corr_k_row = row_t'(1) << 65;
+
+  // Level 1: ten rows to seven, level 2: to five, level 3: to four, level 4: to three,
+  // level 5 (with the constant): to two.
+  csa_t l1_ev;
+  csa_t l1_od;
+  csa_t l1_cr;
+  csa_t l2_a;
+  csa_t l2_b;
+  csa_t l3;
+  csa_t l4;
+  csa_t l5;
+
+  assign l1_ev = csa32(ev_row[0], ev_row[1], ev_row[2]);
+  assign l1_od = csa32(od_row[0], od_row[1], od_row[2]);
+  assign l1_cr = csa32(od_row[3], corr_a_row, corr_b_row);
+  assign l2_a  = csa32(l1_ev.s, l1_ev.c, l1_od.s);
+  assign l2_b  = csa32(l1_od.c, l1_cr.s, l1_cr.c);
+  assign l3    = csa32(l2_a.s, l2_a.c, l2_b.s);
+  assign l4    = csa32(l3.s, l3.c, l2_b.c);
+  assign l5    = csa32(l4.s, l4.c, corr_k_row);
 
   logic         e3_valid_q;
   tag_t         e3_tag_q;
   elm_br_mask_t e3_brm_q;
-  logic [Pieces-1:0][RowW-1:0] e3_row_q;
-  logic [64:0]  e3_corr_q;
+  row_t         e3_sum_q;
+  row_t         e3_carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,28 +209,18 @@ module elm_mul
 
   always_ff @(posedge clk_i) begin
     if (e2_valid_q) begin
-      e3_tag_q  <= e2_tag_q;
-      e3_row_q  <= row_d;
-      e3_corr_q <= corr_d;
+      e3_tag_q   <= e2_tag_q;
+      e3_sum_q   <= l5.s;
+      e3_carry_q <= l5.c;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // E3: final sum and result select
+  // E3: carry-propagate add and result select
   // ---------------------------------------------------------------------------------------
-  logic [127:0] prod;
+  row_t prod;
 
-  always_comb begin
-    prod = '0;
-    for (int unsigned i = 0; i < Pieces; i++) begin
-      prod = prod + (128'(e3_row_q[i]) << (i * PieceW));
-    end
-    prod = prod - {e3_corr_q[63:0], 64'b0};
-  end
-
-  // The carry of the corrections leaves the 128-bit product (arithmetic modulo 2^128).
-  logic unused_corr_carry;
-  assign unused_corr_carry = e3_corr_q[64];
+  assign prod = e3_sum_q + e3_carry_q;
 
   always_comb begin
     if (e3_tag_q.word) begin
