@@ -69,6 +69,11 @@ included), WNS raw: netlist as synthesized; WNS rep: after ``repair_design``; r2
 register-to-register slack after repair. Slack in ps. No path misses 2500 ps in any unit
 that was run.
 
+``elm_exu`` and ``elm_dcache`` were measured on commit ``4b18ec5``: a snapshot of that
+commit (``git archive``, not the working tree) was synthesized with
+``make -f syn/syn.mk synth TOP=elm_exu CFG=mgmt NUM_CORES=4`` and ``synth TOP=elm_dcache``
+(same options), both at once, with ``SYN_BUILD`` set to ``build/syn/snap_4b18ec5``.
+
 ============  ====  =======  ==========  =======  =======  =======
 Unit          Cfg   Cells    Area (um2)  WNS raw  WNS rep  r2r rep
 ============  ====  =======  ==========  =======  =======  =======
@@ -81,6 +86,8 @@ elm_icache    mgmt   49,813    10,887.9   -532.3    893.5   1123.5
 elm_biu       mgmt   12,450     1,696.0   1193.1   1193.1   1793.0
 elm_lsu       mgmt   46,786     5,818.5    404.1    404.1    777.0
 elm_issue     mgmt   28,282     4,560.8    659.9    659.9   1475.9
+elm_exu       mgmt   93,265    11,075.2    125.7    125.7    524.6
+elm_dcache    mgmt   94,764    15,628.4     59.4     59.4    795.5
 elm_decode    app     5,111       759.7   1302.6   1302.6   2016.3
 elm_biu       app    18,492     2,425.0   1061.0   1061.0   1697.6
 elm_commit    app    16,500     2,371.2    802.3    802.3   1520.5
@@ -90,6 +97,12 @@ elm_commit    app    16,500     2,371.2    802.3    802.3   1520.5
 violation (-532 ps, 1,890 end points) is an electrical one: a net of fanout 51 on an
 ``INVx1`` (slew 3.4 ns) in the tag-write enable; ``repair_design`` resizes 11 cells and the
 unit then meets 2500 ps with 893 ps slack.
+
+``elm_dcache`` (Management) holds 56 ``fakeram7_64x21`` macros (3,160 um2 of its area).
+``repair_design`` resizes 4 cells and leaves 36 maximum-slew violations (slews up to
+513 ps against the 320 ps limit, 40 before repair); they do not make any path fail.
+``elm_exu`` has no slew, capacitance or fanout violation and ``repair_design`` changes
+nothing in it (hence equal raw and repaired figures).
 
 Worst paths (after repair, Management)
 --------------------------------------
@@ -113,6 +126,21 @@ gshare read register (32 levels, 905 ps).
 
 ``elm_commit``: ``csr_req_i`` to ``csr_rsp_o`` (15 levels, 844 ps), input to output.
 
+``elm_exu`` (the five worst paths, all in2reg): ``ld_wb_i[65]`` to ``u_mul.e2_pp_q[414]``
+(41 levels, arrival 2355 ps, 126 ps slack), to ``wb_data_q[62]`` (40 levels, 129 ps), to
+``u_mul.e2_pp_q[479]`` (43 levels, 146 ps), ``[254]`` (42 levels, 150 ps) and ``[318]``
+(42 levels, 150 ps): the load write-back enters the operand bypass (destination-tag compare
+and data select) and, in the same cycle, the multiplier's partial-product stage or the
+ALU into the write-back register. Worst reg2reg: ``wb_pdst_q`` to ``u_mul.e2_pp_q``
+(39 levels, arrival 1956 ps, 525 ps slack) and ``br_update_o`` to ``wb_data_q``
+(39 levels, 543 ps).
+
+``elm_dcache`` (the five worst paths, all in2out): ``ld_tag_i[30]`` to ``ld_rsp_o[126]``
+to ``[130]`` (28 levels each, arrival 1941 ps, 59 ps slack): the physical address of the
+load's tag stage goes through the tag compare, the way select of the read data and the
+response (hit, data, ECC flags) without a register. Worst reg2reg: ``u_mshr.line_q`` to
+``u_tags.tag_q`` (32 levels, arrival 1670 ps, 796 ps slack).
+
 Assessment
 ----------
 
@@ -126,9 +154,22 @@ level they join the neighbouring units' logic in one cycle, so their 1500 ps bud
 (500 ps each side) is only meaningful if the neighbours keep to it.
 
 ``elm_frontend`` (Management) has 114,627 cells, of which about 10,500 flops are the BTB: it
-is kept in flops. ``elm_exu`` (Management) synthesized to 92,659 cells from the sources of
-that time; its sources changed during the run and the new synthesis and its timing were
-stopped unfinished, so no timing figure exists for it.
+is kept in flops.
+
+``elm_exu`` and ``elm_dcache`` meet 2500 ps with the least slack after repair of all units
+in the table (126 ps and 59 ps), and their worst paths start at input ports: the 500 ps
+input delay is an assumed budget, and at the core level ``ld_wb_i`` and ``ld_tag_i`` are
+driven by ``elm_lsu`` (``ld_wb_o``, ``dc_ld_tag_o``), whose output delays were not measured
+against it. These are the two paths most likely to fail after layout or in the core.
+Possible RTL changes, none made: in ``elm_exu``, take the load write-back into the bypass
+from a register (one more bypass stage, with the scheduler's load wake-up delayed by one
+cycle), or pre-decode the bypass select from the destination tags one cycle earlier so that
+only the data select stays in the multiplier's first stage; in ``elm_dcache``, register the
+load response (hit, way and data) at the end of the tag stage, or compare the tag with the
+way hit computed in the previous stage from the virtual index, so that ``ld_tag_i`` drives
+only the final select. ``elm_dcache`` was measured on commit ``4b18ec5``; its working-tree
+sources (new load-pipeline and read-modify-write modules) have changed since and were not
+synthesized.
 
 Layout
 ------
@@ -148,10 +189,13 @@ Not run
   40,000 cells (``elm_frontend`` and ``elm_icache`` alone exceed it), so it runs unit by
   unit; at about 30,000 cells an hour this takes many hours and was not run. No
   post-layout figures exist.
-* Post-synthesis timing of ``elm_exu`` and ``elm_dcache`` (Management; both synthesis runs
-  were stopped unfinished) and of the Application units other than those in the table
+* Post-synthesis timing of the Application units other than those in the table
   (``elm_rob`` was stopped in synthesis; ``elm_rename``, ``elm_issue``, ``elm_frontend``,
   ``elm_icache``, ``elm_lsu``, ``elm_exu``, ``elm_dcache`` were not started).
+* Synthesis of the uncommitted ``elm_exu`` and ``elm_dcache`` sources: only commit
+  ``4b18ec5`` was synthesized. The ``synth-units`` table (``build/syn/units_mgmt.rpt``)
+  was not regenerated with the two units; their figures are from ``synth`` alone.
+* Layout of ``elm_exu`` and ``elm_dcache``.
 * Routing of ``elm_decode`` and every other unit layout.
 * Synthesis of ``elm_core_mgmt`` and ``elm_core_app`` as a whole.
 * Hold timing (fast corner) and any multi-corner analysis: only the slow corner was timed.

@@ -185,12 +185,13 @@ A failing test named here as `test:<name>` does not fail `make test`.
   test plan's covergroups exist (`make -f dv/cov/cov.mk BUILD=build/cov cov-report`) but are
   not run by CI; over the 16 directed and random programs they hit 178 of 265 bins (67 %),
   with trap causes the least covered (10 of 70: no S or U mode yet).
-- Layout not run: `make synth` ran unit by unit before placement only (doc/physical.rst);
-  `elm_exu`, `elm_dcache` and the whole core were not synthesized. Paths a review marks as
-  at risk for 2.5 ns and that no synthesis has timed: the load pipe's M2 across the D-cache
-  and the LSU (tag compare, way select, SECDED correction, MSHR match, forwarding merge,
-  align), the multiplier's E2/E3 adder chains, the divider's normalization step, the CSR
-  request round trip in E1, and the I-cache's F2 decision.
+- Layout not run: `make synth` ran unit by unit before placement only, with ideal clocks
+  and no wire delay (doc/physical.rst): every Management unit met 2.5 ns there (least slack
+  59 ps in `elm_dcache`, 126 ps in `elm_exu`); the Application units were only partly
+  synthesized and the whole core not at all. Paths that cross units and that no synthesis
+  has timed end to end: the load pipe's M2 across the D-cache and the LSU (tag compare, way
+  select, SECDED correction, MSHR match, forwarding merge, align), the load write-back into
+  the bypass and the multiplier's first stage, and the CSR request round trip in E1.
 - `elm_dcache_ctrl`, `elm_dcache` and `elm_icache` are slightly above the guideline of about
   600 lines of logic per module.
 
