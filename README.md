@@ -186,7 +186,8 @@ A failing test named here as `test:<name>` does not fail `make test`.
   not run by CI; over the 16 directed and random programs they hit 178 of 265 bins (67 %),
   with trap causes the least covered (10 of 70: no S or U mode yet).
 - Layout not run: `make synth` ran unit by unit before placement only, with ideal clocks
-  and no wire delay (doc/physical.rst): every Management unit met 2.5 ns there (least slack
+  and no wire delay (doc/physical.rst): every Management unit met 2.5 ns there after the
+  flow's resizing (least slack
   59 ps in `elm_dcache`, 126 ps in `elm_exu`); the Application units were only partly
   synthesized and the whole core not at all. Paths that cross units and that no synthesis
   has timed end to end: the load pipe's M2 across the D-cache and the LSU (tag compare, way
