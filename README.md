@@ -187,9 +187,8 @@ A failing test named here as `test:<name>` does not fail `make test`.
   with trap causes the least covered (10 of 70: no S or U mode yet).
 - Layout not run: `make synth` ran unit by unit before placement only, with ideal clocks
   and no wire delay (doc/physical.rst): every Management unit met 2.5 ns there after the
-  flow's resizing (least slack
-  59 ps in `elm_dcache`, 126 ps in `elm_exu`); the Application units were only partly
-  synthesized and the whole core not at all. Paths that cross units and that no synthesis
+  flow's resizing (least slack 59 ps in `elm_dcache`, 126 ps in `elm_exu`); the Application
+  units were only partly synthesized and the whole core not at all. Paths that cross units and that no synthesis
   has timed end to end: the load pipe's M2 across the D-cache and the LSU (tag compare, way
   select, SECDED correction, MSHR match, forwarding merge, align), the load write-back into
   the bypass and the multiplier's first stage, and the CSR request round trip in E1.
