@@ -33,11 +33,21 @@ Store merge buffer (rows)       4                       2
 * ``elm_dcache_wbbuf``: dirty victim lines waiting for or in their ``BiuWrLine``.
 * ``elm_dcache_merge``: committed stores, one 16-byte row per entry.
 * ``elm_dcache_ctrl``: the maintenance controller: every array access that is not a load.
+  It holds the operation choice, the controller tag lookup (the store L stage), fill, repair,
+  snoop and the shared SECDED decoders and encoders.
+* ``elm_dcache_rmw``: the store read-modify-write pipeline (stages R, D1, D2, W) inside
+  ``elm_dcache_ctrl``; it uses the controller's decoder and encoder of bank 0 in D2 and W.
+* ``elm_dcache_ldpipe``: the M0 and M1 stages of the load pipes: data-bank arbitration, the
+  multiplexing of load reads into the controller's data-array requests, the M2 registers and
+  the write history.
 * ``elm_dcache_snoop``: the AC/CR/CD channel and the I-cache invalidation port.
 * ``elm_dcache_lookup``: the M2 hit logic of one load pipe.
 
 Load pipeline
 -------------
+
+M0 and M1 are in ``elm_dcache_ldpipe``; M2 is in the top with one ``elm_dcache_lookup`` per
+pipe.
 
 M0
   The LSU sends ``vidx`` from the address adder. Bank arbitration per bank: the controller
@@ -103,7 +113,7 @@ Fill
   (``ErrSrcBusRead``, corrected). An entry that is already marked retried when a refill of
   its line fails again is dropped (``ErrSrcBusRead``, uncorrected); a new entry starts
   unmarked. So each entry retries at most once and the buffer cannot hold the line forever.
-Store RMW pipeline (one row per cycle)
+Store RMW pipeline (one row per cycle; L in ``elm_dcache_ctrl``, R to W in ``elm_dcache_rmw``)
   L: pick a Pend entry (round robin), look up its line in the tags. A hit goes on; a miss
   merges into the MSHR of the line or allocates one (write-allocate; the store port allocates
   only in a cycle without a load allocation) and the entry waits (Wait); MSHRs full: retry.
@@ -217,13 +227,17 @@ MSHR: no two valid entries with the same line; beats only for sent entries, once
 request for a line whose snoop data is owed; fill select
 one-hot; two allocation ports never granted one entry, and only free entries. Elaboration
 checks: ``NumAddrPipes`` 1 or 2 (the bank-clash and new-miss merge logic compare with pipe 0
-only), merge buffer of at least two entries. Write-back buffer: no allocation when full; responses only for sent entries; drop only
+only), merge buffer of at least two entries. Write-back buffer: no allocation when full;
+responses only for sent entries; drop only
 of unsent entries; request held until ready; a line held once. Merge buffer: store held until
 ready; one entry per row; results only for entries in the pipeline; no store accepted in the
 cycle of a fill merge or refill error, never both in one cycle. Snoop: CR count equals AC
 count (at most one open); CR, CD and the I-cache invalidation held until ready. Controller:
-hit ways, victim and RMW way one-hot; no read and write in one bank; write-back allocation only
-with room; no RMW during a fill or line read. Tags: write way one-hot. Top: at most one of hit,
+hit ways and victim one-hot; write-back allocation only with room; no RMW during a fill or
+line read. RMW pipeline: R way one-hot; no read and write in one bank; elaboration checks of
+four banks, 16-byte rows and a merge buffer of at least two entries. Load pipe front end: a
+load granted in M0 uses no bank the controller uses and reads its own set; elaboration checks
+of one or two pipes, four banks and 64 sets. Tags: write way one-hot. Top: at most one of hit,
 ``miss_ok``, ``nack``, and none for a load not in M2. The way multiplexers
 (``elm_onehot_mux``) check their selects.
 
@@ -240,6 +254,12 @@ the Application configuration. Snoops, ECC and parity errors, bus errors and the
 I-cache port were not exercised by that test. The committed unit testbench
 (``dv/unit/dcache``, run with ``run-dcache-unit``: Application on two seeds and Management,
 with snoops, bus errors and write-backs) passes on all three.
+After the store RMW pipeline moved into ``elm_dcache_rmw`` and the M0/M1 stages into
+``elm_dcache_ldpipe`` (a structural change with the same behavior): Verilator ``-Wall`` and
+slang on both configurations, ``run-dcache-unit`` (three of three pass), and the top-level
+programs isa_ldst, perf_load_use, perf_sort_hash, perf_stream, rand_1 to rand_3 and bus_err_wb
+on both configurations pass; their simulation logs (including the measured mcycle) and commit
+logs are identical to those of a build with the previous files. Yosys was not rerun.
 
 Not yet built and known limits
 ------------------------------

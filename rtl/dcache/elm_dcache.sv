@@ -12,6 +12,8 @@
 // Refills: BiuRdLine per MSHR, beats broadcast on refill_o one cycle after arrival, one
 // four-bank write per line. Dirty victims go to the write-back buffer (BiuWrLine).
 // Snoops: one at a time, CR in order, invalidations forwarded to the I-cache and the LSU.
+// Submodules: elm_dcache_ldpipe (M0, M1), elm_dcache_lookup (M2), elm_dcache_ctrl with
+// elm_dcache_rmw (array maintenance, store RMW), MSHRs, write-back and merge buffers, snoop.
 // Latency: load hit in M2 (two cycles after M0). Handshakes: valid/ready on stores, BIU
 // requests, snoop channels and the I-cache port; BIU responses always accepted.
 module elm_dcache
@@ -113,21 +115,14 @@ module elm_dcache
   logic [Banks-1:0][SetW-1:0]            d_set;
   logic [Banks-1:0][RowW-1:0]            d_wdata;
   logic [Banks-1:0][Ways-1:0][RowW-1:0]  d_rdata;
-  // Load pipe stages
-  logic [NP-1:0]                         m0_go;
-  logic [NP-1:0]                         m1_valid_q;
-  logic [NP-1:0]                         m1_go_q;
-  logic [NP-1:0][PageOffW-1:4]           m1_idx_q;
+  // Load pipe stages (M0 and M1 in elm_dcache_ldpipe)
   logic [NP-1:0][SetW-1:0]               m1_set;
   logic [NP-1:0][Ways-1:0][EntryW-1:0]   m1_entry;
-  logic [NP-1:0]                         m2_valid_q;
-  logic [NP-1:0]                         m2_go_q;
-  logic [NP-1:0][PageOffW-1:4]           m2_idx_q;
-  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry_q;
-  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row_q;
-  // Write history: bank and set written (data or tag) in the last cycle
-  logic [Banks-1:0]                      hist_v_q;
-  logic [Banks-1:0][SetW-1:0]            hist_set_q;
+  logic [NP-1:0]                         m2_valid;
+  logic [NP-1:0]                         m2_go;
+  logic [NP-1:0][PageOffW-1:4]           m2_idx;
+  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry;
+  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row;
   // M2 results
   logic [NP-1:0]                         l_hit;
   logic [NP-1:0][Ways-1:0]               l_hit_way;
@@ -232,39 +227,36 @@ module elm_dcache
   elm_err_event_t                        err_d;
 
   // ------------------------------------------------------------------------------------------
-  // M0: bank arbitration. The controller's bank use comes from its registers and wins; a
-  // second load to pipe 0's bank shares the read when the set is the same, else it is nacked.
+  // M0 (bank arbitration, data array read) and M1 (tag read), registered into M2
   // ------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NP; p++) begin : gen_m0
-    logic clash;
-    if (p == 0) begin : gen_p0
-      assign clash = 1'b0;
-    end else begin : gen_px
-      assign clash = ld_req_i[0].valid && (ld_req_i[0].vidx[5:4] == ld_req_i[p].vidx[5:4]) &&
-                     (ld_req_i[0].vidx[11:6] != ld_req_i[p].vidx[11:6]);
-    end
-    assign m0_go[p] = ld_req_i[p].valid && !c_dreq[ld_req_i[p].vidx[5:4]] && !clash;
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      d_req[b]   = c_dreq[b];
-      d_we[b]    = c_dwe[b];
-      d_way[b]   = c_dway[b];
-      d_set[b]   = c_dset[b];
-      d_wdata[b] = c_dwdata[b];
-      if (!c_dreq[b]) begin
-        for (int p = NP - 1; p >= 0; p--) begin
-          if (m0_go[p] && (ld_req_i[p].vidx[5:4] == 2'(b))) begin
-            d_req[b] = 1'b1;
-            d_we[b]  = 1'b0;
-            d_way[b] = '1;
-            d_set[b] = ld_req_i[p].vidx[11:6];
-          end
-        end
-      end
-    end
-  end
+  elm_dcache_ldpipe #(
+      .Cfg(Cfg)
+  ) u_ldpipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ld_req_i     (ld_req_i),
+      .ctl_dreq_i   (c_dreq),
+      .ctl_dwe_i    (c_dwe),
+      .ctl_dway_i   (c_dway),
+      .ctl_dset_i   (c_dset),
+      .ctl_dwdata_i (c_dwdata),
+      .ctl_tw_en_i  (c_tw_en),
+      .ctl_tw_set_i (c_tw_set),
+      .d_req_o      (d_req),
+      .d_we_o       (d_we),
+      .d_way_o      (d_way),
+      .d_set_o      (d_set),
+      .d_wdata_o    (d_wdata),
+      .d_rdata_i    (d_rdata),
+      .m1_set_o     (m1_set),
+      .m1_entry_i   (m1_entry),
+      .m2_valid_o   (m2_valid),
+      .m2_go_o      (m2_go),
+      .m2_idx_o     (m2_idx),
+      .m2_entry_o   (m2_entry),
+      .m2_row_o     (m2_row),
+      .m2_hist_hit_o(hist_hit)
+  );
 
   elm_dcache_data #(
       .Cfg(Cfg)
@@ -277,13 +269,6 @@ module elm_dcache
       .wdata_i (d_wdata),
       .rdata_o (d_rdata)
   );
-
-  // ------------------------------------------------------------------------------------------
-  // M1: tag read and bank select, registered into M2
-  // ------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NP; p++) begin : gen_m1
-    assign m1_set[p] = m1_idx_q[p][PageOffW-1:6];
-  end
 
   elm_dcache_tags #(
       .Cfg  (Cfg),
@@ -304,42 +289,6 @@ module elm_dcache
       .rr_adv_i    (c_tw_rr_adv)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m1_valid_q <= '0;
-      m1_go_q    <= '0;
-      m2_valid_q <= '0;
-      m2_go_q    <= '0;
-      hist_v_q   <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        m1_valid_q[p] <= ld_req_i[p].valid;
-        m1_go_q[p]    <= m0_go[p];
-      end
-      m2_valid_q <= m1_valid_q;
-      m2_go_q    <= m1_go_q;
-      for (int unsigned b = 0; b < Banks; b++) begin
-        hist_v_q[b] <= (c_dreq[b] && c_dwe[b]) || c_tw_en;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (ld_req_i[p].valid) begin
-        m1_idx_q[p] <= ld_req_i[p].vidx[PageOffW-1:4];
-      end
-      if (m1_valid_q[p]) begin
-        m2_idx_q[p]   <= m1_idx_q[p];
-        m2_entry_q[p] <= m1_entry[p];
-        m2_row_q[p]   <= d_rdata[m1_idx_q[p][5:4]];
-      end
-    end
-    for (int unsigned b = 0; b < Banks; b++) begin
-      hist_set_q[b] <= c_tw_en ? c_tw_set : c_dset[b];
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
   // M2: compare, MSHR lookup and allocation, response
   // ------------------------------------------------------------------------------------------
@@ -349,8 +298,8 @@ module elm_dcache
     ) u_lookup (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .entry_i     (m2_entry_q[p]),
-        .row_i       (m2_row_q[p]),
+        .entry_i     (m2_entry[p]),
+        .row_i       (m2_row[p]),
         .tag_i       (ld_tag_i[p].paddr[PaddrW-1:PageOffW]),
         .hit_o       (l_hit[p]),
         .hit_way_o   (l_hit_way[p]),
@@ -368,24 +317,22 @@ module elm_dcache
       l_par_tag[p] = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
         if (l_par_way[p][w]) begin
-          l_par_tag[p] = l_par_tag[p] | m2_entry_q[p][w][EntryW-1:3];
+          l_par_tag[p] = l_par_tag[p] | m2_entry[p][w][EntryW-1:3];
         end
       end
     end
 
     assign ld_line[p]    = ld_tag_i[p].paddr[PaddrW-1:LineOffW];
-    assign act[p]        = m2_valid_q[p] && ld_tag_i[p].valid;
-    assign hist_hit[p]   = hist_v_q[m2_idx_q[p][5:4]] &&
-                           (hist_set_q[m2_idx_q[p][5:4]] == m2_idx_q[p][PageOffW-1:6]);
+    assign act[p]        = m2_valid[p] && ld_tag_i[p].valid;
     assign mb_hit[p]     = mb_ld_match[p];
     // The row was read and is current: errors found here are real
-    assign base_ok[p]    = act[p] && m2_go_q[p] && !hist_hit[p] && !mb_hit[p];
+    assign base_ok[p]    = act[p] && m2_go[p] && !hist_hit[p] && !mb_hit[p];
     assign nack_base[p]  = !base_ok[p] || l_par[p] || (l_hit[p] && l_double[p] && !l_dirty[p]) ||
                            (!l_hit[p] && mh_lk_hit[p] && mh_busy[p]);
     assign miss_cand[p]  = act[p] && !nack_base[p] && !l_hit[p] && ld_tag_i[p].cacheable &&
                            !mh_lk_hit[p];
     assign mh_lk_line[p] = ld_line[p];
-    assign mh_lk_bank[p] = m2_idx_q[p][5:4];
+    assign mh_lk_bank[p] = m2_idx[p][5:4];
 
     if (p == 0) begin : gen_alloc0
       assign merged_p0[p]     = 1'b0;
@@ -464,9 +411,9 @@ module elm_dcache
         rep_valid = 1'b1;
         rep_scrub = !l_par[p] && l_single[p];
         rep_ecc   = !l_par[p] && !l_single[p];
-        rep_set   = m2_idx_q[p][PageOffW-1:6];
+        rep_set   = m2_idx[p][PageOffW-1:6];
         rep_way   = l_par[p] ? l_par_way[p] : l_hit_way[p];
-        rep_bank  = m2_idx_q[p][5:4];
+        rep_bank  = m2_idx[p][5:4];
         rep_tag   = l_par[p] ? l_par_tag[p] : ld_tag_i[p].paddr[PaddrW-1:PageOffW];
       end
     end
@@ -573,7 +520,7 @@ module elm_dcache
       .fm_drop_o   (mb_fm_drop),
       .rel_i       (mb_rel),
       .rel_id_i    (mb_rel_id),
-      .ld_idx_i    (m2_idx_q),
+      .ld_idx_i    (m2_idx),
       .ld_match_o  (mb_ld_match)
   );
 

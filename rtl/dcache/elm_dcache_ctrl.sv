@@ -9,11 +9,10 @@
 // is written to the four banks of the victim way in one cycle with its tag (FW).
 // Snoop: write-back buffer hit: answer with its data, drop the write when not sent; tag hit:
 // update the state in the probe cycle, read a dirty line through V0-V2 for a cleaning op.
-// Store RMW pipeline, one row per cycle: L (pick, tag lookup; a miss merges into or
-// allocates an MSHR and the entry waits), R (read the row of the hit way), D1 (register the
-// row), D2 (SECDED decode, merge the store bytes), W (encode, write the row, line Dirty). An
-// R never meets a W in the same bank (checked at L). A double error in a clean line at W
-// invalidates it instead and sends every entry in the pipeline back to Pend.
+// Store RMW pipeline, one row per cycle: L here (pick, tag lookup; a miss merges into or
+// allocates an MSHR and the entry waits), then R, D1, D2, W in elm_dcache_rmw, which uses
+// the shared SECDED decoder (D2) and encoder (W) of this module. An R never meets a W in the
+// same bank (checked at L). A double error in a clean line at W invalidates it instead.
 // Bank use is decided from registers only (R, V0, FW, W stages), so the top can nack loads
 // in M0. Latency: see stages above. Handshakes: request/grant ports of the submodules.
 module elm_dcache_ctrl
@@ -147,33 +146,37 @@ module elm_dcache_ctrl
     CFillW = 3'd4   // refill write of four banks and the tag
   } ctl_state_e;
 
-  // One stage of the RMW pipeline
-  typedef struct packed {
-    logic              valid;
-    logic              scrub;     // repair: no store bytes, write only when corrected
-    logic              dirty;     // line Dirty at L or by an older stage in flight
-    logic [MbIdxW-1:0] idx;       // merge-buffer entry
-    logic [1:0]        bank;
-    logic [SetW-1:0]   set;
-    logic [Ways-1:0]   way;
-    logic [TagW-1:0]   tag;
-  } rmw_stage_t;
-
   ctl_state_e                  state_q;
   ctl_state_e                  state_d;
-  rmw_stage_t                  r_q;
-  rmw_stage_t                  d1_q;
-  rmw_stage_t                  d2_q;
-  rmw_stage_t                  w_q;
-  rmw_stage_t                  r_d;
-  logic       [RowW-1:0]       d2_row_q;      // raw row read by the RMW
-  logic       [RowDW-1:0]      w_data_q;      // merged row
-  logic       [1:0]            w_single_q;
-  logic       [1:0]            w_double_q;
-  logic       [15:0]           w_syn_q;
-  logic       [1:0]            w_full_q;      // store overwrote all bytes of the word
+  // RMW pipeline: L stage entry and the R and W stage outputs
+  logic                        l_valid;
+  logic                        l_scrub;
+  logic                        l_dirty;
+  logic       [MbIdxW-1:0]     l_idx;
+  logic       [1:0]            l_bank;
+  logic       [SetW-1:0]       l_set;
+  logic       [Ways-1:0]       l_way;
+  logic       [TagW-1:0]       l_tag;
   logic                        rmw_busy;
+  logic                        r_valid;
+  logic       [1:0]            r_bank;
+  logic       [SetW-1:0]       r_set;
+  logic       [Ways-1:0]       r_way;
+  logic                        w_wr;
+  logic       [RowW-1:0]       w_code;        // W row, poisoned where needed
+  logic                        w_valid;
+  logic                        w_scrub;
+  logic                        w_dirty;
   logic                        w_inval;
+  logic       [1:0]            w_bank;
+  logic       [SetW-1:0]       w_set;
+  logic       [Ways-1:0]       w_way;
+  logic       [TagW-1:0]       w_tag;
+  logic                        w_single;
+  logic                        w_double;
+  logic       [15:0]           w_syn;
+  logic       [RowW-1:0]       d2_row;        // D2 raw row to the shared decoder
+  logic       [RowDW-1:0]      w_data;        // W merged row to the shared encoder
   // Fill and line read state
   logic       [MshrW-1:0]      fill_id_q;
   logic       [LineW-1:0]      fill_line_q;
@@ -216,7 +219,6 @@ module elm_dcache_ctrl
   logic       [TagW-1:0]       victim_tag;
   logic                        lk_hit;
   logic                        lk_dirty;
-  logic                        rmw_dirty;     // an RMW stage in flight writes the line Dirty
   logic                        st_conflict;
   logic                        snp_inv_op;
   // Shared ECC
@@ -230,17 +232,14 @@ module elm_dcache_ctrl
   logic       [Banks-1:0][RowW-1:0]  enc_out;
   logic       [DataW-1:0]            vline;
   logic       [DataW-1:0]            fill_merged;
-  logic       [RowDW-1:0]            d2_merged;
   logic                              v2_single;
   logic                              v2_double;
   elm_err_event_t                    err_d;
   logic                              unused_syn;
-  logic       [RowW-1:0]             w_code;         // W row, poisoned where needed
 
   // Error records carry the syndrome of the first word pair only.
   assign unused_syn = ^dec_syn[Banks-1:1];
 
-  assign rmw_busy = r_q.valid || d1_q.valid || d2_q.valid || w_q.valid;
   assign snp_inv_op = (snp_op_i == SnoopInv) || (snp_op_i == SnoopCleanInv);
 
   // ------------------------------------------------------------------------------------------
@@ -291,23 +290,6 @@ module elm_dcache_ctrl
   assign lk_hit   = |way_match;
   assign lk_dirty = |(way_match & way_dirty);
 
-  // The tag flops show Dirty only from the cycle after an RMW W stage; an older store in R, D1,
-  // D2 or W to the same set and way makes the line Dirty before this store reaches W.
-  always_comb begin
-    rmw_dirty = 1'b0;
-    if (r_q.valid && !r_q.scrub && (r_q.set == tr_set_o) && (|(r_q.way & way_match))) begin
-      rmw_dirty = 1'b1;
-    end
-    if (d1_q.valid && !d1_q.scrub && (d1_q.set == tr_set_o) && (|(d1_q.way & way_match))) begin
-      rmw_dirty = 1'b1;
-    end
-    if (d2_q.valid && !d2_q.scrub && (d2_q.set == tr_set_o) && (|(d2_q.way & way_match))) begin
-      rmw_dirty = 1'b1;
-    end
-    if (w_q.valid && !w_q.scrub && (w_q.set == tr_set_o) && (|(w_q.way & way_match))) begin
-      rmw_dirty = 1'b1;
-    end
-  end
   assign victim   = (|way_inv) ? (way_inv & (~way_inv + 1'b1)) : tr_rr_way_i;
   assign victim_valid = !(|(victim & way_inv));
   assign victim_dirty = |(victim & way_dirty);
@@ -326,9 +308,7 @@ module elm_dcache_ctrl
   assign go_fill_err  = idle_free && !snp_elig && fill_req_i && fill_err_i;
   assign go_fill      = idle_free && !snp_elig && fill_req_i && !fill_err_i && !fill_blocked;
   assign go_rep       = idle_free && !snp_elig && !fill_req_i && rep_q;
-  // The store L stage shares the Idle cycle with a running RMW pipeline.
-  assign st_conflict  = d2_q.valid && (d2_q.bank == mb_pick_row_i[1:0]);
-  assign w_inval      = w_q.valid && !w_q.scrub && (|w_double_q) && !w_q.dirty;
+  // The store L stage shares the Idle cycle with a running RMW pipeline (st_conflict).
   assign go_st        = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
                         mb_pick_valid_i && !st_conflict && !w_inval && !(|way_par);
   assign rep_set_l    = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
@@ -343,25 +323,82 @@ module elm_dcache_ctrl
   assign mb_wait_idx_o = mb_pick_idx_i;
   assign mb_wait_id_o  = st_mshr_hit_i ? st_mshr_id_i : st_alloc_id_i;
 
+  // Row entering R: a store hit or a scrub (the RMW adds Dirty from older stages in flight)
   always_comb begin
-    r_d = '0;
+    l_valid = 1'b0;
+    l_scrub = 1'b0;
+    l_dirty = 1'b0;
+    l_idx   = '0;
+    l_bank  = '0;
+    l_set   = '0;
+    l_way   = '0;
+    l_tag   = '0;
     if (go_st && lk_hit) begin
-      r_d.valid = 1'b1;
-      r_d.dirty = lk_dirty || rmw_dirty;
-      r_d.idx   = mb_pick_idx_i;
-      r_d.bank  = mb_pick_row_i[1:0];
-      r_d.set   = mb_pick_row_i[SetW+1:2];
-      r_d.way   = way_match;
-      r_d.tag   = cmp_tag;
+      l_valid = 1'b1;
+      l_dirty = lk_dirty;
+      l_idx   = mb_pick_idx_i;
+      l_bank  = mb_pick_row_i[1:0];
+      l_set   = mb_pick_row_i[SetW+1:2];
+      l_way   = way_match;
+      l_tag   = cmp_tag;
     end else if (go_rep && rep_scrub_q) begin
-      r_d.valid = 1'b1;
-      r_d.scrub = 1'b1;
-      r_d.bank  = rep_bank_q;
-      r_d.set   = rep_set_q;
-      r_d.way   = rep_way_q;
-      r_d.tag   = rep_tag_q;
+      l_valid = 1'b1;
+      l_scrub = 1'b1;
+      l_bank  = rep_bank_q;
+      l_set   = rep_set_q;
+      l_way   = rep_way_q;
+      l_tag   = rep_tag_q;
     end
   end
+
+  elm_dcache_rmw #(
+      .Cfg      (Cfg),
+      .MbEntries(MbEntries)
+  ) u_rmw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .l_valid_i   (l_valid),
+      .l_scrub_i   (l_scrub),
+      .l_dirty_i   (l_dirty),
+      .l_idx_i     (l_idx),
+      .l_bank_i    (l_bank),
+      .l_set_i     (l_set),
+      .l_way_i     (l_way),
+      .l_tag_i     (l_tag),
+      .pick_bank_i (mb_pick_row_i[1:0]),
+      .l_conflict_o(st_conflict),
+      .busy_o      (rmw_busy),
+      .r_valid_o   (r_valid),
+      .r_bank_o    (r_bank),
+      .r_set_o     (r_set),
+      .r_way_o     (r_way),
+      .drdata_i    (drdata_i),
+      .w_wr_o      (w_wr),
+      .w_code_o    (w_code),
+      .w_valid_o   (w_valid),
+      .w_scrub_o   (w_scrub),
+      .w_dirty_o   (w_dirty),
+      .w_inval_o   (w_inval),
+      .w_bank_o    (w_bank),
+      .w_set_o     (w_set),
+      .w_way_o     (w_way),
+      .w_tag_o     (w_tag),
+      .w_single_o  (w_single),
+      .w_double_o  (w_double),
+      .w_syn_o     (w_syn),
+      .dec_row_o   (d2_row),
+      .dec_data_i  (dec_data[0]),
+      .dec_single_i(dec_single[0]),
+      .dec_double_i(dec_double[0]),
+      .dec_syn_i   (dec_syn[0]),
+      .enc_data_o  (w_data),
+      .enc_code_i  (enc_out[0]),
+      .mb_rd_idx_o (mb_rd_idx_o),
+      .mb_rd_data_i(mb_rd_data_i),
+      .mb_rd_be_i  (mb_rd_be_i),
+      .mb_done_o   (mb_done_o),
+      .mb_retry_o  (mb_retry_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Main state
@@ -467,14 +504,14 @@ module elm_dcache_ctrl
       tw_rr_adv_o = 1'b1;
       lsu_inv_o      = rd_valid_q;
       lsu_inv_line_o = rd_line_q;
-    end else if (w_q.valid) begin
-      tw_en_o    = !w_q.scrub;
-      tw_set_o   = w_q.set;
-      tw_way_o   = w_q.way;
-      tw_tag_o   = w_q.tag;
+    end else if (w_valid) begin
+      tw_en_o    = !w_scrub;
+      tw_set_o   = w_set;
+      tw_way_o   = w_way;
+      tw_tag_o   = w_tag;
       tw_state_o = w_inval ? StInvalid : StDirty;
       lsu_inv_o      = w_inval;
-      lsu_inv_line_o = {w_q.tag, w_q.set};
+      lsu_inv_line_o = {w_tag, w_set};
     end else if (go_snp) begin
       tw_en_o    = !wb_snp_hit_i && lk_hit && (snp_inv_op || lk_dirty);
       tw_state_o = snp_inv_op ? StInvalid : StClean;
@@ -511,19 +548,17 @@ module elm_dcache_ctrl
         dset_o[b] = fill_line_q[SetW-1:0];
       end
     end
-    if (r_q.valid) begin
-      dreq_o[r_q.bank] = 1'b1;
-      dway_o[r_q.bank] = r_q.way;
-      dset_o[r_q.bank] = r_q.set;
+    if (r_valid) begin
+      dreq_o[r_bank] = 1'b1;
+      dway_o[r_bank] = r_way;
+      dset_o[r_bank] = r_set;
     end
-    // W writes a corrected or merged row; a scrub without a single error and an invalidate
-    // do not write.
-    if (w_q.valid && !w_inval && (!w_q.scrub || (|w_single_q))) begin
-      dreq_o[w_q.bank]   = 1'b1;
-      dwe_o[w_q.bank]    = 1'b1;
-      dway_o[w_q.bank]   = w_q.way;
-      dset_o[w_q.bank]   = w_q.set;
-      dwdata_o[w_q.bank] = w_code;
+    if (w_wr) begin
+      dreq_o[w_bank]   = 1'b1;
+      dwe_o[w_bank]    = 1'b1;
+      dway_o[w_bank]   = w_way;
+      dset_o[w_bank]   = w_set;
+      dwdata_o[w_bank] = w_code;
     end
   end
 
@@ -536,10 +571,10 @@ module elm_dcache_ctrl
       enc_in[b] = fill_data_q[RowDW*b+:RowDW];
     end
     if (state_q != CRdV2) begin
-      dec_in[0] = d2_row_q;
+      dec_in[0] = d2_row;
     end
     if (state_q != CFillW) begin
-      enc_in[0] = w_data_q;
+      enc_in[0] = w_data;
     end
   end
 
@@ -560,52 +595,11 @@ module elm_dcache_ctrl
     end
   end
 
-  // A word with a double error that the store did not overwrite whole is poisoned: two check
-  // bits are flipped so the next read reports the double error again.
-  always_comb begin
-    w_code = enc_out[0];
-    for (int unsigned k = 0; k < 2; k++) begin
-      if (w_double_q[k] && !w_full_q[k]) begin
-        w_code[72*k+64+:2] = ~enc_out[0][72*k+64+:2];
-      end
-    end
-  end
-
   for (genvar b = 0; b < Banks; b++) begin : gen_vline
     assign vline[RowDW*b+:RowDW] = dec_data[b];
   end
   assign v2_single = |dec_single;
   assign v2_double = |dec_double;
-
-  // D2 merge of the store bytes into the corrected row
-  always_comb begin
-    d2_merged = dec_data[0];
-    for (int unsigned k = 0; k < RowBytes; k++) begin
-      if (!d2_q.scrub && mb_rd_be_i[k]) begin
-        d2_merged[8*k+:8] = mb_rd_data_i[8*k+:8];
-      end
-    end
-  end
-  assign mb_rd_idx_o = d2_q.idx;
-
-  // Merge-buffer results: W frees its entry or (double error in a clean line) sends it and
-  // every younger stage back to Pend.
-  always_comb begin
-    mb_done_o  = '0;
-    mb_retry_o = '0;
-    if (w_q.valid && !w_q.scrub) begin
-      if (w_inval) begin
-        mb_retry_o[w_q.idx] = 1'b1;
-      end else begin
-        mb_done_o[w_q.idx] = 1'b1;
-      end
-    end
-    if (w_inval) begin
-      if (r_q.valid && !r_q.scrub) mb_retry_o[r_q.idx] = 1'b1;
-      if (d1_q.valid && !d1_q.scrub) mb_retry_o[d1_q.idx] = 1'b1;
-      if (d2_q.valid && !d2_q.scrub) mb_retry_o[d2_q.idx] = 1'b1;
-    end
-  end
 
   // Write-back buffer allocation at V2 of a fill
   assign wb_alloc_o = (state_q == CRdV2) && !rd_snoop_q;
@@ -620,13 +614,13 @@ module elm_dcache_ctrl
   // ------------------------------------------------------------------------------------------
   always_comb begin
     err_d = '0;
-    if (w_q.valid && !w_q.scrub && (|w_single_q)) begin
+    if (w_valid && !w_scrub && w_single) begin
       err_d = '{
           valid: 1'b1,
           src: ErrSrcDcData,
           sev: SevCorrected,
-          addr: {w_q.tag, w_q.set, w_q.bank, 4'b0000},
-          syndrome: w_syn_q
+          addr: {w_tag, w_set, w_bank, 4'b0000},
+          syndrome: w_syn
       };
     end
     if ((state_q == CRdV2) && v2_single) begin
@@ -647,13 +641,13 @@ module elm_dcache_ctrl
           syndrome: '0
       };
     end
-    if (w_q.valid && !w_q.scrub && (|w_double_q)) begin
+    if (w_valid && !w_scrub && w_double) begin
       err_d = '{
           valid: 1'b1,
           src: ErrSrcDcData,
-          sev: w_q.dirty ? SevUncorrected : SevCorrected,
-          addr: {w_q.tag, w_q.set, w_q.bank, 4'b0000},
-          syndrome: w_syn_q
+          sev: w_dirty ? SevUncorrected : SevCorrected,
+          addr: {w_tag, w_set, w_bank, 4'b0000},
+          syndrome: w_syn
       };
     end
     if (rep_keep) begin
@@ -693,20 +687,11 @@ module elm_dcache_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CIdle;
-      r_q     <= '0;
-      d1_q    <= '0;
-      d2_q    <= '0;
-      w_q     <= '0;
       rep_q   <= 1'b0;
       err_o   <= '0;
     end else begin
       state_q <= state_d;
       err_o   <= err_d;
-      // A W invalidation cancels every younger stage (their entries went back to Pend).
-      r_q        <= w_inval ? '0 : r_d;
-      d1_q       <= w_inval ? '0 : r_q;
-      d2_q       <= w_inval ? '0 : d1_q;
-      w_q        <= w_inval ? '0 : d2_q;
       if (go_rep) begin
         rep_q <= 1'b0;
       end else if (!rep_q && (rep_valid_i || rep_set_l)) begin
@@ -731,25 +716,6 @@ module elm_dcache_ctrl
       rep_way_q   <= par_first;
       rep_bank_q  <= '0;
       rep_tag_q   <= par_tag;
-    end
-  end
-
-  // RMW datapath
-  always_ff @(posedge clk_i) begin
-    if (d1_q.valid) begin
-      d2_row_q <= drdata_i[d1_q.bank][0];
-      for (int unsigned w = 0; w < Ways; w++) begin
-        if (d1_q.way[w]) begin
-          d2_row_q <= drdata_i[d1_q.bank][w];
-        end
-      end
-    end
-    if (d2_q.valid) begin
-      w_data_q   <= d2_merged;
-      w_single_q <= dec_single[0];
-      w_double_q <= dec_double[0];
-      w_syn_q    <= dec_syn[0];
-      w_full_q   <= {&mb_rd_be_i[15:8], &mb_rd_be_i[7:0]} & {2{!d2_q.scrub}};
     end
   end
 
@@ -791,13 +757,6 @@ module elm_dcache_ctrl
   a_victim_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_fill |-> $onehot(victim))
   else $error("elm_dcache_ctrl: victim way not one-hot");
-  a_rmw_way_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_q.valid |-> $onehot(r_q.way))
-  else $error("elm_dcache_ctrl: RMW way not one-hot");
-  a_no_rw_bank_clash :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (r_q.valid && w_q.valid) |-> (r_q.bank != w_q.bank))
-  else $error("elm_dcache_ctrl: RMW read and write in the same bank");
   a_fill_wb_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_o |-> wb_free_i)
   else $error("elm_dcache_ctrl: write-back allocation without room");

@@ -1,0 +1,181 @@
+// elm_dcache_ldpipe: M0 and M1 stages of the load pipes and the data-array bank arbitration.
+// M0: each load takes the untranslated index; its bank (index [5:4]) is read in all ways
+// unless the maintenance controller uses the bank (its use comes from registers and wins) or,
+// for pipe 1, pipe 0 reads the same bank in another set (a load to pipe 0's bank and set
+// shares the read). The controller's requests pass to the data array unchanged.
+// M1: the tag entries of the set are read from flops; tag entries, the load's row (all ways)
+// and the M0 grant are registered into M2.
+// Write history: the bank and set written (data or tag) in the last cycle; m2_hist_hit_o
+// flags an M2 load whose row may be stale in the M1-registered copy.
+// Latency: M0 request to M2 registers two cycles. Handshakes: none; a load is never stalled
+// here, a load not granted in M0 reaches M2 with m2_go_o low and is nacked there.
+module elm_dcache_ldpipe
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_t Cfg = ElmCfgApplication,
+    localparam int unsigned NP     = Cfg.NumAddrPipes,
+    localparam int unsigned Ways   = Cfg.DcacheWays,
+    localparam int unsigned Banks  = BeatsPerLine,
+    localparam int unsigned SetW   = PageOffW - LineOffW,
+    localparam int unsigned TagW   = PaddrW - PageOffW,
+    localparam int unsigned EntryW = TagW + 3,
+    localparam int unsigned RowW   = 2 * 72
+) (
+    // Clock and reset
+    input  logic                                    clk_i,          // clock
+    input  logic                                    rst_ni,         // asynchronous reset
+    // Load pipes: index in M0
+    input  elm_dc_ld_req_t  [NP-1:0]                ld_req_i,       // valid and index
+    // Maintenance controller: bank use (from its registers) and tag write
+    input  logic [Banks-1:0]                        ctl_dreq_i,     // bank used
+    input  logic [Banks-1:0]                        ctl_dwe_i,      // write
+    input  logic [Banks-1:0][Ways-1:0]              ctl_dway_i,     // macros
+    input  logic [Banks-1:0][SetW-1:0]              ctl_dset_i,     // row
+    input  logic [Banks-1:0][RowW-1:0]              ctl_dwdata_i,   // encoded row
+    input  logic                                    ctl_tw_en_i,    // tag write
+    input  logic            [SetW-1:0]              ctl_tw_set_i,   // its set
+    // Data array: one access per bank
+    output logic [Banks-1:0]                        d_req_o,        // bank used
+    output logic [Banks-1:0]                        d_we_o,         // write
+    output logic [Banks-1:0][Ways-1:0]              d_way_o,        // macros
+    output logic [Banks-1:0][SetW-1:0]              d_set_o,        // row
+    output logic [Banks-1:0][RowW-1:0]              d_wdata_o,      // encoded row
+    input  logic [Banks-1:0][Ways-1:0][RowW-1:0]    d_rdata_i,      // read rows (M1)
+    // Tag array: load read ports (M1)
+    output logic [NP-1:0]   [SetW-1:0]              m1_set_o,       // set of each pipe
+    input  logic [NP-1:0]   [Ways-1:0][EntryW-1:0]  m1_entry_i,     // its entries
+    // M2 registers
+    output logic [NP-1:0]                           m2_valid_o,     // a load is in M2
+    output logic [NP-1:0]                           m2_go_o,        // its bank was read
+    output logic [NP-1:0]   [PageOffW-1:4]          m2_idx_o,       // its index (set, bank)
+    output logic [NP-1:0]   [Ways-1:0][EntryW-1:0]  m2_entry_o,     // tag entries of the set
+    output logic [NP-1:0]   [Ways-1:0][RowW-1:0]    m2_row_o,       // rows of the bank
+    output logic [NP-1:0]                           m2_hist_hit_o   // row written last cycle
+);
+
+  // Pipe 1 compares its bank with pipe 0 only; bank and set are index fields [5:4] and [11:6].
+  if ((NP < 1) || (NP > 2)) begin : gen_chk_pipes
+    $fatal(1, "elm_dcache_ldpipe: NumAddrPipes must be 1 or 2");
+  end
+  if ((Banks != 4) || (SetW != 6)) begin : gen_chk_index
+    $fatal(1, "elm_dcache_ldpipe: index fields assume 4 banks and 64 sets");
+  end
+
+  logic [NP-1:0]                         m0_go;
+  logic [NP-1:0]                         m1_valid_q;
+  logic [NP-1:0]                         m1_go_q;
+  logic [NP-1:0][PageOffW-1:4]           m1_idx_q;
+  logic [NP-1:0]                         m2_valid_q;
+  logic [NP-1:0]                         m2_go_q;
+  logic [NP-1:0][PageOffW-1:4]           m2_idx_q;
+  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry_q;
+  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row_q;
+  // Write history: bank and set written (data or tag) in the last cycle
+  logic [Banks-1:0]                      hist_v_q;
+  logic [Banks-1:0][SetW-1:0]            hist_set_q;
+
+  // ------------------------------------------------------------------------------------------
+  // M0: bank arbitration. The controller's bank use comes from its registers and wins; a
+  // second load to pipe 0's bank shares the read when the set is the same, else it is nacked.
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : gen_m0
+    logic clash;
+    if (p == 0) begin : gen_p0
+      assign clash = 1'b0;
+    end else begin : gen_px
+      assign clash = ld_req_i[0].valid && (ld_req_i[0].vidx[5:4] == ld_req_i[p].vidx[5:4]) &&
+                     (ld_req_i[0].vidx[11:6] != ld_req_i[p].vidx[11:6]);
+    end
+    assign m0_go[p] = ld_req_i[p].valid && !ctl_dreq_i[ld_req_i[p].vidx[5:4]] && !clash;
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      d_req_o[b]   = ctl_dreq_i[b];
+      d_we_o[b]    = ctl_dwe_i[b];
+      d_way_o[b]   = ctl_dway_i[b];
+      d_set_o[b]   = ctl_dset_i[b];
+      d_wdata_o[b] = ctl_dwdata_i[b];
+      if (!ctl_dreq_i[b]) begin
+        for (int p = NP - 1; p >= 0; p--) begin
+          if (m0_go[p] && (ld_req_i[p].vidx[5:4] == 2'(b))) begin
+            d_req_o[b] = 1'b1;
+            d_we_o[b]  = 1'b0;
+            d_way_o[b] = '1;
+            d_set_o[b] = ld_req_i[p].vidx[11:6];
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // M1: tag read and bank select, registered into M2
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : gen_m1
+    assign m1_set_o[p] = m1_idx_q[p][PageOffW-1:6];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_valid_q <= '0;
+      m1_go_q    <= '0;
+      m2_valid_q <= '0;
+      m2_go_q    <= '0;
+      hist_v_q   <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        m1_valid_q[p] <= ld_req_i[p].valid;
+        m1_go_q[p]    <= m0_go[p];
+      end
+      m2_valid_q <= m1_valid_q;
+      m2_go_q    <= m1_go_q;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        hist_v_q[b] <= (ctl_dreq_i[b] && ctl_dwe_i[b]) || ctl_tw_en_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (ld_req_i[p].valid) begin
+        m1_idx_q[p] <= ld_req_i[p].vidx[PageOffW-1:4];
+      end
+      if (m1_valid_q[p]) begin
+        m2_idx_q[p]   <= m1_idx_q[p];
+        m2_entry_q[p] <= m1_entry_i[p];
+        m2_row_q[p]   <= d_rdata_i[m1_idx_q[p][5:4]];
+      end
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      hist_set_q[b] <= ctl_tw_en_i ? ctl_tw_set_i : ctl_dset_i[b];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // M2 outputs
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : gen_m2
+    assign m2_hist_hit_o[p] = hist_v_q[m2_idx_q[p][5:4]] &&
+                              (hist_set_q[m2_idx_q[p][5:4]] == m2_idx_q[p][PageOffW-1:6]);
+  end
+  assign m2_valid_o = m2_valid_q;
+  assign m2_go_o    = m2_go_q;
+  assign m2_idx_o   = m2_idx_q;
+  assign m2_entry_o = m2_entry_q;
+  assign m2_row_o   = m2_row_q;
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NP; p++) begin : gen_sva
+    a_go_bank_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        m0_go[p] |-> !ctl_dreq_i[ld_req_i[p].vidx[5:4]])
+    else $error("elm_dcache_ldpipe: load granted a bank the controller uses");
+    a_go_read_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        m0_go[p] |-> (d_set_o[ld_req_i[p].vidx[5:4]] == ld_req_i[p].vidx[11:6]))
+    else $error("elm_dcache_ldpipe: granted load reads another set of its bank");
+  end
+`endif
+
+endmodule
