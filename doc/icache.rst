@@ -8,7 +8,8 @@ Function
 indexed and physically tagged, with 64-byte lines, a way predictor, predecode bits stored per
 16-bit parcel, parity on tags and data, refill slots with next-line prefetch, and the ITLB
 (``elm_tlb``, see the MMU chapter). Submodules: ``elm_icache_arrays`` (tag and data RAMs),
-``elm_icache_miss`` (refill slots, prefetch, BIU request).
+``elm_icache_miss`` (refill slots, prefetch, BIU request), ``elm_icache_pq`` (pending queue
+and replay pointer).
 
 ============================  =====================  =====================
 Structure                     Application            Management
@@ -72,6 +73,17 @@ from the entry after the head, a replay from the head). While re-issuing or hold
 the array port is taken by a line fill, a snoop probe or a prefetch probe, and when the
 queue is full. Cost: a wrong way prediction or an ITLB miss costs three cycles; a miss
 answered from a slot is followed by a two-cycle gap before the next request reaches F2.
+
+The queue and its replay pointer are ``elm_icache_pq`` (parameter ``Depth`` = 4, checked at
+elaboration to be a power of two and at least 2). Its inputs are the push of an accepted
+request with its address, ``ic_flush_i``, and the F2 decision (``pop_i`` for a response,
+``hold_i``, ``replay_i``); its outputs, all from flops, are ``full_o``, ``replay_o`` (a
+re-issue is in progress), ``rep_pend_o`` and ``rep_vaddr_o`` (the next entry to re-issue)
+and the head address for the F2 ordering check. ``elm_icache`` decides the array port and
+returns ``rep_go_i`` in the cycle the re-issued address enters F0; the pointer advances in
+the same cycle. A hold or replay in that cycle takes priority and moves the pointer back to
+the head (replay) or the entry after it (hold). A flush empties the queue and ends a replay;
+a request accepted in the flush cycle becomes entry 0.
 
 Array port
 ~~~~~~~~~~
@@ -142,12 +154,13 @@ drop the prefetch) without an event.
 Assertions
 ----------
 
-Fetch request held and stable until accepted and 16-byte aligned; pending queue never over-
-or underflows; the F2 request is the queue head; an ITLB response exists for every first F2
-cycle; at most one way hits; exactly one F2 decision per valid F2; one array-port user per
-cycle; read and write never together on the arrays; one-hot bank select; BIU request held and
-stable; refill beats only for waiting slots; no two slots with the same line; at most one
-prefetch slot.
+Fetch request 16-byte aligned (the request is not held: F0 may change it while
+``ic_req_ready_o`` is low); pending queue (``elm_icache_pq``) never over- or underflows, is
+never pushed when full and re-issues only while replaying; the F2 request is the queue head;
+an ITLB response exists for every first F2 cycle; at most one way hits; exactly one F2
+decision per valid F2; one array-port user per cycle; read and write never together on the
+arrays; one-hot bank select; BIU request held and stable; refill beats only for waiting
+slots; no two slots with the same line; at most one prefetch slot.
 
 What was run
 ------------

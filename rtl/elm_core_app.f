@@ -34,6 +34,7 @@ rtl/frontend/elm_rvc_expand.sv
 rtl/icache/elm_icache.sv
 rtl/icache/elm_icache_arrays.sv
 rtl/icache/elm_icache_miss.sv
+rtl/icache/elm_icache_pq.sv
 rtl/decode/elm_decode.sv
 rtl/decode/elm_decode_fp.sv
 rtl/decode/elm_decode_int.sv
@@ -75,9 +76,11 @@ rtl/lsu/elm_stq.sv
 rtl/dcache/elm_dcache.sv
 rtl/dcache/elm_dcache_ctrl.sv
 rtl/dcache/elm_dcache_data.sv
+rtl/dcache/elm_dcache_ldpipe.sv
 rtl/dcache/elm_dcache_lookup.sv
 rtl/dcache/elm_dcache_merge.sv
 rtl/dcache/elm_dcache_mshr.sv
+rtl/dcache/elm_dcache_rmw.sv
 rtl/dcache/elm_dcache_snoop.sv
 rtl/dcache/elm_dcache_tags.sv
 rtl/dcache/elm_dcache_wbbuf.sv

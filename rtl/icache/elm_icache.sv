@@ -72,7 +72,6 @@ module elm_icache
   localparam int unsigned ParGroups = 4;  // each: 32 data bits and two parcels' predecode
   localparam int unsigned RowW = FetchBytes * 8 + PdcRowW + ParGroups;
   localparam int unsigned PqDepth = 4;
-  localparam int unsigned PqPtrW = 2;
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_icache: configuration does not fit the shared struct widths");
@@ -108,17 +107,11 @@ module elm_icache
   // Declarations
   // ---------------------------------------------------------------------------------------------
   // Pending queue of accepted requests (head = oldest, in F2)
-  elm_pc_t    [PqDepth-1:0] pq_q;
-  logic [PqPtrW-1:0]        head_q;
-  logic [PqPtrW-1:0]        head_d;
-  logic [PqPtrW-1:0]        tail_q;
-  logic [PqPtrW-1:0]        tail_d;
-  logic [PqPtrW-1:0]        rp_q;  // next entry to re-issue
-  logic [PqPtrW-1:0]        rp_d;
-  logic [PqPtrW:0]          cnt_q;
-  logic [PqPtrW:0]          cnt_d;
-  logic                     replay_q;
-  logic                     replay_d;
+  logic    pq_full;
+  logic    pq_replay;
+  logic    rep_pend;
+  elm_pc_t rep_vaddr;
+  elm_pc_t head_vaddr;
 
   // Array port users of this cycle (decided from flops)
   logic    fill_go;
@@ -224,15 +217,15 @@ module elm_icache
   assign fill_go = ms_fill_req;
   assign snp_go  = (snp_st_q == SnpProbe) && !fill_go;
   assign pf_go   = pf_req && !fill_go && (snp_st_q == SnpIdle);
-  assign rep_go  = replay_q && !f2_hold_q && (rp_q != tail_q) && !fill_go &&
+  assign rep_go  = pq_replay && !f2_hold_q && rep_pend && !fill_go &&
       (snp_st_q == SnpIdle) && !pf_req;
 
-  assign ic_req_ready_o = !replay_q && (cnt_q != (PqPtrW + 1)'(PqDepth)) && !fill_go &&
+  assign ic_req_ready_o = !pq_replay && !pq_full && !fill_go &&
       (snp_st_q == SnpIdle) && !pf_req;
 
   assign push     = ic_req_valid_i && ic_req_ready_o;
   assign f0_valid = push || rep_go;
-  assign f0_vaddr = rep_go ? pq_q[rp_q] : ic_req_i.vaddr;
+  assign f0_vaddr = rep_go ? rep_vaddr : ic_req_i.vaddr;
   assign f0_idx   = f0_vaddr[LineOffW+:IdxW];
   assign f0_way   = wp_q[f0_idx];
 
@@ -263,63 +256,24 @@ module elm_icache
   assign pop  = d_resp;
   assign kill = d_hold || d_replay;
 
-  always_comb begin
-    head_d = head_q + PqPtrW'(pop);
-    tail_d = tail_q + PqPtrW'(push);
-    cnt_d  = cnt_q + (PqPtrW + 1)'(push) - (PqPtrW + 1)'(pop);
-    if (ic_flush_i) begin
-      head_d = '0;
-      tail_d = PqPtrW'(push);
-      cnt_d  = (PqPtrW + 1)'(push);
-    end
-  end
-
-  // The request in F2 is the queue head: a hold keeps it there and re-issues the ones after
-  // it, a replay re-issues from the head itself.
-  always_comb begin
-    rp_d = rp_q;
-    if (ic_flush_i) begin
-      rp_d = tail_d;
-    end else if (kill) begin
-      rp_d = d_replay ? head_q : head_q + 1'b1;
-    end else if (rep_go) begin
-      rp_d = rp_q + 1'b1;
-    end else if (!replay_q) begin
-      rp_d = tail_d;
-    end
-  end
-
-  always_comb begin
-    if (ic_flush_i) begin
-      replay_d = 1'b0;
-    end else if (kill) begin
-      replay_d = 1'b1;
-    end else begin
-      replay_d = replay_q && (rp_d != tail_d);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q   <= '0;
-      tail_q   <= '0;
-      rp_q     <= '0;
-      cnt_q    <= '0;
-      replay_q <= 1'b0;
-    end else begin
-      head_q   <= head_d;
-      tail_q   <= tail_d;
-      rp_q     <= rp_d;
-      cnt_q    <= cnt_d;
-      replay_q <= replay_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      pq_q[ic_flush_i?'0 : tail_q] <= ic_req_i.vaddr;
-    end
-  end
+  elm_icache_pq #(
+      .Depth(PqDepth)
+  ) u_pq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push),
+      .push_vaddr_i(ic_req_i.vaddr),
+      .full_o      (pq_full),
+      .flush_i     (ic_flush_i),
+      .pop_i       (pop),
+      .hold_i      (d_hold),
+      .replay_i    (d_replay),
+      .replay_o    (pq_replay),
+      .rep_pend_o  (rep_pend),
+      .rep_vaddr_o (rep_vaddr),
+      .rep_go_i    (rep_go),
+      .head_vaddr_o(head_vaddr)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // F1 and F2 registers
@@ -747,16 +701,8 @@ module elm_icache
       ic_req_valid_i |-> ic_req_i.vaddr[3:0] == 4'd0)
   else $error("elm_icache: fetch request not 16-byte aligned");
 
-  a_pq_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q <= (PqPtrW + 1)'(PqDepth))
-  else $error("elm_icache: pending queue overflow");
-
-  a_pq_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> cnt_q != '0)
-  else $error("elm_icache: response without a pending request");
-
   a_f2_is_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid_q |-> f2_vaddr_q == pq_q[head_q])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid_q |-> f2_vaddr_q == head_vaddr)
   else $error("elm_icache: F2 request is not the oldest pending request");
 
   a_tlb_with_f2 :
