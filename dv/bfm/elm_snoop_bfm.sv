@@ -1,58 +1,130 @@
 // elm_snoop_bfm: L2-side snoop model for the core's snoop port (AC request, CR response,
-// CD data). Default: no snoops. +snoop_pct=P sends a snoop (random op: invalidate, clean,
-// clean-and-invalidate) with probability P % per idle cycle to a random line of the window
-// [+snoop_base (hex, default 8000_0000), +64 KiB). AC valid is held with a stable payload
-// until ac_ready. CR and CD ready are random (+snoop_ready_pct, default 80). Checks: one CR
-// per AC, in AC order (a CR without an outstanding AC is an error); after a CR with
-// data_follows exactly 4 CD beats with last on the 4th; no CD beat otherwise.
-// +snoop_no_inv: only clean and clean-and-invalidate (no dirty data is discarded, so memory
-// stays equal to the program's view when the testbench writes CD data back). open_o is high
-// from AC valid until its CR is taken; cd_*_o give each CD beat taken with its row address.
-// Seeded from +snoop_seed (default +seed, default 1).
+// CD data) and the second agent of the coherence tests (plusargs: testbench chapter).
+// Default: no snoops. Random snoops (+snoop_pct per idle cycle, window from +snoop_base),
+// part of them timed (+snoop_timed_pct) at the line states the coherence probe publishes
+// (elm_coh_pkg hints); +snoop_race and +snoop_resv snoop a refill that forwarded a beat and
+// a new LR reservation of an agent line at once. Agent: after an invalidating snoop of a line
+// of its region the agent writes a new line to memory at the end of the snoop (the CR, or
+// the last CD beat once the core's data is in memory), through wr_*_o and, for the checker,
+// elm_coh_pkg::agent_wr_q; +snoop_agent runs the flag-and-data rounds (the acknowledgement
+// dword read by the testbench on ack_data_i). flush_i: only a clean of every line of
+// elm_coh_pkg::final_lines, flush_done_o when all are answered. AC valid is held with a stable
+// payload until ac_ready; CR and CD ready are random (+snoop_ready_pct, default 80). Checks:
+// one CR per AC, in AC order; after a CR with data_follows exactly 4 CD beats, last on the
+// 4th; no CD beat otherwise. open_o: from AC valid until its CR is taken; cd_*_o: each CD beat
+// taken with its row address. Seeded from +snoop_seed (default +seed, default 1).
 module elm_snoop_bfm #(
     parameter type snoop_req_t = elm_pkg::elm_snoop_req_t,
     parameter type snoop_rsp_t = elm_pkg::elm_snoop_rsp_t
 ) (
     // clock and reset of the core
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // snoop port of the core
-    output snoop_req_t req_o,
-    input  snoop_rsp_t rsp_i,
+    output snoop_req_t                   req_o,
+    input  snoop_rsp_t                   rsp_i,
     // snoop outstanding (AC presented or taken, CR not yet taken)
-    output logic       open_o,
+    output logic                         open_o,
     // CD beat taken: row address and data
-    output logic       cd_valid_o,
+    output logic                         cd_valid_o,
     output logic [elm_pkg::AxiAddrW-1:0] cd_addr_o,
     output logic [elm_pkg::AxiDataW-1:0] cd_data_o,
+    // agent write of a whole line to memory (applied by the testbench after the CD data)
+    output logic                         wr_valid_o,
+    output logic [elm_pkg::AxiAddrW-1:0] wr_addr_o,
+    output logic [511:0]                 wr_data_o,
+    // acknowledgement dword read from memory by the testbench (address +coh_ack_addr)
+    output logic [elm_pkg::AxiAddrW-1:0] ack_addr_o,
+    input  logic [63:0]                  ack_data_i,
+    // end of test: clean the checker's lines, then report done
+    input  logic                         flush_i,
+    output logic                         flush_done_o,
     // protocol error seen (sticky)
-    output logic       error_o
+    output logic                         error_o
 );
+  import elm_coh_pkg::*;
+
   localparam int unsigned AddrW = elm_pkg::AxiAddrW;
   localparam int unsigned CdBeats = 4;
   localparam int unsigned WindowLines = 1024;
+  localparam int unsigned AckPollCycles = 64;
+  localparam int unsigned AgentStartCycles = 200;
 
-  typedef logic [AddrW-1:6] line_t;
+  typedef enum int {
+    AgIdle,   // waiting for the start, or all rounds done
+    AgData,   // data lines of the round
+    AgFlag,   // flag line
+    AgAck,    // cleaning the acknowledgement line until it reaches the round
+    AgDone
+  } ag_state_e;
 
-  elm_pkg::elm_snoop_ac_t ac_out[$];
-  int unsigned pct, ready_pct, err_cnt, n_sent, n_cr, n_cd;
+  typedef struct {
+    elm_pkg::elm_snoop_ac_t ac;
+    bit                     agent_wr;  // the agent writes the line at the end of this snoop
+  } out_t;
+
+  out_t ac_out[$];
+  int unsigned pct, ready_pct, timed_pct, err_cnt, n_sent, n_cr, n_cd, n_timed, n_agent_wr;
   int unsigned cd_left;
   bit no_inv;
   line_t cd_line;
+  bit cd_agent_wr;
   line_t base_line;
   longint unsigned rng;
+  int unsigned hint_rr;
+  // agent
+  bit agent_proto;
+  ag_state_e ag_state;
+  int unsigned ag_round, ag_rounds, ag_ndata, ag_idx, ag_cnt, ag_flag;
+  bit ag_busy;  // the agent's own snoop is outstanding
+  int unsigned wseq;
+  longint unsigned cycle;
+  logic [AddrW-1:0] ack_addr;
+  // flush
+  int unsigned fl_idx;
+  // checker self-test: agent writes reported to the checker but not written to memory
+  bit no_mem_wr;
+  // reservation snoops
+  bit resv_on;
+  bit resv_new;  // a reservation appeared and has not been snooped yet
+  bit resv_prev;
+  line_t resv_prev_line;
+  int unsigned n_resv;
+  // race snoops
+  bit race;
+  line_t race_line;
+  int unsigned n_race;
 
   initial begin
     int unsigned seed;
-    logic [AddrW-1:0] base;
+    logic [AddrW-1:0] base, lo, hi;
     if (!$value$plusargs("snoop_seed=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
     rng = 64'h5851_f42d_4c95_7f2d ^ longint'(seed);
     if (!$value$plusargs("snoop_pct=%d", pct)) pct = 0;
     no_inv = $test$plusargs("snoop_no_inv");
     if (!$value$plusargs("snoop_ready_pct=%d", ready_pct)) ready_pct = 80;
     if (!$value$plusargs("snoop_base=%h", base)) base = 56'h8000_0000;
+    if (!$value$plusargs("snoop_timed_pct=%d", timed_pct)) timed_pct = 0;
     base_line = base[AddrW-1:6];
     err_cnt = 0;
+    if ($value$plusargs("coh_agent_lo=%h", lo) && $value$plusargs("coh_agent_hi=%h", hi)) begin
+      agent_on = 1'b1;
+      agent_lo = longint'(lo);
+      agent_hi = longint'(hi);
+    end
+    agent_proto = $test$plusargs("snoop_agent");
+    race = $test$plusargs("snoop_race");
+    resv_on = $test$plusargs("snoop_resv");
+    no_mem_wr = $test$plusargs("coh_selftest_no_mem_write");
+    if (!$value$plusargs("snoop_agent_rounds=%d", ag_rounds)) ag_rounds = 8;
+    if (!$value$plusargs("snoop_agent_data=%d", ag_ndata)) ag_ndata = 4;
+    if (!$value$plusargs("coh_ack_addr=%h", ack_addr)) ack_addr = '0;
+    if (agent_proto && (!agent_on || ack_addr == '0)) begin
+      $fatal(1, "elm_snoop_bfm: +snoop_agent needs +coh_agent_lo, +coh_agent_hi, +coh_ack_addr");
+    end
+    if (agent_proto && (agent_hi - agent_lo) < 64 * (longint'(ag_ndata) + 1)) begin
+      $fatal(1, "elm_snoop_bfm: agent region smaller than the flag and data lines");
+    end
   end
 
   function automatic int unsigned rnd(input int unsigned range);
@@ -67,23 +139,159 @@ module elm_snoop_bfm #(
     err_cnt++;
   endfunction
 
+  function automatic bit inv_op(input elm_pkg::elm_snoop_op_e op);
+    return (op == elm_pkg::SnoopInv) || (op == elm_pkg::SnoopCleanInv);
+  endfunction
+
+  function automatic bit line_in_agent(input line_t l);
+    return in_agent(longint'({l, 6'd0}));
+  endfunction
+
+  function automatic line_t flag_line();
+    return line_t'(agent_lo >> 6);
+  endfunction
+
+  // New content of an agent line: the flag line keeps the published flag in its first dword
+  function automatic logic [511:0] agent_data(input line_t l);
+    logic [511:0] d;
+    for (int j = 0; j < 8; j++) begin
+      d[j*64+:64] = {16'hA6E7, 16'(wseq), 32'({l, 6'd0} + 8 * j)};
+    end
+    if (agent_proto && l == flag_line()) d[63:0] = 64'(ag_flag);
+    return d;
+  endfunction
+
+  task automatic agent_write(input line_t l);
+    logic [511:0] d;
+    agent_wr_t w;
+    wseq++;
+    d = agent_data(l);
+    w.t = $time;
+    w.line = l;
+    w.data = d;
+    w.be = '1;
+    agent_wr_q.push_back(w);
+    wr_valid_o <= !no_mem_wr;
+    wr_addr_o <= {l, 6'd0};
+    wr_data_o <= d;
+    n_agent_wr++;
+  endtask
+
+  // Op of a random or timed snoop
+  function automatic elm_pkg::elm_snoop_op_e pick_op(input line_t l);
+    if (line_in_agent(l)) return elm_pkg::elm_snoop_op_e'(rnd(3));
+    if (no_inv) return elm_pkg::elm_snoop_op_e'(1 + rnd(2));
+    return elm_pkg::elm_snoop_op_e'(rnd(3));
+  endfunction
+
+  // A hinted line (states in turn from a rotating start); 0 when none is published
+  function automatic bit pick_hint(output line_t l);
+    for (int k = 0; k < int'(HintNum); k++) begin
+      int s = (int'(hint_rr) + k) % int'(HintNum);
+      if (hint_valid[s]) begin
+        l = hint_line[s];
+        hint_rr = (s + 1) % int'(HintNum);
+        return 1'b1;
+      end
+    end
+    l = '0;
+    return 1'b0;
+  endfunction
+
+  task automatic send(input elm_pkg::elm_snoop_op_e op, input line_t l);
+    req_o.ac_valid <= 1'b1;
+    req_o.ac.op <= op;
+    req_o.ac.line_addr <= l;
+  endtask
+
+  // Next snoop of the agent's protocol, if any; returns 1 when one is sent
+  task automatic agent_step(output bit sent);
+    line_t l;
+    sent = 1'b0;
+    case (ag_state)
+      AgIdle: begin
+        if (cycle >= longint'(AgentStartCycles)) begin
+          ag_round = 1;
+          ag_idx = 0;
+          ag_state = AgData;
+        end
+      end
+      AgData: begin
+        l = flag_line() + line_t'(ag_idx) + line_t'(1);
+        send((rnd(2) != 0) ? elm_pkg::SnoopInv : elm_pkg::SnoopCleanInv, l);
+        sent = 1'b1;
+        ag_idx++;
+        if (ag_idx == ag_ndata) ag_state = AgFlag;
+      end
+      AgFlag: begin
+        ag_flag = ag_round;
+        send(elm_pkg::SnoopInv, flag_line());
+        sent = 1'b1;
+        ag_cnt = 0;
+        ag_state = AgAck;
+      end
+      AgAck: begin
+        ag_cnt++;
+        if (ack_data_i >= 64'(ag_round) && ack_data_i < 64'(ag_rounds + 1)) begin
+          $display("INFO %m: agent round %0d acknowledged at cycle %0d", ag_round, cycle);
+          ag_round++;
+          ag_idx = 0;
+          ag_state = (ag_round > ag_rounds) ? AgDone : AgData;
+        end else if (ag_cnt >= AckPollCycles) begin
+          ag_cnt = 0;
+          send(elm_pkg::SnoopClean, line_t'(ack_addr[AddrW-1:6]));
+          sent = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_o <= '0;
       cd_valid_o <= 1'b0;
+      wr_valid_o <= 1'b0;
       ac_out.delete();
       cd_left = 0;
       n_sent = 0;
       n_cr = 0;
       n_cd = 0;
+      n_timed = 0;
+      n_agent_wr = 0;
+      hint_rr = 0;
+      ag_state = AgIdle;
+      ag_round = 0;
+      ag_flag = 0;
+      ag_busy = 1'b0;
+      wseq = 0;
+      cycle = 0;
+      fl_idx = 0;
+      race_line = '0;
+      n_race = 0;
+      resv_new = 1'b0;
+      resv_prev = 1'b0;
+      resv_prev_line = '0;
+      n_resv = 0;
     end else begin
+      cycle++;
+      wr_valid_o <= 1'b0;
       if (req_o.ac_valid && rsp_i.ac_ready) begin
-        ac_out.push_back(req_o.ac);
+        automatic out_t o;
+        o.ac = req_o.ac;
+        o.agent_wr = inv_op(req_o.ac.op) && line_in_agent(req_o.ac.line_addr);
+        ac_out.push_back(o);
         n_sent++;
       end
       if (rsp_i.cr_valid && req_o.cr_ready) begin
-        if (ac_out.size() == 0) snoop_error("CR without an outstanding AC");
-        else cd_line = ac_out.pop_front().line_addr;
+        if (ac_out.size() == 0) begin
+          snoop_error("CR without an outstanding AC");
+        end else begin
+          automatic out_t o = ac_out.pop_front();
+          cd_line = o.ac.line_addr;
+          cd_agent_wr = o.agent_wr;
+          if (!rsp_i.cr.data_follows && o.agent_wr) agent_write(o.ac.line_addr);
+        end
         if (cd_left != 0) snoop_error("CR before the CD beats of the previous response");
         if (rsp_i.cr.data_follows) cd_left = CdBeats;
         n_cr++;
@@ -97,16 +305,64 @@ module elm_snoop_bfm #(
           cd_data_o <= rsp_i.cd.data;
           cd_left--;
           if (rsp_i.cd.last != (cd_left == 0)) snoop_error("CD last on the wrong beat");
+          if (cd_left == 0 && cd_agent_wr) agent_write(cd_line);
         end
         n_cd++;
       end
+      ag_busy = (ac_out.size() != 0) || (cd_left != 0);
+      if (hint_valid[HintReserved] && (!resv_prev || hint_line[HintReserved] != resv_prev_line))
+        resv_new = 1'b1;
+      if (!hint_valid[HintReserved]) resv_new = 1'b0;
+      resv_prev = hint_valid[HintReserved];
+      resv_prev_line = hint_line[HintReserved];
       if (!req_o.ac_valid || rsp_i.ac_ready) begin
+        automatic bit sent = 1'b0;
         req_o.ac_valid <= 1'b0;
-        if (pct != 0 && rnd(100) < pct) begin
-          req_o.ac_valid <= 1'b1;
-          req_o.ac.op <= no_inv ? elm_pkg::elm_snoop_op_e'(1 + rnd(2)) :
-                                  elm_pkg::elm_snoop_op_e'(rnd(3));
-          req_o.ac.line_addr <= base_line + line_t'(rnd(WindowLines));
+        if (flush_i) begin
+          // one clean per listed line, each after the previous is answered
+          if (!ag_busy && !req_o.ac_valid && fl_idx < final_lines.size()) begin
+            send(elm_pkg::SnoopClean, final_lines[fl_idx]);
+            fl_idx++;
+          end
+        end else begin
+          // the agent's protocol snoops wait for the previous snoop to end, so that its writes
+          // reach memory in protocol order (data lines before the flag)
+          if (agent_proto && !ag_busy && !req_o.ac_valid) agent_step(sent);
+          // race: an agent line whose refill forwarded a beat to a load is invalidated at once
+          // reservation: every new LR reservation on an agent line is invalidated at once (the
+          // core holds the snoop for its bound, so the SC of a short LR/SC sequence succeeds)
+          if (!sent && resv_on && resv_new && line_in_agent(hint_line[HintReserved])) begin
+            send((rnd(2) != 0) ? elm_pkg::SnoopInv : elm_pkg::SnoopCleanInv,
+                 hint_line[HintReserved]);
+            sent = 1'b1;
+            resv_new = 1'b0;
+            n_resv++;
+          end
+          if (!sent && race && hint_valid[HintRefillFwd] && line_in_agent(
+                  hint_line[HintRefillFwd]
+              ) && hint_line[HintRefillFwd] != race_line) begin
+            race_line = hint_line[HintRefillFwd];
+            send((rnd(2) != 0) ? elm_pkg::SnoopInv : elm_pkg::SnoopCleanInv, race_line);
+            sent = 1'b1;
+            n_race++;
+          end
+          if (!sent && pct != 0 && (timed_pct != 0 || agent_on) && rnd(100) < pct) begin
+            automatic line_t l = base_line + line_t'(rnd(WindowLines));
+            if (timed_pct != 0 && rnd(100) < timed_pct) begin
+              automatic line_t h;
+              if (pick_hint(h)) begin
+                l = h;
+                n_timed++;
+              end
+            end
+            send(pick_op(l), l);
+          end else if (!sent && pct != 0 && !(timed_pct != 0 || agent_on) && rnd(100) < pct) begin
+            // plain random snoops: the same draws as before the agent and the hints existed
+            req_o.ac_valid <= 1'b1;
+            req_o.ac.op <= no_inv ? elm_pkg::elm_snoop_op_e'(1 + rnd(2)) :
+                                    elm_pkg::elm_snoop_op_e'(rnd(3));
+            req_o.ac.line_addr <= base_line + line_t'(rnd(WindowLines));
+          end
         end
       end
       req_o.cr_ready <= rnd(100) < ready_pct;
@@ -115,11 +371,22 @@ module elm_snoop_bfm #(
   end
 
   assign error_o = (err_cnt != 0);
-  assign open_o  = req_o.ac_valid || (ac_out.size() != 0);
-
+  assign open_o = req_o.ac_valid || (ac_out.size() != 0);
+  assign ack_addr_o = ack_addr;
+  assign flush_done_o = flush_i && (fl_idx >= final_lines.size()) && !req_o.ac_valid &&
+      (ac_out.size() == 0) && (cd_left == 0);
 
   final begin
-    if (n_sent != 0) $display("INFO %m: %0d snoops, %0d CR, %0d CD beats", n_sent, n_cr, n_cd);
+    if (n_sent != 0) begin
+      $display("INFO %m: %0d snoops (%0d timed, %0d race, %0d reservation), %0d CR, %0d CD %s",
+               n_sent, n_timed, n_race, n_resv, n_cr, n_cd, "beats");
+      $display("INFO %m: %0d agent writes%s", n_agent_wr,
+               no_mem_wr ? " (not written to memory: checker self-test)" : "");
+    end
+    if (agent_proto) begin
+      $display("COVER coh_agent_rounds_done %0d",
+               (ag_state == AgDone) ? ag_rounds : ((ag_round > 0) ? ag_round - 1 : 0));
+    end
   end
 
 `ifndef SYNTHESIS

@@ -23,6 +23,12 @@ Rules:
   * A read of mip (0x344) is compared without bit 7 (MTIP): Spike's built-in
     CLINT holds the machine timer interrupt pending from reset (mtimecmp 0),
     while the testbench's timer line stays idle unless a test drives it.
+  * Optional (from source directives, see run_test.py): entries whose pc lies in a skip range
+    are dropped from both logs (a loop that polls a location written by the second agent
+    runs a different number of times on each side); a load, LR, SC or AMO whose Spike entry
+    has a memory address in an agent range has its register value not compared (the register
+    number is): the second agent changes those locations, which Spike cannot model, and the
+    memory checker of the testbench checks those values instead.
   * The first difference is reported with the 3 preceding entries of each
     log, and fails.  An empty log fails; a DUT log shorter than the Spike log
     fails; a DUT log longer than the Spike log passes only when the last Spike
@@ -147,7 +153,12 @@ def csr_read_mask(instr):
     return 2**64 - 1
 
 
-def diff_entry(ref, dut):
+def in_ranges(addr, ranges):
+    """True when addr lies in one of the [lo, hi) ranges."""
+    return any(lo <= addr < hi for lo, hi in ranges)
+
+
+def diff_entry(ref, dut, agent=()):
     """Return a description of the difference or None."""
     if ref.priv != dut.priv:
         return f"privilege {ref.priv} expected, {dut.priv} retired"
@@ -155,11 +166,11 @@ def diff_entry(ref, dut):
         return f"pc 0x{ref.pc:016x} expected, 0x{dut.pc:016x} retired"
     if ref.instr != dut.instr:
         return f"instruction 0x{ref.instr:08x} expected, 0x{dut.instr:08x} retired"
-    if masked_value(ref.instr):
+    if masked_value(ref.instr) or any(in_ranges(a, agent) for a in ref.mem):
         rw = [r for r, _ in ref.xw]
         dw = [r for r, _ in dut.xw]
         if rw != dw:
-            return f"register writes {rw} expected, {dw} retired (counter/ID CSR read)"
+            return f"register writes {rw} expected, {dw} retired (value not compared)"
     elif [(r, v & csr_read_mask(ref.instr)) for r, v in ref.xw] != \
             [(r, v & csr_read_mask(ref.instr)) for r, v in dut.xw]:
         fmt = lambda w: ", ".join(f"x{r}=0x{v:016x}" for r, v in w) or "none"  # noqa: E731
@@ -181,14 +192,14 @@ def context(entries, idx, who):
     return lines
 
 
-def compare(ref, dut):
+def compare(ref, dut, agent=()):
     """Compare entry lists; return (ok, message)."""
     if not ref:
         return False, "FAIL compare: the Spike log has no entries from the entry point"
     if not dut:
         return False, "FAIL compare: the DUT log has no entries"
     for i, (r, d) in enumerate(zip(ref, dut)):
-        why = diff_entry(r, d)
+        why = diff_entry(r, d, agent)
         if why is not None:
             msg = [f"FAIL compare: instruction {i} differs: {why}"]
             msg += context(ref, i, "spike") + context(dut, i, "dut  ")
@@ -203,17 +214,31 @@ def compare(ref, dut):
                f"first extra:"] + context(dut, len(ref), "dut  ")
         return False, "\n".join(msg)
     note = f" ({extra} DUT entries after the tohost store ignored)" if extra else ""
+    if agent:
+        n_agent = sum(1 for r in ref if any(in_ranges(a, agent) for a in r.mem))
+        note += f" ({n_agent} accesses to agent lines: register values not compared)"
     return True, f"compare: {len(ref)} instructions match{note}"
 
 
-def compare_files(spike_log, dut_log, elf):
-    """Parse, trim and compare two log files."""
+def compare_files(spike_log, dut_log, elf, skip_pcs=(), agent=()):
+    """Parse, trim and compare two log files. skip_pcs: [lo, hi) pc ranges dropped from both
+    logs; agent: [lo, hi) address ranges whose loads' register values are not compared."""
     pc0 = entry_point(elf)
     ref = trim_spike(parse_log(spike_log, "spike"), pc0)
     dut = [e for e in parse_log(dut_log, "dut")]
     start = next((i for i, e in enumerate(dut) if e.pc == pc0), None)
     dut = dut[start:] if start is not None else dut
-    return compare(ref, dut)
+    if skip_pcs:
+        n_ref, n_dut = len(ref), len(dut)
+        ref = [e for e in ref if not in_ranges(e.pc, skip_pcs)]
+        dut = [e for e in dut if not in_ranges(e.pc, skip_pcs)]
+        if len(ref) == n_ref and len(dut) == n_dut:
+            return False, "FAIL compare: no entry lies in the skipped pc ranges"
+    ok, msg = compare(ref, dut, agent)
+    if skip_pcs and ok:
+        msg += (f" ({n_ref - len(ref)} Spike and {n_dut - len(dut)} DUT entries in the "
+                f"skipped pc ranges)")
+    return ok, msg
 
 
 def main():

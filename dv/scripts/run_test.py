@@ -16,7 +16,11 @@ pass code is still required. A source line "ELM_LDFLAGS: <flags>" adds link
 flags (e.g. a section placed at a fixed address); "ELM_SPIKE_ISA: <isa>" replaces
 Spike's --isa (default rv64imafdc_zicsr_zifencei_zicntr, the ISA built in this release).
 With a +reset_at plusarg the simulation log must show that the reset under traffic
-happened.
+happened. Coherence directives (symbols of the ELF): "ELM_AGENT_REGION: <lo> <hi>" passes
+the second agent's region to the model (+coh_agent_lo/+coh_agent_hi) and has the comparison
+skip the register values of accesses to it; "ELM_COH_ACK: <sym>" passes +coh_ack_addr;
+"ELM_COMPARE_SKIP_PC: <lo> <hi>" drops the entries with a pc in [lo, hi) from both logs. A
+symbol that is missing fails the test.
 --tag T writes the outputs to <build>/tests/<name>-T (runs of one program with
 different plusargs or configurations in parallel).
 The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
@@ -50,6 +54,9 @@ DUT_TIMEOUT_S = 3600
 RANDOM_MAX_INSTR = 20000
 LDFLAGS_RE = re.compile(r"ELM_LDFLAGS:(.*)$")
 SPIKE_ISA_RE = re.compile(r"ELM_SPIKE_ISA:\s*(\S+)")
+AGENT_RE = re.compile(r"ELM_AGENT_REGION:\s*(\S+)\s+(\S+)")
+ACK_RE = re.compile(r"ELM_COH_ACK:\s*(\S+)")
+SKIP_PC_RE = re.compile(r"ELM_COMPARE_SKIP_PC:\s*(\S+)\s+(\S+)")
 DIRECTIVE_LINES = 60
 RESET_INFO = "INFO reset under traffic"
 MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
@@ -112,6 +119,48 @@ def source_spike_isa(src):
         if m:
             return "--isa=" + m.group(1)
     return SPIKE_ISA
+
+
+def elf_symbols(elf):
+    """Symbol name -> address of the ELF (nm)."""
+    proc = subprocess.run([CROSS + "nm", elf], capture_output=True, text=True, check=False)
+    if proc.returncode != 0:
+        raise TestError(f"nm failed on {elf}")
+    syms = {}
+    for line in proc.stdout.splitlines():
+        parts = line.split()
+        if len(parts) == 3:
+            syms[parts[2]] = int(parts[0], 16)
+    return syms
+
+
+def source_coherence(src, elf):
+    """(plusargs, skip pc ranges, agent ranges) from the coherence directives of the source."""
+    lines = source_lines(src)
+    found = [(AGENT_RE, "agent"), (ACK_RE, "ack"), (SKIP_PC_RE, "skip")]
+    hits = [(kind, m) for line in lines for rex, kind in found for m in [rex.search(line)] if m]
+    if not hits:
+        return [], [], []
+    syms = elf_symbols(elf)
+
+    def addr(sym):
+        if sym not in syms:
+            raise TestError(f"coherence directive: no symbol {sym} in the ELF")
+        return syms[sym]
+
+    plusargs, skip, agent = [], [], []
+    for kind, m in hits:
+        if kind == "agent":
+            lo, hi = addr(m.group(1)), addr(m.group(2))
+            agent.append((lo, hi))
+            plusargs += [f"+coh_agent_lo={lo:x}", f"+coh_agent_hi={hi:x}"]
+        elif kind == "ack":
+            plusargs.append(f"+coh_ack_addr={addr(m.group(1)):x}")
+        else:
+            skip.append((addr(m.group(1)), addr(m.group(2))))
+    if len(agent) > 1:
+        raise TestError("more than one ELM_AGENT_REGION directive")
+    return plusargs, skip, agent
 
 
 def build_elf(name, src, wdir):
@@ -236,6 +285,8 @@ def main():
             raise TestError("--spike-only with --no-spike: nothing to run")
         src = find_source(name, wdir)
         elf = build_elf(name, src, wdir)
+        coh_plusargs, skip_pcs, agent = source_coherence(src, elf)
+        args.plusarg = coh_plusargs + args.plusarg
         if args.no_spike:
             print(f"INFO {name}: --no-spike: no Spike run, no commit comparison; "
                   f"the program's own pass code decides")
@@ -244,7 +295,8 @@ def main():
             spike_log = run_spike(name, elf, wdir, source_spike_isa(src))
             if not args.spike_only:
                 dut_log = run_dut(name, elf, wdir, args)
-                ok, msg = compare_commits.compare_files(spike_log, dut_log, elf)
+                ok, msg = compare_commits.compare_files(spike_log, dut_log, elf, skip_pcs,
+                                                        agent)
                 print(msg)
                 if not ok:
                     raise TestError("commit logs differ")

@@ -10,6 +10,9 @@
 // and minstret values at the start and end of their kernel (0x6000_0080..0x6000_009F) are
 // reported as "PERF <test> ..." differences. Final line: "PASS <test>" or "FAIL <test>: reason"
 // (+test=NAME); a failure then ends the simulation with a non-zero exit status.
+// Coherence: the snoop BFM's agent writes go to memory after its CD data; with the memory
+// checker on (+coh_check) a pass also needs the checker's verdict and its final memory image
+// (its lines cleaned through the snoop BFM, then compared).
 // Safety: elm_safety_probe (injection stimulus, fault latency, race cover, expectations);
 // +safety_expect_safe_state ends the test at the safe-state grant instead of tohost: it passes
 // when no AXI transaction is open at the grant, the AXI valids are low and the core clock
@@ -58,6 +61,13 @@ module tb_elm_core #(
   logic snoop_cd_valid;
   logic [elm_pkg::AxiAddrW-1:0] snoop_cd_addr;
   logic [elm_pkg::AxiDataW-1:0] snoop_cd_data;
+  logic snoop_wr_valid;
+  logic [elm_pkg::AxiAddrW-1:0] snoop_wr_addr;
+  logic [511:0] snoop_wr_data;
+  logic [elm_pkg::AxiAddrW-1:0] snoop_ack_addr;
+  logic [63:0] snoop_ack_data;
+  logic snoop_flush;
+  logic snoop_flush_done;
 
   initial forever #(CoreHalfPeriod) clk = ~clk;
   initial forever #(RefHalfPeriod) clk_ref = ~clk_ref;
@@ -157,13 +167,61 @@ module tb_elm_core #(
       .cd_valid_o(snoop_cd_valid),
       .cd_addr_o(snoop_cd_addr),
       .cd_data_o(snoop_cd_data),
+      .wr_valid_o(snoop_wr_valid),
+      .wr_addr_o(snoop_wr_addr),
+      .wr_data_o(snoop_wr_data),
+      .ack_addr_o(snoop_ack_addr),
+      .ack_data_i(snoop_ack_data),
+      .flush_i(snoop_flush),
+      .flush_done_o(snoop_flush_done),
       .error_o(snoop_error)
   );
 
-  // Snoop data is written into memory (the L2 takes the core's dirty line)
+  // Snoop data is written into memory (the L2 takes the core's dirty line); a write of the
+  // second agent follows it (the agent writes after the core's data of its snoop arrived).
   always @(posedge clk) begin
     if (snoop_cd_valid) u_axi.row_write(snoop_cd_addr, snoop_cd_data, '1);
+    if (snoop_wr_valid) begin
+      for (int r = 0; r < 4; r++) begin
+        u_axi.row_write(snoop_wr_addr + 56'(16 * r), snoop_wr_data[r*128+:128], '1);
+      end
+    end
+    snoop_ack_data <= u_axi.peek64({snoop_ack_addr[elm_pkg::AxiAddrW-1:3], 3'd0});
   end
+
+  // Final memory image of the coherence checker: clean its lines through the snoop BFM, then
+  // compare memory with the expected bytes. Returns "" when they match.
+  localparam int unsigned FlushLimit = 200000;
+
+  task automatic coh_final_image(output string why);
+    int unsigned n = 0;
+    int unsigned bad = 0;
+    why = "";
+    snoop_flush <= 1'b1;
+    while (!snoop_flush_done) begin
+      @(posedge clk);
+      n++;
+      if (n > FlushLimit) begin
+        why = "coherence checker: final clean of its lines did not end";
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+    foreach (elm_coh_pkg::exp_byte[a]) begin
+      automatic logic [127:0] row = u_axi.row_read(56'(a));
+      automatic byte unsigned got = row[7'((a%16)*8)+:8];
+      if (got != elm_coh_pkg::exp_byte[a]) begin
+        if (bad < 8) begin
+          $display("ERROR coherence checker: final memory byte 0x%0h is 0x%02h, expected 0x%02h",
+                   a, got, elm_coh_pkg::exp_byte[a]);
+        end
+        bad++;
+      end
+    end
+    $display("INFO coherence checker: final image of %0d lines, %0d bytes compared, %0d differ",
+             elm_coh_pkg::final_lines.size(), elm_coh_pkg::exp_byte.num(), bad);
+    if (bad != 0) why = $sformatf("coherence checker: %0d bytes of the final image differ", bad);
+  endtask
 
   elm_irq_bfm u_irq (
       .clk_i(clk_ref),
@@ -211,6 +269,15 @@ module tb_elm_core #(
     string safety_why;
     if (pass) begin
       repeat (DrainCycles) @(posedge clk);
+      if (elm_coh_pkg::checker_on) begin
+        string coh_why;
+        coh_final_image(coh_why);
+        if (coh_why == "") coh_why = elm_coh_pkg::end_reason;
+        if (coh_why != "") begin
+          $display("FAIL %s: %s", test_name, coh_why);
+          $fatal(1, "test failed");
+        end
+      end
       safety_why = elm_safety_probe_pkg::end_reason;
       if (!elm_safety_probe_pkg::present) safety_why = "safety probe not bound";
       if (safety_why != "") begin
@@ -253,6 +320,7 @@ module tb_elm_core #(
       #1ps finish(0, "no +elf_image=FILE given");
     end
     reset_done = 1'b0;
+    snoop_flush = 1'b0;
     apply_reset();
     cycles = 0;
     forever begin
@@ -271,6 +339,7 @@ module tb_elm_core #(
       if (snoop_error) finish(0, "snoop protocol error (see ERROR lines above)");
       if (safety_error) finish(0, "safety handshake error (see ERROR lines above)");
       if (safety_fault && !allow_faults) finish(0, "uncorrected or fatal fault reported");
+      if (elm_coh_pkg::end_reason != "") finish(0, elm_coh_pkg::end_reason);
       if (elm_safety_probe_pkg::probe_error)
         finish(0, "safety probe error (see ERROR lines above)");
       if (safe_state_gnt && !expect_safe) finish(0, "safe state granted unexpectedly");
