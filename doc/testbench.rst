@@ -22,7 +22,8 @@ Architecture
   other violations get SLVERR and count as protocol errors; SLVERR/DECERR
   injection by address range; a drop-response address; a fixed-latency mode.
   W beats may arrive before their AW.  A write to ``tohost`` ends the test.
-* ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model; no snoops by default.
+* ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model and second agent; no snoops by
+  default (section Coherence tests with a second agent).
 * ``dv/bfm/elm_irq_bfm.sv``: six interrupt lines from a plusarg schedule; idle by
   default.
 * ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,
@@ -79,7 +80,8 @@ image, re-run), ``+seed``, ``+safety_allow_faults``; AXI: ``+axi_seed``,
 ``+axi_bp_pct`` (default 20), ``+axi_gap_pct`` (default 20),
 ``+axi_no_reorder``, ``+axi_no_interleave``, ``+axi_slverr_lo``/``_hi``,
 ``+axi_decerr_lo``/``_hi`` (hex, [lo, hi)), ``+axi_drop_addr``; snoop:
-``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base``, ``+snoop_seed``; IRQ:
+``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base``, ``+snoop_seed`` (coherence
+plusargs: section Coherence tests with a second agent); IRQ:
 ``+irq_<line>_set=N`` / ``+irq_<line>_clr=N`` (reference cycles, line one of
 m_ext, s_ext, m_timer, s_timer, m_soft, s_soft); safety: ``+safety_ack_max``,
 ``+safe_gnt_delay``.
@@ -178,8 +180,8 @@ Not yet checked
 * Memory addresses and store data are not compared.
 * ``mtval`` of an illegal instruction: the directed test accepts 0 or the
   instruction bits, but the commit comparison follows Spike (instruction bits).
-* Snoop data and coherence effects are not checked (protocol only); random
-  snoops, the interrupt schedule, the drop-response mode, reset under traffic and
+* Snoop data and coherence effects are checked only by the coherence tests (section
+  Coherence tests with a second agent); random snoops, the interrupt schedule, the drop-response mode, reset under traffic and
   the safety handshakes have not been run against a core.
 * The BFM reads memory when a beat is sent, so a read racing a write to the same
   bytes may see either value (legal in AXI); the core must order them itself.
@@ -287,6 +289,103 @@ the testbench lines; interrupts with ``mtvec`` vectored from the testbench lines
 simultaneous interrupts and their priority; WFI wake-up from a line; that a device load is
 issued exactly once (the BFM device region has no read side effects, so only the
 architectural result, mepc, is checked); reset while an interrupt line is high.
+
+Coherence tests with a second agent
+-----------------------------------
+
+The snoop BFM also acts as a second agent, the memory checker checks every load against a
+model of memory, and timed snoops aim at every line state of the caches. Files:
+``dv/tb/elm_coh_pkg.sv`` (state shared by the parts below), ``dv/tb/elm_coh_probe.sv`` (line
+states and cover points), ``dv/tb/elm_coh_checker.sv`` (memory checker), both bound into
+``elm_core`` by ``dv/tb/elm_coh_bind.sv``, and the snoop BFM.
+
+Snoop BFM plusargs (besides ``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base``,
+``+snoop_seed``, ``+snoop_no_inv``):
+
+* ``+coh_agent_lo``/``+coh_agent_hi`` (hex, byte addresses): the agent region. After every
+  invalidate or clean-and-invalidate of a line there, the agent writes a new 64-byte line to
+  memory at the end of the snoop: at the CR handshake, or after the last CD beat once the
+  core's data is in memory. The coherence contract gives the order: once the response is
+  given, the core holds no copy, and a refill of the line is held until the snoop is
+  answered, so no load that performs later can see the old data.
+* ``+snoop_agent``: the flag-and-data protocol, ``+snoop_agent_rounds`` rounds (default 8)
+  with ``+snoop_agent_data`` data lines (default 4) after the flag line (the first line of the
+  region): per round, invalidate (or clean and invalidate) and rewrite each data line, then
+  invalidate the flag line and write the round number into its first dword, then clean the
+  acknowledgement line (``+coh_ack_addr``, hex) every 64 cycles until the dword there, read
+  from memory, reaches the round. A random or timed write of the flag line keeps the published
+  flag value. ``COVER coh_agent_rounds_done N`` gives the rounds completed.
+* ``+snoop_timed_pct=T``: T % of the random snoops go to a line published by the probe, the
+  states in turn; ops on lines outside the agent region follow ``+snoop_no_inv``.
+* ``+snoop_race``: a line of the agent region whose refill has forwarded a beat to a load is
+  invalidated (or cleaned and invalidated) at once, once per line.
+
+``elm_coh_probe`` publishes one line per state every cycle: D-cache MSHR with its read not
+sent, with its read sent and beats owed, with a refill beat taken by a waiting load (tracked
+from the refill broadcast and the load queue), a line in the write-back buffer, the LR
+reservation, a merge-buffer row, a store-queue entry with its address, an I-cache miss slot
+being fetched. At each AC handshake it counts the state of the snooped line; at each snoop
+invalidation sent to the load queue it counts the race of the requirements (a load holds
+data of the line taken from a refill beat while an older load to the line, or of unknown
+address, has no data yet); it also counts cycles in which the load queue marks loads for a
+refetch because of a snoop. At the end it prints ``COVER coh_<state> <count>`` for
+``refill_unsent``, ``refill_owing_beats``, ``refill_forwarded``, ``refill_forwarded_inv``,
+``writeback_buffer``, ``lr_reserved``, ``merge_buffer``, ``store_queue``, ``icache_fetch``,
+``race_forwarded_older_pending`` and ``ldq_snoop_mark``. The states are read from the design
+(by hierarchical reference) only to aim snoops and count cover points; the checks use the
+model. A rename of those signals breaks the build of the testbench.
+
+``elm_coh_checker`` (on with ``+coh_check``) is the memory scoreboard. Its model starts from
+the program image (``+elf_image``) and applies committed stores at retirement (address and
+data from the store-queue entry at the commit pointer), LR, SC and AMOs when their D-cache
+response returns (they run at the ROB head with the store buffer drained) and the agent's
+line writes at their time. For every line the agent wrote it keeps each version with the time
+it became visible. At each load's retirement (address, size and sign from its load-queue
+entry, value from the register file as the commit monitor prints it):
+
+* the bits above the access are the zero or sign extension (NaN boxing for FP loads);
+* a byte of a line the agent never wrote equals the model;
+* a byte of an agent line equals a version that was visible at some time between the load's
+  dispatch and its retirement, and no older version than the one an older load of that byte
+  saw (same-address load order). A load dispatched after a FENCE R,R (the FENCE refetches
+  younger instructions) therefore cannot see data older than the flag it polled;
+* SC: a success needs the model's reservation (from the LR) on the line, with no agent write
+  to the line since the LR; only a success writes the model; an AMO's result is computed
+  from the model (every funct5, words and dwords) and its rd checked;
+* a core store into an agent line is an error of the test program (the model does not know
+  when a store performs).
+
+At a pass the testbench has the snoop BFM clean every line the checker expects bytes of, then
+compares memory with the model's bytes. An error ends the test with its reason.
+
+Spike never sees the agent. For a program with the directive ``ELM_AGENT_REGION: <lo> <hi>``
+(ELF symbols) ``compare_commits.py`` does not compare the register value of a load, LR, SC
+or AMO whose Spike entry has a memory address in [lo, hi): exactly those accesses; the
+register number is still compared, and the checker checks the value. The program must not
+compute with those values. ``ELM_COMPARE_SKIP_PC: <lo> <hi>`` drops the entries with a pc in
+[lo, hi) from both logs: the poll loop, which runs a different number of times on each side
+(on Spike it runs out of tries). ``ELM_COH_ACK: <sym>`` passes the acknowledgement address.
+``run_test.py`` turns the directives into plusargs and comparison ranges and fails when a
+symbol is missing. Every other instruction stays compared with Spike.
+
+================================== ===========================================================
+Test                               What is checked
+================================== ===========================================================
+``app.coh_agent``,                 program ``coh_agent``: 8 flag-and-data rounds (poll, FENCE
+``mgmt.coh_agent``                 R,R, read four data lines, acknowledge, a 4 KB block of
+                                   straight-line code), the race (per race line an older load
+                                   whose address waits on a divide chain and a younger load of
+                                   the same dword that misses first, invalidated by
+                                   ``+snoop_race`` once its refill forwarded a beat), LR/SC
+                                   (right after the LR, and after a divide chain) and AMOs on
+                                   agent lines, 48 KB written and read back. Timed snoops
+                                   (3 % of cycles, 70 % of them timed), the checker on; every
+                                   cover point of the probe except ``ldq_snoop_mark`` must be
+                                   above 0, all 8 rounds done, loads of agent lines seen
+``app.coh_rand_3_timed``,          ``rand_3`` with timed clean and clean-and-invalidate
+``mgmt.coh_rand_3_timed``          snoops, B responses held during snoops, the checker on;
+                                   every instruction also compared with Spike
+================================== ===========================================================
 
 Coverage
 --------

@@ -89,6 +89,13 @@ Array faults (safety)              ``safety.*.rf_ecc`` (register file: single-bi
                                    ``ic_inj_spike``, ``ic_dbl_spike`` (random programs with
                                    injections armed by the testbench, compared with Spike,
                                    corrected output required)
+Coherence with a second agent      ``coh_agent`` (flag and data shared with the snoop BFM as
+                                   a second agent, the forwarded-beat race, LR/SC and AMOs on
+                                   agent lines, write-back pressure) and ``coh_rand_3_timed``,
+                                   both configurations: timed snoops at every line state with
+                                   a cover point each, the memory checker on every load, SC
+                                   and AMO and on the final image (``testbench.rst``, section
+                                   Coherence tests with a second agent)
 Lost responses (safety)            ``safety.*.timeout`` (lost load refill, instruction refill
                                    and write response: access faults and the bus-error
                                    interrupt within the programmed timeout, records),
@@ -126,7 +133,9 @@ Verification races
 
 Each is a directed or targeted-random test once the features it needs are built:
 
-* a snoop on a line whose refill has already forwarded to a younger load;
+* a snoop on a line whose refill has already forwarded to a younger load (``coh_agent``:
+  cover ``coh_race_forwarded_older_pending``; the memory checker's same-address load order
+  is the check);
 * a mispredict flush in the cycle of an ECC replay (``safety.*.ecc_race``: frequent
   register-file injections in a random program; the testbench counts the cycles of an ECC
   completion with a mispredict kill, cover ``c_ecc_mispredict``), and a walk completing for a
