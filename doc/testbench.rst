@@ -387,6 +387,26 @@ Test                               What is checked
                                    every instruction also compared with Spike
 ================================== ===========================================================
 
+Checker self-test: ``app.coh_checker_selftest`` runs ``coh_agent`` with
+``+coh_selftest_no_mem_write`` (the agent reports its writes to the checker but does not write
+memory, so the core reads stale data after each snoop response) and passes only when the run
+fails with the checker's reason (it does: a poll load returned the flag's old value after the
+invalidation's response).
+
+What was run (seed 1): ``app.coh_agent`` passes with 3,093 snoops (1,021 timed, 62 race, 16
+at a new reservation), 193 agent writes, 6,700 loads checked (475 of agent lines, 2,027 of
+them legally seeing a version older than the newest), 8 SC successes and 8 failures, 24 AMOs,
+the final image of 805 lines equal; the race cover ``coh_race_forwarded_older_pending`` was
+hit 17 times and the load queue marked loads 18 times. ``mgmt.coh_agent`` passes with 4,325
+snoops (154 race), 327 agent writes, 6,578 loads checked (400 of agent lines), 8 SC successes
+and 8 failures, the race cover hit 70 times, the final image of 826 lines equal.
+``app.coh_rand_3_timed``, ``mgmt.coh_rand_3_timed`` and ``app.coh_checker_selftest`` pass.
+Not run: seeds other than 1.
+Not checked: a load's time of performing is not known to the checker, so a stale value is
+caught only for a load dispatched after the response that ended it, or by the same-address
+order; an SC success is refused only when an agent write to its line falls between the LR's
+and the SC's responses; core stores into agent lines are not modeled (the programs have none).
+
 Coverage
 --------
 
