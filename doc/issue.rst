@@ -11,6 +11,7 @@ It drives the I1 issue packets of ``elm_exu`` and the wakeup and cancel lists of
 busy table.
 
 Files: ``elm_issue`` (top), ``elm_int_iq`` (integer queue), ``elm_mem_iq`` (memory queue),
+``elm_mem_iq_ssdep`` (store-set dependences of the memory queue),
 ``elm_iq_age_matrix`` (age order and picks), ``elm_iq_src`` (readiness of one entry source),
 ``elm_iq_alloc_src`` (readiness of a source entering the queue).
 
@@ -52,13 +53,33 @@ Pipeline
   last cycle, load wakeups of the last two cycles). A recent wakeup that is already known to
   be cancelled makes the source wait.
 * I0 (wakeup and select): a request is an entry that is valid, not issued, with both sources
-  ready, of a class the port allows this cycle, and (for ``serialize`` uops) at the ROB head.
+  ready, of a class the port allows this cycle, (for ``serialize`` uops) at the ROB head, and
+  (address parts) not held by a store-set wait.
   The age matrix grants per port the requester with no older requester; the address pipes
   take the oldest and the second oldest (exactly one older requester), both computed in
   parallel. ``mem_block_i[p]`` takes pipe p out of the pick; the remaining pipe gets the
   oldest. The selected uop is muxed out and registered into the I1 packet (``iss_*_o``).
 * The wakeup of an ALU-class uop is its select: the selected destination tag is compared by
   every entry source in the same cycle (back-to-back issue).
+
+Store-set wait
+--------------
+
+The LSU's store-set predictor (see the load-store unit chapter) gives, one cycle after
+dispatch, each load and store slot's SSIT hit (``hint``, registered) and, from the LFST, the
+store-queue index of its set's last fetched store. ``elm_mem_iq_ssdep`` keeps a dependence
+matrix of N x N bits: in the cycle after allocation an entry whose slot has a prediction is
+matched against the queue (a valid store with that store-queue index, wrap bit included,
+older than the entry: in an earlier group or in an earlier slot of the same group, with its
+address part not issued for good) and records the matching entry. Its address request is
+blocked while a recorded store's address part waits for select, so the store's select in t
+releases it for select in t+1, as a wakeup does; a store whose speculative select is
+cancelled blocks it again. In the cycle after allocation an entry is blocked when its slot
+hit the SSIT (the LFST result arrives late in that cycle); other entries are never held, so
+the wait adds nothing to a uop without a prediction. A dependence bit is cleared when the
+store's address part is issued for good or its entry is freed, so a reused entry inherits
+none, and every dependence points to an older uop (no cycle, no deadlock). A stale LFST
+entry names a store that has issued, a store that is not older, or none: no wait.
 
 Wakeup timing
 -------------

@@ -70,6 +70,7 @@ rtl/issue/elm_iq_age_matrix.sv
 rtl/issue/elm_iq_alloc_src.sv
 rtl/issue/elm_iq_src.sv
 rtl/issue/elm_issue.sv
+rtl/issue/elm_mem_iq_ssdep.sv
 rtl/issue/elm_mem_iq.sv
 rtl/exu/elm_alu.sv
 rtl/exu/elm_div.sv

@@ -35,6 +35,8 @@ module elm_issue
     input  elm_wakeup_t    [Cfg.NumAddrPipes-1:0]  ld_wakeup_i,
     input  elm_wakeup_t    [Cfg.NumAddrPipes-1:0]  ld_cancel_i,
     input  logic           [Cfg.NumAddrPipes-1:0]  mem_block_i,
+    // Store-set prediction of the previous cycle's dispatch slots (memory queue wait)
+    input  elm_ssp_iq_pred_t [Cfg.DecodeWidth-1:0] ssp_pred_i,
     // FP wakeups (final) for FP store data in the memory queue
     input  elm_wakeup_t    [elm_fp_wb_ports(Cfg)-1:0] fp_wakeup_i,
     // All integer wakeups and cancels of this cycle, for the rename busy table
@@ -239,6 +241,7 @@ module elm_issue
       .ldc_i       (ldc_q),
       .rob_head_i  (rob_head_i),
       .mem_block_i (mem_block_i),
+      .ssp_pred_i  (ssp_pred_i),
       .br_update_i (br_update_i),
       .flush_i     (flush_i),
       .addr_valid_o(mem_sel_valid),

@@ -6,7 +6,8 @@
 // oldest and second-oldest ready address parts, the store-data port the oldest ready data
 // part. mem_block_i[p] keeps pipe p free for the LSU in the next cycle's select; the other
 // pipe then takes the oldest.
-// Serializing uops request only at the ROB head. Kill by branch mask and flush as in the
+// Serializing uops request only at the ROB head; a load or store predicted dependent on a
+// store of its store set requests only after that store's address select (elm_mem_iq_ssdep). Kill by branch mask and flush as in the
 // integer queue. FP store data (rs2 in the FP file) waits for an FP wakeup of prs2; FP
 // wakeups are final (never cancelled), so the FP data part carries no load speculation.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
@@ -46,6 +47,8 @@ module elm_mem_iq
     // Select conditions
     input  elm_rob_idx_t                          rob_head_i,
     input  logic           [A-1:0]                mem_block_i,
+    // Store-set prediction of the slots dispatched in the previous cycle
+    input  elm_ssp_iq_pred_t [W-1:0]              ssp_pred_i,
     // Branch resolution and flush
     input  elm_br_update_t                        br_update_i,
     input  elm_flush_t                            flush_i,
@@ -316,10 +319,39 @@ module elm_mem_iq
   logic [N-1:0]      a_gnt_any;
   logic [N-1:0]      d_gnt;
 
+  // Store-set wait: a predicted load or store waits for the address select of its set's
+  // last fetched store (elm_mem_iq_ssdep), as for a source operand.
+  logic         [N-1:0] ss_block;
+  logic         [N-1:0] ent_is_store;
+  elm_stq_idx_t [N-1:0] ent_stq_idx;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      ent_is_store[e] = uop_q[e].fu == FuSt;
+      ent_stq_idx[e]  = uop_q[e].stq_idx;
+    end
+  end
+
+  elm_mem_iq_ssdep #(
+      .N(N),
+      .W(W)
+  ) u_ssdep (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_vec_i   (alloc_vec),
+      .valid_i       (valid_q),
+      .is_store_i    (ent_is_store),
+      .stq_idx_i     (ent_stq_idx),
+      .addr_wait_i   (valid_q & ~a_iss_q & ~a_done_q),
+      .addr_pending_i(valid_q & ~a_done_q),
+      .pred_i        (ssp_pred_i),
+      .block_o       (ss_block)
+  );
+
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       req[ReqAddr][e] = valid_q[e] && !a_iss_q[e] && !a_done_q[e] && s1_rdy[e] &&
-          (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
+          !ss_block[e] && (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
       req[ReqData][e] = valid_q[e] && !d_iss_q[e] && !d_done_q[e] && s2_rdy[e] && fpd_rdy_q[e];
     end
   end

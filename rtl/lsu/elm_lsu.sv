@@ -31,6 +31,8 @@ module elm_lsu
     input  elm_mem_issue_t  [Cfg.NumAddrPipes-1:0]   mem_issue_i,
     input  elm_std_issue_t                           std_issue_i,
     output logic            [Cfg.NumAddrPipes-1:0]   mem_block_o,   // no select for pipe next
+    // Store-set prediction of the previous cycle's dispatch slots (memory issue queue wait)
+    output elm_ssp_iq_pred_t [Cfg.DecodeWidth-1:0]   ssp_iq_pred_o,
     // Speculative load wakeup (M0), cancel (M2), write-back (M0 + 3) and completion
     output elm_wakeup_t     [Cfg.NumAddrPipes-1:0]   ld_wakeup_o,
     output elm_wakeup_t     [Cfg.NumAddrPipes-1:0]   ld_cancel_o,
@@ -258,6 +260,7 @@ module elm_lsu
       .dis_uop_i  (dis_uop_i),
       .dis_valid_i(dis_valid_i),
       .pred_o     (ssp_pred),
+      .iq_pred_o  (ssp_iq_pred_o),
       .train_i    (ssp_train),
       .flush_i    (flush)
   );

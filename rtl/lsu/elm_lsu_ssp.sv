@@ -2,12 +2,12 @@
 // Cfg.SsitEntries, indexed by a fold of the PC) and last fetched store table (LFST,
 // Cfg.LfstEntries, indexed by the set identifier, holding a store-queue index).
 // D0 (dispatch cycle t): SSIT read for every load and store of the group; registered.
-// D1 (t+1): LFST read; a load whose set has a last fetched store gets pred_o (the store it
-// waits for; an older store of the same group and set takes the place of the LFST entry);
-// every store of a set becomes its set's last fetched store (the youngest of the group wins).
-// The address pipe parks a predicted load (LqWaitAddr) until that store's address is written,
-// if the store is older than the load and has no address yet; a stale LFST entry only names
-// an older store that has its address, or none. Training: a load refetched at the ROB head
+// D1 (t+1): LFST read; a load or store whose set has a last fetched store gets iq_pred_o
+// (the store it waits for; an older store of the same group and set takes the place of the
+// LFST entry), a load also pred_o; every store of a set becomes its set's last fetched store.
+// The memory issue queue holds the uop until that store has issued its address; the address
+// pipe parks a predicted load (LqWaitAddr) whose store still has no address (its address
+// pass did not write it). A stale LFST entry names an older store or none (both users check). Training: a load refetched at the ROB head
 // for a store's address check puts both PCs into one set (the store's, else the load's, else
 // a new one numbered from the store's index). Every 2**ClearLog2 cycles the SSIT is cleared;
 // a flush clears the LFST. The SSIT is flops (four reads and two writes per cycle); beyond
@@ -29,6 +29,8 @@ module elm_lsu_ssp
     input  logic           [W-1:0]                 dis_valid_i,
     // Prediction of the loads dispatched in the previous cycle
     output lsu_ssp_pred_t  [W-1:0]                 pred_o,
+    // Prediction of the loads and stores of the previous cycle's slots (memory issue queue)
+    output elm_ssp_iq_pred_t [W-1:0]               iq_pred_o,
     // Training and flush
     input  lsu_ssp_train_t                         train_i,
     input  logic                                   flush_i
@@ -140,6 +142,11 @@ module elm_lsu_ssp
       pred_o[k].valid = d1_ld_q[k] && d1_ssit_q[k].valid && last.valid && !flush_i;
       pred_o[k].ldq_pos = d1_ldq_q[k];
       pred_o[k].stq_idx = last.stq_idx;
+      // A store depends on its set's previous last fetched store in the same way (stores of
+      // one set issue their addresses in program order).
+      iq_pred_o[k].hint = (d1_ld_q[k] || d1_st_q[k]) && d1_ssit_q[k].valid;
+      iq_pred_o[k].valid = iq_pred_o[k].hint && last.valid && !flush_i;
+      iq_pred_o[k].stq_idx = last.stq_idx;
     end
   end
 

@@ -1284,6 +1284,15 @@ package elm_pkg;
 
   // Load-store unit
 
+  // Store-set prediction of one dispatch slot for the memory issue queue, one cycle after
+  // dispatch (D1). hint: the load or store hit the SSIT (registered, early in the cycle);
+  // valid: its set has a last fetched store, stq_idx (from the LFST, later in the cycle).
+  typedef struct packed {
+    logic         hint;
+    logic         valid;
+    elm_stq_idx_t stq_idx;
+  } elm_ssp_iq_pred_t;
+
   // (end of load-store unit section)
 
   // D-cache

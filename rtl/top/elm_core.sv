@@ -280,6 +280,8 @@ module elm_core
   // (end of MMU interconnect)
 
   // Interconnect of the load-store unit and the D-cache atomic port
+  // Store-set prediction of the previous cycle's dispatch slots (memory issue queue wait)
+  elm_ssp_iq_pred_t [Cfg.DecodeWidth-1:0] ssp_iq_pred;
 
   // (end of LSU interconnect)
 
@@ -573,6 +575,7 @@ module elm_core
       .ld_wakeup_i    (ld_wakeup),
       .ld_cancel_i    (ld_cancel),
       .mem_block_i    (mem_block),
+      .ssp_pred_i     (ssp_iq_pred),
       .fp_wakeup_i    (fp_wakeup),
       .wakeup_o       (wakeup),
       .cancel_o       (cancel),
@@ -649,6 +652,7 @@ module elm_core
       .mem_issue_i      (mem_issue),
       .std_issue_i      (std_issue),
       .mem_block_o      (mem_block),
+      .ssp_iq_pred_o    (ssp_iq_pred),
       .ld_wakeup_o      (ld_wakeup),
       .ld_cancel_o      (ld_cancel),
       .ld_wb_o          (ld_wb),
