@@ -6,6 +6,8 @@
 //   COVER lsu_split_fwd_both: n <count>    both passes took bytes from the store queue
 //   COVER lsu_split_fwd_fault2: n <count>  first pass forwarded, second pass faulted
 //   COVER lsu_split_two_fault2: n <count>  first pass needed two stores, second pass faulted
+//   COVER lsu_split_fwd_pf2: n <count>     first pass forwarded, second pass page fault
+//   COVER lsu_split_two_pf2: n <count>     first pass needed two stores, second pass page fault
 // A test that must show such an event checks the line (run_test.py --expect-log). With
 // +lsu_probe_trace every split-load result is printed (LSUPROBE lines) for debugging.
 module elm_lsu_probe #(
@@ -23,6 +25,7 @@ module elm_lsu_probe #(
     // M2 results of the address pipes
     input elm_lsu_pkg::lsu_lq_upd_t     [NP-1:0]               upd_i
 );
+  import elm_isa_pkg::*;
   import elm_pkg::*;
   import elm_lsu_pkg::*;
 
@@ -31,11 +34,15 @@ module elm_lsu_probe #(
   longint unsigned n_both;
   longint unsigned n_fwd_fault2;
   longint unsigned n_two_fault2;
+  longint unsigned n_fwd_pf2;
+  longint unsigned n_two_pf2;
 
   initial begin
     n_both = 0;
     n_fwd_fault2 = 0;
     n_two_fault2 = 0;
+    n_fwd_pf2 = 0;
+    n_two_pf2 = 0;
     for (int i = 0; i < NL; i++) begin
       fwd1[i] = 1'b0;
       two1[i] = 1'b0;
@@ -64,6 +71,8 @@ module elm_lsu_probe #(
           end else if (upd_i[p].exc_valid) begin
             if (fwd1[i]) n_fwd_fault2++;
             if (two1[i]) n_two_fault2++;
+            if (fwd1[i] && (upd_i[p].exc_cause == ExcLoadPage)) n_fwd_pf2++;
+            if (two1[i] && (upd_i[p].exc_cause == ExcLoadPage)) n_two_pf2++;
           end else if ((upd_i[p].state == LqDone) && upd_i[p].fwd && fwd1[i]) begin
             n_both++;
           end
@@ -83,5 +92,7 @@ module elm_lsu_probe #(
     $display("COVER lsu_split_fwd_both: n %0d", n_both);
     $display("COVER lsu_split_fwd_fault2: n %0d", n_fwd_fault2);
     $display("COVER lsu_split_two_fault2: n %0d", n_two_fault2);
+    $display("COVER lsu_split_fwd_pf2: n %0d", n_fwd_pf2);
+    $display("COVER lsu_split_two_pf2: n %0d", n_two_pf2);
   end
 endmodule
