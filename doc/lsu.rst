@@ -265,8 +265,14 @@ Tests: ``isa_misaligned_cross`` (row, line and page crossings), ``isa_misaligned
 (forwarding from a different store into each half, partial forwarding, faults on either half
 at the end of main memory and on device accesses, with the cover points
 ``lsu_split_fwd_both``, ``lsu_split_fwd_fault2`` and ``lsu_split_two_fault2`` printed by the
-testbench's ``elm_lsu_probe``). Until the MMU can leave a page unmapped, the second-half faults
-are PMA access faults at the end of main memory, not page faults.
+testbench's ``elm_lsu_probe``; the second-half faults there are PMA access faults at the end of
+main memory) and ``vm_misaligned_fault`` (S-mode under Sv39: loads from a mapped page into an
+unmapped one with the first half forwarded from one store or from two stores, from the cache,
+a crossing store that writes no byte, and a first-half fault; load and store page faults with
+stval as above; the cover points ``lsu_split_fwd_pf2`` and ``lsu_split_two_pf2`` count a page
+fault of the second pass after forwarding from one or from two stores in the first, and the
+test fails unless both are non-zero). Both are self-checking: Spike traps on every misaligned
+access, so its trace differs from the first such access on.
 
 LR, SC and AMOs
 ---------------
@@ -323,12 +329,24 @@ Store-set dependence prediction
 ``elm_lsu_ssp`` holds the SSIT (``Cfg.SsitEntries``: 1024, Management 256; valid and set
 number) indexed by ``lsu_ssit_hash(pc)`` and the LFST (``Cfg.LfstEntries``: 64, Management 16;
 valid and store-queue index). In the dispatch cycle (D0) the SSIT is read for every load and
-store of the group; in the next cycle (D1) the LFST gives a load its set's last fetched store
-(an older store of the same group and set takes precedence) and every store becomes its
-set's last fetched store. The prediction is written into the load-queue entry (``pred``,
-``pred_stq``). In M2 a predicted load whose store is older than the load and has no address
-goes to ``LqWaitAddr`` and replays when that store's address is written (or at once if it is
-written in that cycle). A store-address check that marks a load records the store's SSIT
+store of the group; in the next cycle (D1) the LFST gives a load or a store its set's last
+fetched store (an older store of the same group and set takes precedence) and every store
+becomes its set's last fetched store.
+
+The prediction goes to the memory issue queue (``ssp_iq_pred_o``, per dispatch slot: the
+registered SSIT hit ``hint``, and ``valid`` with ``stq_idx`` from the LFST), where the load or
+store waits for the address select of that store, as an operand waits for its producer (see
+the issue queue chapter, Store-set wait): the store-set rule, a load issues after the store it
+depends on, and stores of one set issue their addresses in program order. The load's M1 then
+comes no earlier than the store's M2, whose address write the forwarding search sees through
+its bypass, so the load forwards from the store or reads the cache after it, without an
+ordering violation. A load is written into the load-queue entry with its prediction as well
+(``pred``, ``pred_stq``): in M2 a predicted load whose store is older than the load and still
+has no address (the store's pass did not write it: a DTLB miss, a second pass for a second
+page, or a store whose speculative issue was cancelled after it released the load) goes to
+``LqWaitAddr`` and replays when that store's address is written (or at once if it is written
+in that cycle). The ordering-violation refetch below stays the safety net for every
+dependence the predictor does not know. A store-address check that marks a load records the store's SSIT
 index in the load's entry; when the refetch is taken at the ROB head (a flush with that load
 at the load-queue head, complete and marked), both PCs are put into one set (the store's set,
 else the load's, else a new one numbered from the store's index). The SSIT is cleared every
@@ -337,10 +355,9 @@ writes per cycle make it a multi-ported structure); the Application table of 7,1
 split into two banks of 3,584 bits by the index MSB so that each stays under the 4,096 bits
 above which an array must be a macro.
 
-Differences from the architecture's description: the wait is in the load queue, not in the
-issue queue (a predicted load issues once, finds its store without address and parks,
-costing one address-pipe slot), and stores of one set are not ordered among themselves (a
-load waits for the last fetched store of its set only).
+A uop whose dispatch slot hit the SSIT is held from select for the cycle after its
+allocation, until the LFST result is in its entry; a uop without an SSIT entry is never held,
+so load-to-use stays three cycles (``app.perf_load_use``).
 
 Assertions
 ----------
@@ -377,8 +394,49 @@ checks forwarding (partial, from two stores, into either half of a split load), 
 violation detection and refetch, split accesses and the store buffer's drain order by their
 results; it does not compare the queues' internal states with a model. Each of three
 one-line faults (second-row forwarding, split-store drain, ordering mark) made it fail when
-tried by hand. Not covered there: misses and refills, snoops, device accesses, LR/SC/AMOs,
-faults (the top-level tests cover them).
+tried by hand.
+
+The same binaries run with more traffic, selected by plusargs (tests ``lsu.app_miss``,
+``lsu.app_snoop``, ``lsu.app_dev``, ``lsu.app_amo`` and the ``lsu.mgmt_*`` ones):
+
+=================  =====================================================================
+plusargs           traffic and checks
+=================  =====================================================================
+``+lsu_miss``      the D-cache model (``tb_elm_lsu_dcache``) keeps a set of present lines
+                   (empty at reset, random evictions); a load to an absent line gets
+                   ``miss_ok`` on one of ``Cfg.DcacheMshrs`` MSHRs (merged into the
+                   line's MSHR while its bank's beat is still to come, else a nack), and
+                   four refill beats follow, critical row first, after a random latency of
+                   up to 30 cycles, with the memory data of the beat's cycle
+``+lsu_snoop``     another agent writes whole lines of a two-line shared window that the
+                   program only loads (every byte the line's next version number) and the
+                   line is invalidated with ``snoop_inv_valid_i`` in that cycle; lines under
+                   refill are not snooped. ``tb_elm_lsu_coh`` checks read-read coherence
+                   from RVWMO's preserved program order: per byte, the versions returned by
+                   the retired loads never decrease and never exceed the line's version
+``+lsu_dev``       8 % of the operations are aligned loads and stores to a device window;
+                   ``tb_elm_lsu_dev`` answers after 1 to 12 cycles with fresh data per
+                   access and logs every access; at retirement each device operation must
+                   be the next logged access (same kind, address, size, data and strobes;
+                   loads return the logged data), no access may be left over (none
+                   speculative), and every request must be for the ROB head with the store
+                   buffer empty
+``+lsu_amo``       a quarter of the operations use the words of an AMO window, 40 % of them
+                   LR, SC or one of the nine AMOs (an LR is often followed by a plain access
+                   and an SC to the same line), issued only at the ROB head, the younger
+                   uops flushed after every SC and AMO; the reference model performs them by
+                   the A extension (reservation set: the line; SC and every flush end the
+                   reservation); each atomic request must be for the ROB head with the
+                   store buffer empty
+=================  =====================================================================
+
+``+lsu_snoop``, ``+lsu_dev`` and ``+lsu_amo`` run with ``+lsu_miss``. Faults are not covered
+there (the top-level tests cover them). Counts printed by the runs with seed 1 (Application;
+Management in brackets): ``lsu.app_miss`` 103 misses, 587 merged loads, 412 beats (81, 190,
+324); ``lsu.app_snoop`` 77 snoops, 254 checked shared loads of which 750 bytes read a newer
+version than the previous load of the byte (77, 254, 749); ``lsu.app_dev`` 138 device
+accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). The checks were not
+yet tried against faults made by hand (only the base run's, above).
 
 Assumptions on the D-cache
 --------------------------
@@ -394,7 +452,5 @@ Assumptions on the D-cache
 Not yet built
 -------------
 
-* Stores of one store set are not ordered among themselves; the store-set wait is in the
-  load queue (see Store-set dependence prediction).
 * FP loads do not wake their consumers speculatively; their ``ld_wb_o`` carries ``fp = 1``.
 * A DTLB miss replays at once and again until the DTLB has the page (no wait for the fill).

@@ -8,6 +8,10 @@ value comes from a reference model in the testbench, never from the design. Both
 ``+verilator+rand+reset+2`` on fixed seeds; each prints ``PASS <top>`` or ``FAIL <top>:
 reason`` and a watchdog fails a hang. Build folders are under ``$(BUILD)/unit/``.
 
+The load-store unit's testbench (``dv/unit/lsu/``: ``lsu.app``, ``lsu.mgmt`` and their runs
+with misses, snoops, device accesses and atomics) is described in the load-store unit
+chapter, section Unit testbench; it follows the same conventions.
+
 How to run, from the repository root::
 
   make -f dv/unit/biu/tests.mk BUILD=build/unitv2 VERILATOR=verilator run-biu-unit

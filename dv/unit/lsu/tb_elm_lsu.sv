@@ -7,7 +7,13 @@
 // random nacks and store back-pressure. Expected values come from tb_elm_lsu_model (program
 // order semantics): every retired load's value, and after the store buffer drains the D-cache
 // image over the window. Checks also that no exception is raised and that the run ends.
-// Prints counts of refetches, split accesses and store-set waits.
+// Plusargs add traffic to the same program: +lsu_miss (D-cache misses, refill beats after a
+// random latency, evictions), +lsu_snoop (another agent writes lines of a shared window that
+// this hart only loads, with snoop invalidations; read-read coherence by tb_elm_lsu_coh),
+// +lsu_dev (device-region loads and stores, checked against the device's access log: same
+// accesses in program order, none speculative, each with the store buffer empty) and
+// +lsu_amo (LR, SC and AMOs issued at the ROB head, younger uops refetched after SC and AMOs,
+// ordinary loads and stores to the same words). Prints counts of each kind of event.
 module tb_elm_lsu #(
     parameter int unsigned CfgSel = 0,
     parameter int unsigned NumOps = 1500
@@ -24,6 +30,10 @@ module tb_elm_lsu #(
   localparam int unsigned Window = 128;
   localparam int unsigned MaxInflight = (Cfg.RobEntries > 52) ? 48 : Cfg.RobEntries - 4;
   localparam int unsigned PcCount = 24;
+  localparam longint unsigned SnoopBase = 64'h8000_2000;  // shared window: two lines
+  localparam int unsigned SnoopLines = 2;
+  localparam longint unsigned DevBase = 64'h1000_0000;  // device window (PMA device region)
+  localparam longint unsigned AmoBase = 64'h8000_3000;  // LR, SC, AMO words
 
   logic clk;
   logic rst_n;
@@ -45,6 +55,9 @@ module tb_elm_lsu #(
   elm_mem_issue_t [NP-1:0] mem_issue;
   elm_std_issue_t std_issue;
   logic [NP-1:0] mem_block;
+  /* verilator lint_off UNUSEDSIGNAL */
+  elm_ssp_iq_pred_t [W-1:0] ssp_iq_pred;  // issue-queue wait: issue here is in random order
+  /* verilator lint_on UNUSEDSIGNAL */
   elm_wakeup_t [NP-1:0] ld_wakeup;
   elm_wakeup_t [NP-1:0] ld_cancel;
   elm_wb_t [NP-1:0] ld_wb;
@@ -58,8 +71,15 @@ module tb_elm_lsu #(
   logic dc_st_ready;
   logic dev_req_valid;
   elm_biu_req_t dev_req;
+  logic dev_req_ready;
+  elm_biu_rsp_t dev_rsp;
   logic dca_req_valid;
   elm_dca_req_t dca_req;
+  logic dca_req_ready;
+  elm_dca_rsp_t dca_rsp;
+  elm_dc_refill_t dc_refill;
+  logic snoop_valid;
+  logic [PaddrW-1:LineOffW] snoop_line;
   logic dca_resv_clear;
   elm_retire_t [CW-1:0] retire;
   elm_rob_idx_t rob_head;
@@ -88,6 +108,7 @@ module tb_elm_lsu #(
       .mem_issue_i      (mem_issue),
       .std_issue_i      (std_issue),
       .mem_block_o      (mem_block),
+      .ssp_iq_pred_o    (ssp_iq_pred),
       .ld_wakeup_o      (ld_wakeup),
       .ld_cancel_o      (ld_cancel),
       .ld_wb_o          (ld_wb),
@@ -103,21 +124,21 @@ module tb_elm_lsu #(
       .dc_ld_req_o      (dc_ld_req),
       .dc_ld_tag_o      (dc_ld_tag),
       .dc_ld_rsp_i      (dc_ld_rsp),
-      .dc_refill_i      ('0),
+      .dc_refill_i      (dc_refill),
       .dc_st_valid_o    (dc_st_valid),
       .dc_st_req_o      (dc_st_req),
       .dc_st_ready_i    (dc_st_ready),
       .dc_st_idle_i     (1'b1),
-      .snoop_inv_valid_i(1'b0),
-      .snoop_inv_line_i ('0),
+      .snoop_inv_valid_i(snoop_valid),
+      .snoop_inv_line_i (snoop_line),
       .dev_req_valid_o  (dev_req_valid),
       .dev_req_o        (dev_req),
-      .dev_req_ready_i  (1'b0),
-      .dev_rsp_i        ('0),
+      .dev_req_ready_i  (dev_req_ready),
+      .dev_rsp_i        (dev_rsp),
       .dca_req_valid_o  (dca_req_valid),
       .dca_req_o        (dca_req),
-      .dca_req_ready_i  (1'b0),
-      .dca_rsp_i        ('0),
+      .dca_req_ready_i  (dca_req_ready),
+      .dca_rsp_i        (dca_rsp),
       .dca_resv_clear_o (dca_resv_clear),
       .retire_i         (retire),
       .rob_head_i       (rob_head),
@@ -139,15 +160,35 @@ module tb_elm_lsu #(
   );
 
   tb_elm_lsu_dcache #(
-      .NP(NP)
+      .NP        (NP),
+      .NumMshr   (Cfg.DcacheMshrs),
+      .SnoopBase (SnoopBase),
+      .SnoopLines(SnoopLines)
   ) u_dcache (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .tag_i     (dc_ld_tag),
-      .rsp_o     (dc_ld_rsp),
-      .st_valid_i(dc_st_valid),
-      .st_req_i  (dc_st_req),
-      .st_ready_o(dc_st_ready)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .tag_i        (dc_ld_tag),
+      .rsp_o        (dc_ld_rsp),
+      .refill_o     (dc_refill),
+      .st_valid_i   (dc_st_valid),
+      .st_req_i     (dc_st_req),
+      .st_ready_o   (dc_st_ready),
+      .snoop_valid_o(snoop_valid),
+      .snoop_line_o (snoop_line),
+      .dca_valid_i  (dca_req_valid),
+      .dca_req_i    (dca_req),
+      .dca_ready_o  (dca_req_ready),
+      .dca_rsp_o    (dca_rsp),
+      .resv_clear_i (dca_resv_clear)
+  );
+
+  tb_elm_lsu_dev u_dev (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(dev_req_valid),
+      .req_i      (dev_req),
+      .req_ready_o(dev_req_ready),
+      .rsp_o      (dev_rsp)
   );
 
   always_comb begin
@@ -160,6 +201,9 @@ module tb_elm_lsu #(
   // ---------------------------------------------------------------------------------------------
   typedef struct {
     bit              is_store;
+    bit              is_amo;       // LR, SC or AMO (amo_op); is_store is 0
+    logic [4:0]      amo_op;
+    bit              is_dev;       // device region
     int unsigned     size;
     bit              is_unsigned;
     longint unsigned addr;
@@ -185,6 +229,16 @@ module tb_elm_lsu #(
   int unsigned by_rob[int unsigned];
 
   tb_elm_lsu_model model;
+  tb_elm_lsu_coh coh;
+  bit miss_mode;
+  bit snoop_mode;
+  bit dev_mode;
+  bit amo_mode;
+  bit flush_next;  // flush after a retired SC or AMO (decode's flush_after)
+  int unsigned n_dev;
+  int unsigned n_amo;
+  int unsigned n_sc_fail;
+  int unsigned n_shared;
   int unsigned head;  // oldest not retired
   int unsigned next;  // next to dispatch
   int unsigned cycle;
@@ -227,6 +281,57 @@ module tb_elm_lsu #(
       end
       prog[i].data = {$urandom, $urandom};
       prog[i].pc_slot = $urandom_range(PcCount - 1);
+      prog[i].is_amo = 0;
+      prog[i].amo_op = '0;
+      prog[i].is_dev = 0;
+      if (snoop_mode && !prog[i].is_store && ($urandom_range(99) < 30)) begin
+        // a load of the shared window, inside it
+        prog[i].addr = SnoopBase + longint'($urandom_range(64 * SnoopLines - 8));
+      end
+      if (dev_mode && ($urandom_range(99) < 8)) begin
+        prog[i].is_dev = 1;
+        prog[i].addr = DevBase + (longint'($urandom_range(63)) & ~((64'd1 << prog[i].size) - 1));
+      end
+      if (amo_mode && ($urandom_range(99) < 25)) begin
+        // naturally aligned words and doublewords of the AMO window, sometimes an AMO
+        prog[i].size = 2 + $urandom_range(1);
+        prog[i].addr = AmoBase + (longint'($urandom_range(31)) & ~((64'd1 << prog[i].size) - 1));
+        if ($urandom_range(99) < 40) begin
+          automatic
+          logic [4:0]
+          ops[11] = '{
+              F5Lr,
+              F5Sc,
+              F5AmoSwap,
+              F5AmoAdd,
+              F5AmoXor,
+              F5AmoAnd,
+              F5AmoOr,
+              F5AmoMin,
+              F5AmoMax,
+              F5AmoMinu,
+              F5AmoMaxu
+          };
+          prog[i].is_store = 0;
+          prog[i].is_amo = 1;
+          prog[i].is_unsigned = 0;
+          prog[i].amo_op = ops[$urandom_range(10)];
+          // an LR is often followed by an SC to the same address
+          if ((prog[i].amo_op == F5Lr) && (i + 2 < NumOps) && ($urandom_range(99) < 70)) begin
+            prog[i+1] = prog[i];
+            prog[i+1].is_store = ($urandom_range(1) == 0);
+            prog[i+1].is_amo = 0;
+            prog[i+1].addr = AmoBase + 32 + longint'($urandom_range(3) * 8);
+            prog[i+1].size = 3;
+            prog[i+1].pc_slot = $urandom_range(PcCount - 1);
+            prog[i+2] = prog[i];
+            prog[i+2].amo_op = F5Sc;
+            prog[i+2].data = {$urandom, $urandom};
+            prog[i+2].pc_slot = $urandom_range(PcCount - 1);
+            i += 2;
+          end
+        end
+      end
     end
   endtask
 
@@ -246,32 +351,36 @@ module tb_elm_lsu #(
     flush = '0;
     do_flush = 1'b0;
     rob_head = (head < next) ? rob_of[head] : rob_next;
+    // Flush of the uops younger than a retired SC or AMO
+    if (flush_next) begin
+      flush_next = 0;
+      flush.valid = 1'b1;
+      model.flush();
+      for (int unsigned i = head; i < next; i++) begin
+        dispatched[i] = 0;
+      end
+      if (head < next) rob_next = rob_of[head];
+      next = head;
+      return;
+    end
     // Retirement of the oldest op (one per cycle), or its refetch flush
     if (head < next && completed[head]) begin
       if (refetch[head]) begin
         do_flush = 1'b1;
         n_refetch++;
       end else begin
-        automatic op_t o = prog[head];
-        if (o.is_store) begin
-          model.apply_store(o.addr, o.size, o.data);
-        end else begin
-          automatic longint unsigned exp = model.load_value(o.addr, o.size, o.is_unsigned);
-          if (!got_wb[head] || wb_val[head] != exp) begin
-            $display("ERROR op %0d load addr %h size %0d: got %h (wb %0d) expected %h", head,
-                     o.addr, 1 << o.size, wb_val[head], got_wb[head], exp);
-            errors++;
-          end
-        end
+        retire_op(head);
         retire[0].valid = 1'b1;
-        retire[0].is_load = !o.is_store;
-        retire[0].is_store = o.is_store;
+        retire[0].is_load = !prog[head].is_store;
+        retire[0].is_store = prog[head].is_store || prog[head].is_amo;
         retire[0].pdst = pdst_of[head];
+        flush_next = prog[head].is_amo && (prog[head].amo_op != F5Lr);
         head++;
       end
     end
     if (do_flush) begin
       flush.valid = 1'b1;
+      model.flush();
       for (int unsigned i = head; i < next; i++) begin
         dispatched[i] = 0;
       end
@@ -286,7 +395,9 @@ module tb_elm_lsu #(
         tries = 0;
         while (tries < 8) begin
           automatic int unsigned i = head + $urandom_range((next > head) ? next - head - 1 : 0);
-          if (i < next && dispatched[i] && !addr_issued[i] && disp_cycle[i] < cycle) begin
+          // LR, SC and AMOs are serializing: their address part issues at the ROB head
+          if (i < next && dispatched[i] && !addr_issued[i] && disp_cycle[i] < cycle &&
+              (!prog[i].is_amo || (i == head))) begin
             addr_issued[i] = 1;
             mem_issue[p].valid = 1'b1;
             mem_issue[p].uop = make_uop(i);
@@ -300,8 +411,9 @@ module tb_elm_lsu #(
     end
     for (int unsigned t = 0; t < 8; t++) begin
       automatic int unsigned i = head + $urandom_range((next > head) ? next - head - 1 : 0);
-      if (i < next && dispatched[i] && prog[i].is_store && !data_issued[i] &&
-          disp_cycle[i] < cycle) begin
+      if (i < next && dispatched[i] && has_data(
+              i
+          ) && !data_issued[i] && disp_cycle[i] < cycle) begin
         data_issued[i] = 1;
         std_issue.valid = 1'b1;
         std_issue.stq_idx = stq_of[i];
@@ -315,7 +427,8 @@ module tb_elm_lsu #(
     ns = 0;
     k = 0;
     while (k < W && next < NumOps && next - head < MaxInflight &&
-           (prog[next].is_store ? (ns < stq_free) : (nl < ldq_free))) begin
+           (prog[next].is_amo ? ((ns < stq_free) && (nl < ldq_free)) :
+            prog[next].is_store ? (ns < stq_free) : (nl < ldq_free))) begin
       automatic int unsigned i = next;
       dispatched[i] = 1;
       addr_issued[i] = 0;
@@ -333,10 +446,84 @@ module tb_elm_lsu #(
       by_rob[int'(rob_of[i])] = i;
       dis_valid[k] = 1'b1;
       dis_uop[k] = make_uop(i);
-      if (prog[i].is_store) ns++;
-      else nl++;
+      if (prog[i].is_store || prog[i].is_amo) ns++;
+      if (!prog[i].is_store) nl++;
       next++;
       k++;
+    end
+  endtask
+
+  // Stores, SC and AMOs send rs2 through the store-data port.
+  function automatic bit has_data(int unsigned i);
+    return prog[i].is_store || (prog[i].is_amo && (prog[i].amo_op != F5Lr));
+  endfunction
+
+  function automatic bit in_shared(longint unsigned a);
+    return (a >= SnoopBase) && (a < SnoopBase + 64 * SnoopLines);
+  endfunction
+
+  // Checks of a retiring op against the reference model, the coherence check or the device
+  // log, and the model update.
+  task automatic retire_op(int unsigned i);
+    automatic op_t o = prog[i];
+    if (o.is_dev) begin
+      n_dev++;
+      if (u_dev.log.size() == 0) begin
+        $display("ERROR op %0d: device access at %h retires, the device saw none", i, o.addr);
+        errors++;
+      end else begin
+        automatic longint unsigned exp = 0;
+        automatic int unsigned off = int'(o.addr & 15);
+        automatic int unsigned n = 1 << o.size;
+        automatic bit ok = 1;
+        automatic logic [127:0] wd = u_dev.log[0].wdata;
+        automatic logic [127:0] rdat = u_dev.log[0].rdata;
+        ok = (u_dev.log[0].write == o.is_store) && (u_dev.log[0].addr == o.addr) &&
+            (u_dev.log[0].size_log2 == o.size);
+        for (int unsigned b = 0; b < n; b++) begin
+          exp |= longint'(rdat[8*(off+b)+:8]) << (8 * b);
+          if (o.is_store && ((wd[8*(off+b)+:8] != o.data[8*b+:8]) ||
+                             !u_dev.log[0].wstrb[off+b])) begin
+            ok = 0;
+          end
+        end
+        if (o.is_store && ($countones(u_dev.log[0].wstrb) != n)) ok = 0;
+        if (!o.is_unsigned && n < 8 && exp[8*n-1]) exp |= ~((64'd1 << (8 * n)) - 1);
+        if (!o.is_store && (!got_wb[i] || (wb_val[i] != exp))) ok = 0;
+        if (!ok) begin
+          $display("ERROR op %0d device %s addr %h size %0d: device saw %s %h size %0d, got %h", i,
+                   o.is_store ? "store" : "load", o.addr, n, u_dev.log[0].write ? "write" : "read",
+                   u_dev.log[0].addr, 1 << u_dev.log[0].size_log2, wb_val[i]);
+          errors++;
+        end
+        void'(u_dev.log.pop_front());
+      end
+    end else if (o.is_amo) begin
+      automatic longint unsigned exp = model.atomic(o.addr, o.size, o.amo_op, o.data);
+      n_amo++;
+      if ((o.amo_op == F5Sc) && (exp != 0)) n_sc_fail++;
+      if (!got_wb[i] || (wb_val[i] != exp)) begin
+        $display("ERROR op %0d atomic funct5 %b addr %h size %0d: got %h (wb %0d) expected %h", i,
+                 o.amo_op, o.addr, 1 << o.size, wb_val[i], got_wb[i], exp);
+        errors++;
+      end
+    end else if (o.is_store) begin
+      model.apply_store(o.addr, o.size, o.data);
+    end else if (in_shared(o.addr)) begin
+      n_shared++;
+      if (!got_wb[i]) begin
+        $display("ERROR op %0d shared load addr %h: no write-back", i, o.addr);
+        errors++;
+      end else begin
+        errors += coh.check(o.addr, o.size, wb_val[i], u_dcache.version, SnoopBase);
+      end
+    end else begin
+      automatic longint unsigned exp = model.load_value(o.addr, o.size, o.is_unsigned);
+      if (!got_wb[i] || wb_val[i] != exp) begin
+        $display("ERROR op %0d load addr %h size %0d: got %h (wb %0d) expected %h", i, o.addr,
+                 1 << o.size, wb_val[i], got_wb[i], exp);
+        errors++;
+      end
     end
   endtask
 
@@ -344,13 +531,18 @@ module tb_elm_lsu #(
     elm_uop_t u;
     u = '0;
     u.pc = elm_pc_t'(64'h8000_0000 + prog[i].pc_slot * 4);
-    u.fu = prog[i].is_store ? FuSt : FuLd;
+    u.fu = prog[i].is_amo ? FuAmo : prog[i].is_store ? FuSt : FuLd;
     u.iq = IqMem;
     u.mem_size = 2'(prog[i].size);
     u.mem_unsigned = prog[i].is_unsigned;
     u.rs1_type = RtInt;
-    u.rs2_type = prog[i].is_store ? RtInt : RtNone;
+    u.rs2_type = has_data(i) ? RtInt : RtNone;
     u.rd_type = prog[i].is_store ? RtNone : RtInt;
+    if (prog[i].is_amo) begin
+      u.op = prog[i].amo_op;
+      u.serialize = 1'b1;
+      u.flush_after = prog[i].amo_op != F5Lr;
+    end
     u.pdst = pdst_of[i];
     u.rob_idx = rob_of[i];
     u.ldq_idx = ldq_of[i];
@@ -379,6 +571,19 @@ module tb_elm_lsu #(
         wb_val[i] = ld_wb[p].data;
       end
     end
+    // Device accesses and atomics only for the ROB head, with the store buffer drained
+    if (dev_req_valid && dev_req_ready && !(head < next && prog[head].is_dev &&
+        (longint'(dev_req.addr) == prog[head].addr) && sb_empty)) begin
+      $display("ERROR: device request %h while the head is op %0d (addr %h), sb_empty %0d",
+               dev_req.addr, head, prog[head].addr, sb_empty);
+      errors++;
+    end
+    if (dca_req_valid && dca_req_ready && !(head < next && prog[head].is_amo &&
+        (longint'(dca_req.paddr) == prog[head].addr) && sb_empty)) begin
+      $display("ERROR: atomic request %h while the head is op %0d (addr %h), sb_empty %0d",
+               dca_req.paddr, head, prog[head].addr, sb_empty);
+      errors++;
+    end
     for (int unsigned i = 0; i < Cfg.LdqEntries; i++) begin
       if (dut.lq_valid[i] && dut.lq_entries[i].state == LqWaitAddr &&
           dut.u_ldq.ent_q[i].state != dut.u_ldq.ent_d[i].state) begin
@@ -395,6 +600,16 @@ module tb_elm_lsu #(
 
   initial begin
     model = new();
+    coh = new();
+    miss_mode = $test$plusargs("lsu_miss");
+    snoop_mode = $test$plusargs("lsu_snoop");
+    dev_mode = $test$plusargs("lsu_dev");
+    amo_mode = $test$plusargs("lsu_amo");
+    flush_next = 0;
+    n_dev = 0;
+    n_amo = 0;
+    n_sc_fail = 0;
+    n_shared = 0;
     errors = 0;
     n_refetch = 0;
     n_split = 0;
@@ -437,12 +652,26 @@ module tb_elm_lsu #(
       $display("ERROR: the store buffer did not drain");
       errors++;
     end
-    for (longint unsigned a = Base; a < Base + longint'(Window); a++) begin
+    for (longint unsigned a = Base; a < Base + longint'(Window) + 8; a++) begin
       if (u_dcache.rd(a) != model.byte_at(a)) begin
         $display("ERROR: memory byte %h is %h, expected %h", a, u_dcache.rd(a), model.byte_at(a));
         errors++;
       end
     end
+    for (longint unsigned a = AmoBase; a < AmoBase + 64; a++) begin
+      if (u_dcache.rd(a) != model.byte_at(a)) begin
+        $display("ERROR: memory byte %h is %h, expected %h", a, u_dcache.rd(a), model.byte_at(a));
+        errors++;
+      end
+    end
+    if (u_dev.log.size() != 0) begin
+      $display("ERROR: %0d device accesses that no retired op made", u_dev.log.size());
+      errors++;
+    end
+    $display("INFO misses %0d (merged %0d), refill beats %0d, snoops %0d, shared loads %0d",
+             u_dcache.n_miss, u_dcache.n_merge, u_dcache.n_beats, u_dcache.n_snoop, n_shared);
+    $display("INFO device accesses %0d, atomics %0d (SC failed %0d), coherent newer reads %0d",
+             n_dev, n_amo, n_sc_fail, coh.n_newer);
     $display(
         "INFO %0d operations, %0d cycles, %0d refetches, %0d split accesses issued, %0d store-set waits",
         NumOps, cycle, n_refetch, n_split, n_wait_addr);

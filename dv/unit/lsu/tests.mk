@@ -20,8 +20,9 @@ LSU_RTL_FILES := $(LSU_ROOT_DIR)/rtl/pkg/elm_isa_pkg.sv \
 	$(LSU_ROOT_DIR)/rtl/mmu/elm_tlb.sv \
 	$(LSU_UNIT_PKGS) \
 	$(filter-out $(LSU_UNIT_PKGS),$(sort $(wildcard $(LSU_ROOT_DIR)/rtl/lsu/*.sv)))
-LSU_TB_FILES := $(LSU_UNIT_DIR)/tb_elm_lsu_model.sv $(LSU_UNIT_DIR)/tb_elm_lsu_mmu.sv \
-	$(LSU_UNIT_DIR)/tb_elm_lsu_dcache.sv $(LSU_UNIT_DIR)/tb_elm_lsu.sv
+LSU_TB_FILES := $(LSU_UNIT_DIR)/tb_elm_lsu_model.sv $(LSU_UNIT_DIR)/tb_elm_lsu_coh.sv \
+	$(LSU_UNIT_DIR)/tb_elm_lsu_mmu.sv $(LSU_UNIT_DIR)/tb_elm_lsu_dcache.sv \
+	$(LSU_UNIT_DIR)/tb_elm_lsu_dev.sv $(LSU_UNIT_DIR)/tb_elm_lsu.sv
 LSU_UNIT_OUT := $(BUILD)/unit/lsu
 LSU_SIM_SEED := 1
 LSU_SIM_TIMEOUT := 600
@@ -62,6 +63,34 @@ run-$(1): $(LSU_UNIT_OUT)/$(1)/V$(1)
 endef
 
 $(foreach t,$(LSU_UNIT_TESTS),$(eval $(call LSU_UNIT_RULES,$(t))))
+
+# Runs of the same binaries with more traffic (plusargs of tb_elm_lsu): D-cache misses and
+# refills, snoops of a shared window, device accesses, LR/SC/AMOs. run-tb_elm_lsu_<cfg>_<kind>
+# runs tb_elm_lsu_<cfg> in $(BUILD)/unit/lsu/tb_elm_lsu_<cfg>_<kind>/.
+LSU_RUN_ARGS_miss := +lsu_miss
+LSU_RUN_ARGS_snoop := +lsu_snoop +lsu_miss
+LSU_RUN_ARGS_dev := +lsu_dev +lsu_miss
+LSU_RUN_ARGS_amo := +lsu_amo +lsu_miss
+LSU_RUN_KINDS := miss snoop dev amo
+
+define LSU_UNIT_RUN_RULES
+.PHONY: run-tb_elm_lsu_$(1)_$(2)
+run-tb_elm_lsu_$(1)_$(2): $(LSU_UNIT_OUT)/tb_elm_lsu_$(1)/Vtb_elm_lsu_$(1)
+	@mkdir -p $(LSU_UNIT_OUT)/tb_elm_lsu_$(1)_$(2)
+	@cd $(LSU_UNIT_OUT)/tb_elm_lsu_$(1)_$(2) && \
+	timeout $(LSU_SIM_TIMEOUT) ../tb_elm_lsu_$(1)/Vtb_elm_lsu_$(1) $(LSU_VFLAGS_RUN) \
+	  $(LSU_RUN_ARGS_$(2)) > sim.log 2>&1; rc=$$$$?; \
+	last=$$$$(grep -E '^(PASS|FAIL) ' sim.log | tail -n 1); \
+	if [ $$$$rc -eq 0 ] && [ "$$$$last" = "PASS $(LSU_TB_TOP)" ]; then \
+	  echo "PASS tb_elm_lsu_$(1)_$(2)"; \
+	else \
+	  tail -n 20 sim.log; \
+	  echo "FAIL tb_elm_lsu_$(1)_$(2): exit code $$$$rc, see $(LSU_UNIT_OUT)/tb_elm_lsu_$(1)_$(2)/sim.log"; \
+	  exit 1; \
+	fi
+endef
+
+$(foreach c,app mgmt,$(foreach k,$(LSU_RUN_KINDS),$(eval $(call LSU_UNIT_RUN_RULES,$(c),$(k)))))
 
 .PHONY: build-lsu-unit run-lsu-unit
 build-lsu-unit: $(addprefix build-,$(LSU_UNIT_TESTS))
