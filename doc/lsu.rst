@@ -359,6 +359,14 @@ A uop whose dispatch slot hit the SSIT is held from select for the cycle after i
 allocation, until the LFST result is in its entry; a uop without an SSIT entry is never held,
 so load-to-use stays three cycles (``app.perf_load_use``).
 
+Ordering-violation refetches (``PERF order_refetch``) with the wait in the load queue and with
+the wait in the issue queue: ``app.rand_1`` 13 and 12, ``app.rand_2`` 15 and 16,
+``app.rand_3`` 2 and 3, ``app.rand_4`` 14 and 14, ``app.rand_5`` 10 and 9, ``app.rand_6`` 11
+and 11, ``app.perf_sort_hash`` 0 and 0 (its IPC 1.118 in both: no store set trains there, the
+target of the requirements is 1.6). Both waits remove the same violations (a predicted load
+never reads before its store's address is known); the issue-queue wait no longer spends an
+address-pipe slot and a replay on the parked load, and orders the stores of a set.
+
 Assertions
 ----------
 
