@@ -441,10 +441,12 @@ plusargs           traffic and checks
 ``+lsu_snoop``, ``+lsu_dev`` and ``+lsu_amo`` run with ``+lsu_miss``. Faults are not covered
 there (the top-level tests cover them). Counts printed by the runs with seed 1 (Application;
 Management in brackets): ``lsu.app_miss`` 103 misses, 587 merged loads, 412 beats (81, 190,
-324); ``lsu.app_snoop`` 77 snoops, 254 checked shared loads of which 750 bytes read a newer
-version than the previous load of the byte (77, 254, 749); ``lsu.app_dev`` 138 device
-accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). The checks were not
-yet tried against faults made by hand (only the base run's, above).
+324); ``lsu.app_snoop`` (80 snoop attempts per 1,000 cycles) 357 snoops, 254 checked shared loads,
+843 bytes that read a newer version than the previous load of the byte (388, 254, 837); ``lsu.app_dev`` 138 device
+accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). Tried by hand: with
+the snoop marks of the load queue removed, ``lsu.app_snoop`` fails with coherence errors (it
+passed at 20 snoop attempts per 1,000 cycles, hence the rate); the other runs were not tried
+against faults.
 
 Assumptions on the D-cache
 --------------------------

@@ -68,7 +68,7 @@ $(foreach t,$(LSU_UNIT_TESTS),$(eval $(call LSU_UNIT_RULES,$(t))))
 # refills, snoops of a shared window, device accesses, LR/SC/AMOs. run-tb_elm_lsu_<cfg>_<kind>
 # runs tb_elm_lsu_<cfg> in $(BUILD)/unit/lsu/tb_elm_lsu_<cfg>_<kind>/.
 LSU_RUN_ARGS_miss := +lsu_miss
-LSU_RUN_ARGS_snoop := +lsu_snoop +lsu_miss
+LSU_RUN_ARGS_snoop := +lsu_snoop +lsu_miss +lsu_snoop_per_mille=80
 LSU_RUN_ARGS_dev := +lsu_dev +lsu_miss
 LSU_RUN_ARGS_amo := +lsu_amo +lsu_miss
 LSU_RUN_KINDS := miss snoop dev amo
