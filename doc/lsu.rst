@@ -443,10 +443,13 @@ there (the top-level tests cover them). Counts printed by the runs with seed 1 (
 Management in brackets): ``lsu.app_miss`` 103 misses, 587 merged loads, 412 beats (81, 190,
 324); ``lsu.app_snoop`` (80 snoop attempts per 1,000 cycles) 357 snoops, 254 checked shared loads,
 843 bytes that read a newer version than the previous load of the byte (388, 254, 837); ``lsu.app_dev`` 138 device
-accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). Tried by hand: with
-the snoop marks of the load queue removed, ``lsu.app_snoop`` fails with coherence errors (it
-passed at 20 snoop attempts per 1,000 cycles, hence the rate); the other runs were not tried
-against faults.
+accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). Tried by hand, one
+fault at a time: with the snoop marks of the load queue removed, ``lsu.app_snoop`` fails with
+coherence errors (it passed at 20 snoop attempts per 1,000 cycles, hence the rate); with the
+MSHR identifier left out of the refill-beat match, ``lsu.app_miss`` fails on load values;
+with the store-buffer-empty condition left out of the atomic start, ``lsu.app_amo`` fails
+(atomic request with the store buffer not empty). The device run was not tried against a
+fault.
 
 Assumptions on the D-cache
 --------------------------
