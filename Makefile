@@ -2,6 +2,8 @@
 # make lint  - Verilator -Wall and slang on each configuration, Verible format check
 # make elab  - Yosys (read_slang) elaboration of each configuration with structural checks
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
+# make coverage - line, branch and functional coverage of both configurations (report in
+#               $(BUILD)/coverage/report.txt), see doc/testplan.rst
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
 
 BUILD     ?= build
@@ -13,7 +15,8 @@ VERIBLE_FLAGS := --flagfile=lint/verible.flags
 RTL_SV := $(shell find rtl -name '*.sv' | sort)
 DV_SV  := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests coverage \
+        clean
 
 all: lint elab test
 
@@ -75,6 +78,25 @@ test:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/suite/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
 	  --python $(PYTHON)
+
+# ---------------------------------------------------------------------------------------------
+# coverage
+# ---------------------------------------------------------------------------------------------
+# Coverage models of both configurations (dv/cov/cov.mk: --coverage-line --coverage-user),
+# then dv/cov/cov_report.py runs the suite lines matching COV_SELECT on them (top-level
+# programs on the models, unit testbenches rebuilt with the coverage options), merges the
+# coverage with verilator_coverage and writes $(BUILD)/coverage/report.txt. Fails when a run
+# fails, a report section is missing, lines or branches are below 90 % or a test plan cover
+# point has no hit. COV_JOBS runs (and build threads) at a time.
+COV_JOBS ?= 4
+COV_SELECT ?= .
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@$(MAKE) --no-print-directory -f dv/cov/cov.mk BUILD=$(BUILD)/coverage \
+	  VERILATOR=$(VERILATOR) COV_BUILD_JOBS=$(COV_JOBS) dv-build-cov-app dv-build-cov-mgmt
+	@$(PYTHON) dv/cov/cov_report.py --build $(BUILD)/coverage --verilator $(VERILATOR) \
+	  --python $(PYTHON) --jobs $(COV_JOBS) --select '$(COV_SELECT)'
 
 # ---------------------------------------------------------------------------------------------
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst

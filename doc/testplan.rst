@@ -121,6 +121,52 @@ Covergroups
 * Trap causes: every exception cause and interrupt, per privilege.
 * MSHR states: allocation, merge, full, refill beat order, refill after write-back.
 
+Coverage
+--------
+
+Target (the requirements' verification and sign-off paragraph): 90 % of the RTL's lines and
+branches, every exclusion with a reason, and the cover points of this plan. ``make coverage``
+measures it and fails below the target; the report is ``build/coverage/report.txt``.
+
+How it is measured:
+
+* Coverage models: ``tb_elm_core`` of each configuration built by Verilator with
+  ``--coverage-line`` (line and branch points of every module) and ``--coverage-user`` (the
+  covergroups above and the RTL's cover properties), into ``build/coverage/obj_app`` and
+  ``obj_mgmt`` (``dv/cov/cov.mk``).
+* Runs (``dv/cov/cov_report.py``): the lines of the suite list, ``COV_SELECT`` (default: all).
+  Top-level programs: every ``run_test.py`` line that runs a model (both configurations, the
+  line's own plusargs and flags, the same Spike comparison or self-check); ``--spike-only``
+  lines run no model and add nothing. Unit testbenches: every ``make run-tb_*`` line, rebuilt
+  with the coverage options into ``build/coverage/unit``. Every run must pass and write its
+  coverage file. The report lists each run with its time and CPU time.
+* Merge: ``verilator_coverage --write`` of every coverage file. Points with the same source
+  file, line, column and kind add up across instances, both configurations and the unit
+  testbenches, so a unit testbench's points line up with the same lines in the core.
+* Figures, for the files of the configurations' file lists under ``rtl/`` (testbench files do
+  not count): a line is a source line spanned by a Verilator line or branch point and is hit
+  when one of them counts; a branch is each if/else outcome (an ``if`` without ``else`` has
+  its implicit else), each ``?:`` outcome and each case item. The report gives lines and
+  branches per file, per unit folder and in total, every covergroup bin and cover property
+  with its hit count, and the largest runs of unhit lines.
+* Fails when a run fails or writes no coverage file, a report section is missing, the total
+  of lines or of branches is below 90 %, a covergroup bin or cover property has no hit, an
+  exclusion rule has no reason or a ``verilator coverage_off`` in the RTL has no reason on
+  the comment line above it.
+
+Exclusions (``dv/cov/exclusions.txt``: rules on source text, not on line numbers, each with
+its reason; the report gives the lines and points each removed):
+
+* ``ifndef SYNTHESIS`` regions of every RTL file: the concurrent assertions, checkers and
+  their helper logic, which are not in the netlist; the runs check them (``--assert``).
+
+No ``verilator coverage_off`` pragma is in the RTL.
+
+Budget: CI (lint, elab, test, formal, mutants and coverage side by side) aims at half an hour;
+``make coverage`` aims at about 15 minutes on 4 cores (``COV_JOBS=4``).
+
+Measured (``make coverage``): see the README's measured results.
+
 Verification races
 ------------------
 

@@ -1,27 +1,28 @@
-# Functional coverage of the top-level model (run from the repository root):
-#   make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator PYTHON=python3 <target>
+# Coverage models of the top-level testbench (run from the repository root; `make coverage`
+# calls these, then dv/cov/cov_report.py):
+#   make -f dv/cov/cov.mk BUILD=build/coverage VERILATOR=verilator <target>
 #   dv-build-cov-app / dv-build-cov-mgmt  the dv-build-app / dv-build-mgmt sources plus
-#                                         dv/cov/*.sv, built with --coverage-user into
-#                                         $(BUILD)/obj_app or $(BUILD)/obj_mgmt (BUILD must
-#                                         be a folder of its own: run_test.py finds the model
-#                                         there)
-#   cov-report                            runs COV_TESTS on the app model, merges the
-#                                         coverage files and prints the report
-#   cov-report-mgmt                       the same on the mgmt model
-# Variables: BUILD, VERILATOR, PYTHON, COV_TESTS (default: the directed and random tests of
-# dv/tests/tests.mk), COV_JOBS (parallel runs), COV_ARGS (more cov_report.py options).
+#                                         dv/cov/*.sv, built with --coverage-line and
+#                                         --coverage-user into $(BUILD)/obj_app or
+#                                         $(BUILD)/obj_mgmt (BUILD must be a folder of its
+#                                         own: run_test.py finds the model there)
+# Variables: BUILD, VERILATOR, COV_BUILD_JOBS (Verilator build threads), COV_OPT.
 
 include dv/tests/tests.mk
 
-COV_TESTS ?= $(DV_TESTS)
-COV_JOBS ?= 4
-COV_ARGS ?=
+COV_BUILD_JOBS ?= 4
 COV_FILES := $(sort $(wildcard dv/cov/elm_cov_*.sv))
 COV_BIND := dv/cov/elm_cov_bind.sv
 COV_SV := $(filter-out $(COV_BIND),$(COV_FILES)) $(COV_BIND)
-COV_VFLAGS := $(DV_VFLAGS) --coverage-user
+# Line and branch coverage of the RTL (--coverage-line) plus the covergroups and cover
+# properties (--coverage-user). The instrumented model is about twice the C++ of the plain
+# one; it is compiled with COV_OPT (default -O0: the build is several times faster, the runs
+# slower, which pays off for runs of this length).
+COV_OPT ?= -O0
+COV_VFLAGS := $(subst -j 0,-j $(COV_BUILD_JOBS),$(DV_VFLAGS)) --coverage-line --coverage-user \
+              -MAKEFLAGS OPT_FAST=$(COV_OPT) -MAKEFLAGS OPT_SLOW=$(COV_OPT)
 
-.PHONY: dv-build-cov-app dv-build-cov-mgmt cov-report cov-report-mgmt
+.PHONY: dv-build-cov-app dv-build-cov-mgmt
 
 dv-build-cov-app:
 	@mkdir -p $(BUILD)/obj_app
@@ -32,11 +33,3 @@ dv-build-cov-mgmt:
 	@mkdir -p $(BUILD)/obj_mgmt
 	$(VERILATOR) $(COV_VFLAGS) -GCfgSel=1 -Mdir $(BUILD)/obj_mgmt -f $(DV_MGMT_F) $(DV_TB_FILES) \
 	  $(COV_SV) > $(BUILD)/obj_mgmt/build.log 2>&1 || (tail -30 $(BUILD)/obj_mgmt/build.log; exit 1)
-
-cov-report: dv-build-cov-app
-	$(PYTHON) dv/cov/cov_report.py --cfg app --build $(BUILD) --jobs $(COV_JOBS) $(COV_ARGS) \
-	  $(COV_TESTS)
-
-cov-report-mgmt: dv-build-cov-mgmt
-	$(PYTHON) dv/cov/cov_report.py --cfg mgmt --build $(BUILD) --jobs $(COV_JOBS) $(COV_ARGS) \
-	  $(COV_TESTS)

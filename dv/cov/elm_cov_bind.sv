@@ -65,7 +65,7 @@ module elm_cov_bind;
   bind elm_lsu_pipe elm_cov_stlf #(
       .Cfg(Cfg)
   ) u_cov_stlf (
-      .clk_i        (clk_core),
+      .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ld_i         (m2_live && is_ld && tlb_ok && !fault &&
                      !tlb_rsp_i.pma.device),

@@ -19,7 +19,7 @@ module elm_cov_mshr #(
     localparam int unsigned IdW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned NumLd = Cfg.NumAddrPipes,
     localparam int unsigned NumAlloc = NumLd + 1,
-    localparam int unsigned NumLk = NumLd + 2,
+    localparam int unsigned NumLk = NumLd + 3,
     localparam int unsigned WbN = Cfg.WbBufEntries,
     localparam int unsigned LineW = elm_pkg::PaddrW - elm_pkg::LineOffW
 ) (
