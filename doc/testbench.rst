@@ -291,28 +291,14 @@ architectural result, mepc, is checked); reset while an interrupt line is high.
 Coverage
 --------
 
-Functional coverage of the test plan's covergroups, collected on a coverage build of the
-top-level model. It is not part of ``make test``.
+Functional coverage of the test plan's covergroups, collected on the coverage build of the
+top-level model together with line and branch coverage. ``make coverage`` builds both
+configurations' coverage models (``dv/cov/cov.mk``), runs the suite on them
+(``dv/cov/cov_report.py``), merges the coverage and writes ``build/coverage/report.txt``; the
+test plan (section Coverage) describes the runs, the figures, the exclusions and when the
+target fails. It is not part of ``make test``. One selection of the suite::
 
-How to run (from the repository root)::
-
-  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report       # app
-  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report-mgmt  # mgmt
-  make -f dv/cov/cov.mk BUILD=build/cov VERILATOR=verilator cov-report \
-      COV_ARGS="--suite '^app\.'"      # adds every app run_test.py line of the suite list
-
-``dv-build-cov-app`` / ``dv-build-cov-mgmt`` compile the sources of ``dv-build-app`` /
-``dv-build-mgmt`` plus ``dv/cov/*.sv`` with ``--coverage-user`` into ``$(BUILD)/obj_app`` /
-``$(BUILD)/obj_mgmt``, where ``run_test.py`` looks for the model, so ``BUILD`` must be a folder
-of its own (not the one of the ordinary models). ``dv/cov/cov_report.py`` runs each test through
-``run_test.py`` unchanged (compile, Spike, simulation, commit comparison) with ``--tag cov``
-(suite lines: ``--tag cov_<suite name>``) and
-``+verilator+coverage+file+<test folder>/coverage.dat``; the default test list ``COV_TESTS`` is
-the directed and random tests of ``dv/tests/tests.mk`` (``--max-cycles 300000``, default
-plusargs). Only passing runs count. Their files are merged with ``verilator_coverage --write``
-into ``$(BUILD)/cov_<cfg>/merged.dat``; the report (also in ``report.txt`` there) gives, per
-covergroup and per coverpoint or cross, bins hit / bins total, then every unhit bin. The target
-fails when a test fails, a run writes no coverage file or the merge fails.
+  make coverage COV_SELECT='^(app|mgmt)\.isa_'   # suite names matching the expression
 
 Verilator 5.052 limits: ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the figures
 come from ``coverage.dat`` and no cross has ignore or illegal bins (privilege-specific causes
@@ -351,7 +337,7 @@ the number of instances (the two address pipes add up).
   partial, full; each refill beat as arrival number x row (critical-row-first order).
 
 Not covered: stores merged into an MSHR in flight; FP registers as hazard producers or
-consumers; the mgmt configuration in the default target (``cov-report-mgmt`` runs it).
+consumers.
 The hierarchical references (``u_frontend.fq_count``, ``u_commit.u_trap_ctrl.cmd_o``,
 ``u_dcache.u_mshr.*`` and the M2 signals of ``elm_lsu_pipe``) break the coverage build when
 those units rename them.

@@ -66,6 +66,7 @@ class Run:
         self.line = ""
         self.secs = 0.0
         self.cpu = 0.0
+        self.warnings = []
 
 
 def parse_suite(regex):
@@ -186,6 +187,11 @@ def execute(run, logdir):
     results = [ln for ln in out.splitlines() if ln.startswith(("PASS", "FAIL"))]
     if run.kind == "unit":
         run.dat = find_unit_dat(run)
+    else:
+        dut_log = os.path.join(os.path.dirname(run.dat), f"dut_{run.cfg}.log")
+        if os.path.exists(dut_log):
+            with open(dut_log, encoding="utf-8", errors="replace") as fh:
+                run.warnings = [ln.rstrip() for ln in fh if ln.startswith("WARNING elm_cov")]
     if rc == -1:
         run.line = f"FAIL {run.name}: time-out after {TIMEOUT_S} s (see {log})"
     elif rc != 0 or not results or not results[-1].startswith("PASS"):
@@ -449,6 +455,7 @@ def build_report(done, excl, pragmas, points, target, sel):
         lines.append(f"{title}: {sum(r.ok for r in runs)} passed of {len(runs)}")
         for r in runs:
             lines.append(f"  {r.line}")
+            lines += [f"    {w}" for w in r.warnings]
     cpu = sum(r.cpu for r in done)
     wall = max([r.secs for r in done] + [0.0])
     lines.append(f"CPU time of the runs: {cpu:.0f} s ({cpu / 240.0:.1f} min on 4 idle cores); "
@@ -523,16 +530,17 @@ def build_report(done, excl, pragmas, points, target, sel):
         lines.append(f"  covergroup {g}: {nhit}/{nbins} bins hit")
         for item, bins in items.items():
             for b, c in bins.items():
-                lines.append(f"    {g}.{item}.{b} {c}")
+                lines.append(f"    {g}.{item}.{b} {c}{'  ZERO' if c == 0 else ''}")
                 if c == 0:
                     zero.append(f"{g}.{item}.{b}")
     for (path, ln), c in sorted(covers.items()):
         label = cover_label(excl, path, ln)
-        lines.append(f"  cover property {label} ({path}:{ln}) {c}")
+        lines.append(f"  cover property {label} ({path}:{ln}) {c}{'  ZERO' if c == 0 else ''}")
         if c == 0:
             zero.append(f"{label} ({path}:{ln})")
     if zero:
-        fails.append(f"{len(zero)} test plan cover points with zero hits: " + " ".join(zero))
+        fails.append(f"{len(zero)} test plan cover points with zero hits (marked ZERO in the "
+                     f"section Test plan cover points)")
     lines.append("")
 
     lines.append("== Largest uncovered line ranges")
@@ -577,7 +585,7 @@ def main():
     if not runs:
         print("FAIL coverage: no suite line selected")
         return 1
-    for cfg in sorted({r.cfg for r in runs if r.kind == "top"}):
+    for cfg in sorted({r.cfg for r in runs if r.kind == "top" and not args.report_only}):
         model = os.path.join(build, MODEL[cfg])
         if not os.access(model, os.X_OK):
             print(f"FAIL coverage: no coverage model {model} (dv/cov/cov.mk "
