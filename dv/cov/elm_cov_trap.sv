@@ -7,7 +7,8 @@
 //               refetch, FENCE.I, SFENCE.VMA, FENCE, WFI, CSR write, other serializing uop)
 //   cp_exc_*    every exception cause per privilege the trap was taken from (instruction
 //               address misaligned is left out: with the C extension every target is
-//               2-byte aligned, so the specification's cause 0 cannot occur)
+//               2-byte aligned, so the specification's cause 0 cannot occur; instruction
+//               page fault is left out for M: M-mode fetches are never translated)
 //   cp_irq_*    every interrupt cause (16: platform bus error) per privilege
 //   cp_target   the privilege the trap enters (M, or S when delegated)
 // Bound into elm_core by elm_cov_bind; reads elm_core's signals and the trap controller's
@@ -72,7 +73,6 @@ module elm_cov_trap (
       bins store_misaligned = {ExcStoreMisaligned};
       bins store_access = {ExcStoreAccess};
       bins ecall_m = {ExcEcallM};
-      bins instr_page = {ExcInstrPage};
       bins load_page = {ExcLoadPage};
       bins store_page = {ExcStorePage};
       bins hw_error = {ExcHwError};
