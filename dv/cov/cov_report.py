@@ -202,6 +202,8 @@ def execute(run, logdir):
     else:
         run.ok = True
         run.line = f"PASS {run.name} ({run.secs:.0f} s, CPU {run.cpu:.0f} s)"
+    with open(os.path.join(logdir, run.name + ".result"), "w", encoding="utf-8") as fh:
+        fh.write(f"{run.line}\n{run.secs:.1f} {run.cpu:.1f}\n")
     return run
 
 
@@ -442,6 +444,18 @@ def uncovered_ranges(line_hits):
     return ranges
 
 
+def suite_lines_not_run(sel):
+    """Names of suite lines that run a model or a unit testbench but are outside sel."""
+    out = []
+    for name, cmd in parse_suite("."):
+        if re.search(sel, name):
+            continue
+        if top_run(name, cmd, "/", "python3") or unit_run(name, cmd, "/", "verilator",
+                                                          "python3"):
+            out.append(name)
+    return out
+
+
 def build_report(done, excl, pragmas, points, target, sel):
     """Report lines and the list of failure reasons."""
     fails = [r.line for r in done if not r.ok]
@@ -456,6 +470,10 @@ def build_report(done, excl, pragmas, points, target, sel):
         for r in runs:
             lines.append(f"  {r.line}")
             lines += [f"    {w}" for w in r.warnings]
+    skipped = suite_lines_not_run(sel)
+    lines.append(f"suite lines not selected: {len(skipped)}" + (": " if skipped else ""))
+    for k in range(0, len(skipped), 6):
+        lines.append("  " + " ".join(skipped[k:k + 6]))
     cpu = sum(r.cpu for r in done)
     wall = max([r.secs for r in done] + [0.0])
     lines.append(f"CPU time of the runs: {cpu:.0f} s ({cpu / 240.0:.1f} min on 4 idle cores); "
@@ -601,6 +619,27 @@ def main():
                 r.dat = find_unit_dat(r)
             r.ok = bool(r.dat) and os.path.isfile(r.dat)
             r.line = f"{'PASS' if r.ok else 'FAIL'} {r.name} (earlier run)"
+            res = os.path.join(logdir, r.name + ".result")
+            if r.ok and os.path.isfile(res):
+                with open(res, encoding="utf-8") as fh:
+                    text = fh.read().splitlines()
+                if len(text) == 2 and text[0].startswith("PASS"):
+                    r.line = text[0] + " (earlier run)"
+                    r.secs, r.cpu = (float(x) for x in text[1].split())
+                else:
+                    r.ok = False
+                    r.line = f"FAIL {r.name}: {text[0] if text else 'empty result'} (earlier run)"
+            elif r.ok:
+                # no result file (run stopped before it was written): its log decides
+                log = os.path.join(logdir, r.name + ".log")
+                last = ""
+                if os.path.isfile(log):
+                    with open(log, encoding="utf-8", errors="replace") as fh:
+                        found = [ln.strip() for ln in fh if ln.startswith(("PASS", "FAIL"))]
+                    last = found[-1] if found else ""
+                r.ok = last.startswith("PASS")
+                if not r.ok:
+                    r.line = f"FAIL {r.name}: {last or 'no PASS line in its log'} (earlier run)"
             done.append(r)
     else:
         # Unit testbenches build their models first: start them early, longest last.
