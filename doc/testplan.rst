@@ -159,13 +159,32 @@ its reason; the report gives the lines and points each removed):
 
 * ``ifndef SYNTHESIS`` regions of every RTL file: the concurrent assertions, checkers and
   their helper logic, which are not in the netlist; the runs check them (``--assert``).
+* The constant functions of the RAM wrappers that choose the ASAP7 macro shape: evaluated
+  once at elaboration (localparams), so Verilator folds them and their points never count;
+  the macro unit test checks the shapes chosen.
+* The default arm of a state machine's ``unique case`` that lists every state of its enum
+  (D-cache atomic and snoop units, L2 TLB, trap controller, integer divider, FP divide and
+  square root, LSU device port): taken only for an encoding outside the enum, never reached
+  from reset. Each is one rule naming the file and the arm's text.
 
 No ``verilator coverage_off`` pragma is in the RTL.
 
 Budget: CI (lint, elab, test, formal, mutants and coverage side by side) aims at half an hour;
-``make coverage`` aims at about 15 minutes on 4 cores (``COV_JOBS=4``).
+``make coverage`` aims at about 15 minutes on 4 cores (``COV_JOBS=4``). The coverage models
+are compiled with ``-O0`` (``COV_OPT``): an instrumented model is about twice the C++ of the
+plain one, and at the default ``-Os`` its build did not finish in 20 minutes of a loaded
+machine; at ``-O0`` the C++ of one configuration took 6.5 CPU minutes. A run on it takes
+about six times the CPU time of the plain model (``isa_alu``: 5.5 s against 0.9 s).
 
-Measured (``make coverage``): see the README's measured results.
+Directed tests written for the cover points (in the suite list, section Coverage tests):
+``trap_priv`` (every exception cause that needs no translation or fault injection, from S and
+U, taken to M and delegated to S; SSIP, STIP and SEIP made pending by M-mode software and
+taken from M, S and U, delegated and not; compared with Spike), ``irq_lines_priv_a`` to
+``_c`` (the machine software, timer and external lines taken from U and S in three orders;
+self-checking), ``hazard_pairs`` (each producer and consumer class with 0 to 12 independent
+instructions between them; compared with Spike).
+
+MEASURED
 
 Verification races
 ------------------
