@@ -184,7 +184,20 @@ taken from M, S and U, delegated and not; compared with Spike), ``irq_lines_priv
 self-checking), ``hazard_pairs`` (each producer and consumer class with 0 to 12 independent
 instructions between them; compared with Spike).
 
-MEASURED
+Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
+selection of 54 of the 197 suite lines that run a model: 36 top-level programs, among them
+the coverage tests of both configurations, and 18 unit testbenches; the report lists them;
+``make coverage`` as a whole, with every suite line, was not run): lines 8014/8295 = 96.6 %,
+branches 3079/3266 = 94.3 % (target 90 %). Test plan cover points: 238 of 265 covergroup bins
+hit (occupancy and store-to-load forwarding all, hazard 97/109, MSHR 35/37, trap 57/70); the
+cover property ``c_ecc_mispredict`` was not hit (``safety.*.ecc_race`` was not in the
+selection). Unhit: hazard pairs with a divide producer or consumer at some distances and
+multiply to load at distance 1; the MSHR refill held by the write-back buffer; instruction,
+load and store page faults from U and load and store page faults from M (MPRV); hardware
+error (cause 19) from S and U; the bus-error interrupt from S and U; the machine software
+interrupt from M; FENCE.I and WFI flushes (``wfi_gate`` and the FENCE.I programs were not in
+the selection); the instruction page fault bin of M, since removed (M-mode fetches are not
+translated). With these holes ``make coverage`` fails.
 
 Verification races
 ------------------
