@@ -8,8 +8,9 @@ model: <build>/obj_app and <build>/obj_mgmt. Runs, from dv/suite/tests.txt (name
   top-level programs  every run_test.py line that runs a model (not --spike-only), with its own
                       plusargs and flags, --build <build>, --tag cov_<name> and
                       +verilator+coverage+file+<its folder>/coverage.dat
-  unit testbenches    every `make ... run-tb_*` line, with BUILD=<build> (models in <build>/unit) and VERILATOR
-                      given the coverage options; each binary writes coverage.dat in its folder
+  unit testbenches    every `make ... run-tb_*` line, with BUILD=<build> (models in
+                      <build>/unit) and VERILATOR given the coverage options; each binary
+                      writes coverage.dat in its folder
 Every selected run must pass and write its coverage file. verilator_coverage --write merges
 the files into <build>/merged.dat. The report, <build>/report.txt, has these sections: runs,
 exclusions (each with its reason, from dv/cov/exclusions.txt), line and branch coverage per
