@@ -185,19 +185,22 @@ self-checking), ``hazard_pairs`` (each producer and consumer class with 0 to 12 
 instructions between them; compared with Spike).
 
 Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
-selection of 54 of the 197 suite lines that run a model: 36 top-level programs, among them
-the coverage tests of both configurations, and 18 unit testbenches; the report lists them;
-``make coverage`` as a whole, with every suite line, was not run): lines 8014/8295 = 96.6 %,
-branches 3079/3266 = 94.3 % (target 90 %). Test plan cover points: 238 of 265 covergroup bins
-hit (occupancy and store-to-load forwarding all, hazard 97/109, MSHR 35/37, trap 57/70); the
-cover property ``c_ecc_mispredict`` was not hit (``safety.*.ecc_race`` was not in the
-selection). Unhit: hazard pairs with a divide producer or consumer at some distances and
-multiply to load at distance 1; the MSHR refill held by the write-back buffer; instruction,
-load and store page faults from U and load and store page faults from M (MPRV); hardware
-error (cause 19) from S and U; the bus-error interrupt from S and U; the machine software
-interrupt from M; FENCE.I and WFI flushes (``wfi_gate`` and the FENCE.I programs were not in
-the selection); the instruction page fault bin of M, since removed (M-mode fetches are not
-translated). With these holes ``make coverage`` fails.
+selection of 68 of the 197 suite lines that run a model: 50 top-level programs (the
+Application configuration's directed, bus-error, interrupt, privilege, MMU, FP, atomic and
+safety programs and the first random stream of each kind; the coverage tests on both
+configurations) and 18 unit testbenches (common cells, BIU, D-cache, MMU, FPU); the report
+lists them; ``make coverage`` as a whole, with every suite line, was not run): lines
+8098/8295 = 97.6 %, branches 3146/3266 = 96.3 % (target 90 %). Test plan cover points: 241 of
+265 covergroup bins hit (occupancy and store-to-load forwarding all, hazard 99/109, MSHR
+35/37, trap 58/70), cover property ``c_ecc_mispredict`` 6 hits. Unhit: hazard pairs with a
+divide producer at distances 0 to 3 towards divide, load and multiply consumers, multiply to
+divide at 2 and multiply to load at 1; the MSHR refill held by the write-back buffer (and
+sent after it); instruction, load and store page faults from U and load and store page
+faults from M (MPRV); hardware error (cause 19) from S and U; the bus-error interrupt from S
+and U; the machine software interrupt from M; the WFI flush (``safety.app.wfi_gate`` ran and
+did not hit it: the WFI path or the bin's decode needs a look); the instruction page fault
+bin of M, since removed (M-mode fetches are not translated). With these holes
+``make coverage`` fails.
 
 Verification races
 ------------------
