@@ -128,6 +128,87 @@ Covergroups
 * Trap causes: every exception cause and interrupt, per privilege.
 * MSHR states: allocation, merge, full, refill beat order, refill after write-back.
 
+Coverage
+--------
+
+Target (the requirements' verification and sign-off paragraph): 90 % of the RTL's lines and
+branches, every exclusion with a reason, and the cover points of this plan. ``make coverage``
+measures it and fails below the target; the report is ``build/coverage/report.txt``.
+
+How it is measured:
+
+* Coverage models: ``tb_elm_core`` of each configuration built by Verilator with
+  ``--coverage-line`` (line and branch points of every module) and ``--coverage-user`` (the
+  covergroups above and the RTL's cover properties), into ``build/coverage/obj_app`` and
+  ``obj_mgmt`` (``dv/cov/cov.mk``).
+* Runs (``dv/cov/cov_report.py``): the lines of the suite list, ``COV_SELECT`` (default: all).
+  Top-level programs: every ``run_test.py`` line that runs a model (both configurations, the
+  line's own plusargs and flags, the same Spike comparison or self-check); ``--spike-only``
+  lines run no model and add nothing. Unit testbenches: every ``make run-tb_*`` line, rebuilt
+  with the coverage options into ``build/coverage/unit``. Every run must pass and write its
+  coverage file. The report lists each run with its time and CPU time.
+* Merge: ``verilator_coverage --write`` of every coverage file. Points with the same source
+  file, line, column and kind add up across instances, both configurations and the unit
+  testbenches, so a unit testbench's points line up with the same lines in the core.
+* Figures, for the files of the configurations' file lists under ``rtl/`` (testbench files do
+  not count): a line is a source line spanned by a Verilator line or branch point and is hit
+  when one of them counts; a branch is each if/else outcome (an ``if`` without ``else`` has
+  its implicit else), each ``?:`` outcome and each case item. The report gives lines and
+  branches per file, per unit folder and in total, every covergroup bin and cover property
+  with its hit count, and the largest runs of unhit lines.
+* Fails when a run fails or writes no coverage file, a report section is missing, the total
+  of lines or of branches is below 90 %, a covergroup bin or cover property has no hit, an
+  exclusion rule has no reason or a ``verilator coverage_off`` in the RTL has no reason on
+  the comment line above it.
+
+Exclusions (``dv/cov/exclusions.txt``: rules on source text, not on line numbers, each with
+its reason; the report gives the lines and points each removed):
+
+* ``ifndef SYNTHESIS`` regions of every RTL file: the concurrent assertions, checkers and
+  their helper logic, which are not in the netlist; the runs check them (``--assert``).
+* The constant functions of the RAM wrappers that choose the ASAP7 macro shape: evaluated
+  once at elaboration (localparams), so Verilator folds them and their points never count;
+  the macro unit test checks the shapes chosen.
+* The default arm of a state machine's ``unique case`` that lists every state of its enum
+  (D-cache atomic and snoop units, L2 TLB, trap controller, integer divider, FP divide and
+  square root, LSU device port): taken only for an encoding outside the enum, never reached
+  from reset. Each is one rule naming the file and the arm's text.
+
+No ``verilator coverage_off`` pragma is in the RTL.
+
+Budget: CI (lint, elab, test, formal, mutants and coverage side by side) aims at half an hour;
+``make coverage`` aims at about 15 minutes on 4 cores (``COV_JOBS=4``). The coverage models
+are compiled with ``-O0`` (``COV_OPT``): an instrumented model is about twice the C++ of the
+plain one, and at the default ``-Os`` its build did not finish in 20 minutes of a loaded
+machine; at ``-O0`` the C++ of one configuration took 6.5 CPU minutes. A run on it takes
+about six times the CPU time of the plain model (``isa_alu``: 5.5 s against 0.9 s).
+
+Directed tests written for the cover points (in the suite list, section Coverage tests):
+``trap_priv`` (every exception cause that needs no translation or fault injection, from S and
+U, taken to M and delegated to S; SSIP, STIP and SEIP made pending by M-mode software and
+taken from M, S and U, delegated and not; compared with Spike), ``irq_lines_priv_a`` to
+``_c`` (the machine software, timer and external lines taken from U and S in three orders;
+self-checking), ``hazard_pairs`` (each producer and consumer class with 0 to 12 independent
+instructions between them; compared with Spike).
+
+Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
+selection of 68 of the 197 suite lines that run a model: 50 top-level programs (the
+Application configuration's directed, bus-error, interrupt, privilege, MMU, FP, atomic and
+safety programs and the first random stream of each kind; the coverage tests on both
+configurations) and 18 unit testbenches (common cells, BIU, D-cache, MMU, FPU); the report
+lists them; ``make coverage`` as a whole, with every suite line, was not run): lines
+8098/8295 = 97.6 %, branches 3146/3266 = 96.3 % (target 90 %). Test plan cover points: 241 of
+265 covergroup bins hit (occupancy and store-to-load forwarding all, hazard 99/109, MSHR
+35/37, trap 58/70), cover property ``c_ecc_mispredict`` 6 hits. Unhit: hazard pairs with a
+divide producer at distances 0 to 3 towards divide, load and multiply consumers, multiply to
+divide at 2 and multiply to load at 1; the MSHR refill held by the write-back buffer (and
+sent after it); instruction, load and store page faults from U and load and store page
+faults from M (MPRV); hardware error (cause 19) from S and U; the bus-error interrupt from S
+and U; the machine software interrupt from M; the WFI flush (``safety.app.wfi_gate`` ran and
+did not hit it: the WFI path or the bin's decode needs a look); the instruction page fault
+bin of M, since removed (M-mode fetches are not translated). With these holes
+``make coverage`` fails.
+
 Verification races
 ------------------
 
