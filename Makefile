@@ -2,6 +2,8 @@
 # make lint  - Verilator -Wall and slang on each configuration, Verible format check
 # make elab  - Yosys (read_slang) elaboration of each configuration with structural checks
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
+# make formal  - SymbiYosys proofs of the common control cells (dv/formal), summary table
+# make mutants - the one-line RTL faults of dv/mutants/mutants.tsv, each run against its test
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
 
 BUILD     ?= build
@@ -13,7 +15,8 @@ VERIBLE_FLAGS := --flagfile=lint/verible.flags
 RTL_SV := $(shell find rtl -name '*.sv' | sort)
 DV_SV  := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests clean \
+        formal mutants
 
 all: lint elab test
 
@@ -75,6 +78,23 @@ test:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/suite/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
 	  --python $(PYTHON)
+
+# ---------------------------------------------------------------------------------------------
+# formal, mutants (see doc/testplan.rst, "Formal proofs" and "Mutation testing")
+# ---------------------------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+MUTANT_JOBS ?= 4
+
+# Every proof must end PASS; an undecided, failed or missing proof fails the target.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+
+# Fails when a mutant survives unwaived, or a mutant cannot be applied, built or run.
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --verilator $(VERILATOR) --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst

@@ -10,9 +10,13 @@ COMMON_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 COMMON_RTL_DIR := $(COMMON_UNIT_DIR)/../../../rtl/common
 
 COMMON_UNIT_TESTS := tb_elm_fifo tb_elm_rr_arb tb_elm_credit_cnt tb_elm_secded tb_elm_age_arb \
-	tb_elm_spill_reg tb_elm_ram tb_elm_ram_macro
+	tb_elm_spill_reg tb_elm_ram tb_elm_ram_macro tb_elm_onehot_mux
 
 COMMON_RTL_FILES := $(sort $(wildcard $(COMMON_RTL_DIR)/*.sv))
+# Property checkers of dv/formal (concurrent form of the proved properties) and their binds
+COMMON_FV_DIR := $(COMMON_UNIT_DIR)/../../formal
+COMMON_FV_FILES := $(COMMON_FV_DIR)/elm_queue_model.sv \
+	$(sort $(wildcard $(COMMON_FV_DIR)/*_props.sv)) $(COMMON_FV_DIR)/elm_common_props_bind.sv
 COMMON_UNIT_OUT := $(BUILD)/unit/common
 COMMON_SIM_SEED := 1
 COMMON_SIM_TIMEOUT := 600
@@ -26,19 +30,22 @@ COMMON_TB_SRC_tb_elm_ram_macro := $(COMMON_UNIT_DIR)/asap7_macro_stubs.sv \
 	$(COMMON_UNIT_DIR)/tb_elm_ram.sv
 COMMON_TB_EXTRA_tb_elm_ram_macro := +define+ELM_ASAP7_MACROS
 COMMON_TB_TOP_tb_elm_ram_macro := tb_elm_ram
+# The SECDED pair check is bound into the SECDED test itself.
+COMMON_TB_SRC_tb_elm_secded := $(COMMON_UNIT_DIR)/tb_elm_secded.sv \
+	$(COMMON_UNIT_DIR)/../../formal/elm_secded_props_bind.sv
 
 common_tb_src = $(or $(COMMON_TB_SRC_$(1)),$(COMMON_UNIT_DIR)/$(1).sv)
 common_tb_top = $(or $(COMMON_TB_TOP_$(1)),$(1))
 
 define COMMON_UNIT_RULES
-$(COMMON_UNIT_OUT)/$(1)/V$(1): $(COMMON_RTL_FILES) $(call common_tb_src,$(1)) \
-		$(COMMON_UNIT_DIR)/tests.mk
+$(COMMON_UNIT_OUT)/$(1)/V$(1): $(COMMON_RTL_FILES) $(COMMON_FV_FILES) \
+		$(call common_tb_src,$(1)) $(COMMON_UNIT_DIR)/tests.mk
 	@mkdir -p $(COMMON_UNIT_OUT)/$(1)
 	@echo "BUILD $(1)"
 	@$(VERILATOR) $(COMMON_VFLAGS) $(COMMON_TB_EXTRA_$(1)) \
 		--top-module $(call common_tb_top,$(1)) --prefix V$(1) \
 		-Mdir $(COMMON_UNIT_OUT)/$(1)/obj -o ../V$(1) \
-		$(COMMON_RTL_FILES) $(call common_tb_src,$(1)) \
+		$(COMMON_RTL_FILES) $(COMMON_FV_FILES) $(call common_tb_src,$(1)) \
 		> $(COMMON_UNIT_OUT)/$(1)/build.log 2>&1 \
 		|| { tail -n 30 $(COMMON_UNIT_OUT)/$(1)/build.log; exit 1; }
 

@@ -1,0 +1,23 @@
+# elm_age_arb against elm_age_arb_props: 3 requesters (padded tree), 4 and 8 requesters,
+# 4-bit ages (wrap bit and 3 index bits); proved by property-directed reachability.
+[tasks]
+n3
+n4
+n8
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+n3: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=3 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
+n4: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=4 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
+n8: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=8 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
+prep -top elm_age_arb_fv
+
+[files]
+../../rtl/common/elm_age_arb.sv
+elm_age_arb_props.sv
+elm_age_arb_fv.sv
