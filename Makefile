@@ -80,7 +80,7 @@ test:
 	  --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
-# formal, mutants (see doc/testplan.rst, "Formal proofs" and "Mutation testing")
+# formal, mutants (see doc/signoff.rst)
 # ---------------------------------------------------------------------------------------------
 FORMAL_JOBS ?= 2
 MUTANT_JOBS ?= 4

@@ -26,6 +26,7 @@ Elmwood core specification
    commit
    physical
    testplan
+   signoff
    testbench
    testbench_units
    testbench_units_mem

@@ -10,7 +10,8 @@ COMMON_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 COMMON_RTL_DIR := $(COMMON_UNIT_DIR)/../../../rtl/common
 
 COMMON_UNIT_TESTS := tb_elm_fifo tb_elm_rr_arb tb_elm_credit_cnt tb_elm_secded tb_elm_age_arb \
-	tb_elm_spill_reg tb_elm_ram tb_elm_ram_macro tb_elm_onehot_mux
+	tb_elm_spill_reg tb_elm_ram tb_elm_ram_macro tb_elm_onehot_mux \
+	tb_elm_iq_age_matrix
 
 COMMON_RTL_FILES := $(sort $(wildcard $(COMMON_RTL_DIR)/*.sv))
 # Property checkers of dv/formal (concurrent form of the proved properties) and their binds
@@ -30,6 +31,10 @@ COMMON_TB_SRC_tb_elm_ram_macro := $(COMMON_UNIT_DIR)/asap7_macro_stubs.sv \
 	$(COMMON_UNIT_DIR)/tb_elm_ram.sv
 COMMON_TB_EXTRA_tb_elm_ram_macro := +define+ELM_ASAP7_MACROS
 COMMON_TB_TOP_tb_elm_ram_macro := tb_elm_ram
+# The issue-queue age matrix (rtl/issue) with its checker of dv/formal bound to it
+COMMON_TB_SRC_tb_elm_iq_age_matrix := $(COMMON_UNIT_DIR)/../../../rtl/issue/elm_iq_age_matrix.sv \
+	$(COMMON_UNIT_DIR)/../../formal/elm_iq_age_matrix_props_bind.sv \
+	$(COMMON_UNIT_DIR)/tb_elm_iq_age_matrix.sv
 # The SECDED pair check is bound into the SECDED test itself.
 COMMON_TB_SRC_tb_elm_secded := $(COMMON_UNIT_DIR)/tb_elm_secded.sv \
 	$(COMMON_UNIT_DIR)/../../formal/elm_secded_props_bind.sv

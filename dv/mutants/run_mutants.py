@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Run the one-line RTL mutants of dv/mutants/mutants.tsv against their tests.
+
+Each mutant is applied to a copy of the repository's rtl/, dv/, syn/, sw/ and Makefile in
+BUILD/<id>/src: the recorded line must hold the old text exactly once, else the mutant is
+an error. The named test of dv/suite/tests.txt is built there (its unit testbench, or the
+core of its configuration) and run. A mutant is killed only when the test fails through
+its own checks: a FAIL line, an assertion or the testbench's cycle watchdog. A build error,
+a wall-clock time-out or a test that passes is not a kill. Mutants marked waived or
+equivalent in the table are applied and run too, and reported in their own column.
+Prints one line per mutant and the summary "mutants: N killed, N survived, N waived, N
+error"; exits non-zero when any mutant survives unwaived or ends in error.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TESTS = ROOT / "dv" / "suite" / "tests.txt"
+COPY = ("rtl", "dv", "syn", "sw", "Makefile")
+COLUMNS = ("id", "file", "line", "kind", "config", "test", "old", "new", "note")
+
+
+def read_table(path):
+    rows = []
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"FAIL mutants: {path.name}:{num}: {len(fields)} columns, "
+                             f"expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_tests(path):
+    tests = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, cmd = [part.strip() for part in line.split("|", 1)]
+            tests[name] = cmd
+    return tests
+
+
+def build_command(test_cmd, tests):
+    """The build step of a test: its unit testbench target, or the core of its config."""
+    match = re.search(r"\brun-(\S+)", test_cmd)
+    if match:
+        return test_cmd.replace(match.group(0), "build-" + match.group(1), 1)
+    match = re.search(r"--cfg (app|mgmt)\b", test_cmd)
+    if match:
+        return tests["@build." + match.group(1)]
+    return None
+
+
+def apply_mutant(src, mut):
+    path = src / mut["file"]
+    lines = path.read_text().split("\n")
+    num = int(mut["line"])
+    if num < 1 or num > len(lines):
+        return f"line {num} is past the end of {mut['file']}"
+    count = lines[num - 1].count(mut["old"])
+    if count != 1:
+        return f"old text found {count} times on {mut['file']}:{num}"
+    lines[num - 1] = lines[num - 1].replace(mut["old"], mut["new"], 1)
+    path.write_text("\n".join(lines))
+    return ""
+
+
+def run(cmd, cwd, env, timeout, log):
+    """Runs a shell command; returns (exit code or None on time-out, output)."""
+    try:
+        proc = subprocess.run(cmd, shell=True, cwd=cwd, env=env, timeout=timeout, text=True,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, check=False,
+                              start_new_session=True)
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        out = exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        code = None
+    log.write_text(out)
+    return code, out
+
+
+def classify(code, out):
+    """killed / survived / timeout for a finished test run."""
+    if code is None:
+        return "timeout", "wall-clock time-out"
+    if code == 0 and re.search(r"^PASS", out, re.M):
+        return "survived", "test passed"
+    if re.search(r"exit code 124\b|timed out after", out):
+        return "timeout", "time-out inside the test"
+    for pattern, why in ((r"Assertion failed[^\n]*", None), (r"^FAIL[^\n]*", None),
+                         (r"^%Error[^\n]*", None)):
+        match = re.search(pattern, out, re.M)
+        if match:
+            return "killed", match.group(0)[:90]
+    return "error", f"exit {code} without a FAIL line"
+
+
+def run_mutant(mut, args, tests, core_lock, sim_slots):
+    start = time.monotonic()
+    work = pathlib.Path(args.build).resolve() / mut["id"]
+    src = work / "src"
+    if work.exists():
+        shutil.rmtree(work)
+    src.mkdir(parents=True)
+    for item in COPY:
+        if (ROOT / item).is_dir():
+            shutil.copytree(ROOT / item, src / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(ROOT / item, src / item)
+    why = apply_mutant(src, mut)
+    if why:
+        return mut, "error", why, time.monotonic() - start
+    test_cmd = tests.get(mut["test"])
+    if test_cmd is None:
+        return mut, "error", f"test {mut['test']} not in tests.txt", time.monotonic() - start
+    build_cmd = build_command(test_cmd, tests)
+    if build_cmd is None:
+        return mut, "error", f"no build step for {mut['test']}", time.monotonic() - start
+    env = dict(os.environ, BUILD=str(work / "build"), VERILATOR=args.verilator,
+               PYTHON=args.python)
+    if args.cxx_opt:
+        # Command-line make variables reach the make that Verilator starts: the C++ of the
+        # model is compiled at this level (build time over simulation speed).
+        env["MAKEFLAGS"] = f"OPT_FAST={args.cxx_opt} OPT_GLOBAL={args.cxx_opt}"
+    # A core build uses every core (-j 0): one at a time.
+    is_core = build_cmd.startswith("make --no-print-directory -f dv/tests/tests.mk")
+    if is_core:
+        with core_lock:
+            code, _ = run(build_cmd, src, env, args.build_timeout, work / "build.log")
+    else:
+        code, _ = run(build_cmd, src, env, args.build_timeout, work / "build.log")
+    if code != 0:
+        why = "build time-out" if code is None else "build error (see build.log)"
+        return mut, "error", why, time.monotonic() - start
+    with sim_slots:
+        code, out = run(test_cmd, src, env, args.test_timeout, work / "test.log")
+    result, why = classify(code, out)
+    if result == "survived" and mut["note"].startswith(("waived", "equivalent")):
+        result = "waived"
+        why = mut["note"][:90]
+    if not args.keep and result == "killed":
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return mut, result, why, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", required=True, help="folder for the mutant copies")
+    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--python", default="python3")
+    parser.add_argument("--select", default="", help="regex on mutant ids")
+    parser.add_argument("--sims", type=int, default=2, help="test runs at once")
+    parser.add_argument("--first", default="", help="comma-separated ids to run first")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    parser.add_argument("--test-timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--keep", action="store_true", help="keep the builds of kills")
+    parser.add_argument("--cxx-opt", default="-O0",
+                        help="C++ optimization of the Verilator models ('' for its default)")
+    args = parser.parse_args()
+
+    if shutil.which(args.verilator.split()[0]) is None:
+        print(f"FAIL mutants: {args.verilator} not found")
+        return 1
+    muts = [m for m in read_table(TABLE) if re.search(args.select, m["id"])]
+    if not muts:
+        print("FAIL mutants: no mutant selected")
+        return 1
+    tests = read_tests(TESTS)
+    core_lock = threading.Lock()
+    sim_slots = threading.Semaphore(args.sims)
+    start = time.monotonic()
+    counts = {"killed": 0, "survived": 0, "waived": 0, "timeout": 0, "error": 0}
+    # Unit-testbench mutants first: their builds are short and run beside the core builds,
+    # which take every core and run one at a time.
+    first = [x for x in args.first.split(",") if x]
+    muts.sort(key=lambda m: (1 if "core" in m["config"] else 0,
+                             first.index(m["id"]) if m["id"] in first else len(first)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_mutant, m, args, tests, core_lock, sim_slots) for m in muts]
+        for future in concurrent.futures.as_completed(futures):
+            mut, result, why, secs = future.result()
+            counts[result] += 1
+            print(f"{result.upper():9} {mut['id']:4} {mut['test']:24} {secs:6.0f} s  {why}",
+                  flush=True)
+    total = time.monotonic() - start
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['timeout'] + counts['error']} error "
+          f"({counts['timeout']} time-out), {total:.0f} s")
+    bad = counts["survived"] + counts["timeout"] + counts["error"]
+    print("FAIL mutants" if bad else "PASS mutants")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
