@@ -10,8 +10,8 @@ Formal proofs (``make formal``)
 
 ``dv/formal/`` holds, per block, a property checker (``<block>_props.sv``), a harness
 (``<block>_fv.sv``: the block, its checker, free inputs, reset asserted in the first cycle
-and free afterwards) and a SymbiYosys file (``<block>.sby``) whose tasks are the parameter
-sets. Yosys reads the sources with ``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
+and free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiYosys file
+(``<block>.sby``) whose tasks are the parameter sets. Yosys reads the sources with ``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
 the checkers' immediate assertions over registered history are proved, the blocks' own
 concurrent assertions (which Yosys does not read) are left out. Every proof uses ``abc pdr``
 (property-directed reachability), a complete method: a pass is a proof for every reachable
@@ -43,6 +43,13 @@ SECDED encoder + decoder  (72,64)                      any word and any change o
                                                        of the 72 bits: clean word returned,
                                                        single error corrected, double error
                                                        detected
+``elm_iq_age_matrix``     4 entries, 2 allocation      with any request the oldest pick is the
+(issue queue)             slots; 6 entries, 3 slots    requester with no older requester, the
+                                                       second pick the one with exactly one
+                                                       (against an allocation order kept from
+                                                       the ports); allocation one-hot per slot
+                                                       to free entries, requests from occupied
+                                                       entries (assumed)
 ========================= ============================ ==========================================
 
 Each property also runs in Verilator: every checker has a second form of its properties,
@@ -51,13 +58,17 @@ selected when ``FORMAL`` is not defined, as concurrent assertions (``assert prop
 clock (``elm_age_arb``, the SECDED pair) use deferred immediate assertions (``assert final``).
 ``dv/formal/elm_common_props_bind.sv`` binds the checkers into every instance of these cells in
 the common-cell unit tests (``common.*``; ``common.onehot_mux`` is a unit test added for the
-multiplexer), and ``elm_secded_props_bind.sv`` binds the SECDED check into ``common.secded``.
+multiplexer), ``elm_secded_props_bind.sv`` binds the SECDED check into ``common.secded``, and
+``elm_iq_age_matrix_props_bind.sv`` binds the age-matrix checker into ``issue.age_matrix``, a
+random unit test of the age matrix (8 entries with 2 slots and 2 request vectors, 24 entries
+with 4 slots).
 Environment assumptions of the proofs (the credit protocol, a one-hot select, at most two
 changed bits) are not asserted by the checkers in simulation; the cells' own assertions check
 the protocol there.
 
-Measured: ``make formal`` proves all 15 parameter sets in about 60 s with two jobs on the
-shared development machine (the SECDED pair and the 8-requester age arbiter take 40 s each).
+Measured: ``make formal`` proves all 17 parameter sets in 105 to 145 s with two jobs on a
+shared, heavily loaded 8-core development machine (the SECDED pair and the 8-requester age
+arbiter take 50 to 90 s each); the budget is 5 minutes on 2 cores.
 
 Mutation testing (``make mutants``)
 -----------------------------------

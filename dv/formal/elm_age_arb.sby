@@ -12,12 +12,13 @@ mode prove
 abc pdr
 
 [script]
-n3: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=3 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
-n4: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=4 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
-n8: read_slang -D FORMAL -D SYNTHESIS --top elm_age_arb_fv -G N=8 -G AgeW=4 elm_age_arb.sv elm_age_arb_props.sv elm_age_arb_fv.sv
+n3: read_slang -f elm_age_arb.f -G N=3 -G AgeW=4
+n4: read_slang -f elm_age_arb.f -G N=4 -G AgeW=4
+n8: read_slang -f elm_age_arb.f -G N=8 -G AgeW=4
 prep -top elm_age_arb_fv
 
 [files]
+elm_age_arb.f
 ../../rtl/common/elm_age_arb.sv
 elm_age_arb_props.sv
 elm_age_arb_fv.sv

@@ -11,11 +11,12 @@ mode prove
 abc pdr
 
 [script]
-c3t2: read_slang -D FORMAL -D SYNTHESIS --top elm_credit_cnt_fv -G MaxCredits=3 -G MaxTake=2 -G MaxGive=2 elm_credit_cnt.sv elm_credit_cnt_props.sv elm_credit_cnt_fv.sv
-c8t1: read_slang -D FORMAL -D SYNTHESIS --top elm_credit_cnt_fv -G MaxCredits=8 -G MaxTake=1 -G MaxGive=1 elm_credit_cnt.sv elm_credit_cnt_props.sv elm_credit_cnt_fv.sv
+c3t2: read_slang -f elm_credit_cnt.f -G MaxCredits=3 -G MaxTake=2 -G MaxGive=2
+c8t1: read_slang -f elm_credit_cnt.f -G MaxCredits=8 -G MaxTake=1 -G MaxGive=1
 prep -top elm_credit_cnt_fv
 
 [files]
+elm_credit_cnt.f
 ../../rtl/common/elm_credit_cnt.sv
 elm_credit_cnt_props.sv
 elm_credit_cnt_fv.sv

@@ -11,11 +11,12 @@ mode prove
 abc pdr
 
 [script]
-n4s2: read_slang -D FORMAL -D SYNTHESIS --top elm_iq_age_matrix_fv -G N=4 -G Slots=2 elm_iq_age_matrix.sv elm_iq_age_matrix_props.sv elm_iq_age_matrix_fv.sv
-n6s3: read_slang -D FORMAL -D SYNTHESIS --top elm_iq_age_matrix_fv -G N=6 -G Slots=3 elm_iq_age_matrix.sv elm_iq_age_matrix_props.sv elm_iq_age_matrix_fv.sv
+n4s2: read_slang -f elm_iq_age_matrix.f -G N=4 -G Slots=2
+n6s3: read_slang -f elm_iq_age_matrix.f -G N=6 -G Slots=3
 prep -top elm_iq_age_matrix_fv
 
 [files]
+elm_iq_age_matrix.f
 ../../rtl/issue/elm_iq_age_matrix.sv
 elm_iq_age_matrix_props.sv
 elm_iq_age_matrix_fv.sv

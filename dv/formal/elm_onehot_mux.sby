@@ -11,11 +11,12 @@ mode prove
 abc pdr
 
 [script]
-n5: read_slang -D FORMAL -D SYNTHESIS --top elm_onehot_mux_fv -G N=5 elm_onehot_mux.sv elm_onehot_mux_props.sv elm_onehot_mux_fv.sv
-n8: read_slang -D FORMAL -D SYNTHESIS --top elm_onehot_mux_fv -G N=8 elm_onehot_mux.sv elm_onehot_mux_props.sv elm_onehot_mux_fv.sv
+n5: read_slang -f elm_onehot_mux.f -G N=5
+n8: read_slang -f elm_onehot_mux.f -G N=8
 prep -top elm_onehot_mux_fv
 
 [files]
+elm_onehot_mux.f
 ../../rtl/common/elm_onehot_mux.sv
 elm_onehot_mux_props.sv
 elm_onehot_mux_fv.sv

@@ -12,12 +12,13 @@ mode prove
 abc pdr
 
 [script]
-n3: read_slang -D FORMAL -D SYNTHESIS --top elm_rr_arb_fv -G N=3 elm_rr_arb.sv elm_rr_arb_props.sv elm_rr_arb_fv.sv
-n4: read_slang -D FORMAL -D SYNTHESIS --top elm_rr_arb_fv -G N=4 elm_rr_arb.sv elm_rr_arb_props.sv elm_rr_arb_fv.sv
-n5: read_slang -D FORMAL -D SYNTHESIS --top elm_rr_arb_fv -G N=5 elm_rr_arb.sv elm_rr_arb_props.sv elm_rr_arb_fv.sv
+n3: read_slang -f elm_rr_arb.f -G N=3
+n4: read_slang -f elm_rr_arb.f -G N=4
+n5: read_slang -f elm_rr_arb.f -G N=5
 prep -top elm_rr_arb_fv
 
 [files]
+elm_rr_arb.f
 ../../rtl/common/elm_rr_arb.sv
 elm_rr_arb_props.sv
 elm_rr_arb_fv.sv

@@ -8,10 +8,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top elm_secded_fv elm_secded_72_64_enc.sv elm_secded_72_64_dec.sv elm_secded_props.sv elm_secded_fv.sv
+read_slang -f elm_secded.f
 prep -top elm_secded_fv
 
 [files]
+elm_secded.f
 ../../rtl/common/elm_secded_72_64_enc.sv
 ../../rtl/common/elm_secded_72_64_dec.sv
 elm_secded_props.sv

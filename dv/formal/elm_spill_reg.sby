@@ -7,10 +7,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top elm_spill_reg_fv elm_spill_reg.sv elm_queue_model.sv elm_spill_reg_props.sv elm_spill_reg_fv.sv
+read_slang -f elm_spill_reg.f
 prep -top elm_spill_reg_fv
 
 [files]
+elm_spill_reg.f
 ../../rtl/common/elm_spill_reg.sv
 elm_queue_model.sv
 elm_spill_reg_props.sv
