@@ -94,14 +94,24 @@ def run(cmd, cwd, env, timeout, log):
     return code, out
 
 
-def classify(code, out):
-    """killed / survived / timeout for a finished test run."""
+def classify(code, out, work):
+    """killed / survived / timeout / error for a finished test run."""
     if code is None:
         return "timeout", "wall-clock time-out"
     if code == 0 and re.search(r"^PASS", out, re.M):
         return "survived", "test passed"
     if re.search(r"exit code 124\b|timed out after", out):
         return "timeout", "time-out inside the test"
+    if re.search(r"exit code 13[2-9]\b|Segmentation fault|core dumped", out):
+        return "error", "the model crashed"
+    if re.search(r"no PASS/FAIL line", out):
+        # The model stopped without its own verdict: a kill only when an assertion stopped
+        # it (its message is in the simulation log), else a crash.
+        for log in sorted((work / "build").rglob("*.log")):
+            match = re.search(r"Assertion failed[^\n]*", log.read_text(errors="replace"))
+            if match:
+                return "killed", match.group(0)[:90]
+        return "error", "model stopped without a verdict or an assertion"
     for pattern, why in ((r"Assertion failed[^\n]*", None), (r"^FAIL[^\n]*", None),
                          (r"^%Error[^\n]*", None)):
         match = re.search(pattern, out, re.M)
@@ -149,12 +159,14 @@ def run_mutant(mut, args, tests, core_lock, sim_slots):
         return mut, "error", why, time.monotonic() - start
     with sim_slots:
         code, out = run(test_cmd, src, env, args.test_timeout, work / "test.log")
-    result, why = classify(code, out)
+    result, why = classify(code, out, work)
     if result == "survived" and mut["note"].startswith(("waived", "equivalent")):
         result = "waived"
         why = mut["note"][:90]
     if not args.keep and result == "killed":
-        shutil.rmtree(work / "build", ignore_errors=True)
+        # The models are large; the logs stay.
+        for obj in [d for d in (work / "build").rglob("obj*") if d.is_dir()]:
+            shutil.rmtree(obj, ignore_errors=True)
     return mut, result, why, time.monotonic() - start
 
 
