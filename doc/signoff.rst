@@ -97,3 +97,29 @@ compile, and the mutants' tests are short.
 
 A surviving mutant gets a new or stronger test in the suite, or a proof of equivalence with
 ``eqy``; at most two may be waived, each with its reason in the table.
+
+Results so far
+~~~~~~~~~~~~~~
+
+Run one by one on a shared, heavily loaded machine (a Management-core mutant took 4 to 20
+minutes there, almost all of it the model build), not yet as one ``make mutants`` run:
+
+* killed (9): M05 (``frontend.app``, loop branch mispredicted), M19 (``biu.mgmt``,
+  assertion: allocated ID not free), M08 and M16 (``mgmt.counters_write``, a test added for
+  them: minstret and mhpmcounter writes read back), M17 (``mgmt.isa_fp``), M18
+  (``mgmt.rand_1``, I-cache assertion), M23 (``mgmt.priv_su``), M28 (``mgmt.csr_sstatus``,
+  a test added for it: every sstatus field read through both views and compared with Spike),
+  and M07 (``mgmt.rand_1``: the model stopped without a verdict; the log was not kept, so the
+  cause, an assertion or a crash, is not confirmed);
+* waived (1): M13, no effect (see its note);
+* changed after a first run: M02 survived ``mgmt.isa_alu`` (the line is in the JALR decode;
+  its test is now ``mgmt.isa_branch``); M22 survived ``mgmt.isa_fp`` because the Management
+  core has one ALU port, where ``[0]`` and ``[k]`` are the same (it now runs on the
+  Application core, ``app.isa_fp``); M11 and M14 were moved to the Application core for the
+  same reason before they ran;
+* not yet run: the other 20 (M01 to M04, M06, M09 to M12, M14, M15, M20 to M22, M24 to M27,
+  M29, M30, with M02, M11, M14 and M22 in their new configuration).
+
+``make mutants`` therefore fails until every mutant has run and the survivors have their
+tests. Its duration on an idle 4-core machine has not been measured; with one core build at a
+time it is dominated by the 27 core builds.
