@@ -4,6 +4,8 @@
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
 # make coverage - line, branch and functional coverage of both configurations (report in
 #               $(BUILD)/coverage/report.txt), see doc/testplan.rst
+# make formal  - SymbiYosys proofs of the common control cells (dv/formal), summary table
+# make mutants - the one-line RTL faults of dv/mutants/mutants.tsv, each run against its test
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
 
 BUILD     ?= build
@@ -16,7 +18,7 @@ RTL_SV := $(shell find rtl -name '*.sv' | sort)
 DV_SV  := $(shell find dv -name '*.sv' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests coverage \
-        clean
+        formal mutants clean
 
 all: lint elab test
 
@@ -97,6 +99,23 @@ coverage:
 	  VERILATOR=$(VERILATOR) COV_BUILD_JOBS=$(COV_JOBS) dv-build-cov-app dv-build-cov-mgmt
 	@$(PYTHON) dv/cov/cov_report.py --build $(BUILD)/coverage --verilator $(VERILATOR) \
 	  --python $(PYTHON) --jobs $(COV_JOBS) --select '$(COV_SELECT)'
+
+# ---------------------------------------------------------------------------------------------
+# formal, mutants (see doc/signoff.rst)
+# ---------------------------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+MUTANT_JOBS ?= 4
+
+# Every proof must end PASS; an undecided, failed or missing proof fails the target.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+
+# Fails when a mutant survives unwaived, or a mutant cannot be applied, built or run.
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --verilator $(VERILATOR) --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst
