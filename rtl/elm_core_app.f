@@ -90,13 +90,20 @@ rtl/dcache/elm_dcache.sv
 rtl/dcache/elm_dcache_atomic.sv
 rtl/dcache/elm_dcache_ctrl.sv
 rtl/dcache/elm_dcache_data.sv
+rtl/dcache/elm_dcache_err.sv
+rtl/dcache/elm_dcache_inj.sv
 rtl/dcache/elm_dcache_ldpipe.sv
+rtl/dcache/elm_dcache_line.sv
 rtl/dcache/elm_dcache_lookup.sv
+rtl/dcache/elm_dcache_m2.sv
 rtl/dcache/elm_dcache_merge.sv
 rtl/dcache/elm_dcache_mshr.sv
+rtl/dcache/elm_dcache_pipe.sv
 rtl/dcache/elm_dcache_prefetch.sv
+rtl/dcache/elm_dcache_repair.sv
 rtl/dcache/elm_dcache_rmw.sv
 rtl/dcache/elm_dcache_snoop.sv
+rtl/dcache/elm_dcache_tagport.sv
 rtl/dcache/elm_dcache_tags.sv
 rtl/dcache/elm_dcache_wbbuf.sv
 # FPU

@@ -12,7 +12,8 @@
 // four-bank write per line; dirty victims go to the write-back buffer (BiuWrLine).
 // Snoops: one at a time, never waiting on an AXI response; invalidations go to the I-cache
 // and the LSU. Atomic ports (LSU, MMU walkers): elm_dcache_atomic. Stride prefetcher:
-// elm_dcache_prefetch. Submodules also: ldpipe (M0, M1), lookup (M2), ctrl with rmw, MSHRs,
+// elm_dcache_prefetch. Submodules also: pipe (ldpipe M0/M1, data macros, tag flops, fault
+// injection, m2 with one lookup per pipe), ctrl (tagport, line, rmw, repair, err), MSHRs,
 // write-back and merge buffers, snoop. Latency: load hit in M2 (two cycles after M0).
 // Handshakes: valid/ready on stores, atomic ports, BIU requests, snoop channels and the
 // I-cache port; BIU responses and atomic responses always accepted.
@@ -60,6 +61,10 @@ module elm_dcache
     input  logic                                     ic_inv_ready_i,
     output logic                                     lsu_snoop_valid_o,
     output logic            [PaddrW-1:LineOffW]      lsu_snoop_line_o,
+    // Fault injection (safety unit): the next line fill write of the tag and data arrays
+    input  elm_inj_t                                 inj_tag_i,
+    input  elm_inj_t                                 inj_data_i,
+    output logic            [1:0]                    inj_done_o,     // [0] tag, [1] data
     // Performance event: a line prefetch was issued (pulse)
     output logic                                     pf_issue_o,
     // Bus-error interrupt (pulse): committed stores lost after a repeated refill bus error
@@ -86,6 +91,8 @@ module elm_dcache
   localparam int unsigned MbIdxW = (MbEntries > 1) ? $clog2(MbEntries) : 1;
   localparam int unsigned WbN = Cfg.WbBufEntries;
   localparam int unsigned PfEntries = (Cfg.DcacheMshrs >= 8) ? 16 : 4;
+  localparam int unsigned PfDistLo = (Cfg.DcacheMshrs >= 8) ? 4 : 2;
+  localparam int unsigned PfDistHi = (Cfg.DcacheMshrs >= 8) ? 16 : 4;
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_dcache: configuration does not fit the shared struct widths");
@@ -119,50 +126,21 @@ module elm_dcache
   logic [TagW-1:0]                       c_tw_tag;
   logic [1:0]                            c_tw_state;
   logic                                  c_tw_rr_adv;
+  logic                                  c_fill_wr;
   elm_err_event_t                        c_err;
   logic                                  c_fill_st_pend;
   logic                                  c_st_lost;
-  // Data array
-  logic [Banks-1:0]                      d_req;
-  logic [Banks-1:0]                      d_we;
-  logic [Banks-1:0][Ways-1:0]            d_way;
-  logic [Banks-1:0][SetW-1:0]            d_set;
-  logic [Banks-1:0][RowW-1:0]            d_wdata;
+  // Data array (rows read, to the controller)
   logic [Banks-1:0][Ways-1:0][RowW-1:0]  d_rdata;
-  // Load pipe stages (M0 and M1 in elm_dcache_ldpipe)
-  logic [NP-1:0][SetW-1:0]               m1_set;
-  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m1_entry;
-  logic [NP-1:0]                         m2_valid;
-  logic [NP-1:0]                         m2_go;
+  // Load pipe M2 index (merge-buffer check)
   logic [NP-1:0][PageOffW-1:4]           m2_idx;
-  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry;
-  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row;
-  // M2 results
-  logic [NP-1:0]                         l_hit;
-  logic [NP-1:0][Ways-1:0]               l_hit_way;
-  logic [NP-1:0]                         l_dirty;
-  logic [NP-1:0][RowDW-1:0]              l_data;
-  logic [NP-1:0]                         l_single;
-  logic [NP-1:0]                         l_double;
-  logic [NP-1:0][15:0]                   l_syn;
-  logic [NP-1:0]                         l_par;
-  logic [NP-1:0][Ways-1:0]               l_par_way;
-  logic [NP-1:0]                         l_par_dirty;
-  logic [NP-1:0][TagW-1:0]               l_par_tag;
-  logic [NP-1:0]                         act;
-  logic [NP-1:0]                         base_ok;
-  logic [NP-1:0]                         hist_hit;
-  logic [NP-1:0]                         mb_hit;
-  logic [NP-1:0]                         nack_base;
-  logic [NP-1:0]                         miss_cand;
-  logic [NP-1:0]                         merged_p0;
-  logic [NP-1:0][LineW-1:0]              ld_line;
   // MSHR
   logic [NP+2:0][LineW-1:0]              mh_lk_line;
   logic [NP-1:0][1:0]                    mh_lk_bank;
   logic [NP+2:0]                         mh_lk_hit;
   logic [NP+2:0][MshrW-1:0]              mh_lk_id;
-  logic                                  mh_two_free;
+  logic                                  mh_pf_room;
+  logic                                  mh_free_fw;
   // Prefetcher
   logic [NP-1:0]                         pf_train;
   logic [NP-1:0][LdPcW-1:0]              pf_train_pc;
@@ -270,197 +248,61 @@ module elm_dcache
   elm_err_event_t                        err_d;
 
   // ------------------------------------------------------------------------------------------
-  // M0 (bank arbitration, data array read) and M1 (tag read), registered into M2
+  // Load pipeline (M0, M1, M2) and the arrays
   // ------------------------------------------------------------------------------------------
-  elm_dcache_ldpipe #(
+  elm_dcache_pipe #(
       .Cfg(Cfg)
-  ) u_ldpipe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ld_req_i     (ld_req_i),
-      .ctl_dreq_i   (c_dreq),
-      .ctl_dwe_i    (c_dwe),
-      .ctl_dway_i   (c_dway),
-      .ctl_dset_i   (c_dset),
-      .ctl_dwdata_i (c_dwdata),
-      .ctl_tw_en_i  (c_tw_en),
-      .ctl_tw_set_i (c_tw_set),
-      .d_req_o      (d_req),
-      .d_we_o       (d_we),
-      .d_way_o      (d_way),
-      .d_set_o      (d_set),
-      .d_wdata_o    (d_wdata),
-      .d_rdata_i    (d_rdata),
-      .m1_set_o     (m1_set),
-      .m1_entry_i   (m1_entry),
-      .m2_valid_o   (m2_valid),
-      .m2_go_o      (m2_go),
-      .m2_idx_o     (m2_idx),
-      .m2_entry_o   (m2_entry),
-      .m2_row_o     (m2_row),
-      .m2_hist_hit_o(hist_hit)
+  ) u_pipe (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ld_req_i       (ld_req_i),
+      .ld_tag_i       (ld_tag_i),
+      .ld_rsp_o       (ld_rsp_o),
+      .ctl_dreq_i     (c_dreq),
+      .ctl_dwe_i      (c_dwe),
+      .ctl_dway_i     (c_dway),
+      .ctl_dset_i     (c_dset),
+      .ctl_dwdata_i   (c_dwdata),
+      .ctl_drdata_o   (d_rdata),
+      .ctl_tr_set_i   (c_tr_set),
+      .ctl_tr_entry_o (c_tr_entry),
+      .ctl_tr_rr_way_o(c_tr_rr),
+      .ctl_tw_en_i    (c_tw_en),
+      .ctl_tw_set_i   (c_tw_set),
+      .ctl_tw_way_i   (c_tw_way),
+      .ctl_tw_tag_i   (c_tw_tag),
+      .ctl_tw_state_i (c_tw_state),
+      .ctl_tw_rr_adv_i(c_tw_rr_adv),
+      .ctl_fill_wr_i  (c_fill_wr),
+      .inj_tag_i      (inj_tag_i),
+      .inj_data_i     (inj_data_i),
+      .inj_done_o     (inj_done_o),
+      .m2_idx_o       (m2_idx),
+      .mb_hit_i       (mb_match[NP-1:0]),
+      .mh_lk_line_o   (mh_lk_line[NP-1:0]),
+      .mh_lk_bank_o   (mh_lk_bank),
+      .mh_lk_hit_i    (mh_lk_hit[NP-1:0]),
+      .mh_lk_id_i     (mh_lk_id[NP-1:0]),
+      .mh_beat_ok_i   (mh_beat_ok),
+      .mh_busy_i      (mh_busy),
+      .mh_data_i      (mh_data),
+      .mh_alloc_req_o (mh_alloc_req[NP-1:0]),
+      .mh_alloc_line_o(mh_alloc_line[NP-1:0]),
+      .mh_alloc_row_o (mh_alloc_row[NP-1:0]),
+      .mh_alloc_gnt_i (mh_alloc_gnt[NP-1:0]),
+      .mh_alloc_id_i  (mh_alloc_id[NP-1:0]),
+      .pf_train_o     (pf_train),
+      .pf_train_pc_o  (pf_train_pc),
+      .pf_train_addr_o(pf_train_addr),
+      .rep_valid_o    (rep_valid),
+      .rep_scrub_o    (rep_scrub),
+      .rep_ecc_o      (rep_ecc),
+      .rep_set_o      (rep_set),
+      .rep_way_o      (rep_way),
+      .rep_bank_o     (rep_bank),
+      .rep_tag_o      (rep_tag),
+      .err_o          (l_err)
   );
-
-  elm_dcache_data #(
-      .Cfg(Cfg)
-  ) u_data (
-      .clk_i   (clk_i),
-      .req_i   (d_req),
-      .we_i    (d_we),
-      .way_en_i(d_way),
-      .set_i   (d_set),
-      .wdata_i (d_wdata),
-      .rdata_o (d_rdata)
-  );
-
-  elm_dcache_tags #(
-      .Cfg  (Cfg),
-      .NumRd(NP)
-  ) u_tags (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ld_set_i    (m1_set),
-      .ld_entry_o  (m1_entry),
-      .ctl_set_i   (c_tr_set),
-      .ctl_entry_o (c_tr_entry),
-      .ctl_rr_way_o(c_tr_rr),
-      .wr_en_i     (c_tw_en),
-      .wr_set_i    (c_tw_set),
-      .wr_way_i    (c_tw_way),
-      .wr_tag_i    (c_tw_tag),
-      .wr_state_i  (c_tw_state),
-      .rr_adv_i    (c_tw_rr_adv)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // M2: compare, MSHR lookup and allocation, response
-  // ------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NP; p++) begin : gen_m2
-    elm_dcache_lookup #(
-        .Cfg(Cfg)
-    ) u_lookup (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .entry_i     (m2_entry[p]),
-        .row_i       (m2_row[p]),
-        .tag_i       (ld_tag_i[p].paddr[PaddrW-1:PageOffW]),
-        .hit_o       (l_hit[p]),
-        .hit_way_o   (l_hit_way[p]),
-        .hit_dirty_o (l_dirty[p]),
-        .data_o      (l_data[p]),
-        .ecc_single_o(l_single[p]),
-        .ecc_double_o(l_double[p]),
-        .syndrome_o  (l_syn[p]),
-        .par_err_o   (l_par[p]),
-        .par_way_o   (l_par_way[p]),
-        .par_dirty_o (l_par_dirty[p])
-    );
-
-    always_comb begin
-      l_par_tag[p] = '0;
-      for (int unsigned w = 0; w < Ways; w++) begin
-        if (l_par_way[p][w]) begin
-          l_par_tag[p] = l_par_tag[p] | m2_entry[p][w][EntryW-1:3];
-        end
-      end
-    end
-
-    assign ld_line[p]    = ld_tag_i[p].paddr[PaddrW-1:LineOffW];
-    assign act[p]        = m2_valid[p] && ld_tag_i[p].valid;
-    assign mb_hit[p]     = mb_match[p];
-    // The row was read and is current: errors found here are real
-    assign base_ok[p]    = act[p] && m2_go[p] && !hist_hit[p] && !mb_hit[p];
-    assign nack_base[p]  = !base_ok[p] || l_par[p] || (l_hit[p] && l_double[p] && !l_dirty[p]) ||
-                           (!l_hit[p] && mh_lk_hit[p] && mh_busy[p]);
-    assign miss_cand[p]  = act[p] && !nack_base[p] && !l_hit[p] && ld_tag_i[p].cacheable &&
-                           !mh_lk_hit[p];
-    assign mh_lk_line[p] = ld_line[p];
-    assign mh_lk_bank[p] = m2_idx[p][5:4];
-
-    if (p == 0) begin : gen_alloc0
-      assign merged_p0[p]     = 1'b0;
-      assign mh_alloc_req[p]  = miss_cand[p];
-    end else begin : gen_allocx
-      // A second miss to pipe 0's new line merges into pipe 0's allocation.
-      assign merged_p0[p]    = miss_cand[p] && miss_cand[0] && (ld_line[p] == ld_line[0]) &&
-                               mh_alloc_gnt[0];
-      assign mh_alloc_req[p] = miss_cand[p] && !(miss_cand[0] && (ld_line[p] == ld_line[0]));
-    end
-    assign mh_alloc_line[p] = ld_line[p];
-    assign mh_alloc_row[p]  = ld_tag_i[p].paddr[5:4];
-
-    always_comb begin
-      ld_rsp_o[p] = '0;
-      if (act[p]) begin
-        if (nack_base[p]) begin
-          ld_rsp_o[p].nack = 1'b1;
-        end else if (l_hit[p]) begin
-          ld_rsp_o[p].hit        = 1'b1;
-          ld_rsp_o[p].data       = l_data[p];
-          ld_rsp_o[p].ecc_single = l_single[p];
-          ld_rsp_o[p].ecc_double = l_double[p];
-        end else if (mh_lk_hit[p] && mh_beat_ok[p]) begin
-          ld_rsp_o[p].hit  = 1'b1;
-          ld_rsp_o[p].data = mh_data[p];
-        end else if (mh_lk_hit[p]) begin
-          ld_rsp_o[p].miss_ok = ld_tag_i[p].cacheable;
-          ld_rsp_o[p].mshr_id = 3'(mh_lk_id[p]);
-        end else if (mh_alloc_gnt[p] || merged_p0[p]) begin
-          ld_rsp_o[p].miss_ok = 1'b1;
-          ld_rsp_o[p].mshr_id = 3'(mh_alloc_gnt[p] ? mh_alloc_id[p] : mh_alloc_id[0]);
-        end else begin
-          // MSHRs full (a non-cacheable miss gets neither miss_ok nor nack)
-          ld_rsp_o[p].nack = ld_tag_i[p].cacheable;
-        end
-      end
-    end
-
-    // Error events of the pipe
-    always_comb begin
-      l_err[p] = '0;
-      if (base_ok[p] && l_par[p]) begin
-        l_err[p] = '{
-            valid: 1'b1,
-            src: ErrSrcDcTag,
-            sev: l_par_dirty[p] ? SevUncorrected : SevCorrected,
-            addr: {ld_line[p], 6'b000000},
-            syndrome: '0
-        };
-      end else if (base_ok[p] && l_hit[p] && (l_single[p] || l_double[p])) begin
-        l_err[p] = '{
-            valid: 1'b1,
-            src: ErrSrcDcData,
-            sev: (l_double[p] && l_dirty[p]) ? SevUncorrected : SevCorrected,
-            addr: {ld_tag_i[p].paddr[PaddrW-1:4], 4'b0000},
-            syndrome: l_syn[p]
-        };
-      end
-    end
-  end
-
-  // Repair request: pipe 0 first. Tag parity: invalidate that way; double error in a clean
-  // line: invalidate it; single error: scrub the row.
-  always_comb begin
-    rep_valid = 1'b0;
-    rep_scrub = 1'b0;
-    rep_ecc   = 1'b0;
-    rep_set   = '0;
-    rep_way   = '0;
-    rep_bank  = '0;
-    rep_tag   = '0;
-    for (int p = NP - 1; p >= 0; p--) begin
-      if (base_ok[p] && (l_par[p] || (l_hit[p] && (l_single[p] || l_double[p]))) &&
-          !(l_hit[p] && l_double[p] && l_dirty[p] && !l_par[p])) begin
-        rep_valid = 1'b1;
-        rep_scrub = !l_par[p] && l_single[p];
-        rep_ecc   = !l_par[p] && !l_single[p];
-        rep_set   = m2_idx[p][PageOffW-1:6];
-        rep_way   = l_par[p] ? l_par_way[p] : l_hit_way[p];
-        rep_bank  = m2_idx[p][5:4];
-        rep_tag   = l_par[p] ? l_par_tag[p] : ld_tag_i[p].paddr[PaddrW-1:PageOffW];
-      end
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // MSHRs, write-back buffer, merge buffer, snoop front end, controller
@@ -487,7 +329,7 @@ module elm_dcache
       .snp_sent_o  (mh_snp_sent),
       .snp_full_o  (mh_snp_full),
       .snp_err_o   (mh_snp_err),
-      .two_free_o  (mh_two_free),
+      .pf_room_o   (mh_pf_room),
       .alloc_req_i (mh_alloc_req),
       .alloc_line_i(mh_alloc_line),
       .alloc_row_i (mh_alloc_row),
@@ -503,6 +345,7 @@ module elm_dcache
       .fill_take_i (mh_fill_take),
       .free_i      (mh_free),
       .free_id_i   (mh_free_id),
+      .free_fw_i   (mh_free_fw),
       .req_valid_o (refill_req_valid_o),
       .req_o       (refill_req_o),
       .req_ready_i (refill_req_ready_i),
@@ -613,6 +456,7 @@ module elm_dcache
       .tw_tag_o       (c_tw_tag),
       .tw_state_o     (c_tw_state),
       .tw_rr_adv_o    (c_tw_rr_adv),
+      .fill_wr_o      (c_fill_wr),
       .dreq_o         (c_dreq),
       .dwe_o          (c_dwe),
       .dway_o         (c_dway),
@@ -626,6 +470,7 @@ module elm_dcache
       .fill_err_i     (mh_fill_err),
       .fill_take_o    (mh_fill_take),
       .mshr_free_o    (mh_free),
+      .mshr_fw_o      (mh_free_fw),
       .mshr_free_id_o (mh_free_id),
       .st_line_o      (st_lk_line),
       .st_row_o       (st_lk_row),
@@ -659,7 +504,7 @@ module elm_dcache
       .pf_line_i      (pf_line),
       .pf_take_o      (pf_take),
       .pf_issue_o     (pf_issue),
-      .mshr_two_free_i(mh_two_free),
+      .mshr_pf_room_i (mh_pf_room),
       .bus_busy_i     (refill_req_valid_o && !refill_req_ready_i),
       .wb_free_i      (wb_free),
       .wb_alloc_o     (wb_alloc),
@@ -715,15 +560,11 @@ module elm_dcache
   // ------------------------------------------------------------------------------------------
   // Stride prefetcher, trained by the cacheable loads in M2 that carry their PC
   // ------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NP; p++) begin : gen_pf_train
-    assign pf_train[p]      = act[p] && ld_tag_i[p].cacheable && ld_tag_i[p].pc_valid;
-    assign pf_train_pc[p]   = ld_tag_i[p].pc;
-    assign pf_train_addr[p] = ld_tag_i[p].paddr;
-  end
-
   elm_dcache_prefetch #(
       .Cfg    (Cfg),
-      .Entries(PfEntries)
+      .Entries(PfEntries),
+      .DistLo (PfDistLo),
+      .DistHi (PfDistHi)
   ) u_prefetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -825,17 +666,6 @@ module elm_dcache
   assert property (@(posedge clk_i) disable iff (!rst_ni) sn_wait_q < 8'(SnoopWaitBound))
   else $error("elm_dcache: snoop waits beyond its bound (no AXI response may delay it)");
 
-  for (genvar p = 0; p < NP; p++) begin : gen_sva
-    a_rsp_exclusive :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {ld_rsp_o[p].hit, ld_rsp_o[p].miss_ok, ld_rsp_o[p].nack}
-    ))
-    else $error("elm_dcache: load response with more than one of hit, miss_ok, nack");
-    a_rsp_only_active :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !act[p] |-> !(ld_rsp_o[p].hit || ld_rsp_o[p].miss_ok || ld_rsp_o[p].nack))
-    else $error("elm_dcache: response for a load that is not in M2");
-  end
 `endif
 
 endmodule

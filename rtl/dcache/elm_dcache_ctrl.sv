@@ -12,7 +12,9 @@
 // probe cycle and a dirty line is read through V0-V2 for a cleaning op.
 // Atomic: V0-V2 line read, X (new dword from elm_dcache_atomic), W (line and tag Dirty).
 // Store RMW pipeline, one row per cycle: L here (tag lookup; a miss waits on an MSHR), then
-// R, D1, D2, W in elm_dcache_rmw with this module's shared SECDED decoder and encoder.
+// R, D1, D2, W in elm_dcache_rmw. elm_dcache_tagport compares the tags and drives the tag
+// write of the cycle; elm_dcache_line holds the line register, the data-array
+// requests and the shared SECDED decoders and encoders; elm_dcache_err the error event.
 // Bank use comes from registers only (R, V0, FW, W), so the top can nack loads in M0.
 // Latency: see stages above. Handshakes: request/grant ports of the submodules.
 module elm_dcache_ctrl
@@ -46,6 +48,7 @@ module elm_dcache_ctrl
     output logic            [TagW-1:0]             tw_tag_o,         // tag
     output logic            [1:0]                  tw_state_o,       // state
     output logic                                   tw_rr_adv_o,      // advance the pointer
+    output logic                                   fill_wr_o,        // this write is a fill
     // Data array: one access per bank
     output logic [Banks-1:0]                       dreq_o,           // bank used
     output logic [Banks-1:0]                       dwe_o,            // write
@@ -61,6 +64,7 @@ module elm_dcache_ctrl
     input  logic                                   fill_err_i,       // refill bus error
     output logic                                   fill_take_o,      // fill started
     output logic                                   mshr_free_o,      // free an MSHR
+    output logic                                   mshr_fw_o,        // freed by a fill write
     output logic            [MshrW-1:0]            mshr_free_id_o,   // which
     // MSHR lookup and allocation for a store miss; snoop line check
     output logic            [LineW-1:0]            st_line_o,        // line of the L stage
@@ -97,7 +101,7 @@ module elm_dcache_ctrl
     input  logic            [LineW-1:0]            pf_line_i,        // its address
     output logic                                   pf_take_o,        // head used or dropped
     output logic                                   pf_issue_o,       // MSHR allocated (pulse)
-    input  logic                                   mshr_two_free_i,  // two MSHRs free
+    input  logic                                   mshr_pf_room_i,   // MSHR for a prefetch
     input  logic                                   bus_busy_i,       // refill request waits
     // Write-back buffer
     input  logic                                   wb_free_i,        // an entry is free
@@ -161,31 +165,14 @@ module elm_dcache_ctrl
     $fatal(1, "elm_dcache_ctrl: MbEntries must be at least 2");
   end
 
-  localparam logic [1:0] StInvalid = 2'b00;
-  localparam logic [1:0] StClean = 2'b01;
-  localparam logic [1:0] StDirty = 2'b11;
-
-  typedef enum logic [2:0] {
-    CIdle  = 3'd0,  // choose an operation; RMW pipeline runs
-    CRdV0  = 3'd1,  // line read request (victim or snooped line)
-    CRdV1  = 3'd2,  // way select of the read rows
-    CRdV2  = 3'd3,  // ECC decode of the line
-    CFillW = 3'd4,  // refill write of four banks and the tag
-    CAmoX  = 3'd5,  // atomic: new dword computed and merged into the line register
-    CAmoW  = 3'd6   // atomic: line write (four banks) and tag Dirty, or invalidation
-  } ctl_state_e;
-
-  ctl_state_e                  state_q;
-  ctl_state_e                  state_d;
-  // RMW pipeline: L stage entry and the R and W stage outputs
-  logic                        l_valid;
-  logic                        l_scrub;
-  logic                        l_dirty;
-  logic       [MbIdxW-1:0]     l_idx;
-  logic       [1:0]            l_bank;
-  logic       [SetW-1:0]       l_set;
-  logic       [Ways-1:0]       l_way;
-  logic       [TagW-1:0]       l_tag;
+  // Controller state (the line sequencer in elm_dcache_line)
+  logic                        st_idle;
+  logic                        st_v2;
+  logic                        st_fw;
+  logic                        st_amox;
+  logic                        st_amow;
+  logic                        go_snp_rd;     // the snoop reads a dirty line for its CD
+  // RMW pipeline: R and W stage outputs
   logic                        rmw_busy;
   logic                        r_valid;
   logic       [1:0]            r_bank;
@@ -206,10 +193,9 @@ module elm_dcache_ctrl
   logic       [15:0]           w_syn;
   logic       [RowW-1:0]       d2_row;        // D2 raw row to the shared decoder
   logic       [RowDW-1:0]      w_data;        // W merged row to the shared encoder
-  // Fill and line read state
+  // Line datapath state (elm_dcache_line)
   logic       [MshrW-1:0]      fill_id_q;
   logic       [LineW-1:0]      fill_line_q;
-  logic       [DataW-1:0]      fill_data_q;
   logic                        fill_dirty_q;
   logic       [Ways-1:0]       rd_way_q;      // victim or snooped way
   logic       [SetW-1:0]       rd_set_q;
@@ -219,10 +205,8 @@ module elm_dcache_ctrl
   logic                        rd_amo_q;      // line read is for an atomic operation
   logic                        rd_dirty_q;    // atomic: the line was dirty
   logic                        amo_dbl_q;     // atomic: uncorrectable error in the line
-  logic                        amo_single_q;  // atomic: corrected error (scrub by the write)
   logic                        amo_wr_q;      // atomic: W writes the line
   logic                        amo_inv_q;     // atomic: W invalidates the clean line
-  logic       [Banks-1:0][RowW-1:0] vrow_q;
   // Repair slot
   logic                        rep_q;
   logic                        rep_scrub_q;
@@ -244,7 +228,6 @@ module elm_dcache_ctrl
   logic                        pf_sel;
   logic                        pf_alloc;
   logic                        amo_elig;
-  logic       [DataW-1:0]      amo_line_new;
   logic                        fill_blocked;
   logic       [TagW-1:0]       cmp_tag;
   logic       [Ways-1:0]       way_match;
@@ -252,7 +235,6 @@ module elm_dcache_ctrl
   logic       [Ways-1:0]       par_first;
   logic       [TagW-1:0]       par_tag;
   logic       [Ways-1:0]       way_dirty;
-  logic       [Ways-1:0]       way_inv;
   logic       [Ways-1:0]       way_par;
   logic       [Ways-1:0]       victim;
   logic                        victim_valid;
@@ -262,25 +244,15 @@ module elm_dcache_ctrl
   logic                        lk_dirty;
   logic                        st_conflict;
   logic                        snp_inv_op;
-  // Shared ECC
-  logic       [Banks-1:0][1:0][63:0] dec_in_data;
-  logic       [Banks-1:0][RowW-1:0]  dec_in;
-  logic       [Banks-1:0][RowDW-1:0] dec_data;
-  logic       [Banks-1:0][15:0]      dec_syn;
-  logic       [Banks-1:0][1:0]       dec_single;
-  logic       [Banks-1:0][1:0]       dec_double;
-  logic       [Banks-1:0][RowDW-1:0] enc_in;
-  logic       [Banks-1:0][RowW-1:0]  enc_out;
-  logic       [DataW-1:0]            vline;
-  logic       [DataW-1:0]            fill_merged;
-  logic                              v2_single;
-  logic                              v2_double;
-  elm_err_event_t                    err_d;
-  logic                              unused_syn;
-
-  // Error records carry the syndrome of the first word pair only.
-  assign unused_syn = ^dec_syn[Banks-1:1];
-
+  // Shared ECC (elm_dcache_line)
+  logic       [RowDW-1:0]      d2_data;
+  logic       [1:0]            d2_single;
+  logic       [1:0]            d2_double;
+  logic       [15:0]           syn0;
+  logic       [RowW-1:0]       w_enc;
+  logic       [DataW-1:0]      vline;
+  logic                        v2_single;
+  logic                        v2_double;
   assign snp_inv_op = (snp_op_i == SnoopInv) || (snp_op_i == SnoopCleanInv);
 
   // ------------------------------------------------------------------------------------------
@@ -291,7 +263,7 @@ module elm_dcache_ctrl
   logic snp_mshr_wait;
   logic snp_on_mshr;
   logic snp_kill;
-  assign idle_free = (state_q == CIdle) && !rmw_busy;
+  assign idle_free = st_idle && !rmw_busy;
   // A snoop never waits for a fill, a write-back entry or a B response. On a line under
   // refill: an unsent read holds nothing (the snoop applies to the tags and the write-back
   // buffer, and the read goes after it); a clean op is answered at once (nothing of the line
@@ -326,42 +298,71 @@ module elm_dcache_ctrl
     end
   end
 
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      way_par[w]   = ^tr_entry_i[w];
-      way_inv[w]   = (tr_entry_i[w][2:1] == StInvalid);
-      way_dirty[w] = (tr_entry_i[w][2:1] == StDirty);
-      way_tag_eq[w] = !way_inv[w] && (tr_entry_i[w][EntryW-1:3] == cmp_tag);
-      way_match[w]  = way_tag_eq[w] && !way_par[w];
-    end
-  end
-
-  // First way with a tag parity error and its tag as read
-  assign par_first = way_par & (~way_par + 1'b1);
-  always_comb begin
-    par_tag = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (par_first[w]) begin
-        par_tag = par_tag | tr_entry_i[w][EntryW-1:3];
-      end
-    end
-  end
-
-  assign lk_hit   = |way_match;
-  assign lk_dirty = |(way_match & way_dirty);
-
-  assign victim   = (|way_inv) ? (way_inv & (~way_inv + 1'b1)) : tr_rr_way_i;
-  assign victim_valid = !(|(victim & way_inv));
-  assign victim_dirty = |(victim & way_dirty);
-
-  always_comb begin
-    victim_tag = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (victim[w]) begin
-        victim_tag = victim_tag | tr_entry_i[w][EntryW-1:3];
-      end
-    end
-  end
+  elm_dcache_tagport #(
+      .Cfg(Cfg)
+  ) u_tagport (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tr_entry_i    (tr_entry_i),
+      .tr_rr_way_i   (tr_rr_way_i),
+      .tr_set_i      (tr_set_o),
+      .cmp_tag_i     (cmp_tag),
+      .way_match_o   (way_match),
+      .way_tag_eq_o  (way_tag_eq),
+      .way_dirty_o   (way_dirty),
+      .way_par_o     (way_par),
+      .par_first_o   (par_first),
+      .par_tag_o     (par_tag),
+      .lk_hit_o      (lk_hit),
+      .lk_dirty_o    (lk_dirty),
+      .victim_o      (victim),
+      .victim_valid_o(victim_valid),
+      .victim_dirty_o(victim_dirty),
+      .victim_tag_o  (victim_tag),
+      .st_fw_i       (st_fw),
+      .st_amow_i     (st_amow),
+      .fill_line_i   (fill_line_q),
+      .fill_dirty_i  (fill_dirty_q),
+      .rd_way_i      (rd_way_q),
+      .rd_set_i      (rd_set_q),
+      .rd_line_i     (rd_line_q),
+      .rd_valid_i    (rd_valid_q),
+      .rd_dirty_i    (rd_dirty_q),
+      .amo_wr_i      (amo_wr_q),
+      .amo_inv_i     (amo_inv_q),
+      .w_valid_i     (w_valid),
+      .w_scrub_i     (w_scrub),
+      .w_inval_i     (w_inval),
+      .w_set_i       (w_set),
+      .w_way_i       (w_way),
+      .w_tag_i       (w_tag),
+      .go_snp_i      (go_snp),
+      .snp_op_i      (snp_op_i),
+      .snp_on_mshr_i (snp_on_mshr),
+      .snp_mshr_err_i(snp_mshr_err_i),
+      .wb_snp_hit_i  (wb_snp_hit_i),
+      .wb_snp_data_i (wb_snp_data_i),
+      .wb_snp_take_o (wb_snp_take_o),
+      .st_v2_i       (st_v2),
+      .rd_snoop_i    (rd_snoop_q),
+      .vline_i       (vline),
+      .snp_done_o    (snp_done_o),
+      .snp_hit_o     (snp_hit_o),
+      .snp_dirty_o   (snp_dirty_o),
+      .snp_data_o    (snp_data_o),
+      .snp_line_data_o(snp_line_data_o),
+      .go_rep_i      (go_rep),
+      .rep_scrub_i   (rep_scrub_q),
+      .rep_way_i     (rep_way_q),
+      .tw_en_o       (tw_en_o),
+      .tw_set_o      (tw_set_o),
+      .tw_way_o      (tw_way_o),
+      .tw_tag_o      (tw_tag_o),
+      .tw_state_o    (tw_state_o),
+      .tw_rr_adv_o   (tw_rr_adv_o),
+      .lsu_inv_o     (lsu_inv_o),
+      .lsu_inv_line_o(lsu_inv_line_o)
+  );
 
   assign fill_blocked = victim_dirty && !wb_free_i;
   assign go_snp       = idle_free && snp_elig;
@@ -374,21 +375,23 @@ module elm_dcache_ctrl
   assign go_amo       = idle_free && !snp_elig && !fill_req_i && !rep_q && amo_elig &&
                         !(|way_par);
   // The store L stage shares the Idle cycle with a running RMW pipeline (st_conflict).
-  assign go_st        = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
+  assign go_st        = st_idle && !snp_elig && !fill_req_i && !rep_q &&
                         !amo_elig && mb_pick_valid_i && !st_conflict && !w_inval &&
                         !(|way_par);
-  assign rep_set_l    = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q &&
+  assign rep_set_l    = st_idle && !snp_elig && !fill_req_i && !rep_q &&
                         (amo_elig || mb_pick_valid_i) && (|way_par);
 
-  // Prefetch: lowest priority, in an Idle cycle with no store waiting. The head is always
-  // consumed; it allocates an MSHR (the store's port) when its line is neither present nor
-  // in an MSHR, two MSHRs are free and no refill request waits for the bus.
+  // Prefetch: lowest priority, in an Idle cycle with no store waiting. The head allocates an
+  // MSHR (the store's port) when its line is neither present nor in an MSHR, an MSHR beyond
+  // the demand reservation is free and no refill request waits for the bus; it is dropped
+  // when the line is present, in an MSHR or in a set with a tag parity error, and otherwise
+  // stays at the head (the stream's next lines stay behind it, in order).
   assign pf_sel     = !amo_elig && !mb_pick_valid_i && pf_valid_i;
-  assign go_pf      = (state_q == CIdle) && !snp_elig && !fill_req_i && !rep_q && pf_sel;
-  assign pf_alloc   = go_pf && !lk_hit && !(|way_par) && !st_mshr_hit_i && mshr_two_free_i &&
+  assign go_pf      = st_idle && !snp_elig && !fill_req_i && !rep_q && pf_sel;
+  assign pf_alloc   = go_pf && !lk_hit && !(|way_par) && !st_mshr_hit_i && mshr_pf_room_i &&
                       !bus_busy_i;
-  assign pf_take_o  = go_pf;
   assign pf_issue_o = pf_alloc && st_alloc_gnt_i;
+  assign pf_take_o  = go_pf && (lk_hit || (|way_par) || st_mshr_hit_i || pf_issue_o);
 
   // Atomic lookup result: a hit reads the line (V0-V2, X); a miss waits on an existing or
   // new MSHR (the store's allocation port, unused in this cycle).
@@ -415,49 +418,22 @@ module elm_dcache_ctrl
   assign mb_wait_idx_o = mb_pick_idx_i;
   assign mb_wait_id_o  = st_mshr_hit_i ? st_mshr_id_i : st_alloc_id_i;
 
-  // Row entering R: a store hit or a scrub (the RMW adds Dirty from older stages in flight)
-  always_comb begin
-    l_valid = 1'b0;
-    l_scrub = 1'b0;
-    l_dirty = 1'b0;
-    l_idx   = '0;
-    l_bank  = '0;
-    l_set   = '0;
-    l_way   = '0;
-    l_tag   = '0;
-    if (go_st && lk_hit) begin
-      l_valid = 1'b1;
-      l_dirty = lk_dirty;
-      l_idx   = mb_pick_idx_i;
-      l_bank  = mb_pick_row_i[1:0];
-      l_set   = mb_pick_row_i[SetW+1:2];
-      l_way   = way_match;
-      l_tag   = cmp_tag;
-    end else if (go_rep && rep_scrub_q) begin
-      l_valid = 1'b1;
-      l_scrub = 1'b1;
-      l_bank  = rep_bank_q;
-      l_set   = rep_set_q;
-      l_way   = rep_way_q;
-      l_tag   = rep_tag_q;
-    end
-  end
-
   elm_dcache_rmw #(
       .Cfg      (Cfg),
       .MbEntries(MbEntries)
   ) u_rmw (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .l_valid_i   (l_valid),
-      .l_scrub_i   (l_scrub),
-      .l_dirty_i   (l_dirty),
-      .l_idx_i     (l_idx),
-      .l_bank_i    (l_bank),
-      .l_set_i     (l_set),
-      .l_way_i     (l_way),
-      .l_tag_i     (l_tag),
-      .pick_bank_i (mb_pick_row_i[1:0]),
+      .st_hit_i    (go_st && lk_hit),
+      .st_idx_i    (mb_pick_idx_i),
+      .st_row_i    (mb_pick_row_i),
+      .st_way_i    (way_match),
+      .st_dirty_i  (lk_dirty),
+      .scrub_i     (go_rep && rep_scrub_q),
+      .scrub_bank_i(rep_bank_q),
+      .scrub_set_i (rep_set_q),
+      .scrub_way_i (rep_way_q),
+      .scrub_tag_i (rep_tag_q),
       .l_conflict_o(st_conflict),
       .busy_o      (rmw_busy),
       .r_valid_o   (r_valid),
@@ -479,12 +455,12 @@ module elm_dcache_ctrl
       .w_double_o  (w_double),
       .w_syn_o     (w_syn),
       .dec_row_o   (d2_row),
-      .dec_data_i  (dec_data[0]),
-      .dec_single_i(dec_single[0]),
-      .dec_double_i(dec_double[0]),
-      .dec_syn_i   (dec_syn[0]),
+      .dec_data_i  (d2_data),
+      .dec_single_i(d2_single),
+      .dec_double_i(d2_double),
+      .dec_syn_i   (syn0),
       .enc_data_o  (w_data),
-      .enc_code_i  (enc_out[0]),
+      .enc_code_i  (w_enc),
       .mb_rd_idx_o (mb_rd_idx_o),
       .mb_rd_data_i(mb_rd_data_i),
       .mb_rd_be_i  (mb_rd_be_i),
@@ -492,58 +468,8 @@ module elm_dcache_ctrl
       .mb_retry_o  (mb_retry_o)
   );
 
-  // ------------------------------------------------------------------------------------------
-  // Main state
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      CIdle: begin
-        if (go_fill) begin
-          state_d = victim_dirty ? CRdV0 : CFillW;
-        end else if (go_snp && !wb_snp_hit_i && lk_hit && lk_dirty && (snp_op_i != SnoopInv)) begin
-          state_d = CRdV0;
-        end else if (amo_go_o) begin
-          state_d = CRdV0;
-        end
-      end
-      CRdV0:  state_d = CRdV1;
-      CRdV1:  state_d = CRdV2;
-      CRdV2: begin
-        if (rd_snoop_q) begin
-          state_d = CIdle;
-        end else if (rd_amo_q) begin
-          state_d = CAmoX;
-        end else begin
-          state_d = CFillW;
-        end
-      end
-      // An uncorrectable line is never written back (its decoded data is not the data): a
-      // clean one is invalidated, a dirty one is left as it is.
-      CAmoX: begin
-        if (amo_dbl_q ? !rd_dirty_q : (amo_wr_i || amo_single_q)) begin
-          state_d = CAmoW;
-        end else begin
-          state_d = CIdle;
-        end
-      end
-      CAmoW:  state_d = CIdle;
-      CFillW: state_d = CIdle;
-      default: state_d = CIdle;
-    endcase
-  end
-
-  // Fill line with the merge-buffer stores of the line applied
-  always_comb begin
-    fill_merged = fill_data_i;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned k = 0; k < RowBytes; k++) begin
-        if (mb_fm_hit_i[b] && mb_fm_be_i[b][k]) begin
-          fill_merged[RowDW*b+8*k+:8] = mb_fm_data_i[b][8*k+:8];
-        end
-      end
-    end
-  end
+  // A cleaning snoop of a dirty line present in the tags reads it (V0-V2) for its CD
+  assign go_snp_rd = go_snp && !wb_snp_hit_i && lk_hit && lk_dirty && (snp_op_i != SnoopInv);
 
   assign fill_take_o   = go_fill;
   assign mb_fm_take_o  = go_fill;
@@ -554,11 +480,11 @@ module elm_dcache_ctrl
   assign st_lost_o     = go_fill_err && (|mb_fm_hit_i) && mb_fm_drop_i;
   assign mb_st_block_o = go_fill || go_fill_err;
   // Stores merged into a fill are not in the array until FW (st_idle_o waits for them).
-  assign fill_st_pend_o = (state_q != CIdle) && !rd_snoop_q && !rd_amo_q && fill_dirty_q;
+  assign fill_st_pend_o = !st_idle && !rd_snoop_q && !rd_amo_q && fill_dirty_q;
 
   // MSHR free: at the fill write, at once for a refill with a bus error, or by an
   // invalidating snoop of its line once all beats are in (no fill)
-  assign mshr_free_o     = go_fill_err || (state_q == CFillW) || snp_kill;
+  assign mshr_free_o     = go_fill_err || st_fw || snp_kill;
   assign mshr_free_err_o = go_fill_err;
   always_comb begin
     if (go_fill_err) begin
@@ -575,191 +501,94 @@ module elm_dcache_ctrl
   // ------------------------------------------------------------------------------------------
   // Atomic X cycle: the dword of the operation and the line with the new dword merged
   // ------------------------------------------------------------------------------------------
-  assign amo_x_o        = (state_q == CAmoX);
-  assign amo_x_dw_o     = fill_data_q[64*amo_dw_i+:64];
+  assign amo_x_o        = st_amox;
   assign amo_x_double_o = amo_dbl_q;
   assign amo_x_dirty_o  = rd_dirty_q;
 
-  always_comb begin
-    amo_line_new = fill_data_q;
-    for (int unsigned k = 0; k < 8; k++) begin
-      if (amo_wr_i && amo_wr_be_i[k]) begin
-        amo_line_new[64*amo_dw_i+8*k+:8] = amo_wr_dw_i[8*k+:8];
-      end
-    end
-  end
+  // ------------------------------------------------------------------------------------------
+  // Fill write (fault injection of the arrays)
+  // ------------------------------------------------------------------------------------------
+  assign fill_wr_o = st_fw;
+  assign mshr_fw_o = st_fw;
 
   // ------------------------------------------------------------------------------------------
-  // Snoop results
+  // Line datapath: line register, data-array requests, shared SECDED decoders and encoders
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    snp_done_o      = 1'b0;
-    snp_hit_o       = 1'b0;
-    snp_dirty_o     = 1'b0;
-    snp_data_o      = 1'b0;
-    snp_line_data_o = vline;
-    wb_snp_take_o   = 1'b0;
-    if (go_snp) begin
-      if (wb_snp_hit_i) begin
-        snp_done_o      = 1'b1;
-        snp_hit_o       = 1'b1;
-        snp_dirty_o     = 1'b1;
-        snp_data_o      = (snp_op_i != SnoopInv);
-        snp_line_data_o = wb_snp_data_i;
-        // An unsent write is dropped; a sent one answers no further snoop
-        wb_snp_take_o   = 1'b1;
-      end else if (snp_on_mshr) begin
-        // The line is not in the tags yet; a refill with a bus error brings nothing
-        snp_done_o  = 1'b1;
-        snp_hit_o   = !snp_mshr_err_i;
-        snp_dirty_o = 1'b0;
-      end else if (!(lk_hit && lk_dirty && (snp_op_i != SnoopInv))) begin
-        snp_done_o  = 1'b1;
-        snp_hit_o   = lk_hit;
-        snp_dirty_o = lk_dirty;
-      end
-    end else if ((state_q == CRdV2) && rd_snoop_q) begin
-      snp_done_o  = 1'b1;
-      snp_hit_o   = 1'b1;
-      snp_dirty_o = 1'b1;
-      snp_data_o  = 1'b1;
-    end
-  end
-
-
-  // ------------------------------------------------------------------------------------------
-  // Tag writes: snoop probe, repair invalidate, fill write, RMW write (only one per cycle)
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    tw_en_o     = 1'b0;
-    tw_set_o    = tr_set_o;
-    tw_way_o    = way_match;
-    tw_tag_o    = cmp_tag;
-    tw_state_o  = StInvalid;
-    tw_rr_adv_o = 1'b0;
-    lsu_inv_o      = 1'b0;
-    lsu_inv_line_o = {cmp_tag, tr_set_o};
-    if (state_q == CAmoW) begin
-      tw_en_o        = 1'b1;
-      tw_set_o       = rd_set_q;
-      tw_way_o       = rd_way_q;
-      tw_tag_o       = rd_line_q[LineW-1:SetW];
-      tw_state_o     = amo_inv_q ? StInvalid : ((amo_wr_q || rd_dirty_q) ? StDirty : StClean);
-      lsu_inv_o      = amo_inv_q;
-      lsu_inv_line_o = rd_line_q;
-    end else if (state_q == CFillW) begin
-      tw_en_o     = 1'b1;
-      tw_set_o    = fill_line_q[SetW-1:0];
-      tw_way_o    = rd_way_q;
-      tw_tag_o    = fill_line_q[LineW-1:SetW];
-      tw_state_o  = fill_dirty_q ? StDirty : StClean;
-      tw_rr_adv_o = 1'b1;
-      lsu_inv_o      = rd_valid_q;
-      lsu_inv_line_o = rd_line_q;
-    end else if (w_valid) begin
-      tw_en_o    = !w_scrub;
-      tw_set_o   = w_set;
-      tw_way_o   = w_way;
-      tw_tag_o   = w_tag;
-      tw_state_o = w_inval ? StInvalid : StDirty;
-      lsu_inv_o      = w_inval;
-      lsu_inv_line_o = {w_tag, w_set};
-    end else if (go_snp) begin
-      tw_en_o    = !wb_snp_hit_i && lk_hit && (snp_inv_op || lk_dirty);
-      tw_state_o = snp_inv_op ? StInvalid : StClean;
-      lsu_inv_o  = snp_inv_op;
-    end else if (go_rep && !rep_scrub_q) begin
-      // The entry is dropped if it still fails parity or still holds the reported tag and is
-      // clean. A store may have made the line Dirty since the report (the RMW pipeline is
-      // empty here, so the tag flops are current): dropping it would lose the store.
-      tw_en_o   = |(((way_tag_eq & ~way_dirty) | way_par) & rep_way_q);
-      tw_way_o  = rep_way_q;
-      lsu_inv_o = tw_en_o;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Data array requests (from registers only)
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    dreq_o = '0;
-    dwe_o  = '0;
-    dway_o = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      dset_o[b]   = rd_set_q;
-      dwdata_o[b] = enc_out[b];
-    end
-    if (state_q == CRdV0) begin
-      dreq_o = '1;
-      dway_o = {Banks{rd_way_q}};
-    end else if (state_q == CFillW) begin
-      dreq_o = '1;
-      dwe_o  = '1;
-      dway_o = {Banks{rd_way_q}};
-      for (int unsigned b = 0; b < Banks; b++) begin
-        dset_o[b] = fill_line_q[SetW-1:0];
-      end
-    end else if ((state_q == CAmoW) && !amo_inv_q) begin
-      // The whole line is written back from the line register (no write mask in the macros)
-      dreq_o = '1;
-      dwe_o  = '1;
-      dway_o = {Banks{rd_way_q}};
-    end
-    if (r_valid) begin
-      dreq_o[r_bank] = 1'b1;
-      dway_o[r_bank] = r_way;
-      dset_o[r_bank] = r_set;
-    end
-    if (w_wr) begin
-      dreq_o[w_bank]   = 1'b1;
-      dwe_o[w_bank]    = 1'b1;
-      dway_o[w_bank]   = w_way;
-      dset_o[w_bank]   = w_set;
-      dwdata_o[w_bank] = w_code;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Shared SECDED decoders (V2: four rows; D2: row 0) and encoders (FW: four rows; W: row 0)
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      dec_in[b] = vrow_q[b];
-      enc_in[b] = fill_data_q[RowDW*b+:RowDW];
-    end
-    if (state_q != CRdV2) begin
-      dec_in[0] = d2_row;
-    end
-    if ((state_q != CFillW) && (state_q != CAmoW)) begin
-      enc_in[0] = w_data;
-    end
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : gen_ecc
-    for (genvar k = 0; k < 2; k++) begin : gen_word
-      elm_secded_72_64_dec u_dec (
-          .code_i      (dec_in[b][72*k+:72]),
-          .data_o      (dec_in_data[b][k]),
-          .syndrome_o  (dec_syn[b][8*k+:8]),
-          .single_err_o(dec_single[b][k]),
-          .double_err_o(dec_double[b][k])
-      );
-      elm_secded_72_64_enc u_enc (
-          .data_i(enc_in[b][64*k+:64]),
-          .code_o(enc_out[b][72*k+:72])
-      );
-      assign dec_data[b][64*k+:64] = dec_in_data[b][k];
-    end
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : gen_vline
-    assign vline[RowDW*b+:RowDW] = dec_data[b];
-  end
-  assign v2_single = |dec_single;
-  assign v2_double = |dec_double;
+  elm_dcache_line #(
+      .Cfg(Cfg)
+  ) u_line (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .go_fill_i     (go_fill),
+      .go_snp_i      (go_snp),
+      .go_snp_rd_i   (go_snp_rd),
+      .amo_go_i      (amo_go_o),
+      .idle_o        (st_idle),
+      .st_v2_o       (st_v2),
+      .st_fw_o       (st_fw),
+      .st_amox_o     (st_amox),
+      .st_amow_o     (st_amow),
+      .victim_i      (victim),
+      .victim_dirty_i(victim_dirty),
+      .victim_tag_i  (victim_tag),
+      .victim_valid_i(victim_valid),
+      .way_match_i   (way_match),
+      .lk_dirty_i    (lk_dirty),
+      .fill_id_i     (fill_id_i),
+      .fill_line_i   (fill_line_i),
+      .fill_data_i   (fill_data_i),
+      .mb_fm_hit_i   (mb_fm_hit_i),
+      .mb_fm_data_i  (mb_fm_data_i),
+      .mb_fm_be_i    (mb_fm_be_i),
+      .snp_line_i    (snp_line_i),
+      .amo_line_i    (amo_line_i),
+      .amo_dw_i      (amo_dw_i),
+      .amo_wr_i      (amo_wr_i),
+      .amo_wr_dw_i   (amo_wr_dw_i),
+      .amo_wr_be_i   (amo_wr_be_i),
+      .amo_x_dw_o    (amo_x_dw_o),
+      .fill_id_o     (fill_id_q),
+      .fill_line_o   (fill_line_q),
+      .fill_dirty_o  (fill_dirty_q),
+      .rd_way_o      (rd_way_q),
+      .rd_set_o      (rd_set_q),
+      .rd_line_o     (rd_line_q),
+      .rd_valid_o    (rd_valid_q),
+      .rd_snoop_o    (rd_snoop_q),
+      .rd_amo_o      (rd_amo_q),
+      .rd_dirty_o    (rd_dirty_q),
+      .amo_dbl_o     (amo_dbl_q),
+      .amo_wr_o      (amo_wr_q),
+      .amo_inv_o     (amo_inv_q),
+      .vline_o       (vline),
+      .v2_single_o   (v2_single),
+      .v2_double_o   (v2_double),
+      .syn0_o        (syn0),
+      .r_valid_i     (r_valid),
+      .r_bank_i      (r_bank),
+      .r_set_i       (r_set),
+      .r_way_i       (r_way),
+      .w_wr_i        (w_wr),
+      .w_bank_i      (w_bank),
+      .w_set_i       (w_set),
+      .w_way_i       (w_way),
+      .w_code_i      (w_code),
+      .d2_row_i      (d2_row),
+      .d2_data_o     (d2_data),
+      .d2_single_o   (d2_single),
+      .d2_double_o   (d2_double),
+      .w_data_i      (w_data),
+      .w_enc_o       (w_enc),
+      .dreq_o        (dreq_o),
+      .dwe_o         (dwe_o),
+      .dway_o        (dway_o),
+      .dset_o        (dset_o),
+      .dwdata_o      (dwdata_o),
+      .drdata_i      (drdata_i)
+  );
 
   // Write-back buffer allocation at V2 of a fill
-  assign wb_alloc_o = (state_q == CRdV2) && !rd_snoop_q && !rd_amo_q;
+  assign wb_alloc_o = st_v2 && !rd_snoop_q && !rd_amo_q;
   assign wb_line_o  = rd_line_q;
   assign wb_data_o  = vline;
   assign rep_busy_o = rep_q;
@@ -767,167 +596,71 @@ module elm_dcache_ctrl
                       (|(way_tag_eq & way_dirty & ~way_par & rep_way_q));
 
   // ------------------------------------------------------------------------------------------
-  // Error events: the most severe of the cycle
+  // Error event of the cycle (the most severe kind), registered
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    err_d = '0;
-    if (w_valid && !w_scrub && w_single) begin
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcData,
-          sev: SevCorrected,
-          addr: {w_tag, w_set, w_bank, 4'b0000},
-          syndrome: w_syn
-      };
-    end
-    if ((state_q == CRdV2) && v2_single) begin
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcData,
-          sev: SevCorrected,
-          addr: {rd_line_q, 6'b000000},
-          syndrome: 16'(dec_syn[0])
-      };
-    end
-    if (rep_set_l && !rep_q) begin
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcTag,
-          sev: (|(par_first & way_dirty)) ? SevUncorrected : SevCorrected,
-          addr: amo_elig ? {amo_line_i, 6'b000000} : {mb_pick_row_i, 4'b0000},
-          syndrome: '0
-      };
-    end
-    if (w_valid && !w_scrub && w_double) begin
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcData,
-          sev: w_dirty ? SevUncorrected : SevCorrected,
-          addr: {w_tag, w_set, w_bank, 4'b0000},
-          syndrome: w_syn
-      };
-    end
-    if (rep_keep) begin
-      // A data double error reported in a clean line, which is Dirty by the repair
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcData,
-          sev: SevUncorrected,
-          addr: {rep_tag_q, rep_set_q, rep_bank_q, 4'b0000},
-          syndrome: '0
-      };
-    end
-    if ((state_q == CRdV2) && v2_double) begin
-      // Victims and snooped lines read here are dirty; an atomic's line may be clean.
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcDcData,
-          sev: (rd_amo_q && !rd_dirty_q) ? SevCorrected : SevUncorrected,
-          addr: {rd_line_q, 6'b000000},
-          syndrome: 16'(dec_syn[0])
-      };
-    end
-    if (go_fill_err && (|mb_fm_hit_i)) begin
-      // Committed stores of a line whose refill failed: retried once, then lost
-      err_d = '{
-          valid: 1'b1,
-          src: ErrSrcBusRead,
-          sev: mb_fm_drop_i ? SevUncorrected : SevCorrected,
-          addr: {fill_line_i, 6'b000000},
-          syndrome: '0
-      };
-    end
-  end
+  elm_dcache_err u_err (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .w_valid_i     (w_valid),
+      .w_scrub_i     (w_scrub),
+      .w_single_i    (w_single),
+      .w_double_i    (w_double),
+      .w_dirty_i     (w_dirty),
+      .w_syn_i       (w_syn),
+      .w_tag_i       (w_tag),
+      .w_set_i       (w_set),
+      .w_bank_i      (w_bank),
+      .v2_i          (st_v2),
+      .v2_single_i   (v2_single),
+      .v2_double_i   (v2_double),
+      .v2_syn_i      (syn0),
+      .rd_line_i     (rd_line_q),
+      .rd_amo_i      (rd_amo_q),
+      .rd_dirty_i    (rd_dirty_q),
+      .lk_par_i      (rep_set_l && !rep_q),
+      .lk_par_dirty_i(|(par_first & way_dirty)),
+      .lk_amo_i      (amo_elig),
+      .amo_line_i    (amo_line_i),
+      .st_row_i      (mb_pick_row_i),
+      .rep_keep_i    (rep_keep),
+      .rep_tag_i     (rep_tag_q),
+      .rep_set_i     (rep_set_q),
+      .rep_bank_i    (rep_bank_q),
+      .fill_err_i    (go_fill_err),
+      .mb_fm_hit_i   (mb_fm_hit_i),
+      .mb_fm_drop_i  (mb_fm_drop_i),
+      .fill_line_i   (fill_line_i),
+      .err_o         (err_o)
+  );
 
   // ------------------------------------------------------------------------------------------
-  // Registers
+  // Repair slot
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= CIdle;
-      rep_q   <= 1'b0;
-      err_o   <= '0;
-    end else begin
-      state_q <= state_d;
-      err_o   <= err_d;
-      if (go_rep) begin
-        rep_q <= 1'b0;
-      end else if (!rep_q && (rep_valid_i || rep_set_l)) begin
-        rep_q <= 1'b1;
-      end
-    end
-  end
-
-  // Repair slot payload: a load pipe request wins over the store lookup.
-  always_ff @(posedge clk_i) begin
-    if (!rep_q && rep_valid_i) begin
-      rep_scrub_q <= rep_scrub_i;
-      rep_ecc_q   <= rep_ecc_i;
-      rep_set_q   <= rep_set_i;
-      rep_way_q   <= rep_way_i;
-      rep_bank_q  <= rep_bank_i;
-      rep_tag_q   <= rep_tag_i;
-    end else if (!rep_q && rep_set_l) begin
-      rep_scrub_q <= 1'b0;
-      rep_ecc_q   <= 1'b0;
-      rep_set_q   <= tr_set_o;
-      rep_way_q   <= par_first;
-      rep_bank_q  <= '0;
-      rep_tag_q   <= par_tag;
-    end
-  end
-
-  // Fill and line-read datapath
-  always_ff @(posedge clk_i) begin
-    if (go_fill) begin
-      fill_id_q    <= fill_id_i;
-      fill_line_q  <= fill_line_i;
-      fill_data_q  <= fill_merged;
-      fill_dirty_q <= |mb_fm_hit_i;
-      rd_way_q     <= victim;
-      rd_set_q     <= fill_line_i[SetW-1:0];
-      rd_line_q    <= {victim_tag, fill_line_i[SetW-1:0]};
-      rd_valid_q   <= victim_valid;
-      rd_snoop_q   <= 1'b0;
-      rd_amo_q     <= 1'b0;
-    end else if (go_snp) begin
-      rd_way_q   <= way_match;
-      rd_set_q   <= snp_line_i[SetW-1:0];
-      rd_line_q  <= snp_line_i;
-      rd_valid_q <= 1'b0;
-      rd_snoop_q <= 1'b1;
-      rd_amo_q   <= 1'b0;
-    end else if (amo_go_o) begin
-      rd_way_q   <= way_match;
-      rd_set_q   <= amo_line_i[SetW-1:0];
-      rd_line_q  <= amo_line_i;
-      rd_valid_q <= 1'b0;
-      rd_snoop_q <= 1'b0;
-      rd_amo_q   <= 1'b1;
-      rd_dirty_q <= lk_dirty;
-    end
-    // Atomic: the decoded (corrected) line at V2, the new dword merged at X
-    if ((state_q == CRdV2) && rd_amo_q) begin
-      fill_data_q  <= vline;
-      amo_dbl_q    <= v2_double;
-      amo_single_q <= v2_single;
-    end
-    if (state_q == CAmoX) begin
-      fill_data_q <= amo_line_new;
-      amo_wr_q    <= amo_wr_i;
-      amo_inv_q   <= amo_dbl_q && !rd_dirty_q;
-    end
-    if (state_q == CRdV1) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        vrow_q[b] <= drdata_i[b][0];
-        for (int unsigned w = 0; w < Ways; w++) begin
-          if (rd_way_q[w]) begin
-            vrow_q[b] <= drdata_i[b][w];
-          end
-        end
-      end
-    end
-  end
+  elm_dcache_repair #(
+      .Cfg(Cfg)
+  ) u_repair (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ld_valid_i(rep_valid_i),
+      .ld_scrub_i(rep_scrub_i),
+      .ld_ecc_i  (rep_ecc_i),
+      .ld_set_i  (rep_set_i),
+      .ld_way_i  (rep_way_i),
+      .ld_bank_i (rep_bank_i),
+      .ld_tag_i  (rep_tag_i),
+      .lk_valid_i(rep_set_l),
+      .lk_set_i  (tr_set_o),
+      .lk_way_i  (par_first),
+      .lk_tag_i  (par_tag),
+      .go_i      (go_rep),
+      .valid_o   (rep_q),
+      .scrub_o   (rep_scrub_q),
+      .ecc_o     (rep_ecc_q),
+      .set_o     (rep_set_q),
+      .way_o     (rep_way_q),
+      .bank_o    (rep_bank_q),
+      .tag_o     (rep_tag_q)
+  );
 
 `ifndef SYNTHESIS
   // A snoop is kept waiting only by the beats of a sent refill read
@@ -938,25 +671,9 @@ module elm_dcache_ctrl
   a_snoop_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (snp_elig && idle_free) |-> go_snp)
   else $error("elm_dcache_ctrl: eligible snoop not applied in an idle cycle");
-  // Every non-idle sequence (V0-V2 with FW, X or W) ends within five cycles, and the RMW
-  // pipeline drains within four once no store enters (both bound a snoop's wait).
-  logic [2:0] busy_cnt_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_cnt_q <= '0;
-    end else begin
-      busy_cnt_q <= (state_q == CIdle) ? 3'd0 : busy_cnt_q + 3'd1;
-    end
-  end
-  a_busy_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_cnt_q <= 3'd5)
-  else $error("elm_dcache_ctrl: controller operation longer than five cycles");
   a_kill_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_kill |-> snp_mshr_full_i)
   else $error("elm_dcache_ctrl: MSHR dropped before all its beats arrived");
-  a_way_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_match))
-  else $error("elm_dcache_ctrl: line present in two ways");
   a_victim_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_fill |-> $onehot(victim))
   else $error("elm_dcache_ctrl: victim way not one-hot");
@@ -964,7 +681,7 @@ module elm_dcache_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_o |-> wb_free_i)
   else $error("elm_dcache_ctrl: write-back allocation without room");
   a_ops_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != CIdle) |-> !rmw_busy)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !st_idle |-> !rmw_busy)
   else $error("elm_dcache_ctrl: RMW pipeline busy during a fill or line read");
 `endif
 

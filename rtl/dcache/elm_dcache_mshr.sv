@@ -17,6 +17,7 @@ module elm_dcache_mshr
 #(
     parameter elm_cfg_t    Cfg      = ElmCfgApplication,
     parameter int unsigned NumLd    = 2,
+    parameter int unsigned PfReserve = 1,  // free MSHRs a prefetch leaves for demand misses
     localparam int unsigned N        = Cfg.DcacheMshrs,
     localparam int unsigned IdW      = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned LineW    = PaddrW - LineOffW,
@@ -40,7 +41,7 @@ module elm_dcache_mshr
     output logic                                   snp_sent_o,     // its read was sent
     output logic                                   snp_full_o,     // all four beats are in
     output logic                                   snp_err_o,      // a beat had a bus error
-    output logic                                   two_free_o,     // two entries are free
+    output logic                                   pf_room_o,      // free beyond PfReserve
     // Allocation: load pipes, then store
     input  logic [NumAlloc-1:0]                    alloc_req_i,    // allocate for the line
     input  logic [NumAlloc-1:0][LineW-1:0]         alloc_line_i,   // line address
@@ -59,6 +60,7 @@ module elm_dcache_mshr
     input  logic                                   fill_take_i,    // fill started
     input  logic                                   free_i,         // free the entry
     input  logic            [  IdW-1:0]            free_id_i,      // entry to free
+    input  logic                                   free_fw_i,      // the fill write frees it
     // Bus interface unit
     output logic                                   req_valid_o,    // refill request
     output elm_biu_req_t                           req_o,          // BiuRdLine
@@ -84,6 +86,7 @@ module elm_dcache_mshr
   logic [N-1:0][1:0]                    crit_q;
   logic [N-1:0][BeatsPerLine-1:0][RowDW-1:0] buf_q;
   logic [N-1:0]                         alloc_set;
+  logic [N-1:0]                         fw_free;    // freed by this cycle's fill write
   logic [NumAlloc-1:0][N-1:0]           alloc_oh;
   logic [N-1:0]                         rsp_hit;
   logic                                 rsp_ok;
@@ -147,23 +150,32 @@ module elm_dcache_mshr
     end
   end
 
-  // Prefetches leave room for demand misses
+  // Prefetches leave PfReserve entries for demand misses
   always_comb begin
     logic [IdW:0] n_free;
     n_free = '0;
     for (int unsigned e = 0; e < N; e++) begin
       n_free = n_free + (IdW + 1)'(!valid_q[e]);
     end
-    two_free_o = (n_free >= (IdW + 1)'(2));
+    pf_room_o = (n_free > (IdW + 1)'(PfReserve));
   end
 
   // ------------------------------------------------------------------------------------------
-  // Allocation: port i takes the i-th free entry among the requesting ports
+  // Allocation: port i takes the i-th free entry among the requesting ports. The entry of the
+  // fill being written (valid, fill started; freed by this cycle's fill write, from registers
+  // only) is free for a new line already: its old line still matches in this cycle's lookups,
+  // which nack on it (fill started), and no controller lookup runs in a fill-write cycle.
   // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      fw_free[e] = free_fw_i && valid_q[e] && taken_q[e];
+    end
+  end
+
   always_comb begin
     logic [N-1:0] free;
     logic         ld_any;
-    free   = ~valid_q;
+    free   = ~valid_q | fw_free;
     ld_any = |alloc_req_i[NumLd-1:0];
     alloc_set = '0;
     for (int unsigned i = 0; i < NumAlloc; i++) begin
@@ -393,6 +405,16 @@ module elm_dcache_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (req_valid_o && !req_hold_q && snp_hold_i) |-> (line_q[req_id] != snp_line_i))
   else $error("elm_dcache_mshr: refill requested while the line's snoop data is owed");
+  a_fw_free_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fw_free))
+  else $error("elm_dcache_mshr: two entries in their fill write");
+  a_fw_free_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_fw_i |-> (fw_free != '0))
+  else $error("elm_dcache_mshr: fill write without a filling entry");
+  a_fw_free_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_fw_i |-> (free_i && fw_free[free_id_i]))
+  else $error("elm_dcache_mshr: fill write frees another entry");
   a_free_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_i |-> valid_q[free_id_i])
   else $error("elm_dcache_mshr: free of an empty entry");
@@ -406,7 +428,7 @@ module elm_dcache_mshr
     end
     a_alloc_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc_gnt_o[i] |-> !valid_q[alloc_id_o[i]])
+        alloc_gnt_o[i] |-> (!valid_q[alloc_id_o[i]] || fw_free[alloc_id_o[i]]))
     else $error("elm_dcache_mshr: allocation of a valid entry");
   end
   a_alloc_onehot :

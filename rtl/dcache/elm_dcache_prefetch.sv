@@ -1,16 +1,23 @@
 // elm_dcache_prefetch: stride prefetcher of the D-cache, trained by the loads in M2.
 // Table: Cfg-sized, direct-mapped on the load PC (bits [LdPcW:1] of the PC come with the load
 // in elm_dc_ld_tag_t), each entry holding a PC tag, the last physical address, the stride
-// (signed, within a 4 KB page) and a 2-bit confidence: a load whose stride repeats raises it,
-// another lowers it (and replaces the stride at zero). With confidence 2 or 3 the entry asks
-// for the line `dist` steps ahead of the load, dist growing with the confidence (strides
-// below a line step by lines). A target in another 4 KB page is never asked for (physical
-// addresses: the next page is unknown). Pipe 0 updates first; pipe 1 only on another entry.
-// Queue: Depth line addresses; a target equal to a queued one, to the entry's last target or
-// held by an MSHR (lookup port) is dropped, as is any when the queue is full. The controller
-// takes the head in an otherwise idle cycle, drops it when the line is present, and else
-// allocates an MSHR with no load waiting (only with two MSHRs free and no refill request
-// waiting for the bus); each allocation is counted (perf dc_prefetch).
+// (signed, within a 4 KB page), a 2-bit confidence (a load whose stride repeats raises it,
+// another lowers it and replaces the stride at zero) and its last prefetch target line.
+// From confidence 2 a load asks for a line. Strides up to a line run ahead in a stream
+// table (Streams entries, fully associative on the 4 KB page, round-robin replacement)
+// shared by all PCs: the target is the line after the stream's last target (or after the
+// load's line once the loads have caught up) while it is less than DistLo (confidence 2) or
+// DistHi (confidence 3) lines ahead of the load, so a stream builds its distance at up to
+// one line per training load of any of its PCs and keeps it. Longer strides ask for 2 or 4
+// strides ahead (per entry, never twice the same line in a row). A target in another 4 KB page
+// is never asked for (physical addresses: the next page is unknown). Pipe 0 updates first;
+// pipe 1 only on another entry.
+// Queue: Depth line addresses; a target equal to a queued one or held by an MSHR (lookup
+// port) counts as asked and is dropped; a target that finds the queue full is not taken and
+// the entry asks for it again at its next load. The controller takes the head in an
+// otherwise idle cycle, drops it when the line is present or in an MSHR, allocates an MSHR
+// for it while more than Cfg-reserved MSHRs for demand misses are free, and otherwise leaves
+// it at the head; each allocation is counted (perf dc_prefetch).
 // Latency: training registered (one cycle to the queue). Handshakes: head valid / take.
 module elm_dcache_prefetch
   import elm_pkg::*;
@@ -18,12 +25,17 @@ module elm_dcache_prefetch
     parameter elm_cfg_t     Cfg     = ElmCfgApplication,
     parameter int unsigned  Entries = 16,
     parameter int unsigned  Depth   = 4,
+    parameter int unsigned  DistLo  = 4,   // lines ahead at confidence 2 (strides up to a line)
+    parameter int unsigned  DistHi  = 16,  // lines ahead at confidence 3
+    parameter int unsigned  Streams = 4,   // run-ahead streams (pages)
     localparam int unsigned NP      = Cfg.NumAddrPipes,
     localparam int unsigned LineW   = PaddrW - LineOffW,
     localparam int unsigned IdxW    = $clog2(Entries),
     localparam int unsigned PcTagW  = LdPcW - IdxW,
     localparam int unsigned StrideW = PageOffW + 1,
-    localparam int unsigned LineIdxW = PageOffW - LineOffW
+    localparam int unsigned LineIdxW = PageOffW - LineOffW,
+    localparam int unsigned PageW   = PaddrW - PageOffW,
+    localparam int unsigned StrIdxW = (Streams > 1) ? $clog2(Streams) : 1
 ) (
     // Clock and reset
     input  logic                              clk_i,         // clock
@@ -46,6 +58,12 @@ module elm_dcache_prefetch
   end
   if ((Depth < 1) || (Depth > 8)) begin : gen_chk_depth
     $fatal(1, "elm_dcache_prefetch: Depth must be 1 to 8");
+  end
+  if ((Streams < 1) || (Streams > 8)) begin : gen_chk_streams
+    $fatal(1, "elm_dcache_prefetch: Streams must be 1 to 8");
+  end
+  if ((DistLo < 1) || (DistHi < DistLo) || (DistHi >= (1 << LineIdxW))) begin : gen_chk_dist
+    $fatal(1, "elm_dcache_prefetch: need 1 <= DistLo <= DistHi < lines per page");
   end
 
   typedef struct packed {
@@ -83,6 +101,26 @@ module elm_dcache_prefetch
   logic    [NP-1:0]              hi_conf;
   logic    [NP-1:0][PaddrW-1:0]  step;
   logic    [NP-1:0][PaddrW-1:0]  stride_sx;
+  logic    [NP-1:0][LineIdxW-1:0] cur_idx;     // line of the load in its page
+  logic    [NP-1:0][Streams-1:0] st_hit;       // stream of the load's page
+  logic    [NP-1:0][LineIdxW-1:0] st_last;     // its last target
+  logic    [NP-1:0][LineIdxW:0]  ahead;        // lines from the load to the last target
+  logic    [NP-1:0]              behind;       // no stream, or the load has reached it
+  logic    [NP-1:0][LineIdxW-1:0] base_idx;    // line the run-ahead target follows
+  logic    [NP-1:0]              ra_room;      // run-ahead: below the distance
+  logic    [NP-1:0]              ra_edge;      // run-ahead: the next line is off the page
+  logic    [NP-1:0][LineW-1:0]   ra_line;      // run-ahead target
+  logic    [NP-1:0][PaddrW-1:0]  far_addr;     // long-stride target
+  logic    [NP-1:0]              tgt_taken;    // the target was queued or already asked
+  // Stream table
+  logic    [Streams-1:0]         st_valid_q;
+  logic    [Streams-1:0][PageW-1:0] st_page_q;
+  logic    [Streams-1:0][LineIdxW-1:0] st_last_q;
+  logic    [StrIdxW-1:0]         st_rr_q;
+  logic                          sel_short;     // the chosen target runs ahead
+  logic    [Streams-1:0]         sel_st_hit;    // its stream
+  logic    [LineIdxW-1:0]        sel_cur;       // its load's line
+  logic                          sel_taken;     // it was queued or already asked
   logic                          unused_tgt;  // the byte offsets of the targets
   // Target chosen for the queue (pipe 0 first)
   logic                          sel_valid;
@@ -96,6 +134,8 @@ module elm_dcache_prefetch
   logic    [Depth-1:0]           q_valid_pop;
   logic    [Depth-1:0]           q_slot;
   logic    [Depth-1:0]           q_valid_d;
+  logic                          q_full;
+  logic                          sel_p1;        // pipe 1's target was chosen
 
   // ------------------------------------------------------------------------------------------
   // Training inputs are registered (M2 timing is the load pipe's critical path)
@@ -165,37 +205,62 @@ module elm_dcache_prefetch
       end else if (!up_match[p] && (up_old[p].conf == 2'd0)) begin
         up_new[p].stride = up_stride[p];
       end
-      if (up_ask[p] && tgt_ok[p]) begin
+      if (tgt_taken[p] && !short_stride[p]) begin
         up_new[p].pf_idx = tgt_line[p][LineIdxW-1:0];
       end
     end
 
-    // Target: 3 or 6 lines ahead (confidence 2 or 3) for strides below a line, with the
-    // stride's sign, else 2 or 4 strides
+    // Strides up to a line (either sign) run ahead by lines; longer ones step by strides.
     assign neg[p]          = up_old[p].stride[StrideW-1];
     assign stride_sx[p]    = {{(PaddrW - StrideW) {up_old[p].stride[StrideW-1]}},
                               up_old[p].stride};
-    assign short_stride[p] = neg[p] ? (up_old[p].stride > {StrideW{1'b1}} - StrideW'(LineBytes))
-                                    : (up_old[p].stride < StrideW'(LineBytes));
+    assign short_stride[p] = neg[p] ? (up_old[p].stride >= -StrideW'(LineBytes))
+                                    : (up_old[p].stride <= StrideW'(LineBytes));
     assign hi_conf[p]      = (new_conf[p] == 2'd3);
 
+    // Run-ahead: the stream of the load's page, and the lines from the load's line to the
+    // stream's last target in the stride's direction
+    assign cur_idx[p] = up_addr[p][PageOffW-1:LineOffW];
     always_comb begin
-      if (short_stride[p]) begin
-        step[p] = hi_conf[p] ? PaddrW'(6 * LineBytes) : PaddrW'(3 * LineBytes);
-        if (neg[p]) begin
-          step[p] = ~step[p] + 1'b1;
+      st_last[p] = '0;
+      for (int unsigned k = 0; k < Streams; k++) begin
+        st_hit[p][k] = st_valid_q[k] && (st_page_q[k] == up_addr[p][PaddrW-1:PageOffW]);
+        if (st_hit[p][k]) begin
+          st_last[p] = st_last[p] | st_last_q[k];
         end
-      end else begin
-        step[p] = hi_conf[p] ? (stride_sx[p] << 2) : (stride_sx[p] << 1);
       end
     end
+    assign ahead[p]    = neg[p] ? ({1'b0, cur_idx[p]} - {1'b0, st_last[p]})
+                                : ({1'b0, st_last[p]} - {1'b0, cur_idx[p]});
+    assign behind[p]   = !(|st_hit[p]) || ahead[p][LineIdxW] || (ahead[p] == '0);
+    assign base_idx[p] = behind[p] ? cur_idx[p] : st_last[p];
+    assign ra_room[p]  = behind[p] ||
+                         (ahead[p] < (LineIdxW + 1)'(hi_conf[p] ? DistHi : DistLo));
+    assign ra_edge[p]  = neg[p] ? (base_idx[p] == '0) : (&base_idx[p]);
+    assign ra_line[p]  = {up_addr[p][PaddrW-1:PageOffW],
+                          neg[p] ? (base_idx[p] - 1'b1) : (base_idx[p] + 1'b1)};
 
-    assign tgt_addr[p] = up_addr[p] + step[p];
+    always_comb begin
+      step[p] = hi_conf[p] ? (stride_sx[p] << 2) : (stride_sx[p] << 1);
+    end
+    assign far_addr[p] = up_addr[p] + step[p];
+
+    assign tgt_addr[p] = short_stride[p] ? {ra_line[p], {LineOffW{1'b0}}} : far_addr[p];
     assign tgt_line[p] = tgt_addr[p][PaddrW-1:LineOffW];
     assign up_ask[p]   = up_valid[p] && up_match[p] && (new_conf[p] >= 2'd2);
-    assign tgt_ok[p]   = (tgt_line[p][LineW-1:LineIdxW] == up_addr[p][PaddrW-1:PageOffW]) &&
-                         (tgt_line[p][LineIdxW-1:0] != up_old[p].pf_idx) &&
-                         (tgt_line[p] != up_addr[p][PaddrW-1:LineOffW]);
+    assign tgt_ok[p]   = short_stride[p] ?
+        (ra_room[p] && !ra_edge[p]) :
+        ((tgt_line[p][LineW-1:LineIdxW] == up_addr[p][PaddrW-1:PageOffW]) &&
+         (tgt_line[p][LineIdxW-1:0] != up_old[p].pf_idx) &&
+         (tgt_line[p] != up_addr[p][PaddrW-1:LineOffW]));
+    // The entry (long strides) or the stream moves its last target on when the target was
+    // queued or already asked; one that found the queue full, or lost to pipe 0's target,
+    // is asked for again.
+    if (p == 0) begin : gen_taken0
+      assign tgt_taken[p] = up_ask[p] && tgt_ok[p] && !sel_p1 && sel_taken;
+    end else begin : gen_takenx
+      assign tgt_taken[p] = up_ask[p] && tgt_ok[p] && sel_p1 && sel_taken;
+    end
   end
 
   always_comb begin
@@ -207,14 +272,49 @@ module elm_dcache_prefetch
 
   // One target per cycle goes to the queue: pipe 0's first
   always_comb begin
-    sel_valid = 1'b0;
-    sel_line  = '0;
-    sel_page  = '0;
+    sel_valid  = 1'b0;
+    sel_p1     = 1'b0;
+    sel_short  = 1'b0;
+    sel_st_hit = '0;
+    sel_cur    = '0;
+    sel_line   = '0;
+    sel_page   = '0;
     for (int p = NP - 1; p >= 0; p--) begin
       if (up_ask[p] && tgt_ok[p]) begin
-        sel_valid = 1'b1;
-        sel_line  = tgt_line[p];
-        sel_page  = up_addr[p][PaddrW-1:PageOffW];
+        sel_valid  = 1'b1;
+        sel_p1     = (p != 0);
+        sel_short  = short_stride[p];
+        sel_st_hit = st_hit[p];
+        sel_cur    = cur_idx[p];
+        sel_line   = tgt_line[p];
+        sel_page   = up_addr[p][PaddrW-1:PageOffW];
+      end
+    end
+  end
+
+  assign sel_taken = q_dup || mshr_lk_hit_i || !q_full;
+
+  // ------------------------------------------------------------------------------------------
+  // Stream table: the chosen run-ahead target updates its stream, or takes a new one (round
+  // robin) that starts from it (taken) or from its load's line (to be asked again)
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_valid_q <= '0;
+      st_rr_q    <= '0;
+    end else if (sel_valid && sel_short && !(|sel_st_hit)) begin
+      st_valid_q[st_rr_q] <= 1'b1;
+      st_rr_q <= (st_rr_q == StrIdxW'(Streams - 1)) ? '0 : st_rr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < Streams; k++) begin
+      if (sel_valid && sel_short && sel_st_hit[k] && sel_taken) begin
+        st_last_q[k] <= sel_line[LineIdxW-1:0];
+      end else if (sel_valid && sel_short && !(|sel_st_hit) && (st_rr_q == StrIdxW'(k))) begin
+        st_page_q[k] <= sel_page;
+        st_last_q[k] <= sel_taken ? sel_line[LineIdxW-1:0] : sel_cur;
       end
     end
   end
@@ -252,8 +352,8 @@ module elm_dcache_prefetch
     end
   end
 
-  assign q_push       = sel_valid && !q_dup && !mshr_lk_hit_i &&
-                        !(&q_valid_q && !head_take_i);
+  assign q_full       = &q_valid_q && !head_take_i;
+  assign q_push       = sel_valid && !q_dup && !mshr_lk_hit_i && !q_full;
   assign head_valid_o = q_valid_q[0];
   assign head_line_o  = q_line_q[0];
 
@@ -290,6 +390,14 @@ module elm_dcache_prefetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       q_push |-> (sel_line[LineW-1:LineIdxW] == sel_page))
   else $error("elm_dcache_prefetch: prefetch target in another page");
+  for (genvar a = 0; a < Streams; a++) begin : gen_sva_st
+    for (genvar b = a + 1; b < Streams; b++) begin : gen_pair
+      a_stream_unique :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(st_valid_q[a] && st_valid_q[b] && (st_page_q[a] == st_page_q[b])))
+      else $error("elm_dcache_prefetch: two streams hold one page");
+    end
+  end
   a_queue_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((q_valid_q + 1'b1) & q_valid_q) == '0)
   else $error("elm_dcache_prefetch: queue valid bits not contiguous from the head");

@@ -8,7 +8,7 @@
 // the entry and every younger stage back to Pend (the stages are cancelled).
 // Hazards: l_conflict_o flags an L row in the bank of D2 (that store would meet the W in R);
 // the controller holds the store, so an R never meets a W in the same bank.
-// Latency: four cycles from L to the W write. Handshakes: none; l_valid_i is taken at once,
+// Latency: four cycles from L to the W write. Handshakes: none; l_valid is taken at once,
 // mb_done_o / mb_retry_o are one-cycle pulses per merge-buffer entry at W.
 module elm_dcache_rmw
   import elm_pkg::*;
@@ -21,21 +21,23 @@ module elm_dcache_rmw
     localparam int unsigned TagW   = PaddrW - PageOffW,
     localparam int unsigned RowW   = 2 * 72,
     localparam int unsigned RowDW  = RowBytes * 8,
-    localparam int unsigned MbIdxW = (MbEntries > 1) ? $clog2(MbEntries) : 1
+    localparam int unsigned MbIdxW = (MbEntries > 1) ? $clog2(MbEntries) : 1,
+    localparam int unsigned RowAW  = PaddrW - 4
 ) (
     // Clock and reset
     input  logic                                 clk_i,          // clock
     input  logic                                 rst_ni,         // asynchronous reset
-    // L stage (controller lookup): new row for R
-    input  logic                                 l_valid_i,      // row enters R
-    input  logic                                 l_scrub_i,      // scrub, no store bytes
-    input  logic                                 l_dirty_i,      // tag reads Dirty at L
-    input  logic            [MbIdxW-1:0]         l_idx_i,        // merge-buffer entry
-    input  logic            [1:0]                l_bank_i,       // bank of the row
-    input  logic            [SetW-1:0]           l_set_i,        // set
-    input  logic            [Ways-1:0]           l_way_i,        // one-hot hit way
-    input  logic            [TagW-1:0]           l_tag_i,        // tag
-    input  logic            [1:0]                pick_bank_i,    // bank of the picked store
+    // L stage (controller lookup): a store hit, or a scrub from the repair slot, enters R
+    input  logic                                 st_hit_i,       // the picked store hits
+    input  logic            [MbIdxW-1:0]         st_idx_i,       // its merge-buffer entry
+    input  logic            [RowAW-1:0]          st_row_i,       // its row address
+    input  logic            [Ways-1:0]           st_way_i,       // one-hot hit way
+    input  logic                                 st_dirty_i,     // tag reads Dirty at L
+    input  logic                                 scrub_i,        // the repair scrubs a row
+    input  logic            [1:0]                scrub_bank_i,   // its bank
+    input  logic            [SetW-1:0]           scrub_set_i,    // set
+    input  logic            [Ways-1:0]           scrub_way_i,    // way
+    input  logic            [TagW-1:0]           scrub_tag_i,    // tag
     output logic                                 l_conflict_o,   // pick bank meets W next
     output logic                                 busy_o,         // a stage is valid
     // Data array: R read request, D1 read data, W write request
@@ -78,6 +80,43 @@ module elm_dcache_rmw
   if (Banks != 4) begin : gen_chk_banks
     $fatal(1, "elm_dcache_rmw: BeatsPerLine must be 4");
   end
+
+  // Row entering R: a store hit or a scrub (the RMW adds Dirty from older stages in flight)
+  logic              l_valid;
+  logic              l_scrub;
+  logic              l_dirty;
+  logic [MbIdxW-1:0] l_idx;
+  logic [1:0]        l_bank;
+  logic [SetW-1:0]   l_set;
+  logic [Ways-1:0]   l_way;
+  logic [TagW-1:0]   l_tag;
+
+  always_comb begin
+    l_valid = 1'b0;
+    l_scrub = 1'b0;
+    l_dirty = 1'b0;
+    l_idx   = '0;
+    l_bank  = '0;
+    l_set   = '0;
+    l_way   = '0;
+    l_tag   = '0;
+    if (st_hit_i) begin
+      l_valid = 1'b1;
+      l_dirty = st_dirty_i;
+      l_idx   = st_idx_i;
+      l_bank  = st_row_i[1:0];
+      l_set   = st_row_i[SetW+1:2];
+      l_way   = st_way_i;
+      l_tag   = st_row_i[RowAW-1:SetW+2];
+    end else if (scrub_i) begin
+      l_valid = 1'b1;
+      l_scrub = 1'b1;
+      l_bank  = scrub_bank_i;
+      l_set   = scrub_set_i;
+      l_way   = scrub_way_i;
+      l_tag   = scrub_tag_i;
+    end
+  end
   if (RowBytes != 16) begin : gen_chk_row
     $fatal(1, "elm_dcache_rmw: RowBytes must be 16");
   end
@@ -117,34 +156,34 @@ module elm_dcache_rmw
   // D2 or W to the same set and way makes the line Dirty before this store reaches W.
   always_comb begin
     rmw_dirty = 1'b0;
-    if (r_q.valid && !r_q.scrub && (r_q.set == l_set_i) && (|(r_q.way & l_way_i))) begin
+    if (r_q.valid && !r_q.scrub && (r_q.set == l_set) && (|(r_q.way & l_way))) begin
       rmw_dirty = 1'b1;
     end
-    if (d1_q.valid && !d1_q.scrub && (d1_q.set == l_set_i) && (|(d1_q.way & l_way_i))) begin
+    if (d1_q.valid && !d1_q.scrub && (d1_q.set == l_set) && (|(d1_q.way & l_way))) begin
       rmw_dirty = 1'b1;
     end
-    if (d2_q.valid && !d2_q.scrub && (d2_q.set == l_set_i) && (|(d2_q.way & l_way_i))) begin
+    if (d2_q.valid && !d2_q.scrub && (d2_q.set == l_set) && (|(d2_q.way & l_way))) begin
       rmw_dirty = 1'b1;
     end
-    if (w_q.valid && !w_q.scrub && (w_q.set == l_set_i) && (|(w_q.way & l_way_i))) begin
+    if (w_q.valid && !w_q.scrub && (w_q.set == l_set) && (|(w_q.way & l_way))) begin
       rmw_dirty = 1'b1;
     end
   end
 
   always_comb begin
     r_d       = '0;
-    r_d.valid = l_valid_i;
-    r_d.scrub = l_scrub_i;
-    r_d.dirty = l_valid_i && (l_dirty_i || (!l_scrub_i && rmw_dirty));
-    r_d.idx   = l_idx_i;
-    r_d.bank  = l_bank_i;
-    r_d.set   = l_set_i;
-    r_d.way   = l_way_i;
-    r_d.tag   = l_tag_i;
+    r_d.valid = l_valid;
+    r_d.scrub = l_scrub;
+    r_d.dirty = l_valid && (l_dirty || (!l_scrub && rmw_dirty));
+    r_d.idx   = l_idx;
+    r_d.bank  = l_bank;
+    r_d.set   = l_set;
+    r_d.way   = l_way;
+    r_d.tag   = l_tag;
   end
 
   // The store L stage shares the controller's Idle cycle with a running pipeline.
-  assign l_conflict_o = d2_q.valid && (d2_q.bank == pick_bank_i);
+  assign l_conflict_o = d2_q.valid && (d2_q.bank == st_row_i[1:0]);
   assign w_inval_o    = w_q.valid && !w_q.scrub && (|w_double_q) && !w_q.dirty;
 
   // Array requests and W state

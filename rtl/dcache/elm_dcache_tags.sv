@@ -5,7 +5,8 @@
 // registers the entries into M2) and one for the maintenance controller (combinational).
 // Replacement: a round-robin way pointer per set, advanced by the controller at a fill.
 // Write port: one entry per cycle (one-hot way), effective at the next edge; a read in the
-// same cycle returns the old entry. Only the maintenance controller writes.
+// same cycle returns the old entry. Only the maintenance controller writes; wr_flip_i (fault
+// injection) is XORed into the written entry after its parity.
 // Latency: reads combinational; writes one cycle. Handshakes: none.
 module elm_dcache_tags
   import elm_pkg::*;
@@ -35,7 +36,8 @@ module elm_dcache_tags
     input  logic            [  Ways-1:0]            wr_way_i,      // one-hot way
     input  logic            [  TagW-1:0]            wr_tag_i,      // physical tag
     input  logic            [       1:0]            wr_state_i,    // new state
-    input  logic                                    rr_adv_i       // advance wr_set_i pointer
+    input  logic                                    rr_adv_i,      // advance wr_set_i pointer
+    input  logic            [EntryW-1:0]            wr_flip_i      // injected bit flips
 );
 
   if (Cfg.DcacheBytes != Ways * Sets * LineBytes) begin : gen_chk_geometry
@@ -51,7 +53,8 @@ module elm_dcache_tags
   logic                        wr_par;
 
   assign wr_par   = ^{wr_tag_i, wr_state_i};
-  assign wr_entry = {wr_tag_i, wr_state_i, wr_par};
+  // Fault injection flips bits of the entry after its parity is computed
+  assign wr_entry = {wr_tag_i, wr_state_i, wr_par} ^ wr_flip_i;
 
   // Read ports: a 64-to-1 multiplexer per way from the flops
   for (genvar p = 0; p < NumRd; p++) begin : gen_ld_rd

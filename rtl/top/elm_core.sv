@@ -301,6 +301,8 @@ module elm_core
   // refill bus error (D-cache)
   logic dc_bus_err_irq;
   logic dc_pf_issue;
+  // Fault injection done pulses of the D-cache: [0] tag array, [1] data array
+  logic [1:0] dc_inj_done;
   logic biu_bus_err_irq;
   assign bus_err_irq = biu_bus_err_irq || dc_bus_err_irq;
 
@@ -723,6 +725,9 @@ module elm_core
       .ic_inv_ready_i    (ic_inv_ready),
       .lsu_snoop_valid_o (lsu_snoop_valid),
       .lsu_snoop_line_o  (lsu_snoop_line),
+      .inj_tag_i         (safety_inj[InjDcTag]),
+      .inj_data_i        (safety_inj[InjDcData]),
+      .inj_done_o        (dc_inj_done),
       .pf_issue_o        (dc_pf_issue),
       .bus_err_irq_o     (dc_bus_err_irq),
       .err_o             (dc_err),
@@ -930,6 +935,8 @@ module elm_core
     safety_inj_done            = '0;
     safety_inj_done[InjIcTag]  = ic_inj_done[0];
     safety_inj_done[InjIcData] = ic_inj_done[1];
+    safety_inj_done[InjDcTag]  = dc_inj_done[0];
+    safety_inj_done[InjDcData] = dc_inj_done[1];
     safety_inj_done[InjIntRf]  = exu_inj_done;
   end
 
@@ -989,8 +996,8 @@ module elm_core
   // file's error events (it also reports registers not written since reset, which hold no
   // code word; ErrPortFpRf takes them once they are qualified as in the integer file).
   logic safety_unused;
-  assign safety_unused = ^{fp_err, dc_err, safety_inj[InjDcTag], safety_inj[InjDcData],
-                           safety_inj[InjL2Tlb], safety_inj[InjWalkCache], safety_inj[InjFpRf]};
+  assign safety_unused = ^{fp_err, dc_err, safety_inj[InjL2Tlb], safety_inj[InjWalkCache],
+                           safety_inj[InjFpRf]};
   // SFENCE.VMA reaches the TLBs as sfence.valid, the same pulse as tlb_flush.
   logic tlb_flush_unused;
   assign tlb_flush_unused = tlb_flush;

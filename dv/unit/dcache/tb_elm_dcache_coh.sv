@@ -135,6 +135,9 @@ module tb_elm_dcache_coh #(
       .ic_inv_ready_i    (1'b1),
       .lsu_snoop_valid_o (lsu_sn_valid),
       .lsu_snoop_line_o  (lsu_sn_line),
+      .inj_tag_i         ('0),
+      .inj_data_i        ('0),
+      .inj_done_o        (),
       .pf_issue_o        (),
       .bus_err_irq_o     (),
       .err_o             (err_ev),
@@ -634,8 +637,8 @@ module tb_elm_dcache_coh #(
       if (sn_state != SnIdle && !sn_applied && u_dut.sn_valid && u_dut.u_ctrl.snp_mshr_wait) begin
         cov[CovRefillWait]++;
       end
-      if (sn_state != SnIdle && !sn_applied && int'(u_dut.u_ctrl.state_q) >= 1 &&
-          int'(u_dut.u_ctrl.state_q) <= 3 &&
+      if (sn_state != SnIdle && !sn_applied && int'(u_dut.u_ctrl.u_line.state_q) >= 1 &&
+          int'(u_dut.u_ctrl.u_line.state_q) <= 3 &&
           !u_dut.u_ctrl.rd_snoop_q && !u_dut.u_ctrl.rd_amo_q &&
           line_of_no(
               u_dut.u_ctrl.rd_line_q
@@ -711,7 +714,7 @@ module tb_elm_dcache_coh #(
           if (k == 3 && u_dut.u_wbbuf.valid_q[e])
             cands.push_back(line_of_no(u_dut.u_wbbuf.line_q[e]));
         end
-        if (k == 4 && int'(u_dut.u_ctrl.state_q) != 0 && !u_dut.u_ctrl.rd_snoop_q) begin
+        if (k == 4 && int'(u_dut.u_ctrl.u_line.state_q) != 0 && !u_dut.u_ctrl.rd_snoop_q) begin
           cands.push_back(line_of_no(u_dut.u_ctrl.rd_line_q));
         end
         if (k == 5 && u_dut.u_atomic.resv_valid_q) begin

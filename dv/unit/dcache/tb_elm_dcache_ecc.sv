@@ -104,6 +104,9 @@ module tb_elm_dcache_ecc #(
       .ic_inv_ready_i    (1'b1),
       .lsu_snoop_valid_o (lsu_sn_valid),
       .lsu_snoop_line_o  (lsu_sn_line),
+      .inj_tag_i         ('0),
+      .inj_data_i        ('0),
+      .inj_done_o        (),
       .pf_issue_o        (),
       .bus_err_irq_o     (bus_irq),
       .err_o             (err_ev),
@@ -254,21 +257,21 @@ module tb_elm_dcache_ecc #(
   logic [PaddrW-PageOffW+2:0] fw_entry;
 
   always @(negedge clk) begin
-    if (inj_armed && int'(u_dut.u_ctrl.state_q) == 4 &&
+    if (inj_armed && int'(u_dut.u_ctrl.u_line.state_q) == 4 &&
         u_dut.u_ctrl.fill_line_q == inj_line[PaddrW-1:6]) begin
       inj_armed = 1'b0;
       if (inj_bank >= 0) begin
-        fw_data = u_dut.d_wdata;
+        fw_data = u_dut.u_pipe.d_wdata;
         fw_data[inj_bank] = fw_data[inj_bank] ^ inj_mask;
-        force u_dut.d_wdata = fw_data;
+        force u_dut.u_pipe.d_wdata = fw_data;
       end else begin
-        fw_entry = u_dut.u_tags.wr_entry;
+        fw_entry = u_dut.u_pipe.u_tags.wr_entry;
         fw_entry[3] = !fw_entry[3];
-        force u_dut.u_tags.wr_entry = fw_entry;
+        force u_dut.u_pipe.u_tags.wr_entry = fw_entry;
       end
       @(negedge clk);
-      release u_dut.d_wdata;
-      release u_dut.u_tags.wr_entry;
+      release u_dut.u_pipe.d_wdata;
+      release u_dut.u_pipe.u_tags.wr_entry;
     end
   end
 
