@@ -7,7 +7,9 @@
 // the write-back buffer (refill-after-write-back hazard) and no snoop of it is open
 // (refill-after-snoop hazard), receives four beats into its line buffer and broadcasts
 // each beat on refill_o in the cycle after it arrives. With all beats in, it requests the
-// fill; the controller frees it at the fill write (or at once on a bus error, without a fill).
+// fill; the controller frees it at the fill write (or at once on a bus error, without a fill);
+// an entry freed by the fill write can be allocated again in that same cycle. pf_room_o: more
+// than PfReserve entries are free (a prefetch leaves PfReserve for demand misses).
 // Lookup ports (combinational CAM on the line address): load pipes (M2) also get whether
 // the beat of their bank is in (then served from the line buffer) and the bus error flag.
 // Latency: lookups and grants combinational; allocation and beats update at the next edge.

@@ -8,16 +8,14 @@
 // shared by all PCs: the target is the line after the stream's last target (or after the
 // load's line once the loads have caught up) while it is less than DistLo (confidence 2) or
 // DistHi (confidence 3) lines ahead of the load, so a stream builds its distance at up to
-// one line per training load of any of its PCs and keeps it. Longer strides ask for 2 or 4
-// strides ahead (per entry, never twice the same line in a row). A target in another 4 KB page
-// is never asked for (physical addresses: the next page is unknown). Pipe 0 updates first;
-// pipe 1 only on another entry.
-// Queue: Depth line addresses; a target equal to a queued one or held by an MSHR (lookup
-// port) counts as asked and is dropped; a target that finds the queue full is not taken and
-// the entry asks for it again at its next load. The controller takes the head in an
-// otherwise idle cycle, drops it when the line is present or in an MSHR, allocates an MSHR
-// for it while more than Cfg-reserved MSHRs for demand misses are free, and otherwise leaves
-// it at the head; each allocation is counted (perf dc_prefetch).
+// one line per training load of any of its PCs. Longer strides ask for 2 or 4 strides ahead
+// (per entry, never the same line twice in a row). No target leaves the load's 4 KB page
+// (physical addresses: the next page is unknown). Pipe 0 updates first; pipe 1 only on
+// another entry. Queue: Depth lines; a target equal to a queued one or held by an MSHR
+// (lookup port) counts as asked; one that finds the queue full is asked for again at the
+// next load. The controller takes the head in an otherwise idle cycle, drops it when the
+// line is present or in an MSHR, allocates an MSHR for it while an MSHR beyond the demand
+// reservation is free, and otherwise leaves it at the head (allocations: perf dc_prefetch).
 // Latency: training registered (one cycle to the queue). Handshakes: head valid / take.
 module elm_dcache_prefetch
   import elm_pkg::*;
