@@ -1,11 +1,17 @@
 // elm_safety_probe: safety checks and stimulus of the top-level testbench, bound into elm_core
 // (elm_safety_probe_bind.sv), on the free-running core clock. Results go to the testbench
 // through elm_safety_probe_pkg (error flag, end-of-test verdict, core clock enable).
-// Injection: +safety_inj_rf=N, +safety_inj_ic=N, +safety_inj_ictag=N re-arm the integer
-// register file, the I-cache data or the I-cache tag injection every N cycles while it is
-// not armed (any index, a random bit; +safety_inj_dbl for two bits) by writing the injection
-// CSRs through the safety unit's CSR write net u_safety.csr_wr (forced for one cycle per
-// write, by an upward reference from the bind), the path a program's CSR write takes.
+// Injection: +safety_inj_rf=N, +safety_inj_ic=N, +safety_inj_ictag=N, +safety_inj_dc=N,
+// +safety_inj_dctag=N re-arm the integer register file, the I-cache data or tag, or the
+// D-cache data or tag injection every N cycles while it is not armed (any index, a random
+// bit; +safety_inj_dbl for two bits) by writing the injection CSRs through the safety unit's
+// CSR write net u_safety.csr_wr (forced for one cycle per write, by an upward reference from
+// the bind), the path a program's CSR write takes. Every array injected this way must have
+// taken at least one injection (its register disarmed by the owner) by the end of the test.
+// D-cache tag injections flip a bit of the tag field (entry bits 3 to 46): a flipped state
+// bit of a clean line can read as Dirty, which the D-cache reports as uncorrected.
+// +safety_expect_corr_src=S requires a corrected event of source S (elm_err_src_e) at the
+// safety unit's inputs (a corrected record), +safety_no_unc forbids any uncorrected one.
 // Latency: the cycle of the first uncorrected array error report of an episode (an event of a
 // cache, TLB or register-file source at the safety unit, one cycle after the array read that
 // detected it) to the rise of fault_uncorrected, plus that one cycle, is printed and must not
@@ -63,10 +69,18 @@ module elm_safety_probe (
   localparam int unsigned RfCodeBits = 72;
   localparam int unsigned IcDataBits = 128;
   localparam int unsigned IcTagBits = 45;
+  localparam int unsigned DcDataBits = 144;  // one encoded row of two (72,64) words
+  localparam int unsigned DcTagBits = 47;  // tag entry: tag, state, parity
 
   int unsigned every[elm_pkg::NumInjArrays];
   int unsigned bits[elm_pkg::NumInjArrays];
+  int unsigned lo[elm_pkg::NumInjArrays];  // lowest bit position injected
   int unsigned next_at[elm_pkg::NumInjArrays];
+  int unsigned n_taken[elm_pkg::NumInjArrays];  // injections consumed (disarmed by the owner)
+  logic [elm_pkg::NumInjArrays-1:0] armed_q;
+  int exp_corr_src;
+  bit no_unc;
+  int unsigned n_corr_src, n_unc_events;
   int unsigned max_lat;
   bit dbl, exp_corr, exp_unc, exp_fatal, exp_race, exp_sleep;
   int unsigned n_gated;
@@ -86,13 +100,24 @@ module elm_safety_probe (
     for (int a = 0; a < elm_pkg::NumInjArrays; a++) begin
       every[a] = 0;
       bits[a]  = 1;
+      lo[a]    = 0;
     end
     void'($value$plusargs("safety_inj_rf=%d", every[elm_pkg::InjIntRf]));
     void'($value$plusargs("safety_inj_ic=%d", every[elm_pkg::InjIcData]));
     void'($value$plusargs("safety_inj_ictag=%d", every[elm_pkg::InjIcTag]));
+    void'($value$plusargs("safety_inj_dc=%d", every[elm_pkg::InjDcData]));
+    void'($value$plusargs("safety_inj_dctag=%d", every[elm_pkg::InjDcTag]));
+    if (!$value$plusargs("safety_expect_corr_src=%d", exp_corr_src)) exp_corr_src = -1;
+    no_unc = $test$plusargs("safety_no_unc");
+    n_corr_src = 0;
+    n_unc_events = 0;
+    for (int a = 0; a < elm_pkg::NumInjArrays; a++) n_taken[a] = 0;
     bits[elm_pkg::InjIntRf]  = RfCodeBits;
     bits[elm_pkg::InjIcData] = IcDataBits;
     bits[elm_pkg::InjIcTag]  = IcTagBits;
+    bits[elm_pkg::InjDcData] = DcDataBits;
+    bits[elm_pkg::InjDcTag]  = DcTagBits - 3;
+    lo[elm_pkg::InjDcTag]    = 3;
     if (!$value$plusargs("safety_max_unc_latency=%d", max_lat)) max_lat = 16;
     dbl       = $test$plusargs("safety_inj_dbl");
     exp_corr  = $test$plusargs("safety_expect_corrected");
@@ -110,6 +135,13 @@ module elm_safety_probe (
     rng ^= rng >> 7;
     rng ^= rng << 17;
     return (range == 0) ? 0 : int'(rng[63:32] % range);
+  endfunction
+
+  // bit position of the next injection into array a (lo[a] and up)
+  function automatic logic [7:0] inj_pos(input int a);
+    int unsigned pos;
+    pos = lo[a] + rnd(bits[a]);
+    return pos[7:0];
   endfunction
 
   function automatic bit any_unc_report();
@@ -133,9 +165,22 @@ module elm_safety_probe (
       unc_q <= 1'b0;
       pend_arr <= -1;
       pend_step <= 0;
+      armed_q <= '0;
       for (int a = 0; a < elm_pkg::NumInjArrays; a++) next_at[a] <= every[a];
     end else begin
       cyc <= cyc + 1;
+      // an armed register that disarms was taken by its array's next write
+      armed_q <= inj_armed_i;
+      for (int a = 0; a < elm_pkg::NumInjArrays; a++) begin
+        if (armed_q[a] && !inj_armed_i[a]) n_taken[a]++;
+      end
+      for (int p = 0; p < elm_pkg::NumErrPorts; p++) begin
+        if (err_i[p].valid && (err_i[p].sev == elm_pkg::SevCorrected) &&
+            (int'(err_i[p].src) == exp_corr_src)) begin
+          n_corr_src++;
+        end
+        if (err_i[p].valid && (err_i[p].sev != elm_pkg::SevCorrected)) n_unc_events++;
+      end
       csr_wr_en_o <= 1'b0;
       // injection: select the array, then write its control word
       if (pend_arr >= 0) begin
@@ -158,7 +203,7 @@ module elm_safety_probe (
             pend_arr <= a;
             // arm, double, any index, bit position
             pend_ctl <= 64'(1) | (64'(dbl) << 1) | (64'(1) << 2) |
-                (64'(rnd(bits[a]) & 8'hFF) << 8);
+                (64'(inj_pos(a)) << 8);
             next_at[a] <= int'(cyc) + every[a];
             break;
           end
@@ -191,6 +236,12 @@ module elm_safety_probe (
     $display("SAFETY injections %0d, ECC completion with mispredict %0d, corrected %0b", n_inj,
              n_race, seen_corr);
     $display("SAFETY core clock gated %0d cycles", n_gated);
+    for (int a = 0; a < elm_pkg::NumInjArrays; a++) begin
+      if (every[a] != 0) $display("SAFETY array %0d: injections taken %0d", a, n_taken[a]);
+    end
+    if (exp_corr_src >= 0) begin
+      $display("SAFETY corrected events of source %0d: %0d", exp_corr_src, n_corr_src);
+    end
     $display("SAFETY uncorrected %0b (latency worst %0d of %0d), fatal %0b", seen_unc, worst_lat,
              n_lat, seen_fatal);
   end
@@ -202,6 +253,11 @@ module elm_safety_probe (
     if (exp_fatal && !seen_fatal) return "no fatal fault output";
     if (exp_race && n_race == 0) return "ECC completion never met a mispredict";
     if (exp_sleep && n_gated == 0) return "the core clock was never gated";
+    for (int a = 0; a < elm_pkg::NumInjArrays; a++) begin
+      if (every[a] != 0 && n_taken[a] == 0) return $sformatf("array %0d took no injection", a);
+    end
+    if (exp_corr_src >= 0 && n_corr_src == 0) return "no corrected event of the expected source";
+    if (no_unc && n_unc_events != 0) return "an uncorrected or fatal event";
     return "";
   endfunction
 
