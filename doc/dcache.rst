@@ -32,22 +32,31 @@ Store merge buffer (rows)       4                       2
   sent, beats received, bus error, fill started, 64-byte line buffer).
 * ``elm_dcache_wbbuf``: dirty victim lines waiting for or in their ``BiuWrLine``.
 * ``elm_dcache_merge``: committed stores, one 16-byte row per entry.
+* ``elm_dcache_pipe``: the load pipeline and the arrays: ``elm_dcache_ldpipe`` (the M0 and M1
+  stages: data-bank arbitration, the multiplexing of load reads into the controller's
+  data-array requests, the M2 registers and the write history), ``elm_dcache_data``,
+  ``elm_dcache_tags``, ``elm_dcache_inj`` (fault injection, section Fault injection) and
+  ``elm_dcache_m2`` (the M2 stage of all pipes: one ``elm_dcache_lookup`` per pipe for the
+  hit logic, then the response, the MSHR allocation requests, the error events, the repair
+  request and the prefetcher's training).
 * ``elm_dcache_ctrl``: the maintenance controller: every array access that is not a load.
-  It holds the operation choice, the controller tag lookup (the store L stage), fill, repair,
-  snoop and the shared SECDED decoders and encoders.
-* ``elm_dcache_rmw``: the store read-modify-write pipeline (stages R, D1, D2, W) inside
-  ``elm_dcache_ctrl``; it uses the controller's decoder and encoder of bank 0 in D2 and W.
-* ``elm_dcache_ldpipe``: the M0 and M1 stages of the load pipes: data-bank arbitration, the
-  multiplexing of load reads into the controller's data-array requests, the M2 registers and
-  the write history.
+  It holds the operation choice and the store L stage, and instantiates
+  ``elm_dcache_tagport`` (the controller tag lookup, the victim choice, the tag write of
+  the cycle, the snoop answer), ``elm_dcache_line`` (the line sequencer: states V0, V1, V2,
+  FW, X, W, the line register, the data-array requests and the shared SECDED decoders and
+  encoders), ``elm_dcache_rmw`` (the store read-modify-write pipeline, stages R, D1, D2, W;
+  it uses the line module's decoder and encoder of bank 0 in D2 and W),
+  ``elm_dcache_repair`` (the repair slot) and ``elm_dcache_err`` (the controller's error
+  event).
 * ``elm_dcache_snoop``: the AC/CR/CD channel and the I-cache invalidation port.
-* ``elm_dcache_lookup``: the M2 hit logic of one load pipe.
+* ``elm_dcache_prefetch``: the stride prefetcher (section Stride prefetcher);
+  ``elm_dcache_atomic``: the atomic ports.
 
 Load pipeline
 -------------
 
-M0 and M1 are in ``elm_dcache_ldpipe``; M2 is in the top with one ``elm_dcache_lookup`` per
-pipe.
+M0 and M1 are in ``elm_dcache_ldpipe``; M2 is ``elm_dcache_m2`` with one
+``elm_dcache_lookup`` per pipe (both inside ``elm_dcache_pipe``).
 
 M0
   The LSU sends ``vidx`` from the address adder. Bank arbitration per bank: the controller
@@ -109,7 +118,9 @@ Fill
   of all four banks of the victim way, V1 way select, V2 SECDED decode into the write-back
   buffer). FW: the line is encoded and written to the four banks of the victim way in one
   cycle, the tag is written, the MSHR is freed and Wait entries of the merge buffer on that
-  MSHR return to Pend. Loads to any bank are nacked in V0 and FW. A refill with a bus error is
+  MSHR return to Pend. The freed MSHR can be allocated again in the FW cycle itself (its old
+  line still matches in that cycle's load lookups, which nack on a started fill, and no
+  controller lookup runs in FW). Loads to any bank are nacked in V0 and FW. A refill with a bus error is
   not filled: the MSHR is freed at once; merge-buffer entries (committed stores) of that line
   go back to Pend, are marked retried and allocate a new refill at their next L stage
   (``ErrSrcBusRead``, corrected). An entry that is already marked retried when a refill of
@@ -306,8 +317,44 @@ Repair finds a reported clean line Dirty  line kept (store not lost, row data lo
 ========================================= =============================================
 
 The unit test ``dcache.ecc_app`` / ``dcache.ecc_mgmt`` injects each case by forcing one or
-two bits of the next fill write of a line (data bank or tag entry), as the safety unit's
-injection CSRs will, and checks the load results, the records and the scrub.
+two bits of the next fill write of a line (any data bank or the tag entry) and checks the load
+results, the records and the scrub.
+
+Fault injection
+---------------
+
+``elm_dcache_inj`` consumes the safety unit's one-shot registers ``safety_inj[InjDcTag]`` and
+``safety_inj[InjDcData]`` (``elm_inj_t``). The write an armed register applies to is the next
+line fill write (FW) to its set (``idx`` is the set index) or to any set (``any_idx``):
+
+* data: bit ``bitpos`` of the encoded row of bank 0 (bytes 0 to 15 of the line, two (72,64)
+  code words; positions past 143 wrap once by 144) is flipped, and with ``dbl`` the next bit
+  of the same code word (bit 71 of a word wraps to its bit 0), so the word holds a double
+  error;
+* tag: bit ``bitpos`` of the entry {tag, state, parity} (bit 0 parity, bits 1 and 2 state,
+  bits 3 to 46 the tag; positions past 46 take ``bitpos[4:0]``); ``dbl`` is ignored, as one
+  parity bit cannot see a double flip.
+
+The flips are XORed into the written code words after encoding and parity; ``inj_done_o``
+pulses in the cycle of the write and the safety unit disarms the register. The effects are
+those of the table above: a single data error is corrected at the next read and scrubbed; a
+double error in a clean line invalidates it and the load's replay refills it; in a line that
+a store merged into at the fill (Dirty) the load takes cause 19. A flipped state bit of a
+Clean line can read as Dirty with a parity error; the line is invalidated (memory still holds
+it) and the record is uncorrected, as the state cannot be trusted.
+
+Top-level tests (section "D-cache fault injection" of the suite): ``app.dc_inj_spike``
+(``rand_5`` with a single data bit injected every 150 cycles), ``app.dctag_inj_spike`` (tag
+field bits) and ``app.dc_dbl_spike`` (double data bits), both on the load-only
+``perf_stream`` whose lines are all clean; every retired instruction equal to Spike's, at
+least one injection taken, a corrected event of the array's source and no uncorrected one
+(safety probe, ``+safety_expect_corr_src``, ``+safety_no_unc``). ``app.dcache_ecc``
+(program ``safety_dcache.c``, which arms the injections at chosen sets with the driver in
+``sw/``) checks the four cases itself: single data bit and single tag bit (right values,
+corrected records with the row's and the line's address), double bits in a clean line
+(refilled, corrected record) and in a dirty line (cause 19 at the load, mepc the load,
+uncorrected record; the probe measures the uncorrected output's latency). The same four run
+in the Management configuration (``mgmt.*``).
 
 Stride prefetcher
 -----------------
@@ -316,21 +363,59 @@ Stride prefetcher
 (``elm_dc_ld_tag_t.pc_valid``, ``pc`` = PC bits [12:1]; replays from the load queue carry
 none). Table: 16 entries (Management 4), direct-mapped on the PC, each with a PC tag, the last
 physical address, a stride within the page and a 2-bit confidence (up on a repeated stride,
-down otherwise, the stride replaced at zero). From confidence 2 a load asks for a line ahead:
-3 lines (6 at confidence 3) for strides below a line, else 2 (4) strides. A target in another
-4 KB page is never asked for. A 4-entry queue drops targets equal to a queued one, to the
-entry's last target or held by an MSHR; the controller takes the head in an Idle cycle with
-no store waiting, drops it when the line is present, and otherwise allocates an MSHR with no
-load waiting, only while two MSHRs are free and no refill request waits for the bus. Each
-allocation pulses ``pf_issue_o`` (``perf_events.dc_prefetch``). Demand loads to a prefetching
-MSHR merge into it as usual.
+down otherwise, the stride replaced at zero). From confidence 2 a load asks for a line:
 
-Measured (``app.perf_stream_mem30``: 64 KB of 8-byte loads against the 30-cycle memory
-model): 9,217 cycles, 7.1 bytes per cycle, against 18,130 cycles (3.6 bytes per cycle) without
-the prefetcher; the requirement's target of 12 bytes per cycle is not met. The figure is the
-same with one or two training updates per cycle, so the table's training is not what bounds
-it; the remaining bound (IPC 2.0 on this kernel) was not analysed. ``app.perf_stream`` (the
-random-latency memory model) measured 7,392 cycles (8.9 bytes per cycle).
+* Strides up to a line (either sign) run ahead in a stream table of 4 entries, fully
+  associative on the 4 KB page and shared by all PCs (an unrolled loop has one PC per load,
+  each with a stride of the loop's step): the target is the line after the stream's last
+  target, or after the load's line when the loads have caught up, while it is less than
+  ``DistLo`` (confidence 2) or ``DistHi`` (confidence 3) lines ahead of the load: 4 and 16
+  lines (Management 2 and 4). Every training load of any PC of the stream can push the next
+  line, so a stream reaches its distance within a few loads and holds it.
+* Longer strides ask for 2 (confidence 2) or 4 (confidence 3) strides ahead, per entry.
+
+A target in another 4 KB page is never asked for (the addresses are physical: the next page
+is unknown). A 4-entry queue takes one target per cycle (pipe 0 first); a target equal to a
+queued one or held by an MSHR counts as asked; one that finds the queue full is not taken and
+is asked for again by the next training load (so a stream leaves no holes). The controller
+takes the head in an Idle cycle with no store waiting: it drops it when the line is present,
+in an MSHR or in a set with a tag parity error; it allocates an MSHR with no load waiting
+while more than one MSHR is free (``PfReserve`` = 1 of ``elm_dcache_mshr``: one is kept for
+demand misses) and no refill request waits for the bus; otherwise the head stays (in order).
+Each allocation pulses ``pf_issue_o`` (``perf_events.dc_prefetch``). Demand loads to a
+prefetching MSHR merge into it as usual and are completed from its beats.
+
+Measured (``app.perf_stream_mem30``: 64 KB of 8-byte loads, unrolled by 8, against the
+30-cycle memory model), with the accounting of the testbench's D-cache probe
+(``dv/tb/elm_dcache_probe.sv``, lines ``PERF dcache_*`` of the test log):
+
+=============================== ================== ==================
+Figure                          Before             After
+=============================== ================== ==================
+Kernel cycles (mcycle)          9,392              7,103
+Bytes per cycle                 6.98               9.23
+CPI stack load_miss (cycles)    4,076              1,228
+CPI stack base, narrow (cycles) 4,616, 613         4,614, 1,219
+=============================== ================== ==================
+
+After, from the probe: 1,025 lines refilled, 980 of them by prefetches (3,095 targets asked,
+984 queued), 52 demand misses that allocated, 751 demand loads merged into a refilling MSHR,
+1,468 load nacks (replays) of 8,192 loads; 5.36 MSHRs busy on average and never all eight;
+a line holds its MSHR 39.4 cycles (1.0 from allocation to the request, 38.3 from the request
+to the first beat through the BIU and the memory model, 2.0 from the last beat to the fill
+write). The probe was written with the change, so these figures have no before column.
+
+The target of 12 bytes per cycle is not met. Bound with the specification's sizes: with a
+line holding its MSHR 39.4 cycles, 8 MSHRs carry at most 8 x 64 / 39.4 = 13.0 bytes per
+cycle and the 7 a prefetch may use 11.4; each of the 16 pages of the stream begins with a
+demand miss (the prefetcher stops at the page end) while the MSHRs drain and refill; and the
+kernel alone needs about 5,200 cycles at four instructions per cycle (12.6 bytes per cycle
+without any miss). With the reservation for demand misses and the page boundary, the
+specification's 8 MSHRs do not reach 12 bytes per cycle on this kernel.
+``app.perf_stream`` (random-latency memory): 7,139 cycles (9.18 bytes per cycle; 7,392
+before). Management: see ``mgmt.perf_stream_mem30`` (section What was run).
+DAXPY (``app.perf_daxpy``, 1,871 cycles, 1.83 per element) and load-to-use
+(``app.perf_load_use``, 6,173 cycles, 3.01 per load) are unchanged.
 
 Kill and flush
 --------------
@@ -363,8 +448,14 @@ hit ways and victim one-hot; write-back allocation only with room; no RMW during
 line read. RMW pipeline: R way one-hot; no read and write in one bank; elaboration checks of
 four banks, 16-byte rows and a merge buffer of at least two entries. Load pipe front end: a
 load granted in M0 uses no bank the controller uses and reads its own set; elaboration checks
-of one or two pipes, four banks and 64 sets. Tags: write way one-hot. Top: at most one of hit,
-``miss_ok``, ``nack``, and none for a load not in M2. The way multiplexers
+of one or two pipes, four banks and 64 sets. Tags: write way one-hot. M2 (``elm_dcache_m2``): at most one of hit,
+``miss_ok``, ``nack``, none for a load not in M2, and an MSHR allocation only for a cacheable
+load. MSHR reallocation in the fill-write cycle: only the entry being filled, exactly one.
+Fault injection: a double data flip within one code word, the number of flipped bits as
+asked, at most one tag bit, done only in a fill write. Repair slot: run only when full, its
+way one-hot. Line sequencer: no operation longer than five cycles, operations started only
+in Idle. Tag port: hit way one-hot, tag write way one-hot. Prefetcher streams: no two on one
+page. The way multiplexers
 (``elm_onehot_mux``) check their selects. Write-back buffer: a snoop take only of a present
 entry. Atomic unit: one port taken per cycle, lookup results only for a lookup, hit and miss
 exclusive, X only while running, requests naturally aligned, a reserved line never misses,
@@ -390,6 +481,26 @@ slang on both configurations, ``run-dcache-unit`` (three of three pass), and the
 programs isa_ldst, perf_load_use, perf_sort_hash, perf_stream, rand_1 to rand_3 and bus_err_wb
 on both configurations pass; their simulation logs (including the measured mcycle) and commit
 logs are identical to those of a build with the previous files. Yosys was not rerun.
+
+After the fault injection, the prefetcher and MSHR changes and the split into
+``elm_dcache_pipe``, ``elm_dcache_m2``, ``elm_dcache_tagport``, ``elm_dcache_line``,
+``elm_dcache_rmw`` (with the L-stage row choice), ``elm_dcache_repair`` and
+``elm_dcache_err``: Verilator ``-Wall`` and slang on both configurations, Yosys
+(``make elab``), ``run-dcache-unit`` on the final design, and on a build of the final
+Management design the four ``mgmt`` D-cache injection tests, ``mgmt.perf_stream_mem30`` and
+the ``mgmt.isa_*``, ``mgmt.rand_*`` and ``mgmt.coh_*`` programs. The Application figures of
+section Stride prefetcher, ``app.perf_stream``, ``app.perf_load_use``, ``app.perf_daxpy``
+and the Application results of ``app.dc_inj_spike`` (35 injections taken),
+``app.dc_dbl_spike`` (60 taken) and ``app.dcache_ecc`` (the uncorrected output 11 core cycles
+after detection) come from a build of the design before the last structural steps (the tag
+port, repair slot, load-pipeline module and L-stage move, which change no behavior and are
+covered by ``run-dcache-unit`` and the Management build); ``app.dctag_inj_spike`` failed on
+that build, whose probe still injected state bits (an uncorrected report, by design, section
+Fault injection); the probe now injects tag-field bits (``mgmt.dctag_inj_spike`` passes).
+Management streaming (``mgmt.perf_stream_mem30``): 52,329 cycles (1.25 bytes per cycle)
+before and after: the Management table of 4 entries cannot hold the 8 load PCs of the
+unrolled loop (two of its index bits see only even 4-byte PCs), so the prefetcher never
+trains on this kernel.
 
 Unit tests of the atomic ports, coherence, errors and prefetcher (``dv/unit/dcache``, all run
 by ``run-dcache-unit`` and by the suite as ``dcache.*``):
@@ -420,6 +531,11 @@ Not yet built and known limits
 ------------------------------
 
 * No forwarding from the merge buffer: loads to a row with a pending store are nacked.
+* Streaming loads against the 30-cycle memory fall short of the requirement's 12 bytes per
+  cycle (section Stride prefetcher: the figure and the bound of the MSHR count and the page
+  boundary).
+* The prefetcher stops at the 4 KB page boundary (physical addresses), so every page of a
+  stream begins with a demand miss.
 * A refill blocked by a full write-back buffer also holds off repairs and stores.
 * A store miss while the MSHRs are full retries the same merge-buffer entry.
 * M2 timing: tag compare, 8-way row multiplexer and SECDED correction in series, then the
@@ -429,8 +545,6 @@ Not yet built and known limits
   wrappers: it is read by both load pipes (M1) and by the controller in the same cycle, a
   multi-ported structure, which the architecture's RAM rules keep in flops; one-port macros
   would need three copies, or a controller tag read moved a cycle earlier.
-* ``elm_dcache_ctrl`` (about 970 lines) and ``elm_dcache`` (about 840) are over the guideline
-  of about 600 lines of logic per module; not yet split.
 * A tag parity error in a dirty line loses the line's data (uncorrected record); a double
   error is flagged per 16-byte row, so a load of the row's good word also takes cause 19.
 * A load's double-error severity uses the tag state read in M1, which does not see a store in
