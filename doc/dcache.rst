@@ -401,9 +401,9 @@ CPI stack base, narrow (cycles) 4,616, 613         4,614, 1,219
 After, from the probe: 1,025 lines refilled, 980 of them by prefetches (3,095 targets asked,
 984 queued), 52 demand misses that allocated, 751 demand loads merged into a refilling MSHR,
 1,468 load nacks (replays) of 8,192 loads; 5.36 MSHRs busy on average and never all eight;
-a line holds its MSHR 39.4 cycles (1.0 from allocation to the request, 38.3 from the request
-to the first beat through the BIU and the memory model, 2.0 from the last beat to the fill
-write). The probe was written with the change, so these figures have no before column.
+a line holds its MSHR 39.4 cycles (1.0 from allocation to the request, 33.4 from the request
+to the first beat through the BIU and the memory model, 3.0 for the other beats, 2.0 from the
+last beat to the fill write). The probe was written with the change, so these figures have no before column.
 
 The target of 12 bytes per cycle is not met. Bound with the specification's sizes: with a
 line holding its MSHR 39.4 cycles, 8 MSHRs carry at most 8 x 64 / 39.4 = 13.0 bytes per
@@ -488,15 +488,14 @@ After the fault injection, the prefetcher and MSHR changes and the split into
 ``elm_dcache_err``: Verilator ``-Wall`` and slang on both configurations, Yosys
 (``make elab``), ``run-dcache-unit`` on the final design, and on a build of the final
 Management design the four ``mgmt`` D-cache injection tests, ``mgmt.perf_stream_mem30`` and
-the ``mgmt.isa_*``, ``mgmt.rand_*`` and ``mgmt.coh_*`` programs. The Application figures of
-section Stride prefetcher, ``app.perf_stream``, ``app.perf_load_use``, ``app.perf_daxpy``
-and the Application results of ``app.dc_inj_spike`` (35 injections taken),
-``app.dc_dbl_spike`` (60 taken) and ``app.dcache_ecc`` (the uncorrected output 11 core cycles
-after detection) come from a build of the design before the last structural steps (the tag
-port, repair slot, load-pipeline module and L-stage move, which change no behavior and are
-covered by ``run-dcache-unit`` and the Management build); ``app.dctag_inj_spike`` failed on
-that build, whose probe still injected state bits (an uncorrected report, by design, section
-Fault injection); the probe now injects tag-field bits (``mgmt.dctag_inj_spike`` passes).
+the ``mgmt.isa_*``, ``mgmt.rand_*`` and ``mgmt.coh_*`` programs. On a build of the final Application
+design: ``app.perf_stream_mem30`` (7,103 cycles, the figure of section Stride prefetcher),
+``app.dctag_inj_spike`` (56 tag injections taken, 221 corrected events),
+``app.dc_dbl_spike`` and ``app.dcache_ecc`` (the uncorrected output 11 core cycles after
+detection) pass; ``app.dc_inj_spike`` (35 injections taken), ``app.perf_stream``,
+``app.perf_load_use`` and ``app.perf_daxpy`` passed on a build before the last structural
+steps (tag port, repair slot, load-pipeline module, L-stage move; no behavior change, the
+same 7,103 cycles). The other ``app.*`` programs of the suite were not run on this change.
 Management streaming (``mgmt.perf_stream_mem30``): 52,329 cycles (1.25 bytes per cycle)
 before and after: the Management table of 4 entries cannot hold the 8 load PCs of the
 unrolled loop (two of its index bits see only even 4-byte PCs), so the prefetcher never
