@@ -1,7 +1,7 @@
 # OpenROAD flow design configuration of the Elmwood core, ASAP7, for one top: a unit
 # (TOP = elm_decode, elm_rename, elm_rob, elm_commit, elm_frontend, elm_icache, elm_biu,
-# elm_lsu, elm_issue, elm_exu, elm_dcache) or the whole core (TOP = elm_core_mgmt or
-# elm_core_app). CFG = mgmt or app selects the configuration of a unit top (its Cfg parameter
+# elm_lsu, elm_issue, elm_fp_issue, elm_exu, elm_fp_exu, elm_fpu, elm_dcache, elm_mmu,
+# elm_safety) or the whole core (TOP = elm_core_mgmt or elm_core_app). CFG = mgmt or app selects the configuration of a unit top (its Cfg parameter
 # is set to elm_pkg::ElmCfgManagement or elm_pkg::ElmCfgApplication through the slang
 # frontend); a core top carries its configuration in its name.
 # Used through syn/syn.mk, which passes TOP, CFG, WORK_HOME and NUM_CORES; all paths below
@@ -32,7 +32,10 @@ ifneq ($(filter $(TOP),$(ELM_CORE_TOPS)),)
   export VERILOG_FILES = $(addprefix $(ELM_ROOT)/,\
     $(shell grep -v '^\s*\#' $(ELM_FLIST) | grep -v '^\s*$$'))
 else
-  ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(patsubst elm_%,%,$(TOP))
+  # A unit top lives in the folder named after it, except where its folder is shared.
+  ELM_UNIT_FOLDER_elm_fp_exu   := fpu
+  ELM_UNIT_FOLDER_elm_fp_issue := issue
+  ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(or $(ELM_UNIT_FOLDER_$(TOP)),$(patsubst elm_%,%,$(TOP)))
   ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
   ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))
   ELM_UNIT_MMU  := $(if $(filter $(TOP),$(ELM_TLB_UNITS)),$(ELM_ROOT)/rtl/mmu/elm_tlb.sv)
@@ -54,6 +57,12 @@ export VERILOG_DEFINES = -D ELM_ASAP7_MACROS
 # Synthesis
 # ---------------------------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
+# Every array of the design outside the RAM wrappers' macro view is a register file by
+# design: the issue-queue payloads and the FP register file are read by tens of ports at
+# once and are written per entry. The frontend elaborates each array as registers rather
+# than as an inferred memory, which the flow would refuse above its memory limit; arrays
+# that are RAMs are fakeram macros instantiated by elm_ram_1p and elm_ram_1r1w.
+export SYNTH_SLANG_ARGS   = --no-implicit-memories
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 0
 # Adders are mapped by the generic carry-lookahead map of the flow, not the platform's.

@@ -27,7 +27,8 @@ TOP         ?= elm_core_mgmt
 # A core top carries its configuration in its name.
 CFG         ?= $(if $(filter elm_core_app,$(TOP)),app,mgmt)
 SYN_UNITS   ?= elm_decode elm_rename elm_rob elm_commit elm_frontend elm_icache elm_biu \
-               elm_lsu elm_issue elm_exu elm_dcache
+               elm_lsu elm_issue elm_fp_issue elm_exu elm_fp_exu elm_fpu elm_dcache elm_mmu \
+               elm_safety
 PNR_MAX_CELLS ?= 40000
 # Units synthesized at once by synth-units (each takes one core)
 SYN_JOBS    ?= 1
