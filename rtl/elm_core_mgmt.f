@@ -74,6 +74,8 @@ rtl/issue/elm_mem_iq.sv
 rtl/exu/elm_alu.sv
 rtl/exu/elm_div.sv
 rtl/exu/elm_exu.sv
+rtl/exu/elm_exu_branch.sv
+rtl/exu/elm_exu_ecc.sv
 rtl/exu/elm_int_regfile.sv
 rtl/exu/elm_mul.sv
 rtl/lsu/elm_lsu_pkg.sv

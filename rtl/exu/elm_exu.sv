@@ -5,7 +5,8 @@
 // access), ALU1 (ALU), the three-stage multiplier and the radix-4 divider on the last port
 // (port 0 with one ALU) execute. The port's write-back register is the result bus of the
 // next cycle: it writes the register file, bypasses to E1 and completes the uop in the ROB.
-// Branches resolve in E1; br_update_o is registered and sent in the next cycle. Address
+// Branches resolve in E1 (elm_exu_branch); br_update_o is registered and sent in the next
+// cycle. Register-file ECC flags count in the consumer stage (elm_exu_ecc). Address
 // pipes and store data leave after I1 (M0: mem_issue_o, std_issue_o, bases bypassed).
 // A uop is dropped in any stage when br_update_o kills it, on flush_i, or when its load
 // speculation is cancelled (registered ld_cancel_i against the mask of age three).
@@ -304,70 +305,29 @@ module elm_exu
     );
   end
 
-  // Branch unit (port 0)
-  elm_uop_t       u0;
-  logic           br_is_jal;
-  logic           br_is_jalr;
-  logic           br_cond;
-  logic           br_taken;
-  logic [63:0]    jalr_sum;
-  elm_pc_t        jalr_tgt;
-  elm_pc_t        br_next_pc;
-  logic           br_mispredict;
-  elm_br_update_t br_update_d;
+  // Branch unit (port 0): resolution registered into br_update_q, the kill of the next cycle
+  elm_uop_t u0;
+  logic     jalr_tgt_bad;
+  logic [63:0] jalr_tgt_addr;
 
   assign u0 = e1_uop_q[0];
-  assign br_is_jal = (elm_br_op_e'(u0.op) == BrJal);
-  assign br_is_jalr = (elm_br_op_e'(u0.op) == BrJalr);
-  assign jalr_sum = op1[0] + {{32{u0.imm[31]}}, u0.imm};
-  assign jalr_tgt = {jalr_sum[PcW-1:1], 1'b0};
 
-  always_comb begin
-    unique case (elm_br_op_e'(u0.op))
-      BrEq:    br_cond = (op1[0] == op2[0]);
-      BrNe:    br_cond = (op1[0] != op2[0]);
-      BrLt:    br_cond = ($signed(op1[0]) < $signed(op2[0]));
-      BrGe:    br_cond = ($signed(op1[0]) >= $signed(op2[0]));
-      BrLtu:   br_cond = (op1[0] < op2[0]);
-      BrGeu:   br_cond = (op1[0] >= op2[0]);
-      default: br_cond = 1'b1;
-    endcase
-  end
-
-  // A JALR target that is not a sign-extended PcW-bit address cannot be fetched: the JALR
-  // completes with an instruction access fault whose tval is the whole target; the commit
-  // unit retires the JALR and then takes the fault at the target (a page fault when fetch
-  // is translated), as the fetch of that address would.
-  logic    jalr_tgt_bad;
-  logic    unused_jalr_lsb;
-  assign jalr_tgt_bad    = br_is_jalr && !elm_pc_fits({jalr_sum[63:1], 1'b0});
-  assign unused_jalr_lsb = jalr_sum[0];
-
-  assign br_taken = br_is_jal || br_is_jalr || br_cond;
-  assign br_next_pc = !br_taken ? e1_link_q : (br_is_jalr ? jalr_tgt : e1_tgt_q);
-  assign br_mispredict = (br_taken != u0.pred_taken) ||
-      (br_taken && (br_is_jalr ? (jalr_tgt != u0.pred_target) : !e1_tgt_ok_q));
-
-  always_comb begin
-    br_update_d            = '0;
-    br_update_d.valid      = e1_live[0] && (u0.fu == FuBr) && u0.needs_ckpt;
-    br_update_d.ckpt       = u0.br_tag;
-    br_update_d.rob_idx    = u0.rob_idx;
-    br_update_d.mispredict = br_mispredict;
-    br_update_d.taken      = br_taken;
-    br_update_d.target     = br_next_pc;
-    br_update_d.pc         = u0.pc;
-    br_update_d.is_rvc     = u0.is_rvc;
-    br_update_d.cf         = u0.cf;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      br_update_q <= '0;
-    end else begin
-      br_update_q <= br_update_d;
-    end
-  end
+  elm_exu_branch #(
+      .Cfg(Cfg)
+  ) u_branch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .live_i     (e1_live[0]),
+      .uop_i      (u0),
+      .op1_i      (op1[0]),
+      .op2_i      (op2[0]),
+      .tgt_i      (e1_tgt_q),
+      .link_i     (e1_link_q),
+      .tgt_ok_i   (e1_tgt_ok_q),
+      .br_update_o(br_update_q),
+      .tgt_bad_o  (jalr_tgt_bad),
+      .tgt_addr_o (jalr_tgt_addr)
+  );
 
   assign br_update_o = br_update_q;
 
@@ -578,7 +538,7 @@ module elm_exu
     end
     if (wb_valid_d[0]) begin
       wb_tgt_q      <= (e1_uop_q[0].fu == FuBr);
-      wb_tgt_addr_q <= {jalr_sum[63:1], 1'b0};
+      wb_tgt_addr_q <= jalr_tgt_addr;
     end
   end
 
@@ -666,47 +626,14 @@ module elm_exu
   end
 
   // ---------------------------------------------------------------------------------------
-  // Register-file ECC recovery: the flags of the I1 read travel with the uop; in E1, M0 or
-  // the store-data stage a flag counts when that operand was not bypassed and the uop is
-  // live. The oldest flagged uop of the cycle gets a completion in the next cycle: refetch
-  // for a single-bit error (the register file has scrubbed the register), cause 19 for a
-  // double-bit error. A younger flagged uop of the same cycle is flushed by the older one.
+  // Register-file ECC recovery (elm_exu_ecc): the flags of the I1 read travel with the uop;
+  // in E1, M0 or the store-data stage a flag counts when that operand was not bypassed and
+  // the uop is live; the oldest flagged uop completes with refetch or cause 19.
   // ---------------------------------------------------------------------------------------
-  logic         [NumRd-1:0] ecc_s_q;
-  logic         [NumRd-1:0] ecc_d_q;
-  logic         [NumRd-1:0][7:0] ecc_syn_q;
   elm_preg_t    [NumRd-1:0] ecc_preg;
   logic         [NumRd-1:0] ecc_live;
   elm_rob_idx_t [NumRd-1:0] ecc_rob;
   elm_br_mask_t [NumRd-1:0] ecc_brm;
-  logic                     ecc_sel_v;
-  elm_rob_idx_t             ecc_sel_rob;
-  elm_br_mask_t             ecc_sel_brm;
-  logic                     ecc_sel_dbl;
-  logic                     ecc_cpl_v_q;
-  elm_rob_idx_t             ecc_cpl_rob_q;
-  elm_br_mask_t             ecc_cpl_brm_q;
-  logic                     ecc_cpl_dbl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_s_q <= '0;
-      ecc_d_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NumRd; r++) begin
-        ecc_s_q[r] <= rf_read_used[r] && rf_checked[r] && rf_single[r];
-        ecc_d_q[r] <= rf_read_used[r] && rf_checked[r] && rf_double[r];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < NumRd; r++) begin
-      if (rf_checked[r]) begin
-        ecc_syn_q[r] <= rf_syndrome[r];
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
@@ -735,105 +662,43 @@ module elm_exu
     ecc_brm[RdStd]  = std_issue_o.br_mask;
     ecc_rob[RdFp]   = '0;
     ecc_brm[RdFp]   = '0;
-    for (int unsigned r = 0; r < NumRd; r++) begin
-      ecc_flag[r] = (ecc_s_q[r] || ecc_d_q[r]) && ecc_live[r];
-      for (int unsigned w = 0; w < NumWb; w++) begin
-        if (bus[w].valid && (bus[w].pdst == ecc_preg[r])) begin
-          ecc_flag[r] = 1'b0;
-        end
-      end
-    end
   end
 
-  // Error report of the cycle (the safety unit's record and fault level): the lowest port
-  // whose flag counts, i.e. one cycle after the array read that found the error. A read that
-  // a bypass replaced or whose uop was killed reports nothing (its register is read again,
-  // or overwritten, later).
-  always_comb begin
-    err_o = '0;
-    for (int r = NumRd - 1; r >= 0; r--) begin
-      if (ecc_flag[r]) begin
-        err_o.valid    = 1'b1;
-        err_o.src      = ErrSrcIntRf;
-        err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
-        err_o.addr     = PaddrW'(ecc_preg[r]);
-        err_o.syndrome = 16'(ecc_syn_q[r]);
-      end
-    end
-  end
-
-  // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop)
-  always_comb begin
-    ecc_sel_v   = 1'b0;
-    ecc_sel_rob = '0;
-    ecc_sel_brm = '0;
-    ecc_sel_dbl = 1'b0;
-    for (int unsigned r = 0; r < NumRd; r++) begin
-      if (ecc_flag[r]) begin
-        if (!ecc_sel_v || elm_rob_older(ecc_rob[r], ecc_sel_rob)) begin
-          ecc_sel_v   = 1'b1;
-          ecc_sel_rob = ecc_rob[r];
-          ecc_sel_brm = ecc_brm[r];
-          ecc_sel_dbl = ecc_d_q[r];
-        end else if (ecc_rob[r] == ecc_sel_rob) begin
-          ecc_sel_dbl = ecc_sel_dbl || ecc_d_q[r];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_cpl_v_q   <= 1'b0;
-      ecc_cpl_brm_q <= '0;
-    end else begin
-      ecc_cpl_v_q   <= ecc_sel_v;
-      ecc_cpl_brm_q <= ecc_sel_brm;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ecc_sel_v) begin
-      ecc_cpl_rob_q <= ecc_sel_rob;
-      ecc_cpl_dbl_q <= ecc_sel_dbl;
-    end
-  end
-
-  always_comb begin
-    ecc_complete_o           = '0;
-    ecc_complete_o.valid     = ecc_cpl_v_q &&
-        !killed(ecc_cpl_brm_q, br_kill, br_update_q.ckpt, flush_i.valid);
-    ecc_complete_o.rob_idx   = ecc_cpl_rob_q;
-    ecc_complete_o.exc_valid = ecc_cpl_dbl_q;
-    ecc_complete_o.exc_cause = elm_isa_pkg::ExcHwError;
-    ecc_complete_o.refetch   = !ecc_cpl_dbl_q;
-  end
-
-`ifndef SYNTHESIS
-  // The race of the test plan: a mispredict resolves in the cycle of an ECC completion.
-  c_ecc_mispredict :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q && br_kill);
-`endif
+  elm_exu_ecc #(
+      .Cfg(Cfg)
+  ) u_ecc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_used_i    (rf_read_used),
+      .rd_checked_i (rf_checked),
+      .rd_single_i  (rf_single),
+      .rd_double_i  (rf_double),
+      .rd_syndrome_i(rf_syndrome),
+      .use_preg_i   (ecc_preg),
+      .use_live_i   (ecc_live),
+      .use_rob_i    (ecc_rob),
+      .use_br_mask_i(ecc_brm),
+      .bus_i        (bus),
+      .br_kill_i    (br_kill),
+      .br_ckpt_i    (br_update_q.ckpt),
+      .flush_i      (flush_i.valid),
+      .flag_o       (ecc_flag),
+      .err_o        (err_o),
+      .complete_o   (ecc_complete_o)
+  );
 
   // Fields of the inputs and uops that this unit does not use.
   logic unused_inputs;
   always_comb begin
-    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q) ^ f2i_req_i.fp;
+    // Of the ECC flags only port 0's (the CSR write operand) is used here.
+    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q) ^ f2i_req_i.fp ^
+        (^ecc_flag[NumRd-1:1]);
     for (int unsigned p = 0; p < A; p++) begin
       unused_inputs ^= ld_cancel_i[p].pdst[0];
     end
   end
 
 `ifndef SYNTHESIS
-  // JAL has no checkpoint: the front end must have predicted it taken to pc + imm.
-  a_jal_predicted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (e1_live[0] && (u0.fu == FuBr) && br_is_jal) |-> (u0.pred_taken && e1_tgt_ok_q))
-  else $error("elm_exu: JAL with a wrong prediction");
-  a_jal_no_ckpt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (e1_live[0] && (u0.fu == FuBr) && br_is_jal) |-> !u0.needs_ckpt)
-  else $error("elm_exu: JAL with a checkpoint");
   a_md_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {div_valid, mul_valid, f2i_res_i.valid, e1_live[MdPort] && one_cycle[MdPort]}
