@@ -11,7 +11,7 @@ module elm_safety_probe_bind;
       .fault_uncorrected_i(fault_uncorrected_o),
       .fault_fatal_i      (fault_fatal_o),
       .inj_i              (safety_inj),
-      .race_i             (u_exu.ecc_cpl_v_q && u_exu.br_kill),
+      .race_i             (u_exu.u_ecc.ecc_cpl_v_q && u_exu.br_kill),
       .core_clk_en_i      (core_clk_en)
   );
 endmodule
