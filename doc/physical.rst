@@ -9,8 +9,10 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
 
 * ``syn/config.mk`` - the one design configuration. ``TOP`` selects a unit (``elm_decode``,
   ``elm_rename``, ``elm_rob``, ``elm_commit``, ``elm_frontend``, ``elm_icache``, ``elm_biu``,
-  ``elm_lsu``, ``elm_issue``, ``elm_exu``, ``elm_dcache``) or the whole core
-  (``elm_core_mgmt``, ``elm_core_app``). ``CFG`` (``mgmt`` or ``app``) sets the unit's
+  ``elm_lsu``, ``elm_issue``, ``elm_fp_issue``, ``elm_exu``, ``elm_fp_exu``, ``elm_fpu``,
+  ``elm_dcache``, ``elm_mmu``, ``elm_safety``) or the whole core (``elm_core_mgmt``,
+  ``elm_core_app``). A unit's sources are its folder under ``rtl/`` (``elm_fp_exu`` is in
+  ``rtl/fpu``, ``elm_fp_issue`` in ``rtl/issue``). ``CFG`` (``mgmt`` or ``app``) sets the unit's
   ``Cfg`` parameter to ``elm_pkg::ElmCfgManagement`` or ``elm_pkg::ElmCfgApplication``
   through the slang frontend (top-level parameter override), so no wrapper module is needed.
   Unit file order: ``rtl/pkg/elm_isa_pkg.sv``, ``rtl/pkg/elm_pkg.sv``, ``rtl/common/*.sv``,
@@ -18,7 +20,16 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   rest of the unit folder. A core top reads ``rtl/elm_core_<cfg>.f``.
   ``ELM_ASAP7_MACROS`` is defined: arrays over 4,096 bits in ``elm_ram_1p`` /
   ``elm_ram_1r1w`` become fakeram macros; every fakeram and fakeregfile LEF and Liberty of
-  the platform is listed in ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Synthesis is flat,
+  the platform is listed in ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Every other array is
+  a register file by design (the issue-queue payloads are read by up to 288 ports, the FP
+  register file by six and written per entry): the slang frontend runs with
+  ``--no-implicit-memories`` (``SYNTH_SLANG_ARGS``), so that it elaborates each array as
+  registers instead of an inferred memory, which the flow refuses above its limit of 4,096
+  bits (``SYNTH_MEMORY_MAX_BITS``, left at the flow's value). The attributes ``mem2reg`` and
+  ``logic_block`` on a declaration are not honoured by this frontend for that purpose: the
+  inferred memory keeps them as attributes and the flow's memory check still counts it.
+  The flow's memory report (``synth`` log) then lists only the decoder's four 32 x 1
+  ROMs. Synthesis is flat,
   with ``SYNTH_ARGS = -noabc`` (the flow's own ABC mapping against the slow-corner Liberty
   still runs, with a 2500 ps target) and an empty ``ADDER_MAP_FILE``; ``CORNERS = WC BC``.
 * ``syn/elm_core.sdc`` - the one SDC. ``clk_i`` is the core clock; on a core top
@@ -174,43 +185,99 @@ synthesized.
 Whole core and Application units
 --------------------------------
 
-``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was run on a snapshot of commit
-``5acda03`` (``git archive``, outside the repository). It stopped after 22 minutes of Yosys
-(peak 3.3 GB) in the flow's memory check: the flattened design holds two inferred memories of
-4 rows x 2,280 bits (9,120 bits each) that are not macros, above the flow's limit of 4,096
-bits (``Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS``). The flow's report gives
-no instance names; the rows are not the front end's (a resume-buffer entry is 645 bits, a
-request-bookkeeping entry 117 bits). The resume buffer's data array is nevertheless written
-as separate per-entry registers now, so that it cannot be taken for a RAM either. No timing of
-the whole core exists.
+Inferred memories. A first ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` (on a
+snapshot of commit ``5acda03``) stopped after 22 minutes of Yosys in the flow's memory check
+(largest inferred memory 9,120 bits, flattened, no instance names). A hierarchical Yosys pass
+over ``rtl/elm_core_app.f`` (``read_slang`` with ``--keep-hierarchy`` and
+``ELM_ASAP7_MACROS``, then ``proc`` and ``memory_collect``, 2.6 minutes, 0.7 GB) named the
+inferred memories: 30 arrays, of which four exceed 4,096 bits, all register files by design:
 
-The Application units were then synthesized one by one on the same snapshot
-(``make -f syn/syn.mk synth-units CFG=app SYN_JOBS=1 NUM_CORES=1``, units in the order
-``elm_exu elm_dcache elm_lsu elm_issue elm_commit elm_rename elm_rob elm_icache elm_biu
-elm_decode``), one unit at a time; the run takes about an hour per large unit on the shared
-machine and had finished only ``elm_exu`` when these figures were written:
+=====================================  =========  ======  ==========  ===========
+Array                                  Rows x     Bits    Read ports  Write ports
+                                       width
+=====================================  =========  ======  ==========  ===========
+``u_fp_exu.u_fp_rf.rf_q``              128 x 72    9,216           6          128
+``u_issue.u_mem_iq.uop_q``             24 x 285    6,840         288           24
+``u_issue.u_int_iq.uop_q``             24 x 285    6,840         192           24
+``u_fp_issue.u_fp_iq.uop_q``           16 x 285    4,560          96           16
+=====================================  =========  ======  ==========  ===========
 
-============  ====  =======  ==========  =======  =======  =======
-Unit          Cfg   Cells    Area (um2)  WNS raw  WNS rep  r2r rep
-============  ====  =======  ==========  =======  =======  =======
-elm_exu       app   248,843    27,660.4     55.5     55.5    390.4
-============  ====  =======  ==========  =======  =======  =======
+Below the limit: the ROB banks' ``static_q`` (24 x 104, four banks) and ``status_q``
+(24 x 13, 97 read ports), the BIU write-data FIFO (2 x 529), the front end's in-flight FIFO
+(8 x 121), the twelve safety record queues (4 x 79) and four 32 x 1 ROMs of the decoder. The
+``mem2reg`` and ``logic_block`` attributes were tried on a test module: ``read_slang`` still
+produces a ``$mem_v2`` cell (carrying the attribute), which the flow's check counts. The
+frontend option ``--no-implicit-memories`` does keep every unannotated array as registers; the
+same pass with it lists only the four ROMs. The option is set in ``syn/config.mk``
+(``SYNTH_SLANG_ARGS``); the flow's limit is unchanged. In the flow itself, the memory check
+of ``elm_exu`` (Application) reports 0 inferred memories, status OK.
 
-``elm_exu`` (Application) meets 2500 ps with 55 ps of slack; ``repair_design`` changes
-nothing. Its five worst paths are all in2reg from the load write-back: ``ld_wb_i[144]`` to
-``u_mul.e2_pp_q[221]``, ``[61]``, ``[351]``, ``[222]`` (39 to 40 levels, arrival 2414 to
-2429 ps including the 500 ps input delay, 55 to 66 ps slack) and to the write-back register
-``bus[73]`` (42 levels, 67 ps): the load result enters the operand bypass (destination-tag
-compare and select) and in the same cycle the multiplier's partial-product stage or the ALU.
-Worst reg2reg: ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack), then
-``e1_uop_q`` and the result register ``bus`` to ``u_mul.e2_pp_q`` (40 levels, 408 to 416 ps).
-No path fails, so no RTL change was made for timing; the load write-back path is the one at
-risk in layout (the remedies above: a registered load bypass with the load wakeup one cycle
-later, or bypass selects decoded a cycle early). ``elm_dcache``, ``elm_lsu``, ``elm_issue``,
-``elm_commit``, ``elm_rename``, ``elm_rob``, ``elm_icache``, ``elm_biu`` and ``elm_decode``
-(Application) were still queued or running, and ``elm_frontend`` (Application) was not
-started; the candidate cross-unit paths (load pipe M2 across the D-cache and the LSU, the CSR
-round trip in E1) therefore have no figure here.
+Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then started on
+commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design and ran the
+flow's coarse synthesis of the flattened core for 65 minutes (flatten, checks, optimization,
+FSM extraction; 2.3 GB) on the shared machine (load average 40 to 70 on 8 cores) before the
+run was lost with the session's shell, before the memory check. There is still no whole-core
+figure: no worst path across units (the load pipe's M2 across the D-cache and the LSU, the
+CSR round trip in E1) has been timed.
+
+Application units. ``make -f syn/syn.mk synth-units CFG=app SYN_JOBS=1 NUM_CORES=1`` with
+``SYN_UNITS`` set to the units below (two such runs at once), on commit ``24bad97`` and
+later (the EXU split is the only RTL change among them). Cells and area from the Yosys
+statistics; WNS raw: netlist as synthesized; rep: after ``repair_design``; TNS and r2r
+(worst register-to-register slack) after repair; slack in ps; levels as in
+``sta_wc_rep_levels.rpt``. The last row is the earlier measurement (commit ``5acda03``,
+``synth-units CFG=app SYN_JOBS=1 NUM_CORES=1`` on a snapshot), before the EXU split.
+
+==============  ========  ==========  =======  =======  =======  =======
+Unit            Cells     Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
+==============  ========  ==========  =======  =======  =======  =======
+elm_safety        29,685     4,062.7   1138.0   1138.0      0.0   1419.4
+elm_mmu           60,318    11,979.0  -1007.8    183.5      0.0    442.1
+elm_exu          248,843    27,660.4     55.5     55.5      0.0    390.4
+==============  ========  ==========  =======  =======  =======  =======
+
+Each row: ``make -f syn/syn.mk synth-units CFG=app`` as above (``synth TOP=<unit>
+CFG=app`` per unit); reports in ``build/syn/<unit>/app/``.
+
+``elm_mmu``: the raw netlist misses 2500 ps by 1008 ps on an electrical violation: nets that
+synthesis leaves with slews of 2.3 to 4.5 ns (limit 320 ps) in the paths from
+``csr_ctrl_i`` to the L2 TLB read-set register; ``repair_design`` resizes 7 cells and the unit
+then meets 2500 ps. After repair its worst path is ``csr_ctrl_i[54]`` to
+``u_l2tlb.rd_set_q[5]`` (16 levels, arrival 2282 ps including the 500 ps input delay,
+184 ps slack), and its worst register-to-register path ``gen_walker[0].u_ptw.wc_vpn_o[22]``
+to ``u_l2tlb.rd_set_q[1]`` (16 levels, arrival 2023 ps, 442 ps slack): the walker's VPN and
+the translation control select the L2 TLB set in one cycle. It is the tightest unit measured
+here and, with 19 maximum-slew and 6 maximum-capacitance violations left after repair, one
+to watch after placement.
+
+``elm_safety``: worst path ``csr_off_i[1]`` to ``csr_rdata_o[16]`` (8 levels, 1138 ps
+slack, input to output: the CSR read of the safety registers); worst register-to-register
+``u_records.ev_q[48]`` to ``u_records.rec_cnt_q[39]`` (20 levels, arrival 1045 ps, 1419 ps
+slack).
+
+No unit measured in this session fails 2500 ps after repair, so no RTL change was made for
+timing. ``elm_exu`` (Application, with its branch unit and ECC recovery split off) was still
+in ABC mapping after 35 minutes when this was written; its last figure is the table's last
+row: 55.5 ps slack, the five worst paths all from the load write-back, ``ld_wb_i[144]`` to
+``u_mul.e2_pp_q[221]`` and three more partial-product bits (39 to 40 levels, arrival 2414 to
+2429 ps including the 500 ps input delay) and to the write-back register (42 levels, 67 ps):
+the load result enters the operand bypass (destination-tag compare and select) and, in the
+same cycle, the multiplier's partial-product stage or the ALU. Its worst register-to-register
+path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack). At the core
+level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated by the
+branch kill and the flush), not through 500 ps of logic, so the unit figure is the
+pessimistic one. ``elm_fp_issue`` was running, and
+``elm_rob``, ``elm_rename``, ``elm_fpu``, ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
+``elm_dcache``, ``elm_icache`` and ``elm_frontend`` (Application) were queued; they have no
+figure from this session. The remedies proposed for the paths named as candidates are
+unchanged: for the load write-back into the bypass and the multiplier's first stage
+(``elm_exu``), bypass selects decoded one cycle early from the load wakeup's destination tag,
+so that only the data select stays in E1; for the load pipe's M2 (``elm_lsu`` and
+``elm_dcache``), the D-cache tag compare against the way hit computed in M1 from the
+virtual index, so that the physical tag drives only the final select; for the CSR round trip
+in E1, the CSR read data registered in the CSR file and written back one cycle later (a
+CSR uop executes only at the ROB head; the cost is one cycle per CSR access). None of these
+was made: no measured path fails.
 
 Layout
 ------
@@ -230,14 +297,17 @@ Not run
   40,000 cells (``elm_frontend`` and ``elm_icache`` alone exceed it), so it runs unit by
   unit; at about 30,000 cells an hour this takes many hours and was not run. No
   post-layout figures exist.
-* Post-synthesis timing of the Application units other than those in the table
-  (``elm_rob`` was stopped in synthesis; ``elm_rename``, ``elm_issue``, ``elm_frontend``,
-  ``elm_icache``, ``elm_lsu``, ``elm_exu``, ``elm_dcache`` were not started).
+* Post-synthesis timing of the Application units that are not in the Application table
+  (see Whole core and Application units: those still queued or running at the end of the
+  session).
 * Synthesis of the uncommitted ``elm_exu`` and ``elm_dcache`` sources: only commit
   ``4b18ec5`` was synthesized. The ``synth-units`` table (``build/syn/units_mgmt.rpt``)
   was not regenerated with the two units; their figures are from ``synth`` alone.
 * Layout of ``elm_exu`` and ``elm_dcache``.
 * Routing of ``elm_decode`` and every other unit layout.
-* Synthesis of ``elm_core_mgmt`` as a whole; ``elm_core_app`` as a whole stopped in the
-  flow's memory check (see Whole core and Application units).
+* Synthesis of ``elm_core_mgmt`` as a whole. ``elm_core_app`` as a whole: the first run
+  stopped in the flow's memory check; the second, with the frontend option, was lost after
+  65 minutes of coarse synthesis (see Whole core and Application units). No cross-unit path
+  has a figure.
+* Timing fixes in the RTL: no path was measured failing in this session, so none was made.
 * Hold timing (fast corner) and any multi-corner analysis: only the slow corner was timed.
