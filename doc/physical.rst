@@ -213,10 +213,10 @@ same pass with it lists only the four ROMs. The option is set in ``syn/config.mk
 of ``elm_exu`` (Application) reports 0 inferred memories, status OK.
 
 Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then started on
-commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design and ran the
-flow's coarse synthesis of the flattened core for 65 minutes (flatten, checks, optimization,
-FSM extraction; 2.3 GB) on the shared machine (load average 40 to 70 on 8 cores) before the
-run was lost with the session's shell, before the memory check. There is still no whole-core
+commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
+an hour of the flow's coarse synthesis of the flattened core (flatten, checks, optimization,
+up to FSM extraction; 2.3 GB) on the shared machine (load average 40 to 70 on 8 cores),
+until the run was lost with the session's shell, before the memory check. There is still no whole-core
 figure: no worst path across units (the load pipe's M2 across the D-cache and the LSU, the
 CSR round trip in E1) has been timed.
 
@@ -307,7 +307,7 @@ Not run
 * Routing of ``elm_decode`` and every other unit layout.
 * Synthesis of ``elm_core_mgmt`` as a whole. ``elm_core_app`` as a whole: the first run
   stopped in the flow's memory check; the second, with the frontend option, was lost after
-  65 minutes of coarse synthesis (see Whole core and Application units). No cross-unit path
+  about an hour of coarse synthesis (see Whole core and Application units). No cross-unit path
   has a figure.
 * Timing fixes in the RTL: no path was measured failing in this session, so none was made.
 * Hold timing (fast corner) and any multi-corner analysis: only the slow corner was timed.
