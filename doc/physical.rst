@@ -233,6 +233,7 @@ Unit            Cells     Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
 ==============  ========  ==========  =======  =======  =======  =======
 elm_safety        29,685     4,062.7   1138.0   1138.0      0.0   1419.4
 elm_mmu           60,318    11,979.0  -1007.8    183.5      0.0    442.1
+elm_fp_issue      48,340     6,833.2   1182.9   1182.9      0.0   1481.6
 elm_exu          248,843    27,660.4     55.5     55.5      0.0    390.4
 ==============  ========  ==========  =======  =======  =======  =======
 
@@ -250,6 +251,12 @@ the translation control select the L2 TLB set in one cycle. It is the tightest u
 here and, with 19 maximum-slew and 6 maximum-capacitance violations left after repair, one
 to watch after placement.
 
+``elm_fp_issue``: worst path ``int_bus_i[213]`` to ``u_fp_iq.rdy_q[8]`` (16 levels,
+arrival 1283 ps including the input delay, 1183 ps slack: the integer result buses wake FP
+issue-queue entries); worst register-to-register ``u_fp_iq.valid_q[1]`` to
+``u_fp_iq.u_age.older_q[31]`` (18 levels, arrival 978 ps, 1482 ps slack). Its 16 x 285
+payload array (4,560 bits, 96 read ports) is registers, as intended.
+
 ``elm_safety``: worst path ``csr_off_i[1]`` to ``csr_rdata_o[16]`` (8 levels, 1138 ps
 slack, input to output: the CSR read of the safety registers); worst register-to-register
 ``u_records.ev_q[48]`` to ``u_records.rec_cnt_q[39]`` (20 levels, arrival 1045 ps, 1419 ps
@@ -257,7 +264,7 @@ slack).
 
 No unit measured in this session fails 2500 ps after repair, so no RTL change was made for
 timing. ``elm_exu`` (Application, with its branch unit and ECC recovery split off) was still
-in ABC mapping after 35 minutes when this was written; its last figure is the table's last
+in ABC mapping after 40 minutes when this was written; its last figure is the table's last
 row: 55.5 ps slack, the five worst paths all from the load write-back, ``ld_wb_i[144]`` to
 ``u_mul.e2_pp_q[221]`` and three more partial-product bits (39 to 40 levels, arrival 2414 to
 2429 ps including the 500 ps input delay) and to the write-back register (42 levels, 67 ps):
@@ -266,8 +273,8 @@ same cycle, the multiplier's partial-product stage or the ALU. Its worst registe
 path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack). At the core
 level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated by the
 branch kill and the flush), not through 500 ps of logic, so the unit figure is the
-pessimistic one. ``elm_fp_issue`` was running, and
-``elm_rob``, ``elm_rename``, ``elm_fpu``, ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
+pessimistic one. ``elm_rob`` was running, and
+``elm_rename``, ``elm_fpu``, ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
 ``elm_dcache``, ``elm_icache`` and ``elm_frontend`` (Application) were queued; they have no
 figure from this session. The remedies proposed for the paths named as candidates are
 unchanged: for the load write-back into the bypass and the multiplier's first stage
