@@ -28,8 +28,8 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   bits (``SYNTH_MEMORY_MAX_BITS``, left at the flow's value). The attributes ``mem2reg`` and
   ``logic_block`` on a declaration are not honoured by this frontend for that purpose: the
   inferred memory keeps them as attributes and the flow's memory check still counts it.
-  The flow's memory report (``synth`` log) then lists only the decoder's four 32 x 1
-  ROMs. Synthesis is flat,
+  A hierarchical listing of the Application core with the option shows only the decoder's
+  four 32 x 1 ROMs (see Whole core and Application units). Synthesis is flat,
   with ``SYNTH_ARGS = -noabc`` (the flow's own ABC mapping against the slow-corner Liberty
   still runs, with a 2500 ps target) and an empty ``ADDER_MAP_FILE``; ``CORNERS = WC BC``.
 * ``syn/elm_core.sdc`` - the one SDC. ``clk_i`` is the core clock; on a core top
@@ -210,7 +210,8 @@ produces a ``$mem_v2`` cell (carrying the attribute), which the flow's check cou
 frontend option ``--no-implicit-memories`` does keep every unannotated array as registers; the
 same pass with it lists only the four ROMs. The option is set in ``syn/config.mk``
 (``SYNTH_SLANG_ARGS``); the flow's limit is unchanged. In the flow itself, the memory check
-of ``elm_exu`` (Application) reports 0 inferred memories, status OK.
+(the flow's ``mem.json`` read by its own ``mem_dump.py``) reports 0 inferred memories,
+status OK, for ``elm_exu``, ``elm_safety``, ``elm_mmu`` and ``elm_fp_issue`` (Application).
 
 Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then started on
 commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
