@@ -211,7 +211,8 @@ frontend option ``--no-implicit-memories`` does keep every unannotated array as 
 same pass with it lists only the four ROMs. The option is set in ``syn/config.mk``
 (``SYNTH_SLANG_ARGS``); the flow's limit is unchanged. In the flow itself, the memory check
 (the flow's ``mem.json`` read by its own ``mem_dump.py``) reports 0 inferred memories,
-status OK, for ``elm_exu``, ``elm_safety``, ``elm_mmu`` and ``elm_fp_issue`` (Application).
+status OK, for ``elm_exu``, ``elm_safety``, ``elm_mmu``, ``elm_fp_issue`` and ``elm_rob``
+(Application).
 
 Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then started on
 commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
@@ -235,6 +236,7 @@ Unit            Cells     Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
 elm_safety        29,685     4,062.7   1138.0   1138.0      0.0   1419.4
 elm_mmu           60,318    11,979.0  -1007.8    183.5      0.0    442.1
 elm_fp_issue      48,340     6,833.2   1182.9   1182.9      0.0   1481.6
+elm_rob           74,560     9,819.7    131.6    131.6      0.0    506.6
 elm_exu          248,843    27,660.4     55.5     55.5      0.0    390.4
 ==============  ========  ==========  =======  =======  =======  =======
 
@@ -251,6 +253,15 @@ to ``u_l2tlb.rd_set_q[1]`` (16 levels, arrival 2023 ps, 442 ps slack): the walke
 the translation control select the L2 TLB set in one cycle. It is the tightest unit measured
 here and, with 19 maximum-slew and 6 maximum-capacitance violations left after repair, one
 to watch after placement.
+
+``elm_rob``: worst path ``complete_i[79]`` to ``tval_q[41]`` (40 levels, arrival 2350 ps
+including the 500 ps input delay, 132 ps slack) and worst register-to-register
+``head_idx_o[1]`` to ``tval_q[41]`` (41 levels, arrival 1975 ps, 507 ps slack): the oldest
+excepting completion of the cycle is selected against the ROB head and its trap value
+registered in one cycle. The Management ROB had 683 ps on the same kind of path. It is the
+second path to watch after placement; a possible fix is a registered completion stage ahead
+of the trap-value select (one cycle later only for excepting uops). No maximum slew,
+capacitance or fanout violation.
 
 ``elm_fp_issue``: worst path ``int_bus_i[213]`` to ``u_fp_iq.rdy_q[8]`` (16 levels,
 arrival 1283 ps including the input delay, 1183 ps slack: the integer result buses wake FP
@@ -274,10 +285,9 @@ same cycle, the multiplier's partial-product stage or the ALU. Its worst registe
 path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack). At the core
 level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated by the
 branch kill and the flush), not through 500 ps of logic, so the unit figure is the
-pessimistic one. ``elm_rob`` was running, and
-``elm_rename``, ``elm_fpu``, ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
-``elm_dcache``, ``elm_icache`` and ``elm_frontend`` (Application) were queued; they have no
-figure from this session. The remedies proposed for the paths named as candidates are
+pessimistic one. ``elm_rename`` was running, and ``elm_fpu``, ``elm_issue``,
+``elm_fp_exu``, ``elm_lsu``, ``elm_dcache``, ``elm_icache`` and ``elm_frontend``
+(Application) were queued; they have no figure from this session. The remedies proposed for the paths named as candidates are
 unchanged: for the load write-back into the bypass and the multiplier's first stage
 (``elm_exu``), bypass selects decoded one cycle early from the load wakeup's destination tag,
 so that only the data select stays in E1; for the load pipe's M2 (``elm_lsu`` and
