@@ -218,9 +218,9 @@ Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then s
 commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
 an hour of the flow's coarse synthesis of the flattened core (flatten, checks, optimization,
 up to FSM extraction; 2.3 GB) on the shared machine (load average 40 to 70 on 8 cores),
-until the run was lost with the session's shell, before the memory check. There is still no whole-core
-figure: no worst path across units (the load pipe's M2 across the D-cache and the LSU, the
-CSR round trip in E1) has been timed.
+until the run was lost with the session's shell, before the memory check. There is still no
+whole-core figure: no worst path across units (the load pipe's M2 across the D-cache and the
+LSU, the CSR round trip in E1) has been timed.
 
 Application units. ``make -f syn/syn.mk synth-units CFG=app SYN_JOBS=1 NUM_CORES=1`` with
 ``SYN_UNITS`` set to the units below (two such runs at once), on commit ``24bad97`` and
@@ -287,14 +287,14 @@ level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated
 branch kill and the flush), not through 500 ps of logic, so the unit figure is the
 pessimistic one. ``elm_rename`` was running, and ``elm_fpu``, ``elm_issue``,
 ``elm_fp_exu``, ``elm_lsu``, ``elm_dcache``, ``elm_icache`` and ``elm_frontend``
-(Application) were queued; they have no figure from this session. The remedies proposed for the paths named as candidates are
-unchanged: for the load write-back into the bypass and the multiplier's first stage
-(``elm_exu``), bypass selects decoded one cycle early from the load wakeup's destination tag,
-so that only the data select stays in E1; for the load pipe's M2 (``elm_lsu`` and
-``elm_dcache``), the D-cache tag compare against the way hit computed in M1 from the
-virtual index, so that the physical tag drives only the final select; for the CSR round trip
-in E1, the CSR read data registered in the CSR file and written back one cycle later (a
-CSR uop executes only at the ROB head; the cost is one cycle per CSR access). None of these
+(Application) were queued; they have no figure from this session. The remedies proposed for the
+paths named as candidates are unchanged: for the load write-back into the bypass and the
+multiplier's first stage (``elm_exu``), bypass selects decoded one cycle early from the load
+wakeup's destination tag, so that only the data select stays in E1; for the load pipe's M2
+(``elm_lsu`` and ``elm_dcache``), the D-cache tag compare against the way hit computed in M1
+from the virtual index, so that the physical tag drives only the final select; for the CSR
+round trip in E1, the CSR read data registered in the CSR file and written back one cycle later
+(a CSR uop executes only at the ROB head; the cost is one cycle per CSR access). None of these
 was made: no measured path fails.
 
 Layout
