@@ -211,8 +211,8 @@ frontend option ``--no-implicit-memories`` does keep every unannotated array as 
 same pass with it lists only the four ROMs. The option is set in ``syn/config.mk``
 (``SYNTH_SLANG_ARGS``); the flow's limit is unchanged. In the flow itself, the memory check
 (the flow's ``mem.json`` read by its own ``mem_dump.py``) reports 0 inferred memories,
-status OK, for ``elm_exu``, ``elm_safety``, ``elm_mmu``, ``elm_fp_issue`` and ``elm_rob``
-(Application).
+status OK, for ``elm_exu``, ``elm_safety``, ``elm_mmu``, ``elm_fp_issue``, ``elm_rob`` and
+``elm_rename`` (Application).
 
 Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then started on
 commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
@@ -237,6 +237,7 @@ elm_safety        29,685     4,062.7   1138.0   1138.0      0.0   1419.4
 elm_mmu           60,318    11,979.0  -1007.8    183.5      0.0    442.1
 elm_fp_issue      48,340     6,833.2   1182.9   1182.9      0.0   1481.6
 elm_rob           74,560     9,819.7    131.6    131.6      0.0    506.6
+elm_rename        85,248    10,071.4    625.8    625.8      0.0   1424.7
 elm_exu          248,843    27,660.4     55.5     55.5      0.0    390.4
 ==============  ========  ==========  =======  =======  =======  =======
 
@@ -263,6 +264,10 @@ second path to watch after placement; a possible fix is a registered completion 
 of the trap-value select (one cycle later only for excepting uops). No maximum slew,
 capacitance or fanout violation.
 
+``elm_rename``: worst path ``dec_uop_i[648]`` to ``dec_ready_o`` (19 levels, input to
+output, 626 ps slack); worst register-to-register ``start_q[1]`` to ``u_int_busy.busy_q[80]``
+(21 levels, arrival 1041 ps, 1425 ps slack).
+
 ``elm_fp_issue``: worst path ``int_bus_i[213]`` to ``u_fp_iq.rdy_q[8]`` (16 levels,
 arrival 1283 ps including the input delay, 1183 ps slack: the integer result buses wake FP
 issue-queue entries); worst register-to-register ``u_fp_iq.valid_q[1]`` to
@@ -285,7 +290,7 @@ same cycle, the multiplier's partial-product stage or the ALU. Its worst registe
 path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack). At the core
 level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated by the
 branch kill and the flush), not through 500 ps of logic, so the unit figure is the
-pessimistic one. ``elm_rename`` was running, and ``elm_fpu``, ``elm_issue``,
+pessimistic one. ``elm_fpu`` was running, and ``elm_issue``,
 ``elm_fp_exu``, ``elm_lsu``, ``elm_dcache``, ``elm_icache`` and ``elm_frontend``
 (Application) were queued; they have no figure from this session. The remedies proposed for the
 paths named as candidates are unchanged: for the load write-back into the bypass and the
