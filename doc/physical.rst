@@ -238,6 +238,7 @@ elm_mmu           60,318    11,979.0  -1007.8    183.5      0.0    442.1
 elm_fp_issue      48,340     6,833.2   1182.9   1182.9      0.0   1481.6
 elm_rob           74,560     9,819.7    131.6    131.6      0.0    506.6
 elm_rename        85,248    10,071.4    625.8    625.8      0.0   1424.7
+elm_exu          300,784    32,317.9    108.5        -        -    522.9
 elm_exu          248,843    27,660.4     55.5     55.5      0.0    390.4
 ==============  ========  ==========  =======  =======  =======  =======
 
@@ -280,9 +281,19 @@ slack, input to output: the CSR read of the safety registers); worst register-to
 slack).
 
 No unit measured in this session fails 2500 ps after repair, so no RTL change was made for
-timing. ``elm_exu`` (Application, with its branch unit and ECC recovery split off) was still
-in ABC mapping after 40 minutes when this was written; its last figure is the table's last
-row: 55.5 ps slack, the five worst paths all from the load write-back, ``ld_wb_i[144]`` to
+timing. ``elm_exu`` (Application, with its branch unit and ECC recovery split off, first
+``elm_exu`` row) finished synthesis after 55 minutes; its run was ended at the end of the
+session during the first timing pass, after the path reports and before the summary and the
+``repair_design`` pass, so its row gives the netlist as synthesized (WNS and r2r read from
+``sta_wc_paths.rpt`` and ``sta_wc_reg2reg.rpt``; TNS and the repaired figures do not exist).
+Worst path ``ld_wb_i[65]`` to ``u_mul.e2_pp_q[380]`` (40 levels, arrival 2383 ps including
+the 500 ps input delay, 109 ps slack), then ``ld_wb_i[139]`` to ``u_mul.e2_pp_q[28]`` (42
+levels, 128 ps) and ``ld_wb_i[65]`` to ``u_ecc.ecc_cpl_brm_q[1]`` (43 levels, 133 ps);
+worst register-to-register ``int_bus_o[67]`` (the port write-back register) to
+``u_mul.e2_pp_q[380]`` (39 levels, arrival 1969 ps, 523 ps slack). The cell count is 21 %
+above the earlier run's; the cause (the frontend option, which turns every array into
+registers before synthesis, or the RTL changes since ``5acda03``) was not separated. The
+earlier figure is the table's last row: 55.5 ps slack, the five worst paths all from the load write-back, ``ld_wb_i[144]`` to
 ``u_mul.e2_pp_q[221]`` and three more partial-product bits (39 to 40 levels, arrival 2414 to
 2429 ps including the 500 ps input delay) and to the write-back register (42 levels, 67 ps):
 the load result enters the operand bypass (destination-tag compare and select) and, in the
