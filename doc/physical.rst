@@ -280,38 +280,38 @@ slack, input to output: the CSR read of the safety registers); worst register-to
 ``u_records.ev_q[48]`` to ``u_records.rec_cnt_q[39]`` (20 levels, arrival 1045 ps, 1419 ps
 slack).
 
-No unit measured in this session fails 2500 ps after repair, so no RTL change was made for
-timing. ``elm_exu`` (Application, with its branch unit and ECC recovery split off, first
-``elm_exu`` row) finished synthesis after 55 minutes; its run was ended at the end of the
-session during the first timing pass, after the path reports and before the summary and the
-``repair_design`` pass, so its row gives the netlist as synthesized (WNS and r2r read from
-``sta_wc_paths.rpt`` and ``sta_wc_reg2reg.rpt``; TNS and the repaired figures do not exist).
-Worst path ``ld_wb_i[65]`` to ``u_mul.e2_pp_q[380]`` (40 levels, arrival 2383 ps including
-the 500 ps input delay, 109 ps slack), then ``ld_wb_i[139]`` to ``u_mul.e2_pp_q[28]`` (42
-levels, 128 ps) and ``ld_wb_i[65]`` to ``u_ecc.ecc_cpl_brm_q[1]`` (43 levels, 133 ps);
-worst register-to-register ``int_bus_o[67]`` (the port write-back register) to
-``u_mul.e2_pp_q[380]`` (39 levels, arrival 1969 ps, 523 ps slack). The cell count is 21 %
-above the earlier run's; the cause (the frontend option, which turns every array into
-registers before synthesis, or the RTL changes since ``5acda03``) was not separated. The
-earlier figure is the table's last row: 55.5 ps slack, the five worst paths all from the load write-back, ``ld_wb_i[144]`` to
-``u_mul.e2_pp_q[221]`` and three more partial-product bits (39 to 40 levels, arrival 2414 to
-2429 ps including the 500 ps input delay) and to the write-back register (42 levels, 67 ps):
-the load result enters the operand bypass (destination-tag compare and select) and, in the
-same cycle, the multiplier's partial-product stage or the ALU. Its worst register-to-register
-path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps slack). At the core
-level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid gated by the
-branch kill and the flush), not through 500 ps of logic, so the unit figure is the
-pessimistic one. ``elm_fpu`` was running, and ``elm_issue``,
-``elm_fp_exu``, ``elm_lsu``, ``elm_dcache``, ``elm_icache`` and ``elm_frontend``
-(Application) were queued; they have no figure from this session. The remedies proposed for the
-paths named as candidates are unchanged: for the load write-back into the bypass and the
-multiplier's first stage (``elm_exu``), bypass selects decoded one cycle early from the load
-wakeup's destination tag, so that only the data select stays in E1; for the load pipe's M2
-(``elm_lsu`` and ``elm_dcache``), the D-cache tag compare against the way hit computed in M1
-from the virtual index, so that the physical tag drives only the final select; for the CSR
-round trip in E1, the CSR read data registered in the CSR file and written back one cycle later
-(a CSR uop executes only at the ROB head; the cost is one cycle per CSR access). None of these
-was made: no measured path fails.
+No unit measured in this session fails 2500 ps (after repair; ``elm_exu`` as synthesized), so
+no RTL change was made for timing. ``elm_exu`` (Application, with its branch unit and ECC
+recovery split off, first ``elm_exu`` row) finished synthesis after 55 minutes; its run was
+ended at the end of the session during the first timing pass, after the path reports and before
+the summary and the ``repair_design`` pass, so its row gives the netlist as synthesized (WNS
+and r2r read from ``sta_wc_paths.rpt`` and ``sta_wc_reg2reg.rpt``; TNS and the repaired figures
+do not exist). Worst path ``ld_wb_i[65]`` to ``u_mul.e2_pp_q[380]`` (40 levels, arrival 2383 ps
+including the 500 ps input delay, 109 ps slack), then ``ld_wb_i[139]`` to ``u_mul.e2_pp_q[28]``
+(42 levels, 128 ps) and ``ld_wb_i[65]`` to ``u_ecc.ecc_cpl_brm_q[1]`` (43 levels, 133 ps);
+worst register- to-register ``int_bus_o[67]`` (the port write-back register) to
+``u_mul.e2_pp_q[380]`` (39 levels, arrival 1969 ps, 523 ps slack). The cell count is 21 % above
+the earlier run's; the cause (the frontend option, which turns every array into registers
+before synthesis, or the RTL changes since ``5acda03``) was not separated. The earlier figure
+is the table's last row: 55.5 ps slack, the five worst paths all from the load write-back,
+``ld_wb_i[144]`` to ``u_mul.e2_pp_q[221]`` and three more partial-product bits (39 to 40
+levels, arrival 2414 to 2429 ps including the 500 ps input delay) and to the write-back
+register (42 levels, 67 ps): the load result enters the operand bypass (destination-tag compare
+and select) and, in the same cycle, the multiplier's partial-product stage or the ALU. Its
+worst register-to-register path was ``u_div.rem_q`` to ``u_div.res_data_o`` (35 levels, 390 ps
+slack). At the core level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_o``, its valid
+gated by the branch kill and the flush), not through 500 ps of logic, so the unit figure is the
+pessimistic one. ``elm_fpu`` was running, and ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
+``elm_dcache``, ``elm_icache`` and ``elm_frontend`` (Application) were queued; they have no
+figure from this session. The remedies proposed for the paths named as candidates are
+unchanged: for the load write-back into the bypass and the multiplier's first stage
+(``elm_exu``), bypass selects decoded one cycle early from the load wakeup's destination tag,
+so that only the data select stays in E1; for the load pipe's M2 (``elm_lsu`` and
+``elm_dcache``), the D-cache tag compare against the way hit computed in M1 from the virtual
+index, so that the physical tag drives only the final select; for the CSR round trip in E1, the
+CSR read data registered in the CSR file and written back one cycle later (a CSR uop executes
+only at the ROB head; the cost is one cycle per CSR access). None of these was made: no
+measured path fails.
 
 Layout
 ------
