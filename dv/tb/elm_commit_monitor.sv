@@ -54,6 +54,7 @@ module elm_commit_monitor #(
 
   // Architectural value of each slot's destination register (single-bit errors corrected)
   logic [CommitWidth-1:0][63:0] slot_val;
+  logic [CommitWidth-1:0][63:0] slot_fp_val;
 
   for (genvar k = 0; k < CommitWidth; k++) begin : gen_slot_dec
     logic [71:0] code;
@@ -70,9 +71,26 @@ module elm_commit_monitor #(
         .single_err_o(unused_single),
         .double_err_o(unused_double)
     );
+
+    logic [71:0] fp_code;
+    logic [7:0]  unused_fp_syndrome;
+    logic        unused_fp_single;
+    logic        unused_fp_double;
+
+    assign fp_code = (int'(retire_i[k].pdst) < int'(FpPhysRegs)) ?
+        fp_rf_i[int'(retire_i[k].pdst)] : '1;
+
+    elm_secded_72_64_dec u_fp_dec (
+        .code_i      (fp_code),
+        .data_o      (slot_fp_val[k]),
+        .syndrome_o  (unused_fp_syndrome),
+        .single_err_o(unused_fp_single),
+        .double_err_o(unused_fp_double)
+    );
   end
 
-  function automatic string fmt_line(input retire_t r, input logic [63:0] dec_val);
+  function automatic string fmt_line(input retire_t r, input logic [63:0] dec_val,
+                                     input logic [63:0] dec_fp_val);
     string s;
     logic [63:0] pc = {{(64 - PcW) {r.pc[PcW-1]}}, r.pc};
     logic [63:0] val;
@@ -86,7 +104,7 @@ module elm_commit_monitor #(
       else s = {s, $sformatf(" x%0d 0x%016h", r.rd, val)};
     end
     if (r.rd_we && r.rd_fp) begin
-      val = (int'(r.pdst) < int'(FpPhysRegs)) ? fp_rf_i[int'(r.pdst)][63:0] : '1;
+      val = (int'(r.pdst) < int'(FpPhysRegs)) ? dec_fp_val : '1;
       if (r.rd < 5'(DecimalRegPad)) s = {s, $sformatf(" f%0d  0x%016h", r.rd, val)};
       else s = {s, $sformatf(" f%0d 0x%016h", r.rd, val)};
     end
@@ -102,7 +120,7 @@ module elm_commit_monitor #(
       for (int s = 0; s < int'(CommitWidth); s++) begin
         if (retire_i[s].valid) begin
           n_retired++;
-          if (fd != 0) $fdisplay(fd, "%s", fmt_line(retire_i[s], slot_val[s]));
+          if (fd != 0) $fdisplay(fd, "%s", fmt_line(retire_i[s], slot_val[s], slot_fp_val[s]));
         end
       end
     end

@@ -68,6 +68,7 @@ module elm_exu
     output elm_wb_t         [Cfg.NumAlu+Cfg.NumAddrPipes-1:0] int_bus_o,
     input  elm_preg_t                               fp_int_raddr_i,
     output logic            [63:0]                  fp_int_rdata_o,
+    output elm_rf_check_t                           fp_int_check_o,
     input  elm_wakeup_t                             f2i_req_i,
     output logic                                    f2i_gnt_o,
     input  elm_f2i_res_t                            f2i_res_i,
@@ -221,6 +222,9 @@ module elm_exu
   );
 
   assign fp_int_rdata_o = rf_rdata[RdFp];
+  // The FP side counts this read's ECC flag with its own uop (FP execution unit).
+  assign fp_int_check_o = '{checked: rf_checked[RdFp], single: rf_single[RdFp],
+                            dbl: rf_double[RdFp], syndrome: rf_syndrome[RdFp]};
   assign int_bus_o = bus;
 
   // ---------------------------------------------------------------------------------------
@@ -728,7 +732,7 @@ module elm_exu
     ecc_preg[RdStd] = sd_uop_q.prs2;
     ecc_live[RdStd] = std_issue_o.valid && (sd_uop_q.rs2_type != RtFp);
     // The FP side's integer operand (RdFp) is consumed in the FP execution stages: its flag
-    // is not counted here (the FP register file's flag path carries FP errors).
+    // is counted there, with the FP uop (fp_int_check_o).
     ecc_preg[RdFp]  = '0;
     ecc_live[RdFp]  = 1'b0;
     ecc_rob[RdStd]  = sd_uop_q.rob_idx;

@@ -11,6 +11,11 @@
 // of the multiplier/divider port (f2i_req_o/f2i_gnt_i); the result follows two cycles after
 // the grant (f2i_res_o) and completes there. f2i_allow_o admits a new such uop only when
 // every uop in flight has a buffer entry.
+// Register-file ECC: the flags of the I1 reads (FP file, the integer operand's read of the
+// integer file, the store data) travel with the uop; in EX (M0 for the store data) a flag
+// counts when the operand was not bypassed and the uop is live. The oldest flagged uop gets a
+// completion (ecc_complete_o) in the next cycle: refetch for a single-bit error (the file
+// has scrubbed the register), cause 19 for a double. err_o reports the lowest counted flag.
 // Kill: by branch mask in every stage; all on flush.
 // Latency: I1 one cycle, then the FPU's (FMA 4, misc 3 from EX). Handshake: f2i_req/gnt.
 module elm_fp_exu
@@ -29,9 +34,10 @@ module elm_fp_exu
     // Issue packets (I1) from elm_fp_issue: port 0 FMA, port 1 misc and divide
     input  logic           [1:0]               iss_valid_i,
     input  elm_uop_t       [1:0]               iss_uop_i,
-    // Integer file read for the integer operand of port 1 (I1)
+    // Integer file read for the integer operand of port 1 (I1) and its ECC check
     output elm_preg_t                          int_raddr_o,
     input  logic           [63:0]              int_rdata_i,
+    input  elm_rf_check_t                      int_check_i,
     // Dynamic rounding mode
     input  logic           [2:0]               frm_i,
     // FPU ports
@@ -46,6 +52,8 @@ module elm_fp_exu
     input  logic                               iss_std_valid_i,
     input  elm_uop_t                           iss_std_uop_i,
     output logic           [63:0]              fp_std_data_o,
+    // The store-data packet leaves in M0 (live: not killed, not cancelled by load speculation)
+    input  logic                               std_live_i,
     // ROB completion (FMA, misc with an FP destination, divide/square root)
     output elm_complete_t  [FpCompletePorts-1:0] complete_o,
     // FP-to-integer results: write-slot request and grant, result two cycles after the grant
@@ -56,8 +64,11 @@ module elm_fp_exu
     // Branch resolution and commit flush
     input  elm_br_update_t                     br_update_i,
     input  elm_flush_t                         flush_i,
-    // Error events (register-file ECC)
-    output elm_err_event_t                     err_o
+    // Register-file ECC: error events, completion (refetch or cause 19), fault injection
+    output elm_err_event_t                     err_o,
+    output elm_complete_t                      ecc_complete_o,
+    input  elm_inj_t                           inj_i,
+    output logic                               inj_done_o
 );
 
   localparam int unsigned PortFma = 0;
@@ -72,6 +83,8 @@ module elm_fp_exu
   localparam int unsigned F2iPtrW = 2;
   localparam int unsigned F2iShadow = FpMiscLatency;  // FPU stages after EX up to the response
   localparam int unsigned CntW = 4;
+  localparam int unsigned NumChk = NumRd + 1;  // FP reads and the integer operand
+  localparam int unsigned ChkInt = NumRd;  // the integer operand of port 1
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_fp_exu: configuration does not fit the shared struct widths");
@@ -170,6 +183,7 @@ module elm_fp_exu
       .NumWr(NumFpWb)
   ) u_fp_rf (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .we_i         (rf_we),
       .waddr_i      (rf_waddr),
       .wdata_i      (rf_wdata),
@@ -178,33 +192,12 @@ module elm_fp_exu
       .rd_checked_o (rf_checked),
       .rd_single_o  (rf_single),
       .rd_double_o  (rf_double),
-      .rd_syndrome_o(rf_syndrome)
+      .rd_syndrome_o(rf_syndrome),
+      .inj_i        (inj_i),
+      .inj_done_o   (inj_done_o)
   );
 
   assign int_raddr_o = iss_uop_i[PortMisc].prs1;
-
-  // ECC error report: the first read port with an error in the cycle (consumed by the
-  // safety unit's check-and-recover path).
-  elm_err_event_t err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= '0;
-      for (int r = NumRd - 1; r >= 0; r--) begin
-        if (rf_read_used[r] && rf_checked[r] && (rf_single[r] || rf_double[r])) begin
-          err_q.valid    <= 1'b1;
-          err_q.src      <= ErrSrcFpRf;
-          err_q.sev      <= rf_double[r] ? SevUncorrected : SevCorrected;
-          err_q.addr     <= PaddrW'(rf_raddr[r]);
-          err_q.syndrome <= 16'(rf_syndrome[r]);
-        end
-      end
-    end
-  end
-
-  assign err_o = err_q;
 
   // ---------------------------------------------------------------------------------------
   // I1 -> EX registers
@@ -297,17 +290,185 @@ module elm_fp_exu
   // ---------------------------------------------------------------------------------------
   // Store data (I1 read, M0 bypass)
   // ---------------------------------------------------------------------------------------
-  elm_preg_t   sd_preg_q;
-  logic [63:0] sd_data_q;
+  elm_preg_t    sd_preg_q;
+  logic [63:0]  sd_data_q;
+  logic         sd_fp_q;
+  elm_rob_idx_t sd_rob_q;
+  elm_br_mask_t sd_brm_q;
 
   always_ff @(posedge clk_i) begin
     if (iss_std_valid_i) begin
       sd_preg_q <= iss_std_uop_i.prs2;
       sd_data_q <= rf_rdata[RdStd];
+      sd_fp_q   <= (iss_std_uop_i.rs2_type == RtFp);
+      sd_rob_q  <= iss_std_uop_i.rob_idx;
+      sd_brm_q  <= iss_std_uop_i.br_mask & ~clear_bit;
     end
   end
 
   assign fp_std_data_o = bypass(sd_preg_q, sd_data_q, bus);
+
+  // ---------------------------------------------------------------------------------------
+  // Register-file ECC recovery (the integer execution unit's convention, see the header)
+  // ---------------------------------------------------------------------------------------
+  logic         [NumChk-1:0]      chk_single;
+  logic         [NumChk-1:0]      chk_double;
+  logic         [NumChk-1:0][7:0] chk_syndrome;
+  logic         [NumChk-1:0]      ecc_s_q;
+  logic         [NumChk-1:0]      ecc_d_q;
+  logic         [NumChk-1:0][7:0] ecc_syn_q;
+  elm_preg_t    [NumChk-1:0]      ecc_preg;
+  logic         [NumChk-1:0]      ecc_live;
+  logic         [NumChk-1:0]      ecc_flag;
+  elm_rob_idx_t [NumChk-1:0]      ecc_rob;
+  elm_br_mask_t [NumChk-1:0]      ecc_brm;
+  logic                           ecc_sel_v;
+  elm_rob_idx_t                   ecc_sel_rob;
+  elm_br_mask_t                   ecc_sel_brm;
+  logic                           ecc_sel_dbl;
+  logic                           ecc_cpl_v_q;
+  elm_rob_idx_t                   ecc_cpl_rob_q;
+  elm_br_mask_t                   ecc_cpl_brm_q;
+  logic                           ecc_cpl_dbl_q;
+
+  // I1: the checks of the reads whose operand the uop uses
+  always_comb begin
+    for (int unsigned r = 0; r < NumRd; r++) begin
+      chk_single[r]   = rf_read_used[r] && rf_checked[r] && rf_single[r];
+      chk_double[r]   = rf_read_used[r] && rf_checked[r] && rf_double[r];
+      chk_syndrome[r] = rf_syndrome[r];
+    end
+    chk_single[ChkInt] = iss_valid_i[PortMisc] && (iss_uop_i[PortMisc].rs1_type == RtInt) &&
+        int_check_i.checked && int_check_i.single;
+    chk_double[ChkInt] = iss_valid_i[PortMisc] && (iss_uop_i[PortMisc].rs1_type == RtInt) &&
+        int_check_i.checked && int_check_i.dbl;
+    chk_syndrome[ChkInt] = int_check_i.syndrome;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_s_q <= '0;
+      ecc_d_q <= '0;
+    end else begin
+      ecc_s_q <= chk_single;
+      ecc_d_q <= chk_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NumChk; r++) begin
+      if (chk_single[r] || chk_double[r]) begin
+        ecc_syn_q[r] <= chk_syndrome[r];
+      end
+    end
+  end
+
+  // EX (M0 for the store data): a flag counts for a live uop whose operand was not bypassed.
+  // The integer operand is not bypassed in EX (its value is the I1 read or forward).
+  always_comb begin
+    ecc_preg[0]      = ex_uop_q[PortFma].prs1;
+    ecc_preg[1]      = ex_uop_q[PortFma].prs2;
+    ecc_preg[2]      = ex_uop_q[PortFma].prs3;
+    ecc_preg[3]      = ex_uop_q[PortMisc].prs1;
+    ecc_preg[4]      = ex_uop_q[PortMisc].prs2;
+    ecc_preg[RdStd]  = sd_preg_q;
+    ecc_preg[ChkInt] = ex_uop_q[PortMisc].prs1;
+    for (int unsigned r = 0; r < 3; r++) begin
+      ecc_live[r] = ex_live[PortFma];
+      ecc_rob[r]  = ex_uop_q[PortFma].rob_idx;
+      ecc_brm[r]  = ex_uop_q[PortFma].br_mask & ~clear_bit;
+    end
+    for (int unsigned r = 3; r < 5; r++) begin
+      ecc_live[r] = ex_live[PortMisc];
+      ecc_rob[r]  = ex_uop_q[PortMisc].rob_idx;
+      ecc_brm[r]  = ex_uop_q[PortMisc].br_mask & ~clear_bit;
+    end
+    ecc_live[ChkInt] = ex_live[PortMisc];
+    ecc_rob[ChkInt]  = ex_uop_q[PortMisc].rob_idx;
+    ecc_brm[ChkInt]  = ex_uop_q[PortMisc].br_mask & ~clear_bit;
+    ecc_live[RdStd]  = std_live_i && sd_fp_q &&
+        !killed(sd_brm_q, br_kill, br_update_i.ckpt, flush_i.valid);
+    ecc_rob[RdStd]   = sd_rob_q;
+    ecc_brm[RdStd]   = sd_brm_q & ~clear_bit;
+    for (int unsigned r = 0; r < NumChk; r++) begin
+      ecc_flag[r] = (ecc_s_q[r] || ecc_d_q[r]) && ecc_live[r];
+      if (r != ChkInt) begin
+        for (int unsigned w = 0; w < NumFpWb; w++) begin
+          if (bus[w].valid && (bus[w].pdst == ecc_preg[r])) begin
+            ecc_flag[r] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read
+  always_comb begin
+    err_o = '0;
+    for (int r = NumChk - 1; r >= 0; r--) begin
+      if (ecc_flag[r]) begin
+        err_o.valid    = 1'b1;
+        err_o.src      = (r == ChkInt) ? ErrSrcIntRf : ErrSrcFpRf;
+        err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
+        err_o.addr     = PaddrW'(ecc_preg[r]);
+        err_o.syndrome = 16'(ecc_syn_q[r]);
+      end
+    end
+  end
+
+  // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop)
+  always_comb begin
+    ecc_sel_v   = 1'b0;
+    ecc_sel_rob = '0;
+    ecc_sel_brm = '0;
+    ecc_sel_dbl = 1'b0;
+    for (int unsigned r = 0; r < NumChk; r++) begin
+      if (ecc_flag[r]) begin
+        if (!ecc_sel_v || elm_rob_older(ecc_rob[r], ecc_sel_rob)) begin
+          ecc_sel_v   = 1'b1;
+          ecc_sel_rob = ecc_rob[r];
+          ecc_sel_brm = ecc_brm[r];
+          ecc_sel_dbl = ecc_d_q[r];
+        end else if (ecc_rob[r] == ecc_sel_rob) begin
+          ecc_sel_dbl = ecc_sel_dbl || ecc_d_q[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_cpl_v_q   <= 1'b0;
+      ecc_cpl_brm_q <= '0;
+    end else begin
+      ecc_cpl_v_q   <= ecc_sel_v && !killed(ecc_sel_brm, br_kill, br_update_i.ckpt,
+                                            flush_i.valid);
+      ecc_cpl_brm_q <= ecc_sel_brm & ~clear_bit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ecc_sel_v) begin
+      ecc_cpl_rob_q <= ecc_sel_rob;
+      ecc_cpl_dbl_q <= ecc_sel_dbl;
+    end
+  end
+
+  always_comb begin
+    ecc_complete_o           = '0;
+    ecc_complete_o.valid     = ecc_cpl_v_q &&
+        !killed(ecc_cpl_brm_q, br_kill, br_update_i.ckpt, flush_i.valid);
+    ecc_complete_o.rob_idx   = ecc_cpl_rob_q;
+    ecc_complete_o.exc_valid = ecc_cpl_dbl_q;
+    ecc_complete_o.exc_cause = elm_isa_pkg::ExcHwError;
+    ecc_complete_o.refetch   = !ecc_cpl_dbl_q;
+  end
+
+`ifndef SYNTHESIS
+  // The race of the test plan on the FP side: a mispredict in the cycle of an ECC completion.
+  c_ecc_mispredict :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q && br_kill);
+`endif
 
   // ---------------------------------------------------------------------------------------
   // Completion of uops with an FP destination

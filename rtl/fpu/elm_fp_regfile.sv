@@ -2,9 +2,14 @@
 // (72,64) SECDED code per register (check bits of elm_secded_72_64_enc in rf_q[i][71:64]).
 // Every register is a real register (there is no constant FP register). Single-precision
 // values are stored NaN-boxed as the FPU and the load pipes deliver them.
-// Read ports forward a write of the same cycle (register read in I1 sees the result buses
-// of I1). Each read of the array is checked by elm_secded_72_64_dec; the flags go out for the
-// error report, the data is used as read (no correction in the read path).
+// Read ports forward a write of the same cycle (register read in I1 sees the result buses of
+// I1). Each read of the array is checked by elm_secded_72_64_dec; the flags go out for the
+// error report, the data is used as read (no correction in the read path). A register not
+// written since reset holds no code word and is not checked (written_q). Scrub: the
+// corrected word of the lowest read port with a single-bit error is written back in the next
+// cycle, unless a write port writes that register then (the newer value wins).
+// Injection: an armed inj_i flips one or two bits of the code word of the next write (to
+// inj_i.idx, or any register with any_idx) on the lowest matching port; inj_done_o pulses.
 // Latency: write at the end of the cycle; reads combinational. Handshake: none.
 module elm_fp_regfile
   import elm_pkg::*;
@@ -15,6 +20,10 @@ module elm_fp_regfile
 ) (
     // Clock
     input  logic                         clk_i,
+    // The SVA disable iff samples this asynchronous reset (simulation only).
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     // Write ports (at most one write per register and cycle)
     input  logic      [NumWr-1:0]        we_i,
     input  elm_preg_t [NumWr-1:0]        waddr_i,
@@ -26,7 +35,10 @@ module elm_fp_regfile
     output logic      [NumRd-1:0]        rd_checked_o,
     output logic      [NumRd-1:0]        rd_single_o,
     output logic      [NumRd-1:0]        rd_double_o,
-    output logic      [NumRd-1:0][7:0]   rd_syndrome_o
+    output logic      [NumRd-1:0][7:0]   rd_syndrome_o,
+    // Fault injection (one-shot, from the safety unit)
+    input  elm_inj_t                     inj_i,
+    output logic                         inj_done_o
 );
 
   localparam int unsigned NumRegs = Cfg.FpPhysRegs;
@@ -37,22 +49,110 @@ module elm_fp_regfile
   end
 
   logic [CodeW-1:0] rf_q[NumRegs];
+  logic [NumWr-1:0][CodeW-1:0] wcode_raw;
   logic [NumWr-1:0][CodeW-1:0] wcode;
+  logic [NumRd-1:0][63:0] rd_corr;
 
   for (genvar w = 0; w < NumWr; w++) begin : gen_enc
     elm_secded_72_64_enc u_enc (
         .data_i(wdata_i[w]),
-        .code_o(wcode[w])
+        .code_o(wcode_raw[w])
     );
   end
 
-  // Storage: each register takes the write port addressing it.
+  // Fault injection on the lowest write port that matches the armed index.
+  logic [NumWr-1:0] inj_hit;
+  logic [NumWr-1:0] inj_sel;
+  logic [CodeW-1:0] inj_mask;
+  logic [7:0]       inj_pos;
+  logic [6:0]       inj_pos2;
+
+  assign inj_pos  = (inj_i.bitpos < 8'(CodeW)) ? inj_i.bitpos : 8'd0;
+  assign inj_pos2 = (inj_pos == 8'(CodeW - 1)) ? 7'd0 : inj_pos[6:0] + 7'd1;
+
+  always_comb begin
+    inj_mask = '0;
+    inj_mask[inj_pos[6:0]] = 1'b1;
+    if (inj_i.dbl) begin
+      inj_mask[inj_pos2] = 1'b1;
+    end
+    for (int unsigned w = 0; w < NumWr; w++) begin
+      inj_hit[w] = inj_i.arm && we_i[w] && (inj_i.any_idx || (16'(waddr_i[w]) == inj_i.idx));
+    end
+    inj_sel = inj_hit & ~(inj_hit - 1'b1);
+    for (int unsigned w = 0; w < NumWr; w++) begin
+      wcode[w] = wcode_raw[w] ^ (inj_sel[w] ? inj_mask : '0);
+    end
+  end
+
+  assign inj_done_o = |inj_hit;
+
+  // Scrub of a corrected single-bit error (one per cycle: the lowest port)
+  logic             scrub_valid_q;
+  elm_preg_t        scrub_addr_q;
+  logic [63:0]      scrub_data_q;
+  logic [CodeW-1:0] scrub_code;
+  logic             scrub_set;
+  elm_preg_t        scrub_addr_d;
+  logic [63:0]      scrub_data_d;
+
+  always_comb begin
+    scrub_set    = 1'b0;
+    scrub_addr_d = '0;
+    scrub_data_d = '0;
+    for (int r = NumRd - 1; r >= 0; r--) begin
+      if (rd_checked_o[r] && rd_single_o[r]) begin
+        scrub_set    = 1'b1;
+        scrub_addr_d = raddr_i[r];
+        scrub_data_d = rd_corr[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_valid_q <= 1'b0;
+    end else begin
+      scrub_valid_q <= scrub_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_set) begin
+      scrub_addr_q <= scrub_addr_d;
+      scrub_data_q <= scrub_data_d;
+    end
+  end
+
+  elm_secded_72_64_enc u_scrub_enc (
+      .data_i(scrub_data_q),
+      .code_o(scrub_code)
+  );
+
+  // Registers written since reset (the storage itself has no reset)
+  logic [NumRegs-1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumRegs; i++) begin
+        for (int unsigned w = 0; w < NumWr; w++) begin
+          if (we_i[w] && (waddr_i[w] == PregW'(i))) begin
+            written_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Storage: each register takes the write port addressing it, else a pending scrub.
   for (genvar i = 0; i < NumRegs; i++) begin : gen_reg
     logic             we;
     logic [CodeW-1:0] wd;
     always_comb begin
-      we = 1'b0;
-      wd = wcode[0];
+      we = scrub_valid_q && (scrub_addr_q == PregW'(i));
+      wd = scrub_code;
       for (int unsigned w = 0; w < NumWr; w++) begin
         if (we_i[w] && (waddr_i[w] == PregW'(i))) begin
           we = 1'b1;
@@ -69,15 +169,17 @@ module elm_fp_regfile
 
   for (genvar r = 0; r < NumRd; r++) begin : gen_rd
     logic [CodeW-1:0] code;
+    logic             written;
     logic             fwd;
     logic [63:0]      fwd_data;
-    logic [63:0]      unused_corrected;
 
     if (NumRegs < (1 << PregW)) begin : gen_range
       localparam int unsigned IdxW = $clog2(NumRegs);
       assign code = (raddr_i[r] < PregW'(NumRegs)) ? rf_q[raddr_i[r][IdxW-1:0]] : '0;
+      assign written = (raddr_i[r] < PregW'(NumRegs)) && written_q[raddr_i[r][IdxW-1:0]];
     end else begin : gen_full
       assign code = rf_q[raddr_i[r]];
+      assign written = written_q[raddr_i[r]];
     end
 
     always_comb begin
@@ -93,24 +195,28 @@ module elm_fp_regfile
 
     elm_secded_72_64_dec u_dec (
         .code_i      (code),
-        .data_o      (unused_corrected),
+        .data_o      (rd_corr[r]),
         .syndrome_o  (rd_syndrome_o[r]),
         .single_err_o(rd_single_o[r]),
         .double_err_o(rd_double_o[r])
     );
 
     assign rdata_o[r] = fwd ? fwd_data : code[63:0];
-    assign rd_checked_o[r] = !fwd;
+    assign rd_checked_o[r] = !fwd && written;
   end
 
 `ifndef SYNTHESIS
   for (genvar a = 0; a < NumWr; a++) begin : gen_sva_a
     for (genvar b = a + 1; b < NumWr; b++) begin : gen_sva_b
       a_one_writer :
-      assert property (@(posedge clk_i) !(we_i[a] && we_i[b] && (waddr_i[a] == waddr_i[b])))
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(we_i[a] && we_i[b] && (waddr_i[a] == waddr_i[b])))
       else $error("elm_fp_regfile: two writes to one register in a cycle");
     end
   end
+  a_inj_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inj_sel))
+  else $error("elm_fp_regfile: injection on two write ports");
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // elm_l2tlb: set-associative L2 TLB (Cfg.L2TlbEntries, Cfg.L2TlbWays ways) shared by the
 // micro-TLBs. One elm_ram_1p per way holds VPN, ASID, global, page size, permissions, PPN and
-// a parity bit; valid and global bits are flops (flushed in one cycle).
+// two interleaved parity bits (even and odd bit positions of the stored word, so that two
+// adjacent flipped bits are seen); valid and global bits are flops (flushed in one cycle).
 // Lookup (req_valid_i/req_ready_o; a request may be withdrawn before it is taken): the page
 // sizes are probed in turn, 4 KB, 2 MB, 1 GB, each probe reading the set indexed by the low
 // bits of that level's VPN (cycle k: read; k+1: the macro read takes the stage, data
@@ -11,7 +12,9 @@
 // same page (an A/D update replaces it), else the first invalid way, else the round-robin; a
 // fill is taken only between lookups and a lookup is not accepted while a fill waits.
 // Parity error in a valid way read by a probe: the way is invalidated, the probe treats it as
-// a miss (the walk re-reads the PTE) and err_o carries a corrected record.
+// a miss (the walk re-reads the PTE) and err_o carries a corrected record. Injection: an armed
+// inj_i flips bit bitpos (and bitpos + 1, or bitpos - 1 for the last bit) of the word of the
+// next fill write, to entry idx (set * ways + way) or any entry; inj_done_o pulses then.
 // SFENCE.VMA (a superset of the matching entries is flushed): neither: all; by ASID: every
 // non-global entry; by address: every way of the three candidate sets (non-global only when
 // also by ASID). flush_i clears all.
@@ -40,9 +43,10 @@ module elm_l2tlb
     // Flushes
     input  logic                   flush_i,
     input  elm_sfence_t            sfence_i,
-    // Parity error record and fault injection (flips the parity of the next fill)
+    // Parity error record and fault injection (one-shot, from the safety unit)
     output elm_err_event_t         err_o,
-    input  logic                   err_inject_i
+    input  elm_inj_t               inj_i,
+    output logic                   inj_done_o
 );
 
   localparam int unsigned Ways = Cfg.L2TlbWays;
@@ -50,16 +54,48 @@ module elm_l2tlb
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned EntW = $bits(elm_l2tlb_entry_t);
-  localparam int unsigned RamW = EntW + 1;
+  localparam int unsigned ParW = 2;  // parity of the even and of the odd bit positions
+  localparam int unsigned RamW = EntW + ParW;
+  localparam int unsigned PosW = $clog2(RamW);
 
   if ((Sets < 2) || ((1 << SetW) != Sets) || (Sets * Ways != Cfg.L2TlbEntries)) begin : gen_chk
     $fatal(1, "elm_l2tlb: L2TlbEntries / L2TlbWays must be a power of two of at least 2");
+  end
+  if (RamW > 256) begin : gen_chk_inj
+    $fatal(1, "elm_l2tlb: the injection bit position cannot reach every stored bit");
   end
   if (SetW > VpnLevelW) begin : gen_chk_set
     $fatal(1, "elm_l2tlb: more sets than one VPN level indexes");
   end
 
   typedef logic [VpnW-1:0] vpn_t;
+  typedef logic [RamW-1:0] word_t;
+
+  // Stored word: {parity bits, entry}. Group g holds the word bits at positions i with
+  // i % 2 == g, one parity bit included; each group has even parity.
+  function automatic word_t group_mask(input int unsigned g);
+    word_t m;
+    for (int unsigned i = 0; i < RamW; i++) begin
+      m[i] = ((i % 2) == g);
+    end
+    return m;
+  endfunction
+
+  localparam word_t Group0 = group_mask(0);
+  localparam word_t Group1 = group_mask(1);
+
+  function automatic word_t encode(elm_l2tlb_entry_t e);
+    word_t w;
+    w = word_t'(e);
+    w[EntW+:ParW] = '0;
+    w[EntW+(EntW%2)] = ^(w & Group0);
+    w[EntW+1-(EntW%2)] = ^(w & Group1);
+    return w;
+  endfunction
+
+  function automatic logic par_bad(word_t w);
+    return (^(w & Group0)) || (^(w & Group1));
+  endfunction
 
   // The VPN bits above the set index of each level are the tag, compared by vpn_match.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -104,8 +140,6 @@ module elm_l2tlb
   logic             lookup_load;
   elm_l2tlb_entry_t fill_q;
   logic             fill_load;
-  logic             inject_q;
-  logic             inject_d;
 
   // RAM port
   logic                ram_req;
@@ -145,7 +179,7 @@ module elm_l2tlb
     logic set_valid;
     assign way_ent[w] = cmp_data_q[w][EntW-1:0];
     assign set_valid = valid_q[cmp_set_q][w];
-    assign way_par_err[w] = probe_cmp && set_valid && (^cmp_data_q[w]);
+    assign way_par_err[w] = probe_cmp && set_valid && par_bad(cmp_data_q[w]);
     assign way_hit[w] = probe_cmp && set_valid && !way_par_err[w] &&
         (way_ent[w].size == cmp_size_q) && vpn_match(way_ent[w].vpn, vpn_q, cmp_size_q) &&
         (way_ent[w].g || (way_ent[w].asid == asid_q));
@@ -240,7 +274,30 @@ module elm_l2tlb
     end
   end
 
-  assign ram_wdata = {(^fill_q) ^ inject_q, fill_q};
+  // Fault injection into the word of the fill write
+  logic [PosW-1:0] inj_pos;
+  logic [PosW-1:0] inj_pos2;
+  word_t       inj_mask;
+  logic        inj_hit;
+  logic [15:0] fill_entry_idx;
+
+  assign inj_pos = (inj_i.bitpos < 8'(RamW)) ? PosW'(inj_i.bitpos) : '0;
+  assign inj_pos2 = (inj_pos == PosW'(RamW - 1)) ? inj_pos - 1'b1 : inj_pos + 1'b1;
+  assign fill_entry_idx = 16'(cmp_set_q) * 16'(Ways) + 16'(fill_way);
+  assign inj_hit = inj_i.arm && ram_we && (inj_i.any_idx || (inj_i.idx == fill_entry_idx));
+  assign inj_done_o = inj_hit;
+
+  always_comb begin
+    inj_mask = '0;
+    if (inj_hit) begin
+      inj_mask[inj_pos] = 1'b1;
+      if (inj_i.dbl) begin
+        inj_mask[inj_pos2] = 1'b1;
+      end
+    end
+  end
+
+  assign ram_wdata = encode(fill_q) ^ inj_mask;
 
   always_comb begin
     ram_way_we = '0;
@@ -304,22 +361,12 @@ module elm_l2tlb
       state_q  <= StIdle;
       valid_q  <= '0;
       rr_q     <= '0;
-      inject_q <= 1'b0;
     end else begin
       state_q  <= state_d;
       valid_q  <= valid_d;
-      inject_q <= inject_d;
       if (ram_we) begin
         rr_q <= (rr_q == WayW'(Ways - 1)) ? '0 : rr_q + 1'b1;
       end
-    end
-  end
-
-  // A pending injection is used by the next fill write
-  always_comb begin
-    inject_d = inject_q || err_inject_i;
-    if (ram_we) begin
-      inject_d = err_inject_i;
     end
   end
 

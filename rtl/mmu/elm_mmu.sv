@@ -44,9 +44,12 @@ module elm_mmu
     output elm_dca_req_t     dca_req_o,
     input  logic             dca_req_ready_i,
     input  elm_dca_rsp_t     dca_rsp_i,
-    // Error records, fault injection (bit 0 L2 TLB, bit 1 walk cache), performance events
+    // Error records, fault injection of the L2 TLB and the walk cache (done pulses: bit 0
+    // L2 TLB, bit 1 walk cache), performance events
     output elm_err_event_t   err_o,
-    input  logic [1:0]       err_inject_i,
+    input  elm_inj_t         inj_l2tlb_i,
+    input  elm_inj_t         inj_wc_i,
+    output logic [1:0]       inj_done_o,
     output logic             perf_itlb_miss_o,
     output logic             perf_dtlb_miss_o,
     output logic             perf_l2tlb_miss_o,
@@ -198,7 +201,8 @@ module elm_mmu
       .flush_i     (flush_i),
       .sfence_i    (sfence_i),
       .err_o       (l2_err),
-      .err_inject_i(err_inject_i[0])
+      .inj_i       (inj_l2tlb_i),
+      .inj_done_o  (inj_done_o[0])
   );
 
   always_ff @(posedge clk_i) begin
@@ -442,7 +446,8 @@ module elm_mmu
       .fill_asid_i   (wc_asid),
       .flush_i       (stale_evt),
       .err_o         (wc_err),
-      .err_inject_i  (err_inject_i[1])
+      .inj_i         (inj_wc_i),
+      .inj_done_o    (inj_done_o[1])
   );
 
   // L2 TLB fill: the lowest-numbered walker that offers one

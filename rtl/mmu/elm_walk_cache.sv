@@ -4,8 +4,11 @@
 // An entry maps VPN[2] (a level-2 PTE, next table at level 1) or VPN[2:1] (a level-1 PTE, next
 // table at level 0) of an ASID, or of every ASID when the path was global, to the next
 // table's PPN. Lookup is combinational in the cycle of lookup_vpn_i: the deepest match wins.
-// A parity error on a matching entry invalidates it and answers a miss (the walk re-reads the
-// PTEs); err_o carries a corrected record. err_inject_i flips the parity of the next fill.
+// Each entry has two interleaved parity bits (even and odd bit positions of the stored word,
+// so that two adjacent flipped bits are seen). A parity error on a matching entry invalidates
+// it and answers a miss (the walk re-reads the PTEs); err_o carries a corrected record.
+// Injection: an armed inj_i flips bit bitpos (and bitpos + 1, or bitpos - 1 for the last
+// bit) of the word of the next fill, to entry idx or any entry; inj_done_o pulses then.
 // Any SFENCE.VMA and flush_i invalidate every entry (a superset of the required flush).
 // Replacement: first invalid entry, else round-robin.
 module elm_walk_cache
@@ -33,9 +36,10 @@ module elm_walk_cache
     input  logic          [NumPorts-1:0][AsidW-1:0] fill_asid_i,
     // Flushes
     input  logic                                 flush_i,
-    // Parity error record and fault injection
+    // Parity error record and fault injection (one-shot, from the safety unit)
     output elm_err_event_t                       err_o,
-    input  logic                                 err_inject_i
+    input  elm_inj_t                             inj_i,
+    output logic                                 inj_done_o
 );
 
   localparam int unsigned Entries = Cfg.WalkCacheEntries;
@@ -57,13 +61,43 @@ module elm_walk_cache
     logic [PageNumW-1:0]  ppn;
   } wc_entry_t;
 
+  localparam int unsigned EntW = $bits(wc_entry_t);
+  localparam int unsigned ParW = 2;  // parity of the even and of the odd bit positions
+  localparam int unsigned WordW = EntW + ParW;
+  localparam int unsigned PosW = $clog2(WordW);
+
+  if (WordW > 256) begin : gen_chk_inj
+    $fatal(1, "elm_walk_cache: the injection bit position cannot reach every stored bit");
+  end
+
+  typedef logic [WordW-1:0] word_t;
+
+  // Stored word: {parity bits, entry}. Group g holds the word bits at positions i with
+  // i % 2 == g, one parity bit included; each group has even parity.
+  function automatic word_t group_mask(input int unsigned g);
+    word_t m;
+    for (int unsigned i = 0; i < WordW; i++) begin
+      m[i] = ((i % 2) == g);
+    end
+    return m;
+  endfunction
+
+  localparam word_t Group0 = group_mask(0);
+  localparam word_t Group1 = group_mask(1);
+
+  function automatic word_t encode(wc_entry_t e);
+    word_t w;
+    w = word_t'(e);
+    w[EntW+(EntW%2)] = ^(w & Group0);
+    w[EntW+1-(EntW%2)] = ^(w & Group1);
+    return w;
+  endfunction
+
   logic      [Entries-1:0] valid_q;
   logic      [Entries-1:0] valid_d;
   wc_entry_t [Entries-1:0] ent_q;
-  logic      [Entries-1:0] par_q;
+  logic      [Entries-1:0][ParW-1:0] par_q;
   logic      [IdxW-1:0]    rr_q;
-  logic                    inject_q;
-  logic                    inject_d;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup
@@ -89,7 +123,8 @@ module elm_walk_cache
         m0[e] = valid_q[e] && ent_q[e].level0 && (ent_q[e].tag == tag) && asid_ok;
         m1[e] = valid_q[e] && !ent_q[e].level0 &&
             (ent_q[e].tag[TagW-1:VpnLevelW] == tag[TagW-1:VpnLevelW]) && asid_ok;
-        par_bad[p][e] = lookup_valid_i[p] && (m0[e] || m1[e]) && (^{ent_q[e], par_q[e]});
+        par_bad[p][e] = lookup_valid_i[p] && (m0[e] || m1[e]) &&
+            ((^({par_q[e], ent_q[e]} & Group0)) || (^({par_q[e], ent_q[e]} & Group1)));
       end
     end
 
@@ -178,21 +213,36 @@ module elm_walk_cache
     end
   end
 
+  // Fault injection into the word of the fill write
+  logic [PosW-1:0] inj_pos;
+  logic [PosW-1:0] inj_pos2;
+  word_t           inj_mask;
+  logic            inj_hit;
+  word_t           fill_word;
+
+  assign inj_pos = (inj_i.bitpos < 8'(WordW)) ? PosW'(inj_i.bitpos) : '0;
+  assign inj_pos2 = (inj_pos == PosW'(WordW - 1)) ? inj_pos - 1'b1 : inj_pos + 1'b1;
+  assign inj_hit = inj_i.arm && fill_new && (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
+  assign inj_done_o = inj_hit;
+
   always_comb begin
-    inject_d = inject_q || err_inject_i;
-    if (fill_new && !flush_i) begin
-      inject_d = err_inject_i;
+    inj_mask = '0;
+    if (inj_hit) begin
+      inj_mask[inj_pos] = 1'b1;
+      if (inj_i.dbl) begin
+        inj_mask[inj_pos2] = 1'b1;
+      end
     end
   end
+
+  assign fill_word = encode(fill_ent) ^ inj_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
       rr_q     <= '0;
-      inject_q <= 1'b0;
     end else begin
-      valid_q  <= valid_d;
-      inject_q <= inject_d;
+      valid_q <= valid_d;
       if (fill_new && none_free && !flush_i) begin
         rr_q <= (rr_q == IdxW'(Entries - 1)) ? '0 : rr_q + 1'b1;
       end
@@ -201,8 +251,8 @@ module elm_walk_cache
 
   always_ff @(posedge clk_i) begin
     if (fill_new) begin
-      ent_q[fill_idx] <= fill_ent;
-      par_q[fill_idx] <= (^fill_ent) ^ inject_q;
+      ent_q[fill_idx] <= fill_word[EntW-1:0];
+      par_q[fill_idx] <= fill_word[EntW+:ParW];
     end
   end
 
@@ -233,15 +283,19 @@ module elm_walk_cache
   end
 
 `ifndef SYNTHESIS
+  // A corrupted entry may match a lookup next to the one it was written for: it is then seen
+  // by its parity (port_err), and the lookup answers a miss.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_sva
     a_one_hit0 :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i[p] |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (lookup_valid_i[p] && !port_err[p]) |-> $onehot0(
         gen_port[p].m0
     ))
     else $error("elm_walk_cache: more than one level-1 entry matches");
 
     a_one_hit1 :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i[p] |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (lookup_valid_i[p] && !port_err[p]) |-> $onehot0(
         gen_port[p].m1
     ))
     else $error("elm_walk_cache: more than one level-2 entry matches");

@@ -1401,6 +1401,15 @@ package elm_pkg;
     logic         dbl;
   } elm_rf_ecc_flag_t;
 
+  // ECC check of one register-file read (I1): the read returned array data of a register
+  // written since reset (checked), and its decode found a single- or double-bit error.
+  typedef struct packed {
+    logic       checked;
+    logic       single;
+    logic       dbl;
+    logic [7:0] syndrome;
+  } elm_rf_check_t;
+
   // (end of safety unit section)
 
   // Commit and privilege

@@ -345,6 +345,10 @@ module elm_core
   logic [NumInjArrays-1:0] safety_inj_done;
   logic [1:0] ic_inj_done;
   logic exu_inj_done;
+  logic fp_inj_done;
+  logic [1:0] mmu_inj_done;  // L2 TLB, walk cache
+  elm_rf_check_t fp_int_check;  // ECC check of the FP side's integer operand read
+  elm_complete_t fp_ecc_complete;
   elm_biu_safety_t biu_safety;
   logic biu_quiet;
   logic safety_stop;
@@ -352,6 +356,7 @@ module elm_core
   logic core_wake;
   logic retire_any;
   elm_complete_t ecc_complete;
+  elm_complete_t rf_ecc_complete;  // the older of the integer and the FP ECC completions
   elm_complete_t [NumComplete:0] rob_complete;  // the units' ports and the ECC completion
   axi_req_t axi_req_int;
   snoop_rsp_t snoop_rsp_int;
@@ -626,6 +631,7 @@ module elm_core
       .int_bus_o      (int_bus),
       .fp_int_raddr_i (fp_int_raddr),
       .fp_int_rdata_o (fp_int_rdata),
+      .fp_int_check_o (fp_int_check),
       .f2i_req_i      (f2i_req),
       .f2i_gnt_o      (f2i_gnt),
       .f2i_res_i      (f2i_res),
@@ -802,7 +808,9 @@ module elm_core
       .dca_req_ready_i  (dca_req_ready[DcaPortMmu]),
       .dca_rsp_i        (dca_rsp[DcaPortMmu]),
       .err_o            (mmu_err),
-      .err_inject_i     (2'b00),
+      .inj_l2tlb_i      (safety_inj[InjL2Tlb]),
+      .inj_wc_i         (safety_inj[InjWalkCache]),
+      .inj_done_o       (mmu_inj_done),
       .perf_itlb_miss_o (perf_itlb_miss),
       .perf_dtlb_miss_o (perf_dtlb_miss),
       .perf_l2tlb_miss_o(perf_l2tlb_miss),
@@ -845,6 +853,7 @@ module elm_core
       .iss_uop_i      (iss_fp_uop),
       .int_raddr_o    (fp_int_raddr),
       .int_rdata_i    (fp_int_rdata),
+      .int_check_i    (fp_int_check),
       .frm_i          (csr_ctrl.frm),
       .fma_req_o      (fma_req),
       .fma_rsp_i      (fma_rsp),
@@ -855,6 +864,7 @@ module elm_core
       .iss_std_valid_i(iss_std_valid),
       .iss_std_uop_i  (iss_std_uop),
       .fp_std_data_o  (fp_std_data),
+      .std_live_i     (std_issue.valid),
       .complete_o     (complete[NumComplete-1:NumAlu+NumAp+1]),
       .f2i_allow_o    (f2i_allow),
       .f2i_req_o      (f2i_req),
@@ -862,7 +872,10 @@ module elm_core
       .f2i_res_o      (f2i_res),
       .br_update_i    (br_update),
       .flush_i        (flush),
-      .err_o          (fp_err)
+      .err_o          (fp_err),
+      .ecc_complete_o (fp_ecc_complete),
+      .inj_i          (safety_inj[InjFpRf]),
+      .inj_done_o     (fp_inj_done)
   );
 
   elm_fpu #(
@@ -921,6 +934,7 @@ module elm_core
     safety_err[ErrPortExu]     = exu_err;
     safety_err[ErrPortBiu]     = biu_err;
     safety_err[ErrPortTimeout] = biu_err_to;
+    safety_err[ErrPortFpRf]    = fp_err;
     if (Cfg.NumAddrPipes > 1) begin
       safety_err[ErrPortDcache2] = dc_err_all[Cfg.NumAddrPipes];
     end
@@ -931,9 +945,25 @@ module elm_core
     safety_inj_done[InjIcTag]  = ic_inj_done[0];
     safety_inj_done[InjIcData] = ic_inj_done[1];
     safety_inj_done[InjIntRf]  = exu_inj_done;
+    safety_inj_done[InjFpRf]   = fp_inj_done;
+    safety_inj_done[InjL2Tlb]  = mmu_inj_done[0];
+    safety_inj_done[InjWalkCache] = mmu_inj_done[1];
   end
 
-  assign rob_complete = {ecc_complete, complete};
+  // The integer and the FP ECC completions share the ROB's ECC port: the older uop wins. The
+  // other one is younger and is flushed by the winner's refetch or cause 19 at the ROB head
+  // (both are qualified by the kill of their cycle: a mispredict that kills the older kills
+  // the younger too); it is executed again and flagged again if its register is still bad.
+  always_comb begin
+    rf_ecc_complete = ecc_complete;
+    if (fp_ecc_complete.valid && (!ecc_complete.valid || elm_rob_older(
+            fp_ecc_complete.rob_idx, ecc_complete.rob_idx
+        ))) begin
+      rf_ecc_complete = fp_ecc_complete;
+    end
+  end
+
+  assign rob_complete = {rf_ecc_complete, complete};
   assign retire_any = retire[0].valid;
   // Wake-up sources of WFI sleep (all on the free-running clock or held while gated):
   // interrupt lines (synchronized above), a snoop request, an open bus transaction.
@@ -985,12 +1015,9 @@ module elm_core
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Not consumed: the D-cache's merged event (every event of a cycle arrives on dc_err_all),
-  // the injection registers of arrays whose owners do not consume them yet, and the FP register
-  // file's error events (it also reports registers not written since reset, which hold no
-  // code word; ErrPortFpRf takes them once they are qualified as in the integer file).
+  // the injection registers of arrays whose owners do not consume them yet.
   logic safety_unused;
-  assign safety_unused = ^{fp_err, dc_err, safety_inj[InjDcTag], safety_inj[InjDcData],
-                           safety_inj[InjL2Tlb], safety_inj[InjWalkCache], safety_inj[InjFpRf]};
+  assign safety_unused = ^{dc_err, safety_inj[InjDcTag], safety_inj[InjDcData]};
   // SFENCE.VMA reaches the TLBs as sfence.valid, the same pulse as tlb_flush.
   logic tlb_flush_unused;
   assign tlb_flush_unused = tlb_flush;
