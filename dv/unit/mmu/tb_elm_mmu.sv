@@ -68,7 +68,9 @@ module tb_elm_mmu #(
   elm_err_event_t merr;
   logic           inj_i;
   logic           inj_d;
-  logic [1:0]     inj_m;
+  logic [1:0]     inj_m;       // arm pulse: 0 L2 TLB, 1 walk cache
+  elm_inj_t [1:0] inj_m_q;     // armed injections of the MMU's arrays (one-shot)
+  logic [1:0]     inj_m_done;
   logic           perf_im;
   logic           perf_dm;
   logic           perf_l2m;
@@ -140,12 +142,42 @@ module tb_elm_mmu #(
       .dca_req_ready_i  (dca_ready),
       .dca_rsp_i        (dca_rsp),
       .err_o            (merr),
-      .err_inject_i     (inj_m),
+      .inj_l2tlb_i      (inj_m_q[0]),
+      .inj_wc_i         (inj_m_q[1]),
+      .inj_done_o       (inj_m_done),
       .perf_itlb_miss_o (perf_im),
       .perf_dtlb_miss_o (perf_dm),
       .perf_l2tlb_miss_o(perf_l2m),
       .perf_walk_o      (perf_walk)
   );
+
+  // One-shot injections of the L2 TLB and the walk cache, as the safety unit arms them: a
+  // pulse of inj_m arms one (any entry; one or two bits, alternately; the bit position steps
+  // through the first 80), the array's done pulse disarms it. The positions are not drawn
+  // from the random stream, which the stimulus uses alone.
+  int unsigned n_inj_arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_m_q   <= '0;
+      n_inj_arm <= 0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (inj_m_done[k]) begin
+          inj_m_q[k].arm <= 1'b0;
+        end else if (inj_m[k] && !inj_m_q[k].arm) begin
+          inj_m_q[k] <= '{
+              arm: 1'b1,
+              dbl: n_inj_arm[0],
+              any_idx: 1'b1,
+              idx: '0,
+              bitpos: 8'((n_inj_arm * 37) % 80)
+          };
+          n_inj_arm <= n_inj_arm + 1;
+        end
+      end
+    end
+  end
 
   // A/D compare-and-swap in flight in some walker (for the SFENCE.VMA race)
   logic cas_busy;
