@@ -1,8 +1,9 @@
 // elm_safety_probe: safety checks and stimulus of the top-level testbench, bound into elm_core
 // (elm_safety_probe_bind.sv), on the free-running core clock. Results go to the testbench
 // through elm_safety_probe_pkg (error flag, end-of-test verdict, core clock enable).
-// Injection: +safety_inj_rf=N, +safety_inj_ic=N, +safety_inj_ictag=N re-arm the integer
-// register file, the I-cache data or the I-cache tag injection every N cycles while it is
+// Injection: +safety_inj_rf=N, +safety_inj_fprf=N, +safety_inj_ic=N, +safety_inj_ictag=N,
+// +safety_inj_l2tlb=N, +safety_inj_wc=N re-arm the integer or FP register file, I-cache data
+// or tag, L2 TLB or walk cache injection every N cycles while it is
 // not armed (any index, a random bit; +safety_inj_dbl for two bits) by writing the injection
 // CSRs through the safety unit's CSR write net u_safety.csr_wr (forced for one cycle per
 // write, by an upward reference from the bind), the path a program's CSR write takes.
@@ -12,8 +13,11 @@
 // exceed +safety_max_unc_latency (default 16, the specification's limit). Bus errors and
 // timeouts are not measured: an event that comes while the previous episode's handshake is
 // still closing waits for it (see the safety chapter).
-// Race cover: cycles with an ECC completion and a mispredict kill at once (+safety_expect_race
-// requires one). +safety_expect_sleep requires core clock enable low in some cycle (WFI).
+// Race cover: cycles with an ECC completion and a mispredict kill at once, counted apart for
+// the integer and the FP side (+safety_expect_race / +safety_expect_fp_race require one).
+// +safety_expect_inj=N requires at least N injections used (done pulses);
+// +safety_expect_src=S requires an error event of source S (elm_err_src_e) at the safety
+// unit's inputs (the event that enters the records); the events per source are printed. +safety_expect_sleep requires core clock enable low in some cycle (WFI).
 // +safety_expect_corrected / _uncorrected / _fatal require that output to have
 // risen by the end of the test; end_verdict() returns "" or the reason of a failure.
 package elm_safety_probe_pkg;
@@ -35,6 +39,8 @@ module elm_safety_probe (
     // injection state, the ECC/mispredict race and the core clock enable
     input  elm_pkg::elm_inj_vec_t                               inj_i,
     input  logic                                                race_i,
+    input  logic                                                race_fp_i,
+    input  logic [elm_pkg::NumInjArrays-1:0]                    inj_done_i,
     input  logic                                                core_clk_en_i
 );
   logic                        csr_wr_en_o;
@@ -63,12 +69,20 @@ module elm_safety_probe (
   localparam int unsigned RfCodeBits = 72;
   localparam int unsigned IcDataBits = 128;
   localparam int unsigned IcTagBits = 45;
+  // Stored words of the MMU arrays: the entry and two parity bits (walk cache entry: level,
+  // VPN[2:1], ASID, global, PPN)
+  localparam int unsigned L2TlbBits = $bits(elm_pkg::elm_l2tlb_entry_t) + 2;
+  localparam int unsigned WalkCacheBits = 1 + (elm_pkg::VpnW - elm_pkg::VpnLevelW) +
+      elm_pkg::AsidW + 1 + elm_pkg::PageNumW + 2;
 
   int unsigned every[elm_pkg::NumInjArrays];
   int unsigned bits[elm_pkg::NumInjArrays];
   int unsigned next_at[elm_pkg::NumInjArrays];
   int unsigned max_lat;
-  bit dbl, exp_corr, exp_unc, exp_fatal, exp_race, exp_sleep;
+  bit dbl, exp_corr, exp_unc, exp_fatal, exp_race, exp_race_fp, exp_sleep;
+  int unsigned exp_inj, n_done, n_race_fp;
+  int exp_src;
+  int unsigned n_src[16];
   int unsigned n_gated;
   longint cyc;
   longint unc_report;
@@ -90,6 +104,12 @@ module elm_safety_probe (
     void'($value$plusargs("safety_inj_rf=%d", every[elm_pkg::InjIntRf]));
     void'($value$plusargs("safety_inj_ic=%d", every[elm_pkg::InjIcData]));
     void'($value$plusargs("safety_inj_ictag=%d", every[elm_pkg::InjIcTag]));
+    void'($value$plusargs("safety_inj_fprf=%d", every[elm_pkg::InjFpRf]));
+    void'($value$plusargs("safety_inj_l2tlb=%d", every[elm_pkg::InjL2Tlb]));
+    void'($value$plusargs("safety_inj_wc=%d", every[elm_pkg::InjWalkCache]));
+    bits[elm_pkg::InjFpRf]   = RfCodeBits;
+    bits[elm_pkg::InjL2Tlb]  = L2TlbBits;
+    bits[elm_pkg::InjWalkCache] = WalkCacheBits;
     bits[elm_pkg::InjIntRf]  = RfCodeBits;
     bits[elm_pkg::InjIcData] = IcDataBits;
     bits[elm_pkg::InjIcTag]  = IcTagBits;
@@ -99,6 +119,10 @@ module elm_safety_probe (
     exp_unc   = $test$plusargs("safety_expect_uncorrected");
     exp_fatal = $test$plusargs("safety_expect_fatal");
     exp_race  = $test$plusargs("safety_expect_race");
+    exp_race_fp = $test$plusargs("safety_expect_fp_race");
+    if (!$value$plusargs("safety_expect_inj=%d", exp_inj)) exp_inj = 0;
+    if (!$value$plusargs("safety_expect_src=%d", exp_src)) exp_src = -1;
+    for (int k = 0; k < 16; k++) n_src[k] = 0;
     exp_sleep = $test$plusargs("safety_expect_sleep");
     n_gated   = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -180,6 +204,13 @@ module elm_safety_probe (
         unc_report <= -1;
       end
       if (race_i) n_race++;
+      if (race_fp_i) n_race_fp++;
+      for (int p = 0; p < elm_pkg::NumErrPorts; p++) begin
+        if (err_i[p].valid) n_src[err_i[p].src]++;
+      end
+      for (int a = 0; a < elm_pkg::NumInjArrays; a++) begin
+        if (inj_done_i[a]) n_done++;
+      end
       if (!core_clk_en_i) n_gated++;
       seen_corr |= fault_corrected_i;
       seen_unc |= fault_uncorrected_i;
@@ -190,6 +221,11 @@ module elm_safety_probe (
   final begin
     $display("SAFETY injections %0d, ECC completion with mispredict %0d, corrected %0b", n_inj,
              n_race, seen_corr);
+    $display("SAFETY injections used %0d, FP ECC completion with mispredict %0d", n_done,
+             n_race_fp);
+    for (int k = 1; k < 16; k++) begin
+      if (n_src[k] != 0) $display("SAFETY error events of source %0d: %0d", k, n_src[k]);
+    end
     $display("SAFETY core clock gated %0d cycles", n_gated);
     $display("SAFETY uncorrected %0b (latency worst %0d of %0d), fatal %0b", seen_unc, worst_lat,
              n_lat, seen_fatal);
@@ -201,6 +237,9 @@ module elm_safety_probe (
     if (exp_unc && n_lat == 0) return "uncorrected output without a measured report";
     if (exp_fatal && !seen_fatal) return "no fatal fault output";
     if (exp_race && n_race == 0) return "ECC completion never met a mispredict";
+    if (exp_race_fp && n_race_fp == 0) return "FP ECC completion never met a mispredict";
+    if (n_done < exp_inj) return "fewer injections used than expected";
+    if (exp_src >= 0 && n_src[exp_src[3:0]] == 0) return "no error event of the expected source";
     if (exp_sleep && n_gated == 0) return "the core clock was never gated";
     return "";
   endfunction

@@ -1,6 +1,7 @@
 // elm_safety_probe_bind: binds elm_safety_probe into every elm_core instance, on the
 // free-running clock, the safety unit's error inputs, the fault outputs, the injection
-// registers, the ECC completion and branch kill of u_exu and the core clock enable.
+// registers and their done pulses, the ECC completions and branch kills of u_exu and u_fp_exu
+// and the core clock enable.
 // Testbench only.
 module elm_safety_probe_bind;
   bind elm_core elm_safety_probe u_safety_probe (
@@ -12,6 +13,8 @@ module elm_safety_probe_bind;
       .fault_fatal_i      (fault_fatal_o),
       .inj_i              (safety_inj),
       .race_i             (u_exu.ecc_cpl_v_q && u_exu.br_kill),
+      .race_fp_i          (u_fp_exu.ecc_cpl_v_q && u_fp_exu.br_kill),
+      .inj_done_i         (safety_inj_done),
       .core_clk_en_i      (core_clk_en)
   );
 endmodule
