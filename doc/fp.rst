@@ -144,10 +144,25 @@ Management configuration (``mgmt.perf_daxpy``). The bound of the Application mac
 loop is 1.5 cycles per element: the two address pipes take the 12 loads and stores of four
 elements in 6 cycles (dispatch needs 4.75, commit of one store a cycle 4).
 
+Register-file ECC
+-----------------
+
+Each FP register holds a (72,64) SECDED word; every read of the array in I1 is checked
+(registers not written since reset are not checked: ``written_q``). The flags of the reads a
+uop uses travel to EX (M0 for the FP store data); a flag counts when its operand was not
+bypassed there and the uop is live. The integer operand of port P1 (FCVT.*.X, FMV.*.X) is read
+through the FP side's port of the integer file, whose check ``elm_exu`` exports; it is flagged
+with the FP uop. The oldest flagged uop of the cycle gets an ECC completion in the next cycle:
+refetch for a single-bit error (the file has written the corrected word back in the cycle
+after the read, unless a result wrote the register then), exception cause 19 for a double.
+``err_o`` carries the lowest counted flag (source FP register file, or integer register file
+for the integer operand) to the safety unit, one cycle after the read. The completion shares
+the ROB's ECC port with the integer side's: the older uop wins (see the safety chapter). The
+file takes the safety unit's one-shot injection (``InjFpRf``) on the next write.
+Tests: ``safety.*.fprf_ecc``, ``safety.*.fprf_inj_spike``.
+
 Not yet built
 -------------
 
 * Speculative wakeup of FP consumers behind FP loads (they wait for the load data).
-* FP register-file error recovery (scrub and refetch) and fault injection belong to the
-  safety unit.
 * The select and bypass paths have not been through synthesis timing yet.

@@ -103,8 +103,9 @@ the VPN bits below the page size, PMP and PMA of that 4 KB page). F2: the regist
 the micro-TLB of the slot. The L2 TLB keeps the whole superpage.
 
 L2 TLB (``elm_l2tlb``). Cfg.L2TlbEntries / Cfg.L2TlbWays sets; one ``elm_ram_1p`` per way
-(VPN, ASID, global, page size, R/W/X/U/A/D, PPN, parity: 98 bits; 256 x 98 per way in the
-Application configuration, mapped to macros by the wrapper; 16 x 98 flops in Management);
+(VPN, ASID, global, page size, R/W/X/U/A/D, PPN, two parity bits: 98 bits; 256 x 98 per way
+in the Application configuration, mapped to macros by the wrapper; 16 x 98 flops in
+Management);
 valid and global bits in flops. Probe order: 4 KB (set from VPN[0]), 2 MB (set from VPN[1]),
 1 GB (set from VPN[2]). The three reads are issued in consecutive cycles; a macro read takes
 its whole stage, so each read's data is registered and compared one cycle later (all ways:
@@ -113,13 +114,17 @@ after the request (first hit at 4 KB, 2 MB, 1 GB, or a miss); one lookup at a ti
 cycles). A fill (from a walk) reads its set and two cycles later writes the way holding the
 same page (an A/D update replaces it), else the first invalid way, else the round-robin way.
 A parity error in a valid way read by a probe invalidates the way and is a miss (the walk
-re-reads the PTE); corrected record on ``err_o``.
+re-reads the PTE); corrected record on ``err_o``. The two parity bits cover the even and the
+odd bit positions of the stored word, so that two adjacent flipped bits are seen as well.
+Injection: the safety unit's one-shot ``InjL2Tlb`` flips one or two adjacent bits of the word
+of the next fill write (index set x ways + way, or any), ``inj_done_o`` pulses then.
 
 Walk cache (``elm_walk_cache``). 16 flop entries of non-leaf PTEs: a level-2 PTE (tag VPN[2],
 next table at level 1) or a level-1 PTE (tag VPN[2:1], next table at level 0), with the ASID
 of the walk and the global bit of the path. A walk starts at the deepest hit. A PTE already
-cached (or global and cached under another ASID) is not written twice. Parity per entry: an
-error invalidates the entry and is a miss.
+cached (or global and cached under another ASID) is not written twice. Two interleaved
+parity bits per entry, as in the L2 TLB: an error invalidates the entry and is a miss.
+Injection: ``InjWalkCache`` on the next fill (index: entry).
 
 Walker (``elm_ptw``), per the "Virtual Address Translation Process" of the specification:
 walk-cache lookup, then for each level: PMP (an implicit S-mode read) and PMA (cacheable main
@@ -209,9 +214,11 @@ Not built or not verified
 - The L2 TLB serves one lookup at a time (2 to 4 cycles each) and over-flushes on SFENCE.VMA
   (a superset, which the specification allows); the walk cache is flushed by every
   SFENCE.VMA.
-- Parity injection is a port of each array; in the core it is tied low until the safety unit
-  drives it. The parity error records of the micro-TLBs and the MMU reach the core's error
-  wiring but no safety unit consumes them yet.
+- The L2 TLB and the walk cache take the safety unit's injection registers (tests
+  ``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``, ``safety.*.wc_inj_spike``,
+  ``safety.*.wc_dbl_spike``); the micro-TLBs' injection port is tied low in the core. A
+  bit injected into a tag field may leave an entry that no lookup matches, which is never
+  reported.
 - A D-bit update is made for the store at the ROB head before it retires; an interrupt taken
   between that update and the store's retirement leaves D set for a store that has not yet
   been performed (it is performed after the handler returns).

@@ -122,12 +122,20 @@ D-cache tags and data, L2 TLB, walk cache, integer and FP register files. Armed 
 ``injsel``/``injctl``, it asks the owner to flip bit ``bitpos`` (and ``bitpos + 1`` when
 double) of the code word of the next write, to index ``idx`` or to any index. The owner pulses
 its done bit in the cycle of that write and the register disarms (one-shot). The vector
-``elm_inj_vec_t`` is broadcast to every owner; this release consumes the integer register file
-(code word of 72 bits; positions past 71 wrap to bit 0) and the I-cache (tag: one bit of the
-line fill's tag; data: bits of the first row of the line fill; a double flips ``bitpos`` and
-``bitpos + 32`` of the data bits, so that two parity groups see one bad bit each, a parity
-code seeing no even flip within a group). The D-cache, MMU and FP owners take their entries
-from the same vector.
+``elm_inj_vec_t`` is broadcast to every owner. Consumers and their words:
+
+* integer and FP register files: the (72,64) code word of the register (index: physical
+  register; positions past 71 wrap to bit 0);
+* I-cache: tag: one bit of the line fill's tag; data: bits of the first row of the line fill;
+  a double flips ``bitpos`` and ``bitpos + 32`` of the data bits, so that two parity groups see
+  one bad bit each, a parity code seeing no even flip within a group;
+* L2 TLB (index: set x ways + way) and walk cache (index: entry): the stored word, the entry
+  and two interleaved parity bits (one over the even, one over the odd bit positions of the
+  word); a double flips ``bitpos`` and ``bitpos + 1`` (``bitpos - 1`` for the last bit), two
+  adjacent bits, which fall in the two parity groups and are both seen. The L2 TLB word is 98
+  bits, the walk cache word 82.
+
+The D-cache owner takes its entries (tags and data) from the same vector.
 
 Register-file ECC recovery
 --------------------------
@@ -150,8 +158,18 @@ head, before the refetch could undo it). A younger flagged uop of the same cycle
 the older one. The completion is
 killed with its uop by a mispredict or a flush; a mispredict in the cycle of the completion is
 the race the test plan names (cover ``c_ecc_mispredict`` in ``elm_exu``, counted by the
-testbench). The FP register file reuses the convention: a completion port with refetch for a
-single-bit error and cause 19 for a double (``elm_rf_ecc_flag_t`` names the fields).
+testbench). The FP register file follows the same convention in ``elm_fp_exu``: it keeps a (72,64) word
+per register, checks the reads in I1 (registers not written since reset are not checked),
+scrubs a single-bit error in the next cycle and takes the injection. Flags count in EX (M0
+for the FP store data, qualified by the store-data packet's own live bit) when the operand was
+not bypassed and the uop is live; the FP side's integer operand (FCVT.*.X, FMV.*.X: the
+integer file's read port of the FP side, its check exported by ``elm_exu``) is flagged the
+same way and reported as an integer-file event. The oldest flagged FP uop gets an ECC
+completion in the next cycle. The integer and the FP ECC completions share the ROB's ECC
+port: the older one wins, the younger uop is flushed by the winner's refetch or exception and
+is flagged again when it executes again (cover ``c_ecc_mispredict`` in ``elm_fp_exu`` for the
+race on the FP side). The FP side's events enter the records through ``ErrPortFpRf`` (source
+7, or 6 for the integer operand).
 
 CSR access
 ----------
@@ -187,6 +205,11 @@ Limits and hazards
   squashed, so software arms again if no error was seen (the tests do).
 * A device load whose base register is flagged may reach the bus before the refetch at the
   ROB head (not tested).
+* A flagged store-data operand (integer or FP) completes in the ROB one cycle after the store
+  data leaves; the store must not retire in between (the same timing as the integer file's,
+  not tested apart).
+* An injected bit of an L2 TLB or walk-cache tag field may leave an entry that no lookup
+  matches: it is never read, never reported, and leaves with replacement or SFENCE.VMA.
 * The record address of a register-file error is the physical register, which software
   cannot map to an architectural register.
 
@@ -194,15 +217,27 @@ What was run
 ------------
 
 The tests of the suite section "Safety unit, timers and fault tests" (see the test plan) in
-both configurations, and the whole suite (``make test``'s list); Verilator ``-Wall``, slang
-and Yosys checks through ``make lint`` and ``make elab``. Measured uncorrected output latency:
-10 to 13 core cycles after detection (``safety.*.rf_ecc``, ``safety.*.timeout``). Not run:
-formal proofs of the sequencer, coverage of the new lines, a BIU unit test of the timers (the
-BIU unit test runs with the timers off).
+both configurations; Verilator ``-Wall``, slang and Yosys checks through ``make lint`` and
+``make elab``. Measured uncorrected output latency: 10 to 13 core cycles after detection
+(``safety.*.rf_ecc``, ``safety.*.timeout``), 10 to 11 for the FP register file
+(``safety.app.fprf_ecc``). Not run: formal proofs of the sequencer, coverage of the new lines.
+
+The FP register file, L2 TLB, walk cache and walker-timeout tests (section of the test plan,
+both configurations): ``safety.*.fprf_ecc`` (program ``safety_fprf``: single-bit errors in a
+data and a check bit corrected by refetch, a double-bit error a precise cause 19 with an
+uncorrected record and output, a double-bit error of the FP side's integer operand a cause 19
+at that FMV.D.X), ``safety.*.fprf_inj_spike`` (random FP stream with FP register injections
+every 300 cycles, trace identical to Spike), ``safety.*.l2tlb_inj_spike``,
+``safety.*.l2tlb_dbl_spike``, ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike`` (program
+``safety_vm_walk``: 24 rounds of 64 walks and 64 L2 TLB hits with single or double
+injections every 500 cycles, trace identical to Spike, TLB events recorded),
+``safety.*.ptw_timeout`` (program ``safety_ptw_timeout``: a lost page-table read becomes a load
+access fault within the programmed timeout and a timeout record) and the BIU timer unit test
+``biu_timers.app`` / ``biu_timers.mgmt`` (prescaler, limit, timers off then on, per-ID
+expiry, quarantine until the late response, IDs granted meanwhile, abandon; reference model
+from the bus interface chapter).
 
 Not built
 ---------
 
-The D-cache, MMU and FP owners' use of the injection vector and the FP register file's flag;
-the walker-read timeout test (the walker reads through the D-cache refill path, whose timeout
-is tested).
+The D-cache owner's use of the injection vector; injection into the micro-TLBs.

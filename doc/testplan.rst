@@ -88,14 +88,27 @@ Array faults (safety)              ``safety.*.rf_ecc`` (register file: single-bi
                                    any set), self-checking; ``safety.*.rf_inj_spike``,
                                    ``ic_inj_spike``, ``ic_dbl_spike`` (random programs with
                                    injections armed by the testbench, compared with Spike,
-                                   corrected output required)
+                                   corrected output required); ``safety.*.fprf_ecc`` (FP
+                                   register file as ``rf_ecc``, and a double-bit error of the
+                                   FP side's integer operand), ``safety.*.fprf_inj_spike``
+                                   (random FP stream, FP register injections, Spike),
+                                   ``safety.*.l2tlb_inj_spike``, ``l2tlb_dbl_spike``,
+                                   ``wc_inj_spike``, ``wc_dbl_spike`` (``safety_vm_walk``:
+                                   many walks and L2 TLB hits, one or two bits injected,
+                                   re-walk, Spike, TLB events recorded)
 Lost responses (safety)            ``safety.*.timeout`` (lost load refill, instruction refill
                                    and write response: access faults and the bus-error
                                    interrupt within the programmed timeout, records),
                                    ``safety.*.timeout_late`` (the same responses arriving late
                                    while traffic continues), ``safety.*.wdog_safe`` (timers
                                    off: the watchdog raises fatal, safe state granted with no
-                                   AXI transaction open, core clock gated)
+                                   AXI transaction open, core clock gated),
+                                   ``safety.*.ptw_timeout`` (a lost page-table read of the
+                                   walker: load access fault of the walk within the
+                                   programmed timeout, timeout record); ``biu_timers.*``
+                                   (unit test of the response timers against a reference
+                                   model: prescaler, limit, off, per-ID expiry, quarantine
+                                   until the late response, IDs reused meanwhile, abandon)
 ================================== ==========================================================
 
 Performance targets (Application configuration)

@@ -78,6 +78,14 @@
 #define ELM_INJCTL_ANY_INDEX      (1ull << 2)
 #define ELM_INJCTL_BIT_SHIFT      8
 #define ELM_INJCTL_INDEX_SHIFT    16
+/* Injected word of each array, in bits (bit positions at or past it wrap or are clamped as
+ * the safety chapter says). Register files: the (72,64) code word, index = physical
+ * register. L2 TLB: entry and two interleaved parity bits, index = set * ways + way. Walk
+ * cache: entry and two interleaved parity bits, index = entry. A double flips two adjacent
+ * bits (the register files and the MMU arrays). */
+#define ELM_INJ_RF_WORD_BITS      72
+#define ELM_INJ_L2TLB_WORD_BITS   98
+#define ELM_INJ_WC_WORD_BITS      82
 
 /* bustimeout */
 #define ELM_BUSTIMEOUT_TICKS_MASK 0xFFull  /* 0: timers off */
