@@ -219,7 +219,7 @@ What was run
 The tests of the suite section "Safety unit, timers and fault tests" (see the test plan) in
 both configurations; Verilator ``-Wall``, slang and Yosys checks through ``make lint`` and
 ``make elab``. Measured uncorrected output latency: 10 to 13 core cycles after detection
-(``safety.*.rf_ecc``, ``safety.*.timeout``), 10 to 11 for the FP register file
+(``safety.*.rf_ecc``, ``safety.*.timeout``), 10 to 12 for the FP register file
 (``safety.app.fprf_ecc``). Not run: formal proofs of the sequencer, coverage of the new lines.
 
 The FP register file, L2 TLB, walk cache and walker-timeout tests (section of the test plan,
@@ -231,7 +231,8 @@ every 300 cycles, trace identical to Spike), ``safety.*.l2tlb_inj_spike``,
 ``safety.*.l2tlb_dbl_spike``, ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike`` (program
 ``safety_vm_walk``: 24 rounds of 64 walks and 64 L2 TLB hits with single or double
 injections every 500 cycles, trace identical to Spike, TLB events recorded),
-``safety.*.ptw_timeout`` (program ``safety_ptw_timeout``: a lost page-table read becomes a load
+``safety.*.fp_ecc_race`` (an FP ECC completion in the cycle of a mispredict, counted by the
+testbench), ``safety.*.ptw_timeout`` (program ``safety_ptw_timeout``: a lost page-table read becomes a load
 access fault within the programmed timeout and a timeout record) and the BIU timer unit test
 ``biu_timers.app`` / ``biu_timers.mgmt`` (prescaler, limit, timers off then on, per-ID
 expiry, quarantine until the late response, IDs granted meanwhile, abandon; reference model

@@ -142,8 +142,9 @@ Each is a directed or targeted-random test once the features it needs are built:
 * a snoop on a line whose refill has already forwarded to a younger load;
 * a mispredict flush in the cycle of an ECC replay (``safety.*.ecc_race``: frequent
   register-file injections in a random program; the testbench counts the cycles of an ECC
-  completion with a mispredict kill, cover ``c_ecc_mispredict``), and a walk completing for a
-  squashed load;
+  completion with a mispredict kill, cover ``c_ecc_mispredict``; ``safety.*.fp_ecc_race`` the
+  same on the FP side with FP register injections in a random FP program), and a walk
+  completing for a squashed load;
 * SFENCE.VMA during an A/D update (cover point of ``mmu.app`` and ``mmu.mgmt``, which also
   count walks completing for squashed loads);
 * a misaligned load forwarding from two stores and faulting on its second page;
