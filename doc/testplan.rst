@@ -88,7 +88,14 @@ Array faults (safety)              ``safety.*.rf_ecc`` (register file: single-bi
                                    any set), self-checking; ``safety.*.rf_inj_spike``,
                                    ``ic_inj_spike``, ``ic_dbl_spike`` (random programs with
                                    injections armed by the testbench, compared with Spike,
-                                   corrected output required)
+                                   corrected output required); ``safety.*.fprf_ecc`` (FP
+                                   register file as ``rf_ecc``, and a double-bit error of the
+                                   FP side's integer operand), ``safety.*.fprf_inj_spike``
+                                   (random FP stream, FP register injections, Spike),
+                                   ``safety.*.l2tlb_inj_spike``, ``l2tlb_dbl_spike``,
+                                   ``wc_inj_spike``, ``wc_dbl_spike`` (``safety_vm_walk``:
+                                   many walks and L2 TLB hits, one or two bits injected,
+                                   re-walk, Spike, TLB events recorded)
 Coherence with a second agent      ``coh_agent`` (flag and data shared with the snoop BFM as
                                    a second agent, the forwarded-beat race, LR/SC and AMOs on
                                    agent lines, write-back pressure) and ``coh_rand_3_timed``,
@@ -102,7 +109,13 @@ Lost responses (safety)            ``safety.*.timeout`` (lost load refill, instr
                                    ``safety.*.timeout_late`` (the same responses arriving late
                                    while traffic continues), ``safety.*.wdog_safe`` (timers
                                    off: the watchdog raises fatal, safe state granted with no
-                                   AXI transaction open, core clock gated)
+                                   AXI transaction open, core clock gated),
+                                   ``safety.*.ptw_timeout`` (a lost page-table read of the
+                                   walker: load access fault of the walk within the
+                                   programmed timeout, timeout record); ``biu_timers.*``
+                                   (unit test of the response timers against a reference
+                                   model: prescaler, limit, off, per-ID expiry, quarantine
+                                   until the late response, IDs reused meanwhile, abandon)
 ================================== ==========================================================
 
 Performance targets (Application configuration)
@@ -219,8 +232,9 @@ Each is a directed or targeted-random test once the features it needs are built:
   is the check);
 * a mispredict flush in the cycle of an ECC replay (``safety.*.ecc_race``: frequent
   register-file injections in a random program; the testbench counts the cycles of an ECC
-  completion with a mispredict kill, cover ``c_ecc_mispredict``), and a walk completing for a
-  squashed load;
+  completion with a mispredict kill, cover ``c_ecc_mispredict``; ``safety.*.fp_ecc_race`` the
+  same on the FP side with FP register injections in a random FP program), and a walk
+  completing for a squashed load;
 * SFENCE.VMA during an A/D update (cover point of ``mmu.app`` and ``mmu.mgmt``, which also
   count walks completing for squashed loads);
 * a misaligned load forwarding from two stores and faulting on its second page;
