@@ -55,6 +55,10 @@ directive ELM_SPIKE_ISA at the top), so the stream takes no page fault;
 with user pages nothing is delegated (S-mode cannot run the handler on a
 user page).
 
+A test named rand_vmp_<seed> (dv/scripts/gen_random_vmp.py) runs S-, U- and M-mode (MPRV)
+segments over random Sv39 page tables with random permissions, SUM and MXR toggled,
+demand-paged pages mapped by the trap handler; its description is in that file.
+
 A test named rand_amo_<seed> adds, on the same mix, LR/SC pairs (word and doubleword, with
 and without aq/rl, a few ALU instructions between them), lone SCs (which fail), every AMO
 of both widths with every aq/rl combination, and FENCEs with assorted predecessor and
@@ -672,13 +676,15 @@ vm_l0:
 """
 
 
-def vm_setup(gen):
+def vm_setup(gen, supervisor_only=False):
     """M-mode code that builds the identity map of the program's gigapage and the device
-    gigapage (tohost) and turns on Sv39 (ASID 1)."""
+    gigapage (tohost) and turns on Sv39 (ASID 1). With supervisor_only the identity pages
+    are never U pages (the draw is made all the same)."""
     r = gen.rnd
     level = r.choice(["giga", "mega", "page"])
-    perm_u = r.random() < 0.5
+    perm_u = r.random() < 0.5 and not supervisor_only
     sum_mxr = r.randrange(4)
+    gen.sum_mxr = sum_mxr
     ad_clear = r.random() < 0.5
     gen.ad_clear = ad_clear
     lines = ["  /* Sv39 identity map (leaf level: " + level +
@@ -782,8 +788,15 @@ def generate_priv(name, seed, vm):
 
 
 def generate(name):
-    """Return the assembly text of test name (rand_<seed>, rand_fp_<seed>, rand_su_<seed> or
-    rand_vm_<seed>)."""
+    """Return the assembly text of test name (rand_<seed>, rand_fp_<seed>, rand_su_<seed>,
+    rand_vm_<seed> or rand_vmp_<seed>)."""
+    if name.startswith("rand_vmp_"):
+        import gen_random_vmp  # pylint: disable=import-outside-toplevel
+        try:
+            seed = int(name[len("rand_vmp_"):])
+        except ValueError as exc:
+            raise SystemExit(f"gen_random_test: bad test name {name!r}") from exc
+        return gen_random_vmp.generate_vmp(name, seed)
     for prefix, vm in (("rand_su_", False), ("rand_vm_", True)):
         if name.startswith(prefix):
             try:
