@@ -26,7 +26,8 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_perf_probe.sv dv/tb/elm_perf_probe_cpi.sv \
                dv/tb/elm_perf_probe_misp.sv dv/tb/elm_perf_probe_bind.sv \
                dv/tb/elm_safety_probe.sv dv/tb/elm_safety_probe_bind.sv \
-               dv/tb/elm_lsu_probe.sv dv/tb/elm_lsu_probe_bind.sv dv/tb/tb_elm_core.sv
+               dv/tb/elm_lsu_probe.sv dv/tb/elm_lsu_probe_bind.sv \
+               dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv dv/tb/tb_elm_core.sv
 DV_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
              --top-module tb_elm_core -o Vtb_elm_core -j 0 \
              --x-assign unique --x-initial unique
