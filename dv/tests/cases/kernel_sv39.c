@@ -20,6 +20,16 @@
  * flushes with SFENCE.VMA by ASID only; process 2 must then read the marker and process 1
  * its own value. When a process exits its ASID is flushed. The kernel ends the test when
  * both have exited and every count matches.
+ * Atomics: both trees map one shared 4 KiB user page. Each process adds to a shared counter
+ * with AMOADD, adds its id to a second shared word in an LR/SC loop, and runs AMOSWAP, AMOOR
+ * and AMOADD.W on its private megapage; after a yield both read the shared words, whose
+ * values fix the order in which the processes ran.
+ * FP state: sstatus.FS is Off whenever a process is started or resumed. Its first FP
+ * instruction is an illegal-instruction trap; the kernel reads the instruction through SUM,
+ * and for an FP opcode (or an fflags/frm/fcsr access) loads the process's saved FP registers
+ * and fcsr (zeros before its first use), sets FS to Clean and retries the instruction. At a
+ * context switch the state is saved only when FS is Dirty. The processes compute with FP
+ * across a yield (one inexact divide, one exact) and report results and fflags.
  * All PTEs are written with A (and D where writable) set: Spike does not update them.
  */
 #include <stdint.h>
@@ -47,7 +57,8 @@
 #define MARKER 0x5a5a5a5a12345678ull
 
 #define NPROC 2
-#define NREPORT 7
+#define NREPORT 12
+#define VA_SHARED 0x801000ull /* VPN1 4, VPN0 1: the same frame in both trees */
 #define FAR_TARGET 0x8000000000000000ull
 #define POOL_PAGES 4
 
@@ -65,6 +76,11 @@
 #define REG_A7 17
 #define REG_SP 2
 
+#define SSTATUS_FS 0x6000ull
+#define SSTATUS_FS_CLEAN 0x4000ull
+#define SSTATUS_FS_DIRTY 0x6000ull
+#define SSTATUS_SUM 0x40000ull
+
 /* Process context: layout shared with the trap entry below (regs at 0, sepc at 256, kernel
  * stack at 264). */
 struct ctx {
@@ -76,6 +92,9 @@ struct ctx {
   uint64_t yields;
   uint64_t reports;
   uint64_t live;
+  uint64_t fregs[32];
+  uint64_t fcsr;
+  uint64_t fp_valid;
 };
 
 static struct ctx procs[NPROC];
@@ -85,12 +104,14 @@ static uint64_t l0_code[512] __attribute__((aligned(PAGE)));
 static uint64_t l0_dem[NPROC][512] __attribute__((aligned(PAGE)));
 static uint8_t pool[POOL_PAGES][PAGE] __attribute__((aligned(PAGE)));
 static uint64_t marker_page[512] __attribute__((aligned(PAGE)));
+static uint64_t shared_page[512] __attribute__((aligned(PAGE)));
 static uint8_t forbidden[PAGE] __attribute__((aligned(PAGE)));
 static uint8_t kstack[4096] __attribute__((aligned(16)));
 static unsigned pool_next;
 static unsigned n_page_faults;
 static unsigned n_access_faults;
 static unsigned n_illegal;
+static unsigned n_fp_traps;
 
 extern char user_entry[];
 extern void s_trap_entry(void);
@@ -138,9 +159,107 @@ static uint64_t expected(uint64_t pid, uint64_t k)
     return CAUSE_STORE_ACCESS;
   case 5:
     return CAUSE_ILLEGAL;
-  default:
+  case 6:
     return CAUSE_FETCH_PAGE;
+  case 7:
+    /* old shared counter (process 1 runs first), private word after swap, or, add.w */
+    return ((pid - 1) << 16) | (0x20 + pid);
+  case 8:
+    /* shared counter 2; LR/SC sum 1 + 2 */
+    return (2ull << 16) | 3;
+  case 9:
+    /* 4 * pid + 3 as binary64: 7.0 and 11.0 */
+    return (pid == 1) ? 0x401C000000000000ull : 0x4026000000000000ull;
+  case 10:
+    /* fflags: 1/3 is inexact, 2/4 is exact */
+    return (pid == 1) ? 0x1 : 0x0;
+  default:
+    /* pid / (pid + 2), round to nearest even: 1/3 and 0.5 */
+    return (pid == 1) ? 0x3FD5555555555555ull : 0x3FE0000000000000ull;
   }
+}
+
+static uint64_t read_sstatus(void)
+{
+  uint64_t v;
+  __asm__ volatile("csrr %0, sstatus" : "=r"(v));
+  return v;
+}
+
+#define FP_SAVE(n) "fsd f" #n ", " #n "*8(%0)\n"
+#define FP_LOAD(n) "fld f" #n ", " #n "*8(%0)\n"
+#define FP_8(op, a, b, c, d, e, f, g, h) op(a) op(b) op(c) op(d) op(e) op(f) op(g) op(h)
+
+/* Context switch: the FP state of the process leaving is saved only when FS is Dirty; FS is
+ * then Off, so that the next process traps at its first FP instruction. */
+static void fp_switch_out(struct ctx *c)
+{
+  if ((read_sstatus() & SSTATUS_FS) == SSTATUS_FS_DIRTY) {
+    __asm__ volatile(FP_8(FP_SAVE, 0, 1, 2, 3, 4, 5, 6, 7) FP_8(FP_SAVE, 8, 9, 10, 11, 12, 13,
+                                                              14, 15)
+                         FP_8(FP_SAVE, 16, 17, 18, 19, 20, 21, 22, 23)
+                             FP_8(FP_SAVE, 24, 25, 26, 27, 28, 29, 30, 31)
+                     :
+                     : "r"(c->fregs)
+                     : "memory");
+    __asm__ volatile("frcsr %0" : "=r"(c->fcsr));
+    c->fp_valid = 1;
+  }
+  __asm__ volatile("csrc sstatus, %0" : : "r"(SSTATUS_FS) : "memory");
+}
+
+/* First FP instruction with FS Off: load the process's state (zeros before its first use),
+ * FS Clean. */
+static void fp_switch_in(struct ctx *c)
+{
+  if (!c->fp_valid) {
+    for (unsigned i = 0; i < 32; i++) {
+      c->fregs[i] = 0;
+    }
+    c->fcsr = 0;
+  }
+  __asm__ volatile("csrs sstatus, %0" : : "r"(SSTATUS_FS_DIRTY) : "memory");
+  __asm__ volatile(FP_8(FP_LOAD, 0, 1, 2, 3, 4, 5, 6, 7) FP_8(FP_LOAD, 8, 9, 10, 11, 12, 13, 14,
+                                                            15)
+                       FP_8(FP_LOAD, 16, 17, 18, 19, 20, 21, 22, 23)
+                           FP_8(FP_LOAD, 24, 25, 26, 27, 28, 29, 30, 31)
+                   :
+                   : "r"(c->fregs)
+                   : "memory");
+  __asm__ volatile("fscsr %0" : : "r"(c->fcsr));
+  __asm__ volatile("csrc sstatus, %0" : : "r"(SSTATUS_FS) : "memory");
+  __asm__ volatile("csrs sstatus, %0" : : "r"(SSTATUS_FS_CLEAN) : "memory");
+}
+
+/* The trapping instruction, read from the user code page with SUM set. */
+static uint32_t user_insn(uint64_t va)
+{
+  uint64_t lo;
+  uint64_t hi;
+  __asm__ volatile("csrs sstatus, %2\n\t"
+                   "lhu %0, 0(%3)\n\t"
+                   "lhu %1, 2(%3)\n\t"
+                   "csrc sstatus, %2"
+                   : "=&r"(lo), "=&r"(hi)
+                   : "r"(SSTATUS_SUM), "r"(va)
+                   : "memory");
+  return (uint32_t)(lo | (hi << 16));
+}
+
+/* An F/D instruction: LOAD-FP, STORE-FP, the fused forms, OP-FP, or a CSR instruction on
+ * fflags, frm or fcsr. */
+static int is_fp_insn(uint32_t insn)
+{
+  uint32_t opcode = insn & 0x7f;
+  uint32_t csr = insn >> 20;
+  if ((insn & 3) != 3) {
+    return 0;
+  }
+  if (opcode == 0x07 || opcode == 0x27 || opcode == 0x43 || opcode == 0x47 ||
+      opcode == 0x4b || opcode == 0x4f || opcode == 0x53) {
+    return 1;
+  }
+  return opcode == 0x73 && ((insn >> 12) & 3) != 0 && csr >= 1 && csr <= 3;
 }
 
 static void build_tables(void)
@@ -154,6 +273,7 @@ static void build_tables(void)
     l1[p][3] = pte_leaf(PA_DATA0 + (uint64_t)p * MEGA, PTE_R | PTE_W | PTE_U | PTE_D);
     l1[p][4] = pte_table(l0_dem[p]);
     l0_dem[p][0] = 0;
+    l0_dem[p][1] = pte_leaf((uint64_t)(uintptr_t)shared_page, PTE_R | PTE_W | PTE_U | PTE_D);
     l0_dem[p][256] = pte_leaf((uint64_t)(uintptr_t)forbidden, PTE_R | PTE_W | PTE_U | PTE_D);
   }
   for (unsigned i = 0; i < 512; i++) {
@@ -176,6 +296,7 @@ static void init_proc(unsigned p)
   c->yields = 0;
   c->reports = 0;
   c->live = 1;
+  c->fp_valid = 0;
 }
 
 static void set_satp(uint64_t v)
@@ -186,6 +307,7 @@ static void set_satp(uint64_t v)
 static struct ctx *schedule(struct ctx *cur)
 {
   unsigned p = (unsigned)(cur - procs);
+  fp_switch_out(cur);
   for (unsigned k = 1; k <= NPROC; k++) {
     struct ctx *n = &procs[(p + k) % NPROC];
     if (n->live) {
@@ -194,6 +316,10 @@ static struct ctx *schedule(struct ctx *cur)
     }
   }
   /* every process has exited */
+  /* FP traps: each process at its first FP instruction and again after its FP yield */
+  if (n_fp_traps != 2 * NPROC) {
+    fail(330 + n_fp_traps);
+  }
   if (n_page_faults != NPROC || n_access_faults != 2 * NPROC || n_illegal != NPROC) {
     fail(300 + n_page_faults * 100 + n_access_faults * 10 + n_illegal);
   }
@@ -274,6 +400,11 @@ struct ctx *kernel_trap(struct ctx *c)
     n_access_faults++;
     return c;
   case CAUSE_ILLEGAL:
+    if ((read_sstatus() & SSTATUS_FS) == 0 && is_fp_insn(user_insn(c->sepc))) {
+      fp_switch_in(c);
+      n_fp_traps++;
+      return c;
+    }
     c->regs[REG_T6] = cause;
     c->sepc += 4;
     n_illegal++;
@@ -300,8 +431,8 @@ static void kernel_main(void)
   for (unsigned p = 0; p < NPROC; p++) {
     init_proc(p);
   }
-  /* return to U with SPP = U and SPIE = 0 */
-  __asm__ volatile("csrc sstatus, %0" : : "r"(0x122ull));
+  /* return to U with SPP = U and SPIE = 0; FS Off until a process uses FP */
+  __asm__ volatile("csrc sstatus, %0" : : "r"(0x122ull | SSTATUS_FS));
   set_satp(procs[0].satp);
   __asm__ volatile("sfence.vma" : : : "memory");
   resume_user(&procs[0]);
@@ -494,6 +625,56 @@ __asm__(".section .text.user, \"ax\", @progbits\n"
         "  slli t0, t0, 63\n"
         "  jalr ra, 0(t0)\n"
         "  mv a0, t6\n"
+        "  li a7, 2\n"
+        "  ecall\n"
+        /* atomics: shared page and private megapage */
+        "  li s5, 0x801000\n"
+        "  li s6, 0x600800\n"
+        "  addi t3, s5, 8\n"
+        "4:\n"
+        "  lr.d t1, (t3)\n"
+        "  add t1, t1, s11\n"
+        "  sc.d t2, t1, (t3)\n"
+        "  bnez t2, 4b\n"
+        "  li t0, 1\n"
+        "  amoadd.d.aqrl t1, t0, (s5)\n"
+        "  sd zero, 0(s6)\n"
+        "  amoswap.d t2, s11, (s6)\n"
+        "  li t0, 0x10\n"
+        "  amoor.d.aq t2, t0, (s6)\n"
+        "  amoadd.w.rl t2, t0, (s6)\n"
+        "  ld t2, 0(s6)\n"
+        "  slli t1, t1, 16\n"
+        "  or a0, t1, t2\n"
+        "  li a7, 2\n"
+        "  ecall\n"
+        "  li a7, 1\n"
+        "  ecall\n"
+        "  ld t1, 0(s5)\n"
+        "  ld t2, 8(s5)\n"
+        "  slli t1, t1, 16\n"
+        "  or a0, t1, t2\n"
+        "  li a7, 2\n"
+        "  ecall\n"
+        /* FP: the first instruction traps (FS Off), the kernel loads the state and retries */
+        "  fcvt.d.l f1, s11\n"
+        "  li t0, 3\n"
+        "  fcvt.d.l f2, t0\n"
+        "  fmul.d f3, f1, f2\n"
+        "  fadd.d f3, f3, f1\n"
+        "  addi t0, s11, 2\n"
+        "  fcvt.d.l f4, t0\n"
+        "  fdiv.d f5, f1, f4\n"
+        "  li a7, 1\n"
+        "  ecall\n"
+        "  fadd.d f3, f3, f2\n"
+        "  fmv.x.d a0, f3\n"
+        "  li a7, 2\n"
+        "  ecall\n"
+        "  frflags a0\n"
+        "  li a7, 2\n"
+        "  ecall\n"
+        "  fmv.x.d a0, f5\n"
         "  li a7, 2\n"
         "  ecall\n"
         "  li a7, 3\n"
