@@ -61,8 +61,15 @@ registered): page, identity flag, access type, at-head flag. A micro-TLB has one
 outstanding; other ports and pages replay until the fill. The answer ``fill_i`` is one of:
 an entry (written over any entry of the same page, else into the first invalid entry, else
 the round-robin victim), a page fault or an access fault for the page (kept in a one-entry
-fault record that answers the next lookup of that page and ASID, then clears; faults are not
-cached as entries), or a retry (nothing filled; the caller's replay misses again).
+fault record; faults are not cached as entries), or a retry (nothing filled; the caller's
+replay misses again). A page fault (invalid or reserved PTE, misaligned superpage, no leaf)
+answers every lookup of its page and ASID until the next fault answer, a flush or
+SFENCE.VMA; the specification lets a TLB keep an invalid translation until SFENCE.VMA (a
+spurious page fault after software made an invalid PTE valid without it). An answer that
+the first lookup used up would be lost when the caller drops that lookup: the I-cache's
+replay of an older packet kills the F1 lookup behind it, the page walks again, and the same
+pattern can repeat without end. An access fault (PMP or PMA of a PTE address, a bus or uncorrectable error on
+a PTE read) may be transient and is taken by the first lookup of its page.
 
 A/D. A hit with A clear (D clear for a store) answers ``hit = 0``. Only when ``at_head_i`` is
 set (the LSU compares the uop's ROB index with the ROB head; the ITLB ties it high because
@@ -201,9 +208,33 @@ hardware update), each on both configurations (``app.*`` and ``mgmt.*`` in the s
 pass, and ``make test`` passed with only the two misaligned-cross tests failing that were
 already listed as known issues.
 
+``rand_vmp_<seed>`` (``dv/scripts/gen_random_vmp.py``): S- and U-mode segments of the
+``rand_su`` mix and M-mode segments with ``mstatus.MPRV`` and MPP = S or U, over random test
+pages (1 GB, 2 MB, one misaligned 2 MB, 4 KB, and demand-paged 4 KB pages) with random legal
+R/W/X combinations, some reserved W-without-R leaves, random U, and A or D clear on some
+pages; ``sstatus.SUM`` and MXR toggled between blocks; loads, stores, AMOs, LR/SC and jumps
+into the pages. The handlers map a pending demand page (and SFENCE.VMA by address) or count
+and skip the fault; page faults are delegated to S on half of the seeds. The generator's own
+model of the permission rules fixes the expected trap count, which the program checks, and
+Spike compares every retired instruction (``spike.rand_vmp_1`` to ``_4``, ``app.rand_vmp_1``
+to ``_4``, ``mgmt.rand_vmp_1`` and ``_2``). ``vm_sfence_ad``: SFENCE.VMA at the ROB head while
+a fetch walk's A-bit compare-and-swap is in flight, 64 rounds with the SFENCE.VMA's arrival
+delayed by 0 to 63 dependent ADDs; the testbench's ``elm_mmu_probe`` prints
+``COVER mmu_sfence_ad`` (cycles with SFENCE.VMA and a CAS in flight), which the suite requires
+above zero on both configurations. ``kernel_sv39`` also runs AMOs and LR/SC on a shared and a
+private page and FP with lazy FS switching, on AXI seeds 1, 2 and 3 (``*.kernel_sv39_axi2``
+and ``_axi3``).
+
 Not built or not verified
 -------------------------
 
+- An access-fault answer (PMP, PMA or a bus error on a PTE read) is still used up by the
+  first lookup of its page, so the lost-answer pattern described under Miss could in
+  principle repeat for it on a fetch; it was not seen in any run.
+- The testbench's L2 model does not send the clean snoop before a fetch read of a line the
+  D-cache holds dirty (the coherence contract in the integration chapter), so a program
+  cannot store instructions and then execute them; ``rand_vmp`` places its RET words in the
+  image for that reason.
 - A micro-TLB has one miss outstanding: a second DTLB port that misses on another page
   replays until the first miss is answered.
 - The L2 TLB serves one lookup at a time (2 to 4 cycles each) and over-flushes on SFENCE.VMA
@@ -214,9 +245,22 @@ Not built or not verified
   wiring but no safety unit consumes them yet.
 - A D-bit update is made for the store at the ROB head before it retires; an interrupt taken
   between that update and the store's retirement leaves D set for a store that has not yet
-  been performed (it is performed after the handler returns).
+  been performed (it is performed after the handler returns). The privileged specification
+  allows this ("Supervisor-Level ISA", the hardware A/D scheme in the Sv32 section
+  "Addressing and Memory Protection", which Sv39 follows): the D update must be exact, not
+  speculative, and a store at the ROB head is no longer speculative (no older instruction
+  can redirect it); the specification states that the PTE update need not be atomic with
+  the explicit access and that the sequence is interruptible, and only asks that the access
+  is not performed before the update is visible, which holds because the store retires after
+  the walk. The same reasoning covers a later access fault of that store (PMA or PMP are
+  checked after the A/D step in the specification's translation process). A misaligned
+  store that crosses into a second page updates D of the first page at the head and may
+  then fault on the second page; this case was not run.
 - The unit test runs with the D-cache atomic port modelled by the testbench; ``elm_dcache``
   serves the walks only in the top-level tests.
-- A/D for fetches is set speculatively (the specification allows it for A), unlike data
-  accesses, which update only at the ROB head as the architecture asks; this section differs
-  from the architecture there because a fetch is never at the ROB head.
+- A for fetches is set speculatively, unlike data accesses, which update only at the ROB
+  head as the architecture asks; this section differs from the architecture there because a
+  fetch has no ROB entry until it is decoded, so a fetch walk can never be at the ROB head
+  (waiting for an empty ROB at every ITLB miss with A clear would serialize the front end).
+  The privileged specification allows it: "Updates of the A bit may be performed as a result
+  of speculation" (same section as above). Fetches never set D.

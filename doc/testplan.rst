@@ -74,8 +74,11 @@ F and D, FP side                   ``isa_fp`` (every F and D instruction, both f
 Sv39 MMU, PMP and PMA              ``mmu.app``, ``mmu.mgmt``: MMU with ITLB and DTLB against
                                    a reference translation model (random tables, superpages,
                                    permissions, A/D, PMP, the four SFENCE.VMA kinds, squashed
-                                   accesses, parity); ``vm_basic``, ``kernel_sv39``,
-                                   ``rand_vm_<seed>`` compared with Spike
+                                   accesses, parity); ``vm_basic``, ``kernel_sv39`` (also
+                                   AMOs, LR/SC and lazy FP state; three AXI seeds),
+                                   ``rand_vm_<seed>``, ``rand_vmp_<seed>`` (random
+                                   permissions, SUM/MXR, MPRV/MPP, demand paging),
+                                   ``vm_sfence_ad`` compared with Spike
 Performance                        ``perf_sort_hash`` (IPC), ``perf_load_use``,
                                    ``perf_mispredict`` (with the branch-to-rename probe),
                                    ``perf_stream`` and ``perf_stream_mem30`` (bytes per cycle,
@@ -132,6 +135,8 @@ Each is a directed or targeted-random test once the features it needs are built:
   completion with a mispredict kill, cover ``c_ecc_mispredict``), and a walk completing for a
   squashed load;
 * SFENCE.VMA during an A/D update (cover point of ``mmu.app`` and ``mmu.mgmt``, which also
-  count walks completing for squashed loads);
+  count walks completing for squashed loads; at the top level ``vm_sfence_ad``, whose MMU
+  probe counts the cycles of an SFENCE.VMA with a walker's A-bit compare-and-swap in flight,
+  ``COVER mmu_sfence_ad``, required above zero);
 * a misaligned load forwarding from two stores and faulting on its second page;
 * an interrupt while a device load is outstanding.

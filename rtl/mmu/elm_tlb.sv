@@ -6,8 +6,9 @@
 // below M) match VPN, page size, ASID or global; Bare and M-mode lookups match identity
 // entries. Permissions (U, SUM, MXR, MPRV/MPP), PMP and PMA are checked on the hit entry.
 // Miss: one outstanding miss (miss_valid_o/miss_ready_i, registered); fill_i answers it with an
-// entry, a fault for the page (held in a one-entry fault record until a lookup of that page
-// takes it), or a retry. A hit entry with A clear (D clear for a store) asks for an A/D
+// entry, a fault for the page (held in a one-entry fault record: a page fault answers every
+// lookup of its page until the next fault, a flush or SFENCE.VMA; an access fault is taken
+// by the first lookup of its page), or a retry. A hit entry with A clear (D clear for a store) asks for an A/D
 // update walk only when at_head_i (the ITLB ties it high: A may be set speculatively);
 // otherwise it answers hit = 0 and the access replays until it is at the ROB head.
 // Parity error on the hit entry: the entry is invalidated, the lookup answers hit = 0 (the
@@ -398,9 +399,15 @@ module elm_tlb
     end
   end
 
-  // Fault record: written by a fault answer, taken by the first lookup of its page
+  // Fault record: written by a fault answer. A page fault stays until the next fault answer, a
+  // flush or SFENCE.VMA (the specification lets a TLB keep an invalid translation until
+  // SFENCE.VMA). Were it used up by the first lookup, a lookup that the caller drops would
+  // lose it (the I-cache's replay of an older packet kills the F1 lookup behind it): the page
+  // would walk again, and the same pattern could repeat without end. An access fault (PMP or
+  // PMA of a PTE address, a bus error on a PTE read) may be transient and is taken by the
+  // first lookup of its page.
   always_comb begin
-    rec_valid_d = rec_valid_q && !(|rec_take);
+    rec_valid_d = rec_valid_q && !((|rec_take) && (rec_kind_q != FillPageFault));
     if (fill_fault) begin
       rec_valid_d = 1'b1;
     end
