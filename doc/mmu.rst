@@ -217,7 +217,7 @@ into the pages. The handlers map a pending demand page (and SFENCE.VMA by addres
 and skip the fault; page faults are delegated to S on half of the seeds. The generator's own
 model of the permission rules fixes the expected trap count, which the program checks, and
 Spike compares every retired instruction (``spike.rand_vmp_1`` to ``_4``, ``app.rand_vmp_1``
-to ``_4``, ``mgmt.rand_vmp_1`` and ``_2``). ``vm_sfence_ad``: SFENCE.VMA at the ROB head while
+to ``_4``, ``mgmt.rand_vmp_1`` to ``_4``). ``vm_sfence_ad``: SFENCE.VMA at the ROB head while
 a fetch walk's A-bit compare-and-swap is in flight, 64 rounds with the SFENCE.VMA's arrival
 delayed by 0 to 63 dependent ADDs; the testbench's ``elm_mmu_probe`` prints
 ``COVER mmu_sfence_ad`` (cycles with SFENCE.VMA and a CAS in flight), which the suite requires
