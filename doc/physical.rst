@@ -182,6 +182,41 @@ only the final select. ``elm_dcache`` was measured on commit ``4b18ec5``; its wo
 sources (new load-pipeline and read-modify-write modules) have changed since and were not
 synthesized.
 
+Management units of the previous release
+----------------------------------------
+
+``make -f syn/syn.mk pnr NUM_CORES=2`` on a snapshot of the previous release (``git archive``
+of commit ``f2245e7``, before this release's D-cache split and prefetcher, store-set wait,
+EXU split and FP register-file changes) first runs ``synth-units CFG=mgmt``. Its table
+(``build/syn/units_mgmt.rpt``; columns as above, TNS and failing end points after repair):
+
+============  =======  ==========  =======  =======  ========  =====  =======
+Unit          Cells    Area (um2)  WNS raw  WNS rep  TNS rep   Fail   r2r rep
+============  =======  ==========  =======  =======  ========  =====  =======
+elm_decode      2,796       404.4   1434.6   1434.6       0.0      0   2034.9
+elm_rename     30,527     3,832.9    975.0    975.0       0.0      0   1734.1
+elm_rob        24,733     3,247.8    653.9    653.9       0.0      0   1047.9
+elm_commit     20,157     2,650.5    715.3    715.3       0.0      0   1497.9
+elm_frontend   62,829     8,953.5    296.1    296.1       0.0      0    540.9
+elm_icache     53,725    11,459.0   -875.4    791.6       0.0      0    905.1
+elm_biu        13,846     1,813.9   1142.7   1142.7       0.0      0   1759.0
+elm_lsu        84,439    10,551.9    244.7    244.7       0.0      0    672.1
+elm_issue      29,101     4,588.8    633.7    633.7       0.0      0   1438.0
+elm_exu       109,721    12,729.5     70.8     70.8       0.0      0    499.0
+elm_dcache    105,907    16,922.3    -93.4    -93.4  -2,426.4     81    583.7
+============  =======  ==========  =======  =======  ========  =====  =======
+
+Worst paths after repair: ``elm_dcache`` ``ld_tag_i[49]`` to ``ld_rsp_o[1]`` (34 levels, an
+input-to-output path through the tag compare, the way select and the ECC flags, with the
+500 ps input and output budgets): it misses by 93.4 ps at 81 end points, where the earlier
+measurement above met with 59.4 ps at 28 levels. ``elm_lsu`` ``u_replay.inject_o`` to
+``ld_wakeup_o`` (35 levels, 245 ps); ``elm_frontend`` ``br_update_i`` to ``ic_req_o``
+(25 levels, 296 ps); ``elm_exu`` ``ld_wb_i`` to ``wb_exc_q`` (37 levels, 71 ps). The sum of
+the unit netlists is 537,781 cells, above the 40,000-cell limit of one layout, so the step
+then lays the units out one by one; no unit layout had finished when this release was
+made. The D-cache path is listed in the README's known issues; the fix proposed above (the
+way hit from the virtual index in the previous stage) was not made.
+
 Whole core and Application units
 --------------------------------
 

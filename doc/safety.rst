@@ -232,8 +232,9 @@ every 300 cycles, trace identical to Spike), ``safety.*.l2tlb_inj_spike``,
 ``safety_vm_walk``: 24 rounds of 64 walks and 64 L2 TLB hits with single or double
 injections every 500 cycles, trace identical to Spike, TLB events recorded),
 ``safety.*.fp_ecc_race`` (an FP ECC completion in the cycle of a mispredict, counted by the
-testbench), ``safety.*.ptw_timeout`` (program ``safety_ptw_timeout``: a lost page-table read becomes a load
-access fault within the programmed timeout and a timeout record) and the BIU timer unit test
+testbench), ``safety.*.ptw_timeout`` (program ``safety_ptw_timeout``: a lost page-table read
+becomes a load access fault within the programmed timeout and a timeout record) and the BIU
+timer unit test
 ``biu_timers.app`` / ``biu_timers.mgmt`` (prescaler, limit, timers off then on, per-ID
 expiry, quarantine until the late response, IDs granted meanwhile, abandon; reference model
 from the bus interface chapter).
@@ -241,4 +242,6 @@ from the bus interface chapter).
 Not built
 ---------
 
-The D-cache owner's use of the injection vector; injection into the micro-TLBs.
+Injection into the micro-TLBs (their parity is tested by the MMU unit test). The D-cache
+consumes ``InjDcTag`` and ``InjDcData`` on the next line-fill write (see the D-cache chapter
+and the tests ``dcache_ecc``, ``dc_inj_spike``, ``dctag_inj_spike``, ``dc_dbl_spike``).

@@ -67,7 +67,15 @@ module elm_dcache_probe #(
     beat_cyc = 0;
   endfunction
 
-  initial clear();
+  initial begin
+    clear();
+    for (int e = 0; e < N; e++) begin
+      t_alloc[e] = 0;
+      t_req[e]   = -1;
+      t_first[e] = -1;
+      t_last[e]  = -1;
+    end
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -89,14 +97,18 @@ module elm_dcache_probe #(
       for (int e = 0; e < N; e++) begin
         if (req_valid_i && req_ready_i && req_id_i == 3'(e)) wait_first[e] = 1'b1;
       end
+      // Only an MSHR that went through a whole refill since its allocation is timed (one
+      // freed without a bus read, or one whose stamps predate its allocation, is not).
       if (free_i && in_window) begin
         automatic int e = int'(free_id_i);
-        lines++;
-        a2r += longint'(t_req[e] - t_alloc[e]);
-        r2b += longint'(t_first[e] - t_req[e]);
-        beats += longint'(t_last[e] - t_first[e]);
-        l2f += longint'(longint'(cyc) - t_last[e]);
-        occ += longint'(longint'(cyc) - t_alloc[e]);
+        if (t_req[e] >= t_alloc[e] && t_first[e] >= t_req[e] && t_last[e] >= t_first[e]) begin
+          lines++;
+          a2r += longint'(t_req[e] - t_alloc[e]);
+          r2b += longint'(t_first[e] - t_req[e]);
+          beats += longint'(t_last[e] - t_first[e]);
+          l2f += longint'(longint'(cyc) - t_last[e]);
+          occ += longint'(longint'(cyc) - t_alloc[e]);
+        end
       end
       if (in_window) begin
         busy_sum += $countones(valid_i);
