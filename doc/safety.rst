@@ -242,6 +242,7 @@ from the bus interface chapter).
 Not built
 ---------
 
-Injection into the micro-TLBs (their parity is tested by the MMU unit test). The D-cache
-consumes ``InjDcTag`` and ``InjDcData`` on the next line-fill write (see the D-cache chapter
-and the tests ``dcache_ecc``, ``dc_inj_spike``, ``dctag_inj_spike``, ``dc_dbl_spike``).
+Injection into the micro-TLBs (their parity is tested by the MMU unit test). (The D-cache's
+``InjDcTag`` and ``InjDcData`` are consumed on the next line-fill write: see the D-cache
+chapter and the tests ``dcache_ecc``, ``dc_inj_spike``, ``dctag_inj_spike``,
+``dc_dbl_spike``.)
