@@ -41,6 +41,7 @@ module elm_dcache_probe #(
   longint unsigned cyc, busy_sum, full_cyc, lines, a2r, r2b, beats, l2f, occ;
   longint unsigned asked, queued, taken, issued, hit, miss_new, miss_merge, nack, ldq_sum;
   longint unsigned req_wait, beat_cyc;
+  longint now = 0;  // free-running cycle count: the time stamps (cyc restarts with the window)
   longint t_alloc[N], t_req[N], t_first[N], t_last[N];
   bit wait_first[N];  // request sent, first beat not yet in
 
@@ -85,14 +86,14 @@ module elm_dcache_probe #(
         else if (mcycle_reads == 2) in_window = 1'b0;
       end
       for (int e = 0; e < N; e++) begin
-        if (alloc_i[e]) t_alloc[e] = longint'(cyc);
-        if (req_valid_i && req_ready_i && req_id_i == 3'(e)) t_req[e] = longint'(cyc);
+        if (alloc_i[e]) t_alloc[e] = now;
+        if (req_valid_i && req_ready_i && req_id_i == 3'(e)) t_req[e] = now;
       end
       if (rsp_i.valid && int'(rsp_i.tag) < N) begin
         automatic int e = int'(rsp_i.tag);
-        if (wait_first[e]) t_first[e] = longint'(cyc);
+        if (wait_first[e]) t_first[e] = now;
         wait_first[e] = 1'b0;
-        if (rsp_i.last) t_last[e] = longint'(cyc);
+        if (rsp_i.last) t_last[e] = now;
       end
       for (int e = 0; e < N; e++) begin
         if (req_valid_i && req_ready_i && req_id_i == 3'(e)) wait_first[e] = 1'b1;
@@ -106,8 +107,8 @@ module elm_dcache_probe #(
           a2r += longint'(t_req[e] - t_alloc[e]);
           r2b += longint'(t_first[e] - t_req[e]);
           beats += longint'(t_last[e] - t_first[e]);
-          l2f += longint'(longint'(cyc) - t_last[e]);
-          occ += longint'(longint'(cyc) - t_alloc[e]);
+          l2f += longint'(now - t_last[e]);
+          occ += longint'(now - t_alloc[e]);
         end
       end
       if (in_window) begin
@@ -128,6 +129,7 @@ module elm_dcache_probe #(
         if (rsp_i.valid) beat_cyc++;
       end
       cyc++;
+      now++;
     end
   end
 
