@@ -213,8 +213,12 @@ measurement above met with 59.4 ps at 28 levels. ``elm_lsu`` ``u_replay.inject_o
 ``ld_wakeup_o`` (35 levels, 245 ps); ``elm_frontend`` ``br_update_i`` to ``ic_req_o``
 (25 levels, 296 ps); ``elm_exu`` ``ld_wb_i`` to ``wb_exc_q`` (37 levels, 71 ps). The sum of
 the unit netlists is 537,781 cells, above the 40,000-cell limit of one layout, so the step
-then lays the units out one by one; no unit layout had finished when this release was
-made. The D-cache path is listed in the README's known issues; the fix proposed above (the
+then lays the units out one by one (``pnr-unit-<unit>``, in the order of ``SYN_UNITS``).
+When this release was made one layout had finished: ``elm_decode`` (Management), every net
+routed, an empty router DRC report (``5_route_drc.rpt``), setup worst slack +1284.9 ps and
+hold worst slack +50.2 ps (``6_report.json``, ``finish__timing__setup__ws`` and
+``finish__timing__hold__ws``), no setup or hold violation count; ``elm_rename`` was being laid
+out and the other nine units had not started. The D-cache path is listed in the README's known issues; the fix proposed above (the
 way hit from the virtual index in the previous stage) was not made.
 
 Whole core and Application units

@@ -283,7 +283,11 @@ Not built or not run
   cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the CSR round trip)
   are untimed; the Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
   `elm_dcache`, `elm_icache` and `elm_frontend` have no timing; `elm_exu` has the
-  as-synthesized figure only. No layout has completed (`make pnr` lays out unit by unit).
+  as-synthesized figure only. `make pnr` (unit by unit, the Management units adding up to
+  537,781 cells) was run on the previous release: one unit layout had finished
+  (`elm_decode`: routed, no router DRC violation, setup +1284.9 ps, hold +50.2 ps); the
+  other ten were not laid out, and the netlist simulations of the release check were not
+  run.
 - The micro-TLBs' injection input is tied low (their parity is tested by the MMU unit
   test); a bit injected into an L2 TLB or walk-cache tag field can leave an entry that no
   lookup matches, which is never reported.
