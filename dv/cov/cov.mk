@@ -19,7 +19,7 @@ COV_SV := $(filter-out $(COV_BIND),$(COV_FILES)) $(COV_BIND)
 # one; it is compiled with COV_OPT (default -O0: the build is several times faster, the runs
 # slower, which pays off for runs of this length).
 COV_OPT ?= -O0
-COV_VFLAGS := $(subst -j 0,-j $(COV_BUILD_JOBS),$(DV_VFLAGS)) --coverage-line --coverage-user \
+COV_VFLAGS := $(subst -j $(DV_VJOBS),-j $(COV_BUILD_JOBS),$(DV_VFLAGS)) --coverage-line --coverage-user \
               -MAKEFLAGS OPT_FAST=$(COV_OPT) -MAKEFLAGS OPT_SLOW=$(COV_OPT)
 
 .PHONY: dv-build-cov-app dv-build-cov-mgmt

@@ -30,8 +30,10 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_coh_probe.sv dv/tb/elm_coh_checker.sv dv/tb/elm_coh_bind.sv \
                dv/tb/elm_dcache_probe.sv dv/tb/elm_dcache_probe_bind.sv \
                dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv dv/tb/tb_elm_core.sv
+# Build threads of a core model (0: every core of the machine)
+DV_VJOBS ?= 0
 DV_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
-             --top-module tb_elm_core -o Vtb_elm_core -j 0 \
+             --top-module tb_elm_core -o Vtb_elm_core -j $(DV_VJOBS) \
              --x-assign unique --x-initial unique
 # the repository package (with elm_isa_pkg first), else a private copy in the build folder
 DV_SELFTEST_PKG ?= $(if $(wildcard rtl/pkg/elm_pkg.sv),rtl/pkg/elm_isa_pkg.sv rtl/pkg/elm_pkg.sv,\
