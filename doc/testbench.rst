@@ -22,8 +22,15 @@ Architecture
   other violations get SLVERR and count as protocol errors; SLVERR/DECERR
   injection by address range; a drop-response address; a fixed-latency mode.
   W beats may arrive before their AW.  A write to ``tohost`` ends the test.
-* ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model and second agent; no snoops by
-  default (section Coherence tests with a second agent).
+  L2 directory model (coherence contract of the integration chapter): the model remembers
+  every line a cacheable data read granted to the core, and answers a later fetch read
+  (``ARPROT[2]``) of such a line only after a clean snoop of it has ended (its CR, and its
+  CD data written to memory) and no accepted write of the line still owes W beats; the
+  snoop BFM sends these cleans before any other snoop. ``+axi_no_fetch_clean`` turns the
+  model off. Code written by stores and run after FENCE.I is thus fetched with the stored
+  bytes (``isa_fencei``, ``isa_fencei_snoop``).
+* ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model and second agent; no random snoops by
+  default (section Coherence tests with a second agent); the fetch cleans above always.
 * ``dv/bfm/elm_irq_bfm.sv``: six interrupt lines from a plusarg schedule; idle by
   default.
 * ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,

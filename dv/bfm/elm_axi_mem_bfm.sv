@@ -23,6 +23,12 @@
 // (0x6000_0000) is reported on tohost_*_o. +axi_hold_b_on_snoop: no B response starts while
 // hold_b_i is high (the testbench drives it while a snoop is outstanding: an L2 that orders
 // write responses behind its snoops).
+// L2 directory model (coherence contract of the integration chapter): a cacheable data read
+// grants the core a unique copy of its line, which the model remembers; a later fetch read
+// (ARPROT[2]) of such a line is answered only after a clean snoop of it: fclean_*_o asks the
+// snoop BFM for it, fclean_done_*_i reports its end (CR, and the CD data in memory), and the
+// read's beats start the cycle after, once no accepted write of the line still owes W beats
+// (+axi_no_fetch_clean: no clean snoops, fetches read memory as it is).
 // Seeded from +axi_seed (default +seed, default 1) with its own generator.
 module elm_axi_mem_bfm #(
     parameter type axi_req_t = elm_pkg::elm_axi_req_t,
@@ -40,6 +46,12 @@ module elm_axi_mem_bfm #(
     output logic [63:0] tohost_data_o,
     // hold B responses (with +axi_hold_b_on_snoop)
     input  logic        hold_b_i,
+    // clean snoop wanted before a fetch read of a line the core may hold dirty
+    output logic                       fclean_valid_o,
+    output logic [elm_pkg::AxiAddrW-7:0] fclean_line_o,
+    // that clean snoop ended (tied low where no snoop model is connected)
+    input  logic                       fclean_done_i = 1'b0,
+    input  logic [elm_pkg::AxiAddrW-7:0] fclean_done_line_i = '0,
     // protocol error seen (sticky until the end of the simulation)
     output logic        error_o
 );
@@ -77,6 +89,8 @@ module elm_axi_mem_bfm #(
     logic        drop;
     int unsigned beat;
     longint      ready_cyc;
+    logic        clean_wait;  // fetch read waiting for its clean snoop
+    logic        clean_done;  // that snoop ended
   } txn_t;
 
   typedef struct {
@@ -146,6 +160,11 @@ module elm_axi_mem_bfm #(
   addr_t slverr_lo, slverr_hi, decerr_lo, decerr_hi, drop_addr;
   addr_t wr_slverr_lo, wr_slverr_hi, wr_decerr_lo, wr_decerr_hi;
   int unsigned err_cnt;
+  // L2 directory model
+  typedef logic [AddrW-7:0] line_t;
+  bit fetch_clean_en;
+  bit core_unique[line_t];  // lines granted to the core by a data read
+  int unsigned n_fetch_clean;
 
   initial begin
     int unsigned seed;
@@ -160,6 +179,8 @@ module elm_axi_mem_bfm #(
     if (!$value$plusargs("axi_bp_pct=%d", bp_pct)) bp_pct = 20;
     if (!$value$plusargs("axi_gap_pct=%d", gap_pct)) gap_pct = 20;
     no_reorder = $test$plusargs("axi_no_reorder");
+    fetch_clean_en = !$test$plusargs("axi_no_fetch_clean");
+    n_fetch_clean = 0;
     hold_b_en = $test$plusargs("axi_hold_b_on_snoop");
     n_b_held = 0;
     no_interleave = $test$plusargs("axi_no_interleave");
@@ -250,6 +271,8 @@ module elm_axi_mem_bfm #(
     t.beat = 0;
     t.ready_cyc = cyc;
     t.resp = RespOkay;
+    t.clean_wait = 1'b0;
+    t.clean_done = 1'b0;
     last_byte = beat_addr(t, 32'(ax.len)) + (addr_t'(1) << ax.size) - 1;
     if (int'(ax.id) >= int'(NumIds)) proto_error($sformatf("ID %0d out of range", ax.id));
     if (ax.burst == BurstFixed || ax.burst == 2'b11) begin
@@ -341,13 +364,31 @@ module elm_axi_mem_bfm #(
       automatic int id = int'(rd_q[i].id);
       if (!seen[id]) begin
         seen[id] = 1'b1;
-        if (!rd_q[i].drop && rd_q[i].ready_cyc <= cyc_q) cand.push_back(i);
+        if (!rd_q[i].drop && !rd_q[i].clean_wait && rd_q[i].ready_cyc <= cyc_q) cand.push_back(i);
         else if (no_reorder) break;
       end
       if (no_reorder && cand.size() != 0) break;
     end
     if (cand.size() == 0) return -1;
     return no_reorder ? cand[0] : cand[rnd(cand.size())];
+  endfunction
+
+  // an accepted write of the line still owes W beats (its data is not in memory yet)
+  function automatic bit write_pending(input line_t l);
+    foreach (aw_q[i]) if (aw_q[i].addr[AddrW-1:6] == l) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // fetch reads whose clean snoop has ended become eligible the next cycle
+  function automatic void release_fetches();
+    foreach (rd_q[i]) begin
+      if (fclean_done_i && rd_q[i].clean_wait && rd_q[i].addr[AddrW-1:6] == fclean_done_line_i)
+        rd_q[i].clean_done = 1'b1;
+      if (rd_q[i].clean_wait && rd_q[i].clean_done && !write_pending(rd_q[i].addr[AddrW-1:6])) begin
+        rd_q[i].clean_wait = 1'b0;
+        if (rd_q[i].ready_cyc <= cyc_q) rd_q[i].ready_cyc = cyc_q + 1;
+      end
+    end
   endfunction
 
   function automatic int pick_write();
@@ -437,6 +478,8 @@ module elm_axi_mem_bfm #(
         wr_out[i] = 0;
       end
       cyc_q <= 0;
+      fclean_valid_o <= 1'b0;
+      fclean_line_o <= '0;
       r_sel = -1;
       b_sel = -1;
       aw_ready_q <= 1'b0;
@@ -451,10 +494,22 @@ module elm_axi_mem_bfm #(
     end else begin
       cyc_q <= cyc_q + 1;
       tohost_valid_q <= 1'b0;
+      fclean_valid_o <= 1'b0;
       // ---- request channels ----
       if (req_i.ar_valid && ar_ready_q) begin
         automatic txn_t t = new_txn(req_i.ar, 1'b0, cyc_q);
+        automatic line_t l = req_i.ar.addr[AddrW-1:6];
+        automatic bit cacheable = (req_i.ar.cache == 4'b1111) && (req_i.ar.addr >= MainBase);
         t.ready_cyc = t.ready_cyc + cyc_q + longint'(latency());
+        if (cacheable && !req_i.ar.prot[2]) core_unique[l] = 1'b1;
+        if (fetch_clean_en && cacheable && req_i.ar.prot[2] && core_unique.exists(
+                l
+            ) && t.resp == RespOkay) begin
+          t.clean_wait = 1'b1;
+          fclean_valid_o <= 1'b1;
+          fclean_line_o <= l;
+          n_fetch_clean++;
+        end
         rd_q.push_back(t);
         rd_out[req_i.ar.id]++;
       end
@@ -467,6 +522,7 @@ module elm_axi_mem_bfm #(
       end
       th_hit = 1'b0;
       drain_w();
+      release_fetches();
       if (th_hit) begin
         tohost_valid_q <= 1'b1;
         tohost_data_q <= peek64(TohostAddr);
@@ -543,6 +599,9 @@ module elm_axi_mem_bfm #(
   // ---------------------------------------------------------------------------
   final begin
     if (hold_b_en) $display("INFO %m: B responses held behind snoops for %0d cycles", n_b_held);
+    if (n_fetch_clean != 0) begin
+      $display("INFO %m: %0d fetch reads waited for a clean snoop of their line", n_fetch_clean);
+    end
   end
 
 `ifndef SYNTHESIS

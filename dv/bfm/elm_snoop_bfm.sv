@@ -12,7 +12,10 @@
 // payload until ac_ready; CR and CD ready are random (+snoop_ready_pct, default 80). Checks:
 // one CR per AC, in AC order; after a CR with data_follows exactly 4 CD beats, last on the
 // 4th; no CD beat otherwise. open_o: from AC valid until its CR is taken; cd_*_o: each CD beat
-// taken with its row address. Seeded from +snoop_seed (default +seed, default 1).
+// taken with its row address. Fetch cleans (the AXI model's L2 directory): each line on
+// fclean_*_i gets a clean snoop before any other snoop is sent; fclean_done_*_o pulses with
+// the line when its CR is taken without data, or with its last CD beat (the cycle cd_valid_o
+// carries that beat to memory). Seeded from +snoop_seed (default +seed, default 1).
 module elm_snoop_bfm #(
     parameter type snoop_req_t = elm_pkg::elm_snoop_req_t,
     parameter type snoop_rsp_t = elm_pkg::elm_snoop_rsp_t
@@ -36,6 +39,11 @@ module elm_snoop_bfm #(
     // acknowledgement dword read from memory by the testbench (address +coh_ack_addr)
     output logic [elm_pkg::AxiAddrW-1:0] ack_addr_o,
     input  logic [63:0]                  ack_data_i,
+    // clean snoop of a line before a fetch read of it, and its end
+    input  logic                         fclean_valid_i,
+    input  logic [elm_pkg::AxiAddrW-7:0] fclean_line_i,
+    output logic                         fclean_done_o,
+    output logic [elm_pkg::AxiAddrW-7:0] fclean_done_line_o,
     // end of test: clean the checker's lines, then report done
     input  logic                         flush_i,
     output logic                         flush_done_o,
@@ -61,6 +69,7 @@ module elm_snoop_bfm #(
   typedef struct {
     elm_pkg::elm_snoop_ac_t ac;
     bit                     agent_wr;  // the agent writes the line at the end of this snoop
+    bit                     fclean;    // clean snoop before a fetch read of the line
   } out_t;
 
   out_t ac_out[$];
@@ -69,6 +78,11 @@ module elm_snoop_bfm #(
   bit no_inv;
   line_t cd_line;
   bit cd_agent_wr;
+  bit cd_fclean;
+  // fetch cleans
+  line_t fc_q[$];
+  bit ac_fclean;  // the AC presented is a fetch clean
+  int unsigned n_fclean;
   line_t base_line;
   longint unsigned rng;
   int unsigned hint_rr;
@@ -252,6 +266,12 @@ module elm_snoop_bfm #(
       req_o <= '0;
       cd_valid_o <= 1'b0;
       wr_valid_o <= 1'b0;
+      fclean_done_o <= 1'b0;
+      fclean_done_line_o <= '0;
+      fc_q.delete();
+      ac_fclean = 1'b0;
+      cd_fclean = 1'b0;
+      n_fclean = 0;
       ac_out.delete();
       cd_left = 0;
       n_sent = 0;
@@ -276,10 +296,13 @@ module elm_snoop_bfm #(
     end else begin
       cycle++;
       wr_valid_o <= 1'b0;
+      fclean_done_o <= 1'b0;
+      if (fclean_valid_i) fc_q.push_back(fclean_line_i);
       if (req_o.ac_valid && rsp_i.ac_ready) begin
         automatic out_t o;
         o.ac = req_o.ac;
-        o.agent_wr = inv_op(req_o.ac.op) && line_in_agent(req_o.ac.line_addr);
+        o.fclean = ac_fclean;
+        o.agent_wr = !ac_fclean && inv_op(req_o.ac.op) && line_in_agent(req_o.ac.line_addr);
         ac_out.push_back(o);
         n_sent++;
       end
@@ -290,7 +313,12 @@ module elm_snoop_bfm #(
           automatic out_t o = ac_out.pop_front();
           cd_line = o.ac.line_addr;
           cd_agent_wr = o.agent_wr;
+          cd_fclean = o.fclean;
           if (!rsp_i.cr.data_follows && o.agent_wr) agent_write(o.ac.line_addr);
+          if (!rsp_i.cr.data_follows && o.fclean) begin
+            fclean_done_o <= 1'b1;
+            fclean_done_line_o <= o.ac.line_addr;
+          end
         end
         if (cd_left != 0) snoop_error("CR before the CD beats of the previous response");
         if (rsp_i.cr.data_follows) cd_left = CdBeats;
@@ -306,6 +334,10 @@ module elm_snoop_bfm #(
           cd_left--;
           if (rsp_i.cd.last != (cd_left == 0)) snoop_error("CD last on the wrong beat");
           if (cd_left == 0 && cd_agent_wr) agent_write(cd_line);
+          if (cd_left == 0 && cd_fclean) begin
+            fclean_done_o <= 1'b1;
+            fclean_done_line_o <= cd_line;
+          end
         end
         n_cd++;
       end
@@ -318,7 +350,13 @@ module elm_snoop_bfm #(
       if (!req_o.ac_valid || rsp_i.ac_ready) begin
         automatic bit sent = 1'b0;
         req_o.ac_valid <= 1'b0;
-        if (flush_i) begin
+        ac_fclean = 1'b0;
+        if (fc_q.size() != 0) begin
+          // a fetch read waits for this clean: it goes before every other snoop
+          send(elm_pkg::SnoopClean, fc_q.pop_front());
+          ac_fclean = 1'b1;
+          n_fclean++;
+        end else if (flush_i) begin
           // one clean per listed line, each after the previous is answered
           if (!ag_busy && !req_o.ac_valid && fl_idx < final_lines.size()) begin
             send(elm_pkg::SnoopClean, final_lines[fl_idx]);
@@ -374,12 +412,13 @@ module elm_snoop_bfm #(
   assign open_o = req_o.ac_valid || (ac_out.size() != 0);
   assign ack_addr_o = ack_addr;
   assign flush_done_o = flush_i && (fl_idx >= final_lines.size()) && !req_o.ac_valid &&
-      (ac_out.size() == 0) && (cd_left == 0);
+      (ac_out.size() == 0) && (cd_left == 0) && (fc_q.size() == 0);
 
   final begin
     if (n_sent != 0) begin
-      $display("INFO %m: %0d snoops (%0d timed, %0d race, %0d reservation), %0d CR, %0d CD %s",
-               n_sent, n_timed, n_race, n_resv, n_cr, n_cd, "beats");
+      $display("INFO %m: %0d snoops (%0d timed, %0d race, %0d reservation, %0d fetch clean), %s",
+               n_sent, n_timed, n_race, n_resv, n_fclean, $sformatf("%0d CR, %0d CD beats", n_cr,
+                                                                    n_cd));
       $display("INFO %m: %0d agent writes%s", n_agent_wr,
                no_mem_wr ? " (not written to memory: checker self-test)" : "");
     end

@@ -59,6 +59,9 @@ module tb_elm_core #(
   logic axi_error, snoop_error, safety_error, safety_fault;
   logic snoop_open;
   logic snoop_cd_valid;
+  // clean snoop before a fetch read (L2 directory model of the AXI model) and its end
+  logic fclean_valid, fclean_done;
+  logic [elm_pkg::AxiAddrW-7:0] fclean_line, fclean_done_line;
   logic [elm_pkg::AxiAddrW-1:0] snoop_cd_addr;
   logic [elm_pkg::AxiDataW-1:0] snoop_cd_data;
   logic snoop_wr_valid;
@@ -152,6 +155,10 @@ module tb_elm_core #(
       .tohost_valid_o(tohost_valid),
       .tohost_data_o(tohost_data),
       .hold_b_i(snoop_open),
+      .fclean_valid_o(fclean_valid),
+      .fclean_line_o(fclean_line),
+      .fclean_done_i(fclean_done),
+      .fclean_done_line_i(fclean_done_line),
       .error_o(axi_error)
   );
 
@@ -172,6 +179,10 @@ module tb_elm_core #(
       .wr_data_o(snoop_wr_data),
       .ack_addr_o(snoop_ack_addr),
       .ack_data_i(snoop_ack_data),
+      .fclean_valid_i(fclean_valid),
+      .fclean_line_i(fclean_line),
+      .fclean_done_o(fclean_done),
+      .fclean_done_line_o(fclean_done_line),
       .flush_i(snoop_flush),
       .flush_done_o(snoop_flush_done),
       .error_o(snoop_error)

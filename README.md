@@ -176,7 +176,9 @@ Only what works and is tested is listed here; everything else is in the known-is
   count, population count, one-hot mux, credit counter, synchronizers, reset synchronizer,
   clock gate, RAM wrappers with an ASAP7 macro tiling view, SECDED (72,64), parity.
 - Testbench: AXI slave BFM (random latency, reordering, interleaving, back-pressure, error
-  injection, dropped and late responses, B held behind snoops, fixed 30-cycle mode), snoop,
+  injection, dropped and late responses, B held behind snoops, fixed 30-cycle mode, an L2
+  directory that cleans a line the core may hold dirty before a fetch of it, so that code
+  stored and run after FENCE.I is compared with Spike: `isa_fencei`, `isa_fencei_snoop`), snoop,
   interrupt and safety BFMs, commit monitor compared with Spike on every retired instruction
   (integer and FP register writes), constrained-random programs on fixed seeds (integer, FP,
   AMO, S/U and Sv39 streams), directed feature tests, unit testbenches of rename, front end,
@@ -297,9 +299,6 @@ Not built or not run
   cycle it performed, so a stale value inside that window is caught only through the order
   of same-address loads; it does not model core stores into the agent's lines (the programs
   have none).
-- The testbench's L2 model does not send the clean snoop before a fetch of a line the
-  D-cache holds dirty, as the integration's coherence contract requires; code stored and
-  then run after FENCE.I is read stale from memory (the programs avoid it).
 - The rename unit testbench generates no FP registers (the FP class is checked by the
   top-level programs only).
 
