@@ -240,21 +240,43 @@ module elm_rob
   elm_rob_idx_t            dis_exc_idx;
   logic         [63:0]     dis_exc_tval;
 
-  // Oldest accepted completion with an exception (ports in any order)
+  // Oldest accepted completion with an exception (ports in any order; on equal indices the
+  // lower port). The age order of every pair of ports comes from the indices alone, in
+  // parallel with the acceptance, and so does each port's order against the holder: the
+  // selection is one AND across the ports and a one-hot select, not a chain of compares.
+  logic [NumComplete-1:0]                  cpl_exc_cand;
+  logic [NumComplete-1:0]                  cpl_exc_win;
+  logic [NumComplete-1:0]                  cpl_older_holder;
+  logic [NumComplete-1:0][NumComplete-1:0] cpl_before;  // [p][q]: port p goes before port q
+  logic                                    cpl_exc_older;
+
+  for (genvar p = 0; p < NumComplete; p++) begin : gen_cpl_exc
+    for (genvar q = 0; q < NumComplete; q++) begin : gen_pair
+      if (p == q) begin : gen_self
+        assign cpl_before[p][q] = 1'b1;
+      end else if (p < q) begin : gen_lower
+        assign cpl_before[p][q] = !elm_rob_older(complete_i[q].rob_idx, complete_i[p].rob_idx);
+      end else begin : gen_higher
+        assign cpl_before[p][q] = elm_rob_older(complete_i[p].rob_idx, complete_i[q].rob_idx);
+      end
+    end
+    assign cpl_exc_cand[p]     = cpl_accept[p] && complete_i[p].exc_valid;
+    assign cpl_exc_win[p]      = cpl_exc_cand[p] && (&(~cpl_exc_cand | cpl_before[p]));
+    assign cpl_older_holder[p] = elm_rob_older(complete_i[p].rob_idx, tval_idx_q);
+  end
+
   always_comb begin
-    cpl_exc_v    = 1'b0;
     cpl_exc_idx  = '0;
     cpl_exc_tval = '0;
     for (int p = 0; p < NumComplete; p++) begin
-      if (cpl_accept[p] && complete_i[p].exc_valid && (!cpl_exc_v || elm_rob_older(
-              complete_i[p].rob_idx, cpl_exc_idx
-          ))) begin
-        cpl_exc_v    = 1'b1;
-        cpl_exc_idx  = complete_i[p].rob_idx;
-        cpl_exc_tval = complete_i[p].tval;
-      end
+      cpl_exc_idx  = cpl_exc_idx | ({$bits(elm_rob_idx_t){cpl_exc_win[p]}} &
+          complete_i[p].rob_idx);
+      cpl_exc_tval = cpl_exc_tval | ({64{cpl_exc_win[p]}} & complete_i[p].tval);
     end
   end
+
+  assign cpl_exc_v     = |cpl_exc_cand;
+  assign cpl_exc_older = |(cpl_exc_win & cpl_older_holder);
 
   // Oldest dispatch slot with a decode-time exception and its tval: the faulting fetch
   // address (pc, or pc + 2 when the second parcel faulted), the instruction for an illegal
@@ -292,7 +314,7 @@ module elm_rob
     tval_d       = tval_q;
     if (flush_i.valid) begin
       tval_valid_d = 1'b0;
-    end else if (cpl_exc_v && (!tval_alive || elm_rob_older(cpl_exc_idx, tval_idx_q))) begin
+    end else if (cpl_exc_v && (!tval_alive || cpl_exc_older)) begin
       tval_valid_d = 1'b1;
       tval_idx_d   = cpl_exc_idx;
       tval_d       = cpl_exc_tval;
@@ -388,6 +410,12 @@ module elm_rob
       br_update_i.rob_idx, tail_q
   ))
   else $error("elm_rob: mispredicting branch not in the ROB");
+
+  a_cpl_exc_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      cpl_exc_win
+  ) && (cpl_exc_v == (cpl_exc_win != '0)))
+  else $error("elm_rob: oldest excepting completion not selected exactly once");
 
   for (genvar s = 0; s < NumBanks; s++) begin : gen_chk_dis_idx
     a_dis_idx :
