@@ -26,6 +26,7 @@ rtl/mmu/elm_l2tlb.sv
 rtl/mmu/elm_walk_cache.sv
 rtl/mmu/elm_ptw.sv
 rtl/mmu/elm_mmu_fill.sv
+rtl/mmu/elm_mmu_err.sv
 rtl/mmu/elm_mmu.sv
 # (end of MMU units)
 rtl/frontend/elm_fe_pkg.sv

@@ -72,6 +72,8 @@
 #define ELM_INJ_WALK_CACHE  5
 #define ELM_INJ_INT_RF      6
 #define ELM_INJ_FP_RF       7
+#define ELM_INJ_ITLB        8
+#define ELM_INJ_DTLB        9
 #define ELM_INJSEL_ARMED_SHIFT    8
 #define ELM_INJCTL_ARM            (1ull << 0)
 #define ELM_INJCTL_DOUBLE         (1ull << 1)
@@ -81,11 +83,13 @@
 /* Injected word of each array, in bits (bit positions at or past it wrap or are clamped as
  * the safety chapter says). Register files: the (72,64) code word, index = physical
  * register. L2 TLB: entry and two interleaved parity bits, index = set * ways + way. Walk
- * cache: entry and two interleaved parity bits, index = entry. A double flips two adjacent
- * bits (the register files and the MMU arrays). */
+ * cache: entry and two interleaved parity bits, index = entry. Micro-TLBs: parity bit (bit 0)
+ * and entry, index = entry; one parity bit, so a double is ignored. A double flips two
+ * adjacent bits (the register files, the L2 TLB and the walk cache). */
 #define ELM_INJ_RF_WORD_BITS      72
 #define ELM_INJ_L2TLB_WORD_BITS   98
 #define ELM_INJ_WC_WORD_BITS      82
+#define ELM_INJ_UTLB_WORD_BITS    128
 
 /* bustimeout */
 #define ELM_BUSTIMEOUT_TICKS_MASK 0xFFull  /* 0: timers off */

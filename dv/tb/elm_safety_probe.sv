@@ -2,9 +2,9 @@
 // (elm_safety_probe_bind.sv), on the free-running core clock. Results go to the testbench
 // through elm_safety_probe_pkg (error flag, end-of-test verdict, core clock enable).
 // Injection: +safety_inj_rf=N, +safety_inj_fprf=N, +safety_inj_ic=N, +safety_inj_ictag=N,
-// +safety_inj_dc=N, +safety_inj_dctag=N, +safety_inj_l2tlb=N, +safety_inj_wc=N re-arm the
-// integer or FP register file, I-cache data or tag, D-cache data or tag, L2 TLB or walk cache
-// injection every N cycles while it is not armed (any index, a random bit; +safety_inj_dbl for
+// +safety_inj_dc=N, +safety_inj_dctag=N, +safety_inj_l2tlb=N, +safety_inj_wc=N,
+// +safety_inj_itlb=N, +safety_inj_dtlb=N re-arm the integer or FP register file, I-cache data
+// or tag, D-cache data or tag, L2 TLB, walk cache, ITLB or DTLB injection every N cycles while it is not armed (any index, a random bit; +safety_inj_dbl for
 // two bits) by writing the injection CSRs through the safety unit's CSR write net
 // u_safety.csr_wr (forced for one cycle per write, by an upward reference from the bind), the
 // path a program's CSR write takes. Every array injected this way must have taken at least one
@@ -13,12 +13,13 @@
 // bit of a clean line can read as Dirty, which the D-cache reports as uncorrected.
 // +safety_expect_corr_src=S requires a corrected event of source S (elm_err_src_e) at the
 // safety unit's inputs (a corrected record), +safety_no_unc forbids any uncorrected one.
-// Latency: the cycle of the first uncorrected array error report of an episode (an event of a
-// cache, TLB or register-file source at the safety unit, one cycle after the array read that
-// detected it) to the rise of fault_uncorrected, plus that one cycle, is printed and must not
-// exceed +safety_max_unc_latency (default 16, the specification's limit). Bus errors and
-// timeouts are not measured: an event that comes while the previous episode's handshake is
-// still closing waits for it (see the safety chapter).
+// Latency: every uncorrected event (any source, at the safety unit one cycle after the read
+// that detected it) is signalled in the first cycle, from its report on, in which
+// fault_uncorrected is high and its acknowledge low; report to that cycle, plus the one cycle,
+// is printed for the oldest unsignalled event (the worst of those signalled together) and must
+// not exceed +safety_max_unc_latency (default 16, the specification's limit). An event reported
+// while the acknowledge is high, or within 16 cycles after the output fell, is counted as back
+// to back; +safety_expect_unc_b2b=N requires at least N such measured events.
 // Race cover: cycles with an ECC completion and a mispredict kill at once, counted apart for
 // the integer and the FP side (+safety_expect_race / +safety_expect_fp_race require one).
 // +safety_expect_inj=N requires at least N injections used (done pulses);
@@ -42,6 +43,7 @@ module elm_safety_probe (
     input  elm_pkg::elm_err_event_t [elm_pkg::NumErrPorts-1:0]  err_i,
     input  logic                                                fault_corrected_i,
     input  logic                                                fault_uncorrected_i,
+    input  logic                                                fault_uncorrected_ack_i,
     input  logic                                                fault_fatal_i,
     // injection state, the ECC/mispredict race and the core clock enable
     input  elm_pkg::elm_inj_vec_t                               inj_i,
@@ -83,6 +85,8 @@ module elm_safety_probe (
   localparam int unsigned L2TlbBits = $bits(elm_pkg::elm_l2tlb_entry_t) + 2;
   localparam int unsigned WalkCacheBits = 1 + (elm_pkg::VpnW - elm_pkg::VpnLevelW) +
       elm_pkg::AsidW + 1 + elm_pkg::PageNumW + 2;
+  // Micro-TLB entry and its parity bit
+  localparam int unsigned MicroTlbBits = $bits(elm_pkg::elm_tlb_entry_t) + 1;
 
   int unsigned every[elm_pkg::NumInjArrays];
   int unsigned bits[elm_pkg::NumInjArrays];
@@ -102,6 +106,9 @@ module elm_safety_probe (
   longint cyc;
   longint unc_report;
   int unsigned n_inj, n_race, worst_lat, n_lat;
+  int unsigned exp_b2b, n_b2b, worst_b2b;
+  longint unc_fell;  // the last cycle in which the uncorrected output fell
+  bit unc_b2b;  // the oldest unsignalled event came back to back
   bit seen_corr, seen_unc, seen_fatal;
   logic unc_q;
   longint unsigned rng;
@@ -130,6 +137,10 @@ module elm_safety_probe (
     void'($value$plusargs("safety_inj_fprf=%d", every[elm_pkg::InjFpRf]));
     void'($value$plusargs("safety_inj_l2tlb=%d", every[elm_pkg::InjL2Tlb]));
     void'($value$plusargs("safety_inj_wc=%d", every[elm_pkg::InjWalkCache]));
+    void'($value$plusargs("safety_inj_itlb=%d", every[elm_pkg::InjItlb]));
+    void'($value$plusargs("safety_inj_dtlb=%d", every[elm_pkg::InjDtlb]));
+    bits[elm_pkg::InjItlb]   = MicroTlbBits;
+    bits[elm_pkg::InjDtlb]   = MicroTlbBits;
     bits[elm_pkg::InjFpRf]   = RfCodeBits;
     bits[elm_pkg::InjL2Tlb]  = L2TlbBits;
     bits[elm_pkg::InjWalkCache] = WalkCacheBits;
@@ -140,6 +151,7 @@ module elm_safety_probe (
     bits[elm_pkg::InjDcTag]  = DcTagBits - 3;
     lo[elm_pkg::InjDcTag]    = 3;
     if (!$value$plusargs("safety_max_unc_latency=%d", max_lat)) max_lat = 16;
+    if (!$value$plusargs("safety_expect_unc_b2b=%d", exp_b2b)) exp_b2b = 0;
     dbl       = $test$plusargs("safety_inj_dbl");
     exp_corr  = $test$plusargs("safety_expect_corrected");
     exp_unc   = $test$plusargs("safety_expect_uncorrected");
@@ -171,11 +183,7 @@ module elm_safety_probe (
 
   function automatic bit any_unc_report();
     for (int p = 0; p < elm_pkg::NumErrPorts; p++) begin
-      // array errors (caches, TLBs, register files): the specification's 16-cycle limit
-      if (err_i[p].valid && (err_i[p].sev == elm_pkg::SevUncorrected) &&
-          (err_i[p].src >= elm_pkg::ErrSrcIcTag) && (err_i[p].src <= elm_pkg::ErrSrcFpRf)) begin
-        return 1'b1;
-      end
+      if (err_i[p].valid && (err_i[p].sev == elm_pkg::SevUncorrected)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -188,6 +196,8 @@ module elm_safety_probe (
       error_o <= 1'b0;
       unc_report <= -1;
       unc_q <= 1'b0;
+      unc_fell <= -1;
+      unc_b2b <= 1'b0;
       pend_arr <= -1;
       pend_step <= 0;
       armed_q <= '0;
@@ -234,15 +244,30 @@ module elm_safety_probe (
           end
         end
       end
-      // uncorrected-output latency
+      // uncorrected-output latency: a report waits until the output is high, not acknowledged
       unc_q <= fault_uncorrected_i;
-      if (any_unc_report() && unc_report < 0 && !fault_uncorrected_i) unc_report <= cyc;
-      if (fault_uncorrected_i && !unc_q && unc_report >= 0) begin
+      if (unc_q && !fault_uncorrected_i) unc_fell <= cyc;
+      if (any_unc_report() && unc_report < 0) begin
+        if (fault_uncorrected_i && !fault_uncorrected_ack_i) begin
+          n_lat++;
+          if (worst_lat < 1) worst_lat = 1;
+        end else begin
+          unc_report <= cyc;
+          unc_b2b <= fault_uncorrected_ack_i || (unc_fell >= 0 && cyc - unc_fell <= 16) ||
+              (unc_q && !fault_uncorrected_i);
+        end
+      end
+      if (fault_uncorrected_i && !fault_uncorrected_ack_i && unc_report >= 0) begin
         automatic int unsigned lat = int'(cyc - unc_report) + 1;
-        $display("SAFETY uncorrected output %0d core cycles after detection (limit %0d)", lat,
-                 max_lat);
+        automatic string note = unc_b2b ? ", back to back" : "";
+        $display("SAFETY uncorrected output %0d core cycles after detection (limit %0d)%s", lat,
+                 max_lat, note);
         n_lat++;
         if (lat > worst_lat) worst_lat = lat;
+        if (unc_b2b) begin
+          n_b2b++;
+          if (lat > worst_b2b) worst_b2b = lat;
+        end
         if (lat > max_lat) begin
           $display("ERROR %m: uncorrected output later than %0d core cycles", max_lat);
           error_o <= 1'b1;
@@ -281,12 +306,15 @@ module elm_safety_probe (
     end
     $display("SAFETY uncorrected %0b (latency worst %0d of %0d), fatal %0b", seen_unc, worst_lat,
              n_lat, seen_fatal);
+    $display("SAFETY uncorrected back to back: %0d measured, latency worst %0d", n_b2b, worst_b2b);
+    if (unc_report >= 0) $display("SAFETY an uncorrected event was never signalled");
   end
 
   function automatic string end_verdict();
     if (exp_corr && !seen_corr) return "no corrected fault output";
     if (exp_unc && !seen_unc) return "no uncorrected fault output";
     if (exp_unc && n_lat == 0) return "uncorrected output without a measured report";
+    if (n_b2b < exp_b2b) return "fewer back-to-back uncorrected events than expected";
     if (exp_fatal && !seen_fatal) return "no fatal fault output";
     if (exp_race && n_race == 0) return "ECC completion never met a mispredict";
     if (exp_race_fp && n_race_fp == 0) return "FP ECC completion never met a mispredict";

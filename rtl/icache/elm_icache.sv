@@ -46,6 +46,8 @@ module elm_icache
     input  logic                       itlb_miss_ready_i,
     input  elm_tlb_fill_t              itlb_fill_i,
     output elm_err_event_t             itlb_err_o,
+    input  elm_inj_t                   itlb_inj_i,       // ITLB fault injection (next fill)
+    output logic                       itlb_inj_done_o,
     // FENCE.I: invalidate every line; done pulses once when finished
     input  logic                       fencei_req_i,
     output logic                       fencei_done_o,
@@ -352,7 +354,8 @@ module elm_icache
       .miss_ready_i(itlb_miss_ready_i),
       .fill_i      (itlb_fill_i),
       .err_o       (itlb_err_o),
-      .err_inject_i(1'b0)
+      .inj_i       (itlb_inj_i),
+      .inj_done_o  (itlb_inj_done_o)
   );
 
   // ---------------------------------------------------------------------------------------------

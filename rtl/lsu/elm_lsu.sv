@@ -48,6 +48,8 @@ module elm_lsu
     input  logic                                     dtlb_miss_ready_i,
     input  elm_tlb_fill_t                            dtlb_fill_i,
     output elm_err_event_t                           dtlb_err_o,
+    input  elm_inj_t                                 dtlb_inj_i,   // DTLB fault injection
+    output logic                                     dtlb_inj_done_o,
     // D-cache load pipes, refill beats and committed stores
     output elm_dc_ld_req_t  [Cfg.NumAddrPipes-1:0]   dc_ld_req_o,
     output elm_dc_ld_tag_t  [Cfg.NumAddrPipes-1:0]   dc_ld_tag_o,
@@ -305,7 +307,8 @@ module elm_lsu
       .miss_ready_i(dtlb_miss_ready_i),
       .fill_i      (dtlb_fill_i),
       .err_o       (dtlb_err_o),
-      .err_inject_i(1'b0)
+      .inj_i       (dtlb_inj_i),
+      .inj_done_o  (dtlb_inj_done_o)
   );
 
   // A/D bits are set only for the access at the ROB head

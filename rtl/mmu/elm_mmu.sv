@@ -10,8 +10,8 @@
 // SFENCE.VMA and flush_i flush the L2 TLB and the walk cache and make every request in flight
 // stale: it ends in a retry answer and fills nothing.
 // D-cache atomic port: one request at a time (valid/ready), shared by the walkers; the
-// response carries the client tag DcaClient. Error events of the L2 TLB and the walk cache
-// are merged on err_o (the L2 TLB's first).
+// response carries the client tag DcaClient. Error events of the L2 TLB and of each
+// walk-cache lookup port are queued per source (elm_mmu_err) and leave on err_o one a cycle.
 module elm_mmu
   import elm_pkg::*;
   import elm_isa_pkg::*;
@@ -377,7 +377,7 @@ module elm_mmu
   logic [NW-1:0]                wc_fill_level0;
   logic [NW-1:0][PageNumW-1:0]      wc_fill_ppn;
   logic [NW-1:0]                wc_fill_global;
-  elm_err_event_t               wc_err;
+  elm_err_event_t [NW-1:0]      wc_err;
   logic [NW-1:0]                wk_dca_valid;
   elm_dca_req_t [NW-1:0]        wk_dca_req;
   logic [NW-1:0]                wk_dca_ready;
@@ -548,7 +548,16 @@ module elm_mmu
   // ---------------------------------------------------------------------------------------------
   // Errors and performance events
   // ---------------------------------------------------------------------------------------------
-  assign err_o = l2_err.valid ? l2_err : wc_err;
+  // Every source reports through its own queue: events of one cycle leave one after another.
+  elm_mmu_err #(
+      .NumSrc(1 + NW),
+      .Depth (2)
+  ) u_err (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .err_i ({wc_err, l2_err}),
+      .err_o (err_o)
+  );
 
   assign perf_itlb_miss_o  = in_valid[0] && in_ready[0];
   assign perf_dtlb_miss_o  = in_valid[1] && in_ready[1];

@@ -11,9 +11,11 @@
 // by the first lookup of its page), or a retry. A hit entry with A clear (D clear for a store) asks for an A/D
 // update walk only when at_head_i (the ITLB ties it high: A may be set speculatively);
 // otherwise it answers hit = 0 and the access replays until it is at the ROB head.
-// Parity error on the hit entry: the entry is invalidated, the lookup answers hit = 0 (the
-// replay misses and re-walks) and err_o carries a corrected record. err_inject_i flips the
-// stored parity of the next fill (fault injection).
+// Parity error on a matching entry: the matching entries are invalidated, the lookup answers
+// hit = 0 (the replay misses and re-walks), err_o carries a corrected record. Injection: an
+// armed inj_i flips bit bitpos of the stored word {entry, parity} (parity at bit 0, positions
+// past the word wrap to 0) of the next fill, to entry idx or any entry; inj_done_o pulses
+// then. One parity bit cannot see two flips: dbl is ignored.
 // flush_i invalidates everything; sfence_i invalidates the matching translated entries.
 module elm_tlb
   import elm_pkg::*;
@@ -42,9 +44,10 @@ module elm_tlb
     output elm_tlb_miss_t                miss_o,
     input  logic                         miss_ready_i,
     input  elm_tlb_fill_t                fill_i,
-    // Parity error record and fault injection
+    // Parity error record and fault injection (one-shot, from the safety unit)
     output elm_err_event_t               err_o,
-    input  logic                         err_inject_i
+    input  elm_inj_t                     inj_i,
+    output logic                         inj_done_o
 );
 
   import elm_isa_pkg::*;
@@ -161,11 +164,17 @@ module elm_tlb
   // Lookup (cycle t): CAM compare, checks, response
   // ---------------------------------------------------------------------------------------------
   elm_tlb_rsp_t [NumPorts-1:0] rsp_d;
+  logic         [Entries-1:0]  ent_bad;  // the stored word fails its parity
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      ent_bad[e] = ^{ent_q[e], ent_par_q[e]};
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     logic [Entries-1:0] match;
     elm_tlb_entry_t     hit_ent;
-    logic               hit_par;
     logic               cam_hit;
     logic               bad_addr;
     logic               rec_hit;
@@ -189,18 +198,19 @@ module elm_tlb
       end
     end
 
-    // AND-OR select of the matching entry (at most one matches, checked by SVA)
+    // AND-OR select of the matching entry (at most one matches when none fails its parity,
+    // checked by SVA)
     always_comb begin
       hit_ent = '0;
-      hit_par = 1'b0;
       for (int unsigned e = 0; e < Entries; e++) begin
         hit_ent = hit_ent | ({$bits(elm_tlb_entry_t) {match[e]}} & ent_q[e]);
-        hit_par = hit_par | (match[e] & ent_par_q[e]);
       end
     end
 
+    // Parity per matching entry: a flipped tag bit can make an entry match next to the one
+    // of the page, and the merged select would hide it.
     assign cam_hit = |match;
-    assign par_err[p] = req_i[p].valid && cam_hit && (^{hit_ent, hit_par});
+    assign par_err[p] = req_i[p].valid && (|(match & ent_bad));
     assign par_inval[p] = par_err[p] ? match : '0;
     assign rec_hit = rec_valid_q && (rec_ident_q == !translate) &&
         (rec_page_q == port_page[p]) && (rec_asid_q == csr_ctrl_i.satp_asid);
@@ -360,7 +370,34 @@ module elm_tlb
     end
   end
 
-  assign fill_par = (^fill_i.entry) ^ err_inject_i;
+  // Fault injection into the stored word of the fill: {entry, parity}, parity at bit 0
+  localparam int unsigned InjWordW = $bits(elm_tlb_entry_t) + 1;
+  localparam int unsigned InjPosW = $clog2(InjWordW);
+
+  logic                inj_hit;
+  logic [InjPosW-1:0]  inj_pos;
+  logic [InjWordW-1:0] inj_mask;
+  elm_tlb_entry_t      fill_entry;
+  logic                unused_inj_dbl;
+
+  if (InjWordW > 256) begin : gen_chk_inj
+    $fatal(1, "elm_tlb: the injection bit position cannot reach every stored bit");
+  end
+
+  assign inj_hit = inj_i.arm && fill_ent && (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
+  assign inj_done_o = inj_hit;
+  assign inj_pos = (inj_i.bitpos < 8'(InjWordW)) ? InjPosW'(inj_i.bitpos) : '0;
+  assign unused_inj_dbl = inj_i.dbl;  // one parity bit: a double flip is invisible
+
+  always_comb begin
+    inj_mask = '0;
+    if (inj_hit) begin
+      inj_mask[inj_pos] = 1'b1;
+    end
+  end
+
+  assign fill_par = (^fill_i.entry) ^ inj_mask[0];
+  assign fill_entry = fill_i.entry ^ elm_tlb_entry_t'(inj_mask[InjWordW-1:1]);
 
   always_comb begin
     rr_ptr_d = rr_ptr_q;
@@ -435,7 +472,7 @@ module elm_tlb
   // Datapath: entry payload, fault record, miss request
   always_ff @(posedge clk_i) begin
     if (fill_ent) begin
-      ent_q[fill_idx]     <= fill_i.entry;
+      ent_q[fill_idx]     <= fill_entry;
       ent_par_q[fill_idx] <= fill_par;
     end
   end
@@ -519,7 +556,8 @@ module elm_tlb
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NumPorts; p++) begin : gen_sva_port
     a_one_match :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i[p].valid |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (req_i[p].valid && !par_err[p]) |-> $onehot0(
         gen_port[p].match
     ))
     else $error("elm_tlb: more than one entry matches");

@@ -6,7 +6,8 @@
 // table's PPN. Lookup is combinational in the cycle of lookup_vpn_i: the deepest match wins.
 // Each entry has two interleaved parity bits (even and odd bit positions of the stored word,
 // so that two adjacent flipped bits are seen). A parity error on a matching entry invalidates
-// it and answers a miss (the walk re-reads the PTEs); err_o carries a corrected record.
+// it and answers a miss (the walk re-reads the PTEs); err_o of that lookup port carries a
+// corrected record (its VPN), one cycle later.
 // Injection: an armed inj_i flips bit bitpos (and bitpos + 1, or bitpos - 1 for the last
 // bit) of the word of the next fill, to entry idx or any entry; inj_done_o pulses then.
 // Any SFENCE.VMA and flush_i invalidate every entry (a superset of the required flush).
@@ -37,7 +38,7 @@ module elm_walk_cache
     // Flushes
     input  logic                                 flush_i,
     // Parity error record and fault injection (one-shot, from the safety unit)
-    output elm_err_event_t                       err_o,
+    output elm_err_event_t [NumPorts-1:0]        err_o,
     input  elm_inj_t                             inj_i,
     output logic                                 inj_done_o
 );
@@ -256,30 +257,34 @@ module elm_walk_cache
     end
   end
 
-  // Corrected record of a parity error
-  logic           err_valid_q;
-  elm_err_event_t err_q;
+  // Corrected record of a parity error, one per lookup port
+  logic           [NumPorts-1:0] err_valid_q;
+  elm_err_event_t [NumPorts-1:0] err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
+      err_valid_q <= '0;
     end else begin
-      err_valid_q <= |port_err;
+      err_valid_q <= port_err;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|port_err) begin
-      err_q      <= '0;
-      err_q.src  <= ErrSrcTlb;
-      err_q.sev  <= SevCorrected;
-      err_q.addr <= PaddrW'({lookup_vpn_i[0], {PageOffW{1'b0}}});
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (port_err[p]) begin
+        err_q[p]      <= '0;
+        err_q[p].src  <= ErrSrcTlb;
+        err_q[p].sev  <= SevCorrected;
+        err_q[p].addr <= PaddrW'({lookup_vpn_i[p], {PageOffW{1'b0}}});
+      end
     end
   end
 
   always_comb begin
-    err_o       = err_q;
-    err_o.valid = err_valid_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      err_o[p]       = err_q[p];
+      err_o[p].valid = err_valid_q[p];
+    end
   end
 
 `ifndef SYNTHESIS

@@ -1350,16 +1350,18 @@ package elm_pkg;
   } elm_safety_csr_wr_t;
 
   // Protected arrays with a one-shot fault-injection register each.
-  localparam int unsigned NumInjArrays = 8;
-  typedef enum logic [2:0] {
-    InjIcTag     = 3'd0,
-    InjIcData    = 3'd1,
-    InjDcTag     = 3'd2,
-    InjDcData    = 3'd3,
-    InjL2Tlb     = 3'd4,
-    InjWalkCache = 3'd5,
-    InjIntRf     = 3'd6,
-    InjFpRf      = 3'd7
+  localparam int unsigned NumInjArrays = 10;
+  typedef enum logic [3:0] {
+    InjIcTag     = 4'd0,
+    InjIcData    = 4'd1,
+    InjDcTag     = 4'd2,
+    InjDcData    = 4'd3,
+    InjL2Tlb     = 4'd4,
+    InjWalkCache = 4'd5,
+    InjIntRf     = 4'd6,
+    InjFpRf      = 4'd7,
+    InjItlb      = 4'd8,
+    InjDtlb      = 4'd9
   } elm_inj_array_e;
 
   // One armed injection: the next write of the array (to index idx, or to any index when

@@ -1,14 +1,15 @@
 // elm_safety: safety unit. Core-domain part on the free-running core clock (error records,
 // custom CSRs 0x7C0-0x7CA, fault injection, escalation, bus-timer settings, core clock enable)
 // and the reference-domain part elm_safety_ref on clk_ref_i (fault outputs, commit watchdog,
-// safe-state sequencer). Crossings: one elm_sync per level in each direction (the commit
-// progress is a toggle level that flips at most once per ProgSpacing core cycles, so each
-// level is stable for four reference cycles), elm_sync_handshake for the watchdog and
-// sequencer limits.
-// Fault classes: an event raises the level of its severity at once (before the record queue),
-// an event of a source in the escalation mask or of severity fatal raises fatal; the level
-// falls when the reference domain has seen it. The uncorrected output rises at most
-// 2 + 2 reference cycles plus 2 core cycles after the event (about 14 core cycles at 4:1).
+// safe-state sequencer). Crossings: one elm_sync per bit (the commit progress is a toggle
+// level that flips at most once per ProgSpacing core cycles; the fault classes are Gray
+// counts), elm_sync_handshake for the watchdog and sequencer limits.
+// Fault classes: each class (corrected, uncorrected, fatal: severity fatal, a source in the
+// escalation mask, software fatal) keeps a Gray count of the core cycles with an event of
+// that class, advanced in the cycle after the event (before the record queue) and carried
+// bit by bit into the reference domain, which raises its output on every change. Nothing
+// waits for the other domain: the uncorrected output rises at most 2 core cycles plus
+// 3 reference cycles after the detecting read (14 core cycles at 4:1), also back to back.
 // Progress: a retirement or WFI sleep sends one pulse at most every ProgSpacing core cycles.
 // CSR access: csr_off_i selects the read data (combinational); csr_wr_i writes at the end of
 // the cycle. Injection: one elm_inj_t per array, disarmed by the owner's done pulse.
@@ -59,8 +60,16 @@ module elm_safety
   localparam int unsigned NumRec = Cfg.ErrRecords;
   localparam int unsigned RecIdxW = (NumRec > 1) ? $clog2(NumRec) : 1;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned ProgSpacing = 16;  // (2 stages + 2) * 4 core cycles per ref cycle
   localparam int unsigned NumCls = 3;
+  localparam int unsigned InjSelW = $bits(elm_inj_array_e);  // injsel array field
+  localparam int unsigned ClsCorrected = 0;
+  localparam int unsigned ClsUncorrected = 1;
+  localparam int unsigned ClsFatal = 2;
+  // Fault-class counts: a count advances at most once per core cycle, so it must not wrap
+  // between two reference samples: 2**ClsCntW - 1 >= core cycles per reference cycle.
+  localparam int unsigned ClsCntW = 3;
+  localparam int unsigned RefRatio = 4;  // core cycles per reference cycle (400 / 100 MHz)
+  localparam int unsigned ProgSpacing = (2 + 2) * RefRatio;  // (2 stages + 2) ref cycles
 
   // CSR offsets from SafetyCsrBase
   localparam logic [SafetyCsrOffW-1:0] OffErrSel = 4'h0;
@@ -89,6 +98,12 @@ module elm_safety
   localparam logic [15:0] DrainLimitReset = 16'd256;
   localparam logic [15:0] QuiesceLimitReset = 16'd1024;
 
+  if ((2 ** ClsCntW) - 1 < RefRatio) begin : gen_chk_cls_cnt
+    $fatal(1, "elm_safety: a fault-class count would wrap within one reference cycle");
+  end
+  if (NumInjArrays > 2 ** InjSelW || NumInjArrays > 56) begin : gen_chk_inj
+    $fatal(1, "elm_safety: injsel cannot select or show every injection register");
+  end
   if (NumRec < 1 || NumRec > 8) begin : gen_chk_rec
     $fatal(1, "elm_safety: ErrRecords must be 1..8 (errstatus holds eight valid bits)");
   end
@@ -105,7 +120,7 @@ module elm_safety
   logic [RecIdxW-1:0] sel_q;
   logic [15:0]        fatal_mask_q;
   logic               sw_fatal_q;
-  logic [2:0]         inj_sel_q;
+  logic [InjSelW-1:0] inj_sel_q;
   elm_inj_vec_t       inj_q;
   logic [15:0]        tick_div_q;
   logic [7:0]         timeout_q;
@@ -155,7 +170,7 @@ module elm_safety
         fatal_mask_q <= csr_wr.wdata[15:0];
         sw_fatal_q   <= sw_fatal_q || csr_wr.wdata[MaskSwFatal];
       end
-      if (wr_inj_sel) inj_sel_q <= csr_wr.wdata[2:0];
+      if (wr_inj_sel) inj_sel_q <= csr_wr.wdata[InjSelW-1:0];
       if (wr_timeout) begin
         timeout_q  <= csr_wr.wdata[7:0];
         tick_div_q <= csr_wr.wdata[31:16];
@@ -180,7 +195,7 @@ module elm_safety
       inj_q <= '0;
     end else begin
       for (int unsigned a = 0; a < NumInjArrays; a++) begin
-        if (wr_injctl && (inj_sel_q == 3'(a))) begin
+        if (wr_injctl && (inj_sel_q == InjSelW'(a))) begin
           inj_q[a].arm     <= csr_wr.wdata[0];
           inj_q[a].dbl     <= csr_wr.wdata[1];
           inj_q[a].any_idx <= csr_wr.wdata[2];
@@ -240,46 +255,43 @@ module elm_safety
   );
 
   // ---------------------------------------------------------------------------------------
-  // Fault classes (core side of the level handshake)
+  // Fault classes: a Gray count per class of the cycles with an event of that class
   // ---------------------------------------------------------------------------------------
-  logic [NumCls-1:0] cls_ev;
-  logic [NumCls-1:0] cls_lvl_q;
-  logic [NumCls-1:0] cls_again_q;
-  logic [NumCls-1:0] cls_seen_s;
-  logic              fatal_seen_q;
+  logic [NumCls-1:0]              cls_ev;
+  logic [NumCls-1:0][ClsCntW-1:0] cls_bin_q;
+  logic [NumCls-1:0][ClsCntW-1:0] cls_gray_q;  // drives the synchronizers, one bit per step
+  logic [NumCls-1:0][ClsCntW-1:0] cls_bin_inc;
+  logic                           fatal_seen_q;
 
   always_comb begin
     cls_ev = '0;
     for (int unsigned p = 0; p < NumErrPorts; p++) begin
       if (err_all[p].valid) begin
-        cls_ev[0] = cls_ev[0] || (err_all[p].sev == SevCorrected);
-        cls_ev[1] = cls_ev[1] || (err_all[p].sev == SevUncorrected);
-        cls_ev[2] = cls_ev[2] || (err_all[p].sev == SevFatal) || fatal_mask_q[err_all[p].src];
+        cls_ev[ClsCorrected]   = cls_ev[ClsCorrected] || (err_all[p].sev == SevCorrected);
+        cls_ev[ClsUncorrected] = cls_ev[ClsUncorrected] || (err_all[p].sev == SevUncorrected);
+        cls_ev[ClsFatal] = cls_ev[ClsFatal] || (err_all[p].sev == SevFatal) ||
+            fatal_mask_q[err_all[p].src];
       end
     end
-    cls_ev[2] = cls_ev[2] || (wr_mask && csr_wr.wdata[MaskSwFatal]);
+    cls_ev[ClsFatal] = cls_ev[ClsFatal] || (wr_mask && csr_wr.wdata[MaskSwFatal]);
+    for (int unsigned c = 0; c < NumCls; c++) begin
+      cls_bin_inc[c] = cls_bin_q[c] + ClsCntW'(1);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cls_lvl_q    <= '0;
-      cls_again_q  <= '0;
+      cls_bin_q    <= '0;
+      cls_gray_q   <= '0;
       fatal_seen_q <= 1'b0;
     end else begin
       for (int unsigned c = 0; c < NumCls; c++) begin
-        if (cls_lvl_q[c]) begin
-          if (cls_seen_s[c]) begin
-            cls_lvl_q[c] <= 1'b0;
-          end
-        end else if (!cls_seen_s[c]) begin
-          cls_lvl_q[c]   <= cls_ev[c] || cls_again_q[c];
-          cls_again_q[c] <= 1'b0;
-        end
-        if (cls_ev[c] && cls_seen_s[c]) begin
-          cls_again_q[c] <= 1'b1;
+        if (cls_ev[c]) begin
+          cls_bin_q[c]  <= cls_bin_inc[c];
+          cls_gray_q[c] <= cls_bin_inc[c] ^ (cls_bin_inc[c] >> 1);
         end
       end
-      fatal_seen_q <= fatal_seen_q || cls_ev[2] || wdog_s;
+      fatal_seen_q <= fatal_seen_q || cls_ev[ClsFatal] || wdog_s;
     end
   end
 
@@ -309,8 +321,7 @@ module elm_safety
   // ---------------------------------------------------------------------------------------
   // Crossings
   // ---------------------------------------------------------------------------------------
-  logic [NumCls-1:0] cls_lvl_r;
-  logic [NumCls-1:0] cls_seen_r;
+  logic [NumCls-1:0][ClsCntW-1:0] cls_gray_r;
   logic              progress_r;
   logic              quiet_r;
   logic              stop_r;
@@ -324,20 +335,18 @@ module elm_safety
   ref_cfg_t          cfg_r;
   ref_cfg_t          cfg_ref_q;
 
+  // Gray counts: one bit changes per core cycle, so a reference sample taken while a bit
+  // changes reads the count before or after that step, never a mix of two steps (the bits'
+  // skew to the first flops must stay under one core period).
   for (genvar c = 0; c < NumCls; c++) begin : gen_cls_sync
-    elm_sync u_lvl_sync (
-        .clk_i (clk_ref_i),
-        .rst_ni(rst_ref_ni),
-        .d_i   (cls_lvl_q[c]),
-        .q_o   (cls_lvl_r[c])
-    );
-
-    elm_sync u_seen_sync (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (cls_seen_r[c]),
-        .q_o   (cls_seen_s[c])
-    );
+    for (genvar b = 0; b < ClsCntW; b++) begin : gen_bit
+      elm_sync u_cnt_sync (
+          .clk_i (clk_ref_i),
+          .rst_ni(rst_ref_ni),
+          .d_i   (cls_gray_q[c][b]),
+          .q_o   (cls_gray_r[c][b])
+      );
+    end
   end
 
   elm_sync u_quiet_sync (
@@ -437,11 +446,12 @@ module elm_safety
     end
   end
 
-  elm_safety_ref u_ref (
+  elm_safety_ref #(
+      .ClsCntW(ClsCntW)
+  ) u_ref (
       .clk_i                  (clk_ref_i),
       .rst_ni                 (rst_ref_ni),
-      .cls_lvl_i              (cls_lvl_r),
-      .cls_seen_o             (cls_seen_r),
+      .cls_gray_i             (cls_gray_r),
       .progress_i             (progress_r),
       .wdog_limit_i           (cfg_ref_q.wdog),
       .drain_limit_i          (cfg_ref_q.drain),
@@ -478,8 +488,9 @@ module elm_safety
   logic [NumInjArrays-1:0] inj_armed;
 
   always_comb begin
-    inj_cur = inj_q[inj_sel_q];
+    inj_cur = '0;  // a selection past the last array reads as zero
     for (int unsigned a = 0; a < NumInjArrays; a++) begin
+      if (inj_sel_q == InjSelW'(a)) inj_cur = inj_q[a];
       inj_armed[a] = inj_q[a].arm;
     end
   end
@@ -503,7 +514,8 @@ module elm_safety
         csr_rdata_o[StWdog]      = wdog_s;
       end
       OffFatalMask:  csr_rdata_o = {32'd0, sw_fatal_q, 15'd0, fatal_mask_q};
-      OffInjSel:     csr_rdata_o = {48'd0, inj_armed, 5'd0, inj_sel_q};
+      OffInjSel:     csr_rdata_o = {(64 - 8 - NumInjArrays)'(0), inj_armed, (8 - InjSelW)'(0),
+                                    inj_sel_q};
       OffBusTimeout: csr_rdata_o = {32'd0, tick_div_q, 8'd0, timeout_q};
       OffWdogLimit:  csr_rdata_o = {32'd0, cfg_q.wdog};
       OffSafeCtrl:   csr_rdata_o = {32'd0, cfg_q.quiesce, cfg_q.drain};
@@ -517,6 +529,19 @@ module elm_safety
   a_prog_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prog_pulse |-> prog_gap_q == '0)
   else $error("elm_safety: progress toggles closer than the synchronizer allows");
+
+  for (genvar c = 0; c < NumCls; c++) begin : gen_sva_cls
+    a_cls_gray_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        cls_gray_q[c] ^ $past(cls_gray_q[c])
+    ) <= 1)
+    else $error("elm_safety: a fault-class count changed more than one bit in a cycle");
+
+    a_cls_gray_code :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cls_gray_q[c] == (cls_bin_q[c] ^ (cls_bin_q[c] >> 1)))
+    else $error("elm_safety: a fault-class Gray count does not match its binary count");
+  end
 
   a_gate_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_s |-> stop_s)

@@ -1,27 +1,31 @@
 // elm_safety_ref: reference-domain part of the safety unit (clk_ref_i), kept running when the
 // core clock is gated. All inputs from the core domain arrive already synchronized.
-// Fault outputs: each class (corrected, uncorrected, fatal) has a level from the core domain
-// (cls_lvl_i, raised by an event, lowered once cls_seen_o has been seen); an output register
-// is set on a new episode of its level and cleared by its acknowledge. Fatal also comes from
-// the commit watchdog: it counts reference cycles without a progress pulse (retirement or
-// WFI sleep) and expires at wdog_limit_i (0 = off).
+// Fault outputs: each class (corrected, uncorrected, fatal) arrives as a Gray count of its
+// events (cls_gray_i); a change of the count is a new event. The output register rises on a
+// new event when it is low and its acknowledge is low; an event seen while the output is high
+// and not yet acknowledged is covered by it; an event seen while the acknowledge is high is
+// kept pending and raises the output again as soon as the acknowledge falls (4-phase: the
+// output falls only after its acknowledge, rises only with the acknowledge low). Fatal also
+// comes from the commit watchdog: it counts reference cycles without a progress pulse
+// (retirement or WFI sleep) and expires at wdog_limit_i (0 = off).
 // Safe-state sequencer, started by the first fatal: Drain (stop_o: no fetch, issue or new bus
 // transaction; wait for quiet_i, at most drain_limit_i cycles), Abandon (abandon_o: the BIU
 // ends every open transaction; wait for quiet_i, at most quiesce_limit_i cycles), Request
 // (safe_state_req_o until safe_state_gnt_i), Safe (request held, gate_o stops the core clock
 // until reset). A limit of 0 means one cycle.
-// Latency: an output rises one reference cycle after the synchronized level rises.
-// Handshake: fault outputs and safe state are 4-phase with the system's safety manager.
-module elm_safety_ref (
+// Latency: an output rises one reference cycle after the changed count arrives (two after the
+// acknowledge falls when the event was pending).
+module elm_safety_ref #(
+    parameter int unsigned ClsCntW = 3
+) (
     // Reference clock and reset
     input  logic        clk_i,
     // The SVA disable iff samples this asynchronous reset (simulation only).
     /* verilator lint_off SYNCASYNCNET */
     input  logic        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Fault class levels from the core domain (synchronized) and their seen levels
-    input  logic [2:0]  cls_lvl_i,
-    output logic [2:0]  cls_seen_o,
+    // Fault class event counts from the core domain (Gray code, synchronized bit by bit)
+    input  logic [2:0][ClsCntW-1:0] cls_gray_i,
     // Commit progress pulse (synchronized) and limits (synchronized configuration)
     input  logic        progress_i,
     input  logic [31:0] wdog_limit_i,
@@ -84,39 +88,45 @@ module elm_safety_ref (
   assign wdog_expired_o = wdog_expired_q;
 
   // ---------------------------------------------------------------------------------------
-  // Fault outputs: set on a new episode of the class level, cleared by the acknowledge.
-  // An episode ends when the level falls; the output of an episode is raised once.
+  // Fault outputs: a new event raises a low output, is covered by a high unacknowledged one,
+  // or waits (pending) for the acknowledge to fall.
   // ---------------------------------------------------------------------------------------
-  logic [2:0] src_lvl;
-  logic [2:0] ack;
-  logic [2:0] out_q;
-  logic [2:0] episode_q;  // the current episode has been raised
+  logic [2:0][ClsCntW-1:0] cnt_q;  // the last count taken
+  logic [2:0]              new_ev;
+  logic [2:0]              ack;
+  logic [2:0]              out_q;
+  logic [2:0]              pend_q;
+  logic [2:0]              raise;
+  logic                    fatal_ev;
 
-  assign src_lvl = {cls_lvl_i[ClsFatal] || wdog_expired_q, cls_lvl_i[ClsUncorrected],
-                    cls_lvl_i[ClsCorrected]};
   assign ack = {fault_fatal_ack_i, fault_uncorrected_ack_i, fault_corrected_ack_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q     <= '0;
-      episode_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < 3; c++) begin
-        if (src_lvl[c] && !episode_q[c] && !ack[c]) begin
-          out_q[c]     <= 1'b1;
-          episode_q[c] <= 1'b1;
-        end else if (ack[c]) begin
-          out_q[c] <= 1'b0;
-        end
-        if (!src_lvl[c] && !out_q[c]) begin
-          episode_q[c] <= 1'b0;
-        end
-      end
+  always_comb begin
+    for (int unsigned c = 0; c < 3; c++) begin
+      new_ev[c] = (cls_gray_i[c] != cnt_q[c]);
+    end
+    // the watchdog expiry is a fatal event of this domain
+    new_ev[ClsFatal] = new_ev[ClsFatal] || (wdog_hit && !wdog_expired_q);
+    for (int unsigned c = 0; c < 3; c++) begin
+      raise[c] = !out_q[c] && !ack[c] && (new_ev[c] || pend_q[c]);
     end
   end
 
-  // The core lowers its level once this domain has raised the episode.
-  assign cls_seen_o = episode_q;
+  assign fatal_ev = new_ev[ClsFatal];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q  <= '0;
+      out_q  <= '0;
+      pend_q <= '0;
+    end else begin
+      cnt_q <= cls_gray_i;
+      for (int unsigned c = 0; c < 3; c++) begin
+        out_q[c]  <= raise[c] || (out_q[c] && !ack[c]);
+        pend_q[c] <= !raise[c] && (pend_q[c] || (new_ev[c] && ack[c]));
+      end
+    end
+  end
 
   assign fault_corrected_o   = out_q[ClsCorrected];
   assign fault_uncorrected_o = out_q[ClsUncorrected];
@@ -145,7 +155,7 @@ module elm_safety_ref (
     seq_cnt_clr = 1'b0;
     unique case (state_q)
       SsRun: begin
-        if (src_lvl[ClsFatal]) begin
+        if (fatal_ev) begin
           state_d     = SsDrain;
           seq_cnt_clr = 1'b1;
         end
@@ -204,6 +214,24 @@ module elm_safety_ref (
   a_fatal_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_q[2] && !ack[2] |=> out_q[2])
   else $error("elm_safety_ref: fatal output fell before its acknowledge");
+
+  for (genvar c = 0; c < 3; c++) begin : gen_sva_cls
+    a_pend_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q[c] |-> !out_q[c])
+    else $error("elm_safety_ref: an event pending while its output is high");
+
+    a_rise_ack_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_q[c] && !$past(
+        out_q[c]
+    ) |-> !$past(
+        ack[c]
+    ))
+    else $error("elm_safety_ref: output raised while its acknowledge was high");
+
+    a_event_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) new_ev[c] |=> out_q[c] || pend_q[c])
+    else $error("elm_safety_ref: a new event neither raised, covered nor pending");
+  end
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_req_o |=> safe_state_req_o)

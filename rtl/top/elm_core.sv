@@ -351,6 +351,8 @@ module elm_core
   logic exu_inj_done;
   logic fp_inj_done;
   logic [1:0] mmu_inj_done;  // L2 TLB, walk cache
+  logic itlb_inj_done;
+  logic dtlb_inj_done;
   elm_rf_check_t fp_int_check;  // ECC check of the FP side's integer operand read
   elm_complete_t fp_ecc_complete;
   elm_biu_safety_t biu_safety;
@@ -425,6 +427,8 @@ module elm_core
       .itlb_miss_ready_i(itlb_miss_ready),
       .itlb_fill_i      (itlb_fill),
       .itlb_err_o       (itlb_err),
+      .itlb_inj_i       (safety_inj[InjItlb]),
+      .itlb_inj_done_o  (itlb_inj_done),
       .fencei_req_i     (fencei_req),
       .fencei_done_o    (fencei_done),
       .snoop_inv_valid_i(ic_inv_valid),
@@ -673,6 +677,8 @@ module elm_core
       .dtlb_miss_ready_i(dtlb_miss_ready),
       .dtlb_fill_i      (dtlb_fill),
       .dtlb_err_o       (dtlb_err),
+      .dtlb_inj_i       (safety_inj[InjDtlb]),
+      .dtlb_inj_done_o  (dtlb_inj_done),
       .dc_ld_req_o      (dc_ld_req),
       .dc_ld_tag_o      (dc_ld_tag),
       .dc_ld_rsp_i      (dc_ld_rsp),
@@ -959,6 +965,8 @@ module elm_core
     safety_inj_done[InjFpRf]   = fp_inj_done;
     safety_inj_done[InjL2Tlb]  = mmu_inj_done[0];
     safety_inj_done[InjWalkCache] = mmu_inj_done[1];
+    safety_inj_done[InjItlb]   = itlb_inj_done;
+    safety_inj_done[InjDtlb]   = dtlb_inj_done;
   end
 
   // The integer and the FP ECC completions share the ROB's ECC port: the older uop wins. The

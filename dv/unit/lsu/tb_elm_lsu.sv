@@ -121,6 +121,8 @@ module tb_elm_lsu #(
       .dtlb_miss_ready_i(dtlb_miss_ready),
       .dtlb_fill_i      (dtlb_fill),
       .dtlb_err_o       (dtlb_err),
+      .dtlb_inj_i       ('0),
+      .dtlb_inj_done_o  (),
       .dc_ld_req_o      (dc_ld_req),
       .dc_ld_tag_o      (dc_ld_tag),
       .dc_ld_rsp_i      (dc_ld_rsp),

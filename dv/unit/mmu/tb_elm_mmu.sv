@@ -15,8 +15,10 @@
 // page that a store at the ROB head asked for; no request waits longer than a limit.
 // Cover points (each must be reached): SFENCE.VMA of each kind, SFENCE.VMA during an A/D
 // update, a walk completing for an abandoned (squashed) load, A/D updates (some failing),
-// parity errors, faults, L2 TLB hits, superpages, 300 translations. Ends with "PASS tb_elm_mmu" or
-// "FAIL tb_elm_mmu: reason".
+// parity errors, faults, L2 TLB hits, superpages, 300 translations. Error events: every event
+// of the L2 TLB and of each walk-cache port leaves on the MMU's err_o (tb_elm_mmu_err_check); a
+// last phase forces the sources' outputs so that they report in the same cycle, 16 times.
+// Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
 module tb_elm_mmu #(
     parameter int unsigned CfgSel = 0
 );
@@ -68,9 +70,9 @@ module tb_elm_mmu #(
   elm_err_event_t merr;
   logic           inj_i;
   logic           inj_d;
-  logic [1:0]     inj_m;       // arm pulse: 0 L2 TLB, 1 walk cache
-  elm_inj_t [1:0] inj_m_q;     // armed injections of the MMU's arrays (one-shot)
-  logic [1:0]     inj_m_done;
+  logic [3:0]     inj_m;       // arm pulse: 0 L2 TLB, 1 walk cache, 2 ITLB, 3 DTLB
+  elm_inj_t [3:0] inj_m_q;     // armed injections of the arrays (one-shot)
+  logic [3:0]     inj_m_done;
   logic           perf_im;
   logic           perf_dm;
   logic           perf_l2m;
@@ -95,7 +97,8 @@ module tb_elm_mmu #(
       .miss_ready_i(imiss_ready),
       .fill_i      (ifill),
       .err_o       (ierr),
-      .err_inject_i(inj_i)
+      .inj_i       (inj_m_q[2]),
+      .inj_done_o  (inj_m_done[2])
   );
 
   elm_tlb #(
@@ -117,7 +120,8 @@ module tb_elm_mmu #(
       .miss_ready_i(dmiss_ready),
       .fill_i      (dfill),
       .err_o       (derr),
-      .err_inject_i(inj_d)
+      .inj_i       (inj_m_q[3]),
+      .inj_done_o  (inj_m_done[3])
   );
 
   elm_mmu #(
@@ -144,16 +148,30 @@ module tb_elm_mmu #(
       .err_o            (merr),
       .inj_l2tlb_i      (inj_m_q[0]),
       .inj_wc_i         (inj_m_q[1]),
-      .inj_done_o       (inj_m_done),
+      .inj_done_o       (inj_m_done[1:0]),
       .perf_itlb_miss_o (perf_im),
       .perf_dtlb_miss_o (perf_dm),
       .perf_l2tlb_miss_o(perf_l2m),
       .perf_walk_o      (perf_walk)
   );
 
-  // One-shot injections of the L2 TLB and the walk cache, as the safety unit arms them: a
-  // pulse of inj_m arms one (any entry; one or two bits, alternately; the bit position steps
-  // through the first 80), the array's done pulse disarms it. The positions are not drawn
+  // Error events of the MMU's sources against its error port
+  localparam int unsigned NumErrSrc = 1 + Cfg.NumWalkers;
+
+  tb_elm_mmu_err_check #(
+      .NumSrc(NumErrSrc),
+      .MaxLat(NumErrSrc + 1)
+  ) u_err_check (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .src_i ({u_mmu.wc_err, u_mmu.l2_err}),
+      .out_i (merr)
+  );
+
+  // One-shot injections of the L2 TLB, the walk cache and the micro-TLBs, as the safety unit
+  // arms them: a pulse of inj_m (inj_i, inj_d for the ITLB and DTLB) arms one (any entry; one
+  // or two bits, alternately, the micro-TLBs flip one; the bit position steps through the
+  // first 80), the array's done pulse disarms it. The positions are not drawn
   // from the random stream, which the stimulus uses alone.
   int unsigned n_inj_arm;
 
@@ -162,10 +180,11 @@ module tb_elm_mmu #(
       inj_m_q   <= '0;
       n_inj_arm <= 0;
     end else begin
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < 4; k++) begin
+        // the micro-TLBs' arm pulses come from inj_i and inj_d
         if (inj_m_done[k]) begin
           inj_m_q[k].arm <= 1'b0;
-        end else if (inj_m[k] && !inj_m_q[k].arm) begin
+        end else if ((inj_m[k] || (k == 2 && inj_i) || (k == 3 && inj_d)) && !inj_m_q[k].arm) begin
           inj_m_q[k] <= '{
               arm: 1'b1,
               dbl: n_inj_arm[0],
@@ -222,6 +241,7 @@ module tb_elm_mmu #(
   int unsigned n_squash_walk;
   int unsigned n_squash;
   int unsigned n_par_err;
+  int unsigned n_multi_run;
   int unsigned n_l2_hit;
   int unsigned n_walk;
   int unsigned n_flush;
@@ -632,6 +652,45 @@ module tb_elm_mmu #(
       #1;
       dca_accept();
     end
+    // Same-cycle reports: the L2 TLB and the walk-cache ports report together (their outputs
+    // forced for one cycle), in every combination of two or more sources, 4 cycles apart
+    n_multi_run = u_err_check.n_multi;
+    for (int unsigned k = 0; k < 16; k++) begin
+      elm_err_event_t l2_ev;
+      elm_err_event_t [Cfg.NumWalkers-1:0] wc_ev;
+      l2_ev = '{
+          valid: 1'b1,
+          src: ErrSrcTlb,
+          sev: SevCorrected,
+          addr: PaddrW'(64'h1000 * 64'(k + 1)),
+          syndrome: 16'(k + 1)
+      };
+      for (int w = 0; w < Cfg.NumWalkers; w++) begin
+        wc_ev[w] = '{
+            valid: 1'b1,
+            src: ErrSrcTlb,
+            sev: SevCorrected,
+            addr: PaddrW'(64'h40_0000 * 64'(w + 1) + 64'h1000 * 64'(k)),
+            syndrome: 16'd0
+        };
+      end
+      // with two walkers, every fourth round leaves the L2 TLB out (both walk-cache ports)
+      if ((Cfg.NumWalkers > 1) && (k % 4 == 3)) l2_ev.valid = 1'b0;
+      if ((Cfg.NumWalkers > 1) && (k % 4 == 1)) wc_ev[Cfg.NumWalkers-1].valid = 1'b0;
+      force u_mmu.l2_err = l2_ev;
+      force u_mmu.wc_err = wc_ev;
+      @(posedge clk);
+      #1;
+      release u_mmu.l2_err;
+      release u_mmu.wc_err;
+      repeat (4) @(posedge clk);
+      #1;
+    end
+    repeat (8) @(posedge clk);
+    $display("MMU error events %0d, cycles with two or more sources %0d (%0d in the random run)",
+             u_err_check.n_src_ev, u_err_check.n_multi, n_multi_run);
+    if (u_err_check.n_multi < n_multi_run + 16) fail("same-cycle error reports not all seen");
+    if (u_err_check.verdict() != "") fail(u_err_check.verdict());
     $display("checked %0d answers: %0d page faults, %0d access faults", n_checked, n_page_fault,
              n_access_fault);
     $display("translated %0d (%0d superpage), identity %0d", n_xlat, n_super, n_ident);
