@@ -83,10 +83,13 @@ global entries included, page-size mask of the entry), by ASID (global entries e
 both, or all; the fault record is cleared. A lookup in a flush cycle answers ``hit = 0``
 and a fill arriving in a flush cycle is dropped.
 
-Parity. The parity of the selected entry is checked in the lookup cycle: an error
-invalidates the entry, answers ``hit = 0`` (the replay misses and re-walks) and raises a
-corrected record on ``err_o`` (source TLB). ``err_inject_i`` flips the parity of the next
-fill (the safety unit's injection; tied low in the core until that unit exists).
+Parity. The parity of every matching entry is checked in the lookup cycle (a flipped tag bit
+can make a second entry match; its parity then shows it): an error invalidates the matching
+entries, answers ``hit = 0`` (the replay misses and re-walks) and raises a corrected record on
+``err_o`` (source TLB). Injection: the safety unit's one-shot ``InjItlb`` / ``InjDtlb``
+(``inj_i``) flips bit ``bitpos`` of the stored word of the next fill (parity bit at 0, the
+entry above it, 128 bits; index: entry, or any); ``inj_done_o`` pulses then. The double
+setting is ignored (one parity bit).
 
 Second level (``elm_mmu``)
 --------------------------
@@ -131,7 +134,16 @@ next table at level 1) or a level-1 PTE (tag VPN[2:1], next table at level 0), w
 of the walk and the global bit of the path. A walk starts at the deepest hit. A PTE already
 cached (or global and cached under another ASID) is not written twice. Two interleaved
 parity bits per entry, as in the L2 TLB: an error invalidates the entry and is a miss.
-Injection: ``InjWalkCache`` on the next fill (index: entry).
+Injection: ``InjWalkCache`` on the next fill (index: entry). Each lookup port reports its own
+event (the VPN of that port's walk).
+
+Error events (``elm_mmu_err``). The L2 TLB and each walk-cache lookup port can report in the
+same cycle; each has a fall-through queue of two events, and a round-robin arbiter sends one
+event a cycle, registered, to the MMU's ``err_o``. A source reports at most once per lookup:
+an L2 TLB lookup takes three cycles or more, a walker looks up the walk cache once per walk,
+so with at most three sources every queue is served before its next event (SVA: no event
+meets a full queue; a queued event leaves in the next cycle). An event that meets no other
+leaves one cycle after its report.
 
 Walker (``elm_ptw``), per the "Virtual Address Translation Process" of the specification:
 walk-cache lookup, then for each level: PMP (an implicit S-mode read) and PMA (cacheable main
@@ -200,8 +212,14 @@ without fault must find A (and D for a store) set in the leaf PTE; D may be set 
 that a store at the ROB head asked for; no request may wait longer than 3000 cycles. Cover
 points that must be reached: each SFENCE.VMA kind, SFENCE.VMA during an A/D update, a walk
 completing for a squashed load, A/D updates and failed A/D updates, parity errors, page and
-access faults, L2 TLB hits, superpage answers and at least 300 translated answers. The three
-tests pass (seeds 1, 2 and 3; 60,000 cycles each).
+access faults, L2 TLB hits, superpage answers and at least 300 translated answers. Error
+events (``tb_elm_mmu_err_check``): every event of the L2 TLB and of each walk-cache port must
+leave on ``err_o`` once, unchanged, within one cycle per source; a last phase forces the
+sources' outputs for one cycle so that they report together (16 rounds: every combination of
+two or three sources). Injection into the micro-TLBs is one-shot as in the core (the armed
+register flips one stored bit of the next fill). The three tests passed on seeds 1, 2 and 3
+(60,000 cycles each) before this release; in this release ``mmu.app`` passed (81 error
+events, 16 cycles with two or more reports, none of them in the random part).
 
 Top level (compared with Spike on every retired instruction): ``vm_basic`` (M-mode builds a
 page table and enters S-mode through a 1 GB identity superpage; 4 KB pages, an alias page
@@ -245,11 +263,14 @@ Not built or not verified
 - The L2 TLB serves one lookup at a time (2 to 4 cycles each) and over-flushes on SFENCE.VMA
   (a superset, which the specification allows); the walk cache is flushed by every
   SFENCE.VMA.
-- The L2 TLB and the walk cache take the safety unit's injection registers (tests
-  ``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``, ``safety.*.wc_inj_spike``,
-  ``safety.*.wc_dbl_spike``); the micro-TLBs' injection port is tied low in the core. A
-  bit injected into a tag field may leave an entry that no lookup matches, which is never
+- The L2 TLB, the walk cache and the micro-TLBs take the safety unit's injection registers
+  (tests ``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``,
+  ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike``, ``safety.*.utlb_inj_spike``). A bit
+  injected into a tag field may leave an entry that no lookup matches, which is never
   reported.
+- The DTLB reports one parity event per cycle: when both address pipes find a bad entry in
+  the same cycle, the second pipe's entry is invalidated and walked again without its own
+  record.
 - A D-bit update is made for the store at the ROB head before it retires; an interrupt taken
   between that update and the store's retirement leaves D set for a store that has not yet
   been performed (it is performed after the handler returns). The privileged specification

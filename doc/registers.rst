@@ -256,9 +256,10 @@ Addr     Name          Fields
                        expired
 0x7C5    errfatalmask  [15:0] sources escalated to fatal (bit = source number); [31] write 1:
                        raise fatal (sticky)
-0x7C6    injsel        [2:0] injection array select (RW): 0 I-cache tags, 1 I-cache data,
+0x7C6    injsel        [3:0] injection array select (RW): 0 I-cache tags, 1 I-cache data,
                        2 D-cache tags, 3 D-cache data, 4 L2 TLB, 5 walk cache, 6 integer
-                       register file, 7 FP register file; [15:8] armed bit per array (RO)
+                       register file, 7 FP register file, 8 ITLB, 9 DTLB (10 to 15 select
+                       nothing); [17:8] armed bit per array (RO)
 0x7C7    bustimeout    [7:0] response timeout in ticks (0 = timers off); [31:16] tick divider:
                        one tick every divider + 1 core cycles
 0x7C8    wdoglimit     [31:0] commit watchdog limit in reference cycles (0 = off)

@@ -22,7 +22,9 @@ Each reporting port is an ``elm_err_event_t`` (source, severity, address, syndro
 one-cycle pulse. The ports (``elm_err_port_e``): I-cache, D-cache, integer execution
 (register file), BIU bus errors, BIU timeouts, MMU, FP register file, and a spare port that
 carries the watchdog expiry. A unit that can report two errors in one cycle has two ports
-(the BIU: a bus error and a timeout).
+(the BIU: a bus error and a timeout) or queues them: the MMU's L2 TLB and each walk-cache
+lookup port have a queue of two events each in ``elm_mmu_err`` and leave on the MMU port one
+a cycle, round robin (see the MMU chapter).
 
 Every port has its own ``elm_fifo`` of four entries; a round-robin arbiter (``elm_rr_arb``)
 moves one event per cycle into the table, one cycle after the grant. Sizing: a port reports
@@ -42,25 +44,48 @@ the caches and the bus, the physical register number for the register files.
 Fault classes and outputs
 -------------------------
 
-Every event raises, in the cycle it arrives and before the record queue, the level of its
-class in the core domain: corrected, uncorrected, or fatal (severity fatal, or a source whose
-bit is set in ``errfatalmask``, or software fatal through ``errfatalmask`` bit 31). Each level
-crosses through ``elm_sync`` (two flops) into the reference domain; there an output register
-``fault_*_o`` rises on a new episode of the level and falls on its acknowledge
-``fault_*_ack_i``. The episode flag goes back through ``elm_sync``; the core domain lowers its
-level when it sees it, and raises it again for an event that came after the flag was seen.
-The protocol is the four-phase handshake of the safety manager: an output does not fall
-before its acknowledge (SVA).
+Every event counts, in the cycle after it arrives and before the record queue, in the count of
+its class in the core domain: corrected, uncorrected, or fatal (severity fatal, or a source
+whose bit is set in ``errfatalmask``, or software fatal through ``errfatalmask`` bit 31). A
+count is three bits in Gray code and advances once per cycle with an event of its class; its
+bits cross one ``elm_sync`` (two flops) each into the reference domain. One bit changes per
+core cycle, so a reference sample taken during a change reads the count before or after that
+step, never a mix; the count cannot wrap between two reference samples (at most four core
+cycles per reference cycle, seven allowed by the width; an elaboration check ties the two).
+The paths from the count flops to the first synchronizer flops must have a skew below one core
+period; ``syn/elm_core.sdc`` does not constrain them yet (the clocks are asynchronous groups).
 
-Latency of the uncorrected output: the array read that detects the error (cycle 0), the
-unit's registered event (cycle 1), the class level (cycle 2), two reference flops and the
-output register: at most 2 + 4 x 3 core cycles at the 4:1 clock ratio, 14 core cycles, within
-the 16 of the specification. The top-level tests print the measured value (``SAFETY
-uncorrected output N core cycles after detection``) and fail above 16 for array errors
-(``safety.*.rf_ecc``). An event that comes while the previous episode of its class is still
-closing (the output acknowledged, the level handshake not yet back to idle, about 10 core
-cycles) waits for that handshake: one such bus-error event in ``app.bus_err_fetch`` measured
-17 cycles; bus errors and timeouts are therefore not held to the limit by the tests.
+In the reference domain a changed count is a new event of its class. The output register
+``fault_*_o`` follows the four-phase handshake of the safety manager:
+
+============================  ===========================================================
+State at the new event        Action
+============================  ===========================================================
+output low, acknowledge low   the output rises at the next reference edge
+output high, acknowledge low  covered by the output already raised
+acknowledge high              pending: the output falls (or stays low) until the
+                              acknowledge falls, then rises for the pending event
+============================  ===========================================================
+
+An output does not fall before its acknowledge and rises only with it low (SVA); a new event
+always raises the output, is covered by it or is pending (SVA). No signal goes back to the core
+domain, so nothing waits for the previous episode's handshake.
+
+Latency of the uncorrected output: the read that detects the error (cycle 0), the unit's
+registered event (cycle 1), the class count (cycle 2), two reference flops and the output
+register: at most 2 + 4 x 3 core cycles at the 4:1 clock ratio, 14 core cycles, within the 16
+of the specification, for every event and also back to back. An event that arrives while the
+acknowledge is high waits for the acknowledge to fall, which the manager lowers one reference
+cycle after the output fell: at most two reference cycles after the fall, 8 core cycles, so an
+event detected after the output fell is still within 14 cycles. An event detected while the
+output is high and not acknowledged counts as signalled at once; if it reaches the reference
+domain only after the acknowledge, it raises the output again. The top-level tests print the
+measured value (``SAFETY uncorrected output N core cycles after detection``) for every
+uncorrected event of any source (array errors, bus errors, timeouts) and fail above 16; the
+test ``safety.*.unc_b2b`` (program ``safety_unc_b2b``) raises uncorrected events close
+together (pairs of errored refills, a register-file double-bit error next to a bus error, at
+distances swept from 0 to a few hundred cycles) and requires some of them to come while the
+previous episode is being acknowledged or has just ended.
 
 Commit watchdog
 ---------------
@@ -118,7 +143,7 @@ Fault injection
 ---------------
 
 One ``elm_inj_t`` register per protected array (``elm_inj_array_e``): I-cache tags and data,
-D-cache tags and data, L2 TLB, walk cache, integer and FP register files. Armed through
+D-cache tags and data, L2 TLB, walk cache, integer and FP register files, ITLB and DTLB. Armed through
 ``injsel``/``injctl``, it asks the owner to flip bit ``bitpos`` (and ``bitpos + 1`` when
 double) of the code word of the next write, to index ``idx`` or to any index. The owner pulses
 its done bit in the cycle of that write and the register disarms (one-shot). The vector
@@ -134,6 +159,12 @@ its done bit in the cycle of that write and the register disarms (one-shot). The
   word); a double flips ``bitpos`` and ``bitpos + 1`` (``bitpos - 1`` for the last bit), two
   adjacent bits, which fall in the two parity groups and are both seen. The L2 TLB word is 98
   bits, the walk cache word 82.
+* ITLB and DTLB (index: entry): the stored word of the next fill, the parity bit at position 0
+  and the 127 entry bits above it (128 bits; positions past it wrap to 0). One parity bit
+  cannot see two flips, so the double setting is ignored. Every matching entry's parity is
+  checked (not only that of the selected word), so an entry whose flipped tag bit makes it
+  match next to the entry of the page is seen as well: both are invalidated and the access
+  walks again.
 
 The D-cache owner takes its entries (tags and data) from the same vector.
 
@@ -190,8 +221,10 @@ Assertions
 Records: drain grant one-hot and only to a queue with an event, no two records of one source
 and address, a lost event always sets the queue-overflow bit. Safety: progress toggles spaced
 for the synchronizer, clock gated only after a stop, injection done only while armed.
-Reference part: each fault output held until its acknowledge, the safe-state request held,
-the clock gated only after a grant. BIU timers: a quarantined ID is not free, a terminated ID
+Fault classes: each Gray count changes at most one bit per cycle and matches its binary count.
+Reference part: each fault output held until its acknowledge and raised only with it low, a
+pending event only while the output is low, every new event raised, covered or pending, the
+safe-state request held, the clock gated only after a grant. BIU timers: a quarantined ID is not free, a terminated ID
 is outstanding, a late response only for a quarantined ID, no allocation of a quarantined ID.
 
 Limits and hazards
@@ -208,19 +241,28 @@ Limits and hazards
 * A flagged store-data operand (integer or FP) completes in the ROB one cycle after the store
   data leaves; the store must not retire in between (the same timing as the integer file's,
   not tested apart).
-* An injected bit of an L2 TLB or walk-cache tag field may leave an entry that no lookup
-  matches: it is never read, never reported, and leaves with replacement or SFENCE.VMA.
+* An injected bit of an L2 TLB, walk-cache or micro-TLB tag field may leave an entry that no
+  lookup matches: it is never read, never reported, and leaves with replacement or
+  SFENCE.VMA.
 * The record address of a register-file error is the physical register, which software
   cannot map to an architectural register.
 
 What was run
 ------------
 
-The tests of the suite section "Safety unit, timers and fault tests" (see the test plan) in
-both configurations; Verilator ``-Wall``, slang and Yosys checks through ``make lint`` and
-``make elab``. Measured uncorrected output latency: 10 to 13 core cycles after detection
-(``safety.*.rf_ecc``, ``safety.*.timeout``), 10 to 12 for the FP register file
-(``safety.app.fprf_ecc``). Not run: formal proofs of the sequencer, coverage of the new lines.
+Before this release: the tests of the suite section "Safety unit, timers and fault tests"
+(see the test plan) in both configurations, ``make lint`` and ``make elab``. In this release
+(fault-class counts, MMU error queue, micro-TLB injection): every ``safety.app.*`` test of
+the section, ``app.bus_err_*``, ``app.dcache_ecc``, ``app.vm_basic``, ``app.rand_vm_1``,
+``app.kernel_sv39`` and ``mmu.app`` passed; Verilator ``-Wall`` lint of both configurations,
+slang and the Verible format check passed; ``make elab`` was not run. ``elm_safety``
+(Application) synthesized: 30,038 cells, 4,102.6 um2, slack +1183.5 ps after
+``repair_design`` (``make -f syn/syn.mk synth TOP=elm_safety CFG=app``; worst path
+``csr_off_i`` to ``csr_rdata_o``, 7 levels). Measured uncorrected output latency (Application, this release): 5 to 13
+core cycles after detection on every uncorrected event of ``safety.app.unc_b2b``,
+``safety.app.rf_ecc``, ``safety.app.fprf_ecc``, ``safety.app.timeout``, ``app.dcache_ecc``
+and ``app.bus_err_fetch``; 13 at worst on the 33 events of ``safety.app.unc_b2b`` that came
+back to back (``make test`` was not run). Not run: formal proofs of the sequencer, coverage of the new lines.
 
 The FP register file, L2 TLB, walk cache and walker-timeout tests (section of the test plan,
 both configurations): ``safety.*.fprf_ecc`` (program ``safety_fprf``: single-bit errors in a
@@ -239,10 +281,8 @@ timer unit test
 expiry, quarantine until the late response, IDs granted meanwhile, abandon; reference model
 from the bus interface chapter).
 
-Not built
----------
-
-Injection into the micro-TLBs (their parity is tested by the MMU unit test). (The D-cache's
-``InjDcTag`` and ``InjDcData`` are consumed on the next line-fill write: see the D-cache
-chapter and the tests ``dcache_ecc``, ``dc_inj_spike``, ``dctag_inj_spike``,
-``dc_dbl_spike``.)
+The micro-TLB injection (``InjItlb``, ``InjDtlb``): ``safety.*.utlb_inj_spike`` (program
+``safety_vm_walk`` with ITLB and DTLB injections every 300 cycles, trace identical to Spike,
+corrected TLB events, no uncorrected one). The D-cache's ``InjDcTag`` and ``InjDcData`` are
+consumed on the next line-fill write: see the D-cache chapter and the tests ``dcache_ecc``,
+``dc_inj_spike``, ``dctag_inj_spike``, ``dc_dbl_spike``.

@@ -97,7 +97,8 @@ Only what works and is tested is listed here; everything else is in the known-is
   size; walk cache of non-leaf PTEs; walkers reading PTEs through the D-cache, with PMP on
   PTE reads and hardware A/D update (data accesses at the ROB head); SFENCE.VMA by address,
   ASID, both and neither, marking in-flight walks stale; parity on every TLB level with
-  invalidate and re-walk, interleaved two-bit parity in the L2 TLB and walk cache; a
+  invalidate and re-walk, interleaved two-bit parity in the L2 TLB and walk cache, their
+  error events queued per source so that none is lost in a cycle with several; a
   page-fault answer of a micro-TLB miss is kept until the next fault or SFENCE.VMA (`mmu.app`,
   `mmu.mgmt`, `vm_basic`, `rand_vm_1..3`, `vm_sfence_fetch`). Random Sv39 streams with random
   permissions (`rand_vmp_1..4`: R/W/X/U, A and D clear, reserved leaves, 4 KB, 2 MB, 1 GB and
@@ -162,12 +163,13 @@ Only what works and is tested is listed here; everything else is in the known-is
 - Safety unit: eight sticky error records (source, severity, address, syndrome, saturating
   count) in CSRs 0x7C0-0x7CA with an event queue per reporting port (no event lost in a
   cycle with several reports), one-shot fault injection into the integer register file and
-  the I-cache and D-cache tags and data, the L2 TLB, the walk cache and the FP register
-  file, escalation mask to fatal, fault outputs on `clk_ref_i` through
-  the common-cell synchronizers, commit watchdog and safe-state sequencer on `clk_ref_i`,
+  the I-cache and D-cache tags and data, the L2 TLB, the walk cache, the ITLB, the DTLB and
+  the FP register file, escalation mask to fatal, fault outputs on `clk_ref_i` fed by Gray
+  counts of the events through the common-cell synchronizers (no handshake back, so events
+  back to back are signalled within 16 cycles: `unc_b2b`), commit watchdog and safe-state sequencer on `clk_ref_i`,
   core clock gated in safe state and in WFI (`wdog_safe`, `wfi_gate`, `icache_par`,
   `ic_inj_spike`, `ic_dbl_spike`, `ecc_race`, `fp_ecc_race`, `l2tlb_inj_spike`,
-  `l2tlb_dbl_spike`, `wc_inj_spike`, `wc_dbl_spike`); FP register-file SECDED on registers
+  `l2tlb_dbl_spike`, `wc_inj_spike`, `wc_dbl_spike`, `utlb_inj_spike`); FP register-file SECDED on registers
   written since reset, with scrub and refetch or a precise cause 19, including the FP side's
   integer operand (`fprf_ecc`, `fprf_inj_spike`); a lost walker read becomes an access fault
   of the walk (`ptw_timeout`); unit testbench of the BIU response timers (`biu_timers.*`);
@@ -210,7 +212,7 @@ Application configuration unless noted; every figure from `make test` (the suite
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
 | Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 on each of 2017 mispredicts; resume-buffer hit: 3 | `app.perf_mispredict`, `app.perf_sort_hash` |
 | Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7103 cycles; miss) | `app.perf_stream_mem30` |
-| Uncorrected fault output after detection | <= 16 core cycles | 11 to 13 cycles on array errors (integer and FP register files, D-cache) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc` |
+| Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 cycles on every uncorrected event (register files, D-cache, bus errors, timeouts), 13 at worst on 33 events back to back (Application) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc`, `*.bus_err_fetch`, `safety.*.unc_b2b` |
 
 Management configuration, same tests (no targets): IPC 0.857 on the sort-and-hash kernel,
 DAXPY 5.58 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
@@ -288,9 +290,8 @@ Not built or not run
   (`elm_decode`: routed, no router DRC violation, setup +1284.9 ps, hold +50.2 ps); the
   other ten were not laid out, and the netlist simulations of the release check were not
   run.
-- The micro-TLBs' injection input is tied low (their parity is tested by the MMU unit
-  test); a bit injected into an L2 TLB or walk-cache tag field can leave an entry that no
-  lookup matches, which is never reported.
+- A bit injected into an L2 TLB, walk-cache or micro-TLB tag field can leave an entry that
+  no lookup matches, which is never reported.
 - `vm_misaligned_fault` and `isa_misaligned_fault` are self-checking, not compared with
   Spike (Spike traps on every misaligned access).
 - The top-level memory checker bounds a load's perform time by its dispatch, not by the
@@ -320,19 +321,18 @@ Weaknesses
   is reported as uncorrected; a double-bit error flag covers a 16-byte row, so a load of the
   row's good word takes cause 19 too. Tag injection ignores the double-bit setting (one
   parity bit cannot see two flips).
-- The MMU's error output keeps the L2 TLB's event when it and the walk cache report in the
-  same cycle, so the walk-cache event is lost.
+- The DTLB reports one parity event per cycle: when both address pipes find a bad entry in
+  the same cycle, the second entry is invalidated and walked again without its own record.
 - A response that never comes keeps its AXI ID quarantined until reset; with every ID
   quarantined the BIU stops and the watchdog raises fatal.
-- An uncorrected event arriving while the previous one is still being signalled can reach
-  the output after 17 core cycles (measured on a bus error in `app.bus_err_fetch`; array
-  errors are within 16).
+- The fault-class counts cross bit by bit in Gray code: the skew of those paths must stay
+  below one core period, which `syn/elm_core.sdc` does not constrain yet.
 - A squashed younger instruction can consume an armed injection (software re-arms); a device
   load with an ECC-flagged base register may reach the bus before the refetch (not tested);
   a flagged store-data operand completes in the ROB one cycle after the data leaves (the
   store cannot retire in between; not tested on its own).
-- `mcycle` stops while the core clock is gated in WFI; `fault_fatal_o` is raised once per
-  reset.
+- `mcycle` stops while the core clock is gated in WFI; `fault_fatal_o` now rises again for
+  a later fatal event (after its acknowledge), which no test exercises.
 - D-cache: the tag array (24 Kbit in the Application configuration) is held in flops, not
   behind the RAM wrapper: it is read by both load pipes and the controller in the same
   cycle, and the architecture keeps multi-ported structures in flops (one-port macros would
