@@ -54,6 +54,9 @@ step, never a mix; the count cannot wrap between two reference samples (at most 
 cycles per reference cycle, seven allowed by the width; an elaboration check ties the two).
 The paths from the count flops to the first synchronizer flops must have a skew below one core
 period; ``syn/elm_core.sdc`` does not constrain them yet (the clocks are asynchronous groups).
+Both resets must be applied together (as the integration's reset scheme does): a core-domain
+reset alone after events would return the counts to zero, which the reference domain would
+take as one more event of each class that had counted (a false report, never a lost one).
 
 In the reference domain a changed count is a new event of its class. The output register
 ``fault_*_o`` follows the four-phase handshake of the safety manager:
