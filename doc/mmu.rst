@@ -218,8 +218,9 @@ leave on ``err_o`` once, unchanged, within one cycle per source; a last phase fo
 sources' outputs for one cycle so that they report together (16 rounds: every combination of
 two or three sources). Injection into the micro-TLBs is one-shot as in the core (the armed
 register flips one stored bit of the next fill). The three tests passed on seeds 1, 2 and 3
-(60,000 cycles each) before this release; in this release ``mmu.app`` passed (81 error
-events, 16 cycles with two or more reports, none of them in the random part).
+(60,000 cycles each) before this release and again in this release (81, 82 and 81 error
+events, 16 cycles with two or more reports each, all of them in the forced phase: the random
+part had none).
 
 Top level (compared with Spike on every retired instruction): ``vm_basic`` (M-mode builds a
 page table and enters S-mode through a 1 GB identity superpage; 4 KB pages, an alias page

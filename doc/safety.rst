@@ -255,17 +255,21 @@ What was run
 
 Before this release: the tests of the suite section "Safety unit, timers and fault tests"
 (see the test plan) in both configurations, ``make lint`` and ``make elab``. In this release
-(fault-class counts, MMU error queue, micro-TLB injection): every ``safety.app.*`` test of
-the section, ``app.bus_err_*``, ``app.dcache_ecc``, ``app.vm_basic``, ``app.rand_vm_1``,
-``app.kernel_sv39`` and ``mmu.app`` passed; Verilator ``-Wall`` lint of both configurations,
-slang and the Verible format check passed; ``make elab`` was not run. ``elm_safety``
+(fault-class counts, MMU error queue, micro-TLB injection): every ``safety.app.*`` and
+``safety.mgmt.*`` test of the section, ``*.bus_err_*``, ``*.dcache_ecc``, ``*.vm_basic``,
+``*.rand_vm_1``, ``*.kernel_sv39`` (both configurations), ``mmu.app``, ``mmu.mgmt`` and
+``mmu.app_s2`` passed; ``biu_timers.*`` was not run; Verilator ``-Wall`` lint of both
+configurations, slang and the Verible format check passed; ``make elab`` was not run; the
+synthesis of ``elm_mmu`` was started and stopped before its end. ``elm_safety``
 (Application) synthesized: 30,038 cells, 4,102.6 um2, slack +1183.5 ps after
 ``repair_design`` (``make -f syn/syn.mk synth TOP=elm_safety CFG=app``; worst path
-``csr_off_i`` to ``csr_rdata_o``, 7 levels). Measured uncorrected output latency (Application, this release): 5 to 13
-core cycles after detection on every uncorrected event of ``safety.app.unc_b2b``,
-``safety.app.rf_ecc``, ``safety.app.fprf_ecc``, ``safety.app.timeout``, ``app.dcache_ecc``
-and ``app.bus_err_fetch``; 13 at worst on the 33 events of ``safety.app.unc_b2b`` that came
-back to back (``make test`` was not run). Not run: formal proofs of the sequencer, coverage of the new lines.
+``csr_off_i`` to ``csr_rdata_o``, 7 levels).
+Measured uncorrected output latency (this release): 5 to 13 core cycles after detection on
+every uncorrected event of ``safety.*.unc_b2b``, ``safety.*.rf_ecc``, ``safety.*.fprf_ecc``,
+``safety.*.timeout``, ``*.dcache_ecc`` and ``*.bus_err_fetch`` in both configurations; 13 at
+worst on the events of ``safety.*.unc_b2b`` that came back to back (33 Application, 18
+Management). Not run: ``make test``, formal proofs of the sequencer, coverage of the new
+lines.
 
 The FP register file, L2 TLB, walk cache and walker-timeout tests (section of the test plan,
 both configurations): ``safety.*.fprf_ecc`` (program ``safety_fprf``: single-bit errors in a

@@ -212,7 +212,7 @@ Application configuration unless noted; every figure from `make test` (the suite
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
 | Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 on each of 2017 mispredicts; resume-buffer hit: 3 | `app.perf_mispredict`, `app.perf_sort_hash` |
 | Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7103 cycles; miss) | `app.perf_stream_mem30` |
-| Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 cycles on every uncorrected event (register files, D-cache, bus errors, timeouts), 13 at worst on 33 events back to back (Application) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc`, `*.bus_err_fetch`, `safety.*.unc_b2b` |
+| Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 cycles on every uncorrected event (register files, D-cache, bus errors, timeouts), 13 at worst on the events back to back (33 Application, 18 Management) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc`, `*.bus_err_fetch`, `safety.*.unc_b2b` |
 
 Management configuration, same tests (no targets): IPC 0.857 on the sort-and-hash kernel,
 DAXPY 5.58 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
