@@ -259,8 +259,9 @@ Before this release: the tests of the suite section "Safety unit, timers and fau
 ``safety.mgmt.*`` test of the section, ``*.bus_err_*``, ``*.dcache_ecc``, ``*.vm_basic``,
 ``*.rand_vm_1``, ``*.kernel_sv39`` (both configurations), ``mmu.app``, ``mmu.mgmt`` and
 ``mmu.app_s2`` passed; ``biu_timers.*`` was not run; Verilator ``-Wall`` lint of both
-configurations, slang and the Verible format check passed; ``make elab`` was not run; the
-synthesis of ``elm_mmu`` was started and stopped before its end. ``elm_safety``
+configurations, slang, the Verible format check and ``make elab`` passed, as did
+``lsu.app`` and ``lsu.mgmt`` (the DTLB's new injection port); the synthesis of ``elm_mmu``
+was started and stopped before its end. ``elm_safety``
 (Application) synthesized: 30,038 cells, 4,102.6 um2, slack +1183.5 ps after
 ``repair_design`` (``make -f syn/syn.mk synth TOP=elm_safety CFG=app``; worst path
 ``csr_off_i`` to ``csr_rdata_o``, 7 levels).
