@@ -120,7 +120,7 @@ def classify(code, out, work):
     return "error", f"exit {code} without a FAIL line"
 
 
-def run_mutant(mut, args, tests, core_lock, sim_slots):
+def run_mutant(mut, args, tests, build_lock, sim_slots):
     start = time.monotonic()
     work = pathlib.Path(args.build).resolve() / mut["id"]
     src = work / "src"
@@ -142,17 +142,14 @@ def run_mutant(mut, args, tests, core_lock, sim_slots):
     if build_cmd is None:
         return mut, "error", f"no build step for {mut['test']}", time.monotonic() - start
     env = dict(os.environ, BUILD=str(work / "build"), VERILATOR=args.verilator,
-               PYTHON=args.python)
+               PYTHON=args.python, DV_VJOBS=str(args.vjobs))
     if args.cxx_opt:
         # Command-line make variables reach the make that Verilator starts: the C++ of the
         # model is compiled at this level (build time over simulation speed).
         env["MAKEFLAGS"] = f"OPT_FAST={args.cxx_opt} OPT_GLOBAL={args.cxx_opt}"
-    # A core build uses every core (-j 0): one at a time.
-    is_core = build_cmd.startswith("make --no-print-directory -f dv/tests/tests.mk")
-    if is_core:
-        with core_lock:
-            code, _ = run(build_cmd, src, env, args.build_timeout, work / "build.log")
-    else:
+    # One build at a time: a core build uses --vjobs threads (DV_VJOBS of dv/tests/tests.mk),
+    # a unit-testbench build the two of its make file.
+    with build_lock:
         code, _ = run(build_cmd, src, env, args.build_timeout, work / "build.log")
     if code != 0:
         why = "build time-out" if code is None else "build error (see build.log)"
@@ -181,6 +178,8 @@ def main():
     parser.add_argument("--first", default="", help="comma-separated ids to run first")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
     parser.add_argument("--test-timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--vjobs", type=int, default=int(os.environ.get("DV_VJOBS") or 2),
+                        help="build threads of a core model (DV_VJOBS; 0: every core)")
     parser.add_argument("--keep", action="store_true", help="keep the builds of kills")
     parser.add_argument("--cxx-opt", default="-O0",
                         help="C++ optimization of the Verilator models ('' for its default)")
@@ -194,17 +193,17 @@ def main():
         print("FAIL mutants: no mutant selected")
         return 1
     tests = read_tests(TESTS)
-    core_lock = threading.Lock()
+    build_lock = threading.Lock()
     sim_slots = threading.Semaphore(args.sims)
     start = time.monotonic()
     counts = {"killed": 0, "survived": 0, "waived": 0, "timeout": 0, "error": 0}
-    # Unit-testbench mutants first: their builds are short and run beside the core builds,
-    # which take every core and run one at a time.
+    # Unit-testbench mutants first: their builds are short, and their tests then run beside
+    # the core builds.
     first = [x for x in args.first.split(",") if x]
     muts.sort(key=lambda m: (1 if "core" in m["config"] else 0,
                              first.index(m["id"]) if m["id"] in first else len(first)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, m, args, tests, core_lock, sim_slots) for m in muts]
+        futures = [pool.submit(run_mutant, m, args, tests, build_lock, sim_slots) for m in muts]
         for future in concurrent.futures.as_completed(futures):
             mut, result, why, secs = future.result()
             counts[result] += 1
