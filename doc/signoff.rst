@@ -90,36 +90,65 @@ A mutant is killed only when the test fails through its own checks: a ``FAIL`` l
 assertion, or the testbench's cycle watchdog. A build error or a wall-clock time-out is an
 error, never a kill; a test that passes is a survivor. The summary line gives killed, survived,
 waived and error counts, and the target fails when any mutant survives unwaived or ends in
-error. Mutants run ``MUTANT_JOBS`` at a time (default 4); core builds, which use every core,
-run one at a time beside the unit-testbench builds and the test runs. The models of mutant
-builds are compiled with ``-O0`` (``--cxx-opt``): a whole-core build is dominated by the C++
-compile, and the mutants' tests are short.
+error. Mutants run ``MUTANT_JOBS`` at a time (default 4), their builds one at a time beside
+the test runs of earlier mutants (``--sims``, default 2): a core build with ``--vjobs`` threads
+(default ``DV_VJOBS`` from the environment or the make line, else 2), a unit-testbench build
+with the two of its make file. The models of mutant builds are compiled with ``-O0``
+(``--cxx-opt``): a whole-core build is dominated by the C++ compile, and the mutants' tests are
+short. Where the RTL moved after the draw, a row's file and line follow its statement (the
+same text, found again by the lines around it); a row whose line no longer holds its old text
+is an error, so a stale table cannot pass.
 
 A surviving mutant gets a new or stronger test in the suite, or a proof of equivalence with
 ``eqy``; at most two may be waived, each with its reason in the table.
 
-Results so far
-~~~~~~~~~~~~~~
+Results
+~~~~~~~
 
-Run one by one on a shared, heavily loaded machine (a Management-core mutant took 4 to 20
-minutes there, almost all of it the model build), not yet as one ``make mutants`` run:
+Every mutant was run once on the current RTL and table, in pieces with ``run_mutants.py
+--select`` (one runner with ``--jobs 2 --vjobs 2`` and one with ``--jobs 1 --vjobs 1`` beside
+it, three build threads in all), not as one ``make mutants``: on the shared machine (load
+average 30 to 60 on 8 cores) a core mutant took 2 to 37 minutes from copy to verdict, most of
+it the wait for the build slot, the model build, or the simulation up to the cycle watchdog;
+the pieces took from 09:10 to 11:08 UTC with restarts. Result: 29 killed, 1 waived, none
+survived, no error.
 
-* killed (9): M05 (``frontend.app``, loop branch mispredicted), M19 (``biu.mgmt``,
-  assertion: allocated ID not free), M08 and M16 (``mgmt.counters_write``, a test added for
-  them: minstret and mhpmcounter writes read back), M17 (``mgmt.isa_fp``), M18
-  (``mgmt.rand_1``, I-cache assertion), M23 (``mgmt.priv_su``), M28 (``mgmt.csr_sstatus``,
-  a test added for it: every sstatus field read through both views and compared with Spike),
-  and M07 (``mgmt.rand_1``: the model stopped without a verdict; the log was not kept, so the
-  cause, an assertion or a crash, is not confirmed);
-* waived (1): M13, no effect (see its note);
-* changed after a first run: M02 survived ``mgmt.isa_alu`` (the line is in the JALR decode;
-  its test is now ``mgmt.isa_branch``); M22 survived ``mgmt.isa_fp`` because the Management
-  core has one ALU port, where ``[0]`` and ``[k]`` are the same (it now runs on the
-  Application core, ``app.isa_fp``); M11 and M14 were moved to the Application core for the
-  same reason before they ran;
-* not yet run: the other 20 (M01 to M04, M06, M09 to M12, M14, M15, M20 to M22, M24 to M27,
-  M29, M30, with M02, M11, M14 and M22 in their new configuration).
+* killed (29): M01 (``mgmt.rand_fp_1``, an FP register write differs from
+  Spike), M02 (``mgmt.isa_branch``, check 1), M03 (``mgmt.isa_fp``, watchdog), M04
+  (``mgmt.rand_fp_1``, watchdog), M05 (``frontend.app``, loop branch mispredicted), M06
+  (``mgmt.isa_alu``, watchdog), M07 (``mgmt.rand_1``, I-cache assertion ``a_f2_is_head``; the
+  log is kept now), M08 (``mgmt.counters_write``, check 1), M10 (``mgmt.isa_fp``, an FP
+  register write differs), M11 (``app.isa_alu``, check 2), M12 (``app.isa_ldst``,
+  memory-queue assertion ``a_pipes_disjoint``), M14 (``app.isa_alu``, register-file assertion
+  ``a_one_writer``), M15 (``mgmt.isa_ldst``, watchdog), M16 (``mgmt.counters_write``, check
+  3), M17 (``mgmt.isa_fp``, a register write differs), M18 (``mgmt.rand_1``, I-cache
+  assertion ``a_f2_is_head``), M19 (``biu.mgmt``, assertion ``a_alloc_free``), M20
+  (``mgmt.vm_basic``, watchdog), M21 (``mgmt.isa_muldiv``, watchdog), M22 (``app.isa_fp``, a
+  register write differs), M23 (``mgmt.priv_su``, check 15), M24 (``mgmt.csr_trap``, a
+  register write differs), M26 (``mgmt.isa_branch``, branch-unit assertion
+  ``a_jal_predicted``), M27 (``mgmt.isa_ldst``, check 1), M28 (``mgmt.csr_sstatus``, check 1),
+  M29 (``mgmt.isa_muldiv``, check 20), M30 (``mgmt.isa_ldst``, store-queue assertion
+  ``a_std_live``), and M25 and M09 below;
+* survived, then killed by a new test: M25 survived ``mgmt.isa_branch`` (its JALR sum is
+  even). With bit 0 kept, an odd JALR target still lands on the even address (the new
+  Spike-compared ``mut_jalr_lsb`` passes on the mutant's model), but it never equals the
+  predicted target, so every such return is a mispredict: ``mgmt.mut_jalr_pred`` bounds the
+  mispredict event over 64 returns through an address with bit 0 set (at most 16; a probe of
+  the same loop counted 1 on the unmutated Management core and 66 with the mutant) and kills
+  it. M09 survived ``mgmt.perf_load_use``
+  (its load consumers are loads); ``mgmt.mut_load_miss_use`` has integer consumers issued
+  right behind the wakeup of a missing load, and with the mutant they leave the queue before
+  the cancel, so the core stops retiring and the cycle watchdog (50,000 cycles; the unmutated
+  Management core needs about 2,500) kills it;
+* waived (1): M13 (run: its test passes, as its note expects); at most one more waiver is
+  allowed;
+* corrected: M10's new text named no encoding (``FuFmul``) and was a build error, now the
+  FMA unit (``FuFma``).
 
-``make mutants`` therefore fails until every mutant has run and the survivors have their
-tests. Its duration on an idle 4-core machine has not been measured; with one core build at a
-time it is dominated by the 27 core builds.
+The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
+``mut_load_miss_use``), never the wall-clock limits of the runner.
+
+The new tests pass on the unmutated cores (``app.`` and ``mgmt.mut_jalr_lsb``,
+``mut_jalr_pred``, ``mut_load_miss_use``, run by their ``dv/suite/tests.txt`` commands on
+``-O0`` models). ``make mutants`` is listed as a known issue until it has passed as one run;
+its wall time with ``MUTANT_JOBS=2`` and two build threads has not been measured.

@@ -196,7 +196,8 @@ Only what works and is tested is listed here; everything else is in the known-is
   `common.*` and `issue.age_matrix` unit tests; `make coverage` (line, branch and functional
   coverage of both configurations, exclusions with reasons in `dv/cov/exclusions.txt`) and
   `make mutants` (30 drawn one-line faults in `dv/mutants/mutants.tsv`, each applied to a
-  copy) exist but do not pass yet (known issues).
+  copy; survivors killed by `mut_jalr_pred` and `mut_load_miss_use`, with `mut_jalr_lsb`
+  beside them) exist but have not passed as one run yet (known issues).
 
 ## Measured results
 
@@ -273,10 +274,11 @@ Not built or not run
   fault bin that cannot be hit). It was run on 68 of the suite's lines only (lines 97.6 %,
   branches 96.3 % there) and needs an estimated 25 to 35 minutes on 4 cores for all of them;
   it is not in CI.
-- `make mutants` fails: 20 of its 30 mutants have not been run (9 killed, 1 waived: M13,
-  SFENCE.VMA always flushes in the commit unit, not proved equivalent with eqy; M07's kill
-  not confirmed). Each mutant needs a whole-core Verilator build, so the target takes far
-  longer than CI allows; it is not in CI.
+- `make mutants` has not passed as one run: every mutant was run once, in pieces with
+  `run_mutants.py --select` (29 killed, 1 waived: M13, SFENCE.VMA always flushes in the
+  commit unit, not proved equivalent with eqy; none survived, no error; doc/signoff.rst).
+  Its wall time is not measured; each mutant needs a whole-core Verilator build (2 to 3
+  build threads), so the target takes far longer than CI allows; it is not in CI.
 - Whole-core synthesis of the Application configuration has no figure: after the register
   files were kept as registers (slang `--no-implicit-memories`), a run took over an hour on
   the shared machine without reaching the memory check, and was not completed. The
@@ -396,7 +398,7 @@ make -j4 --output-sync=target lint elab test formal
   missing proof fails (doc/signoff.rst).
 - `make coverage`, `make mutants`: line, branch and functional coverage with its report
   (`build/coverage/report.txt`), and the mutation table of `dv/mutants/mutants.tsv` run
-  against its tests (doc/testplan.rst, doc/signoff.rst); both fail today and are not in the
-  test command (known issues).
+  against its tests (doc/testplan.rst, doc/signoff.rst); neither has passed as one run yet,
+  and neither is in the test command (known issues).
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
   (doc/physical.rst).
