@@ -148,7 +148,7 @@ survived, no error.
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
 ``mut_load_miss_use``), never the wall-clock limits of the runner.
 
-The new tests pass on the unmutated cores (``app.`` and ``mgmt.mut_jalr_lsb``,
-``mut_jalr_pred``, ``mut_load_miss_use``, run by their ``dv/suite/tests.txt`` commands on
-``-O0`` models). ``make mutants`` is listed as a known issue until it has passed as one run;
+The new tests pass on the unmutated cores: ``app.`` and ``mgmt.mut_jalr_lsb``,
+``mut_jalr_pred`` and ``mut_load_miss_use``, six passes in ``run_suite.py --select
+'^(app|mgmt)\.mut_'`` with its own model builds. ``make mutants`` is listed as a known issue until it has passed as one run;
 its wall time with ``MUTANT_JOBS=2`` and two build threads has not been measured.
