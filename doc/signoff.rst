@@ -150,5 +150,6 @@ The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 
 
 The new tests pass on the unmutated cores: ``app.`` and ``mgmt.mut_jalr_lsb``,
 ``mut_jalr_pred`` and ``mut_load_miss_use``, six passes in ``run_suite.py --select
-'^(app|mgmt)\.mut_'`` with its own model builds. ``make mutants`` is listed as a known issue until it has passed as one run;
-its wall time with ``MUTANT_JOBS=2`` and two build threads has not been measured.
+'^(app|mgmt)\.mut_'`` with its own model builds. ``make mutants`` is listed as a known issue
+until it has passed as one run; its wall time with ``MUTANT_JOBS=2`` and two build threads has
+not been measured.
