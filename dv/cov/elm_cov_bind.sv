@@ -2,8 +2,9 @@
 // (and elm_cov_stlf into every elm_lsu_pipe instance). Only the coverage build of the
 // top-level model compiles this file (dv/cov/cov.mk, --coverage-user). Hierarchical
 // references: u_frontend.fq_count (fetch-queue packets), u_commit.u_trap_ctrl.cmd_o (the
-// commit decision) and the signals of u_dcache.u_mshr; in elm_lsu_pipe its M2 forwarding
-// signals. Each covergroup is named once in coverage.dat, so instances add up.
+// commit decision; with elm_core's retire count and WFI sleep) and the signals of
+// u_dcache.u_mshr; in elm_lsu_pipe its M2 forwarding signals. Each covergroup is named once
+// in coverage.dat, so instances add up.
 module elm_cov_bind;
   bind elm_core elm_cov_occupancy #(
       .Cfg(Cfg)
@@ -34,12 +35,14 @@ module elm_cov_bind;
   );
 
   bind elm_core elm_cov_trap u_cov_trap (
-      .clk_i  (clk_core),
-      .rst_ni (rst_core_n),
-      .cmd_i  (u_commit.u_trap_ctrl.cmd_o),
-      .priv_i (csr_ctrl.priv),
-      .head0_i(rob_head[0]),
-      .flush_i(flush)
+      .clk_i       (clk_core),
+      .rst_ni      (rst_core_n),
+      .cmd_i       (u_commit.u_trap_ctrl.cmd_o),
+      .priv_i      (csr_ctrl.priv),
+      .head0_i     (rob_head[0]),
+      .flush_i     (flush),
+      .retire_cnt_i(rob_retire_cnt),
+      .wfi_sleep_i (wfi_sleep)
   );
 
   bind elm_core elm_cov_mshr #(

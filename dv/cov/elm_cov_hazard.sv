@@ -7,10 +7,14 @@
 // consumer can be selected one cycle after the wakeup at the earliest, so the distance of a
 // pair is (consumer packet cycle) - (producer wakeup cycle) - 2: 0 is back-to-back issue.
 // Pairs at distances 0 to 3 are sampled, with the consumer class (ALU, branch and CSR uops
-// count as ALU; multiply; divide; load; store address or data). A source's operand is
+// count as ALU; multiply; divide; load; store address or data); a divide producer's pairs are
+// their own coverpoint, without divide to divide at 0 and 1: the divider takes one divide at
+// a time and is idle three cycles after the write-slot grant, so the dependent divide's
+// packet comes at distance 2 at the earliest (elm_div, elm_issue). A source's operand is
 // consumed by rs1 and rs2 of an integer packet, rs1 of an address packet and rs2 of a
 // store-data packet. Cancelled issues (load shadow) are sampled as issued. A pair closer than
-// back-to-back would mean the timing above is wrong: they are counted and printed at the end.
+// back-to-back (or a divide closer than 2 after its divide) would mean the timing above is
+// wrong: they are counted and printed at the end.
 // Bound into elm_core by elm_cov_bind; reads the core's own signals only.
 module elm_cov_hazard #(
     parameter elm_pkg::elm_cfg_t Cfg = elm_pkg::ElmCfgApplication,
@@ -39,6 +43,7 @@ module elm_cov_hazard #(
   localparam int unsigned NumPregs = MaxPhysRegs;
   localparam int MaxDist = 3;
   localparam int PacketDelay = 2;  // wakeup to the consumer's registered issue packet
+  localparam int DivDivMin = 2;  // earliest distance of a divide after the divide it reads
 
   typedef enum logic [1:0] {
     ProdAlu  = 2'd0,
@@ -72,7 +77,32 @@ module elm_cov_hazard #(
     }
     cp_distance: coverpoint s_dist {bins d[] = {[0 : MaxDist]};}
     x_producer_distance: cross cp_producer, cp_distance;
-    x_producer_consumer_distance: cross cp_producer, cp_consumer, cp_distance;
+    // producer x consumer x distance: ALU, multiply and load producers here, divide below
+    cp_producer_nodiv: coverpoint s_prod {
+      bins alu = {ProdAlu}; bins mul = {ProdMul}; bins load = {ProdLoad};
+    }
+    x_producer_consumer_distance: cross cp_producer_nodiv, cp_consumer, cp_distance;
+    cp_div_consumer_distance: coverpoint (int'(s_cons) * (MaxDist + 1) + s_dist)
+        iff (s_prod == ProdDiv) {
+      bins alu_d0 = {0};
+      bins alu_d1 = {1};
+      bins alu_d2 = {2};
+      bins alu_d3 = {3};
+      bins mul_d0 = {4};
+      bins mul_d1 = {5};
+      bins mul_d2 = {6};
+      bins mul_d3 = {7};
+      bins div_d2 = {10};
+      bins div_d3 = {11};
+      bins load_d0 = {12};
+      bins load_d1 = {13};
+      bins load_d2 = {14};
+      bins load_d3 = {15};
+      bins store_d0 = {16};
+      bins store_d1 = {17};
+      bins store_d2 = {18};
+      bins store_d3 = {19};
+    }
   endgroup
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on VARHIDDEN */
@@ -118,7 +148,9 @@ module elm_cov_hazard #(
     longint gap;
     if ((src_type != RtInt) || (preg == '0) || !wake_seen[preg] || !class_seen[preg]) return;
     gap = cycle - wake_cycle[preg] - longint'(PacketDelay);
-    if ((gap >= 0) && (gap <= longint'(MaxDist))) begin
+    if ((prod_class[preg] == ProdDiv) && (cons == ConsDiv) && (gap < longint'(DivDivMin))) begin
+      n_early++;
+    end else if ((gap >= 0) && (gap <= longint'(MaxDist))) begin
       cg.sample(prod_class[preg], cons, int'(gap));
     end else if (gap < 0) begin
       n_early++;

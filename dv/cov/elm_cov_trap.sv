@@ -4,13 +4,17 @@
 // registers the command, the privilege of cycle t (before the trap takes effect) and ROB
 // head slot 0 (special entries are handled there alone), and samples at the flush:
 //   cp_reason   why the core flushed (exception, interrupt, MRET, SRET, ordering or snoop
-//               refetch, FENCE.I, SFENCE.VMA, FENCE, WFI, CSR write, other serializing uop)
+//               refetch, FENCE.I, SFENCE.VMA, FENCE, CSR write, other serializing uop; a WFI
+//               retires without a flush, decode gives it no flush_after, so it is cg_wfi's)
 //   cp_exc_*    every exception cause per privilege the trap was taken from (instruction
 //               address misaligned is left out: with the C extension every target is
 //               2-byte aligned, so the specification's cause 0 cannot occur; instruction
 //               page fault is left out for M: M-mode fetches are never translated)
 //   cp_irq_*    every interrupt cause (16: platform bus error) per privilege
 //   cp_target   the privilege the trap enters (M, or S when delegated)
+// cg_wfi samples each WFI retirement (slot 0, alone) in the cycle after it: the core slept
+// (wfi_sleep, no interrupt pending) or went on (an interrupt pending but not taken), and the
+// privilege it retired in (M or S; WFI is illegal in U).
 // Bound into elm_core by elm_cov_bind; reads elm_core's signals and the trap controller's
 // command output of the commit unit.
 module elm_cov_trap (
@@ -24,8 +28,11 @@ module elm_cov_trap (
     /* verilator lint_off UNUSEDSIGNAL */
     input elm_pkg::elm_rob_entry_t              head0_i,
     // commit flush (registered, the cycle after the decision)
-    input elm_pkg::elm_flush_t                  flush_i
+    input elm_pkg::elm_flush_t                  flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // instructions retired this cycle, WFI sleep
+    input logic                         [2:0]   retire_cnt_i,
+    input logic                                 wfi_sleep_i
 );
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -39,9 +46,8 @@ module elm_cov_trap (
     RsnFenceI   = 4'd5,
     RsnSfence   = 4'd6,
     RsnFence    = 4'd7,
-    RsnWfi      = 4'd8,
-    RsnCsr      = 4'd9,
-    RsnOther    = 4'd10
+    RsnCsr      = 4'd8,
+    RsnOther    = 4'd9
   } reason_e;
 
   // The 5.052 linter sees the sample arguments and unused members (option, __Vint)
@@ -60,7 +66,6 @@ module elm_cov_trap (
       bins fence_i = {RsnFenceI};
       bins sfence_vma = {RsnSfence};
       bins fence = {RsnFence};
-      bins wfi = {RsnWfi};
       bins csr_write = {RsnCsr};
       bins other_serializing = {RsnOther};
     }
@@ -136,10 +141,16 @@ module elm_cov_trap (
       bins to_m = {1'b0}; bins to_s = {1'b1};
     }
   endgroup
+
+  covergroup cg_wfi with function sample (bit s_slept, priv_e s_priv);
+    cp_wfi: coverpoint s_slept {bins sleep = {1'b1}; bins no_sleep = {1'b0};}
+    cp_wfi_priv: coverpoint s_priv {bins m = {PrivM}; bins s = {PrivS};}
+  endgroup
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on VARHIDDEN */
 
   cg_trap cg = new();
+  cg_wfi cg_w = new();
 
   // registered copies of the decision cycle (only some fields are covered)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -148,9 +159,11 @@ module elm_cov_trap (
   elm_rob_entry_t head0_q;
   /* verilator lint_on UNUSEDSIGNAL */
   bit decided_q;
+  bit wfi_ret_q;  // a WFI retired in the previous cycle
 
   initial begin
     decided_q = 1'b0;
+    wfi_ret_q = 1'b0;
   end
 
   function automatic reason_e reason();
@@ -161,7 +174,6 @@ module elm_cov_trap (
     if (head0_q.sys == SysFenceI) return RsnFenceI;
     if (head0_q.sys == SysSfence) return RsnSfence;
     if (head0_q.sys == SysFence) return RsnFence;
-    if (head0_q.sys == SysWfi) return RsnWfi;
     if (head0_q.is_csr) return RsnCsr;
     return RsnOther;
   endfunction
@@ -169,10 +181,15 @@ module elm_cov_trap (
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       decided_q <= 1'b0;
+      wfi_ret_q <= 1'b0;
     end else begin
       if (flush_i.valid && decided_q) begin
         cg.sample(reason(), priv_q, cmd_q.cause, cmd_q.to_s);
       end
+      if (wfi_ret_q) begin
+        cg_w.sample(wfi_sleep_i, priv_q);
+      end
+      wfi_ret_q <= (retire_cnt_i != '0) && (head0_i.sys == SysWfi);
       cmd_q <= cmd_i;
       priv_q <= priv_i;
       head0_q <= head0_i;
