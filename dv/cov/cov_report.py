@@ -4,7 +4,8 @@
 Used by `make coverage` (see the test plan, section Coverage). The coverage models
 (dv/cov/cov.mk: --coverage-line --coverage-user) sit where dv/scripts/run_test.py looks for a
 model: <build>/obj_app and <build>/obj_mgmt. Runs, from dv/suite/tests.txt (names matching
---select):
+--select, a regular expression, or listed in the file of --select @<file>, e.g. the coverage
+selection dv/cov/selection.txt):
   top-level programs  every run_test.py line that runs a model (not --spike-only), with its own
                       plusargs and flags, --build <build>, --tag cov_<name> and
                       +verilator+coverage+file+<its folder>/coverage.dat
@@ -68,6 +69,30 @@ class Run:
         self.secs = 0.0
         self.cpu = 0.0
         self.warnings = []
+
+
+def selection_regex(sel):
+    """The --select argument as a regular expression on suite names: a regex as given, or
+    "@<file>" (repository-relative): the suite names listed in that file, one a line (text
+    after the name and lines starting with # are comments). Returns (regex, errors); a name
+    that is not a suite line is an error."""
+    if not sel.startswith("@"):
+        return sel, []
+    path = os.path.join(REPO, sel[1:])
+    if not os.path.isfile(path):
+        return None, [f"selection file {sel[1:]} not found"]
+    names = []
+    with open(path, encoding="utf-8") as fh:
+        for line in fh:
+            text = line.split("#", 1)[0].strip()
+            if text:
+                names.append(text.split()[0])
+    suite = {name for name, _cmd in parse_suite(".")}
+    errors = [f"selection file {sel[1:]}: {n} is not a suite line" for n in names
+              if n not in suite]
+    if not names:
+        errors.append(f"selection file {sel[1:]} names no suite line")
+    return "^(" + "|".join(re.escape(n) for n in names) + ")$", errors
 
 
 def parse_suite(regex):
@@ -445,11 +470,11 @@ def uncovered_ranges(line_hits):
     return ranges
 
 
-def suite_lines_not_run(sel):
-    """Names of suite lines that run a model or a unit testbench but are outside sel."""
+def suite_lines_not_run(regex):
+    """Names of suite lines that run a model or a unit testbench but are outside regex."""
     out = []
     for name, cmd in parse_suite("."):
-        if re.search(sel, name):
+        if re.search(regex, name):
             continue
         if top_run(name, cmd, "/", "python3") or unit_run(name, cmd, "/", "verilator",
                                                           "python3"):
@@ -457,11 +482,12 @@ def suite_lines_not_run(sel):
     return out
 
 
-def build_report(done, excl, pragmas, points, target, sel):
+def build_report(done, excl, pragmas, points, target, sel, regex, jobs, wall):
     """Report lines and the list of failure reasons."""
     fails = [r.line for r in done if not r.ok]
     lines = ["Coverage report (make coverage): Verilator --coverage-line and --coverage-user",
-             f"Suite selection: {sel}", ""]
+             f"Suite selection: {sel}" + (f" ({len(done)} lines)" if sel.startswith("@") else ""),
+             ""]
     line_hits, branches, groups, covers, _other = analyse(points, excl)
 
     lines.append("== Runs")
@@ -471,14 +497,15 @@ def build_report(done, excl, pragmas, points, target, sel):
         for r in runs:
             lines.append(f"  {r.line}")
             lines += [f"    {w}" for w in r.warnings]
-    skipped = suite_lines_not_run(sel)
+    skipped = suite_lines_not_run(regex)
     lines.append(f"suite lines not selected: {len(skipped)}" + (": " if skipped else ""))
     for k in range(0, len(skipped), 6):
         lines.append("  " + " ".join(skipped[k:k + 6]))
     cpu = sum(r.cpu for r in done)
-    wall = max([r.secs for r in done] + [0.0])
-    lines.append(f"CPU time of the runs: {cpu:.0f} s ({cpu / 240.0:.1f} min on 4 idle cores); "
-                 f"longest run {wall:.0f} s")
+    longest = max([r.secs for r in done] + [0.0])
+    lines.append(f"CPU time of the runs: {cpu:.0f} s ({cpu / 60.0 / max(1, jobs):.1f} min on "
+                 f"{jobs} idle cores); wall time of the runs {wall:.0f} s with {jobs} jobs; "
+                 f"longest run {longest:.0f} s")
     lines.append("")
 
     lines.append("== Exclusions")
@@ -581,7 +608,8 @@ def build_report(done, excl, pragmas, points, target, sel):
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--build", default=os.path.join(REPO, "build", "coverage"))
-    ap.add_argument("--select", default=".", help="regular expression on suite test names")
+    ap.add_argument("--select", default=".",
+                    help="regular expression on suite test names, or @<file> naming them")
     ap.add_argument("--jobs", type=int, default=4)
     ap.add_argument("--python", default=sys.executable)
     ap.add_argument("--verilator", default="verilator")
@@ -591,12 +619,17 @@ def main():
     args = ap.parse_args()
 
     build = os.path.abspath(args.build)
+    regex, sel_errors = selection_regex(args.select)
+    if sel_errors:
+        for err in sel_errors:
+            print(f"FAIL coverage: {err}")
+        return 1
     tool = shutil.which("verilator_coverage")
     if tool is None:
         print("FAIL coverage: verilator_coverage not found")
         return 1
     runs = []
-    for name, cmd in parse_suite(args.select):
+    for name, cmd in parse_suite(regex):
         run = top_run(name, cmd, build, args.python) or unit_run(
             name, cmd, build, args.verilator, args.python)
         if run is not None:
@@ -613,6 +646,7 @@ def main():
     logdir = os.path.join(build, "logs")
     os.makedirs(logdir, exist_ok=True)
 
+    start = time.time()
     if args.report_only:
         done = []
         for r in runs:
@@ -649,6 +683,9 @@ def main():
             done = list(pool.map(lambda r: execute(r, logdir), order))
         for r in done:
             print(r.line)
+    # an earlier run's wall time is not known: the sum of its runs' times over the jobs
+    wall = sum(r.secs for r in done) / max(1, args.jobs) if args.report_only else (
+        time.time() - start)
     passed = [r for r in done if r.ok]
     print(f"coverage runs: {len(passed)} passed, {len(done) - len(passed)} failed")
     if not passed:
@@ -667,7 +704,7 @@ def main():
     pragmas, perrors = pragma_check()
     excl.errors += perrors
     lines, fails = build_report(done, excl, pragmas, read_points(merged), args.target,
-                                args.select)
+                                args.select, regex, args.jobs, wall)
     report = os.path.join(build, "report.txt")
     with open(report, "w", encoding="utf-8") as fh:
         fh.write("\n".join(lines) + "\n")
