@@ -8,8 +8,9 @@
  * 16 loads to other lines of A's set (4 KB stride: more than the ways of either
  * configuration, so the round-robin victim choice evicts A), each load's address depending
  * on the previous load's value. After each of them, a load of A whose address depends on
- * that load's value through a divide (a 63-bit quotient, about 36 cycles: the refill of the evicting line has
- * been written and its victim moved to the write-back buffer by then). The first load of A
+ * that load's value through a divide (a 63-bit quotient, about 36 cycles: the refill of the
+ * evicting line has been written and its victim moved to the write-back buffer by then).
+ * The first load of A
  * after A's eviction misses while A's write-back is in flight, so its MSHR waits for it.
  * Spike compares every retired instruction (every load of A returns the stored value, every
  * other load the initial image's zero).
