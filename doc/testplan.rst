@@ -140,9 +140,25 @@ Covergroups
 * Queue occupancy: ROB, integer and memory issue queues, load and store queues, fetch queue
   (empty, low, high, full bins).
 * Hazard pairs: producer class x consumer class (ALU, multiply, divide, load) at distances
-  0 to 3; store-to-load forwarding (full, partial, two stores, unknown address).
-* Trap causes: every exception cause and interrupt, per privilege.
+  0 to 3, except a divide reading a divide at 0 and 1 (below); store-to-load forwarding
+  (full, partial, two stores, unknown address).
+* Trap causes: every exception cause and interrupt, per privilege; the reason of every
+  commit flush; every WFI retirement, with or without sleep, in M and S.
 * MSHR states: allocation, merge, full, refill beat order, refill after write-back.
+
+Cover points left out, each with its reason (``dv/cov``, in the model's header comment):
+
+* Instruction address misaligned (cause 0), every privilege: with the C extension every
+  branch and jump target is 2-byte aligned, so the cause cannot occur.
+* Instruction page fault taken from M: M-mode fetches are never translated (MPRV applies to
+  loads and stores only).
+* A divide reading the result of a divide at distance 0 or 1: the divider takes one divide
+  at a time and is idle three cycles after the producer's write-slot grant (the grant is
+  the producer's wakeup), so the dependent divide's issue packet comes at distance 2 at the
+  earliest. A closer pair is counted and reported as a timing-model error.
+* A WFI flush: a WFI retires without a flush (decode gives it no ``flush_after``; fetch
+  holds while it sleeps), so the flush-reason coverpoint has no WFI bin; the WFI
+  retirement has its own covergroup (slept, or an interrupt pending; M or S).
 
 Coverage
 --------
@@ -157,7 +173,9 @@ How it is measured:
   ``--coverage-line`` (line and branch points of every module) and ``--coverage-user`` (the
   covergroups above and the RTL's cover properties), into ``build/coverage/obj_app`` and
   ``obj_mgmt`` (``dv/cov/cov.mk``).
-* Runs (``dv/cov/cov_report.py``): the lines of the suite list, ``COV_SELECT`` (default: all).
+* Runs (``dv/cov/cov_report.py``): the lines of the suite list, ``COV_SELECT`` (default: all;
+  a regular expression on the names, or ``@<file>`` for the names listed in a file, such as
+  the coverage selection ``dv/cov/selection.txt``).
   Top-level programs: every ``run_test.py`` line that runs a model (both configurations, the
   line's own plusargs and flags, the same Spike comparison or self-check); ``--spike-only``
   lines run no model and add nothing. Unit testbenches: every ``make run-tb_*`` line, rebuilt
@@ -205,7 +223,17 @@ U, taken to M and delegated to S; SSIP, STIP and SEIP made pending by M-mode sof
 taken from M, S and U, delegated and not; compared with Spike), ``irq_lines_priv_a`` to
 ``_c`` (the machine software, timer and external lines taken from U and S in three orders;
 self-checking), ``hazard_pairs`` (each producer and consumer class with 0 to 12 independent
-instructions between them; compared with Spike).
+instructions between them; compared with Spike). Coverage closure (section Coverage closure
+of the suite list, both configurations): ``cov_vm_faults`` (instruction, load and store page
+faults from U; load and store page faults from M through MPRV with MPP = U and S; Spike),
+``cov_mshr_wb`` (a load miss to a line whose dirty copy is still in the write-back buffer,
+with write responses 30 to 40 cycles late: the refill waits, then goes; Spike),
+``cov_hazard_dist`` (multiply and early-out divide producers with 0 to 40 independent
+instructions before each consumer class; Spike), ``cov_irq_m`` (the machine software, timer
+and external lines taken from M with ``mstatus.MIE`` set; self-checking), ``cov_buserr_su``
+(the bus-error interrupt of a write-back error taken from S and from U; self-checking),
+``cov_hwerr_su`` (a double-bit register-file error taken as cause 19 from S and from U;
+self-checking).
 
 Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
 selection of 68 of the 197 suite lines that run a model: 50 top-level programs (the
@@ -224,6 +252,40 @@ and U; the machine software interrupt from M; the WFI flush (``safety.app.wfi_ga
 did not hit it: the WFI path or the bin's decode needs a look); the instruction page fault
 bin of M, since removed (M-mode fetches are not translated). With these holes
 ``make coverage`` fails.
+
+Closure of those holes (``dv/cov/cov_report.py`` on the ``make coverage`` models, 2 jobs, the
+closure lines of both configurations and the lines named; not the whole suite):
+
+* The WFI flush bin was sampled wrong: a WFI never flushes. The bin is gone; the WFI
+  covergroup's four bins are hit by ``safety.app.wfi_gate`` (sleep, M) and ``app.priv_su``
+  (an interrupt pending, S).
+* Divide to divide at distances 0 and 1 cannot occur (above): removed.
+* Hit by the closure lines: the MSHR refill held by the write-back buffer and sent after it
+  (``cov_mshr_wb``, both configurations); instruction, load and store page faults from U and
+  load and store page faults from M (``cov_vm_faults``, both); cause 19 from S and U
+  (``cov_hwerr_su``, both); the bus-error interrupt from S and U (``cov_buserr_su``, both);
+  the machine software interrupt from M (``cov_irq_m``, both); most hazard pairs of
+  multiply and divide producers (``cov_hazard_dist``, both).
+
+Measured on the coverage selection (``COV_SELECT=@dv/cov/selection.txt``, 102 lines: 82
+top-level programs and 20 unit testbenches; ``dv/cov/cov_report.py`` with ``--jobs 2`` on the
+``make coverage`` models, in several invocations on the same models, merged by
+``cov_report.py --report-only --select @dv/cov/selection.txt``; every line passed): lines
+8432/8559 = 98.5 %, branches 3274/3356 = 97.6 % (target 90 %); covergroup bins 262 of 268
+(hazard 104/110, MSHR 37/37, occupancy 29/29, store-to-load forwarding 20/20, trap 68/68,
+WFI 4/4), cover property ``c_ecc_mispredict`` 2 and 1 hits. CPU time of the runs 2779 s,
+23.2 minutes on 2 idle cores, plus the two model builds (about 6.5 CPU minutes each); the
+runs' wall time on the shared, loaded machine was about 59 minutes with 2 jobs (the sum of
+the runs' times over the jobs), the longest run ``app.cov_irq_m`` 1083 s during a
+memory-bound spell (42 s for ``mgmt.cov_irq_m`` later). ``make coverage`` therefore fails on
+6 hazard bins: a divide producer towards load consumers at 1, 2 and 3, towards a multiply
+consumer at 2 and towards a divide consumer at 3, and a multiply producer towards a divide
+consumer at 2. Earlier versions of ``cov_hazard_dist`` (other fillers, no ALU chains) hit
+divide to load at 1 and 2, so those depend on the program's exact timing; the three bins of
+multiply and divide towards each other stayed unhit in every version, also with the
+consumer's other source from a chain of 0 to 14 ALU instructions (multiply and divide share
+the last integer port; whether these distances can occur was not analysed). The whole suite
+(272 lines that run a model or a unit testbench) was not run.
 
 Verification races
 ------------------

@@ -266,13 +266,21 @@ Missed targets
   previous stage from the virtual index, so that the physical tag drives only the select.
 
 Not built or not run
-- `make coverage` fails: 24 of the test plan's cover points have no hit (divide and
-  multiply producer pairs at some distances, MSHR refill held by the write-back buffer,
-  page faults from U and from M with MPRV, cause 19 and the bus-error interrupt taken from S
-  and U, machine software interrupt from M, the WFI flush, and an M-mode instruction page
-  fault bin that cannot be hit). It was run on 68 of the suite's lines only (lines 97.6 %,
-  branches 96.3 % there) and needs an estimated 25 to 35 minutes on 4 cores for all of them;
-  it is not in CI.
+- `make coverage` fails on 6 hazard bins and was not run on the whole suite. On the
+  102-line coverage selection (`COV_SELECT=@dv/cov/selection.txt`; every line passed; several
+  `dv/cov/cov_report.py` invocations with 2 jobs on the same models, merged with
+  `--report-only`): lines 98.5 %, branches 97.6 %, 262 of 268 covergroup bins, CPU time of
+  the runs 23.2 minutes on 2 idle cores plus the model builds (about 59 minutes of wall time
+  on the loaded shared machine). Unhit: a divide producer towards load consumers at
+  distances 1 to 3, a multiply consumer at 2 and a divide consumer at 3, and a multiply
+  producer towards a divide consumer at 2 (multiply and divide share one port; whether
+  these distances can occur was not analysed). The other holes of the earlier 68-line run
+  are closed: the WFI flush bin (a WFI never flushes; a WFI covergroup replaces it), divide
+  to divide at 0 and 1 and the M-mode instruction page fault removed with their reasons
+  (doc/testplan.rst); the rest hit by `cov_vm_faults`, `cov_mshr_wb`, `cov_irq_m`,
+  `cov_buserr_su`, `cov_hwerr_su` and `cov_hazard_dist` (both configurations, run on the
+  coverage models only, not by `make test` here). The whole suite (272 lines) was not run.
+  It is not in CI.
 - `make mutants` fails: 20 of its 30 mutants have not been run (9 killed, 1 waived: M13,
   SFENCE.VMA always flushes in the commit unit, not proved equivalent with eqy; M07's kill
   not confirmed). Each mutant needs a whole-core Verilator build, so the target takes far
@@ -395,7 +403,8 @@ make -j4 --output-sync=target lint elab test formal
 - `make formal`: the SymbiYosys proofs of `dv/formal` and a summary table; an undecided or
   missing proof fails (doc/signoff.rst).
 - `make coverage`, `make mutants`: line, branch and functional coverage with its report
-  (`build/coverage/report.txt`), and the mutation table of `dv/mutants/mutants.tsv` run
+  (`build/coverage/report.txt`; `COV_SELECT` a regular expression on suite names or
+  `@dv/cov/selection.txt`, a proposed 102-line selection), and the mutation table of `dv/mutants/mutants.tsv` run
   against its tests (doc/testplan.rst, doc/signoff.rst); both fail today and are not in the
   test command (known issues).
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
