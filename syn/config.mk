@@ -42,12 +42,20 @@ else
   export VERILOG_FILES = $(ELM_PKG_FILES) $(ELM_COMMON) $(ELM_UNIT_MMU) \
     $(ELM_UNIT_PKGS) $(ELM_UNIT_SV)
   ifeq ($(CFG),mgmt)
-    export VERILOG_TOP_PARAMS = Cfg elm_pkg::ElmCfgManagement
+    ELM_CFG_PARAM := elm_pkg::ElmCfgManagement
   else ifeq ($(CFG),app)
-    export VERILOG_TOP_PARAMS = Cfg elm_pkg::ElmCfgApplication
+    ELM_CFG_PARAM := elm_pkg::ElmCfgApplication
   else
     $(error CFG must be mgmt or app)
   endif
+  # Parameters other than Cfg that elm_core gives a unit where they differ from the unit's
+  # defaults, so that a unit netlist has the ports and constants of its instance in the core
+  # (the stitched timing of syn/syn.mk checks every port name and width against the core).
+  # The ROB takes the completion ports of the units, the FP side and the ECC check.
+  ELM_UNIT_PARAMS_elm_rob := NumComplete \
+    elm_pkg::elm_complete_ports($(ELM_CFG_PARAM))+elm_pkg::FpCompletePorts+1
+  ELM_UNIT_PARAMS_elm_mmu := DcaClient elm_pkg::DcaPortMmu
+  export VERILOG_TOP_PARAMS = Cfg $(ELM_CFG_PARAM) $(ELM_UNIT_PARAMS_$(TOP))
 endif
 
 # RAMs over 4,096 bits become fakeram macros (elm_ram_1p, elm_ram_1r1w).
