@@ -12,6 +12,19 @@
 # make synth-units CFG=<mgmt|app>
 #     synth for every unit top in SYN_UNITS, SYN_JOBS at a time; table in
 #     build/syn/units_<cfg>.rpt.
+# make synth-core-units CFG=<mgmt|app>
+#     synth-units, then stitch-core: timing of the whole core from its unit netlists.
+# make stitch-core CFG=<mgmt|app> [STITCH_UNITS_DIR=<folder>]
+#     Stitched timing of elm_core_<cfg> at the slow corner, from the unit netlists of
+#     synth-units in STITCH_UNITS_DIR (default the SYN_BUILD folder; every unit of SYN_UNITS
+#     must be there, else the target fails). The core top is synthesized by the flow with every
+#     unit instance a black box (syn/stitch_glue.tcl), so that only the interconnect is mapped;
+#     the black box ports are checked against the unit netlists (syn/stitch_ports.py); OpenSTA
+#     links the glue and the unit netlists and times them with the core SDC
+#     (syn/sta_stitch.tcl). Reports in build/syn/stitch/<cfg>/: stitch_summary.rpt (WNS, TNS,
+#     failing end points), stitch.rpt (worst paths, worst path per pair of start and end unit
+#     with the boundary nets it crosses, worst path inside each unit), stitch_paths.rpt and
+#     stitch_pairs.rpt (full paths), stitch_ports.rpt (port check).
 # make pnr
 #     Full flow (floorplan to final report) of the Management configuration. The core is laid
 #     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
@@ -30,6 +43,11 @@ SYN_UNITS   ?= elm_decode elm_rename elm_rob elm_commit elm_frontend elm_icache 
                elm_lsu elm_issue elm_fp_issue elm_exu elm_fp_exu elm_fpu elm_dcache elm_mmu \
                elm_safety
 PNR_MAX_CELLS ?= 40000
+# Unit netlists of stitch-core (a SYN_BUILD folder of synth-units) and its work folder
+STITCH_UNITS_DIR ?= $(SYN_BUILD)
+STITCH_BUILD ?= $(SYN_BUILD)/stitch/$(CFG)
+# Worst paths to end points of its own unit inspected per start unit (crossing search)
+STITCH_SCAN ?= 2000
 # Units synthesized at once by synth-units (each takes one core)
 SYN_JOBS    ?= 1
 STA         ?= sta
@@ -73,7 +91,7 @@ define syn_one
 
 endef
 
-.PHONY: synth synth-units pnr pnr-core pnr-units
+.PHONY: synth synth-units synth-core-units stitch-core pnr pnr-core pnr-units
 
 synth:
 	$(call syn_one,$(TOP),$(CFG))
@@ -93,6 +111,51 @@ synth-unit-%:
 	@$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth TOP=$* CFG=$(CFG) \
 	  > $(SYN_BUILD)/$*.$(CFG).synth.log 2>&1 || { echo "FAIL synth $* $(CFG)"; exit 1; }
 	@echo "PASS synth $* ($(CFG))"
+
+# Timing of the whole core from its unit netlists (see the header).
+synth-core-units:
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth-units CFG=$(CFG)
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk stitch-core CFG=$(CFG) \
+	  STITCH_UNITS_DIR=$(SYN_BUILD)
+
+STITCH_TOP   = elm_core_$(CFG)
+stitch_netlist = $(STITCH_UNITS_DIR)/$(1)/$(CFG)/results/asap7/$(1)/$(CFG)/1_2_yosys.v
+STITCH_GLUE  = $(STITCH_BUILD)/glue/results/asap7/$(STITCH_TOP)/$(CFG)
+
+stitch-core:
+	@echo "== stitched timing of $(STITCH_TOP), unit netlists of $(STITCH_UNITS_DIR)"
+	@missing=0; for u in $(SYN_UNITS); do \
+	  f=$(call stitch_netlist,$$u); \
+	  if [ -s "$$f" ]; then echo "unit $$u: $$f"; \
+	  else echo "FAIL unit netlist of $$u missing: $$f"; missing=1; fi; \
+	done; [ $$missing -eq 0 ]
+	@rm -rf $(STITCH_BUILD)/glue
+	@mkdir -p $(STITCH_BUILD)
+	@echo "== glue synthesis of $(STITCH_TOP), units as black boxes, log in $(STITCH_BUILD)/glue.log"
+	@export ELM_STITCH_UNITS="$(SYN_UNITS)"; \
+	  $(call syn_orfs,$(STITCH_TOP),$(CFG)) WORK_HOME=$(STITCH_BUILD)/glue \
+	  SYNTH_CANONICALIZE_TCL=$(SYN_DIR)/stitch_glue.tcl $(STITCH_GLUE)/1_2_yosys.v \
+	  > $(STITCH_BUILD)/glue.log 2>&1 || { tail -20 $(STITCH_BUILD)/glue.log; exit 1; }
+	cp $(STITCH_BUILD)/glue/reports/asap7/$(STITCH_TOP)/$(CFG)/synth_stat.txt \
+	  $(STITCH_BUILD)/glue_stat.txt
+	@echo "== port check of the black boxes against the unit netlists"
+	@$(PYTHON) $(SYN_DIR)/stitch_ports.py $(STITCH_GLUE)/stitch_unit_ports.v \
+	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
+	  > $(STITCH_BUILD)/stitch_ports.rpt; rc=$$?; cat $(STITCH_BUILD)/stitch_ports.rpt; \
+	  exit $$rc
+	@echo "== sta of the stitched core (slow corner), log in $(STITCH_BUILD)/sta_stitch.log"
+	@libs="$$($(call syn_orfs,$(STITCH_TOP),$(CFG)) print-WC_LIB_FILES | \
+	  sed -n 's/^WC_LIB_FILES: //p')"; \
+	[ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
+	ELM_STA_LIBS="$$libs" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
+	  ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
+	  ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc \
+	  ELM_STA_OUT=$(STITCH_BUILD) ELM_STITCH_SCAN=$(STITCH_SCAN) \
+	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl \
+	  > $(STITCH_BUILD)/sta_stitch.log 2>&1 || { tail -20 $(STITCH_BUILD)/sta_stitch.log; exit 1; }
+	@grep -q '^stitch: WNS' $(STITCH_BUILD)/sta_stitch.log || \
+	  { echo "FAIL sta did not finish"; tail -20 $(STITCH_BUILD)/sta_stitch.log; exit 1; }
+	@cat $(STITCH_BUILD)/stitch_summary.rpt
 
 # Layout of the Management configuration: whole core or unit by unit, by cell count. The
 # count is the sum of the unit netlists (synth-units), so the whole core is synthesized only

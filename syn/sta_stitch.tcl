@@ -1,0 +1,346 @@
+# Static timing of a whole core top stitched from its unit netlists, slow corner (OpenSTA).
+# Environment: ELM_STA_LIBS (Liberty files of the slow corner, macros included),
+# ELM_STITCH_GLUE (the glue netlist: the core top with every unit a black box),
+# ELM_STITCH_NETLISTS (UNIT=NETLIST pairs, one per unit), ELM_STA_TOP, ELM_STA_SDC,
+# ELM_STA_OUT (report directory), ELM_STITCH_SCAN (how many worst paths to end points of its
+# own unit each start unit has inspected for the crossing and inside-unit searches).
+# As syn/sta_synth.tcl: no wire load, ideal clocks, recovery and removal checks left out (the
+# reset is not buffered before placement), so only data pins are timed.
+# Reports in ELM_STA_OUT: stitch_summary.rpt (WNS, TNS, failing end points), stitch.rpt (worst
+# paths overall, worst path per pair of start and end unit, worst path inside each unit),
+# stitch_paths.rpt (the worst paths in full), stitch_pairs.rpt (the worst path of every pair
+# with negative slack in full).
+# A unit is the instance of a unit module under the core; "glue" is the logic of the core top
+# itself (reset and interrupt synchronizers, clock gate, interconnect logic) and "port" a core
+# input or output port.
+
+set sta_recovery_removal_checks_enabled 0
+
+foreach lib $::env(ELM_STA_LIBS) {
+  read_liberty $lib
+}
+set unit_files {}
+foreach pair $::env(ELM_STITCH_NETLISTS) {
+  lassign [split $pair "="] unit file
+  if {![file exists $file]} {
+    error "stitch: netlist of $unit missing: $file"
+  }
+  read_verilog $file
+  lappend unit_files $unit $file
+}
+read_verilog $::env(ELM_STITCH_GLUE)
+link_design $::env(ELM_STA_TOP)
+read_sdc $::env(ELM_STA_SDC)
+
+set out $::env(ELM_STA_OUT)
+set scan_limit $::env(ELM_STITCH_SCAN)
+
+# -------------------------------------------------------------------------------------------
+# Unit instances: one hierarchical instance per unit module, filled by its netlist
+# -------------------------------------------------------------------------------------------
+array set inst_unit {}
+foreach cell [get_cells *] {
+  set ref [get_property $cell ref_name]
+  if {[dict exists $unit_files $ref]} {
+    set name [get_full_name $cell]
+    if {![get_property $cell is_hierarchical] || [llength [get_cells $name/*]] == 0} {
+      error "stitch: unit instance $name ($ref) is empty: its netlist did not link"
+    }
+    set inst_unit($name) $ref
+  }
+}
+set unit_inst {}
+foreach {unit file} $unit_files {
+  set insts {}
+  foreach name [array names inst_unit] {
+    if {$inst_unit($name) eq $unit} {
+      lappend insts $name
+    }
+  }
+  if {[llength $insts] != 1} {
+    error "stitch: unit $unit has [llength $insts] instances in $::env(ELM_STA_TOP)"
+  }
+  dict set unit_inst $unit [lindex $insts 0]
+}
+set unit_names [dict keys $unit_files]
+
+# Region of a pin: the unit whose instance holds it, glue (a cell of the top) or port.
+proc pin_region {pin_name} {
+  global inst_unit
+  set slash [string first "/" $pin_name]
+  if {$slash < 0} {
+    return port
+  }
+  set head [string range $pin_name 0 [expr {$slash - 1}]]
+  if {[info exists inst_unit($head)]} {
+    return $inst_unit($head)
+  }
+  return glue
+}
+
+# Instance of a pin name ("" for a port).
+proc pin_inst {pin_name} {
+  set slash [string last "/" $pin_name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $pin_name 0 [expr {$slash - 1}]]
+}
+
+# Name of the net on a pin (a top-level port: the port's name).
+proc pin_net {pin} {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net eq "" || $net eq "NULL"} {
+    return [get_full_name $pin]
+  }
+  return [get_full_name $net]
+}
+
+# Summary of one path: {slack levels start end regions crossings end_pin}. Levels count the cells
+# between the start point and the end point (as syn/sta_levels.py); regions is the sequence
+# of regions the path goes through; crossings the nets at each change of region (driver net,
+# load net: a unit's port nets are named after the port).
+proc path_summary {path_end} {
+  set path [$path_end path]
+  set pins [lreverse [$path pins]]
+  set names {}
+  foreach pin $pins {
+    lappend names [get_full_name $pin]
+  }
+  # The path's pins begin with the clock network up to the launching register; the data path
+  # begins at the start point's output (or at the input port).
+  set first [lsearch -exact $names [get_full_name [[$path start_path] pin]]]
+  if {$first < 0} {
+    error "stitch: start point of a path to [lindex $names end] not among its pins"
+  }
+  set pins [lrange $pins $first end]
+  set names [lrange $names $first end]
+  set insts {}
+  foreach name $names {
+    set inst [pin_inst $name]
+    if {$inst ne "" && ([llength $insts] == 0 || [lindex $insts end] ne $inst)} {
+      lappend insts $inst
+    }
+  }
+  set levels [llength $insts]
+  set start [lindex $names 0]
+  set end [lindex $names end]
+  if {[pin_inst $start] ne ""} {
+    incr levels -1
+  }
+  if {[pin_inst $end] ne ""} {
+    incr levels -1
+  }
+  set regions {}
+  set crossings {}
+  set prev_region ""
+  set prev_pin ""
+  foreach pin $pins name $names {
+    set region [pin_region $name]
+    if {$prev_region ne "" && $region ne $prev_region} {
+      set from_net [pin_net $prev_pin]
+      set to_net [pin_net $pin]
+      lappend crossings "$from_net -> $to_net"
+    }
+    if {[llength $regions] == 0 || [lindex $regions end] ne $region} {
+      lappend regions $region
+    }
+    set prev_region $region
+    set prev_pin $pin
+  }
+  set slack [format %.1f [sta::time_sta_ui [$path_end slack]]]
+  return [list $slack $levels $start $end $regions $crossings [$path_end pin]]
+}
+
+# -------------------------------------------------------------------------------------------
+# Totals and worst paths overall
+# -------------------------------------------------------------------------------------------
+set wns [format %.1f [sta::worst_slack -max]]
+set tns [format %.1f [sta::total_negative_slack -max]]
+set viol 0
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10000000 \
+    -endpoint_path_count 1 -slack_max 0.0] {
+  incr viol
+}
+set fh [open $out/stitch_summary.rpt w]
+puts $fh "top $::env(ELM_STA_TOP)"
+puts $fh "clock_period_ps $clk_period"
+puts $fh "wns_ps $wns"
+puts $fh "tns_ps $tns"
+puts $fh "failing_endpoints $viol"
+close $fh
+
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+    -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1 \
+    > $out/stitch_paths.rpt
+set overall {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 20 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
+  lappend overall [path_summary $path_end]
+}
+set overall [lrange [lsort -real -index 0 $overall] 0 19]
+
+# -------------------------------------------------------------------------------------------
+# Start points by region: registers and macros of each unit, registers of the glue, inputs
+# -------------------------------------------------------------------------------------------
+set starts [dict create]
+foreach region [concat $unit_names glue port] {
+  dict set starts $region {}
+}
+# Registers and latches (flip-flop and latch cells of the library)
+foreach cell [all_registers -cells] {
+  dict lappend starts [pin_region [get_full_name $cell]/x] $cell
+}
+# Macros (the fakeram and fakeregfile views, which the library gives no flip-flop group)
+set macro_refs {}
+foreach lib_cell [get_lib_cells */fake*] {
+  lappend macro_refs [get_name $lib_cell]
+}
+set macros 0
+foreach ref [lsort -unique $macro_refs] {
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $ref" *] {
+    dict lappend starts [pin_region [get_full_name $cell]/x] $cell
+    incr macros
+  }
+}
+dict set starts port [all_inputs -no_clocks]
+
+# -------------------------------------------------------------------------------------------
+# Worst path per pair of start and end region, and inside each unit
+# -------------------------------------------------------------------------------------------
+# One path group per start region, so that each end point keeps the worst path from every
+# region that reaches it (one timing search for all regions). The first path (by slack) from
+# a region to an end point of another region is that pair's worst path. For end points of
+# its own region the worst path to an end point either stays inside the region or leaves it
+# and comes back; the scan_limit worst of them per region are inspected.
+foreach region [dict keys $starts] {
+  set from [dict get $starts $region]
+  if {[llength $from] > 0} {
+    group_path -name "from_$region" -from $from
+  }
+}
+set pairs [dict create]
+set pair_ends [dict create]
+set inside [dict create]
+set scanned [dict create]
+foreach region [dict keys $starts] {
+  dict set scanned $region 0
+}
+set path_ends 0
+foreach path_end [find_timing_paths -path_delay max -group_path_count 100000000 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  incr path_ends
+  set start [pin_region [get_full_name [[[$path_end path] start_path] pin]]]
+  set end [pin_region [get_full_name [$path_end pin]]]
+  if {$end ne $start} {
+    if {![dict exists $pairs "$start $end"]} {
+      dict set pairs "$start $end" [path_summary $path_end]
+      dict set pair_ends "$start $end" $path_end
+    }
+    continue
+  }
+  if {[dict get $scanned $start] >= $scan_limit} {
+    continue
+  }
+  if {[dict exists $pairs "$start $end"] && [dict exists $inside $start]} {
+    continue
+  }
+  dict incr scanned $start
+  set summary [path_summary $path_end]
+  if {[llength [lindex $summary 4]] > 1} {
+    if {![dict exists $pairs "$start $end"]} {
+      dict set pairs "$start $end" $summary
+      dict set pair_ends "$start $end" $path_end
+    }
+  } elseif {![dict exists $inside $start]} {
+    dict set inside $start $summary
+  }
+}
+
+# -------------------------------------------------------------------------------------------
+# Report
+# -------------------------------------------------------------------------------------------
+proc by_slack {a b} {
+  return [expr {[lindex $a 1 0] < [lindex $b 1 0] ? -1 : 1}]
+}
+set rows {}
+dict for {key summary} $pairs {
+  lappend rows [list $key $summary]
+}
+set rows [lsort -command by_slack $rows]
+
+# Full paths of the pairs with negative slack, worst first (before any other timing search,
+# which would free the path ends)
+set failing_pairs 0
+sta::redirect_file_begin $out/stitch_pairs.rpt
+foreach row $rows {
+  lassign $row key summary
+  if {[lindex $summary 0] >= 0} {
+    continue
+  }
+  incr failing_pairs
+  puts "==== [lindex $key 0] -> [lindex $key 1]"
+  sta::report_path_end [dict get $pair_ends $key]
+  puts ""
+}
+sta::redirect_file_end
+
+set fh [open $out/stitch.rpt w]
+puts $fh "Stitched static timing of $::env(ELM_STA_TOP), slow corner, clk_i period $clk_period ps"
+puts $fh "(glue netlist and [llength $unit_names] unit netlists, [dict size $unit_inst] unit instances,"
+puts $fh " $macros macros; no wire load, ideal clocks, data pins only)"
+puts $fh ""
+puts $fh "WNS $wns ps, TNS $tns ps, failing end points $viol"
+puts $fh ""
+puts $fh "== Unit instances"
+foreach unit $unit_names {
+  puts $fh [format "  %-14s %-22s %s" $unit [dict get $unit_inst $unit] [dict get $unit_files $unit]]
+}
+puts $fh ""
+puts $fh "== Worst paths overall (one per end point; full paths in stitch_paths.rpt)"
+puts $fh [format "  %9s %6s  %-40s %s" slack_ps levels "regions" "start -> end"]
+foreach summary $overall {
+  lassign $summary slack levels start end regions crossings
+  puts $fh [format "  %9s %6s  %-40s %s -> %s" $slack $levels [join $regions >] $start $end]
+}
+puts $fh ""
+puts $fh "== Worst path per pair of start and end region that crosses a unit boundary"
+puts $fh "   ($failing_pairs pairs with negative slack, in full in stitch_pairs.rpt)"
+puts $fh "   (start region, end region, slack, logic levels, regions passed, nets at each"
+puts $fh "   boundary: driver net -> load net, a unit's port net named after its port)"
+foreach row $rows {
+  lassign $row key summary
+  lassign $key start end
+  lassign $summary slack levels start_pin end_pin regions crossings
+  puts $fh [format "  %-13s -> %-13s %9s ps %4s levels  %s" $start $end $slack $levels \
+      [join $regions >]]
+  puts $fh "      start $start_pin"
+  puts $fh "      end   $end_pin"
+  foreach crossing $crossings {
+    puts $fh "      cross $crossing"
+  }
+}
+puts $fh ""
+puts $fh "== Worst path inside each unit (start and end in the unit, no boundary crossed)"
+foreach unit [concat $unit_names glue] {
+  if {[dict exists $inside $unit]} {
+    lassign [dict get $inside $unit] slack levels start_pin end_pin
+    puts $fh [format "  %-13s %9s ps %4s levels  %s -> %s" $unit $slack $levels $start_pin \
+        $end_pin]
+  } elseif {[dict exists $scanned $unit]} {
+    puts $fh [format "  %-13s none among the %s worst paths to its own end points" $unit \
+        [dict get $scanned $unit]]
+  } else {
+    puts $fh [format "  %-13s no start points" $unit]
+  }
+}
+puts $fh ""
+puts $fh "== Search: $path_ends path ends (the worst per end point and start region); per start"
+puts $fh "   region, its start points and the paths to its own end points inspected (limit $scan_limit)"
+dict for {start count} $scanned {
+  puts $fh [format "  %-13s %6d start points %6d inspected" $start \
+      [llength [dict get $starts $start]] $count]
+}
+close $fh
+
+puts "stitch: WNS $wns ps, TNS $tns ps, failing end points $viol, reports in $out"
