@@ -1,21 +1,32 @@
-# Static timing of a whole core top stitched from its unit netlists, slow corner (OpenSTA).
+# Static timing of a whole core top stitched from its unit netlists, slow corner.
 # Environment: ELM_STA_LIBS (Liberty files of the slow corner, macros included),
 # ELM_STITCH_GLUE (the glue netlist: the core top with every unit a black box),
 # ELM_STITCH_NETLISTS (UNIT=NETLIST pairs, one per unit), ELM_STA_TOP, ELM_STA_SDC,
-# ELM_STA_OUT (report directory), ELM_STITCH_SCAN (how many worst paths to end points of its
-# own unit each start unit has inspected for the crossing and inside-unit searches).
+# ELM_STA_OUT (report directory), ELM_STA_TAG (report name prefix), ELM_STITCH_SCAN (how many
+# worst paths to end points of its own unit each start unit has inspected for the crossing
+# and inside-unit searches).
+# Run by OpenSTA (sta): the netlists as synthesized, the unit instances kept as hierarchy.
+# Run by OpenROAD with ELM_STITCH_LEFS (technology, cell and macro LEFs): the design is
+# linked flat and repair_design buffers and sizes the nets that synthesis left with slews of
+# several ns (those between units included), as syn/sta_synth.tcl does for one unit.
 # As syn/sta_synth.tcl: no wire load, ideal clocks, recovery and removal checks left out (the
 # reset is not buffered before placement), so only data pins are timed.
-# Reports in ELM_STA_OUT: stitch_summary.rpt (WNS, TNS, failing end points), stitch.rpt (worst
+# Reports in ELM_STA_OUT: <tag>_summary.rpt (WNS, TNS, failing end points), <tag>.rpt (worst
 # paths overall, worst path per pair of start and end unit, worst path inside each unit),
-# stitch_paths.rpt (the worst paths in full), stitch_pairs.rpt (the worst path of every pair
-# with negative slack in full).
+# <tag>_paths.rpt (the worst paths in full), <tag>_pairs.rpt (the worst path of every pair
+# with negative slack in full), <tag>_drv.rpt (slew, capacitance and fanout violations).
 # A unit is the instance of a unit module under the core; "glue" is the logic of the core top
 # itself (reset and interrupt synchronizers, clock gate, interconnect logic) and "port" a core
 # input or output port.
 
 set sta_recovery_removal_checks_enabled 0
 
+set repaired [expr {[info exists ::env(ELM_STITCH_LEFS)] && $::env(ELM_STITCH_LEFS) ne ""}]
+if {$repaired} {
+  foreach lef $::env(ELM_STITCH_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(ELM_STA_LIBS) {
   read_liberty $lib
 }
@@ -28,39 +39,42 @@ foreach pair $::env(ELM_STITCH_NETLISTS) {
   read_verilog $file
   lappend unit_files $unit $file
 }
-read_verilog $::env(ELM_STITCH_GLUE)
+set glue $::env(ELM_STITCH_GLUE)
+read_verilog $glue
 link_design $::env(ELM_STA_TOP)
 read_sdc $::env(ELM_STA_SDC)
+if {$repaired} {
+  repair_design
+}
 
 set out $::env(ELM_STA_OUT)
+set tag $::env(ELM_STA_TAG)
 set scan_limit $::env(ELM_STITCH_SCAN)
 
 # -------------------------------------------------------------------------------------------
-# Unit instances: one hierarchical instance per unit module, filled by its netlist
+# Unit instances: one instance per unit module in the glue netlist, filled by its netlist
 # -------------------------------------------------------------------------------------------
 array set inst_unit {}
-foreach cell [get_cells *] {
-  set ref [get_property $cell ref_name]
-  if {[dict exists $unit_files $ref]} {
-    set name [get_full_name $cell]
-    if {![get_property $cell is_hierarchical] || [llength [get_cells $name/*]] == 0} {
-      error "stitch: unit instance $name ($ref) is empty: its netlist did not link"
+set unit_inst {}
+set fh [open $glue r]
+while {[gets $fh line] >= 0} {
+  if {[regexp {^\s*(\S+)\s+\\?(\S+)\s*\($} $line -> ref name] && [dict exists $unit_files $ref]} {
+    if {[dict exists $unit_inst $ref]} {
+      error "stitch: unit $ref has more than one instance in $glue"
     }
+    dict set unit_inst $ref $name
     set inst_unit($name) $ref
   }
 }
-set unit_inst {}
+close $fh
 foreach {unit file} $unit_files {
-  set insts {}
-  foreach name [array names inst_unit] {
-    if {$inst_unit($name) eq $unit} {
-      lappend insts $name
-    }
+  if {![dict exists $unit_inst $unit]} {
+    error "stitch: unit $unit has no instance in $glue"
   }
-  if {[llength $insts] != 1} {
-    error "stitch: unit $unit has [llength $insts] instances in $::env(ELM_STA_TOP)"
+  set name [dict get $unit_inst $unit]
+  if {[llength [get_cells -quiet $name/*]] == 0} {
+    error "stitch: unit instance $name ($unit) is empty: its netlist did not link"
   }
-  dict set unit_inst $unit [lindex $insts 0]
 }
 set unit_names [dict keys $unit_files]
 
@@ -162,7 +176,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 10000000 \
     -endpoint_path_count 1 -slack_max 0.0] {
   incr viol
 }
-set fh [open $out/stitch_summary.rpt w]
+set fh [open $out/${tag}_summary.rpt w]
 puts $fh "top $::env(ELM_STA_TOP)"
 puts $fh "clock_period_ps $clk_period"
 puts $fh "wns_ps $wns"
@@ -172,7 +186,7 @@ close $fh
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
     -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1 \
-    > $out/stitch_paths.rpt
+    > $out/${tag}_paths.rpt
 set overall {}
 foreach path_end [find_timing_paths -path_delay max -group_path_count 20 \
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
@@ -272,7 +286,7 @@ set rows [lsort -command by_slack $rows]
 # Full paths of the pairs with negative slack, worst first (before any other timing search,
 # which would free the path ends)
 set failing_pairs 0
-sta::redirect_file_begin $out/stitch_pairs.rpt
+sta::redirect_file_begin $out/${tag}_pairs.rpt
 foreach row $rows {
   lassign $row key summary
   if {[lindex $summary 0] >= 0} {
@@ -285,8 +299,13 @@ foreach row $rows {
 }
 sta::redirect_file_end
 
-set fh [open $out/stitch.rpt w]
-puts $fh "Stitched static timing of $::env(ELM_STA_TOP), slow corner, clk_i period $clk_period ps"
+set fh [open $out/${tag}.rpt w]
+puts $fh "Stitched static timing of $::env(ELM_STA_TOP), slow corner, clk_i period $clk_period ps,"
+if {$repaired} {
+  puts $fh "after repair_design (OpenROAD, linked flat: a boundary net has the glue's name)"
+} else {
+  puts $fh "netlists as synthesized (OpenSTA)"
+}
 puts $fh "(glue netlist and [llength $unit_names] unit netlists, [dict size $unit_inst] unit instances,"
 puts $fh " $macros macros; no wire load, ideal clocks, data pins only)"
 puts $fh ""
@@ -297,7 +316,7 @@ foreach unit $unit_names {
   puts $fh [format "  %-14s %-22s %s" $unit [dict get $unit_inst $unit] [dict get $unit_files $unit]]
 }
 puts $fh ""
-puts $fh "== Worst paths overall (one per end point; full paths in stitch_paths.rpt)"
+puts $fh "== Worst paths overall (one per end point; full paths in ${tag}_paths.rpt)"
 puts $fh [format "  %9s %6s  %-40s %s" slack_ps levels "regions" "start -> end"]
 foreach summary $overall {
   lassign $summary slack levels start end regions crossings
@@ -305,7 +324,7 @@ foreach summary $overall {
 }
 puts $fh ""
 puts $fh "== Worst path per pair of start and end region that crosses a unit boundary"
-puts $fh "   ($failing_pairs pairs with negative slack, in full in stitch_pairs.rpt)"
+puts $fh "   ($failing_pairs pairs with negative slack, in full in ${tag}_pairs.rpt)"
 puts $fh "   (start region, end region, slack, logic levels, regions passed, nets at each"
 puts $fh "   boundary: driver net -> load net, a unit's port net named after its port)"
 foreach row $rows {
@@ -343,4 +362,5 @@ dict for {start count} $scanned {
 }
 close $fh
 
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/${tag}_drv.rpt
 puts "stitch: WNS $wns ps, TNS $tns ps, failing end points $viol, reports in $out"

@@ -6,8 +6,8 @@ stitch_ports.py BOXES UNIT=NETLIST...
 BOXES is the Verilog file of the unit black boxes written by syn/stitch_glue.tcl: one module
 per unit with the ports of its instance in the core. Each NETLIST is the synthesized netlist
 of UNIT (synth-units, 1_2_yosys.v). The check fails (exit 1) when a netlist is missing, does
-not hold a module named UNIT, or when a port differs in name, direction or width from the
-black box; it prints one line per unit and every difference.
+not hold a whole module named UNIT (up to its endmodule), or when a port differs in name,
+direction or width from the black box; it prints one line per unit and every difference.
 """
 
 import os
@@ -20,8 +20,10 @@ PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:(?:wire|reg|logic)\s+)?"
 
 
 def module_ports(path, wanted):
-    """{module: {port: (direction, width)}} of the modules in wanted that path defines."""
+    """{module: {port: (direction, width)}} of the modules in wanted that path defines whole
+    (a module without its endmodule, a netlist still being written, is left out)."""
     result = {}
+    complete = set()
     current = None
     with open(path, encoding="utf-8", errors="replace") as fh:
         for line in fh:
@@ -32,8 +34,9 @@ def module_ports(path, wanted):
                     result[current] = {}
                 continue
             if line.startswith("endmodule"):
+                complete.add(current)
                 current = None
-                if len(result) == len(wanted):
+                if len(complete) == len(wanted):
                     break
                 continue
             m = PORT_RE.match(line)
@@ -42,7 +45,7 @@ def module_ports(path, wanted):
                 if m.group(2) is not None:
                     width = abs(int(m.group(2)) - int(m.group(3))) + 1
                 result[current][m.group(4)] = (m.group(1), width)
-    return result
+    return {module: ports for module, ports in result.items() if module in complete}
 
 
 def compare(unit, box, netlist):
@@ -90,7 +93,7 @@ def main(argv):
             continue
         found = module_ports(path, {unit})
         if unit not in found:
-            print(f"FAIL {unit}: {path} holds no module {unit}")
+            print(f"FAIL {unit}: {path} holds no whole module {unit}")
             fail = True
             continue
         diffs = compare(unit, boxes[unit], found[unit])

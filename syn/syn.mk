@@ -21,10 +21,12 @@
 #     unit instance a black box (syn/stitch_glue.tcl), so that only the interconnect is mapped;
 #     the black box ports are checked against the unit netlists (syn/stitch_ports.py); OpenSTA
 #     links the glue and the unit netlists and times them with the core SDC
-#     (syn/sta_stitch.tcl). Reports in build/syn/stitch/<cfg>/: stitch_summary.rpt (WNS, TNS,
-#     failing end points), stitch.rpt (worst paths, worst path per pair of start and end unit
-#     with the boundary nets it crosses, worst path inside each unit), stitch_paths.rpt and
-#     stitch_pairs.rpt (full paths), stitch_ports.rpt (port check).
+#     (syn/sta_stitch.tcl): as synthesized (OpenSTA, reports stitch_*) and, unless
+#     STITCH_REPAIR=0, after OpenROAD repair_design (stitch_rep_*). Reports in
+#     build/syn/stitch/<cfg>/: *_summary.rpt (WNS, TNS, failing end points), stitch.rpt and
+#     stitch_rep.rpt (worst paths, worst path per pair of start and end unit with the
+#     boundary nets it crosses, worst path inside each unit), *_paths.rpt and *_pairs.rpt
+#     (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt (port check).
 # make pnr
 #     Full flow (floorplan to final report) of the Management configuration. The core is laid
 #     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
@@ -48,6 +50,8 @@ STITCH_UNITS_DIR ?= $(SYN_BUILD)
 STITCH_BUILD ?= $(SYN_BUILD)/stitch/$(CFG)
 # Worst paths to end points of its own unit inspected per start unit (crossing search)
 STITCH_SCAN ?= 2000
+# 1: also time the stitched core after OpenROAD repair_design (reports stitch_rep_*)
+STITCH_REPAIR ?= 1
 # Units synthesized at once by synth-units (each takes one core)
 SYN_JOBS    ?= 1
 STA         ?= sta
@@ -122,6 +126,22 @@ STITCH_TOP   = elm_core_$(CFG)
 stitch_netlist = $(STITCH_UNITS_DIR)/$(1)/$(CFG)/results/asap7/$(1)/$(CFG)/1_2_yosys.v
 STITCH_GLUE  = $(STITCH_BUILD)/glue/results/asap7/$(STITCH_TOP)/$(CFG)
 
+# A flow variable of the core top: $(call stitch_print,<variable>) (shell command substitution)
+stitch_print = $(call syn_orfs,$(STITCH_TOP),$(CFG)) print-$(1) | sed -n 's/^$(1): //p'
+# Stitched timing: $(call stitch_sta,<report tag>,<tool>,<LEF files: empty for OpenSTA>)
+define stitch_sta
+libs="$$($(call stitch_print,WC_LIB_FILES))"; \
+[ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
+ELM_STA_LIBS="$$libs" ELM_STITCH_LEFS="$(3)" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
+  ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
+  ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$(STITCH_BUILD) \
+  ELM_STA_TAG=$(1) ELM_STITCH_SCAN=$(STITCH_SCAN) \
+  $(2) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl > $(STITCH_BUILD)/$(1).log 2>&1 || \
+  { tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
+grep -q '^stitch: WNS' $(STITCH_BUILD)/$(1).log || \
+  { echo "FAIL $(1): timing did not finish"; tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }
+endef
+
 stitch-core:
 	@echo "== stitched timing of $(STITCH_TOP), unit netlists of $(STITCH_UNITS_DIR)"
 	@missing=0; for u in $(SYN_UNITS); do \
@@ -143,19 +163,15 @@ stitch-core:
 	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
 	  > $(STITCH_BUILD)/stitch_ports.rpt; rc=$$?; cat $(STITCH_BUILD)/stitch_ports.rpt; \
 	  exit $$rc
-	@echo "== sta of the stitched core (slow corner), log in $(STITCH_BUILD)/sta_stitch.log"
-	@libs="$$($(call syn_orfs,$(STITCH_TOP),$(CFG)) print-WC_LIB_FILES | \
-	  sed -n 's/^WC_LIB_FILES: //p')"; \
-	[ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
-	ELM_STA_LIBS="$$libs" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
-	  ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
-	  ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc \
-	  ELM_STA_OUT=$(STITCH_BUILD) ELM_STITCH_SCAN=$(STITCH_SCAN) \
-	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl \
-	  > $(STITCH_BUILD)/sta_stitch.log 2>&1 || { tail -20 $(STITCH_BUILD)/sta_stitch.log; exit 1; }
-	@grep -q '^stitch: WNS' $(STITCH_BUILD)/sta_stitch.log || \
-	  { echo "FAIL sta did not finish"; tail -20 $(STITCH_BUILD)/sta_stitch.log; exit 1; }
+	@echo "== sta of the stitched core (slow corner), as synthesized, log in $(STITCH_BUILD)/stitch.log"
+	@$(call stitch_sta,stitch,$(STA),)
 	@cat $(STITCH_BUILD)/stitch_summary.rpt
+ifneq ($(STITCH_REPAIR),0)
+	@echo "== sta of the stitched core after repair_design, log in $(STITCH_BUILD)/stitch_rep.log"
+	@$(call stitch_sta,stitch_rep,$(OPENROAD) -threads 1,$$($(call stitch_print,TECH_LEF)) \
+	  $$($(call stitch_print,SC_LEF)) $$($(call stitch_print,ADDITIONAL_LEFS)))
+	@cat $(STITCH_BUILD)/stitch_rep_summary.rpt
+endif
 
 # Layout of the Management configuration: whole core or unit by unit, by cell count. The
 # count is the sum of the unit netlists (synth-units), so the whole core is synthesized only
