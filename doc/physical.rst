@@ -40,6 +40,8 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   Tcl list operations, as OpenSTA has no ``remove_from_collection``.
 * ``syn/syn.mk`` - make targets; ``syn/sta_synth.tcl`` - post-synthesis timing;
   ``syn/sta_levels.py`` - path summaries and the unit table.
+* ``syn/stitch_glue.tcl``, ``syn/stitch_ports.py``, ``syn/sta_stitch.tcl`` - timing of the
+  whole core from its unit netlists (see Whole core from unit netlists).
 
 Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
 it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
@@ -60,6 +62,12 @@ From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
    end and logic levels (cells between start and end, buffers included).
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=4``
    ``synth`` for every unit, ``SYN_JOBS`` at once; table in ``build/syn/units_<cfg>.rpt``.
+``make -f syn/syn.mk synth-core-units CFG=app``
+   ``synth-units``, then ``stitch-core`` on its netlists: timing of the whole core.
+``make -f syn/syn.mk stitch-core CFG=app STITCH_UNITS_DIR=<folder>``
+   Timing of ``elm_core_<cfg>`` stitched from unit netlists already synthesized (a
+   ``SYN_BUILD`` folder of ``synth-units``); reports in ``build/syn/stitch/<cfg>/``
+   (see Whole core from unit netlists).
 ``make -f syn/syn.mk pnr``
    Full flow of the Management configuration: the units are synthesized, and if their cells
    add up to more than 40,000 (``PNR_MAX_CELLS``) each unit is laid out on its own
@@ -351,6 +359,71 @@ index, so that the physical tag drives only the final select; for the CSR round 
 CSR read data registered in the CSR file and written back one cycle later (a CSR uop executes
 only at the ROB head; the cost is one cycle per CSR access). None of these was made: no
 measured path fails.
+
+Whole core from unit netlists
+-----------------------------
+
+The whole core is not synthesized in one run (see Whole core and Application units); its
+timing across units is measured from the unit netlists instead. ``make -f syn/syn.mk
+stitch-core CFG=app`` (``synth-core-units`` runs ``synth-units`` first):
+
+1. Every unit of ``SYN_UNITS`` must have its netlist in ``STITCH_UNITS_DIR``
+   (``<unit>/<cfg>/results/asap7/<unit>/<cfg>/1_2_yosys.v``, default the ``SYN_BUILD``
+   folder); a missing one fails the target.
+2. Glue. The flow synthesizes ``elm_core_<cfg>`` with ``syn/stitch_glue.tcl`` as its
+   canonicalize step: after the whole core is elaborated (``read_slang --keep-hierarchy``),
+   each unit module under ``elm_core`` becomes a black box named after its unit, with the
+   ports of its instance (a packed struct port is a vector of the same name and width). The
+   flow then maps only the logic of ``elm_core`` itself: the reset and interrupt
+   synchronizers, the core clock gate, the PMP flush register and the interconnect logic
+   (the completion merge of the two ECC checks, the wake-up and bus-error ORs). The
+   Application glue is 419 cells, of which 17 flip-flops and the clock gate's latch
+   (``glue_stat.txt``). ``read_slang --blackboxed-module`` is not used: it refuses a unit with
+   a type parameter (``elm_biu``, ``elm_dcache``, ``elm_fpu``).
+3. Port check (``syn/stitch_ports.py``, ``stitch_ports.rpt``): every black box port against
+   the unit netlist, by name, direction and width; a difference fails the target.
+4. Timing at the slow corner with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
+   10 ns, 500 ps outside the core's own ports), ideal clocks, no wire load, data pins only
+   (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
+   unit instances kept as hierarchy (reports ``stitch_*``), and OpenROAD after
+   ``repair_design`` on the design linked flat (``stitch_rep_*``; ``STITCH_REPAIR=0`` leaves
+   it out). A unit instance that links to no cell fails the run.
+
+Each start point belongs to a region: a unit (its instance), ``glue`` or ``port`` (a core
+input). One path group per start region keeps, for every end point, the worst path from each
+region that reaches it, in one timing search. ``stitch.rpt`` lists WNS, TNS and the failing
+end points; the 20 worst paths with the regions they pass; per pair of start and end region,
+the worst path that crosses a unit boundary, with its slack, its logic levels (cells between
+start and end, as in ``sta_wc_rep_levels.rpt``), the regions it passes and the nets at each
+boundary (driver net and load net; a unit's port net bears the port's name, so the RTL port
+is read off directly; in the flat repaired run a boundary net bears the glue's name, the
+``elm_core`` signal); and the worst path inside each unit. A path that leaves a unit and comes
+back in the same cycle (the LSU's M2 through the D-cache) is a pair of the unit with itself;
+among the paths to a region's own end points the ``STITCH_SCAN`` worst (2000) are inspected
+for it, so a crossing path worse than those is found but one behind 2000 internal ones is
+not. The failing pairs are printed in full in ``stitch_pairs.rpt``.
+
+Unit parameters. ``elm_core`` gives ``elm_rob`` ``NumComplete`` = the units' completion
+ports + the three FP ports + the ECC completion (9 in the Application configuration, the
+unit's default is 5) and ``elm_mmu`` ``DcaClient = DcaPortMmu`` (1, default 2).
+``syn/config.mk`` now passes both to a unit top (``VERILOG_TOP_PARAMS``), so that a unit
+netlist of ``synth-units`` matches its instance; a ROB netlist synthesized before with the
+default fails the port check (4 completion ports short).
+
+``elm_rob`` with the core's 9 completion ports (``make -f syn/syn.mk synth TOP=elm_rob
+CFG=app NUM_CORES=1``, this configuration): 81,269 cells, 10,502 um2; WNS -1148.8 ps as
+synthesized and after repair (nothing to repair), TNS -83,163 ps, 146 failing end points;
+register to register -743.4 ps. The worst paths run from ``complete_i[78]`` (with the 500 ps
+input delay) and from ``head_idx_o[3]`` (the head register) to ``tval_valid_q``,
+``tval_idx_q`` and ``tval_q``, 68 levels: each port's ``cpl_accept`` (distance of its ROB
+index from ``head_q`` against the count, and the branch-kill age compare), then the oldest
+excepting completion of the cycle (``cpl_exc_v``, ``cpl_exc_idx``, ``cpl_exc_tval``: a loop
+over the ports, each step an age compare with the previous winner), then its age compare
+with the held ``tval_idx_q``. The chain grows with the port count: the Application row of the
+unit table (+131.6 ps) was measured with the default 5 ports. Proposed fix, not made: the
+pairwise age compares of the 9 ports side by side (36 compares, a one-hot oldest select), or
+the excepting completion registered once before the trap-value select (one cycle more before
+an excepting uop at the head can trap).
 
 Layout
 ------

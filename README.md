@@ -224,7 +224,8 @@ issue queue.
 
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
 `repair_design`; doc/physical.rst): Application units (`make -f syn/syn.mk synth-units
-CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps, `elm_mmu` +184 ps,
+CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps (with its default of 5
+completion ports; -1148.8 ps with the core's 9, known issues), `elm_mmu` +184 ps,
 `elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
 the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
 `elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps.
@@ -264,6 +265,17 @@ Missed targets
   (34 levels, with the 500 ps input and output budgets); this release's D-cache (split,
   prefetcher) was not re-timed. Proposed fix, not made: the way hit computed in the
   previous stage from the virtual index, so that the physical tag drives only the select.
+
+- Timing: `elm_rob` with the 9 completion ports it has in the core misses 2.5 ns by
+  1148.8 ps before placement, after repair (register to register by 743.4 ps; 81,269 cells;
+  `make -f syn/syn.mk synth TOP=elm_rob CFG=app`, which now passes the core's
+  `NumComplete`): the oldest excepting completion of the cycle (`cpl_exc_v`, `cpl_exc_idx`,
+  `cpl_exc_tval`, a loop of age compares over the ports, each gated by its `cpl_accept`
+  distance compare to `head_q`) into `tval_valid_q`, `tval_idx_q` and `tval_q`, 68 levels
+  from `complete_i` or `head_idx_o`. The unit figure of +132 ps was measured with 5 ports.
+  Proposed fix, not made: the pairwise age compares of the ports in parallel (a one-hot
+  oldest select), or the excepting completion registered one cycle before the trap-value
+  select.
 
 Not built or not run
 - `make coverage` fails: 24 of the test plan's cover points have no hit (divide and
