@@ -403,6 +403,14 @@ among the paths to a region's own end points the ``STITCH_SCAN`` worst (2000) ar
 for it, so a crossing path worse than those is found but one behind 2000 internal ones is
 not. The failing pairs are printed in full in ``stitch_pairs.rpt``.
 
+Partial timing. ``STITCH_STUB_UNITS=<units>`` asks for those units to be register stubs
+(``stitch_ports.py --stub``: the black box's ports with a flip-flop on every port bit, clocked
+by ``clk_i``) instead of their netlists, so that the paths between the units that are there
+can be timed before every unit is synthesized. A stub's region is ``<unit>:stub`` and every
+report opens with the list of stubs; a path into or out of a stub has none of that unit's
+logic (its budget is the whole cycle, not the SDC's 500 ps), so only the paths between real
+units are figures. A unit that is neither there nor named still fails the target.
+
 Unit parameters. ``elm_core`` gives ``elm_rob`` ``NumComplete`` = the units' completion
 ports + the three FP ports + the ECC completion (9 in the Application configuration, the
 unit's default is 5) and ``elm_mmu`` ``DcaClient = DcaPortMmu`` (1, default 2).

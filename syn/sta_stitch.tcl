@@ -15,6 +15,8 @@
 # paths overall, worst path per pair of start and end unit, worst path inside each unit),
 # <tag>_paths.rpt (the worst paths in full), <tag>_pairs.rpt (the worst path of every pair
 # with negative slack in full), <tag>_drv.rpt (slew, capacitance and fanout violations).
+# ELM_STITCH_STUBS names the units that are register stubs (syn/stitch_ports.py --stub), for a
+# partial timing: their region is <unit>:stub, and every report says so.
 # A unit is the instance of a unit module under the core; "glue" is the logic of the core top
 # itself (reset and interrupt synchronizers, clock gate, interconnect logic) and "port" a core
 # input or output port.
@@ -47,6 +49,10 @@ if {$repaired} {
   repair_design
 }
 
+set stubs {}
+if {[info exists ::env(ELM_STITCH_STUBS)]} {
+  set stubs $::env(ELM_STITCH_STUBS)
+}
 set out $::env(ELM_STA_OUT)
 set tag $::env(ELM_STA_TAG)
 set scan_limit $::env(ELM_STITCH_SCAN)
@@ -58,12 +64,16 @@ array set inst_unit {}
 set unit_inst {}
 set fh [open $glue r]
 while {[gets $fh line] >= 0} {
-  if {[regexp {^\s*(\S+)\s+\\?(\S+)\s*\($} $line -> ref name] && [dict exists $unit_files $ref]} {
+  if {[regexp {^\s*(\S+)\s+\\?(\S+)\s*\(} $line -> ref name] && [dict exists $unit_files $ref]} {
     if {[dict exists $unit_inst $ref]} {
       error "stitch: unit $ref has more than one instance in $glue"
     }
     dict set unit_inst $ref $name
-    set inst_unit($name) $ref
+    if {[lsearch -exact $stubs $ref] >= 0} {
+      set inst_unit($name) "$ref:stub"
+    } else {
+      set inst_unit($name) $ref
+    }
   }
 }
 close $fh
@@ -76,7 +86,10 @@ foreach {unit file} $unit_files {
     error "stitch: unit instance $name ($unit) is empty: its netlist did not link"
   }
 }
-set unit_names [dict keys $unit_files]
+set unit_names {}
+foreach unit [dict keys $unit_files] {
+  lappend unit_names $inst_unit([dict get $unit_inst $unit])
+}
 
 # Region of a pin: the unit whose instance holds it, glue (a cell of the top) or port.
 proc pin_region {pin_name} {
@@ -182,6 +195,7 @@ puts $fh "clock_period_ps $clk_period"
 puts $fh "wns_ps $wns"
 puts $fh "tns_ps $tns"
 puts $fh "failing_endpoints $viol"
+puts $fh "stub_units [expr {[llength $stubs] ? [join $stubs ,] : {none}}]"
 close $fh
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
@@ -207,7 +221,7 @@ foreach cell [all_registers -cells] {
 }
 # Macros (the fakeram and fakeregfile views, which the library gives no flip-flop group)
 set macro_refs {}
-foreach lib_cell [get_lib_cells */fake*] {
+foreach lib_cell [get_lib_cells -quiet */fake*] {
   lappend macro_refs [get_name $lib_cell]
 }
 set macros 0
@@ -309,11 +323,18 @@ if {$repaired} {
 puts $fh "(glue netlist and [llength $unit_names] unit netlists, [dict size $unit_inst] unit instances,"
 puts $fh " $macros macros; no wire load, ideal clocks, data pins only)"
 puts $fh ""
+if {[llength $stubs] > 0} {
+  puts $fh "PARTIAL: [llength $stubs] units are register stubs, not their netlists (a flip-flop"
+  puts $fh "on every port bit): [join $stubs {, }]. Paths into or out of them have none of"
+  puts $fh "their logic; only paths between the other units are timed whole."
+  puts $fh ""
+}
 puts $fh "WNS $wns ps, TNS $tns ps, failing end points $viol"
 puts $fh ""
 puts $fh "== Unit instances"
-foreach unit $unit_names {
-  puts $fh [format "  %-14s %-22s %s" $unit [dict get $unit_inst $unit] [dict get $unit_files $unit]]
+foreach unit [dict keys $unit_files] {
+  set name [dict get $unit_inst $unit]
+  puts $fh [format "  %-19s %-22s %s" $inst_unit($name) $name [dict get $unit_files $unit]]
 }
 puts $fh ""
 puts $fh "== Worst paths overall (one per end point; full paths in ${tag}_paths.rpt)"

@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
-"""Port check of the stitched timing of syn/syn.mk (stitch-core).
+"""Port check of the stitched timing of syn/syn.mk (stitch-core), and register stubs.
 
 stitch_ports.py BOXES UNIT=NETLIST...
+stitch_ports.py --stub BOXES DIR UNIT...
 
 BOXES is the Verilog file of the unit black boxes written by syn/stitch_glue.tcl: one module
 per unit with the ports of its instance in the core. Each NETLIST is the synthesized netlist
 of UNIT (synth-units, 1_2_yosys.v). The check fails (exit 1) when a netlist is missing, does
 not hold a whole module named UNIT (up to its endmodule), or when a port differs in name,
 direction or width from the black box; it prints one line per unit and every difference.
+
+--stub writes DIR/UNIT.v for each UNIT: a stand-in netlist with the black box's ports and a
+flip-flop of the library on every port bit (an input bit ends at a flip-flop's D, an output
+bit starts at a flip-flop's output), clocked by clk_i. It stands for a unit whose netlist is
+not there, when stitch-core is asked for it by name (STITCH_STUB_UNITS): the paths between
+the other units are timed as they are, a path into or out of a stub ends or starts at its
+port with no logic of the unit.
 """
 
 import os
@@ -64,7 +72,60 @@ def compare(unit, box, netlist):
     return diffs
 
 
+STUB_FLOP = "DFFHQNx1_ASAP7_75t_R"
+STUB_TIE = "TIELOx1_ASAP7_75t_R"
+STUB_CLOCK = "clk_i"
+STUB_UNTIMED = ("rst_ni",)
+
+
+def write_stub(unit, ports, path):
+    """Stand-in netlist of unit: a flip-flop on every port bit (see --stub)."""
+    if STUB_CLOCK not in ports:
+        raise ValueError(f"{unit}: no {STUB_CLOCK} port for the stub's flip-flops")
+    with open(path, "w", encoding="utf-8") as fh:
+        fh.write(f"// Register stub of {unit} for stitched timing (syn/stitch_ports.py)\n")
+        fh.write(f"module {unit}({', '.join(ports)});\n")
+        for port, (direction, width) in ports.items():
+            vector = f"[{width - 1}:0] " if width > 1 else ""
+            fh.write(f"  {direction} {vector}{port};\n")
+        fh.write("  wire stub_zero;\n")
+        fh.write(f"  {STUB_TIE} stub_tie (.L(stub_zero));\n")
+        count = 0
+        for port, (direction, width) in ports.items():
+            if port == STUB_CLOCK or port in STUB_UNTIMED or port.startswith("clk"):
+                continue
+            for bit in range(width):
+                name = f"{port}[{bit}]" if width > 1 else port
+                if direction == "input":
+                    fh.write(f"  {STUB_FLOP} stub_{count} (.CLK({STUB_CLOCK}), .D({name}), "
+                             f".QN());\n")
+                else:
+                    fh.write(f"  {STUB_FLOP} stub_{count} (.CLK({STUB_CLOCK}), .D(stub_zero), "
+                             f".QN({name}));\n")
+                count += 1
+        fh.write("endmodule\n")
+
+
+def stub_main(argv):
+    """--stub BOXES DIR UNIT..."""
+    if len(argv) < 3:
+        print(__doc__)
+        return 2
+    boxes_file, out_dir, units = argv[0], argv[1], argv[2:]
+    boxes = module_ports(boxes_file, set(units))
+    os.makedirs(out_dir, exist_ok=True)
+    for unit in units:
+        if unit not in boxes:
+            print(f"FAIL {unit}: no black box in {boxes_file}")
+            return 1
+        write_stub(unit, boxes[unit], os.path.join(out_dir, f"{unit}.v"))
+        print(f"STUB {unit}: {len(boxes[unit])} ports, a flip-flop per bit")
+    return 0
+
+
 def main(argv):
+    if len(argv) > 1 and argv[1] == "--stub":
+        return stub_main(argv[2:])
     if len(argv) < 3:
         print(__doc__)
         return 2

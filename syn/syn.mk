@@ -27,6 +27,8 @@
 #     stitch_rep.rpt (worst paths, worst path per pair of start and end unit with the
 #     boundary nets it crosses, worst path inside each unit), *_paths.rpt and *_pairs.rpt
 #     (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt (port check).
+#     STITCH_STUB_UNITS=<units>: those units are register stubs, for a partial timing of the
+#     others (named in every report); a missing netlist of any other unit still fails.
 # make pnr
 #     Full flow (floorplan to final report) of the Management configuration. The core is laid
 #     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
@@ -52,6 +54,10 @@ STITCH_BUILD ?= $(SYN_BUILD)/stitch/$(CFG)
 STITCH_SCAN ?= 2000
 # 1: also time the stitched core after OpenROAD repair_design (reports stitch_rep_*)
 STITCH_REPAIR ?= 1
+# Units asked for by name to be register stubs (a flip-flop per port bit, syn/stitch_ports.py)
+# instead of their netlists: a partial timing, named as such in every report; empty for the
+# whole core
+STITCH_STUB_UNITS ?=
 # Units synthesized at once by synth-units (each takes one core)
 SYN_JOBS    ?= 1
 STA         ?= sta
@@ -123,8 +129,11 @@ synth-core-units:
 	  STITCH_UNITS_DIR=$(SYN_BUILD)
 
 STITCH_TOP   = elm_core_$(CFG)
-stitch_netlist = $(STITCH_UNITS_DIR)/$(1)/$(CFG)/results/asap7/$(1)/$(CFG)/1_2_yosys.v
 STITCH_GLUE  = $(STITCH_BUILD)/glue/results/asap7/$(STITCH_TOP)/$(CFG)
+STITCH_REAL_UNITS = $(filter-out $(STITCH_STUB_UNITS),$(SYN_UNITS))
+# Netlist of a unit for stitch-core: its synth-units netlist, or its stub when asked for
+stitch_netlist = $(strip $(if $(filter $(1),$(STITCH_STUB_UNITS)),$(STITCH_BUILD)/stubs/$(1).v,\
+  $(STITCH_UNITS_DIR)/$(1)/$(CFG)/results/asap7/$(1)/$(CFG)/1_2_yosys.v))
 
 # A flow variable of the core top: $(call stitch_print,<variable>) (shell command substitution)
 stitch_print = $(call syn_orfs,$(STITCH_TOP),$(CFG)) print-$(1) | sed -n 's/^$(1): //p'
@@ -133,6 +142,7 @@ define stitch_sta
 libs="$$($(call stitch_print,WC_LIB_FILES))"; \
 [ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
 ELM_STA_LIBS="$$libs" ELM_STITCH_LEFS="$(3)" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
+  ELM_STITCH_STUBS="$(strip $(STITCH_STUB_UNITS))" \
   ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
   ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$(STITCH_BUILD) \
   ELM_STA_TAG=$(1) ELM_STITCH_SCAN=$(STITCH_SCAN) \
@@ -144,12 +154,16 @@ endef
 
 stitch-core:
 	@echo "== stitched timing of $(STITCH_TOP), unit netlists of $(STITCH_UNITS_DIR)"
-	@missing=0; for u in $(SYN_UNITS); do \
+	@for u in $(STITCH_STUB_UNITS); do \
+	  case " $(SYN_UNITS) " in *" $$u "*) echo "unit $$u: register stub (asked for)";; \
+	  *) echo "FAIL $$u in STITCH_STUB_UNITS is not a unit of SYN_UNITS"; exit 1;; esac; \
+	done
+	@missing=0; for u in $(STITCH_REAL_UNITS); do \
 	  f=$(call stitch_netlist,$$u); \
 	  if [ -s "$$f" ]; then echo "unit $$u: $$f"; \
 	  else echo "FAIL unit netlist of $$u missing: $$f"; missing=1; fi; \
 	done; [ $$missing -eq 0 ]
-	@rm -rf $(STITCH_BUILD)/glue
+	@rm -rf $(STITCH_BUILD)/glue $(STITCH_BUILD)/stubs
 	@mkdir -p $(STITCH_BUILD)
 	@echo "== glue synthesis of $(STITCH_TOP), units as black boxes, log in $(STITCH_BUILD)/glue.log"
 	@export ELM_STITCH_UNITS="$(SYN_UNITS)"; \
@@ -158,6 +172,10 @@ stitch-core:
 	  > $(STITCH_BUILD)/glue.log 2>&1 || { tail -20 $(STITCH_BUILD)/glue.log; exit 1; }
 	cp $(STITCH_BUILD)/glue/reports/asap7/$(STITCH_TOP)/$(CFG)/synth_stat.txt \
 	  $(STITCH_BUILD)/glue_stat.txt
+ifneq ($(strip $(STITCH_STUB_UNITS)),)
+	@$(PYTHON) $(SYN_DIR)/stitch_ports.py --stub $(STITCH_GLUE)/stitch_unit_ports.v \
+	  $(STITCH_BUILD)/stubs $(STITCH_STUB_UNITS)
+endif
 	@echo "== port check of the black boxes against the unit netlists"
 	@$(PYTHON) $(SYN_DIR)/stitch_ports.py $(STITCH_GLUE)/stitch_unit_ports.v \
 	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
