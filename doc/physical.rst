@@ -416,7 +416,8 @@ ports + the three FP ports + the ECC completion (9 in the Application configurat
 unit's default is 5) and ``elm_mmu`` ``DcaClient = DcaPortMmu`` (1, default 2).
 ``syn/config.mk`` now passes both to a unit top (``VERILOG_TOP_PARAMS``), so that a unit
 netlist of ``synth-units`` matches its instance; a ROB netlist synthesized before with the
-default fails the port check (4 completion ports short).
+default has 4 completion ports fewer than the core's instance, which the port check refuses
+(not run on such a netlist; the check itself was tried on a netlist with one port narrowed).
 
 ``elm_rob`` with the core's 9 completion ports (``make -f syn/syn.mk synth TOP=elm_rob
 CFG=app NUM_CORES=1``, this configuration): 81,269 cells, 10,502 um2; WNS -1148.8 ps as
@@ -432,6 +433,34 @@ unit table (+131.6 ps) was measured with the default 5 ports. Proposed fix, not 
 pairwise age compares of the 9 ports side by side (36 compares, a one-hot oldest select), or
 the excepting completion registered once before the trap-value select (one cycle more before
 an excepting uop at the head can trap).
+
+Runs so far. The whole-core run was not possible: when it was due, the ``synth-units`` run
+of the Application units had finished none of its 16 units (a first
+``elm_lsu`` of it was ended by the kernel's out-of-memory killer; a second ``elm_lsu`` here
+was stopped after 77 minutes, 50 of them in ABC), so only ``elm_rob`` and ``elm_mmu``
+(``synth TOP=<unit> CFG=app``, with the core's parameters) had netlists. The target ran with
+the other 14 as stubs: ``make -f syn/syn.mk stitch-core CFG=app NUM_CORES=1
+STITCH_UNITS_DIR=<folder with the two> STITCH_STUB_UNITS="<the other 14>" STITCH_REPAIR=0``
+and again with ``STITCH_REPAIR=1``. Glue synthesis and the port check passed (16 of 16
+ports lists equal, 14 of them against their stubs). As synthesized: WNS -783.0 ps, TNS
+-212,508 ps, 463 failing end points. These are not whole-core figures; what they show:
+
+* The ROB's trap-value select fails from a register at the producing unit's port. A stub's
+  flip-flop has none of its unit's logic, so the real path can only be slower than these:
+  ``elm_exu``'s ``br_update_o`` (the branch-kill age compare in ``cpl_accept``) to
+  ``tval_valid_q``, ``tval_idx_q`` and ``tval_q``, -745.7 ps, 67 levels; ``elm_lsu``'s
+  ``complete_o`` to ``tval_valid_q``, -499.6 ps, 64 levels; ``elm_commit``'s ``flush_o``,
+  -487.1 ps, 63 levels; ``elm_fp_exu``'s ``complete_o`` +352.4 ps. With the ROB's own
+  ``head_idx_o`` the worst path is -743.5 ps (68 levels, as in the unit run).
+* ``elm_mmu`` as synthesized: -783.0 ps inside the unit, ``gen_walker[0].u_ptw.wc_vpn_o`` to
+  ``u_l2tlb.rd_set_q`` (17 levels), and -403.9 ps from the core's ``pmp_flush_q`` through
+  ``flush_i`` to the same registers (10 levels): both through one ``AO21x1`` of fanout 65 in
+  the MMU (2072 ps), the electrical violation of the unit's raw netlist that
+  ``repair_design`` removes in the unit run.
+* No path between two units that both had netlists could be timed except the glue's and the
+  ROB's and MMU's own: the paths the target was written for (the load pipe's M2 across
+  ``elm_lsu`` and ``elm_dcache``, the load write-back into ``elm_exu``'s bypass and
+  multiplier, the CSR round trip between ``elm_exu`` and ``elm_commit``) have no figure.
 
 Layout
 ------

@@ -228,7 +228,12 @@ CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps (with its defa
 completion ports; -1148.8 ps with the core's 9, known issues), `elm_mmu` +184 ps,
 `elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
 the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
-`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps.
+`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps. Whole core from its
+unit netlists (`make -f syn/syn.mk stitch-core CFG=app`, or `synth-core-units` with the unit
+runs; doc/physical.rst): not run whole, as only `elm_rob` and `elm_mmu` had Application
+netlists; with the other 14 units as register stubs (`STITCH_STUB_UNITS`) it shows the ROB's
+trap-value select failing from the other units' port registers (-745.7 ps from `elm_exu`'s
+`br_update_o`, -499.6 ps from `elm_lsu`'s `complete_o`, as synthesized).
 
 Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
 SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
@@ -292,8 +297,13 @@ Not built or not run
 - Whole-core synthesis of the Application configuration has no figure: after the register
   files were kept as registers (slang `--no-implicit-memories`), a run took over an hour on
   the shared machine without reaching the memory check, and was not completed. The
-  cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the CSR round trip)
-  are untimed; the Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
+  cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the load write-back
+  into the EXU's bypass and multiplier, the CSR round trip) are still untimed: `make -f
+  syn/syn.mk stitch-core CFG=app` times them from the unit netlists, and fails while one is
+  missing; so far only `elm_rob` and `elm_mmu` have Application netlists of this release (an
+  `elm_lsu` run was ended by the out-of-memory killer, another stopped after 77 minutes), so
+  it ran with the other 14 units as register stubs, which times no path between two of
+  them. The Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
   `elm_dcache`, `elm_icache` and `elm_frontend` have no timing; `elm_exu` has the
   as-synthesized figure only. `make pnr` (unit by unit, the Management units adding up to
   537,781 cells) was run on the previous release: one unit layout had finished
