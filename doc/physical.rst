@@ -443,7 +443,9 @@ the other 14 as stubs: ``make -f syn/syn.mk stitch-core CFG=app NUM_CORES=1
 STITCH_UNITS_DIR=<folder with the two> STITCH_STUB_UNITS="<the other 14>" STITCH_REPAIR=0``
 and again with ``STITCH_REPAIR=1``. Glue synthesis and the port check passed (16 of 16
 ports lists equal, 14 of them against their stubs). As synthesized: WNS -783.0 ps, TNS
--212,508 ps, 463 failing end points. These are not whole-core figures; what they show:
+-212,508 ps, 463 failing end points; after ``repair_design``: WNS -745.7 ps, TNS -53,742 ps,
+73 failing end points, all of them in the ROB. These are not whole-core figures; what they
+show:
 
 * The ROB's trap-value select fails from a register at the producing unit's port. A stub's
   flip-flop has none of its unit's logic, so the real path can only be slower than these:
@@ -451,12 +453,13 @@ ports lists equal, 14 of them against their stubs). As synthesized: WNS -783.0 p
   ``tval_valid_q``, ``tval_idx_q`` and ``tval_q``, -745.7 ps, 67 levels; ``elm_lsu``'s
   ``complete_o`` to ``tval_valid_q``, -499.6 ps, 64 levels; ``elm_commit``'s ``flush_o``,
   -487.1 ps, 63 levels; ``elm_fp_exu``'s ``complete_o`` +352.4 ps. With the ROB's own
-  ``head_idx_o`` the worst path is -743.5 ps (68 levels, as in the unit run).
+  ``head_idx_o`` the worst path is -743.5 ps (68 levels, as in the unit run). The same
+  figures after repair: the paths are logic depth, not slew.
 * ``elm_mmu`` as synthesized: -783.0 ps inside the unit, ``gen_walker[0].u_ptw.wc_vpn_o`` to
   ``u_l2tlb.rd_set_q`` (17 levels), and -403.9 ps from the core's ``pmp_flush_q`` through
   ``flush_i`` to the same registers (10 levels): both through one ``AO21x1`` of fanout 65 in
-  the MMU (2072 ps), the electrical violation of the unit's raw netlist that
-  ``repair_design`` removes in the unit run.
+  the MMU (2072 ps), the electrical violation of the unit's raw netlist. After repair the
+  two are +408.4 ps and +787.5 ps.
 * No path between two units that both had netlists could be timed except the glue's and the
   ROB's and MMU's own: the paths the target was written for (the load pipe's M2 across
   ``elm_lsu`` and ``elm_dcache``, the load write-back into ``elm_exu``'s bypass and

@@ -233,7 +233,7 @@ unit netlists (`make -f syn/syn.mk stitch-core CFG=app`, or `synth-core-units` w
 runs; doc/physical.rst): not run whole, as only `elm_rob` and `elm_mmu` had Application
 netlists; with the other 14 units as register stubs (`STITCH_STUB_UNITS`) it shows the ROB's
 trap-value select failing from the other units' port registers (-745.7 ps from `elm_exu`'s
-`br_update_o`, -499.6 ps from `elm_lsu`'s `complete_o`, as synthesized).
+`br_update_o`, -499.6 ps from `elm_lsu`'s `complete_o`, the same after repair).
 
 Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
 SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
@@ -421,4 +421,5 @@ make -j4 --output-sync=target lint elab test formal
   against its tests (doc/testplan.rst, doc/signoff.rst); both fail today and are not in the
   test command (known issues).
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
-  (doc/physical.rst).
+  (doc/physical.rst); `make stitch-core CFG=app` (or `synth-core-units`): timing of the
+  whole core from the unit netlists.
