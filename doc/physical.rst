@@ -40,6 +40,8 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   Tcl list operations, as OpenSTA has no ``remove_from_collection``.
 * ``syn/syn.mk`` - make targets; ``syn/sta_synth.tcl`` - post-synthesis timing;
   ``syn/sta_levels.py`` - path summaries and the unit table.
+* ``syn/stitch_glue.tcl``, ``syn/stitch_ports.py``, ``syn/sta_stitch.tcl`` - timing of the
+  whole core from its unit netlists (see Whole core from unit netlists).
 
 Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
 it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
@@ -60,6 +62,12 @@ From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
    end and logic levels (cells between start and end, buffers included).
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=4``
    ``synth`` for every unit, ``SYN_JOBS`` at once; table in ``build/syn/units_<cfg>.rpt``.
+``make -f syn/syn.mk synth-core-units CFG=app``
+   ``synth-units``, then ``stitch-core`` on its netlists: timing of the whole core.
+``make -f syn/syn.mk stitch-core CFG=app STITCH_UNITS_DIR=<folder>``
+   Timing of ``elm_core_<cfg>`` stitched from unit netlists already synthesized (a
+   ``SYN_BUILD`` folder of ``synth-units``); reports in ``build/syn/stitch/<cfg>/``
+   (see Whole core from unit netlists).
 ``make -f syn/syn.mk pnr``
    Full flow of the Management configuration: the units are synthesized, and if their cells
    add up to more than 40,000 (``PNR_MAX_CELLS``) each unit is laid out on its own
@@ -351,6 +359,111 @@ index, so that the physical tag drives only the final select; for the CSR round 
 CSR read data registered in the CSR file and written back one cycle later (a CSR uop executes
 only at the ROB head; the cost is one cycle per CSR access). None of these was made: no
 measured path fails.
+
+Whole core from unit netlists
+-----------------------------
+
+The whole core is not synthesized in one run (see Whole core and Application units); its
+timing across units is measured from the unit netlists instead. ``make -f syn/syn.mk
+stitch-core CFG=app`` (``synth-core-units`` runs ``synth-units`` first):
+
+1. Every unit of ``SYN_UNITS`` must have its netlist in ``STITCH_UNITS_DIR``
+   (``<unit>/<cfg>/results/asap7/<unit>/<cfg>/1_2_yosys.v``, default the ``SYN_BUILD``
+   folder); a missing one fails the target.
+2. Glue. The flow synthesizes ``elm_core_<cfg>`` with ``syn/stitch_glue.tcl`` as its
+   canonicalize step: after the whole core is elaborated (``read_slang --keep-hierarchy``),
+   each unit module under ``elm_core`` becomes a black box named after its unit, with the
+   ports of its instance (a packed struct port is a vector of the same name and width). The
+   flow then maps only the logic of ``elm_core`` itself: the reset and interrupt
+   synchronizers, the core clock gate, the PMP flush register and the interconnect logic
+   (the completion merge of the two ECC checks, the wake-up and bus-error ORs). The
+   Application glue is 419 cells, of which 17 flip-flops and the clock gate's latch
+   (``glue_stat.txt``). ``read_slang --blackboxed-module`` is not used: it refuses a unit with
+   a type parameter (``elm_biu``, ``elm_dcache``, ``elm_fpu``).
+3. Port check (``syn/stitch_ports.py``, ``stitch_ports.rpt``): every black box port against
+   the unit netlist, by name, direction and width; a difference fails the target.
+4. Timing at the slow corner with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
+   10 ns, 500 ps outside the core's own ports), ideal clocks, no wire load, data pins only
+   (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
+   unit instances kept as hierarchy (reports ``stitch_*``), and OpenROAD after
+   ``repair_design`` on the design linked flat (``stitch_rep_*``; ``STITCH_REPAIR=0`` leaves
+   it out). A unit instance that links to no cell fails the run.
+
+Each start point belongs to a region: a unit (its instance), ``glue`` or ``port`` (a core
+input). One path group per start region keeps, for every end point, the worst path from each
+region that reaches it, in one timing search. ``stitch.rpt`` lists WNS, TNS and the failing
+end points; the 20 worst paths with the regions they pass; per pair of start and end region,
+the worst path that crosses a unit boundary, with its slack, its logic levels (cells between
+start and end, as in ``sta_wc_rep_levels.rpt``), the regions it passes and the nets at each
+boundary (driver net and load net; a unit's port net bears the port's name, so the RTL port
+is read off directly; in the flat repaired run a boundary net bears the glue's name, the
+``elm_core`` signal); and the worst path inside each unit. A path that leaves a unit and comes
+back in the same cycle (the LSU's M2 through the D-cache) is a pair of the unit with itself;
+among the paths to a region's own end points the ``STITCH_SCAN`` worst (2000) are inspected
+for it, so a crossing path worse than those is found but one behind 2000 internal ones is
+not. The failing pairs are printed in full in ``stitch_pairs.rpt``.
+
+Partial timing. ``STITCH_STUB_UNITS=<units>`` asks for those units to be register stubs
+(``stitch_ports.py --stub``: the black box's ports with a flip-flop on every port bit, clocked
+by ``clk_i``) instead of their netlists, so that the paths between the units that are there
+can be timed before every unit is synthesized. A stub's region is ``<unit>:stub`` and every
+report opens with the list of stubs; a path into or out of a stub has none of that unit's
+logic (its budget is the whole cycle, not the SDC's 500 ps), so only the paths between real
+units are figures. A unit that is neither there nor named still fails the target.
+
+Unit parameters. ``elm_core`` gives ``elm_rob`` ``NumComplete`` = the units' completion
+ports + the three FP ports + the ECC completion (9 in the Application configuration, the
+unit's default is 5) and ``elm_mmu`` ``DcaClient = DcaPortMmu`` (1, default 2).
+``syn/config.mk`` now passes both to a unit top (``VERILOG_TOP_PARAMS``), so that a unit
+netlist of ``synth-units`` matches its instance; a ROB netlist synthesized before with the
+default has 4 completion ports fewer than the core's instance, which the port check refuses
+(not run on such a netlist; the check itself was tried on a netlist with one port narrowed).
+
+``elm_rob`` with the core's 9 completion ports (``make -f syn/syn.mk synth TOP=elm_rob
+CFG=app NUM_CORES=1``, this configuration): 81,269 cells, 10,502 um2; WNS -1148.8 ps as
+synthesized and after repair (nothing to repair), TNS -83,163 ps, 146 failing end points;
+register to register -743.4 ps. The worst paths run from ``complete_i[78]`` (with the 500 ps
+input delay) and from ``head_idx_o[3]`` (the head register) to ``tval_valid_q``,
+``tval_idx_q`` and ``tval_q``, 68 levels: each port's ``cpl_accept`` (distance of its ROB
+index from ``head_q`` against the count, and the branch-kill age compare), then the oldest
+excepting completion of the cycle (``cpl_exc_v``, ``cpl_exc_idx``, ``cpl_exc_tval``: a loop
+over the ports, each step an age compare with the previous winner), then its age compare
+with the held ``tval_idx_q``. The chain grows with the port count: the Application row of the
+unit table (+131.6 ps) was measured with the default 5 ports. Proposed fix, not made: the
+pairwise age compares of the 9 ports side by side (36 compares, a one-hot oldest select), or
+the excepting completion registered once before the trap-value select (one cycle more before
+an excepting uop at the head can trap).
+
+Runs so far. The whole-core run was not possible: when it was due, the ``synth-units`` run
+of the Application units had finished none of its 16 units (a first
+``elm_lsu`` of it was ended by the kernel's out-of-memory killer; a second ``elm_lsu`` here
+was stopped after 77 minutes, 50 of them in ABC), so only ``elm_rob`` and ``elm_mmu``
+(``synth TOP=<unit> CFG=app``, with the core's parameters) had netlists. The target ran with
+the other 14 as stubs: ``make -f syn/syn.mk stitch-core CFG=app NUM_CORES=1
+STITCH_UNITS_DIR=<folder with the two> STITCH_STUB_UNITS="<the other 14>" STITCH_REPAIR=0``
+and again with ``STITCH_REPAIR=1``. Glue synthesis and the port check passed (16 of 16
+ports lists equal, 14 of them against their stubs). As synthesized: WNS -783.0 ps, TNS
+-212,508 ps, 463 failing end points; after ``repair_design``: WNS -745.7 ps, TNS -53,742 ps,
+73 failing end points, all of them in the ROB. These are not whole-core figures; what they
+show:
+
+* The ROB's trap-value select fails from a register at the producing unit's port. A stub's
+  flip-flop has none of its unit's logic, so the real path can only be slower than these:
+  ``elm_exu``'s ``br_update_o`` (the branch-kill age compare in ``cpl_accept``) to
+  ``tval_valid_q``, ``tval_idx_q`` and ``tval_q``, -745.7 ps, 67 levels; ``elm_lsu``'s
+  ``complete_o`` to ``tval_valid_q``, -499.6 ps, 64 levels; ``elm_commit``'s ``flush_o``,
+  -487.1 ps, 63 levels; ``elm_fp_exu``'s ``complete_o`` +352.4 ps. With the ROB's own
+  ``head_idx_o`` the worst path is -743.5 ps (68 levels, as in the unit run). The same
+  figures after repair: the paths are logic depth, not slew.
+* ``elm_mmu`` as synthesized: -783.0 ps inside the unit, ``gen_walker[0].u_ptw.wc_vpn_o`` to
+  ``u_l2tlb.rd_set_q`` (17 levels), and -403.9 ps from the core's ``pmp_flush_q`` through
+  ``flush_i`` to the same registers (10 levels): both through one ``AO21x1`` of fanout 65 in
+  the MMU (2072 ps), the electrical violation of the unit's raw netlist. After repair the
+  two are +408.4 ps and +787.5 ps.
+* No path between two units that both had netlists could be timed except the glue's and the
+  ROB's and MMU's own: the paths the target was written for (the load pipe's M2 across
+  ``elm_lsu`` and ``elm_dcache``, the load write-back into ``elm_exu``'s bypass and
+  multiplier, the CSR round trip between ``elm_exu`` and ``elm_commit``) have no figure.
 
 Layout
 ------

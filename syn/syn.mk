@@ -12,6 +12,23 @@
 # make synth-units CFG=<mgmt|app>
 #     synth for every unit top in SYN_UNITS, SYN_JOBS at a time; table in
 #     build/syn/units_<cfg>.rpt.
+# make synth-core-units CFG=<mgmt|app>
+#     synth-units, then stitch-core: timing of the whole core from its unit netlists.
+# make stitch-core CFG=<mgmt|app> [STITCH_UNITS_DIR=<folder>]
+#     Stitched timing of elm_core_<cfg> at the slow corner, from the unit netlists of
+#     synth-units in STITCH_UNITS_DIR (default the SYN_BUILD folder; every unit of SYN_UNITS
+#     must be there, else the target fails). The core top is synthesized by the flow with every
+#     unit instance a black box (syn/stitch_glue.tcl), so that only the interconnect is mapped;
+#     the black box ports are checked against the unit netlists (syn/stitch_ports.py); OpenSTA
+#     links the glue and the unit netlists and times them with the core SDC
+#     (syn/sta_stitch.tcl): as synthesized (OpenSTA, reports stitch_*) and, unless
+#     STITCH_REPAIR=0, after OpenROAD repair_design (stitch_rep_*). Reports in
+#     build/syn/stitch/<cfg>/: *_summary.rpt (WNS, TNS, failing end points), stitch.rpt and
+#     stitch_rep.rpt (worst paths, worst path per pair of start and end unit with the
+#     boundary nets it crosses, worst path inside each unit), *_paths.rpt and *_pairs.rpt
+#     (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt (port check).
+#     STITCH_STUB_UNITS=<units>: those units are register stubs, for a partial timing of the
+#     others (named in every report); a missing netlist of any other unit still fails.
 # make pnr
 #     Full flow (floorplan to final report) of the Management configuration. The core is laid
 #     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
@@ -30,6 +47,17 @@ SYN_UNITS   ?= elm_decode elm_rename elm_rob elm_commit elm_frontend elm_icache 
                elm_lsu elm_issue elm_fp_issue elm_exu elm_fp_exu elm_fpu elm_dcache elm_mmu \
                elm_safety
 PNR_MAX_CELLS ?= 40000
+# Unit netlists of stitch-core (a SYN_BUILD folder of synth-units) and its work folder
+STITCH_UNITS_DIR ?= $(SYN_BUILD)
+STITCH_BUILD ?= $(SYN_BUILD)/stitch/$(CFG)
+# Worst paths to end points of its own unit inspected per start unit (crossing search)
+STITCH_SCAN ?= 2000
+# 1: also time the stitched core after OpenROAD repair_design (reports stitch_rep_*)
+STITCH_REPAIR ?= 1
+# Units asked for by name to be register stubs (a flip-flop per port bit, syn/stitch_ports.py)
+# instead of their netlists: a partial timing, named as such in every report; empty for the
+# whole core
+STITCH_STUB_UNITS ?=
 # Units synthesized at once by synth-units (each takes one core)
 SYN_JOBS    ?= 1
 STA         ?= sta
@@ -73,7 +101,7 @@ define syn_one
 
 endef
 
-.PHONY: synth synth-units pnr pnr-core pnr-units
+.PHONY: synth synth-units synth-core-units stitch-core pnr pnr-core pnr-units
 
 synth:
 	$(call syn_one,$(TOP),$(CFG))
@@ -93,6 +121,75 @@ synth-unit-%:
 	@$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth TOP=$* CFG=$(CFG) \
 	  > $(SYN_BUILD)/$*.$(CFG).synth.log 2>&1 || { echo "FAIL synth $* $(CFG)"; exit 1; }
 	@echo "PASS synth $* ($(CFG))"
+
+# Timing of the whole core from its unit netlists (see the header).
+synth-core-units:
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth-units CFG=$(CFG)
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk stitch-core CFG=$(CFG) \
+	  STITCH_UNITS_DIR=$(SYN_BUILD)
+
+STITCH_TOP   = elm_core_$(CFG)
+STITCH_GLUE  = $(STITCH_BUILD)/glue/results/asap7/$(STITCH_TOP)/$(CFG)
+STITCH_REAL_UNITS = $(filter-out $(STITCH_STUB_UNITS),$(SYN_UNITS))
+# Netlist of a unit for stitch-core: its synth-units netlist, or its stub when asked for
+stitch_netlist = $(strip $(if $(filter $(1),$(STITCH_STUB_UNITS)),$(STITCH_BUILD)/stubs/$(1).v,\
+  $(STITCH_UNITS_DIR)/$(1)/$(CFG)/results/asap7/$(1)/$(CFG)/1_2_yosys.v))
+
+# A flow variable of the core top: $(call stitch_print,<variable>) (shell command substitution)
+stitch_print = $(call syn_orfs,$(STITCH_TOP),$(CFG)) print-$(1) | sed -n 's/^$(1): //p'
+# Stitched timing: $(call stitch_sta,<report tag>,<tool>,<LEF files: empty for OpenSTA>)
+define stitch_sta
+libs="$$($(call stitch_print,WC_LIB_FILES))"; \
+[ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
+ELM_STA_LIBS="$$libs" ELM_STITCH_LEFS="$(3)" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
+  ELM_STITCH_STUBS="$(strip $(STITCH_STUB_UNITS))" \
+  ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
+  ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$(STITCH_BUILD) \
+  ELM_STA_TAG=$(1) ELM_STITCH_SCAN=$(STITCH_SCAN) \
+  $(2) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl > $(STITCH_BUILD)/$(1).log 2>&1 || \
+  { tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
+grep -q '^stitch: WNS' $(STITCH_BUILD)/$(1).log || \
+  { echo "FAIL $(1): timing did not finish"; tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }
+endef
+
+stitch-core:
+	@echo "== stitched timing of $(STITCH_TOP), unit netlists of $(STITCH_UNITS_DIR)"
+	@for u in $(STITCH_STUB_UNITS); do \
+	  case " $(SYN_UNITS) " in *" $$u "*) echo "unit $$u: register stub (asked for)";; \
+	  *) echo "FAIL $$u in STITCH_STUB_UNITS is not a unit of SYN_UNITS"; exit 1;; esac; \
+	done
+	@missing=0; for u in $(STITCH_REAL_UNITS); do \
+	  f=$(call stitch_netlist,$$u); \
+	  if [ -s "$$f" ]; then echo "unit $$u: $$f"; \
+	  else echo "FAIL unit netlist of $$u missing: $$f"; missing=1; fi; \
+	done; [ $$missing -eq 0 ]
+	@rm -rf $(STITCH_BUILD)/glue $(STITCH_BUILD)/stubs
+	@mkdir -p $(STITCH_BUILD)
+	@echo "== glue synthesis of $(STITCH_TOP), units as black boxes, log in $(STITCH_BUILD)/glue.log"
+	@export ELM_STITCH_UNITS="$(SYN_UNITS)"; \
+	  $(call syn_orfs,$(STITCH_TOP),$(CFG)) WORK_HOME=$(STITCH_BUILD)/glue \
+	  SYNTH_CANONICALIZE_TCL=$(SYN_DIR)/stitch_glue.tcl $(STITCH_GLUE)/1_2_yosys.v \
+	  > $(STITCH_BUILD)/glue.log 2>&1 || { tail -20 $(STITCH_BUILD)/glue.log; exit 1; }
+	cp $(STITCH_BUILD)/glue/reports/asap7/$(STITCH_TOP)/$(CFG)/synth_stat.txt \
+	  $(STITCH_BUILD)/glue_stat.txt
+ifneq ($(strip $(STITCH_STUB_UNITS)),)
+	@$(PYTHON) $(SYN_DIR)/stitch_ports.py --stub $(STITCH_GLUE)/stitch_unit_ports.v \
+	  $(STITCH_BUILD)/stubs $(STITCH_STUB_UNITS)
+endif
+	@echo "== port check of the black boxes against the unit netlists"
+	@$(PYTHON) $(SYN_DIR)/stitch_ports.py $(STITCH_GLUE)/stitch_unit_ports.v \
+	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
+	  > $(STITCH_BUILD)/stitch_ports.rpt; rc=$$?; cat $(STITCH_BUILD)/stitch_ports.rpt; \
+	  exit $$rc
+	@echo "== sta of the stitched core (slow corner), as synthesized, log in $(STITCH_BUILD)/stitch.log"
+	@$(call stitch_sta,stitch,$(STA),)
+	@cat $(STITCH_BUILD)/stitch_summary.rpt
+ifneq ($(STITCH_REPAIR),0)
+	@echo "== sta of the stitched core after repair_design, log in $(STITCH_BUILD)/stitch_rep.log"
+	@$(call stitch_sta,stitch_rep,$(OPENROAD) -threads 1,$$($(call stitch_print,TECH_LEF)) \
+	  $$($(call stitch_print,SC_LEF)) $$($(call stitch_print,ADDITIONAL_LEFS)))
+	@cat $(STITCH_BUILD)/stitch_rep_summary.rpt
+endif
 
 # Layout of the Management configuration: whole core or unit by unit, by cell count. The
 # count is the sum of the unit netlists (synth-units), so the whole core is synthesized only
