@@ -88,7 +88,8 @@ package elm_fe_pkg;
     elm_fe_packet_t  pkt;
     logic            taken_is_ret;
     elm_pc_t         next_pc;
-    logic [NbrW-1:0] n_br;           // conditional branches in the history (BTB-known ones)
+    logic [NbrW-1:0] n_br;           // conditional branches shifted into the history
+    logic            taken_is_br;    // the last of them is predicted taken (history bit 1)
     elm_ras_op_e     ras_op;
     elm_pc_t         ras_push_addr;
     logic            straddle;

@@ -2,8 +2,9 @@
 // F0 selects the next fetch address (commit flush > execute mispredict > F3 correction > F1
 // prediction > sequential), requests one 16-byte packet from the I-cache and indexes the BTB
 // and the gshare rows. F1 takes the BTB hits and gshare directions; a predicted-taken
-// instruction redirects F0 (one bubble; the bubble packet is kept in the resume buffer when
-// it holds the branch's fall-through). F2 receives the I-cache response (in order). F3 scans
+// instruction redirects F0 (one bubble); a taken conditional branch gets a resume-buffer entry
+// for its fall-through (the rest of its packet, or the bubble packet when it ends its packet).
+// F2 receives the I-cache response (in order). F3 scans
 // the packet, updates the global history and the return stack, checks direct targets
 // (redirecting F0 on a miss or a wrong target) and writes the fetch queue. D0 presents up to
 // Cfg.DecodeWidth realigned instructions.
@@ -49,6 +50,7 @@ module elm_frontend
   localparam int unsigned Ckpts = Cfg.Checkpoints;
   localparam int unsigned CkptIdxW = $clog2(Ckpts);  // checkpoint tags are below Ckpts (SVA)
   localparam int unsigned Ways = Cfg.BtbWays;
+  localparam elm_parcel_idx_t LastParcel = elm_parcel_idx_t'(FetchParcels - 1);
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_frontend: configuration does not fit the shared struct widths");
@@ -97,7 +99,8 @@ module elm_frontend
   assign ghist_before   = saved.ghist << saved.br_before;
   assign ghist_restored = (br_update_i.cf == CfBranch) ? {ghist_before[GhistW-2:0],
                                                           br_update_i.taken} : ghist_before;
-  assign ghist_resumed  = rb_hit ? (ghist_restored << rb_hit_data.n_br) : ghist_restored;
+  assign ghist_resumed  = rb_hit ? ((ghist_restored << rb_hit_data.n_br) |
+                                    GhistW'(rb_hit_data.taken_is_br)) : ghist_restored;
 
   // Return-stack operation of the resolved instruction (or of the resumed packet)
   elm_ras_op_e restore_op;
@@ -284,7 +287,8 @@ module elm_frontend
   logic [RasPtrW-1:0] ras_ptr;
   logic              rb_alloc_ok;
   logic [RbIdxW-1:0] rb_alloc_idx;
-  logic              rb_alloc;
+  logic              rb_alloc;      // fall-through entry of the F1 taken branch
+  logic              rb_alloc_bub;  // ... filled by the bubble packet (branch in parcel 7)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,7 +302,7 @@ module elm_frontend
     if (fire) begin
       f1_pc_q     <= fire_pc;
       f1_kind_q   <= fire_pf ? KindTarget :
-                     fire_bubble ? (rb_alloc ? KindBubble : KindDrop) :
+                     fire_bubble ? (rb_alloc_bub ? KindBubble : KindDrop) :
                      (fire_drop ? KindDrop : KindPredict);
       f1_ghist_q  <= lookup_ghist;
       f1_rb_idx_q <= fire_pf ? pf_idx : rb_alloc_idx;
@@ -388,10 +392,12 @@ module elm_frontend
     end
   end
   assign f1_redirect = f1_predict && f1_taken;
-  // A resume-buffer entry for a taken conditional branch whose fall-through starts the next
-  // packet, when the fall-through request is accepted in this cycle.
-  assign rb_alloc    = f1_redirect && (f1_cf == CfBranch) &&
-      (f1_end == elm_parcel_idx_t'(FetchParcels - 1)) && fire_bubble && rb_alloc_ok;
+  // A resume-buffer entry for a taken conditional branch: its fall-through is the rest of its
+  // own packet (filled in F3 from the branch's packet) or, for a branch in the last parcel,
+  // the next packet (filled by the bubble request, which must be accepted in this cycle).
+  assign rb_alloc     = f1_redirect && (f1_cf == CfBranch) && rb_alloc_ok &&
+      ((f1_end != LastParcel) || fire_bubble);
+  assign rb_alloc_bub = rb_alloc && (f1_end == LastParcel);
 
   // Target prefetch of a weakly not-taken branch of the F1 packet
   logic            nt_alloc;
@@ -554,19 +560,55 @@ module elm_frontend
 
   assign f3_ghist_fix = (f3_meta_q.ghist << scan.n_br) | GhistW'(scan.taken_is_br);
 
-  // Resume-buffer content of a bubble packet
+  // Fall-through of a predicted-taken conditional branch before the last parcel: the rest of
+  // its own packet, from the parcel after the branch, scanned with the packet's gshare
+  // directions (a conditional branch in it may be predicted taken) and no F1 prediction.
+  elm_f3_scan_t    tail_scan;
+  elm_parcel_idx_t tail_first;
+  logic            f3_tail;  // the F3 packet fills its taken branch's entry with its tail
+
+  assign tail_first = f3_meta_q.pred_end + elm_parcel_idx_t'(1);
+  assign f3_tail    = f3_go && (f3_meta_q.kind == KindPredict) && f3_meta_q.rb_valid &&
+      !f3_meta_q.rb_nt && (f3_meta_q.pred_end != LastParcel);
+
+  elm_predecode_f3 u_predecode_tail (
+      .bubble_i     (1'b0),
+      .pc_i         ({f3_meta_q.pc[PcW-1:4], tail_first, 1'b0}),
+      .parcel_i     (f3_rsp_q.data),
+      .pdc_i        (f3_rsp_q.pdc),
+      .fault_i      (f3_rsp_q.fault),
+      .cause_i      (f3_rsp_q.cause),
+      .straddle_i   (1'b0),
+      .last_parcel_i(last_parcel_q),
+      .pred_taken_i (1'b0),
+      .pred_end_i   ('0),
+      .pred_target_i('0),
+      .ctr_taken_i  (f3_meta_q.ctr_taken),
+      .btb_br_i     (f3_meta_q.btb_br & ~elm_fe_below(tail_first)),
+      .ras_top_i    (ras_top),
+      .ind_target_i (ind_target_q),
+      .scan_o       (tail_scan)
+  );
+
+  // Resume-buffer content: a bubble or target packet, or the tail of the F3 packet. The RVC
+  // expansion is the same for both scans of one packet: the main scan's is taken.
+  elm_f3_scan_t rb_src;
   elm_rb_data_t rb_fill_data;
+
+  assign rb_src = f3_tail ? tail_scan : scan;
 
   always_comb begin
     rb_fill_data               = '0;
-    rb_fill_data.pkt           = scan.pkt;
-    rb_fill_data.taken_is_ret  = scan.taken_is_ret;
-    rb_fill_data.next_pc       = scan.next_pc;
-    rb_fill_data.n_br          = scan.n_br;
-    rb_fill_data.ras_op        = scan.ras_op;
-    rb_fill_data.ras_push_addr = scan.ras_push_addr;
-    rb_fill_data.straddle      = scan.straddle;
-    rb_fill_data.last_parcel   = scan.last_parcel;
+    rb_fill_data.pkt           = rb_src.pkt;
+    rb_fill_data.pkt.exp       = scan.pkt.exp;
+    rb_fill_data.taken_is_ret  = rb_src.taken_is_ret;
+    rb_fill_data.next_pc       = rb_src.next_pc;
+    rb_fill_data.n_br          = rb_src.n_br;
+    rb_fill_data.taken_is_br   = rb_src.taken_is_br;
+    rb_fill_data.ras_op        = rb_src.ras_op;
+    rb_fill_data.ras_push_addr = rb_src.ras_push_addr;
+    rb_fill_data.straddle      = rb_src.straddle;
+    rb_fill_data.last_parcel   = rb_src.last_parcel;
   end
 
   // Packet of a resume-buffer hit: front-end state after the restore
@@ -681,7 +723,7 @@ module elm_frontend
       .alloc_i    (rb_alloc || nt_alloc),
       .alloc_tgt_i(nt_alloc),
       .alloc_tgt_pc_i(nt_target),
-      .fill_i     (f3_go && f3_bubble),
+      .fill_i     ((f3_go && f3_bubble) || f3_tail),
       .fill_idx_i (f3_meta_q.rb_idx),
       .fill_data_i(rb_fill_data),
       .pass_i     (f3_predict && (f3_rb_keep || f3_nt_keep)),
@@ -737,9 +779,11 @@ module elm_frontend
 
   // Upper bits of the boot address beyond the PC width are not used; the response address is
   // only checked by an assertion; the bookkeeping FIFO status is implied by the room check.
+  // Of the tail scan only the resume-buffer fields are used.
   logic unused_bits;
 
-  assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^ ^inflight_count;
+  assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^
+      ^inflight_count ^ ^tail_scan ^ ^rb_src;
 
 `ifndef SYNTHESIS
   // The checkpoint state is indexed by the low tag bits: a tag must name a checkpoint.

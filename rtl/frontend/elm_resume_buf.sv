@@ -1,18 +1,18 @@
 // elm_resume_buf: resume buffer of Cfg.ResumeBufEntries entries. Each entry holds one packet,
-// already scanned by F3: the fall-through packet fetched in the bubble cycle after a
-// predicted-taken conditional branch whose fall-through starts the next packet, or the target
-// packet of a weakly not-taken conditional branch, fetched in an idle fetch cycle (target
-// entry, alloc_tgt_i, with the target address).
-// Life of an entry: allocated in F1 (with the redirect and its bubble request, or with the
-// not-taken branch's packet), filled when its packet leaves F2, marked when its branch leaves
-// F3, bound to the branch's checkpoint by ckpt_take. When that checkpoint resolves mispredicted
-// in the entry's direction (not taken for a fall-through entry; taken to the entry's address
-// for a target entry) and the entry is filled, hit_o presents it in the same cycle (the caller
-// writes the packet into the fetch queue and restarts fetch behind it). Any other resolution of the
-// checkpoint, a kill of the checkpoint (a mispredict of an older one, tracked here from the
-// checkpoint order of ckpt_take), a mispredict while unbound, a commit flush, or an F3
-// correction before the branch left F3 frees the entry. An entry whose bubble request is still
-// in flight is reused only after the response arrives or the I-cache is flushed.
+// already scanned by F3: the fall-through of a predicted-taken conditional branch (the rest of
+// the branch's own packet, or the packet fetched in the bubble cycle when the branch ends its
+// packet), or the target packet of a weakly not-taken conditional branch, fetched in an idle
+// fetch cycle (target entry, alloc_tgt_i, with the target address).
+// Life of an entry: allocated in F1 (with the redirect, or with the not-taken branch's
+// packet), filled in F3 (from the branch's packet or the bubble or target packet), marked when
+// its branch leaves F3, bound to the branch's checkpoint by ckpt_take. When that checkpoint
+// resolves mispredicted in the entry's direction (not taken for a fall-through entry; taken to
+// the entry's address for a target entry) and the entry is filled, hit_o presents it in the
+// same cycle (the caller writes the packet into the fetch queue and restarts fetch behind it).
+// Any other resolution of the checkpoint, a kill of the checkpoint (a mispredict of an older
+// one, tracked here from the checkpoint order of ckpt_take), a mispredict while unbound, a
+// commit flush, or an F3 correction before the branch left F3 frees the entry. An entry whose
+// fill is still in flight is reused only after the fill or an I-cache flush.
 module elm_resume_buf
   import elm_pkg::*;
   import elm_fe_pkg::*;
