@@ -30,6 +30,8 @@ rtl/mmu/elm_mmu.sv
 # (end of MMU units)
 rtl/frontend/elm_fe_pkg.sv
 rtl/frontend/elm_btb.sv
+rtl/frontend/elm_f1_predict.sv
+rtl/frontend/elm_fe_restore.sv
 rtl/frontend/elm_fetch_pc.sv
 rtl/frontend/elm_fetch_queue.sv
 rtl/frontend/elm_frontend.sv

@@ -47,8 +47,6 @@ module elm_frontend
 
   localparam int unsigned FqEntries = Cfg.FetchQueueEntries;
   localparam int unsigned FqCntW = $clog2(FqEntries + 1);
-  localparam int unsigned Ckpts = Cfg.Checkpoints;
-  localparam int unsigned CkptIdxW = $clog2(Ckpts);  // checkpoint tags are below Ckpts (SVA)
   localparam int unsigned Ways = Cfg.BtbWays;
   localparam elm_parcel_idx_t LastParcel = elm_parcel_idx_t'(FetchParcels - 1);
 
@@ -75,49 +73,32 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   // Checkpointed front-end state and restore
   // ---------------------------------------------------------------------------------------------
-  elm_fe_state_t [Ckpts-1:0] ckpt_state_q;
-  elm_fe_state_t             saved;   // state of the resolving checkpoint
-  logic                      rb_hit;
-  elm_rb_data_t              rb_hit_data;
+  elm_fe_state_t     saved;              // state of the resolving checkpoint
+  logic              rb_hit;
+  elm_rb_data_t      rb_hit_data;
+  logic [GhistW-1:0] ghist_restored;     // after the resolved branch
+  logic [GhistW-1:0] ghist_resumed;      // ... and after the resumed packet on a hit
+  elm_ras_op_e       restore_op;         // return-stack operation applied again
+  elm_pc_t           restore_push_addr;
+  elm_pc_t           br_restart_pc;      // F0 address of the mispredict
 
-  always_ff @(posedge clk_i) begin
-    if (ckpt_take_i.valid && !kill_all) begin
-      ckpt_state_q[ckpt_take_i.ckpt[CkptIdxW-1:0]] <= ckpt_take_i.fe_state;
-    end
-  end
-
-  assign saved = ckpt_state_q[br_update_i.ckpt[CkptIdxW-1:0]];
-
-  // History after the resolved branch (and after the resumed packet on a resume-buffer hit)
-  logic [GhistW-1:0] ghist_restored;
-  logic [GhistW-1:0] ghist_resumed;
-
-  // The saved history is the packet's lookup history: the branches of the packet before the
-  // resolved instruction (not taken) are shifted in first, then its own direction.
-  logic [GhistW-1:0] ghist_before;
-
-  assign ghist_before   = saved.ghist << saved.br_before;
-  assign ghist_restored = (br_update_i.cf == CfBranch) ? {ghist_before[GhistW-2:0],
-                                                          br_update_i.taken} : ghist_before;
-  assign ghist_resumed  = rb_hit ? ((ghist_restored << rb_hit_data.n_br) |
-                                    GhistW'(rb_hit_data.taken_is_br)) : ghist_restored;
-
-  // Return-stack operation of the resolved instruction (or of the resumed packet)
-  elm_ras_op_e restore_op;
-  elm_pc_t     restore_push_addr;
-
-  always_comb begin
-    restore_op        = RasNone;
-    restore_push_addr = br_update_i.pc + (br_update_i.is_rvc ? PcW'(2) : PcW'(4));
-    if ((br_update_i.cf == CfCall) || (br_update_i.cf == CfCallInd)) begin
-      restore_op = RasPush;
-    end else if (br_update_i.cf == CfRet) begin
-      restore_op = RasPop;
-    end else if (rb_hit) begin
-      restore_op        = rb_hit_data.ras_op;
-      restore_push_addr = rb_hit_data.ras_push_addr;
-    end
-  end
+  elm_fe_restore #(
+      .Cfg(Cfg)
+  ) u_fe_restore (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ckpt_take_i        (ckpt_take_i),
+      .kill_i             (kill_all),
+      .br_update_i        (br_update_i),
+      .rb_hit_i           (rb_hit),
+      .rb_hit_data_i      (rb_hit_data),
+      .saved_o            (saved),
+      .ghist_restored_o   (ghist_restored),
+      .ghist_resumed_o    (ghist_resumed),
+      .restore_op_o       (restore_op),
+      .restore_push_addr_o(restore_push_addr),
+      .restart_pc_o       (br_restart_pc)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Speculative history, F3 carry state, fetch halt after a fault
@@ -148,17 +129,8 @@ module elm_frontend
   logic [RbIdxW-1:0] pf_idx;
   logic            pf_inflight;
   elm_pc_t         req_addr;
-  elm_pc_t         br_restart_pc;
   logic [FqCntW-1:0] fq_count;
   logic [FqCntW-1:0] inflight_q;  // accepted requests not yet through F3
-
-  always_comb begin
-    if (rb_hit) begin
-      br_restart_pc = rb_hit_data.taken_is_ret ? saved.ras_top : rb_hit_data.next_pc;
-    end else begin
-      br_restart_pc = br_update_i.target;
-    end
-  end
 
   // Room: after a flush or mispredict only the resumed packet can be queued; after an F3
   // correction nothing is in flight any more.
@@ -309,73 +281,42 @@ module elm_frontend
     end
   end
 
-  // Taken hits at or after the first fetched parcel; the lowest offset wins.
-  logic [Ways-1:0] f1_way_taken;
-  logic [Ways-1:0] f1_way_sel;
-  logic            f1_taken;
-  elm_parcel_idx_t f1_end;
-  elm_cf_e         f1_cf;
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      f1_way_taken[w] = btb_hit[w] && (btb_offset[w] >= f1_pc_q[3:1]) &&
-          (btb_cf[w] != CfNone) &&
-          ((btb_cf[w] != CfBranch) || f1_ctr_taken[btb_offset[w]]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      f1_way_sel[w] = f1_way_taken[w];
-      for (int unsigned v = 0; v < Ways; v++) begin
-        if (f1_way_taken[v] && ((btb_offset[v] < btb_offset[w]) ||
-                                ((btb_offset[v] == btb_offset[w]) && (v < w)))) begin
-          f1_way_sel[w] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    f1_taken  = 1'b0;
-    f1_end    = '0;
-    f1_cf     = CfNone;
-    f1_target = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (f1_way_sel[w]) begin
-        f1_taken  = 1'b1;
-        f1_end    = btb_offset[w];
-        f1_cf     = btb_cf[w];
-        f1_target = (btb_cf[w] == CfRet) ? ras_top : btb_target[w];
-      end
-    end
-  end
-
-  logic f1_predict;
-
-  assign f1_predict = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
-
-  // History contribution of the F1 packet: one bit per conditional branch the BTB knows in it,
-  // up to the predicted-taken instruction (0 for the not-taken ones, 1 for a taken branch).
-  // F3 finds the branches without a BTB entry, corrects the history and trains the BTB.
+  // Prediction select: the taken BTB hit with the lowest end parcel, and the packet's history
+  // contribution (BTB-known conditional branches up to the taken instruction; F3 finds the
+  // branches without a BTB entry, corrects the history and trains the BTB).
+  logic                    f1_taken;
+  elm_parcel_idx_t         f1_end;
+  elm_cf_e                 f1_cf;
   logic [FetchParcels-1:0] f1_br_mask;
   logic [NbrW-1:0]         f1_n_nt;   // all of them: the packet predicted not taken
   logic [NbrW-1:0]         f1_n;      // up to and including the taken instruction
   logic                    f1_t_br;   // the taken instruction is a conditional branch
 
-  always_comb begin
-    f1_br_mask = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (btb_hit[w] && (btb_cf[w] == CfBranch) && (btb_offset[w] >= f1_pc_q[3:1])) begin
-        f1_br_mask[btb_offset[w]] = 1'b1;
-      end
-    end
-  end
+  elm_f1_predict #(
+      .Cfg(Cfg)
+  ) u_f1_predict (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .first_i     (f1_pc_q[3:1]),
+      .btb_hit_i   (btb_hit),
+      .btb_offset_i(btb_offset),
+      .btb_cf_i    (btb_cf),
+      .btb_target_i(btb_target),
+      .ctr_taken_i (f1_ctr_taken),
+      .ras_top_i   (ras_top),
+      .taken_o     (f1_taken),
+      .end_o       (f1_end),
+      .cf_o        (f1_cf),
+      .target_o    (f1_target),
+      .br_mask_o   (f1_br_mask),
+      .n_nt_o      (f1_n_nt),
+      .n_o         (f1_n),
+      .t_br_o      (f1_t_br)
+  );
 
-  assign f1_n_nt = elm_fe_count(f1_br_mask);
-  assign f1_t_br = f1_taken && (f1_cf == CfBranch);
-  assign f1_n    = f1_taken ? (elm_fe_count(f1_br_mask & elm_fe_below(f1_end)) + NbrW'(f1_t_br)) :
-      f1_n_nt;
+  logic f1_predict;
+
+  assign f1_predict = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
 
   // Lookup history of the request of this cycle. The packet in F1 is included: a request
   // accepted next to an F1 taken prediction is the bubble, whose directions are not used, so
@@ -779,24 +720,14 @@ module elm_frontend
 
   // Upper bits of the boot address beyond the PC width are not used; the response address is
   // only checked by an assertion; the bookkeeping FIFO status is implied by the room check.
-  // Of the tail scan only the resume-buffer fields are used.
+  // Of the tail scan only the resume-buffer fields are used; the saved br_before only in the
+  // restore.
   logic unused_bits;
 
   assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^
-      ^inflight_count ^ ^tail_scan ^ ^rb_src;
+      ^inflight_count ^ ^tail_scan ^ ^rb_src ^ ^saved.br_before;
 
 `ifndef SYNTHESIS
-  // The checkpoint state is indexed by the low tag bits: a tag must name a checkpoint.
-  a_ckpt_take_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ckpt_take_i.valid |-> (32'(ckpt_take_i.ckpt) < Ckpts))
-  else $error("elm_frontend: checkpoint tag of ckpt_take not below Checkpoints");
-
-  a_br_update_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      br_update_i.valid |-> (32'(br_update_i.ckpt) < Ckpts))
-  else $error("elm_frontend: checkpoint tag of br_update not below Checkpoints");
-
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> f2_meta_valid)
   else $error("elm_frontend: I-cache response without an outstanding request");
@@ -815,10 +746,6 @@ module elm_frontend
   a_inflight_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight_q) <= FqEntries)
   else $error("elm_frontend: more requests in flight than bookkeeping entries");
-
-  a_f1_sel_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(f1_way_sel))
-  else $error("elm_frontend: F1 way select is not one-hot");
 
   a_req_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
