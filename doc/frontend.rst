@@ -14,9 +14,11 @@ Modules
 ================== ============================================================================
 Module             Function
 ================== ============================================================================
-elm_frontend       top: kill conditions, checkpoint state and restore, F1 prediction select,
-                   request bookkeeping, F2/F3 register, F3 state, wiring
+elm_frontend       top: kill conditions, request bookkeeping, F2/F3 register, F3 state, the
+                   fall-through (tail) scan for the resume buffer, wiring
+elm_fe_restore     checkpoint state, the restored history and stack operation, restart address
 elm_fetch_pc       F0 next-PC select and the I-cache request handshake
+elm_f1_predict     F1 prediction select (taken way, target) and the packet's history counts
 elm_btb            branch target buffer with its training pipeline
 elm_gshare         gshare counters with their training pipeline and reset sweep
 elm_ras            speculative return stack with one-cycle restore
@@ -76,10 +78,12 @@ F1
   BTB hit per way (valid, tag, end parcel at or after the first fetched parcel), direction from
   the gshare row for conditional branches, jumps always taken. The taken hit with the lowest end
   parcel wins; a return takes the current return-stack top as target. A taken prediction writes
-  the F0 register (one bubble). The request accepted in that cycle is the sequential packet: it
-  becomes a resume-buffer bubble (an entry is allocated when the winner is a conditional branch
-  whose last parcel is parcel 7, so its fall-through starts that packet, and an entry is free),
-  or is discarded. The request bookkeeping (address, lookup history, prediction, gshare
+  the F0 register (one bubble). A taken conditional branch gets a fall-through entry of the
+  resume buffer when one is free: for a branch before parcel 7 the entry is filled in F3 from
+  the branch's own packet; for a branch in parcel 7 its fall-through starts the next packet,
+  which is the request accepted in that cycle (the entry needs that request). The request
+  accepted in that cycle is the sequential packet: it becomes a resume-buffer bubble (branch in
+  parcel 7 with an entry) or is discarded. The request bookkeeping (address, lookup history, prediction, gshare
   directions, BTB conditional-branch mask, resume-buffer index) is pushed into a FIFO in
   request order. The speculative history shifts in the packet's BTB-known conditional
   branches up to the taken instruction (see Global history).
@@ -169,9 +173,10 @@ new key merged in.
 Resume buffer
 -------------
 
-Entries are of two kinds. A fall-through entry holds the packet after a predicted-taken
-conditional branch that ends its packet (fetched in the F1 bubble); it resumes a branch that
-resolves not taken. A target entry holds the target packet of a weakly not-taken conditional
+Entries are of two kinds. A fall-through entry holds the fall-through of a predicted-taken
+conditional branch: for a branch before parcel 7 the rest of its own packet (the tail, from the
+parcel after the branch), for a branch in parcel 7 the next packet (fetched in the F1 bubble);
+it resumes a branch that resolves not taken. A target entry holds the target packet of a weakly not-taken conditional
 branch; it resumes a branch that resolves taken to that target (the entry keeps the BTB target
 and compares it with ``br_update_i.target``).
 
@@ -190,14 +195,22 @@ Its packet is scanned in F3 in bubble mode from the target's parcel and fills th
 flush, mispredict or F3 correction drops the waiting prefetch (the I-cache flush of that cycle
 also ends the entry's wait for its fill).
 
-A fall-through entry is allocated in F1 with the redirect and the bubble request accepted in the same cycle;
-it is filled in F3 with the scanned bubble packet; it is marked when its branch leaves F3 with
-``rb_valid``/``rb_idx``, and bound to the branch's checkpoint by ``ckpt_take_i``. On
-``br_update_i`` of that checkpoint with mispredict, class conditional branch, the entry's
-direction (not taken; or taken to the entry's target for a target entry) and the entry filled: the packet enters the fetch queue in that cycle (with the restored front-end
-state, its conditional branches predicted not taken, a return in it predicted to the restored
-stack top), the history and stack are updated for the packet, and F0 requests the packet after
-it (or the target of a jump in it). Freed on any other resolution of the checkpoint, on a
+A fall-through entry is allocated in F1 with the redirect (for a branch in parcel 7, with the
+bubble request accepted in the same cycle). A tail entry is filled in F3 from the branch's own
+packet: a second ``elm_predecode_f3`` scans the packet from the parcel after the branch with the
+packet's gshare directions (so a conditional branch in the tail may be predicted taken, to its
+direct target, and its history bit is 1), no F1 prediction and no straddle; the resumed
+instructions carry the restored history as their lookup history, so their gshare training
+uses the row a refetch would read, while their prediction came from the row of the branch's
+own lookup. A bubble entry is filled in F3 with the scanned bubble packet. An entry is marked
+when its branch leaves F3 with ``rb_valid``/``rb_idx``, and bound to the branch's checkpoint by
+``ckpt_take_i``. On ``br_update_i`` of that checkpoint with mispredict, class conditional
+branch, the entry's direction (not taken; or taken to the entry's target for a target entry)
+and the entry filled: the packet enters the fetch queue in that cycle (with the restored
+front-end state; the conditional branches of a bubble or target packet predicted not taken,
+those of a tail as scanned; a return in it predicted to the restored stack top), the history
+and stack are updated for the packet, and F0 requests the packet after it (or the target of a
+taken instruction in it). Freed on any other resolution of the checkpoint, on a
 mispredict when unbound or when its checkpoint is killed (the front end keeps the checkpoint
 order from ``ckpt_take_i``: per checkpoint the checkpoints live at its take), on a flush, and
 the cycle after an F3 correction when its branch had not left F3. An entry whose bubble is
@@ -245,13 +258,59 @@ Assertions
 I-cache request held with a stable address until accepted (``elm_fetch_pc``); packet-aligned
 requests; a response only with an outstanding request and in request order; packets in flight
 plus queued never above the fetch-queue size; fetch-queue no overflow and no underflow;
-one-hot F1 way select and D0 slot selects; D0 slots contiguous and stable while waiting;
+one-hot F1 way select (``elm_f1_predict``) and D0 slot selects; D0 slots contiguous and stable while waiting;
 resume-buffer: at most one entry per checkpoint, binding only of an owned and unbound entry,
 allocation only of a free entry, one match per resolving checkpoint; checkpoint tags of
-``ckpt_take`` and ``br_update`` below ``Checkpoints`` (``elm_frontend`` and
+``ckpt_take`` and ``br_update`` below ``Checkpoints`` (``elm_fe_restore`` and
 ``elm_resume_buf`` index their checkpoint state with the low tag bits); one BTB entry per
 instruction; no F1 redirect while another waits; no gshare training during the reset sweep;
 defined return-stack operations. The BTB F1 way valid bits are reset (they gate the hits).
+
+Sort-and-hash kernel: attempts
+------------------------------
+
+The requirement is IPC >= 1.6 on the L1-resident sort-and-hash kernel. Before this chapter's
+fall-through change: 61,717 cycles, 69,010 instructions, IPC 1.118, 2217 mispredicts, almost
+all the exit of Shell sort's inner ``while`` loop (``bltu`` in parcel 1 of its packet), 30 of
+them served by the resume buffer (``app.perf_sort_hash``; Management IPC 0.857,
+``mgmt.perf_sort_hash``). Each attempt, with the figures of the ``PERF`` lines of the tests
+named:
+
+1. Fall-through (tail) entries for a predicted-taken conditional branch at any parcel (kept).
+   Application: 59,685 cycles, IPC 1.156 (from 61,717 and 1.118); 1073 of 2224 mispredicts
+   served by the buffer, 13,897 fall-through entries allocated; mispredict recovery 50 % of
+   the cycles (``PERF cpi_stack``, from 53 %), redirect to rename 3.57 cycles on average
+   (from 4.97) (``app.perf_sort_hash``); ``app.perf_mispredict`` 48,884 cycles, IPC 0.880
+   (from 50,781 and 0.847), 948 of 2014 mispredicts served (from none). These figures are of
+   the build with attempts 1 and 3 together. Management: 78,103 cycles, IPC 0.884; 917 of 2206 mispredicts
+   served by the buffer (``mgmt.perf_sort_hash``); ``mgmt.perf_mispredict`` IPC 0.732 with
+   803 of 2014 served (no Management figure of it before the change was measured here);
+   both from a build with attempt 1 alone.
+2. Shorter mispredict loop (the redirect from the branch's execute cycle with a target
+   computed before the compare, or the restart packet entered directly into D0): not
+   attempted. Both put a combinational path across units or stages into one cycle (the
+   E1 compare into the F0 address, the ``br_update_i`` checkpoint match, the restore and the
+   I-cache request; or the F3 scan into the D0 realigner), and the Application front end
+   already has a path from ``br_update_i`` through the resume-buffer match to ``ic_req_o``
+   that is at -459 ps as synthesized and +516.9 ps only after ``repair_design`` (with
+   attempt 1; ``make -f syn/syn.mk synth TOP=elm_frontend CFG=app``).
+3. ``elm_frontend`` split into ``elm_f1_predict`` (F1 prediction select) and
+   ``elm_fe_restore`` (checkpoint state and restore), no behaviour change intended. It was
+   run only together with attempt 1 (Application tests and ``frontend.app``); cycle counts
+   with and without the split were not compared in one configuration. Tests run with
+   attempts 1 and 3: ``frontend.app``, ``app.isa_branch``, ``app.isa_rvc``, ``app.isa_alu``,
+   ``app.rand_1`` to ``app.rand_4``, ``app.perf_mispredict``, ``app.perf_sort_hash``,
+   ``app.irq_timer``, ``app.vm_sfence_fetch``, ``safety.app.icache_par``, all PASS; the same
+   Management tests ran (all PASS) on a build with attempt 1 alone. In ``frontend.app`` the
+   redirect latency with a resume-buffer hit is 1 to 4 cycles, mean 1.2 (126 cases), without
+   a hit 1 to 4, mean 3.7 (74 cases); which hits take more than 1 cycle was not looked into
+   (a tail whose last parcel starts a 32-bit instruction waits for the next packet).
+
+Post-synthesis timing of the Application ``elm_frontend`` (``make -f syn/syn.mk synth
+TOP=elm_frontend CFG=app``, slow corner, 2.5 ns, worst slack after ``repair_design``): with
+attempt 1, +386.5 ps (reg2reg +508.1 ps), 83,424 cells; with attempts 1 and 3 (this
+release), +307.9 ps (reg2reg +424.7 ps, input to output +417.9 ps), 83,992 cells. The
+Application ``elm_exu`` is not changed here.
 
 Not yet built / known limits
 ----------------------------
@@ -266,10 +325,16 @@ Not yet built / known limits
   cycle sent 174 prefetches and served 52 mispredicts from the buffer, but took 61,742
   cycles (the stolen fetch cycles cost more than the hits saved), so the prefetch keeps to
   idle cycles. In the Management configuration, whose front end is idle more often, 537
-  prefetches were sent on the same kernel. Fall-through entries exist only for branches in
-  the last parcel of their packet.
+  prefetches were sent on the same kernel. (Those figures predate the tail entries of
+  attempt 1 above.)
+* Fall-through entries are allocated for every predicted-taken conditional branch while an
+  entry is free; with 4 entries (Application) or 2 (Management) a loop's back edges hold
+  them, and a branch that finds none is refetched.
 * A BTB entry that F3 finds wrong is not invalidated (it is only overwritten by training).
-* Conditional branches in a resumed packet are predicted not taken.
+* Conditional branches in a resumed bubble or target packet are predicted not taken; a tail
+  entry holds only the rest of the branch's own packet, not the next packet (F0 fetches it on
+  the resume, so a tail without a taken instruction is followed by a gap of up to three
+  cycles).
 * A commit flush clears the history.
 * Every conditional branch takes a BTB entry (F3 trains the ones without); the F3 training
   of a cycle with a resolution training is dropped, and the branch is found again later.

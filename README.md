@@ -205,21 +205,21 @@ Application configuration unless noted; every figure from `make test` (the suite
 
 | Measure | Target | Measured | Test |
 |---|---|---|---|
-| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.118 (61717 cycles, 69010 instructions; miss) | `app.perf_sort_hash` |
+| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.156 (59685 cycles, 69010 instructions; miss) | `app.perf_sort_hash` |
 | DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.83 (1871 cycles, 1024 elements) | `app.perf_daxpy` |
 | Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
-| Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 on each of 2017 mispredicts; resume-buffer hit: 3 | `app.perf_mispredict`, `app.perf_sort_hash` |
+| Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 (1068 mispredicts); resume-buffer hit: 3 (948) | `app.perf_mispredict`, `app.perf_sort_hash` |
 | Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7103 cycles; miss) | `app.perf_stream_mem30` |
 | Uncorrected fault output after detection | <= 16 core cycles | 11 to 13 cycles on array errors (integer and FP register files, D-cache) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc` |
 
-Management configuration, same tests (no targets): IPC 0.857 on the sort-and-hash kernel,
+Management configuration, same tests (no targets): IPC 0.884 on the sort-and-hash kernel,
 DAXPY 5.58 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
 
 Other figures from `make test`: ordering-violation refetches on `app.rand_1` to `app.rand_6`
 fell from 134 without store sets to 65 with them, and stay at 65 with the wait in the
-memory issue queue (`PERF order_refetch`, 0 on the sort-and-hash kernel either way); resume-buffer hits on `app.perf_sort_hash` are 30 of 2217
+memory issue queue (`PERF order_refetch`, 0 on the sort-and-hash kernel either way); resume-buffer hits on `app.perf_sort_hash` are 1073 of 2224
 mispredicts (`PERF resume_buffer`). CPI stack of `app.perf_sort_hash` in dispatch slots
-(`PERF cpi_stack`): 53 % mispredict recovery, 28 % useful, 8 % empty fetch queue, 6 % full
+(`PERF cpi_stack`): 50 % mispredict recovery, 29 % useful, 10 % empty fetch queue, 6 % full
 issue queue.
 
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
@@ -238,14 +238,18 @@ Each line is a feature not yet built, a weakness, a failing test or a missed tar
 reason. A failing test named here as `test:<name>` does not fail `make test`.
 
 Missed targets
-- IPC 1.118 against the target of 1.6 on the sort-and-hash kernel, after two attempts in
-  each of two sessions (this one: resume-buffer target entries prefetched in idle fetch
-  cycles, kept; letting that prefetch take sequential fetch cycles, reverted at 61742
-  cycles). Bound: mispredict recovery takes 53 % of the cycles (`PERF cpi_stack`); per
-  mispredict, load issue to branch issue is at its minimum of 3 cycles in 1478 of 1882
-  load-dependent branches, branch issue to redirect 2, redirect to rename 5, and the rest is
-  the kernel's own dependence chain ahead of the load; the Application front end is almost
-  never idle, so the target prefetch fired for none of 154 entries.
+- IPC 1.156 against the target of 1.6 on the sort-and-hash kernel. Attempts: resume-buffer
+  target entries prefetched in idle fetch cycles (kept, 61717 cycles); that prefetch taking
+  sequential fetch cycles (reverted, 61742); fall-through (tail) entries for a taken
+  conditional branch at any parcel of its packet (kept, 59685 cycles); a shorter
+  mispredict loop (redirect from the branch's execute cycle, restart packet into D0) not
+  attempted (doc/frontend.rst, "Sort-and-hash kernel: attempts"). Bound: mispredict
+  recovery still takes 50 % of the cycles (`PERF cpi_stack`); 1073 of 2224 mispredicts
+  resume from the buffer (3 cycles to rename), the others refetch (6; a branch resolved
+  taken has no fall-through to resume, and a branch may find none of the 4 entries free:
+  how the misses divide between the two was not measured); per mispredict, load issue to
+  branch issue 4.51 cycles on average (minimum 3), branch issue to redirect 2, and the
+  kernel's own dependence chain ahead of the load.
 - Streaming loads at 9.23 B/cycle against the target of 12 B/cycle, after two attempts
   (6.98 with the stride prefetcher; then run-ahead streams per page, a queue head that waits
   for a free MSHR instead of dropping, one MSHR kept for demand misses, MSHR reuse in the
