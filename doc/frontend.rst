@@ -282,10 +282,10 @@ named:
    the cycles (``PERF cpi_stack``, from 53 %), redirect to rename 3.57 cycles on average
    (from 4.97) (``app.perf_sort_hash``); ``app.perf_mispredict`` 48,884 cycles, IPC 0.880
    (from 50,781 and 0.847), 948 of 2014 mispredicts served (from none). These figures are of
-   the build with attempts 1 and 3 together. Management: 78,103 cycles, IPC 0.884; 917 of 2206 mispredicts
-   served by the buffer (``mgmt.perf_sort_hash``); ``mgmt.perf_mispredict`` IPC 0.732 with
-   803 of 2014 served (no Management figure of it before the change was measured here);
-   both from a build with attempt 1 alone.
+   the build with attempts 1 and 3 together. Management: 78,103 cycles, IPC 0.884; 917 of
+   2206 mispredicts served by the buffer (``mgmt.perf_sort_hash``); ``mgmt.perf_mispredict``
+   IPC 0.732 with 803 of 2014 served (no Management figure of it before the change was
+   measured here); the same with attempts 1 and 3.
 2. Shorter mispredict loop (the redirect from the branch's execute cycle with a target
    computed before the compare, or the restart packet entered directly into D0): not
    attempted. Both put a combinational path across units or stages into one cycle (the
@@ -295,14 +295,14 @@ named:
    that is at -459 ps as synthesized and +516.9 ps only after ``repair_design`` (with
    attempt 1; ``make -f syn/syn.mk synth TOP=elm_frontend CFG=app``).
 3. ``elm_frontend`` split into ``elm_f1_predict`` (F1 prediction select) and
-   ``elm_fe_restore`` (checkpoint state and restore), no behaviour change intended. It was
-   run only together with attempt 1 (Application tests and ``frontend.app``); cycle counts
-   with and without the split were not compared in one configuration. Tests run with
-   attempts 1 and 3: ``frontend.app``, ``app.isa_branch``, ``app.isa_rvc``, ``app.isa_alu``,
-   ``app.rand_1`` to ``app.rand_4``, ``app.perf_mispredict``, ``app.perf_sort_hash``,
-   ``app.irq_timer``, ``app.vm_sfence_fetch``, ``safety.app.icache_par``, all PASS; the same
-   Management tests ran (all PASS) on a build with attempt 1 alone. In ``frontend.app`` the
-   redirect latency with a resume-buffer hit is 1 to 4 cycles, mean 1.2 (126 cases), without
+   ``elm_fe_restore`` (checkpoint state and restore), no behaviour change: the Management
+   cycle counts with and without the split are the same (``mgmt.perf_sort_hash`` 78,103,
+   ``mgmt.perf_mispredict`` 58,748); in the Application configuration only the build with
+   both was run. Tests run with attempts 1 and 3, all PASS: ``frontend.app``; in both
+   configurations ``isa_branch``, ``isa_rvc``, ``isa_alu``, ``rand_1`` to ``rand_4``,
+   ``perf_mispredict``, ``perf_sort_hash``, ``irq_timer``, ``vm_sfence_fetch`` and
+   ``safety.<cfg>.icache_par``; the Management ones also with attempt 1 alone. In
+   ``frontend.app`` the redirect latency with a resume-buffer hit is 1 to 4 cycles, mean 1.2 (126 cases), without
    a hit 1 to 4, mean 3.7 (74 cases); which hits take more than 1 cycle was not looked into
    (a tail whose last parcel starts a 32-bit instruction waits for the next packet).
 
