@@ -10,13 +10,20 @@ D-cache refill, D-cache write-back and device accesses from the LSU. The AXI typ
 type parameters ``axi_req_t`` and ``axi_rsp_t`` with the fields of ``elm_axi_req_t`` and
 ``elm_axi_rsp_t``.
 
+Submodules: ``elm_biu_arb`` (the bounded-priority grant with the age counters),
+``elm_biu_req_chan`` (address channel payload, AR and AW skid registers, write-data FIFO and
+W beat sequencer: the AR, AW and W channels of the master) and ``elm_biu_timers`` (response
+timers and ID quarantine). ``elm_biu`` keeps the client eligibility (a free ID, room in the
+channel buffers, not stopped), the ID pool and table, the registered R and B channels, the
+routing of responses to the clients, the termination of expired IDs and the error events.
+
 Request path
 ------------
 
 A request is granted in the cycle it is presented (``*_req_ready_o`` depends on valid) when an
 AXI ID is free and its channel has room: the AR skid register for reads, the AW skid register
 and the write-data FIFO for writes. Priority: D-cache refill, I-cache, device, write-back. Each
-client has a 3-bit age counter of the cycles it has waited; a client at the limit (7) is
+client has a 3-bit age counter of the cycles it has waited (``elm_biu_arb``); a client at the limit (7) is
 urgent; urgent clients go first and take turns in round-robin order among themselves (a fixed
 order among urgent clients would starve the last one when IDs are scarce and every client stays
 urgent), so no client waits more than a bounded time once eligible.
@@ -24,7 +31,8 @@ urgent), so no client waits more than a bounded time once eligible.
 The granted request takes the lowest free ID and writes its ID table entry (flops): client,
 client tag, operation, next beat row, beat count, error-recorded flag and address; the
 response timers are in ``elm_biu_timers``. The AXI address is built in the same
-cycle and leaves from a two-entry skid register (``elm_spill_reg``) in the next cycle.
+cycle (``elm_biu_req_chan``) and leaves from a two-entry skid register (``elm_spill_reg``) in
+the next cycle.
 
 ==============  ======  ======  =====  ==========  ==============
 Operation       AxLEN   AxSIZE  Burst  AxCACHE     Address
@@ -92,12 +100,14 @@ except quarantined ones and nothing waits in the AR, AW and W buffers.
 Assertions
 ----------
 
-AXI master: AR, AW and W valid held and payload stable until ready; WRAP only with length 3
-and a 16-byte aligned address; AxSIZE at most 16 bytes; line writes INCR and line aligned (no
-4 KB crossing); no reserved burst type; WLAST on the fourth beat of a line write. Slave side:
-R and B only for outstanding IDs of the right direction and within the configured IDs; RLAST
-on the last beat of the burst. Arbitration: grant one-hot and only to a requester; the
-allocated ID is free; client requests held and stable until granted.
+AXI master (``elm_biu_req_chan``): AR, AW and W valid held and payload stable until ready;
+WRAP only with length 3 and a 16-byte aligned address; AxSIZE at most 16 bytes; line writes
+INCR and line aligned (no 4 KB crossing); no reserved burst type; WLAST on the fourth beat of
+a line write; a request enters only a channel with room. Slave side (``elm_biu``): R and B
+only for outstanding IDs of the right direction and within the configured IDs; RLAST on the
+last beat of the burst. Arbitration: grant one-hot, only to an eligible client and matching
+its index (``elm_biu_arb``), only to a requester; the allocated ID is free; client requests
+held and stable until granted (``elm_biu``).
 
 What was run
 ------------

@@ -122,6 +122,8 @@ rtl/fpu/elm_fp_exu.sv
 rtl/fpu/elm_fp_regfile.sv
 # (end of FPU)
 rtl/biu/elm_biu.sv
+rtl/biu/elm_biu_arb.sv
+rtl/biu/elm_biu_req_chan.sv
 rtl/biu/elm_biu_timers.sv
 # Safety unit
 rtl/safety/elm_safety_records.sv

@@ -1,27 +1,23 @@
 // elm_biu: bus interface unit. Arbitrates four clients (I-cache refill and prefetch, D-cache
 // refill, D-cache write-back, device accesses) onto one AXI4 master.
-// Request: valid/ready per client; a request is granted in the cycle it is presented when an
-// AXI ID is free and its address channel has room (ready depends on valid). Bounded priority:
-// D-cache refill, I-cache, device, write-back; a client waiting AgeMax cycles is urgent and
-// goes first, urgent clients in round-robin order. Every granted transaction holds its own
-// AXI ID from the free pool until its last R beat or its B response; the ID table (flops)
-// keeps client, tag, operation, beat index and address; elm_biu_timers keeps the response
-// timers and the quarantine of timed-out IDs.
-// AXI: AR and AW leave from two-entry skid registers one cycle after the grant; W beats leave
-// from a write-data FIFO in AW order (line writes: 4 beats, row 0 first, WSTRB all ones).
-// Line reads: ARLEN 3, ARSIZE 4, WRAP at the critical row; words: one beat, exact size.
+// Request: valid/ready per client, granted in the cycle it is presented when an AXI ID is free
+// and its channel has room (ready depends on valid); priority D-cache refill, I-cache,
+// device, write-back, with an age bound (elm_biu_arb). A granted transaction holds its own AXI
+// ID from the free pool until its last R beat or its B response; the ID table (flops) keeps
+// client, tag, operation, beat index and address; elm_biu_timers keeps the response timers
+// and the quarantine of timed-out IDs. AR, AW and W: elm_biu_req_chan (AR and AW one cycle
+// after the grant, W in AW order). All AXI master outputs are driven by flops or by state.
 // R and B are registered on entry; RREADY is always high and BREADY drops only while a
 // registered B waits behind an R beat for the same client (one response per client and
 // cycle). Responses (elm_biu_rsp_t) reach the client one cycle after the AXI beat, with the
 // client's tag, the row index (WRAP order) and the error code.
 // Errors: SLVERR/DECERR go to the client in err; the first error of a transaction also raises
 // err_o (ErrSrcBusRead or ErrSrcBusWrite, SevUncorrected, address); a write-back error pulses
-// bus_err_irq_o. All AXI master outputs are driven by flops or by state only.
-// Timeouts (safety_i.timeout, or safety_i.abandon at the safe-state drain limit): the client
-// gets its missing beats or its B with BusTimeout, err_to_o records it (ErrSrcTimeout), a
-// write-back timeout pulses bus_err_irq_o; the late response is consumed and discarded and
-// releases the quarantined ID. safety_i.stop grants nothing new; quiet_o: nothing open.
-// SVA: AXI master handshake and burst rules, ID pool and ID table consistency.
+// bus_err_irq_o. Timeouts (safety_i.timeout, or safety_i.abandon at the drain limit): the
+// client gets its missing beats or its B with BusTimeout, err_to_o records it, a write-back
+// timeout pulses bus_err_irq_o; the late response is discarded and releases the quarantined
+// ID. safety_i.stop grants nothing new; quiet_o: nothing open.
+// SVA: response IDs and burst lengths, ID pool and table, client request handshakes.
 module elm_biu
   import elm_pkg::*;
 #(
@@ -77,15 +73,8 @@ module elm_biu
 
   localparam int unsigned NumIds = Cfg.AxiIds;
   localparam int unsigned IdIdxW = (Cfg.AxiIds > 1) ? $clog2(Cfg.AxiIds) : 1;
-  localparam int unsigned AgeW = 3;
-  localparam logic [AgeW-1:0] AgeMax = '1;  // cycles of waiting before a client is urgent
+  localparam int unsigned AgeW = 3;  // a client waiting 2^AgeW-1 cycles is urgent
   localparam int unsigned TimerW = 8;  // response-timer count per ID, in prescaled ticks
-  localparam int unsigned WFifoDepth = 2;  // line writes buffered for the W channel
-
-  localparam logic [7:0] LenLine = 8'd3;
-  localparam logic [2:0] SizeRow = 3'd4;  // 16 bytes
-  localparam logic [3:0] CacheWbAlloc = 4'b1111;  // write-back, read and write allocate
-  localparam logic [3:0] CacheDevice = 4'b0000;  // device non-bufferable
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_biu: configuration does not fit the shared struct widths");
@@ -105,12 +94,6 @@ module elm_biu
     logic [PaddrW-1:0] addr;     // request address, for the error record
   } id_entry_t;
 
-  typedef struct packed {
-    logic [LineBytes*8-1:0] data;
-    logic [AxiStrbW-1:0]    strb;
-    logic                   line;  // four beats from data, else one beat from data[127:0]
-  } wbuf_t;
-
   // ---------------------------------------------------------------------------------------------
   // Client request vectors (priority order)
   // ---------------------------------------------------------------------------------------------
@@ -118,7 +101,6 @@ module elm_biu
   elm_biu_req_t [NumCli-1:0] cli_req;
   logic         [NumCli-1:0] cli_write;
   logic         [NumCli-1:0] cli_elig;
-  logic         [NumCli-1:0] cli_urgent;
   logic         [NumCli-1:0] gnt;
   logic         [CliW-1:0]   gnt_idx;
   logic                      gnt_valid;
@@ -159,26 +141,12 @@ module elm_biu
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Address and write-data channel buffers
+  // Room in the address and write-data channel buffers (elm_biu_req_chan)
   // ---------------------------------------------------------------------------------------------
-  elm_axi_ax_t ax_d;
-  logic        ar_in_valid;
-  logic        ar_in_ready;
-  logic        ar_out_valid;
-  elm_axi_ax_t ar_out;
-  logic        aw_in_valid;
-  logic        aw_in_ready;
-  logic        aw_out_valid;
-  elm_axi_ax_t aw_out;
-  logic        wf_in_valid;
-  logic        wf_in_ready;
-  wbuf_t       wf_in;
-  logic        wf_out_valid;
-  logic        wf_out_ready;
-  wbuf_t       wf_out;
-  logic [1:0]  w_beat_q;
-  logic        w_last;
-  logic [$clog2(WFifoDepth+1)-1:0] wf_count;
+  logic ar_in_ready;
+  logic aw_in_ready;
+  logic wf_in_ready;
+  logic chan_pending;
 
   // Response stage 1 (declared here: BREADY is an AXI output)
   logic       r_valid_q;
@@ -191,185 +159,73 @@ module elm_biu
   // ---------------------------------------------------------------------------------------------
   // Arbitration: eligible = valid, an ID free and room in the channel buffers
   // ---------------------------------------------------------------------------------------------
-  logic [NumCli-1:0][AgeW-1:0] age_q;
-
   always_comb begin
     for (int unsigned c = 0; c < NumCli; c++) begin
       cli_write[c] = (cli_req[c].op == BiuWrLine) || (cli_req[c].op == BiuWrWord);
       cli_elig[c]  = cli_valid[c] && !no_free_id && !safety_i.stop &&
           (cli_write[c] ? (aw_in_ready && wf_in_ready) : ar_in_ready);
-      cli_urgent[c] = cli_elig[c] && (age_q[c] == AgeMax);
     end
   end
 
-  // Urgent clients first, in round-robin order among themselves (a fixed order among urgent
-  // clients would starve the last one when IDs are scarce and every client stays urgent);
-  // otherwise the fixed order, lowest index first.
-  logic [NumCli-1:0] urgent_gnt;
-  logic [  CliW-1:0] urgent_idx;
-  logic              urgent_any;
-  logic [NumCli-1:0] fixed_gnt;
-  logic [  CliW-1:0] fixed_idx;
-
-  elm_rr_arb #(
-      .N(NumCli)
-  ) u_urgent_arb (
+  // Bounded priority: urgent clients first (round-robin), else the fixed order
+  elm_biu_arb #(
+      .NumCli(NumCli),
+      .AgeW  (AgeW)
+  ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (cli_urgent),
-      .advance_i(urgent_any),
-      .gnt_o    (urgent_gnt),
-      .gnt_idx_o(urgent_idx),
-      .valid_o  (urgent_any)
+      .valid_i  (cli_valid),
+      .elig_i   (cli_elig),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx)
   );
-
-  always_comb begin
-    fixed_gnt = '0;
-    fixed_idx = '0;
-    for (int c = NumCli - 1; c >= 0; c--) begin
-      if (cli_elig[c]) begin
-        fixed_gnt    = '0;
-        fixed_gnt[c] = 1'b1;
-        fixed_idx    = CliW'(c);
-      end
-    end
-  end
-
-  assign gnt     = urgent_any ? urgent_gnt : fixed_gnt;
-  assign gnt_idx = urgent_any ? urgent_idx : fixed_idx;
 
   assign gnt_valid = |gnt;
   assign gnt_req   = cli_req[gnt_idx];
   assign gnt_write = cli_write[gnt_idx];
 
-  // Age counters: count cycles of waiting, saturate, clear on grant
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCli; c++) begin
-        if (!cli_valid[c] || gnt[c]) begin
-          age_q[c] <= '0;
-        end else if (age_q[c] != AgeMax) begin
-          age_q[c] <= age_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // Address channel payload of the granted request
+  // AR, AW and W channels; AXI master outputs (from flops or from state)
   // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    ax_d       = '0;
-    ax_d.id    = AxiIdW'(alloc_id);
-    ax_d.prot  = {gnt_req.instr, 1'b0, gnt_req.priv};
-    ax_d.qos   = '0;
-    ax_d.lock  = 1'b0;
-    case (gnt_req.op)
-      BiuRdLine: begin
-        ax_d.addr  = {gnt_req.addr[PaddrW-1:4], 4'b0};
-        ax_d.len   = LenLine;
-        ax_d.size  = SizeRow;
-        ax_d.burst = AxiBurstWrap;
-        ax_d.cache = CacheWbAlloc;
-      end
-      BiuWrLine: begin
-        ax_d.addr  = {gnt_req.addr[PaddrW-1:LineOffW], {LineOffW{1'b0}}};
-        ax_d.len   = LenLine;
-        ax_d.size  = SizeRow;
-        ax_d.burst = AxiBurstIncr;
-        ax_d.cache = CacheWbAlloc;
-      end
-      default: begin
-        ax_d.addr  = gnt_req.addr;
-        ax_d.len   = 8'd0;
-        ax_d.size  = gnt_req.size;
-        ax_d.burst = AxiBurstIncr;
-        ax_d.cache = CacheDevice;
-      end
-    endcase
-  end
+  logic        ar_out_valid;
+  elm_axi_ax_t ar_out;
+  logic        aw_out_valid;
+  elm_axi_ax_t aw_out;
+  logic        w_out_valid;
+  elm_axi_w_t  w_out;
 
-  assign ar_in_valid = gnt_valid && !gnt_write;
-  assign aw_in_valid = gnt_valid && gnt_write;
-  assign wf_in_valid = gnt_valid && gnt_write;
-  assign wf_in.data  = gnt_req.wdata;
-  assign wf_in.strb  = (gnt_req.op == BiuWrLine) ? '1 : gnt_req.wstrb;
-  assign wf_in.line  = (gnt_req.op == BiuWrLine);
-
-  elm_spill_reg #(
-      .T(elm_axi_ax_t)
-  ) u_ar_reg (
+  elm_biu_req_chan #(
+      .NumIds(NumIds)
+  ) u_req_chan (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ar_in_valid),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (ax_d),
-      .out_valid_o(ar_out_valid),
-      .out_ready_i(axi_rsp_i.ar_ready),
-      .out_data_o (ar_out)
+      .gnt_valid_i(gnt_valid),
+      .gnt_write_i(gnt_write),
+      .gnt_req_i  (gnt_req),
+      .gnt_id_i   (alloc_id),
+      .ar_ready_o (ar_in_ready),
+      .aw_ready_o (aw_in_ready),
+      .wf_ready_o (wf_in_ready),
+      .ar_valid_o (ar_out_valid),
+      .ar_o       (ar_out),
+      .ar_ready_i (axi_rsp_i.ar_ready),
+      .aw_valid_o (aw_out_valid),
+      .aw_o       (aw_out),
+      .aw_ready_i (axi_rsp_i.aw_ready),
+      .w_valid_o  (w_out_valid),
+      .w_o        (w_out),
+      .w_ready_i  (axi_rsp_i.w_ready),
+      .pending_o  (chan_pending)
   );
 
-  elm_spill_reg #(
-      .T(elm_axi_ax_t)
-  ) u_aw_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_in_valid),
-      .in_ready_o (aw_in_ready),
-      .in_data_i  (ax_d),
-      .out_valid_o(aw_out_valid),
-      .out_ready_i(axi_rsp_i.aw_ready),
-      .out_data_o (aw_out)
-  );
-
-  // Write data in AW order; the FIFO's in_ready is a flop (count compare).
-  elm_fifo #(
-      .T          (wbuf_t),
-      .Depth      (WFifoDepth),
-      .FallThrough(1'b0),
-      .CheckIn    (1'b0)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wf_in_valid),
-      .in_ready_o (wf_in_ready),
-      .in_data_i  (wf_in),
-      .out_valid_o(wf_out_valid),
-      .out_ready_i(wf_out_ready),
-      .out_data_o (wf_out),
-      .count_o    (wf_count)
-  );
-
-  assign w_last       = !wf_out.line || (w_beat_q == 2'd3);
-  assign wf_out_ready = axi_rsp_i.w_ready && w_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (wf_out_valid && axi_rsp_i.w_ready) begin
-      w_beat_q <= w_last ? 2'd0 : w_beat_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // AXI master outputs (from flops or from state)
-  // ---------------------------------------------------------------------------------------------
   always_comb begin
     axi_req_o          = '0;
     axi_req_o.ar       = ar_out;
     axi_req_o.ar_valid = ar_out_valid;
     axi_req_o.aw       = aw_out;
     axi_req_o.aw_valid = aw_out_valid;
-    axi_req_o.w_valid  = wf_out_valid;
-    axi_req_o.w.data   = wf_out.line ? wf_out.data[w_beat_q*AxiDataW+:AxiDataW]
-                                     : wf_out.data[AxiDataW-1:0];
-    axi_req_o.w.strb   = wf_out.strb;
-    axi_req_o.w.last   = w_last;
+    axi_req_o.w        = w_out;
+    axi_req_o.w_valid  = w_out_valid;
     axi_req_o.r_ready  = 1'b1;
     axi_req_o.b_ready  = b_ready;
   end
@@ -496,8 +352,7 @@ module elm_biu
       .quar_o      (quar)
   );
 
-  assign quiet_o = ((~id_free_q & ~quar) == '0) && !term_valid && !ar_out_valid &&
-                   !aw_out_valid && !wf_out_valid;
+  assign quiet_o = ((~id_free_q & ~quar) == '0) && !term_valid && !chan_pending;
 
   elm_biu_rsp_t [NumCli-1:0] cli_rsp;
 
@@ -668,92 +523,14 @@ module elm_biu
     err_to_o.valid = to_valid_q;
   end
 
-  // The timer field is reserved for the response timers of the safety work; the table's
-  // operation field and the FIFO count are used by the assertions only.
+  // The table's operation field is used by the assertions only.
   logic unused_fields;
 
-  assign unused_fields = ^{b_ent.beat, b_ent.cnt, b_ent.err_seen, r_ent.op, b_ent.op, wf_count,
+  assign unused_fields = ^{b_ent.beat, b_ent.cnt, b_ent.err_seen, r_ent.op, b_ent.op,
                            err_pl_q.valid, r_q.id, b_q.id, to_pl_q.valid, unused_term_start,
                            term_ent.err_seen};
 
 `ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------------------------
-  // AXI master rules
-  // ---------------------------------------------------------------------------------------------
-  a_ar_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid)
-  else $error("elm_biu: ARVALID dropped before ARREADY");
-
-  a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> $stable(
-      axi_req_o.ar
-  ))
-  else $error("elm_biu: AR payload changed before ARREADY");
-
-  a_aw_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid)
-  else $error("elm_biu: AWVALID dropped before AWREADY");
-
-  a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
-      axi_req_o.aw
-  ))
-  else $error("elm_biu: AW payload changed before AWREADY");
-
-  a_w_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid)
-  else $error("elm_biu: WVALID dropped before WREADY");
-
-  a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(
-      axi_req_o.w
-  ))
-  else $error("elm_biu: W payload changed before WREADY");
-
-  a_ar_wrap_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && (axi_req_o.ar.burst == AxiBurstWrap) |->
-      (axi_req_o.ar.len == 8'd3) && (axi_req_o.ar.addr[3:0] == 4'd0))
-  else $error("elm_biu: WRAP burst with a bad length or an unaligned address");
-
-  a_ar_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid |-> axi_req_o.ar.size <= SizeRow)
-  else $error("elm_biu: ARSIZE wider than the data bus");
-
-  a_aw_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid |-> axi_req_o.aw.size <= SizeRow)
-  else $error("elm_biu: AWSIZE wider than the data bus");
-
-  a_aw_incr_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && (axi_req_o.aw.len != 8'd0) |->
-      (axi_req_o.aw.burst == AxiBurstIncr) && (axi_req_o.aw.addr[LineOffW-1:0] == '0))
-  else $error("elm_biu: line write not line aligned (would cross a 4 KB boundary)");
-
-  a_aw_burst_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid |-> axi_req_o.aw.burst != 2'b11)
-  else $error("elm_biu: reserved AWBURST");
-
-  a_ar_burst_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid |-> axi_req_o.ar.burst != 2'b11)
-  else $error("elm_biu: reserved ARBURST");
-
-  // A write beat is never the last of a line write before its fourth beat
-  a_w_last_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && wf_out.line |-> axi_req_o.w.last == (w_beat_q == 2'd3))
-  else $error("elm_biu: WLAST on the wrong beat");
-
   // ---------------------------------------------------------------------------------------------
   // Responses from the slave (protocol checks of the interconnect)
   // ---------------------------------------------------------------------------------------------
@@ -795,10 +572,6 @@ module elm_biu
   // ---------------------------------------------------------------------------------------------
   // Arbitration and ID pool
   // ---------------------------------------------------------------------------------------------
-  a_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt))
-  else $error("elm_biu: grant not one-hot");
-
   a_gnt_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt & ~cli_valid) == '0)
   else $error("elm_biu: grant without request");
