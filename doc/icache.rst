@@ -8,8 +8,13 @@ Function
 indexed and physically tagged, with 64-byte lines, a way predictor, predecode bits stored per
 16-bit parcel, parity on tags and data, refill slots with next-line prefetch, and the ITLB
 (``elm_tlb``, see the MMU chapter). Submodules: ``elm_icache_arrays`` (tag and data RAMs),
-``elm_icache_miss`` (refill slots, prefetch, BIU request), ``elm_icache_pq`` (pending queue
-and replay pointer).
+``elm_icache_lookup`` (the F2 stage: F2 registers, tag compare, way and parity checks,
+decision, response and parity error event), ``elm_icache_miss`` (refill slots, prefetch, BIU
+request), ``elm_icache_pq`` (pending queue and replay pointer). ``elm_icache_pkg`` holds the
+data-row layout and its parity function, used by the F2 check and by the line fill.
+``elm_icache`` itself keeps the array-port arbitration, the F1 register, the ITLB, the line
+fill with its fault injection and victim choice, the valid bits and the way predictor, the
+snoop engine and the tag-probe pipeline, and FENCE.I.
 
 ============================  =====================  =====================
 Structure                     Application            Management
@@ -45,8 +50,12 @@ F1
    RAM access. ITLB lookup from the F1 address register. At the end of F1 the tags, the data
    row and the valid bits of the set are registered into F2.
 F2
-   Tag compare against the ITLB physical page number, parity checks, way check, decision and
-   response (``ic_rsp_valid_o``, ``elm_ic_rsp_t``), two cycles after the request on a hit.
+   ``elm_icache_lookup``: tag compare against the ITLB physical page number, parity checks,
+   way check, decision and response (``ic_rsp_valid_o``, ``elm_ic_rsp_t``), two cycles after
+   the request on a hit. Its outputs to ``elm_icache`` are the decision (response, hold,
+   replay, and ``kill_o`` that drops F1 and F0), the slot allocation, the invalidation mask
+   and way-predictor update of the F2 set, and the F2 address and physical line for the
+   miss slots.
 
 Responses are in request order and never back-pressured. On hits the cache returns one
 16-byte packet per cycle (measured: 59,011 responses in 60,000 cycles in the Application
@@ -158,7 +167,8 @@ Fetch request 16-byte aligned (the request is not held: F0 may change it while
 ``ic_req_ready_o`` is low); pending queue (``elm_icache_pq``) never over- or underflows, is
 never pushed when full and re-issues only while replaying; the F2 request is the queue head;
 an ITLB response exists for every first F2 cycle; at most one way hits; exactly one F2
-decision per valid F2; one array-port user per cycle; read and write never together on the
+decision per valid F2; a slot is allocated only when one is free (these four in
+``elm_icache_lookup``); one array-port user per cycle; read and write never together on the
 arrays; one-hot bank select; BIU request held and stable; refill beats only for waiting
 slots; no two slots with the same line; at most one prefetch slot.
 

@@ -40,8 +40,10 @@ rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv
 rtl/frontend/elm_rb_prefetch.sv
 rtl/frontend/elm_rvc_expand.sv
+rtl/icache/elm_icache_pkg.sv
 rtl/icache/elm_icache.sv
 rtl/icache/elm_icache_arrays.sv
+rtl/icache/elm_icache_lookup.sv
 rtl/icache/elm_icache_miss.sv
 rtl/icache/elm_icache_pq.sv
 rtl/decode/elm_decode.sv

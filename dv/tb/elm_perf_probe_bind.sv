@@ -40,7 +40,7 @@ module elm_perf_probe_bind;
       .ldq_free_i     (8'(ldq_free)),
       .stq_free_i     (8'(stq_free)),
       .d1_stall_i     (dec_valid[0] && !dec_ready),
-      .ic_miss_held_i (u_icache.f2_hold_q),
+      .ic_miss_held_i (u_icache.u_lookup.f2_hold_q),
       .dc_miss_i      (|u_dcache.u_mshr.valid_q),
       .br_update_i    (br_update),
       .flush_i        (flush),

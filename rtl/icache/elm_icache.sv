@@ -3,9 +3,9 @@
 // tagged, with a way predictor, predecode stored per parcel, parity on tags and data, two
 // refill slots (one usable by next-line prefetch) and the ITLB (elm_tlb).
 // Pipeline: F0 request (ic_req_valid_i/ready_o; the arrays read all tags and one bank of the
-// predicted way), F1 array read and ITLB lookup, F2 tag compare with the ITLB address, way
-// and parity checks and the response (ic_rsp_valid_o two cycles after the request on a hit,
-// one packet per cycle, always in request order, never back-pressured).
+// predicted way), F1 array read and ITLB lookup, F2 (elm_icache_lookup) tag compare with the
+// ITLB address, way and parity checks and the response (ic_rsp_valid_o two cycles after the
+// request on a hit, one packet per cycle, always in request order, never back-pressured).
 // Every accepted request waits in a four-entry pending queue until answered. When the F2
 // request cannot answer (ITLB miss, wrong way, miss, no free slot) the requests behind it are
 // dropped from F1 and F0 and re-issued from the queue (replay); a miss holds in F2 until the
@@ -20,6 +20,7 @@
 // F2 replays until they drain); fencei_done_o pulses next cycle. Snoops probe all VIPT sets.
 module elm_icache
   import elm_pkg::*;
+  import elm_icache_pkg::*;
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication
 ) (
@@ -79,9 +80,6 @@ module elm_icache
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned PpnW = PaddrW - PageOffW;
   localparam int unsigned TagW = PpnW + 1;  // physical page number and parity
-  localparam int unsigned PdcRowW = FetchParcels * $bits(elm_pdc_t);
-  localparam int unsigned ParGroups = 4;  // each: 32 data bits and two parcels' predecode
-  localparam int unsigned RowW = FetchBytes * 8 + PdcRowW + ParGroups;
   localparam int unsigned PqDepth = 4;
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
@@ -101,18 +99,7 @@ module elm_icache
   typedef logic [WayW-1:0] way_t;
   typedef logic [PpnW-1:0] ppn_t;
   typedef logic [PaddrW-1:LineOffW] line_t;
-  typedef elm_pdc_t [FetchParcels-1:0] pdc_row_t;
 
-
-  // Even parity over a data row: 32 data bits and 8 predecode bits per group
-  function automatic logic [ParGroups-1:0] row_parity(logic [FetchBytes*8-1:0] data,
-                                                      logic [PdcRowW-1:0] pdc);
-    logic [ParGroups-1:0] par;
-    for (int unsigned g = 0; g < ParGroups; g++) begin
-      par[g] = ^{data[32*g+:32], pdc[8*g+:8]};
-    end
-    return par;
-  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Declarations
@@ -136,18 +123,15 @@ module elm_icache
   idx_t    f0_idx;
   way_t    f0_way;
 
-  // F1 and F2 registers
+  // F1 registers; F2 (elm_icache_lookup)
   logic                       f1_valid_q;
   elm_pc_t                    f1_vaddr_q;
   way_t                       f1_way_q;
-  logic                       f2_valid_q;
-  logic                       f2_hold_q;
-  elm_pc_t                    f2_vaddr_q;
-  way_t                       f2_way_q;
-  logic [Ways-1:0][TagW-1:0]  f2_tags_q;
-  logic [RowW-1:0]            f2_row_q;
-  logic [Ways-1:0]            f2_vbits_q;
-  line_t                      hold_line_q;
+  logic                       f2_valid;
+  logic                       f2_hold;
+  elm_pc_t                    f2_vaddr;
+  line_t                      f2_line;
+  idx_t                       f2_idx;
 
   // Arrays
   logic [Ways-1:0][TagW-1:0]  arr_tags;
@@ -214,13 +198,11 @@ module elm_icache
   logic                       d_resp;
   logic                       d_hold;
   logic                       d_replay;
-  logic                       d_fwd;
-  logic                       d_fault;
-  exc_cause_e                 d_cause;
+  logic                       kill;
+  logic                       d_inv_valid;
+  logic [Ways-1:0]            d_inv;
   logic                       d_wp_upd;
   way_t                       d_hit_way;
-  logic [Ways-1:0]            d_inv;
-  logic                       kill;
 
   // ---------------------------------------------------------------------------------------------
   // F0: array port arbitration (fill > snoop probe > prefetch probe > replay > new request)
@@ -228,7 +210,7 @@ module elm_icache
   assign fill_go = ms_fill_req;
   assign snp_go  = (snp_st_q == SnpProbe) && !fill_go;
   assign pf_go   = pf_req && !fill_go && (snp_st_q == SnpIdle);
-  assign rep_go  = pq_replay && !f2_hold_q && rep_pend && !fill_go &&
+  assign rep_go  = pq_replay && !f2_hold && rep_pend && !fill_go &&
       (snp_st_q == SnpIdle) && !pf_req;
 
   assign ic_req_ready_o = !pq_replay && !pq_full && !fill_go &&
@@ -264,8 +246,7 @@ module elm_icache
   // ---------------------------------------------------------------------------------------------
   // Pending queue and replay control
   // ---------------------------------------------------------------------------------------------
-  assign pop  = d_resp;
-  assign kill = d_hold || d_replay;
+  assign pop = d_resp;
 
   elm_icache_pq #(
       .Depth(PqDepth)
@@ -287,27 +268,17 @@ module elm_icache
   );
 
   // ---------------------------------------------------------------------------------------------
-  // F1 and F2 registers
+  // F1 register
   // ---------------------------------------------------------------------------------------------
   logic f1_valid_d;
-  logic f2_valid_d;
-  logic f2_hold_d;
-  logic f2_load;
 
   assign f1_valid_d = ic_flush_i ? push : (f0_valid && !kill);
-  assign f2_hold_d  = !ic_flush_i && d_hold;
-  assign f2_valid_d = !ic_flush_i && (d_hold || (f1_valid_q && !kill));
-  assign f2_load    = f1_valid_q && !kill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
-      f2_valid_q <= 1'b0;
-      f2_hold_q  <= 1'b0;
     end else begin
       f1_valid_q <= f1_valid_d;
-      f2_valid_q <= f2_valid_d;
-      f2_hold_q  <= f2_hold_d;
     end
   end
 
@@ -315,16 +286,6 @@ module elm_icache
     if (f0_valid) begin
       f1_vaddr_q <= f0_vaddr;
       f1_way_q   <= f0_way;
-    end
-    if (f2_load) begin
-      f2_vaddr_q <= f1_vaddr_q;
-      f2_way_q   <= f1_way_q;
-      f2_tags_q  <= arr_tags;
-      f2_row_q   <= arr_row;
-      f2_vbits_q <= vld_q[f1_vaddr_q[LineOffW+:IdxW]];
-    end
-    if (d_hold && !f2_hold_q) begin
-      hold_line_q <= itlb_rsp[0].paddr[PaddrW-1:LineOffW];
     end
   end
 
@@ -356,127 +317,48 @@ module elm_icache
   );
 
   // ---------------------------------------------------------------------------------------------
-  // F2: tag compare, way and parity check, decision
+  // F2: tag compare, way and parity check, decision and response
   // ---------------------------------------------------------------------------------------------
-  line_t                     f2_line;
-  ppn_t                      f2_ppn;
-  logic [Ways-1:0]           tag_bad;
-  logic [Ways-1:0]           hit_vec;
-  logic [Ways-1:0]           tag_err;
-  logic                      data_bad;
-  logic [ParGroups-1:0]      data_par_bad;
-  logic                      pred_hit;
-  logic [FetchBytes*8-1:0]   f2_data;
-  logic [PdcRowW-1:0]        f2_pdc;
-  logic [ParGroups-1:0]      f2_par;
-  elm_tlb_rsp_t              tlb;
+  elm_icache_lookup #(
+      .Ways(Ways),
+      .Sets(Sets)
+  ) u_lookup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .f1_valid_i    (f1_valid_q),
+      .f1_vaddr_i    (f1_vaddr_q),
+      .f1_way_i      (f1_way_q),
+      .f1_tags_i     (arr_tags),
+      .f1_row_i      (arr_row),
+      .f1_vbits_i    (vld_q[f1_vaddr_q[LineOffW+:IdxW]]),
+      .flush_i       (ic_flush_i),
+      .tlb_i         (itlb_rsp[0]),
+      .lk_match_i    (lk_match),
+      .lk_ready_i    (lk_ready),
+      .lk_data_i     (lk_data),
+      .lk_pdc_i      (lk_pdc),
+      .lk_err_i      (lk_err),
+      .lk_pend_i     (lk_pend),
+      .alloc_ok_i    (ms_alloc_ok),
+      .alloc_o       (ms_alloc),
+      .f2_valid_o    (f2_valid),
+      .f2_hold_o     (f2_hold),
+      .f2_vaddr_o    (f2_vaddr),
+      .f2_line_o     (f2_line),
+      .resp_o        (d_resp),
+      .hold_o        (d_hold),
+      .replay_o      (d_replay),
+      .kill_o        (kill),
+      .inv_valid_o   (d_inv_valid),
+      .inv_mask_o    (d_inv),
+      .wp_upd_o      (d_wp_upd),
+      .wp_way_o      (d_hit_way),
+      .ic_rsp_valid_o(ic_rsp_valid_o),
+      .ic_rsp_o      (ic_rsp_o),
+      .err_o         (err_o)
+  );
 
-  assign tlb      = itlb_rsp[0];
-  assign f2_line  = f2_hold_q ? hold_line_q : tlb.paddr[PaddrW-1:LineOffW];
-  assign f2_ppn   = f2_line[PaddrW-1:PageOffW];
-  assign f2_data  = f2_row_q[FetchBytes*8-1:0];
-  assign f2_pdc   = f2_row_q[FetchBytes*8+:PdcRowW];
-  assign f2_par   = f2_row_q[RowW-1-:ParGroups];
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      tag_bad[w] = ^f2_tags_q[w];
-      hit_vec[w] = f2_vbits_q[w] && !tag_bad[w] && (f2_tags_q[w][PpnW-1:0] == f2_ppn);
-      tag_err[w] = f2_vbits_q[w] && tag_bad[w];
-    end
-  end
-
-  assign data_par_bad = row_parity(f2_data, f2_pdc) ^ f2_par;
-  assign data_bad     = |data_par_bad;
-  assign pred_hit     = hit_vec[f2_way_q];
-
-  always_comb begin
-    d_hit_way = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (hit_vec[w]) begin
-        d_hit_way = way_t'(w);
-      end
-    end
-  end
-
-  logic f2_first;
-  logic f2_par_event;
-
-  assign f2_first = f2_valid_q && !f2_hold_q;
-
-  always_comb begin
-    d_resp       = 1'b0;
-    d_hold       = 1'b0;
-    d_replay     = 1'b0;
-    d_fwd        = 1'b0;
-    d_fault      = 1'b0;
-    d_cause      = ExcInstrAccess;
-    d_wp_upd     = 1'b0;
-    d_inv        = '0;
-    ms_alloc     = 1'b0;
-    f2_par_event = 1'b0;
-    if (f2_first) begin
-      if (!tlb.hit) begin
-        d_replay = 1'b1;
-      end else if (tlb.page_fault) begin
-        d_resp  = 1'b1;
-        d_fault = 1'b1;
-        d_cause = ExcInstrPage;
-      end else if (tlb.access_fault || !tlb.pma.cacheable) begin
-        d_resp  = 1'b1;
-        d_fault = 1'b1;
-      end else begin
-        d_inv = tag_err;
-        if (pred_hit && data_bad) begin
-          d_inv[f2_way_q] = 1'b1;
-        end
-        f2_par_event = (tag_err != '0) || (pred_hit && data_bad);
-        if (pred_hit && !data_bad) begin
-          d_resp = 1'b1;
-        end else if ((hit_vec != '0) && !pred_hit) begin
-          d_wp_upd = 1'b1;
-          d_replay = 1'b1;
-        end else if (lk_match) begin
-          d_resp  = lk_ready;
-          d_hold  = !lk_ready;
-          d_fwd   = 1'b1;
-          d_fault = lk_err;
-        end else if (lk_pend) begin
-          // A slot of this line stopped by FENCE.I or a snoop is still receiving beats: wait
-          // until it drains, then allocate a new refill.
-          d_replay = 1'b1;
-        end else if (ms_alloc_ok) begin
-          ms_alloc = 1'b1;
-          d_hold   = 1'b1;
-        end else begin
-          d_replay = 1'b1;
-        end
-      end
-    end else if (f2_valid_q) begin
-      // Held miss: wait for the row in the slot; a slot that went away (prefetch found the
-      // line present, or no fill) sends the request back through the arrays.
-      if (lk_match) begin
-        d_resp  = lk_ready;
-        d_hold  = !lk_ready;
-        d_fwd   = 1'b1;
-        d_fault = lk_err;
-      end else begin
-        d_replay = 1'b1;
-      end
-    end
-  end
-
-  // Response
-  assign ic_rsp_valid_o = d_resp && !ic_flush_i;
-
-  always_comb begin
-    ic_rsp_o       = '0;
-    ic_rsp_o.vaddr = f2_vaddr_q;
-    ic_rsp_o.data  = d_fwd ? lk_data : f2_data;
-    ic_rsp_o.pdc   = d_fwd ? lk_pdc : pdc_row_t'(f2_pdc);
-    ic_rsp_o.fault = d_fault;
-    ic_rsp_o.cause = d_cause;
-  end
+  assign f2_idx = f2_vaddr[LineOffW+:IdxW];
 
   // ---------------------------------------------------------------------------------------------
   // Miss slots, refill and prefetch
@@ -489,12 +371,12 @@ module elm_icache
       .rst_ni            (rst_ni),
       .alloc_i           (ms_alloc),
       .alloc_line_i      (f2_line),
-      .alloc_idx_i       (f2_vaddr_q[LineOffW+:IdxW]),
-      .alloc_row_i       (f2_vaddr_q[5:4]),
+      .alloc_idx_i       (f2_idx),
+      .alloc_row_i       (f2_vaddr[5:4]),
       .alloc_priv_i      (csr_ctrl_i.priv != PrivU),
       .alloc_ok_o        (ms_alloc_ok),
       .lk_line_i         (f2_line),
-      .lk_row_i          (f2_vaddr_q[5:4]),
+      .lk_row_i          (f2_vaddr[5:4]),
       .lk_match_o        (lk_match),
       .lk_ready_o        (lk_ready),
       .lk_data_o         (lk_data),
@@ -555,11 +437,11 @@ module elm_icache
 
   always_comb begin
     for (int unsigned b = 0; b < 4; b++) begin
-      logic [FetchBytes*8-1:0] d;
+      logic [RowDataW-1:0]     d;
       logic [PdcRowW-1:0]      p;
-      d            = ms_fill_data[b*FetchBytes*8+:FetchBytes*8];
+      d            = ms_fill_data[b*RowDataW+:RowDataW];
       p            = ms_fill_pdc[b*FetchParcels+:FetchParcels];
-      fill_rows[b] = {row_parity(d, p), p, d};
+      fill_rows[b] = {elm_ic_row_parity(d, p), p, d};
     end
     if (inj_data_hit) begin
       fill_rows[0] = fill_rows[0] ^ inj_row_mask;
@@ -594,8 +476,8 @@ module elm_icache
     if (fill_go) begin
       vld_d[ms_fill_idx][victim] = 1'b1;
     end
-    if (f2_first) begin
-      vld_d[f2_vaddr_q[LineOffW+:IdxW]] = vld_d[f2_vaddr_q[LineOffW+:IdxW]] & ~d_inv;
+    if (d_inv_valid) begin
+      vld_d[f2_idx] = vld_d[f2_idx] & ~d_inv;
     end
     if (p2_valid_q && p2_snoop_q) begin
       vld_d[p2_idx_q] = vld_d[p2_idx_q] & ~p2_inv;
@@ -608,7 +490,7 @@ module elm_icache
   always_comb begin
     wp_d = wp_q;
     if (d_wp_upd) begin
-      wp_d[f2_vaddr_q[LineOffW+:IdxW]] = d_hit_way;
+      wp_d[f2_idx] = d_hit_way;
     end
     if (fill_go) begin
       wp_d[ms_fill_idx] = victim;
@@ -699,52 +581,19 @@ module elm_icache
   assign pf_present = ((vld_q[p2_idx_q] & p2_hit) != '0);
 
   // ---------------------------------------------------------------------------------------------
-  // FENCE.I and error events
+  // FENCE.I done
   // ---------------------------------------------------------------------------------------------
-  logic           fencei_done_q;
-  logic           err_valid_q;
-  elm_err_event_t err_pl_q;
+  logic fencei_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fencei_done_q <= 1'b0;
-      err_valid_q   <= 1'b0;
     end else begin
       fencei_done_q <= fencei_req_i;
-      err_valid_q   <= f2_par_event;
     end
-  end
-
-  elm_err_event_t err_d;
-
-  always_comb begin
-    err_d          = '0;
-    err_d.valid    = f2_par_event;
-    err_d.src      = (tag_err != '0) ? ErrSrcIcTag : ErrSrcIcData;
-    err_d.sev      = SevCorrected;
-    err_d.addr     = {f2_line, {LineOffW{1'b0}}};
-    err_d.syndrome = 16'({tag_err, data_par_bad});
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (f2_par_event) begin
-      err_pl_q <= err_d;
-    end
-  end
-
-  always_comb begin
-    err_o       = err_pl_q;
-    err_o.valid = err_valid_q;
   end
 
   assign fencei_done_o = fencei_done_q;
-
-  // Fields of the ITLB response not used by a fetch
-  logic unused_tlb;
-
-  assign unused_tlb = ^{tlb.valid, tlb.paddr[LineOffW-1:0], tlb.pma.device, tlb.pma.exec,
-                        tlb.pma.amo, tlb.pma.read, tlb.pma.write, tlb.pma.hit,
-                        err_pl_q.valid};
 
 `ifndef SYNTHESIS
   // The fetch request is not held: F0 presents the packet it wants in this cycle and may
@@ -755,25 +604,8 @@ module elm_icache
   else $error("elm_icache: fetch request not 16-byte aligned");
 
   a_f2_is_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid_q |-> f2_vaddr_q == head_vaddr)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid |-> f2_vaddr == head_vaddr)
   else $error("elm_icache: F2 request is not the oldest pending request");
-
-  a_tlb_with_f2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_first |-> tlb.valid)
-  else $error("elm_icache: no ITLB response for the F2 request");
-
-  a_one_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_first |-> $onehot0(hit_vec))
-  else $error("elm_icache: line present in two ways");
-
-  a_one_decision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({d_resp, d_hold, d_replay}))
-  else $error("elm_icache: F2 decision not unique");
-
-  a_f2_decides :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_valid_q |-> d_resp || d_hold || d_replay)
-  else $error("elm_icache: F2 request without a decision");
 
   a_port_users :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -363,9 +363,8 @@ Weaknesses
   included (event 20 counts the D-cache prefetches alone).
 - A resume-buffer target entry that is never prefetched stays reserved until the next
   I-cache flush.
-- `elm_biu` (641 lines of logic), `elm_frontend` (624) and `elm_icache` (623) are above the
-  guideline of about 600 lines of logic per module; `elm_core` (847) is the top-level
-  interconnect of the units.
+- `elm_frontend` (624 lines of logic) is above the guideline of about 600 lines of logic per
+  module; `elm_core` (847) is the top-level interconnect of the units.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
   LSU and I-cache; renaming those nets breaks the testbench build.
 
