@@ -36,8 +36,11 @@ A data row is 164 bits: 128 data bits, 8 predecode parcels of 4 bits (``elm_pdc_
 is the physical page number (PA[55:12], which includes PA bit 12 because the index uses VA
 bit 12) with one parity bit. Every array is an ``elm_ram_1p``; each way has one data RAM
 per row of the line (address bits [5:4]), so a fill writes a whole line of one way in one
-cycle and a fetch enables only one bank of one way. The valid bits and the way predictor are
-flops.
+cycle and a fetch enables only one bank of one way. Each RAM has its own address select and
+write enable, driven by its own request term (a tag RAM: the fill of its way, else the read;
+a data bank: its read select, else the fill), so that no net drives the macros of more than
+one RAM (see the physical chapter: one shared select drove all 208 macro address pins of the
+Application configuration). The valid bits and the way predictor are flops.
 
 Pipeline
 --------
@@ -181,6 +184,19 @@ with random fetch streams over 48 KB, a refill model with random latency, ready 
 interleaving, bus errors, flushes, FENCE.I and snoops, checking order, data, predecode and
 faults against a reference memory, passed in both configurations on several seeds with
 assertions on and random initial state.
+
+After the F2 stage moved into ``elm_icache_lookup``: ``make lint`` steps (Verilator
+``-Wall`` and slang on both configurations, Verible format of the changed files) clean, and
+the top-level tests ``app.`` and ``mgmt.`` ``isa_alu``, ``perf_sort_hash``,
+``perf_mispredict``, ``rand_1`` to ``rand_3``, ``bus_err_fetch`` and ``safety.app.`` and
+``safety.mgmt.`` ``icache_par``, ``ic_inj_spike``, ``ic_dbl_spike``, ``timeout``,
+``timeout_late`` passed, with the figures of ``app.perf_sort_hash`` (61,717 cycles, 69,010
+instructions) and ``app.perf_mispredict`` (branch to rename 6 cycles on each of 2,017
+mispredicts) unchanged. The per-RAM address selects of ``elm_icache_arrays`` came later:
+lint clean, and a build-folder simulation (not committed) of the new and the previous
+module side by side (flop view, 200,000 cycles of random reads and fills, never both in a
+cycle, both configurations' geometries) gave identical tags and rows in every cycle (a
+copy with a broken address select was caught).
 
 Fault injection
 ---------------

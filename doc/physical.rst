@@ -352,6 +352,46 @@ CSR read data registered in the CSR file and written back one cycle later (a CSR
 only at the ROB head; the cost is one cycle per CSR access). None of these was made: no
 measured path fails.
 
+I-cache and BIU (Application). ``make -f syn/syn.mk synth TOP=elm_icache CFG=app
+NUM_CORES=1`` (and ``TOP=elm_biu``), each on a snapshot of the sources after the split of
+``elm_icache`` (F2 stage into ``elm_icache_lookup``) and of ``elm_biu`` (``elm_biu_arb``,
+``elm_biu_req_chan``); columns as in the table above, slack in ps:
+
+==============================  ========  ==========  =========  =========  ============  =========
+Unit                            Cells     Area (um2)  WNS raw    WNS rep    TNS rep       r2r rep
+==============================  ========  ==========  =========  =========  ============  =========
+elm_icache, shared RAM address    65,062    23,771.1  -70,248.2  -19,577.3  -6,224,180.7  -19,577.3
+elm_icache, per-RAM address       65,447    23,811.9      653.7      653.7           0.0      653.7
+elm_biu                           22,287     2,846.3    1,153.5    1,153.5           0.0    1,711.8
+==============================  ========  ==========  =========  =========  ============  =========
+
+``elm_icache`` (Application) holds 208 macros: 192 ``fakeram7_64x28`` for the data (four ways
+of four 128 x 164 banks, two depth tiles of six width tiles each) and 16 ``fakeram_32x46`` for
+the tags. In the first run every macro's address and write enable came from one select,
+``wr_req ? wr_idx : rd_idx`` and ``wr_req``: after synthesis one ``AOI21x1`` per address bit
+drove 208 macro pins (fanout 208, 14.3 ns slew), and the worst path, ``u_miss.st_q[4]``
+(the fill state) to a data macro's ``addr_in[0]`` (17 levels), arrived at 22,027 ps; 2,276
+end points failed after repair. ``repair_design`` before placement only resizes cells
+(21 here, no buffers), which cannot drive such a net. ``elm_icache_arrays`` now gives every
+RAM its own address select and write enable from its own request term (a tag RAM: the fill
+of its way; a data bank: its read select), so that no net drives more than one RAM's
+macros (12 for a data bank); the behaviour is unchanged. The unit then meets 2500 ps as
+synthesized: worst path ``u_miss.st_q[0]`` to a data macro's address (23 levels, arrival
+1796 ps, 654 ps slack; the last two stages, a ``NAND2x1`` of fanout 20 and the address
+select of fanout 12, take 781 ps), worst input path 668 ps slack, output paths 909 ps.
+177 maximum-slew (up to 921 ps) and 34 maximum-capacitance violations remain after repair,
+all on nets to macro pins; none makes a path fail; buffering after placement is expected to
+remove them. The Management I-cache (48 data macros, figures above) was not re-run with the
+change.
+
+``elm_biu`` (Application, 16 AXI IDs): worst path ``safety_i`` (the stop bit) to
+``wb_req_ready_o`` (10 levels, input to output, arrival 847 ps, 1154 ps slack), then the
+registered R beat's ID through the ID table to a client response (13 levels, 1260 ps); worst
+register-to-register path ``r_id`` to the ID table ``idt_q`` (14 levels, arrival 781 ps,
+1712 ps slack). No slew, capacitance or fanout violation. The ``elm_biu`` (``app``) row of the
+first table (18,492 cells, 1061.0 ps) was measured on earlier sources; the cause of the
+difference in cells was not looked into.
+
 Layout
 ------
 

@@ -7,6 +7,8 @@
 // rd_tag_only_i, the bank rd_row_i of way rd_way_i) or a line write (wr_req_i: the tag and all
 // four banks of way wr_way_i). Read data is valid in the cycle after the read (F1) and held
 // until the next read; tags_o gives every way, row_o the bank that was read.
+// Each RAM has its own address select and write enable, driven by its own request term, so
+// that no net fans out to the pins of every macro (208 in the Application configuration).
 // Latency: one cycle (SRAM read takes the whole F1 stage; the bank select is a registered
 // one-hot AND-OR mux). Handshake: none.
 module elm_icache_arrays #(
@@ -44,9 +46,14 @@ module elm_icache_arrays #(
     $fatal(1, "elm_icache_arrays: Ways must be at least 1");
   end
 
-  logic [IdxW-1:0] addr;
+  // Way written by a line fill
+  logic [Ways-1:0] wr_sel;
 
-  assign addr = wr_req_i ? wr_idx_i : rd_idx_i;
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      wr_sel[w] = wr_req_i && (wr_way_i == WayW'(w));
+    end
+  end
 
   // Registered one-hot select of the bank read in the previous cycle
   logic [Ways-1:0][Banks-1:0] rd_sel;
@@ -70,9 +77,12 @@ module elm_icache_arrays #(
   logic [Ways-1:0][Banks-1:0][RowW-1:0] bank_rdata;
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way
-    logic tag_req;
+    logic            tag_req;
+    logic [IdxW-1:0] tag_addr;
 
-    assign tag_req = rd_req_i || (wr_req_i && (wr_way_i == WayW'(w)));
+    // A tag RAM is written only by a fill of its way, else read (all ways at once).
+    assign tag_req  = rd_req_i || wr_sel[w];
+    assign tag_addr = wr_sel[w] ? wr_idx_i : rd_idx_i;
 
     elm_ram_1p #(
         .Depth(Sets),
@@ -80,16 +90,22 @@ module elm_icache_arrays #(
     ) u_tag (
         .clk_i  (clk_i),
         .req_i  (tag_req),
-        .we_i   (wr_req_i),
-        .addr_i (addr),
+        .we_i   (wr_sel[w]),
+        .addr_i (tag_addr),
         .wdata_i(wr_tag_i),
         .rdata_o(tags_o[w])
     );
 
     for (genvar b = 0; b < Banks; b++) begin : gen_bank
-      logic data_req;
+      logic            data_req;
+      logic            data_we;
+      logic [IdxW-1:0] data_addr;
 
-      assign data_req = rd_sel[w][b] || (wr_req_i && (wr_way_i == WayW'(w)));
+      // Requested for the read of this bank or the fill of this way (never both): a request
+      // without the read select is the fill.
+      assign data_req  = rd_sel[w][b] || wr_sel[w];
+      assign data_we   = !rd_sel[w][b];
+      assign data_addr = rd_sel[w][b] ? rd_idx_i : wr_idx_i;
 
       elm_ram_1p #(
           .Depth(Sets),
@@ -97,8 +113,8 @@ module elm_icache_arrays #(
       ) u_data (
           .clk_i  (clk_i),
           .req_i  (data_req),
-          .we_i   (wr_req_i),
-          .addr_i (addr),
+          .we_i   (data_we),
+          .addr_i (data_addr),
           .wdata_i(wr_rows_i[b]),
           .rdata_o(bank_rdata[w][b])
       );

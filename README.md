@@ -225,7 +225,8 @@ issue queue.
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
 `repair_design`; doc/physical.rst): Application units (`make -f syn/syn.mk synth-units
 CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps, `elm_mmu` +184 ps,
-`elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
+`elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps, `elm_icache` +654 ps
+and `elm_biu` +1154 ps (`make -f syn/syn.mk synth TOP=<unit> CFG=app`); Management units of
 the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
 `elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps.
 
@@ -282,7 +283,7 @@ Not built or not run
   the shared machine without reaching the memory check, and was not completed. The
   cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the CSR round trip)
   are untimed; the Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
-  `elm_dcache`, `elm_icache` and `elm_frontend` have no timing; `elm_exu` has the
+  `elm_dcache` and `elm_frontend` have no timing; `elm_exu` has the
   as-synthesized figure only. `make pnr` (unit by unit, the Management units adding up to
   537,781 cells) was run on the previous release: one unit layout had finished
   (`elm_decode`: routed, no router DRC violation, setup +1284.9 ps, hold +50.2 ps); the
