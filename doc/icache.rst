@@ -193,10 +193,11 @@ the top-level tests ``app.`` and ``mgmt.`` ``isa_alu``, ``perf_sort_hash``,
 ``timeout_late`` passed, with the figures of ``app.perf_sort_hash`` (61,717 cycles, 69,010
 instructions) and ``app.perf_mispredict`` (branch to rename 6 cycles on each of 2,017
 mispredicts) unchanged. The per-RAM address selects of ``elm_icache_arrays`` came later:
-lint clean, and a build-folder simulation (not committed) of the new and the previous
-module side by side (flop view, 200,000 cycles of random reads and fills, never both in a
-cycle, both configurations' geometries) gave identical tags and rows in every cycle (a
-copy with a broken address select was caught).
+lint clean; a build-folder simulation (not committed) of the new and the previous module
+side by side (flop view, 200,000 cycles of random reads and fills, never both in a cycle,
+both configurations' geometries) gave identical tags and rows in every cycle (a copy with a
+broken address select was caught); the same top-level tests passed again, each printing the
+same ``PERF`` lines as before the change.
 
 Fault injection
 ---------------
