@@ -23,10 +23,10 @@ Request path
 A request is granted in the cycle it is presented (``*_req_ready_o`` depends on valid) when an
 AXI ID is free and its channel has room: the AR skid register for reads, the AW skid register
 and the write-data FIFO for writes. Priority: D-cache refill, I-cache, device, write-back. Each
-client has a 3-bit age counter of the cycles it has waited (``elm_biu_arb``); a client at the limit (7) is
-urgent; urgent clients go first and take turns in round-robin order among themselves (a fixed
-order among urgent clients would starve the last one when IDs are scarce and every client stays
-urgent), so no client waits more than a bounded time once eligible.
+client has a 3-bit age counter of the cycles it has waited (``elm_biu_arb``); a client at the
+limit (7) is urgent; urgent clients go first and take turns in round-robin order among
+themselves (a fixed order among urgent clients would starve the last one when IDs are scarce and
+every client stays urgent), so no client waits more than a bounded time once eligible.
 
 The granted request takes the lowest free ID and writes its ID table entry (flops): client,
 client tag, operation, next beat row, beat count, error-recorded flag and address; the
@@ -119,6 +119,13 @@ reordered B responses and SLVERR/DECERR by address, with all four clients issuin
 traffic for 40,000 cycles: data, beat order, tags, errors, interrupt count, no ID reuse while
 busy and completion of every transaction were checked in both configurations with assertions
 on.
+
+After the split into ``elm_biu_arb`` and ``elm_biu_req_chan``: lint clean (both
+configurations), the unit tests ``biu.app``, ``biu.mgmt``, ``biu.app_bp``,
+``biu_timers.app`` and ``biu_timers.mgmt`` and the top-level tests of both configurations
+listed in the I-cache chapter passed; the mutant ``M19`` (the eligibility without the free-ID
+condition, its line moved) is still killed by ``biu.mgmt`` (``dv/mutants/run_mutants.py`` with
+``--select '^M19$'``).
 
 Not built
 ---------
