@@ -196,8 +196,9 @@ mispredicts) unchanged. The per-RAM address selects of ``elm_icache_arrays`` cam
 lint clean; a build-folder simulation (not committed) of the new and the previous module
 side by side (flop view, 200,000 cycles of random reads and fills, never both in a cycle,
 both configurations' geometries) gave identical tags and rows in every cycle (a copy with a
-broken address select was caught); the same top-level tests passed again, each printing the
-same ``PERF`` lines as before the change.
+broken address select was caught); the same top-level tests passed again. Each of the 24
+tests printed the same ``PERF`` lines (cycles, counts, branch-to-rename figures) as the same
+test on a build of the sources before the split.
 
 Fault injection
 ---------------
