@@ -8,8 +8,13 @@ Function
 indexed and physically tagged, with 64-byte lines, a way predictor, predecode bits stored per
 16-bit parcel, parity on tags and data, refill slots with next-line prefetch, and the ITLB
 (``elm_tlb``, see the MMU chapter). Submodules: ``elm_icache_arrays`` (tag and data RAMs),
-``elm_icache_miss`` (refill slots, prefetch, BIU request), ``elm_icache_pq`` (pending queue
-and replay pointer).
+``elm_icache_lookup`` (the F2 stage: F2 registers, tag compare, way and parity checks,
+decision, response and parity error event), ``elm_icache_miss`` (refill slots, prefetch, BIU
+request), ``elm_icache_pq`` (pending queue and replay pointer). ``elm_icache_pkg`` holds the
+data-row layout and its parity function, used by the F2 check and by the line fill.
+``elm_icache`` itself keeps the array-port arbitration, the F1 register, the ITLB, the line
+fill with its fault injection and victim choice, the valid bits and the way predictor, the
+snoop engine and the tag-probe pipeline, and FENCE.I.
 
 ============================  =====================  =====================
 Structure                     Application            Management
@@ -31,8 +36,11 @@ A data row is 164 bits: 128 data bits, 8 predecode parcels of 4 bits (``elm_pdc_
 is the physical page number (PA[55:12], which includes PA bit 12 because the index uses VA
 bit 12) with one parity bit. Every array is an ``elm_ram_1p``; each way has one data RAM
 per row of the line (address bits [5:4]), so a fill writes a whole line of one way in one
-cycle and a fetch enables only one bank of one way. The valid bits and the way predictor are
-flops.
+cycle and a fetch enables only one bank of one way. Each RAM has its own address select and
+write enable, driven by its own request term (a tag RAM: the fill of its way, else the read;
+a data bank: its read select, else the fill), so that no net drives the macros of more than
+one RAM (see the physical chapter: one shared select drove all 208 macro address pins of the
+Application configuration). The valid bits and the way predictor are flops.
 
 Pipeline
 --------
@@ -45,8 +53,12 @@ F1
    RAM access. ITLB lookup from the F1 address register. At the end of F1 the tags, the data
    row and the valid bits of the set are registered into F2.
 F2
-   Tag compare against the ITLB physical page number, parity checks, way check, decision and
-   response (``ic_rsp_valid_o``, ``elm_ic_rsp_t``), two cycles after the request on a hit.
+   ``elm_icache_lookup``: tag compare against the ITLB physical page number, parity checks,
+   way check, decision and response (``ic_rsp_valid_o``, ``elm_ic_rsp_t``), two cycles after
+   the request on a hit. Its outputs to ``elm_icache`` are the decision (response, hold,
+   replay, and ``kill_o`` that drops F1 and F0), the slot allocation, the invalidation mask
+   and way-predictor update of the F2 set, and the F2 address and physical line for the
+   miss slots.
 
 Responses are in request order and never back-pressured. On hits the cache returns one
 16-byte packet per cycle (measured: 59,011 responses in 60,000 cycles in the Application
@@ -158,7 +170,8 @@ Fetch request 16-byte aligned (the request is not held: F0 may change it while
 ``ic_req_ready_o`` is low); pending queue (``elm_icache_pq``) never over- or underflows, is
 never pushed when full and re-issues only while replaying; the F2 request is the queue head;
 an ITLB response exists for every first F2 cycle; at most one way hits; exactly one F2
-decision per valid F2; one array-port user per cycle; read and write never together on the
+decision per valid F2; a slot is allocated only when one is free (these four in
+``elm_icache_lookup``); one array-port user per cycle; read and write never together on the
 arrays; one-hot bank select; BIU request held and stable; refill beats only for waiting
 slots; no two slots with the same line; at most one prefetch slot.
 
@@ -171,6 +184,21 @@ with random fetch streams over 48 KB, a refill model with random latency, ready 
 interleaving, bus errors, flushes, FENCE.I and snoops, checking order, data, predecode and
 faults against a reference memory, passed in both configurations on several seeds with
 assertions on and random initial state.
+
+After the F2 stage moved into ``elm_icache_lookup``: ``make lint`` steps (Verilator
+``-Wall`` and slang on both configurations, Verible format of the changed files) clean, and
+the top-level tests ``app.`` and ``mgmt.`` ``isa_alu``, ``perf_sort_hash``,
+``perf_mispredict``, ``rand_1`` to ``rand_3``, ``bus_err_fetch`` and ``safety.app.`` and
+``safety.mgmt.`` ``icache_par``, ``ic_inj_spike``, ``ic_dbl_spike``, ``timeout``,
+``timeout_late`` passed, with the figures of ``app.perf_sort_hash`` (61,717 cycles, 69,010
+instructions) and ``app.perf_mispredict`` (branch to rename 6 cycles on each of 2,017
+mispredicts) unchanged. The per-RAM address selects of ``elm_icache_arrays`` came later:
+lint clean; a build-folder simulation (not committed) of the new and the previous module
+side by side (flop view, 200,000 cycles of random reads and fills, never both in a cycle,
+both configurations' geometries) gave identical tags and rows in every cycle (a copy with a
+broken address select was caught); the same top-level tests passed again. Each of the 24
+tests printed the same ``PERF`` lines (cycles, counts, branch-to-rename figures) as the same
+test on a build of the sources before the split.
 
 Fault injection
 ---------------

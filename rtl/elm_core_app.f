@@ -43,8 +43,10 @@ rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv
 rtl/frontend/elm_rb_prefetch.sv
 rtl/frontend/elm_rvc_expand.sv
+rtl/icache/elm_icache_pkg.sv
 rtl/icache/elm_icache.sv
 rtl/icache/elm_icache_arrays.sv
+rtl/icache/elm_icache_lookup.sv
 rtl/icache/elm_icache_miss.sv
 rtl/icache/elm_icache_pq.sv
 rtl/decode/elm_decode.sv
@@ -125,6 +127,8 @@ rtl/fpu/elm_fp_exu.sv
 rtl/fpu/elm_fp_regfile.sv
 # (end of FPU)
 rtl/biu/elm_biu.sv
+rtl/biu/elm_biu_arb.sv
+rtl/biu/elm_biu_req_chan.sv
 rtl/biu/elm_biu_timers.sv
 # Safety unit
 rtl/safety/elm_safety_records.sv
