@@ -17,7 +17,7 @@ Modules
 ``elm_stq``              store queue and store buffer: addresses, data, commit, drain, completion
 ``elm_lsu_pipe``         one address pipe, stages M0 to M3
 ``elm_lsu_forward``      M1 store-queue search of one load (partial address compare, youngest pick)
-``elm_lsu_replay``       picks of replay and write-back slots, ``mem_block_o``, three-cycle delay line
+``elm_lsu_replay``       picks of replay and write-back slots, ``mem_block_o``, two-cycle delay line
 ``elm_lsu_device``       device access sequencer (one at a time, single beat)
 ``elm_lsu_amo``          LR, SC and AMOs at the ROB head through the D-cache atomic port
 ``elm_lsu_ssp``          store-set dependence predictor (SSIT and LFST)
@@ -64,6 +64,9 @@ dispatch (registered state, so the count never includes entries taken in the sam
 ``FuAmo`` (LR, SC, AMOs) takes one entry in each queue: the load-queue entry carries the uop
 to completion and write-back, the store-queue entry receives rs2 from the store-data port
 (see LR, SC and AMOs).
+The queues write each uop into the entry named by its ``ldq_idx``/``stq_idx`` from rename
+(the tail plus the older loads or stores of its group; an assertion checks it against the
+queue's own count), so that the branch kill of the cycle gates only the write.
 A load's ``stq_idx`` is the store-queue tail at its dispatch; the stores older than the load
 are the valid entries in ``[head, stq_idx)``. ``retire_i`` frees one load-queue entry per
 retired load, in order, and commits at most one store per cycle (the commit pointer moves).
@@ -145,10 +148,15 @@ row, replays instead.
 Entries in ``LqReplay`` or ``LqResult``, entries in ``LqMissWait`` that take their result
 from the refill beat of the current cycle (beat with ``err``, or no store bytes merged and
 no doubleword crossing), and stores that missed the DTLB, request a slot on
-their home pipe (position modulo ``NumAddrPipes``, so the pipes pick in parallel with
-``elm_age_arb``, oldest ROB index first, loads against stores by one more compare). A pick in
-cycle t raises ``mem_block_o[p]``: the issue unit selects nothing for pipe p in t+1, so no
-``mem_issue_i[p]`` arrives in t+3, and the entry is injected into M0 at t+3. An injected load
+their home pipe (position modulo ``NumAddrPipes``, so the pipes pick in parallel). The oldest
+requester of each queue is its first requester from the queue head (the queues are in program
+order: for every position, a wide OR of the requests between the head and it), and the load
+and store winners are compared by ROB index. A pick in cycle t raises ``mem_block_o[p]``: the
+issue unit selects nothing for pipe p in t+1, so no ``mem_issue_i[p]`` arrives in t+3. The
+pick goes through a two-stage delay line; in t+2 the pipe reads the entry from its queue into
+its injection register (the entry must still be valid and in the pipe, and not be killed in
+that cycle), and the entry enters M0 at t+3 from that register, so that M0 and
+``ld_wakeup_o`` see a two-way select instead of a queue read. An injected load
 runs the whole pipe again; an injected result (``LqWbPipe``) sends a new ``ld_wakeup_o`` in
 M0 and writes back from the held doubleword in M3, three cycles later. A load picked in the
 cycle of its refill beat goes from ``LqMissWait`` straight to ``LqWbPipe`` with the beat's
@@ -201,10 +209,12 @@ while any refetch report is pending (the report takes the unit's port first). Lo
 the store's M2 cycle see the store through the bypass, so no window is left between the two
 checks.
 
-Load to load (snoop): ``snoop_inv_valid_i`` is registered; in the next cycle the oldest load
-that has not taken its data and is to the invalidated line or of unknown address is found,
-and every younger load to that line that holds its data (including one in M2 in that cycle) is
-marked for refetch.
+Load to load (snoop): ``snoop_inv_valid_i`` is registered; in the next cycle every load to
+that line that holds its data (including one in M2 in that cycle) is marked for refetch when an
+older load has not taken its data and is to the invalidated line or of unknown address. The
+older blockers of each entry are found in queue order (a wide OR of the blockers between the
+head and the entry), without a ROB-age compare. The refetch report likewise picks the first
+marked, completed load from the head.
 
 Device accesses
 ---------------

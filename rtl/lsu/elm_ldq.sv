@@ -137,6 +137,9 @@ module elm_ldq
   // ---------------------------------------------------------------------------------------------
   // Allocation at dispatch
   // ---------------------------------------------------------------------------------------------
+  // The entry of a load is its ldq_idx from rename (the tail plus the older loads of its
+  // group, checked below against the count of this cycle), so that the branch kill gates only
+  // the write and not the entry select.
   logic [DW-1:0] alloc;
   logic [2:0] alloc_cnt;
   elm_ldq_idx_t [DW-1:0] alloc_idx;
@@ -147,7 +150,7 @@ module elm_ldq
       alloc[k] = dis_valid_i[k] && ((dis_uop_i[k].fu == FuLd) || (dis_uop_i[k].fu == FuAmo)) &&
           !flush_i &&
           !lsu_killed(dis_uop_i[k].br_mask, br_i);
-      alloc_idx[k] = ptr_add(tail_q, alloc_cnt);
+      alloc_idx[k] = dis_uop_i[k].ldq_idx;
       alloc_cnt = alloc_cnt + 3'(alloc[k]);
     end
   end
@@ -255,11 +258,7 @@ module elm_ldq
   logic [N-1:0] line_hit2;
   logic [N-1:0][RowIdxW-1:0] row2;
   logic [N-1:0] blocker;
-  logic [N-1:0][RobIdxW:0] rob_age;
-  logic [N-1:0] blk_gnt;
-  logic [IdxW-1:0] blk_idx;
-  logic blk_any;
-  elm_rob_idx_t blk_rob;
+  logic [N-1:0] blk_older;  // an older entry is a blocker
   logic [N-1:0] snoop_mark;
   logic [NP-1:0] snoop_mark_upd;
 
@@ -293,40 +292,34 @@ module elm_ldq
       blocker[i] = valid[i] && ((!held[i] && (line_hit[i] || !ent_q[i].addr_known)) ||
                                 (ent_q[i].amo && (ent_q[i].amo_op == F5Lr)) ||
                                 (ent_q[i].split && !held2[i]));
-      rob_age[i] = ent_q[i].rob_idx;
     end
   end
 
-  elm_age_arb #(
-      .N   (N),
-      .AgeW(RobIdxW + 1)
-  ) u_blk_arb (
-      .req_i    (blocker),
-      .age_i    (rob_age),
-      .gnt_o    (blk_gnt),
-      .gnt_idx_o(blk_idx),
-      .valid_o  (blk_any)
-  );
+  // The queue is in program order: a blocker older than entry i lies in [head, i).
+  logic unused_older_pad;
 
-  assign blk_rob = ent_q[blk_idx].rob_idx;
+  always_comb begin
+    lsu_qvec_t older;
+    older = lsu_older_req(lsu_qvec_t'(blocker), LsuQPosW'(head_q[PosW-1:0]));
+    blk_older = older[N-1:0];
+    unused_older_pad = ^older;
+  end
 
-  logic unused_gnt;
+  logic unused_tail_wrap;
 
-  assign unused_gnt = ^{blk_gnt, tail_d[PosW]};
+  assign unused_tail_wrap = tail_d[PosW];
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      snoop_mark[i] = snoop_q && blk_any && valid[i] &&
-          ((held[i] && line_hit[i]) || (held2[i] && line_hit2[i])) &&
-          elm_rob_older(blk_rob, ent_q[i].rob_idx);
+      snoop_mark[i] = snoop_q && blk_older[i] && valid[i] &&
+          ((held[i] && line_hit[i]) || (held2[i] && line_hit2[i]));
     end
     // Loads in M2 of this cycle take their data now.
     for (int unsigned p = 0; p < NP; p++) begin
-      snoop_mark_upd[p] = snoop_q && blk_any && upd_i[p].valid && !upd_i[p].state_only &&
-          upd_i[p].exec &&
+      snoop_mark_upd[p] = snoop_q && blk_older[upd_i[p].idx[IdxW-1:0]] && upd_i[p].valid &&
+          !upd_i[p].state_only && upd_i[p].exec &&
           (upd_i[p].state != LqMissWait) &&
-          ({upd_i[p].paddr_hi, upd_i[p].row[RowIdxW-1:LineOffW-RowOffW]} == snoop_line_q) &&
-          elm_rob_older(blk_rob, ent_q[upd_i[p].idx[IdxW-1:0]].rob_idx);
+          ({upd_i[p].paddr_hi, upd_i[p].row[RowIdxW-1:LineOffW-RowOffW]} == snoop_line_q);
     end
   end
 
@@ -335,7 +328,6 @@ module elm_ldq
   // ---------------------------------------------------------------------------------------------
   logic [N-1:0] rpt_req;
   logic [N-1:0] rpt_gnt;
-  logic [IdxW-1:0] rpt_idx;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -344,19 +336,24 @@ module elm_ldq
     end
   end
 
-  elm_age_arb #(
-      .N   (N),
-      .AgeW(RobIdxW + 1)
-  ) u_rpt_arb (
-      .req_i    (rpt_req),
-      .age_i    (rob_age),
-      .gnt_o    (rpt_gnt),
-      .gnt_idx_o(rpt_idx),
-      .valid_o  (rpt_valid_o)
-  );
+  // Oldest requester: no older request in [head, i); its fields by a one-hot select.
+  logic unused_rpt_pad;
 
-  assign rpt_rob_idx_o = ent_q[rpt_idx].rob_idx;
-  assign rpt_br_mask_o = ent_q[rpt_idx].br_mask;
+  always_comb begin
+    lsu_qvec_t older;
+    older = lsu_older_req(lsu_qvec_t'(rpt_req), LsuQPosW'(head_q[PosW-1:0]));
+    rpt_gnt = rpt_req & ~older[N-1:0];
+    unused_rpt_pad = ^older;
+    rpt_valid_o = rpt_req != '0;
+    rpt_rob_idx_o = '0;
+    rpt_br_mask_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (rpt_gnt[i]) begin
+        rpt_rob_idx_o |= ent_q[i].rob_idx;
+        rpt_br_mask_o |= ent_q[i].br_mask;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Entry next state
@@ -598,12 +595,28 @@ module elm_ldq
     else $error("elm_ldq: load retired before it completed");
   end
 
+  // Rename's index of each allocated load: the tail plus the loads allocated before it.
+  elm_ldq_idx_t [DW-1:0] cnt_idx;
+
+  always_comb begin
+    logic [2:0] cnt;
+    cnt = '0;
+    for (int unsigned k = 0; k < DW; k++) begin
+      cnt_idx[k] = ptr_add(tail_q, cnt);
+      cnt = cnt + 3'(alloc[k]);
+    end
+  end
+
   for (genvar k = 0; k < DW; k++) begin : gen_sva_alloc
     a_alloc_idx :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc[k] |-> (dis_uop_i[k].ldq_idx == alloc_idx[k]))
+        alloc[k] |-> (dis_uop_i[k].ldq_idx == cnt_idx[k]))
     else $error("elm_ldq: dispatch load-queue index differs from the queue tail");
   end
+
+  a_rpt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rpt_gnt))
+  else $error("elm_ldq: report pick not one-hot");
 
   for (genvar p = 0; p < NP; p++) begin : gen_sva_upd
     a_upd_live :

@@ -114,7 +114,7 @@ module elm_lsu
   lsu_sq_upd_t [NP-1:0] sq_upd;
   lsu_st_chk_t [NP-1:0] st_chk;
   lsu_inject_t [NP-1:0] pick;
-  lsu_inject_t [NP-1:0] inject;
+  lsu_inject_t [NP-1:0] inject_next;
   lsu_sq_event_t std_evt;
   lsu_sq_event_t drain_evt;
   elm_tlb_req_t [NP-1:0] tlb_req;
@@ -158,7 +158,7 @@ module elm_lsu
   // Fields of the branch update and flush that only the front end and the ROB use.
   assign unused_inputs = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
                            br_update_i.pc, br_update_i.is_rvc, br_update_i.cf, flush_i.pc,
-                           lq_head[LdqIdxW], st_cmpl.valid, st_cmpl.refetch, st_cmpl.fflags,
+                           st_cmpl.valid, st_cmpl.refetch, st_cmpl.fflags,
                            csr_ctrl_i};
   assign stq_tail_o = sq_tail;
   assign sb_empty_o = sb_empty;
@@ -275,11 +275,13 @@ module elm_lsu
       .rst_ni      (rst_ni),
       .lq_req_i    (lq_slot_req),
       .lq_entries_i(lq_entries),
+      .lq_head_i   (lq_head),
       .sq_req_i    (sq_slot_req),
       .sq_entries_i(sq_entries),
+      .sq_head_i   (sq_head),
       .pick_o      (pick),
       .mem_block_o (mem_block_o),
-      .inject_o    (inject),
+      .inject_next_o(inject_next),
       .flush_i     (flush)
   );
 
@@ -320,7 +322,7 @@ module elm_lsu
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .mem_issue_i (mem_issue_i[p]),
-        .inject_i    (inject[p]),
+        .inject_next_i(inject_next[p]),
         .lq_entries_i(lq_entries),
         .lq_valid_i  (lq_valid),
         .sq_entries_i(sq_entries),

@@ -1,7 +1,8 @@
 // elm_lsu_pipe: one load/store address pipe.
-// M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry,
-//     byte mask and row-crossing check, D-cache index request (vidx = address[11:0]) and the
-//     speculative wakeup of a load with an integer destination.
+// M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry
+//     (read from the queue one cycle ahead, at inject_next_i, into a register), byte mask and
+//     row-crossing check, D-cache index request (vidx = address[11:0]) and the speculative
+//     wakeup of a load with an integer destination.
 // M1: DTLB lookup request (registered response in M2), store-queue search on bits [11:0]
 //     for the youngest older overlapping store (elm_lsu_forward).
 // M2: DTLB response and fault checks, physical tag to the D-cache (dc_ld_tag_o) with its
@@ -26,9 +27,9 @@ module elm_lsu_pipe
     // Clock and reset
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    // Issue (M0) and injection from the load or store queue (M0)
+    // Issue (M0), and injection from the load or store queue into M0 of the next cycle
     input  elm_mem_issue_t                         mem_issue_i,
-    input  lsu_inject_t                            inject_i,
+    input  lsu_inject_t                            inject_next_i,
     // Queues
     input  lsu_lq_entry_t  [NL-1:0]                lq_entries_i,
     input  logic           [NL-1:0]                lq_valid_i,
@@ -65,30 +66,91 @@ module elm_lsu_pipe
   localparam int unsigned SIdxW = (NS > 1) ? $clog2(NS) : 1;
 
   // ---------------------------------------------------------------------------------------------
-  // M0
+  // Injection register (the cycle before M0): the picked entry is read from its queue and
+  // checked here, so that M0 selects between the issued uop and a register. The entry may
+  // have been killed (and even reallocated) since its pick: it is injected only if it is
+  // still valid and in the pipe, and not killed in this cycle.
   // ---------------------------------------------------------------------------------------------
   lsu_lq_entry_t inj_lq;
   lsu_sq_entry_t inj_sq;
   logic inj_ld;
   logic inj_st;
-  logic [XLEN-1:0] agen;
   logic [XLEN-1:0] inj_vaddr2_ld;
   logic [XLEN-1:0] inj_vaddr2_st;
+  lsu_pipe_t inj_d;
+  lsu_pipe_t inj_q;
+  logic inj_valid_q;
+
+  assign inj_lq = lq_entries_i[inject_next_i.idx[LIdxW-1:0]];
+  assign inj_sq = sq_entries_i[inject_next_i.idx[SIdxW-1:0]];
+  assign inj_ld = inject_next_i.valid && !inject_next_i.is_store &&
+      lq_valid_i[inject_next_i.idx[LIdxW-1:0]] &&
+      ((inj_lq.state == LqInPipe) || (inj_lq.state == LqWbPipe)) &&
+      !flush_i && !lsu_killed(inj_lq.br_mask, br_i);
+  assign inj_st = inject_next_i.valid && inject_next_i.is_store &&
+      sq_valid_i[inject_next_i.idx[SIdxW-1:0]] && inj_sq.in_pipe &&
+      !flush_i && !lsu_killed(inj_sq.br_mask, br_i);
+  // Second-row address of an injected crossing access.
+  assign inj_vaddr2_ld = lsu_next_row(inj_lq.vaddr[XLEN-1:RowOffW]);
+  assign inj_vaddr2_st = lsu_next_row(inj_sq.vaddr[XLEN-1:RowOffW]);
+
+  always_comb begin
+    inj_d = '0;
+    if (inj_ld) begin
+      inj_d.valid = 1'b1;
+      inj_d.kind = (inj_lq.state == LqWbPipe) ? PkResult : inj_lq.amo ? PkAmo : PkLoad;
+      inj_d.amo_op = inj_lq.amo_op;
+      inj_d.rob_idx = inj_lq.rob_idx;
+      inj_d.br_mask = lsu_mask_clear(inj_lq.br_mask, br_i);
+      inj_d.ldq_idx = inj_lq.ldq_idx;
+      inj_d.stq_idx = inj_lq.stq_idx;
+      inj_d.size = inj_lq.size;
+      inj_d.is_unsigned = inj_lq.is_unsigned;
+      inj_d.rd_type = inj_lq.rd_type;
+      inj_d.pdst = inj_lq.pdst;
+      inj_d.vaddr = inj_lq.vaddr;
+      inj_d.second = inj_lq.second;
+      inj_d.avaddr = inj_lq.second ? inj_vaddr2_ld : inj_lq.vaddr;
+      inj_d.data = inj_lq.data;
+      inj_d.exc_valid = inj_lq.exc_valid;
+      inj_d.exc_cause = inj_lq.exc_cause;
+    end else begin
+      inj_d.valid = 1'b1;
+      inj_d.kind = PkStore;
+      inj_d.rob_idx = inj_sq.rob_idx;
+      inj_d.br_mask = lsu_mask_clear(inj_sq.br_mask, br_i);
+      inj_d.stq_idx = {1'b0, inject_next_i.idx[StqIdxW-1:0]};
+      inj_d.size = inj_sq.size;
+      inj_d.vaddr = inj_sq.vaddr;
+      inj_d.second = inj_sq.second;
+      inj_d.avaddr = inj_sq.second ? inj_vaddr2_st : inj_sq.vaddr;
+      inj_d.paddr_hi1 = inj_sq.paddr_hi;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_valid_q <= 1'b0;
+    end else begin
+      inj_valid_q <= inj_ld || inj_st;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inj_ld || inj_st) begin
+      inj_q <= inj_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // M0
+  // ---------------------------------------------------------------------------------------------
+  logic [XLEN-1:0] agen;
   lsu_pipe_t m0;
   logic [2*RowBytes-1:0] m0_mask_wide;
   logic m0_live;
   logic m0_wake;
 
-  assign inj_lq = lq_entries_i[inject_i.idx[LIdxW-1:0]];
-  assign inj_sq = sq_entries_i[inject_i.idx[SIdxW-1:0]];
-  // The entry may have been killed (and even reallocated) since its pick.
-  assign inj_ld = inject_i.valid && !inject_i.is_store && lq_valid_i[inject_i.idx[LIdxW-1:0]] &&
-      ((inj_lq.state == LqInPipe) || (inj_lq.state == LqWbPipe));
-  assign inj_st = inject_i.valid && inject_i.is_store && sq_valid_i[inject_i.idx[SIdxW-1:0]] &&
-      inj_sq.in_pipe;
-  // Second-row address of an injected crossing access, in parallel with the address add.
-  assign inj_vaddr2_ld = lsu_next_row(inj_lq.vaddr[XLEN-1:RowOffW]);
-  assign inj_vaddr2_st = lsu_next_row(inj_sq.vaddr[XLEN-1:RowOffW]);
   assign agen = mem_issue_i.base + {{(XLEN - 32) {mem_issue_i.uop.imm[31]}}, mem_issue_i.uop.imm};
 
   always_comb begin
@@ -110,35 +172,8 @@ module elm_lsu_pipe
       m0.avaddr = agen;
       m0.pc_valid = 1'b1;
       m0.pc_lo = mem_issue_i.uop.pc[LdPcW:1];
-    end else if (inj_ld) begin
-      m0.valid = 1'b1;
-      m0.kind = (inj_lq.state == LqWbPipe) ? PkResult : inj_lq.amo ? PkAmo : PkLoad;
-      m0.amo_op = inj_lq.amo_op;
-      m0.rob_idx = inj_lq.rob_idx;
-      m0.br_mask = inj_lq.br_mask;
-      m0.ldq_idx = inj_lq.ldq_idx;
-      m0.stq_idx = inj_lq.stq_idx;
-      m0.size = inj_lq.size;
-      m0.is_unsigned = inj_lq.is_unsigned;
-      m0.rd_type = inj_lq.rd_type;
-      m0.pdst = inj_lq.pdst;
-      m0.vaddr = inj_lq.vaddr;
-      m0.second = inj_lq.second;
-      m0.avaddr = inj_lq.second ? inj_vaddr2_ld : inj_lq.vaddr;
-      m0.data = inj_lq.data;
-      m0.exc_valid = inj_lq.exc_valid;
-      m0.exc_cause = inj_lq.exc_cause;
-    end else if (inj_st) begin
-      m0.valid = 1'b1;
-      m0.kind = PkStore;
-      m0.rob_idx = inj_sq.rob_idx;
-      m0.br_mask = inj_sq.br_mask;
-      m0.stq_idx = {1'b0, inject_i.idx[StqIdxW-1:0]};
-      m0.size = inj_sq.size;
-      m0.vaddr = inj_sq.vaddr;
-      m0.second = inj_sq.second;
-      m0.avaddr = inj_sq.second ? inj_vaddr2_st : inj_sq.vaddr;
-      m0.paddr_hi1 = inj_sq.paddr_hi;
+    end else if (inj_valid_q) begin
+      m0 = inj_q;
     end
     m0_mask_wide = lsu_mask_wide(m0.vaddr[RowOffW-1:0], m0.size);
     m0.mask = m0_mask_wide[RowBytes-1:0];
@@ -622,7 +657,7 @@ module elm_lsu_pipe
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_issue_or_inject :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mem_issue_i.valid && inject_i.valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mem_issue_i.valid && inj_valid_q))
   else $error("elm_lsu_pipe: issue into a slot reserved for the load or store queue");
 
   a_issue_kind :

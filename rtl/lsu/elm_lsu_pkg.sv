@@ -325,4 +325,33 @@ package elm_lsu_pkg;
     return {{(RowBytes * 8 - XLEN) {1'b0}}, data} << {off, 3'b000};
   endfunction
 
+  // Queue entries in circular order: the load and store queues are allocated in program order,
+  // so the order of their positions from the head is the ROB-age order of their entries.
+  localparam int unsigned LsuQMax = (MaxLdqEntries > MaxStqEntries) ? MaxLdqEntries : MaxStqEntries;
+  localparam int unsigned LsuQPosW = (LdqIdxW > StqIdxW) ? LdqIdxW : StqIdxW;
+  typedef logic [LsuQMax-1:0] lsu_qvec_t;
+
+  // For each position i: some position j in [head, i) of the circular queue has req[j], that
+  // is, an older entry requests. Positions at or above the queue size must have no request.
+  // Each bit is one wide OR (prefix of the request vector), not a chain.
+  function automatic lsu_qvec_t lsu_older_req(lsu_qvec_t req, logic [LsuQPosW-1:0] head);
+    lsu_qvec_t from_head;
+    lsu_qvec_t older;
+    logic any_from_head;
+    for (int unsigned j = 0; j < LsuQMax; j++) begin
+      from_head[j] = req[j] && (LsuQPosW'(j) >= head);
+    end
+    any_from_head = from_head != '0;
+    for (int unsigned i = 0; i < LsuQMax; i++) begin
+      lsu_qvec_t below;
+      below = (lsu_qvec_t'(1) << i) - lsu_qvec_t'(1);
+      if (LsuQPosW'(i) >= head) begin
+        older[i] = (from_head & below) != '0;
+      end else begin
+        older[i] = any_from_head || ((req & below) != '0);
+      end
+    end
+    return older;
+  endfunction
+
 endpackage

@@ -135,7 +135,9 @@ module elm_stq
       alloc[k] = dis_valid_i[k] && ((dis_uop_i[k].fu == FuSt) || (dis_uop_i[k].fu == FuAmo)) &&
           !flush_i &&
           !lsu_killed(dis_uop_i[k].br_mask, br_i);
-      alloc_idx[k] = ptr_add(tail_q, alloc_cnt);
+      // Rename's index (the tail plus the older stores of the group, checked below), so that
+      // the branch kill gates only the write and not the entry select.
+      alloc_idx[k] = dis_uop_i[k].stq_idx;
       alloc_cnt = alloc_cnt + 3'(alloc[k]);
     end
   end
@@ -462,10 +464,22 @@ module elm_stq
     else $error("elm_stq: store address result for an entry the store does not own");
   end
 
+  // Rename's index of each allocated store: the tail plus the stores allocated before it.
+  elm_stq_idx_t [DW-1:0] cnt_idx;
+
+  always_comb begin
+    logic [2:0] cnt;
+    cnt = '0;
+    for (int unsigned k = 0; k < DW; k++) begin
+      cnt_idx[k] = ptr_add(tail_q, cnt);
+      cnt = cnt + 3'(alloc[k]);
+    end
+  end
+
   for (genvar k = 0; k < DW; k++) begin : gen_sva_alloc
     a_alloc_idx :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc[k] |-> (dis_uop_i[k].stq_idx == alloc_idx[k]))
+        alloc[k] |-> (dis_uop_i[k].stq_idx == cnt_idx[k]))
     else $error("elm_stq: dispatch store-queue index differs from the queue tail");
   end
 
