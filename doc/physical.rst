@@ -352,6 +352,45 @@ CSR read data registered in the CSR file and written back one cycle later (a CSR
 only at the ROB head; the cost is one cycle per CSR access). None of these was made: no
 measured path fails.
 
+Application load-store unit, issue queues and FPU. A ``synth-units CFG=app`` run (three units
+at a time, on commit ``afbe30a``) started ``elm_lsu``, ``elm_issue`` and ``elm_dcache`` first;
+its ``elm_lsu`` synthesis was stopped by the machine's out-of-memory killer after 16 minutes,
+at the flow's ABC mapping, and none of the four units (``elm_lsu``, ``elm_issue``,
+``elm_fpu``, ``elm_fp_exu``) has an Application figure yet. The Application LSU has four
+times the Management load queue (32 entries), three times its store queue (24), two address
+pipes and four dispatch slots, so the three Management paths named above (the injection to
+``ld_wakeup_o``, 245 ps at 35 levels; the snoop ordering, 1704 ps arrival at 31 levels; the
+branch update into the load-queue entries, 404 ps at 36 levels) grow with it. They were
+shortened in the RTL without a measurement:
+
+* Injection: the pipe reads the picked entry from its queue in the cycle before M0 into an
+  injection register (the entry must still be valid, in the pipe and not killed in that
+  cycle); M0 and ``ld_wakeup_o`` then see a two-way select between the issued uop and that
+  register, not a 32-entry read. The pick to M0 stays three cycles (two delay-line stages in
+  ``elm_lsu_replay`` and the register).
+* Snoop ordering and the refetch-report pick: the queue is in program order, so an older
+  blocker of entry i is a blocker between the head and i (one wide OR per entry); the ROB-age
+  compare tree over 32 entries, the read of the winner's ROB index and its compare against
+  every entry are gone.
+* Replay picks: the oldest requester of each queue is the first from its head in the same
+  way; only the two queue winners are compared by ROB index.
+* Allocation: each queue writes the entry named by the uop's ``ldq_idx`` / ``stq_idx`` from
+  rename, so the branch kill gates only the write enable, not the entry select; an assertion
+  checks the index against the queue's own count. (The report names only the ends of the
+  branch-update path; this count, which depended on the kill of every earlier dispatch slot,
+  is the deepest route from ``br_update_i`` into the entries found by reading the RTL.)
+
+The unit tests (``lsu.app``, ``lsu.app_miss``, ``lsu.app_snoop``, ``lsu.app_dev``,
+``lsu.app_amo`` and the five ``lsu.mgmt*``) pass, and print the misses, snoops, device
+accesses and atomics that the LSU chapter lists for the earlier RTL. The top-level programs
+that use the unit (``rand_1`` to ``rand_3``, ``rand_fp_1``, ``rand_fp_2``, ``isa_fp``, the
+three ``isa_misaligned_*``, ``rand_amo_1``, the three ``perf_*`` kernels, in both
+configurations, and ``app.rand_3_snoop``) pass, with the kernels' cycle counts unchanged:
+``app.perf_load_use`` 6173, ``app.perf_daxpy`` 1871, ``app.perf_sort_hash`` 61717.
+``make -f syn/syn.mk synth
+TOP=elm_lsu CFG=app`` on the changed RTL was started and had not finished its ABC mapping
+when this release was made (see Not run).
+
 Layout
 ------
 
@@ -382,5 +421,9 @@ Not run
   stopped in the flow's memory check; the second, with the frontend option, was lost after
   about an hour of coarse synthesis (see Whole core and Application units). No cross-unit path
   has a figure.
-* Timing fixes in the RTL: no path was measured failing in this session, so none was made.
+* Timing fixes in the RTL: no path was measured failing, so none was made for a measured
+  failure. The Application LSU's injection, snoop-ordering, report, replay-pick and
+  allocation paths were restructured without a measurement (see Whole core and Application
+  units); Application synthesis of ``elm_lsu`` (before and after that change),
+  ``elm_issue``, ``elm_fpu`` and ``elm_fp_exu`` has no figure.
 * Hold timing (fast corner) and any multi-corner analysis: only the slow corner was timed.

@@ -227,7 +227,10 @@ Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
 CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps, `elm_mmu` +184 ps,
 `elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
 the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
-`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps.
+`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps. The Application
+`elm_lsu`, `elm_issue`, `elm_fpu` and `elm_fp_exu` have no figure; the LSU's injection,
+snoop-ordering, replay-pick and allocation paths were restructured for the Application
+queue sizes without a measurement (doc/physical.rst).
 
 Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
 SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
@@ -282,7 +285,8 @@ Not built or not run
   the shared machine without reaching the memory check, and was not completed. The
   cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the CSR round trip)
   are untimed; the Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
-  `elm_dcache`, `elm_icache` and `elm_frontend` have no timing; `elm_exu` has the
+  `elm_dcache`, `elm_icache` and `elm_frontend` have no timing (the `elm_lsu` run was
+  stopped by the out-of-memory killer; its restructured paths are unmeasured); `elm_exu` has the
   as-synthesized figure only. `make pnr` (unit by unit, the Management units adding up to
   537,781 cells) was run on the previous release: one unit layout had finished
   (`elm_decode`: routed, no router DRC violation, setup +1284.9 ps, hold +50.2 ps); the
