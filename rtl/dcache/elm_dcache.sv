@@ -1,12 +1,13 @@
 // elm_dcache: L1 data cache, VIPT, 4 KB per way, 64-byte lines, write-back, write-allocate.
 // Load pipes (one per address pipe, pipe 0 older): M0 takes the untranslated index and
-// reads one data bank (address [5:4]) in all ways; M1 reads the tags from flops and
-// registers tag entries and rows; M2 compares against the physical tag and answers
-// combinationally: hit with the ECC-corrected row, miss_ok with an MSHR (new or merged; a
-// load whose beat is already in the line buffer is answered from it as a hit), or nack (bank
-// conflict with pipe 0, bank taken by the maintenance controller, row written in the last
-// cycle, row held in the store merge buffer, tag parity error, double ECC error in a clean
-// line, MSHRs full, refill with a bus error or already being filled).
+// reads one data bank (address [5:4]) in all ways; M1 reads the tags from flops, checks the
+// entries and SECDED-decodes the row of every way into the M2 registers; M2 compares against
+// the physical tag and answers combinationally: hit with the selected corrected row, miss_ok
+// with an MSHR (new or merged; a load whose beat is already in the line buffer is answered
+// from it as a hit), or nack (bank conflict with pipe 0, bank taken by the maintenance
+// controller, row written in the last cycle, row held in the store merge buffer, tag parity
+// error, double ECC error in a clean line, MSHRs full, refill with a bus error or already
+// being filled).
 // Committed stores: merge buffer, then the controller's RMW pipeline (loads to a row there
 // are nacked). Refills: BiuRdLine per MSHR, beats on refill_o one cycle after arrival, one
 // four-bank write per line; dirty victims go to the write-back buffer (BiuWrLine).

@@ -3,8 +3,10 @@
 // unless the maintenance controller uses the bank (its use comes from registers and wins) or,
 // for pipe 1, pipe 0 reads the same bank in another set (a load to pipe 0's bank and set
 // shares the read). The controller's requests pass to the data array unchanged.
-// M1: the tag entries of the set are read from flops; tag entries, the load's row (all ways)
-// and the M0 grant are registered into M2.
+// M1: the tag entries of the set are read from flops; per way, the entry's state and parity
+// are checked and the load's row is SECDED-decoded (two elm_secded_72_64_dec), so that M2
+// holds only the tag compare and the way select. Tags, way flags (live, dirty, first way with
+// bad parity), corrected rows, syndromes and error flags and the M0 grant go into M2.
 // Write history: the bank and set written (data or tag) in the last cycle; m2_hist_hit_o
 // flags an M2 load whose row may be stale in the M1-registered copy.
 // Latency: M0 request to M2 registers two cycles. Handshakes: none; a load is never stalled
@@ -19,7 +21,8 @@ module elm_dcache_ldpipe
     localparam int unsigned SetW   = PageOffW - LineOffW,
     localparam int unsigned TagW   = PaddrW - PageOffW,
     localparam int unsigned EntryW = TagW + 3,
-    localparam int unsigned RowW   = 2 * 72
+    localparam int unsigned RowW   = 2 * 72,
+    localparam int unsigned RowDW  = RowBytes * 8
 ) (
     // Clock and reset
     input  logic                                    clk_i,          // clock
@@ -48,8 +51,14 @@ module elm_dcache_ldpipe
     output logic [NP-1:0]                           m2_valid_o,     // a load is in M2
     output logic [NP-1:0]                           m2_go_o,        // its bank was read
     output logic [NP-1:0]   [PageOffW-1:4]          m2_idx_o,       // its index (set, bank)
-    output logic [NP-1:0]   [Ways-1:0][EntryW-1:0]  m2_entry_o,     // tag entries of the set
-    output logic [NP-1:0]   [Ways-1:0][RowW-1:0]    m2_row_o,       // rows of the bank
+    output logic [NP-1:0]   [Ways-1:0][TagW-1:0]    m2_tag_o,       // tags of the set
+    output logic [NP-1:0]   [Ways-1:0]              m2_live_o,      // valid, parity good
+    output logic [NP-1:0]   [Ways-1:0]              m2_dirty_o,     // state Dirty
+    output logic [NP-1:0]   [Ways-1:0]              m2_par_way_o,   // first bad-parity way
+    output logic [NP-1:0]   [Ways-1:0][RowDW-1:0]   m2_data_o,      // corrected rows
+    output logic [NP-1:0]   [Ways-1:0][15:0]        m2_syn_o,       // {upper, lower} syndromes
+    output logic [NP-1:0]   [Ways-1:0]              m2_single_o,    // corrected error
+    output logic [NP-1:0]   [Ways-1:0]              m2_double_o,    // uncorrectable error
     output logic [NP-1:0]                           m2_hist_hit_o   // row written last cycle
 );
 
@@ -61,6 +70,10 @@ module elm_dcache_ldpipe
     $fatal(1, "elm_dcache_ldpipe: index fields assume 4 banks and 64 sets");
   end
 
+  // Line states of a tag entry (bits [2:1])
+  localparam logic [1:0] StInvalid = 2'b00;
+  localparam logic [1:0] StDirty = 2'b11;
+
   logic [NP-1:0]                         m0_go;
   logic [NP-1:0]                         m1_valid_q;
   logic [NP-1:0]                         m1_go_q;
@@ -68,8 +81,25 @@ module elm_dcache_ldpipe
   logic [NP-1:0]                         m2_valid_q;
   logic [NP-1:0]                         m2_go_q;
   logic [NP-1:0][PageOffW-1:4]           m2_idx_q;
-  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry_q;
-  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row_q;
+  logic [NP-1:0][Ways-1:0][RowW-1:0]     m1_row;
+  logic [NP-1:0][Ways-1:0][RowDW-1:0]    m1_data;
+  logic [NP-1:0][Ways-1:0][15:0]         m1_syn;
+  logic [NP-1:0][Ways-1:0][1:0]          m1_word_single;
+  logic [NP-1:0][Ways-1:0][1:0]          m1_word_double;
+  logic [NP-1:0][Ways-1:0]               m1_single;
+  logic [NP-1:0][Ways-1:0]               m1_double;
+  logic [NP-1:0][Ways-1:0]               m1_par;
+  logic [NP-1:0][Ways-1:0]               m1_par_way;
+  logic [NP-1:0][Ways-1:0]               m1_live;
+  logic [NP-1:0][Ways-1:0]               m1_dirty;
+  logic [NP-1:0][Ways-1:0][TagW-1:0]     m2_tag_q;
+  logic [NP-1:0][Ways-1:0]               m2_live_q;
+  logic [NP-1:0][Ways-1:0]               m2_dirty_q;
+  logic [NP-1:0][Ways-1:0]               m2_par_way_q;
+  logic [NP-1:0][Ways-1:0][RowDW-1:0]    m2_data_q;
+  logic [NP-1:0][Ways-1:0][15:0]         m2_syn_q;
+  logic [NP-1:0][Ways-1:0]               m2_single_q;
+  logic [NP-1:0][Ways-1:0]               m2_double_q;
   // Write history: bank and set written (data or tag) in the last cycle
   logic [Banks-1:0]                      hist_v_q;
   logic [Banks-1:0][SetW-1:0]            hist_set_q;
@@ -110,10 +140,37 @@ module elm_dcache_ldpipe
   end
 
   // ------------------------------------------------------------------------------------------
-  // M1: tag read and bank select, registered into M2
+  // M1: tag read, entry checks, bank select and row decode, registered into M2
   // ------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NP; p++) begin : gen_m1
     assign m1_set_o[p] = m1_idx_q[p][PageOffW-1:6];
+    assign m1_row[p]   = d_rdata_i[m1_idx_q[p][5:4]];
+
+    // Entry checks: a way with a parity error never hits; the first such way is repaired.
+    always_comb begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        m1_par[p][w]   = ^m1_entry_i[p][w];
+        m1_dirty[p][w] = (m1_entry_i[p][w][2:1] == StDirty);
+        m1_live[p][w]  = (m1_entry_i[p][w][2:1] != StInvalid) && !m1_par[p][w];
+      end
+    end
+    assign m1_par_way[p] = m1_par[p] & (~m1_par[p] + 1'b1);
+
+    // Row decode in every way: a double error in either word makes the row uncorrectable, a
+    // single error alone is corrected.
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      for (genvar k = 0; k < 2; k++) begin : gen_dec
+        elm_secded_72_64_dec u_dec (
+            .code_i      (m1_row[p][w][72*k+:72]),
+            .data_o      (m1_data[p][w][64*k+:64]),
+            .syndrome_o  (m1_syn[p][w][8*k+:8]),
+            .single_err_o(m1_word_single[p][w][k]),
+            .double_err_o(m1_word_double[p][w][k])
+        );
+      end
+      assign m1_double[p][w] = |m1_word_double[p][w];
+      assign m1_single[p][w] = (|m1_word_single[p][w]) && !m1_double[p][w];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,9 +199,17 @@ module elm_dcache_ldpipe
         m1_idx_q[p] <= ld_req_i[p].vidx[PageOffW-1:4];
       end
       if (m1_valid_q[p]) begin
-        m2_idx_q[p]   <= m1_idx_q[p];
-        m2_entry_q[p] <= m1_entry_i[p];
-        m2_row_q[p]   <= d_rdata_i[m1_idx_q[p][5:4]];
+        m2_idx_q[p]     <= m1_idx_q[p];
+        m2_live_q[p]    <= m1_live[p];
+        m2_dirty_q[p]   <= m1_dirty[p];
+        m2_par_way_q[p] <= m1_par_way[p];
+        m2_data_q[p]    <= m1_data[p];
+        m2_syn_q[p]     <= m1_syn[p];
+        m2_single_q[p]  <= m1_single[p];
+        m2_double_q[p]  <= m1_double[p];
+        for (int unsigned w = 0; w < Ways; w++) begin
+          m2_tag_q[p][w] <= m1_entry_i[p][w][EntryW-1:3];
+        end
       end
     end
     for (int unsigned b = 0; b < Banks; b++) begin
@@ -162,8 +227,14 @@ module elm_dcache_ldpipe
   assign m2_valid_o = m2_valid_q;
   assign m2_go_o    = m2_go_q;
   assign m2_idx_o   = m2_idx_q;
-  assign m2_entry_o = m2_entry_q;
-  assign m2_row_o   = m2_row_q;
+  assign m2_tag_o     = m2_tag_q;
+  assign m2_live_o    = m2_live_q;
+  assign m2_dirty_o   = m2_dirty_q;
+  assign m2_par_way_o = m2_par_way_q;
+  assign m2_data_o    = m2_data_q;
+  assign m2_syn_o     = m2_syn_q;
+  assign m2_single_o  = m2_single_q;
+  assign m2_double_o  = m2_double_q;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NP; p++) begin : gen_sva
@@ -175,6 +246,11 @@ module elm_dcache_ldpipe
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         m0_go[p] |-> (d_set_o[ld_req_i[p].vidx[5:4]] == ld_req_i[p].vidx[11:6]))
     else $error("elm_dcache_ldpipe: granted load reads another set of its bank");
+    a_par_way_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) m2_valid_q[p] |-> $onehot0(
+        m2_par_way_q[p]
+    ))
+    else $error("elm_dcache_ldpipe: more than one first way with a parity error");
   end
 `endif
 

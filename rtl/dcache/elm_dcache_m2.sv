@@ -1,6 +1,6 @@
 // elm_dcache_m2: M2 stage of the D-cache load pipes (one elm_dcache_lookup per pipe).
-// Per pipe: tag compare, hit way's row with SECDED correction, then the combinational
-// response: hit (array row, or the MSHR line buffer when the bank's beat is in), miss_ok with
+// Per pipe: tag compare, hit way's row (corrected in M1) and error flags, then the
+// combinational response: hit (array row, or the MSHR line buffer when the bank's beat is in), miss_ok with
 // an MSHR (merged into the line's MSHR, a new one, or pipe 0's new one for the same line),
 // or nack (row not read or not current: bank taken, written in the last cycle, held in the
 // merge buffer; tag parity error; double error in a clean line; the line's MSHR has a bus
@@ -17,8 +17,6 @@ module elm_dcache_m2
     localparam int unsigned Ways   = Cfg.DcacheWays,
     localparam int unsigned SetW   = PageOffW - LineOffW,
     localparam int unsigned TagW   = PaddrW - PageOffW,
-    localparam int unsigned EntryW = TagW + 3,
-    localparam int unsigned RowW   = 2 * 72,
     localparam int unsigned RowDW  = RowBytes * 8,
     localparam int unsigned LineW  = PaddrW - LineOffW,
     localparam int unsigned MshrW  = (Cfg.DcacheMshrs > 1) ? $clog2(Cfg.DcacheMshrs) : 1
@@ -30,8 +28,14 @@ module elm_dcache_m2
     input  logic           [NP-1:0]              m2_valid_i,       // a load is in M2
     input  logic           [NP-1:0]              m2_go_i,          // its row was read
     input  logic           [NP-1:0][PageOffW-1:4] m2_idx_i,        // its set and bank
-    input  logic [NP-1:0][Ways-1:0][EntryW-1:0]  m2_entry_i,       // tag entries of the set
-    input  logic [NP-1:0][Ways-1:0][RowW-1:0]    m2_row_i,         // rows of the bank
+    input  logic [NP-1:0][Ways-1:0][TagW-1:0]    m2_tag_i,         // tags of the set
+    input  logic [NP-1:0][Ways-1:0]              m2_live_i,        // valid, parity good
+    input  logic [NP-1:0][Ways-1:0]              m2_dirty_i,       // state Dirty
+    input  logic [NP-1:0][Ways-1:0]              m2_par_way_i,     // first bad-parity way
+    input  logic [NP-1:0][Ways-1:0][RowDW-1:0]   m2_data_i,        // corrected rows
+    input  logic [NP-1:0][Ways-1:0][15:0]        m2_syn_i,         // their syndromes
+    input  logic [NP-1:0][Ways-1:0]              m2_single_i,      // corrected error
+    input  logic [NP-1:0][Ways-1:0]              m2_double_i,      // uncorrectable error
     input  logic           [NP-1:0]              hist_hit_i,       // row written last cycle
     input  logic           [NP-1:0]              mb_hit_i,         // row in the merge buffer
     input  elm_dc_ld_tag_t [NP-1:0]              ld_tag_i,         // physical address, kill
@@ -89,8 +93,14 @@ module elm_dcache_m2
     ) u_lookup (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .entry_i     (m2_entry_i[p]),
-        .row_i       (m2_row_i[p]),
+        .way_tag_i   (m2_tag_i[p]),
+        .way_live_i  (m2_live_i[p]),
+        .way_dirty_i (m2_dirty_i[p]),
+        .par_way_i   (m2_par_way_i[p]),
+        .way_data_i  (m2_data_i[p]),
+        .way_syn_i   (m2_syn_i[p]),
+        .way_single_i(m2_single_i[p]),
+        .way_double_i(m2_double_i[p]),
         .tag_i       (ld_tag_i[p].paddr[PaddrW-1:PageOffW]),
         .hit_o       (l_hit[p]),
         .hit_way_o   (l_hit_way[p]),
@@ -108,7 +118,7 @@ module elm_dcache_m2
       l_par_tag[p] = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
         if (l_par_way[p][w]) begin
-          l_par_tag[p] = l_par_tag[p] | m2_entry_i[p][w][EntryW-1:3];
+          l_par_tag[p] = l_par_tag[p] | m2_tag_i[p][w];
         end
       end
     end

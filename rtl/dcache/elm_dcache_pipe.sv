@@ -1,7 +1,7 @@
 // elm_dcache_pipe: load pipeline and arrays of the D-cache.
 // M0 and M1 (elm_dcache_ldpipe: bank arbitration between the controller and the load pipes,
-// data-macro read of one bank in all ways, tag read from the flops, M2 registers and the
-// write history), the data macros (elm_dcache_data), the tag flops (elm_dcache_tags) with the
+// data-macro read of one bank in all ways, tag read from the flops, entry checks and SECDED
+// decode of the row in every way, M2 registers and the write history), the data macros (elm_dcache_data), the tag flops (elm_dcache_tags) with the
 // controller's read and write ports, fault injection into the next fill write
 // (elm_dcache_inj), and M2 (elm_dcache_m2: hit, miss_ok or nack per load, MSHR lookup and
 // allocation requests, error events, repair request, prefetcher training).
@@ -96,8 +96,14 @@ module elm_dcache_pipe
   logic [NP-1:0]                         m2_valid;
   logic [NP-1:0]                         m2_go;
   logic [NP-1:0][PageOffW-1:4]           m2_idx;
-  logic [NP-1:0][Ways-1:0][EntryW-1:0]   m2_entry;
-  logic [NP-1:0][Ways-1:0][RowW-1:0]     m2_row;
+  logic [NP-1:0][Ways-1:0][TagW-1:0]     m2_tag;
+  logic [NP-1:0][Ways-1:0]               m2_live;
+  logic [NP-1:0][Ways-1:0]               m2_dirty;
+  logic [NP-1:0][Ways-1:0]               m2_par_way;
+  logic [NP-1:0][Ways-1:0][RowDW-1:0]    m2_data;
+  logic [NP-1:0][Ways-1:0][15:0]         m2_syn;
+  logic [NP-1:0][Ways-1:0]               m2_single;
+  logic [NP-1:0][Ways-1:0]               m2_double;
   logic [NP-1:0]                         hist_hit;
   // Fault injection
   logic [Banks-1:0][RowW-1:0]            c_dwdata_inj;
@@ -134,8 +140,14 @@ module elm_dcache_pipe
       .m2_valid_o   (m2_valid),
       .m2_go_o      (m2_go),
       .m2_idx_o     (m2_idx),
-      .m2_entry_o   (m2_entry),
-      .m2_row_o     (m2_row),
+      .m2_tag_o     (m2_tag),
+      .m2_live_o    (m2_live),
+      .m2_dirty_o   (m2_dirty),
+      .m2_par_way_o (m2_par_way),
+      .m2_data_o    (m2_data),
+      .m2_syn_o     (m2_syn),
+      .m2_single_o  (m2_single),
+      .m2_double_o  (m2_double),
       .m2_hist_hit_o(hist_hit)
   );
 
@@ -200,8 +212,14 @@ module elm_dcache_pipe
       .m2_valid_i     (m2_valid),
       .m2_go_i        (m2_go),
       .m2_idx_i       (m2_idx),
-      .m2_entry_i     (m2_entry),
-      .m2_row_i       (m2_row),
+      .m2_tag_i       (m2_tag),
+      .m2_live_i      (m2_live),
+      .m2_dirty_i     (m2_dirty),
+      .m2_par_way_i   (m2_par_way),
+      .m2_data_i      (m2_data),
+      .m2_syn_i       (m2_syn),
+      .m2_single_i    (m2_single),
+      .m2_double_i    (m2_double),
       .hist_hit_i     (hist_hit),
       .mb_hit_i       (mb_hit_i),
       .ld_tag_i       (ld_tag_i),
