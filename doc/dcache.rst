@@ -64,14 +64,19 @@ M0
   pipe 1. A pipe-1 load to pipe 0's bank with a different set is nacked (bank conflict; the
   younger load replays); with the same set both share the read. The bank is read in all ways.
 M1
-  The macros deliver the rows; the bank's rows are selected per pipe and registered. The tags
-  of the set are read from the flops with the registered index and registered.
+  The macros deliver the rows; the bank's rows are selected per pipe. The tags of the set are
+  read from the flops with the registered index. Per way, still in M1: the entry's state and
+  parity are checked (live: valid state and good parity; dirty; the first way with a parity
+  error, one-hot) and the row is decoded by two SECDED decoders (corrected 16 bytes, the two
+  syndromes, a single-error and a double-error flag). The tags, the way flags and the decoded
+  rows are registered into M2. The physical address is not needed for any of it (the set
+  and bank come from the untranslated index), so the decode is off the M2 path.
 M2
-  ``elm_dcache_lookup`` compares all ways against ``ld_tag_i.paddr[55:12]`` (state and parity
-  checked per way in parallel), selects the hit way's row (one-hot AND-OR) and corrects it
-  with two SECDED decoders. In parallel the MSHRs are searched for the line, the merge buffer
-  for the set and bank, and the write history for the set and bank. The response is
-  combinational:
+  ``elm_dcache_lookup`` compares all ways against ``ld_tag_i.paddr[55:12]`` (a way hits when
+  its tag is equal and it is live) and selects the hit way's corrected row, syndromes and
+  error flags (one-hot AND-OR): the physical tag drives only the compare and this select.
+  In parallel the MSHRs are searched for the line, the merge buffer for the set and bank, and
+  the write history for the set and bank. The response is combinational:
 
   * ``hit``: the line is in the cache (ECC-corrected row), or an MSHR holds the line and the
     beat of this bank is already in its line buffer (row from the line buffer).
@@ -537,8 +542,11 @@ Not yet built and known limits
   stream begins with a demand miss.
 * A refill blocked by a full write-back buffer also holds off repairs and stores.
 * A store miss while the MSHRs are full retries the same merge-buffer entry.
-* M2 timing: tag compare, 8-way row multiplexer and SECDED correction in series, then the
-  LSU's alignment; M1 has a bank multiplexer after the macro read.
+* M2 timing: tag compare and 8-way row multiplexer in series, then the LSU's alignment; M1
+  has a bank multiplexer and the SECDED decode of every way after the macro read (figures in
+  the physical chapter, section D-cache load path). The decode in M1 costs two decoders per
+  way and pipe (32 in the Application configuration, 4 in the Management one) instead of two
+  per pipe.
 * ``err_o`` reduces the events of a cycle to the most severe one; ``err_all_o`` has them all.
 * The tag array (24 Kbit in the Application configuration) is in flops, not behind the RAM
   wrappers: it is read by both load pipes (M1) and by the controller in the same cycle, a

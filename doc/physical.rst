@@ -218,8 +218,48 @@ When this release was made one layout had finished: ``elm_decode`` (Management),
 routed, an empty router DRC report (``5_route_drc.rpt``), setup worst slack +1284.9 ps and
 hold worst slack +50.2 ps (``6_report.json``, ``finish__timing__setup__ws`` and
 ``finish__timing__hold__ws``), no setup or hold violation count; ``elm_rename`` was being laid
-out and the other nine units had not started. The D-cache path is listed in the README's known issues; the fix proposed above (the
-way hit from the virtual index in the previous stage) was not made.
+out and the other nine units had not started. The D-cache path was listed in the README's
+known issues; section D-cache load path below gives the change made since and its figures.
+
+D-cache load path
+-----------------
+
+Change: the tag entries' state and parity checks and the SECDED decode of the row of every
+way moved from M2 into M1 (``elm_dcache_ldpipe``: the set and bank come from the
+untranslated index, so none of it needs the physical address). The M2 registers hold the
+tags, the way flags (live, dirty, first way with bad parity), the corrected rows, their
+syndromes and error flags; in M2 (``elm_dcache_lookup``) the physical tag ``ld_tag_i`` drives
+only the 44-bit tag compare and the one-hot select of row, syndromes and flags. The response
+stays in M2 (load-to-use unchanged); the cost is two decoders per way and pipe instead of two
+per pipe.
+
+Measured with ``make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt NUM_CORES=1`` (``SYN_BUILD``
+set to a build folder) on the sources of the change; columns as in the tables above, slack
+in ps:
+
+============  ====  =======  ==========  =======  =======  =======  =======
+Unit          Cfg   Cells    Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
+============  ====  =======  ==========  =======  =======  =======  =======
+elm_dcache    mgmt  106,903    17,252.4    133.2    133.2      0.0    588.9
+============  ====  =======  ==========  =======  =======  =======  =======
+
+No path misses 2500 ps. ``repair_design`` found 36 maximum-slew violations and resized 4
+cells; WNS did not change. Worst paths after repair (``sta_wc_rep_levels.rpt``):
+``resv_clear_i`` to ``lsu_snoop_valid_o`` (31 levels, arrival 1867 ps including the 500 ps
+input delay, 133.2 ps slack) and to ``st_ready_o`` (31 levels, 184.3 ps), input-to-output
+paths of the reservation clear through the atomic unit, no longer the load path. Worst
+register-to-register path: ``u_snoop.ic_inv_line_o`` to ``u_pipe.u_tags.tag_q`` (35 levels,
+arrival 1877 ps, 588.9 ps slack).
+
+The load path itself is not among the five worst paths; it was reported with OpenSTA
+(``report_checks -from [get_ports ld_tag_i*] -to [get_ports ld_rsp_o*]``, the same
+libraries and SDC, on the netlist as synthesized by that target, where WNS equals the
+repaired one): ``ld_tag_i[49]`` to ``ld_rsp_o[1]`` (the MSHR number of the response), 16
+cells (tag compare, hit, response select), arrival 1254 ps including the 500 ps input delay,
+746.2 ps slack, against -93.4 ps at 34 levels in the previous release. The M1 stage that now
+holds the decode: worst path into the corrected-row registers from the data macro's
+read-pending flop to ``u_pipe.u_ldpipe.m2_data_o[56]`` (21 cells, arrival 1164 ps, 1327.7 ps
+slack); worst into any M2 register of the load pipe 1045.5 ps (``m2_single_o``).
 
 Whole core and Application units
 --------------------------------

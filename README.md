@@ -227,7 +227,9 @@ Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
 CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps, `elm_mmu` +184 ps,
 `elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
 the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
-`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps.
+`elm_dcache` (-93.4 ps); `elm_fpu` (Management) +178 ps; this release's Management
+`elm_dcache` +133.2 ps, its load path `ld_tag_i` to `ld_rsp_o` +746.2 ps
+(`make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt`, row decode moved to M1).
 
 Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
 SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
@@ -258,12 +260,11 @@ Missed targets
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 6 (3 with a resume-buffer hit).
-- Timing: the Management `elm_dcache` of the previous release misses 2.5 ns by 93.4 ps
-  before placement (`make -f syn/syn.mk pnr`, its synth-units step): the input-to-output
-  path from `ld_tag_i` through the tag compare, way select and ECC flags to `ld_rsp_o`
-  (34 levels, with the 500 ps input and output budgets); this release's D-cache (split,
-  prefetcher) was not re-timed. Proposed fix, not made: the way hit computed in the
-  previous stage from the virtual index, so that the physical tag drives only the select.
+- Timing: the Application `elm_dcache` has no post-synthesis figure (its run of
+  `make -f syn/syn.mk synth TOP=elm_dcache CFG=app` was not completed). The Management one
+  meets 2.5 ns (+133.2 ps, load path +746.2 ps, doc/physical.rst) since the entry checks
+  and the SECDED decode of every way moved from M2 to M1; the previous release missed by
+  93.4 ps on the path from `ld_tag_i` through the tag compare, way select and ECC flags.
 
 Not built or not run
 - `make coverage` fails: 24 of the test plan's cover points have no hit (divide and
