@@ -234,16 +234,22 @@ stays in M2 (load-to-use unchanged); the cost is two decoders per way and pipe i
 per pipe.
 
 Measured with ``make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt NUM_CORES=1`` (``SYN_BUILD``
-set to a build folder) on the sources of the change; columns as in the tables above, slack
-in ps:
+set to a build folder), first on a snapshot (``git archive``) of commit ``afbe30a``, the
+sources before the change (row "before"), then on the sources of the change (row "after");
+columns as in the tables above, slack in ps:
 
-============  ====  =======  ==========  =======  =======  =======  =======
-Unit          Cfg   Cells    Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
-============  ====  =======  ==========  =======  =======  =======  =======
-elm_dcache    mgmt  106,903    17,252.4    133.2    133.2      0.0    588.9
-============  ====  =======  ==========  =======  =======  =======  =======
+==================  ====  =======  ==========  =======  =======  =======  =======
+Unit                Cfg   Cells    Area (um2)  WNS raw  WNS rep  TNS rep  r2r rep
+==================  ====  =======  ==========  =======  =======  =======  =======
+elm_dcache before   mgmt  108,641    17,431.6     -1.1     -1.1     -1.1    613.1
+elm_dcache after    mgmt  106,903    17,252.4    133.2    133.2      0.0    588.9
+==================  ====  =======  ==========  =======  =======  =======  =======
 
-No path misses 2500 ps. ``repair_design`` found 36 maximum-slew violations and resized 4
+Before the change one end point failed: ``ld_tag_i[63]`` to ``ld_rsp_o[1]`` (32 levels,
+arrival 2001.1 ps including the 500 ps input delay, -1.1 ps), then ``ld_tag_i[63]`` to the
+response data ``ld_rsp_o[100]`` and others (30 levels, 38.1 ps); worst register-to-register
+``u_mshr.line_q`` to ``u_pipe.u_tags.tag_q`` (38 levels, 613.1 ps). After the change no
+path misses 2500 ps. ``repair_design`` found 36 maximum-slew violations and resized 4
 cells; WNS did not change. Worst paths after repair (``sta_wc_rep_levels.rpt``):
 ``resv_clear_i`` to ``lsu_snoop_valid_o`` (31 levels, arrival 1867 ps including the 500 ps
 input delay, 133.2 ps slack) and to ``st_ready_o`` (31 levels, 184.3 ps), input-to-output
@@ -256,10 +262,18 @@ The load path itself is not among the five worst paths; it was reported with Ope
 libraries and SDC, on the netlist as synthesized by that target, where WNS equals the
 repaired one): ``ld_tag_i[49]`` to ``ld_rsp_o[1]`` (the MSHR number of the response), 16
 cells (tag compare, hit, response select), arrival 1254 ps including the 500 ps input delay,
-746.2 ps slack, against -93.4 ps at 34 levels in the previous release. The M1 stage that now
+746.2 ps slack, against -1.1 ps at 32 levels before the change and -93.4 ps at 34 levels
+in the previous release. The M1 stage that now
 holds the decode: worst path into the corrected-row registers from the data macro's
 read-pending flop to ``u_pipe.u_ldpipe.m2_data_o[56]`` (21 cells, arrival 1164 ps, 1327.7 ps
 slack); worst into any M2 register of the load pipe 1045.5 ps (``m2_single_o``).
+
+The Application ``elm_dcache`` (two load pipes, eight ways) has no figure: its run of
+``make -f syn/syn.mk synth TOP=elm_dcache CFG=app NUM_CORES=1`` was started after the
+Management one and stopped a minute later, in Yosys, for the "before" run of the Management
+configuration (one synthesis at a time on the shared machine; the Management run alone took
+38 minutes, and the Application unit is several times larger). Its load path has the same structure (a 44-bit compare per way, then an 8-way
+select instead of a 2-way one, per pipe), but no slack is claimed for it.
 
 Whole core and Application units
 --------------------------------
@@ -417,6 +431,7 @@ Not run
   ``4b18ec5`` was synthesized. The ``synth-units`` table (``build/syn/units_mgmt.rpt``)
   was not regenerated with the two units; their figures are from ``synth`` alone.
 * Layout of ``elm_exu`` and ``elm_dcache``.
+* Synthesis of the Application ``elm_dcache`` (section D-cache load path).
 * Routing of ``elm_decode`` and every other unit layout.
 * Synthesis of ``elm_core_mgmt`` as a whole. ``elm_core_app`` as a whole: the first run
   stopped in the flow's memory check; the second, with the frontend option, was lost after

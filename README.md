@@ -263,8 +263,9 @@ Missed targets
 - Timing: the Application `elm_dcache` has no post-synthesis figure (its run of
   `make -f syn/syn.mk synth TOP=elm_dcache CFG=app` was not completed). The Management one
   meets 2.5 ns (+133.2 ps, load path +746.2 ps, doc/physical.rst) since the entry checks
-  and the SECDED decode of every way moved from M2 to M1; the previous release missed by
-  93.4 ps on the path from `ld_tag_i` through the tag compare, way select and ECC flags.
+  and the SECDED decode of every way moved from M2 to M1; before, it missed by 1.1 ps (the
+  previous release by 93.4 ps) on the path from `ld_tag_i` through the tag compare, way
+  select and ECC flags.
 
 Not built or not run
 - `make coverage` fails: 24 of the test plan's cover points have no hit (divide and
