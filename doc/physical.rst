@@ -248,32 +248,34 @@ elm_dcache after    mgmt  106,903    17,252.4    133.2    133.2      0.0    588.
 Before the change one end point failed: ``ld_tag_i[63]`` to ``ld_rsp_o[1]`` (32 levels,
 arrival 2001.1 ps including the 500 ps input delay, -1.1 ps), then ``ld_tag_i[63]`` to the
 response data ``ld_rsp_o[100]`` and others (30 levels, 38.1 ps); worst register-to-register
-``u_mshr.line_q`` to ``u_pipe.u_tags.tag_q`` (38 levels, 613.1 ps). After the change no
-path misses 2500 ps. ``repair_design`` found 36 maximum-slew violations and resized 4
-cells; WNS did not change. Worst paths after repair (``sta_wc_rep_levels.rpt``):
-``resv_clear_i`` to ``lsu_snoop_valid_o`` (31 levels, arrival 1867 ps including the 500 ps
-input delay, 133.2 ps slack) and to ``st_ready_o`` (31 levels, 184.3 ps), input-to-output
-paths of the reservation clear through the atomic unit, no longer the load path. Worst
-register-to-register path: ``u_snoop.ic_inv_line_o`` to ``u_pipe.u_tags.tag_q`` (35 levels,
-arrival 1877 ps, 588.9 ps slack).
+``u_mshr.line_q`` to ``u_pipe.u_tags.tag_q`` (38 levels, 613.1 ps).
+
+After the change no path misses 2500 ps. On that netlist ``repair_design`` found 36
+maximum-slew violations and resized 4 cells; WNS did not change. Worst paths after repair
+(``sta_wc_rep_levels.rpt``): ``resv_clear_i`` to ``lsu_snoop_valid_o`` (31 levels, arrival
+1867 ps including the 500 ps input delay, 133.2 ps slack) and to ``st_ready_o`` (31 levels,
+184.3 ps), input-to-output paths of the reservation clear through the atomic unit, no
+longer the load path. Worst register-to-register path: ``u_snoop.ic_inv_line_o`` to
+``u_pipe.u_tags.tag_q`` (35 levels, arrival 1877 ps, 588.9 ps slack).
 
 The load path itself is not among the five worst paths; it was reported with OpenSTA
 (``report_checks -from [get_ports ld_tag_i*] -to [get_ports ld_rsp_o*]``, the same
 libraries and SDC, on the netlist as synthesized by that target, where WNS equals the
 repaired one): ``ld_tag_i[49]`` to ``ld_rsp_o[1]`` (the MSHR number of the response), 16
 cells (tag compare, hit, response select), arrival 1254 ps including the 500 ps input delay,
-746.2 ps slack, against -1.1 ps at 32 levels before the change and -93.4 ps at 34 levels
-in the previous release. The M1 stage that now
-holds the decode: worst path into the corrected-row registers from the data macro's
-read-pending flop to ``u_pipe.u_ldpipe.m2_data_o[56]`` (21 cells, arrival 1164 ps, 1327.7 ps
-slack); worst into any M2 register of the load pipe 1045.5 ps (``m2_single_o``).
+746.2 ps slack, against -1.1 ps at 32 levels before the change and -93.4 ps at 34 levels in
+the previous release. The M1 stage, which now holds the decode: worst path into the
+corrected-row registers from the data macro's read-pending flop to
+``u_pipe.u_ldpipe.m2_data_o[56]`` (21 cells, arrival 1164 ps, 1327.7 ps slack); worst into
+any M2 register of the load pipe 1045.5 ps (``m2_single_o``).
 
 The Application ``elm_dcache`` (two load pipes, eight ways) has no figure: its run of
 ``make -f syn/syn.mk synth TOP=elm_dcache CFG=app NUM_CORES=1`` was started after the
 Management one and stopped a minute later, in Yosys, for the "before" run of the Management
 configuration (one synthesis at a time on the shared machine; the Management run alone took
-38 minutes, and the Application unit is several times larger). Its load path has the same structure (a 44-bit compare per way, then an 8-way
-select instead of a 2-way one, per pipe), but no slack is claimed for it.
+38 minutes; the Application unit has four times the ways and two pipes). Its load path has
+the same structure (a 44-bit compare per way, then an 8-way select instead of a 2-way one,
+per pipe), but no slack is claimed for it.
 
 Whole core and Application units
 --------------------------------
