@@ -506,6 +506,15 @@ before and after: the Management table of 4 entries cannot hold the 8 load PCs o
 unrolled loop (two of its index bits see only even 4-byte PCs), so the prefetcher never
 trains on this kernel.
 
+After the entry checks and the row decode moved from M2 into M1 (section Load pipeline):
+``make lint`` (Verilator ``-Wall``, slang, Verible) on both configurations, the nine
+``dcache.*`` unit tests (each ``run-tb_elm_dcache_*`` target), and on builds of both
+configurations the programs ``isa_ldst``, ``perf_load_use`` (6,173 cycles in the Application
+configuration, 3.01 cycles per dependent load as before; 6,174 in the Management one),
+``dcache_ecc``, ``dc_inj_spike``, ``rand_1`` to ``rand_3``, ``perf_stream_mem30`` (7,103 and
+52,329 cycles, the figures above) and ``coh_agent``: all pass. The ``lsu.*`` unit tests were
+not run: their testbench models the D-cache and does not compile ``rtl/dcache``.
+
 Unit tests of the atomic ports, coherence, errors and prefetcher (``dv/unit/dcache``, all run
 by ``run-dcache-unit`` and by the suite as ``dcache.*``):
 
