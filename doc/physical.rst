@@ -273,9 +273,11 @@ The Application ``elm_dcache`` (two load pipes, eight ways) has no figure: its r
 ``make -f syn/syn.mk synth TOP=elm_dcache CFG=app NUM_CORES=1`` was started after the
 Management one and stopped a minute later, in Yosys, for the "before" run of the Management
 configuration (one synthesis at a time on the shared machine; the Management run alone took
-38 minutes; the Application unit has four times the ways and two pipes). Its load path has
-the same structure (a 44-bit compare per way, then an 8-way select instead of a 2-way one,
-per pipe), but no slack is claimed for it.
+38 minutes; the Application unit has four times the ways and two pipes). A second run
+reached ABC's technology mapping after 14 minutes and was stopped 9 minutes later, before
+the mapping ended, for lack of time; it left no netlist. Its load path has the same
+structure (a 44-bit compare per way, then an 8-way select instead of a 2-way one, per pipe),
+but no slack is claimed for it.
 
 Whole core and Application units
 --------------------------------
