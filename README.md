@@ -273,12 +273,12 @@ Missed targets
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 6 (3 with a resume-buffer hit).
-- Timing: the Management `elm_dcache` of the previous release misses 2.5 ns by 93.4 ps
-  before placement (`make -f syn/syn.mk pnr`, its synth-units step): the input-to-output
-  path from `ld_tag_i` through the tag compare, way select and ECC flags to `ld_rsp_o`
-  (34 levels, with the 500 ps input and output budgets); this release's D-cache (split,
-  prefetcher) was not re-timed. Proposed fix, not made: the way hit computed in the
-  previous stage from the virtual index, so that the physical tag drives only the select.
+- Timing: the Application `elm_dcache` has no post-synthesis figure (its run of
+  `make -f syn/syn.mk synth TOP=elm_dcache CFG=app` was not completed). The Management one
+  meets 2.5 ns (+133.2 ps, load path +746.2 ps, doc/physical.rst) since the entry checks
+  and the SECDED decode of every way moved from M2 to M1; before, it missed by 1.1 ps (the
+  previous release by 93.4 ps) on the path from `ld_tag_i` through the tag compare, way
+  select and ECC flags.
 
 - Timing: `elm_rob` with the 9 completion ports it has in the core misses 2.5 ns by
   1148.8 ps before placement, after repair (register to register by 743.4 ps; 81,269 cells;
