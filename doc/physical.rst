@@ -487,10 +487,21 @@ index from ``head_q`` against the count, and the branch-kill age compare), then 
 excepting completion of the cycle (``cpl_exc_v``, ``cpl_exc_idx``, ``cpl_exc_tval``: a loop
 over the ports, each step an age compare with the previous winner), then its age compare
 with the held ``tval_idx_q``. The chain grows with the port count: the Application row of the
-unit table (+131.6 ps) was measured with the default 5 ports. Proposed fix, not made: the
-pairwise age compares of the 9 ports side by side (36 compares, a one-hot oldest select), or
-the excepting completion registered once before the trap-value select (one cycle more before
-an excepting uop at the head can trap).
+unit table (+131.6 ps) was measured with the default 5 ports.
+
+The fix: the ROB now orders every pair of completion ports by their ROB indices alone, side
+by side and in parallel with the acceptance (``cpl_before``, 72 compares for 9 ports; on equal
+indices the lower port goes first, as in the loop it replaces), and each port against the held
+``tval_idx_q`` (``cpl_older_holder``); the oldest accepted excepting completion is the
+candidate that goes before every other candidate (one AND across the ports, ``cpl_exc_win``,
+asserted one-hot), and its index, trap value and order against the holder come through a
+one-hot AND-OR select. The behaviour is the same cycle for cycle. ``make -f syn/syn.mk synth
+TOP=elm_rob CFG=app NUM_CORES=2`` (9 completion ports, a snapshot of the release sources):
+82,657 cells, 10,704.7 um2, WNS +850.2 ps as synthesized and after repair, no failing end
+point; worst path ``br_update_i[86]`` (the branch-kill age compare) to ``tval_q`` (25
+levels, arrival 1641 ps with the 500 ps input delay), register to register +1214.1 ps
+(``head_idx_o`` to ``tval_q``, 24 levels), input to output +982.7 ps, register to output
++1138.8 ps.
 
 Runs so far. The whole-core run was not possible: when it was due, the ``synth-units`` run
 of the Application units had finished none of its 16 units (a first
@@ -560,7 +571,7 @@ register-to-register path ``r_id`` to the ID table ``idt_q`` (14 levels, arrival
 1712 ps slack). No slew, capacitance or fanout violation. The ``elm_biu`` (``app``) row of the
 first table (18,492 cells, 1061.0 ps) was measured on earlier sources; the cause of the
 difference in cells was not looked into.
-=======
+
 Application load-store unit, issue queues and FPU. A ``synth-units CFG=app`` run (three units
 at a time, on commit ``afbe30a``) started ``elm_lsu``, ``elm_issue`` and ``elm_dcache`` first;
 its ``elm_lsu`` synthesis was stopped by the machine's out-of-memory killer after 16 minutes,

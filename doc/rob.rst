@@ -73,6 +73,15 @@ exception that is older than it; a dispatch with an exception fills the holder o
 is empty (a dispatched uop is younger than every allocated one). The holder is cleared by a
 flush and by a mispredict older than it (everything younger is discarded with it).
 
+Of several excepting completions in one cycle the oldest is taken (on equal indices the lower
+port). The selection is built for the port count (9 in the Application configuration): every
+pair of ports is ordered by ROB index side by side, in parallel with the acceptance checks,
+and so is every port against the holder; the winner is the accepted excepting candidate that
+goes before every other candidate (an AND across the ports, asserted one-hot), selected with a
+one-hot AND-OR. A chain of compares through the ports, each against the previous winner, was
+68 logic levels deep and missed 2.5 ns by 1.1 ns; the parallel form is 25 levels
+(doc/physical.rst).
+
 Kill and flush
 --------------
 

@@ -39,6 +39,8 @@ module tb_axi_bfm_selftest;
       .tohost_valid_o(tohost_valid),
       .tohost_data_o(tohost_data),
       .hold_b_i(1'b0),
+      .fclean_valid_o(),
+      .fclean_line_o(),
       .error_o(bfm_error)
   );
 

@@ -110,6 +110,8 @@ module tb_elm_biu #(
       .tohost_valid_o(bfm_tohost_valid),
       .tohost_data_o (bfm_tohost_data),
       .hold_b_i      (1'b0),
+      .fclean_valid_o(),
+      .fclean_line_o(),
       .error_o       (bfm_error)
   );
 
