@@ -26,8 +26,9 @@ Architecture
   every line a cacheable data read granted to the core, and answers a later fetch read
   (``ARPROT[2]``) of such a line only after a clean snoop of it has ended (its CR, and its
   CD data written to memory) and no accepted write of the line still owes W beats; the
-  snoop BFM sends these cleans before any other snoop. ``+axi_no_fetch_clean`` turns the
-  model off. Code written by stores and run after FENCE.I is thus fetched with the stored
+  snoop BFM sends these cleans before any other snoop. The top-level testbench sets the
+  model's ``FetchClean`` parameter (the BIU unit bench and the BFM self-test have no snoop
+  model and leave it off); ``+axi_no_fetch_clean`` turns it off. Code written by stores and run after FENCE.I is thus fetched with the stored
   bytes (``isa_fencei``, ``isa_fencei_snoop``).
 * ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model and second agent; no random snoops by
   default (section Coherence tests with a second agent); the fetch cleans above always.

@@ -23,8 +23,8 @@
 // (0x6000_0000) is reported on tohost_*_o. +axi_hold_b_on_snoop: no B response starts while
 // hold_b_i is high (the testbench drives it while a snoop is outstanding: an L2 that orders
 // write responses behind its snoops).
-// L2 directory model (coherence contract of the integration chapter): a cacheable data read
-// grants the core a unique copy of its line, which the model remembers; a later fetch read
+// L2 directory model (FetchClean; coherence contract of the integration chapter): a cacheable
+// data read grants the core a unique copy of its line, which the model remembers; a fetch read
 // (ARPROT[2]) of such a line is answered only after a clean snoop of it: fclean_*_o asks the
 // snoop BFM for it, fclean_done_*_i reports its end (CR, and the CD data in memory), and the
 // read's beats start the cycle after, once no accepted write of the line still owes W beats
@@ -33,7 +33,9 @@
 module elm_axi_mem_bfm #(
     parameter type axi_req_t = elm_pkg::elm_axi_req_t,
     parameter type axi_rsp_t = elm_pkg::elm_axi_rsp_t,
-    parameter int unsigned NumIds = 16
+    parameter int unsigned NumIds = 16,
+    // L2 directory model on (a snoop model answers fclean_*_o); off, fetches read memory
+    parameter bit FetchClean = 1'b0
 ) (
     // clock and reset
     input  logic        clk_i,
@@ -179,7 +181,7 @@ module elm_axi_mem_bfm #(
     if (!$value$plusargs("axi_bp_pct=%d", bp_pct)) bp_pct = 20;
     if (!$value$plusargs("axi_gap_pct=%d", gap_pct)) gap_pct = 20;
     no_reorder = $test$plusargs("axi_no_reorder");
-    fetch_clean_en = !$test$plusargs("axi_no_fetch_clean");
+    fetch_clean_en = FetchClean && !$test$plusargs("axi_no_fetch_clean");
     n_fetch_clean = 0;
     hold_b_en = $test$plusargs("axi_hold_b_on_snoop");
     n_b_held = 0;

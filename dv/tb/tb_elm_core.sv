@@ -146,7 +146,8 @@ module tb_elm_core #(
   elm_axi_mem_bfm #(
       .axi_req_t(elm_pkg::elm_axi_req_t),
       .axi_rsp_t(elm_pkg::elm_axi_rsp_t),
-      .NumIds(NumIds)
+      .NumIds(NumIds),
+      .FetchClean(1'b1)
   ) u_axi (
       .clk_i(clk),
       .rst_ni(rst_n),
