@@ -228,17 +228,19 @@ mispredicts (`PERF resume_buffer`). CPI stack of `app.perf_sort_hash` in dispatc
 issue queue.
 
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
-`repair_design`; doc/physical.rst): Application units (`make -f syn/syn.mk synth-units
-CFG=app`) `elm_exu` +108.5 ps (as synthesized), `elm_rob` +132 ps (with its default of 5
-completion ports; -1148.8 ps with the core's 9, known issues), `elm_mmu` +184 ps,
-`elm_rename` +626 ps, `elm_safety` +1138 ps, `elm_fp_issue` +1183 ps; Management units of
-the previous release (`make -f syn/syn.mk pnr`, its synth-units step) all meet 2.5 ns but
-`elm_dcache` (-93.4 ps, known issues); `elm_fpu` (Management) +178 ps. Whole core from its
-unit netlists (`make -f syn/syn.mk stitch-core CFG=app`, or `synth-core-units` with the unit
-runs; doc/physical.rst): not run whole, as only `elm_rob` and `elm_mmu` had Application
-netlists; with the other 14 units as register stubs (`STITCH_STUB_UNITS`) it shows the ROB's
-trap-value select failing from the other units' port registers (-745.7 ps from `elm_exu`'s
-`br_update_o`, -499.6 ps from `elm_lsu`'s `complete_o`, the same after repair).
+`repair_design`, each unit by `make -f syn/syn.mk synth TOP=<unit> CFG=<cfg>` with the
+parameters the core gives it; doc/physical.rst). Application units of this release:
+`elm_rob` +850.2 ps with the core's 9 completion ports (it missed by 1148.8 ps before the
+oldest excepting completion was chosen by a parallel age order: 25 logic levels instead of
+68), `elm_icache` +653.7 ps (it missed by 19.6 ns while one address select drove all 208 RAM
+macros; now each RAM has its own), `elm_frontend` +307.9 ps, `elm_mmu` +165.5 ps, `elm_biu`
++1153.5 ps, `elm_safety` +1183.5 ps, `elm_issue` +117.8 ps (input to output, `rob_head_i` to
+`cancel_o`, 30 levels), `elm_exu` +86.0 ps (`ld_wb_i` into the ECC check, 48 levels).
+Management: `elm_dcache` +133.2 ps, its load path `ld_tag_i` to `ld_rsp_o` +746.2 ps (it
+missed by 93.4 ps before the entry checks and the SECDED decode of every way moved to M1);
+the other Management units of the previous release all meet. Timing across units comes from
+the unit netlists stitched at the core level (`make -f syn/syn.mk stitch-core CFG=app`,
+doc/physical.rst); its figures are in the known issues.
 
 Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
 SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
@@ -279,17 +281,6 @@ Missed targets
   and the SECDED decode of every way moved from M2 to M1; before, it missed by 1.1 ps (the
   previous release by 93.4 ps) on the path from `ld_tag_i` through the tag compare, way
   select and ECC flags.
-
-- Timing: `elm_rob` with the 9 completion ports it has in the core misses 2.5 ns by
-  1148.8 ps before placement, after repair (register to register by 743.4 ps; 81,269 cells;
-  `make -f syn/syn.mk synth TOP=elm_rob CFG=app`, which now passes the core's
-  `NumComplete`): the oldest excepting completion of the cycle (`cpl_exc_v`, `cpl_exc_idx`,
-  `cpl_exc_tval`, a loop of age compares over the ports, each gated by its `cpl_accept`
-  distance compare to `head_q`) into `tval_valid_q`, `tval_idx_q` and `tval_q`, 68 levels
-  from `complete_i` or `head_idx_o`. The unit figure of +132 ps was measured with 5 ports.
-  Proposed fix, not made: the pairwise age compares of the ports in parallel (a one-hot
-  oldest select), or the excepting completion registered one cycle before the trap-value
-  select.
 
 Not built or not run
 - `make coverage` fails on 6 hazard bins and was not run on the whole suite. On the
@@ -398,8 +389,8 @@ Weaknesses
   included (event 20 counts the D-cache prefetches alone).
 - A resume-buffer target entry that is never prefetched stays reserved until the next
   I-cache flush.
-- `elm_frontend` (624 lines of logic) is above the guideline of about 600 lines of logic per
-  module; `elm_core` (847) is the top-level interconnect of the units.
+- `elm_frontend` (604 lines of logic) is at the guideline of about 600 lines of logic per
+  module; `elm_core` (855) is the top-level interconnect of the units.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
   LSU and I-cache; renaming those nets breaks the testbench build.
 
