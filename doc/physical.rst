@@ -611,6 +611,97 @@ configurations, and ``app.rand_3_snoop``) pass, with the kernels' cycle counts u
 TOP=elm_lsu CFG=app`` on the changed RTL was started and had not finished its ABC mapping
 when this release was made (see Not run).
 
+Application units of this release
+---------------------------------
+
+``make -f syn/syn.mk synth TOP=<unit> CFG=app`` (slow corner, 2500 ps, the parameters
+``elm_core`` gives the unit), each on a snapshot of this release's sources of that unit:
+``elm_rob`` from the ROB change on, ``elm_frontend`` and ``elm_biu`` from their splits on,
+``elm_issue`` and ``elm_exu`` on the previous release's sources (their RTL is unchanged), the
+rest (``synth-units`` with six jobs) on the release itself. Slack in ps; the worst path after
+repair with its logic levels:
+
+==============  =======  ==========  ========  ========  =======  =============================================
+Unit            Cells    Area (um2)  WNS raw   WNS rep   r2r rep  Worst path (levels)
+==============  =======  ==========  ========  ========  =======  =============================================
+elm_frontend     83,992    16,689.7     -63.2     307.9    424.7  ``br_update_i`` to ``u_fetch_pc.pc_q`` (32)
+elm_icache       67,035    24,081.4     617.9     617.9    617.9  ``u_miss.st_q`` to a data macro address (24)
+elm_issue       152,587    21,308.1     117.8     117.8    924.4  ``rob_head_i`` to ``cancel_o`` (30, in2out)
+elm_exu         293,863    32,232.5      86.0      86.0    492.0  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (48)
+elm_fpu          54,376     6,485.3     177.9     177.9    344.0  ``misc_req_i`` to ``u_misc.stk1_q`` (39)
+elm_rob          82,657    10,704.7     850.2     850.2  1,214.1  ``br_update_i`` to ``tval_q`` (25)
+elm_commit       21,167     2,791.9     698.2     698.2  1,458.9  ``csr_req_i`` to ``safety_csr_wr_o`` (17)
+elm_mmu          61,779    12,211.3  -1,050.4     141.0    361.9  ``csr_ctrl_i`` to ``u_l2tlb.rd_set_q`` (14)
+elm_biu          22,287     2,846.3   1,153.5   1,153.5  1,711.8  ``safety_i`` to ``wb_req_ready_o`` (10)
+elm_safety       30,038     4,102.6   1,183.5   1,183.5  1,424.1  ``csr_off_i`` to ``csr_rdata_o`` (7)
+==============  =======  ==========  ========  ========  =======  =============================================
+
+Every unit in the table meets 2500 ps after ``repair_design``. The raw misses are of
+the netlist as synthesized, before the repair sizes and buffers its nets: ``elm_frontend``
+``br_update_i`` to ``ic_req_o`` (-63.2 ps, 20 levels; an earlier run of the resume-buffer
+change showed an unbuffered net of fanout 42 from the resume-buffer match on this path) and
+``elm_mmu`` ``csr_ctrl_i`` to ``u_l2tlb.rd_set_q`` (-1050.4 ps, 14 levels; the MMU run of the
+whole-core section above found one cell of fanout 65 on it).
+``elm_fp_exu``, ``elm_dcache``, ``elm_lsu``, ``elm_rename``, ``elm_fp_issue`` and
+``elm_decode`` (Application) were still being synthesized when the release was made
+(``elm_dcache`` about 40 minutes into Yosys' coarse passes, ``elm_lsu`` in ABC) and have no
+figure of this release; the Management ``elm_dcache`` and the earlier Application figures of
+``elm_rename`` (+626 ps) and ``elm_fp_issue`` (+1183 ps) are above.
+
+Stitched timing of this release
+-------------------------------
+
+``make -f syn/syn.mk stitch-core CFG=app NUM_CORES=2 STITCH_UNITS_DIR=<folder>
+STITCH_STUB_UNITS="elm_decode elm_rename elm_fp_issue elm_dcache elm_lsu" STITCH_REPAIR=0``
+on the release sources, with the 11 unit netlists of the table above and of ``elm_fp_exu``
+(its netlist was written; its unit timing had not finished) and the other five as register
+stubs: glue synthesis and the port check passed for all 16 units (every port name, direction
+and width of the release's ``elm_core`` matches its netlist or stub). As synthesized, before
+repair: WNS -829.5 ps, TNS -875,687 ps, 2,534 failing end points. The worst path is inside
+``elm_mmu`` (``gen_walker[0].u_ptw.wc_vpn_o`` to ``u_l2tlb.rd_set_q``, 17 levels, the cell of
+fanout 65 that the unit's repair buffers). The worst path of each pair of units that crosses a
+boundary and fails:
+
+=====================================  ========  ======  ===============================================
+Start -> end (regions passed)          Slack ps  Levels  Boundary nets
+=====================================  ========  ======  ===============================================
+elm_commit -> elm_mmu                    -711.6      15  ``csr_ctrl_o`` (``satp`` ASID) -> ``csr_ctrl_i``
+elm_exu > elm_frontend > elm_icache      -673.9      35  ``br_update_o`` -> front end -> ``ic_req_o``
+                                                         -> a data RAM's address
+elm_exu > elm_fpu > elm_fp_exu >         -537.8      67  ``br_update_o`` -> ``fma_rsp_o`` ->
+elm_fpu                                                  ``misc_req_o`` -> ``u_misc.stk1_q``
+glue -> elm_mmu                          -475.1      11  ``pmp_flush_q`` -> ``flush_i``
+elm_commit > elm_frontend > elm_icache   -466.7      33  ``flush_o`` -> front end -> ``ic_req_o``
+elm_frontend -> elm_icache               -429.5      31  ``u_resume_buf.ckpt_q`` -> ``ic_req_o``
+elm_commit > elm_fpu > elm_fp_exu >      -278.2      58  ``flush_o`` -> ``fma_rsp_o`` -> ``fma_req_o``
+elm_fpu
+port > elm_frontend > elm_icache         -272.1      21  ``boot_addr_i`` -> ``ic_req_o``
+elm_safety > glue > elm_frontend >       -150.0      27  ``stop_o`` -> ``fetch_stop_i`` -> ``ic_req_o``
+elm_icache
+elm_fpu > elm_fp_exu > elm_fpu           -140.4      56  ``u_fma.m4_q`` -> ``fma_rsp_o`` ->
+                                                         ``fma_req_o`` -> ``u_fma.red1_q``
+=====================================  ========  ======  ===============================================
+
+What they show. (1) The front end's request to the I-cache is combinational from a redirect
+(the redirect address goes out in the cycle ``br_update_i`` or ``flush_i`` arrives, doc/
+frontend.rst "Latency": F0 +0), and the I-cache drives its RAM addresses from the request in
+the same cycle: the two units' budgets of 500 ps each side do not hold together, and the
+redirect's select (resume-buffer match, checkpoint restore) plus the RAM address select
+(fanout 12 per bank) take 35 levels. (2) The FP result loop: the FMA's result leaves
+``elm_fpu`` with its kill by a mispredict or flush of the same cycle, ``elm_fp_exu``
+forwards it through its bypass into the next FMA or miscellaneous request of the same cycle,
+and ``elm_fpu`` enters its first stage with it (56 to 67 levels). (3) The MMU paths end at
+the cell that ``repair_design`` buffers in the unit run (+141.0 ps after repair); they are
+expected to close the same way here, which the repaired stitched run (``STITCH_REPAIR=1``)
+has to show. Proposed changes, none made: register the I-cache request in the front end
+(one cycle more from a redirect to rename: 6 to 7 of the 8 allowed), or drive the RAM address
+from the redirect's register with the select moved into the I-cache; take the FMA result's
+kill off the bypass (the consumer is killed by the same mispredict anyway) and select the
+FP bypass from the destination tags one cycle earlier. The paths into and out of the five
+stubs, among them the load pipe's M2 across ``elm_lsu`` and ``elm_dcache``, have no figure.
+The same run with ``STITCH_REPAIR=1`` was started and had not finished when the release was
+made.
+
 Layout
 ------
 

@@ -281,6 +281,20 @@ Missed targets
   and the SECDED decode of every way moved from M2 to M1; before, it missed by 1.1 ps (the
   previous release by 93.4 ps) on the path from `ld_tag_i` through the tag compare, way
   select and ECC flags.
+- Timing across units (Application, `make -f syn/syn.mk stitch-core CFG=app`, doc/physical.rst):
+  with 11 of the 16 unit netlists of this release and `elm_dcache`, `elm_lsu`, `elm_rename`,
+  `elm_fp_issue` and `elm_decode` as register stubs (their runs had not finished), as
+  synthesized, before repair: WNS -829.5 ps, 2,534 failing end points. Failing paths across
+  units, not fixed: the mispredict redirect from `elm_exu`'s `br_update_o` through the front
+  end's next-fetch select (`ic_req_o`) to the I-cache RAM addresses, -673.9 ps at 35 levels
+  (from the commit flush -466.7 ps, from the resume-buffer match -429.5 ps, from `boot_addr_i`
+  -272.1 ps, from the safety stop -150.0 ps); the FP result loop from `elm_fpu`'s
+  `fma_rsp_o` through `elm_fp_exu`'s bypass into the next `fma_req_i`, -140.4 ps at 56
+  levels, and with the FPU's kill from `br_update_o` in front of it -537.8 ps at 67 levels
+  (from the commit flush -278.2 ps); the commit unit's `csr_ctrl_o` and the PMP flush register
+  into the MMU's L2 TLB set register (-711.6 and -475.1 ps, through the MMU cell of fanout 65
+  that the unit's repair buffers: the unit meets after repair). The load pipe's M2 across
+  the LSU and the D-cache is not timed (both are stubs).
 
 Not built or not run
 - `make coverage` fails on 6 hazard bins and was not run on the whole suite. On the
@@ -303,22 +317,16 @@ Not built or not run
   commit unit, not proved equivalent with eqy; none survived, no error; doc/signoff.rst).
   Its wall time is not measured; each mutant needs a whole-core Verilator build (2 to 3
   build threads), so the target takes far longer than CI allows; it is not in CI.
-- Whole-core synthesis of the Application configuration has no figure: after the register
-  files were kept as registers (slang `--no-implicit-memories`), a run took over an hour on
-  the shared machine without reaching the memory check, and was not completed. The
-  cross-unit paths (the load pipe's M2 across the D-cache and the LSU, the load write-back
-  into the EXU's bypass and multiplier, the CSR round trip) are still untimed: `make -f
-  syn/syn.mk stitch-core CFG=app` times them from the unit netlists, and fails while one is
-  missing; so far only `elm_rob` and `elm_mmu` have Application netlists of this release (an
-  `elm_lsu` run was ended by the out-of-memory killer, another stopped after 77 minutes), so
-  it ran with the other 14 units as register stubs, which times no path between two of
-  them. The Application units `elm_fpu`, `elm_issue`, `elm_fp_exu`, `elm_lsu`,
-  `elm_dcache`, `elm_icache` and `elm_frontend` have no timing; `elm_exu` has the
-  as-synthesized figure only. `make pnr` (unit by unit, the Management units adding up to
-  537,781 cells) was run on the previous release: one unit layout had finished
-  (`elm_decode`: routed, no router DRC violation, setup +1284.9 ps, hold +50.2 ps); the
-  other ten were not laid out, and the netlist simulations of the release check were not
-  run.
+- Whole-core synthesis of the Application configuration in one flat run was not completed
+  (a run took over an hour of Yosys' coarse passes on the shared machine and was stopped); the
+  whole core is timed from its unit netlists instead (`stitch-core`, above), but not yet
+  with all 16: the Application `elm_dcache`, `elm_lsu`, `elm_rename`, `elm_fp_issue`,
+  `elm_decode` and `elm_fp_exu` have no unit figure of this release (their runs were still
+  going), and the stitched timing after `repair_design` was not completed. `make pnr` (unit
+  by unit, the Management units adding up to 537,781 cells) was run on an earlier release:
+  one unit layout had finished (`elm_decode`: routed, no router DRC violation, setup +1284.9
+  ps, hold +50.2 ps); the other ten were not laid out, and the netlist simulations of the
+  release check were not run.
 - A bit injected into an L2 TLB, walk-cache or micro-TLB tag field can leave an entry that
   no lookup matches, which is never reported.
 - `vm_misaligned_fault` and `isa_misaligned_fault` are self-checking, not compared with
