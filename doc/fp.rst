@@ -138,8 +138,8 @@ both configurations, two of them also under AXI back-pressure and latency;
 ``perf_daxpy`` measures cycles per element.
 
 DAXPY (double precision, L1-resident, unrolled four times: 19 instructions and 12 memory
-accesses per four elements): 1871 cycles for 1024 elements, 1.83 cycles per element, in the
-Application configuration (``app.perf_daxpy``; the specification's limit is 2.0), 5.58 in the
+accesses per four elements): 1863 cycles for 1024 elements, 1.82 cycles per element, in the
+Application configuration (``app.perf_daxpy``; the specification's limit is 2.0), 5.57 in the
 Management configuration (``mgmt.perf_daxpy``). The bound of the Application machine on this
 loop is 1.5 cycles per element: the two address pipes take the 12 loads and stores of four
 elements in 6 cycles (dispatch needs 4.75, commit of one store a cycle 4).

@@ -211,14 +211,14 @@ Application configuration unless noted; every figure from `make test` (the suite
 | Measure | Target | Measured | Test |
 |---|---|---|---|
 | IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.156 (59685 cycles, 69010 instructions; miss) | `app.perf_sort_hash` |
-| DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.83 (1871 cycles, 1024 elements) | `app.perf_daxpy` |
-| Load-to-use | 3 cycles | 3.01 cycles per dependent load (6173 cycles / 2048 loads) | `app.perf_load_use` |
+| DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.82 (1863 cycles, 1024 elements) | `app.perf_daxpy` |
+| Load-to-use | 3 cycles | 3.02 cycles per dependent load (6191 cycles / 2048 loads) | `app.perf_load_use` |
 | Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 (1068 mispredicts); resume-buffer hit: 3 (948) | `app.perf_mispredict`, `app.perf_sort_hash` |
-| Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7103 cycles; miss) | `app.perf_stream_mem30` |
+| Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7100 cycles; miss) | `app.perf_stream_mem30` |
 | Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 cycles on every uncorrected event (register files, D-cache, bus errors, timeouts), 13 at worst on the events back to back (33 Application, 18 Management) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc`, `*.bus_err_fetch`, `safety.*.unc_b2b` |
 
 Management configuration, same tests (no targets): IPC 0.884 on the sort-and-hash kernel,
-DAXPY 5.58 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
+DAXPY 5.57 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
 
 Other figures from `make test`: ordering-violation refetches on `app.rand_1` to `app.rand_6`
 fell from 134 without store sets to 65 with them, and stay at 65 with the wait in the
