@@ -699,8 +699,14 @@ from the redirect's register with the select moved into the I-cache; take the FM
 kill off the bypass (the consumer is killed by the same mispredict anyway) and select the
 FP bypass from the destination tags one cycle earlier. The paths into and out of the five
 stubs, among them the load pipe's M2 across ``elm_lsu`` and ``elm_dcache``, have no figure.
-The same run with ``STITCH_REPAIR=1`` was started and had not finished when the release was
-made.
+The same run with ``STITCH_REPAIR=1`` (OpenROAD ``repair_design`` on the stitched design,
+96 cells resized): WNS -537.8 ps, TNS -214,647 ps, 728 failing end points. The failing pairs
+that remain are the FP result loop (``elm_exu`` > ``elm_fpu`` > ``elm_fp_exu`` > ``elm_fpu``
+-537.8 ps at 67 levels; from ``elm_commit``'s flush -278.2 ps; ``elm_fpu`` > ``elm_fp_exu`` >
+``elm_fpu`` -140.4 ps at 56 levels) and the redirect into the I-cache RAM addresses
+(``elm_exu`` > ``elm_frontend`` > ``elm_icache`` -175.2 ps at 35 levels); the commit flush
+into the I-cache (+32.0 ps), the resume-buffer match (+69.2 ps), ``boot_addr_i`` (+226.6 ps),
+the safety stop (+336.9 ps) and the two MMU paths meet after the repair.
 
 Layout
 ------

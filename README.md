@@ -284,17 +284,17 @@ Missed targets
 - Timing across units (Application, `make -f syn/syn.mk stitch-core CFG=app`, doc/physical.rst):
   with 11 of the 16 unit netlists of this release and `elm_dcache`, `elm_lsu`, `elm_rename`,
   `elm_fp_issue` and `elm_decode` as register stubs (their runs had not finished), as
-  synthesized, before repair: WNS -829.5 ps, 2,534 failing end points. Failing paths across
-  units, not fixed: the mispredict redirect from `elm_exu`'s `br_update_o` through the front
-  end's next-fetch select (`ic_req_o`) to the I-cache RAM addresses, -673.9 ps at 35 levels
-  (from the commit flush -466.7 ps, from the resume-buffer match -429.5 ps, from `boot_addr_i`
-  -272.1 ps, from the safety stop -150.0 ps); the FP result loop from `elm_fpu`'s
-  `fma_rsp_o` through `elm_fp_exu`'s bypass into the next `fma_req_i`, -140.4 ps at 56
-  levels, and with the FPU's kill from `br_update_o` in front of it -537.8 ps at 67 levels
-  (from the commit flush -278.2 ps); the commit unit's `csr_ctrl_o` and the PMP flush register
-  into the MMU's L2 TLB set register (-711.6 and -475.1 ps, through the MMU cell of fanout 65
-  that the unit's repair buffers: the unit meets after repair). The load pipe's M2 across
-  the LSU and the D-cache is not timed (both are stubs).
+  synthesized: WNS -829.5 ps, 2,534 failing end points; after `repair_design` on the
+  stitched design: WNS -537.8 ps, 728 failing end points. Failing paths across units after
+  repair, not fixed: the FP result loop from `elm_fpu`'s `fma_rsp_o` through `elm_fp_exu`'s
+  bypass into the next `fma_req_i`, -140.4 ps at 56 levels, and with the FPU's kill from
+  `br_update_o` in front of it -537.8 ps at 67 levels (from the commit flush -278.2 ps); the
+  mispredict redirect from `elm_exu`'s `br_update_o` through the front end's next-fetch
+  select (`ic_req_o`) to the I-cache RAM addresses, -175.2 ps at 35 levels (-673.9 ps before
+  repair). The paths from the commit flush, the resume buffer, `boot_addr_i` and the safety
+  stop into the I-cache, and from the commit unit and the PMP flush into the MMU, fail before
+  repair only. The load pipe's M2 across the LSU and the D-cache is not timed (both are
+  stubs).
 
 Not built or not run
 - `make coverage` fails on 6 hazard bins and was not run on the whole suite. On the
@@ -322,7 +322,7 @@ Not built or not run
   whole core is timed from its unit netlists instead (`stitch-core`, above), but not yet
   with all 16: the Application `elm_dcache`, `elm_lsu`, `elm_rename`, `elm_fp_issue`,
   `elm_decode` and `elm_fp_exu` have no unit figure of this release (their runs were still
-  going), and the stitched timing after `repair_design` was not completed. `make pnr` (unit
+  going). `make pnr` (unit
   by unit, the Management units adding up to 537,781 cells) was run on an earlier release:
   one unit layout had finished (`elm_decode`: routed, no router DRC violation, setup +1284.9
   ps, hold +50.2 ps); the other ten were not laid out, and the netlist simulations of the
