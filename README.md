@@ -322,11 +322,10 @@ Not built or not run
   whole core is timed from its unit netlists instead (`stitch-core`, above), but not yet
   with all 16: the Application `elm_dcache`, `elm_lsu`, `elm_rename`, `elm_fp_issue`,
   `elm_decode` and `elm_fp_exu` have no unit figure of this release (their runs were still
-  going). `make pnr` (unit
-  by unit, the Management units adding up to 537,781 cells) was run on an earlier release:
-  one unit layout had finished (`elm_decode`: routed, no router DRC violation, setup +1284.9
-  ps, hold +50.2 ps); the other ten were not laid out, and the netlist simulations of the
-  release check were not run.
+  going). `make pnr` (unit by unit, the Management units adding up to 537,781 cells) was
+  run on an earlier release: one unit layout had finished (`elm_decode`: routed, no router
+  DRC violation, setup +1284.9 ps, hold +50.2 ps); the other ten were not laid out, and the
+  netlist simulations of the release check were not run.
 - A bit injected into an L2 TLB, walk-cache or micro-TLB tag field can leave an entry that
   no lookup matches, which is never reported.
 - `vm_misaligned_fault` and `isa_misaligned_fault` are self-checking, not compared with
