@@ -323,7 +323,7 @@ Whole core. ``make -f syn/syn.mk synth TOP=elm_core_app NUM_CORES=2`` was then s
 commit ``50b3b04`` (the frontend option). It took 4 minutes to read the design, then about
 an hour of the flow's coarse synthesis of the flattened core (flatten, checks, optimization,
 up to FSM extraction; 2.3 GB) on the shared machine (load average 40 to 70 on 8 cores),
-until the run was lost with the session's shell, before the memory check. There is still no
+until the run was lost with the shell that ran it, before the memory check. There is still no
 whole-core figure: no worst path across units (the load pipe's M2 across the D-cache and the
 LSU, the CSR round trip in E1) has been timed.
 
@@ -385,10 +385,10 @@ slack, input to output: the CSR read of the safety registers); worst register-to
 ``u_records.ev_q[48]`` to ``u_records.rec_cnt_q[39]`` (20 levels, arrival 1045 ps, 1419 ps
 slack).
 
-No unit measured in this session fails 2500 ps (after repair; ``elm_exu`` as synthesized), so
+No unit measured in that run fails 2500 ps (after repair; ``elm_exu`` as synthesized), so
 no RTL change was made for timing. ``elm_exu`` (Application, with its branch unit and ECC
 recovery split off, first ``elm_exu`` row) finished synthesis after 55 minutes; its run was
-ended at the end of the session during the first timing pass, after the path reports and before
+was stopped during the first timing pass, after the path reports and before
 the summary and the ``repair_design`` pass, so its row gives the netlist as synthesized (WNS
 and r2r read from ``sta_wc_paths.rpt`` and ``sta_wc_reg2reg.rpt``; TNS and the repaired figures
 do not exist). Worst path ``ld_wb_i[65]`` to ``u_mul.e2_pp_q[380]`` (40 levels, arrival 2383 ps
@@ -408,7 +408,7 @@ slack). At the core level ``ld_wb_i`` comes from the LSU's M3 register (``ld_wb_
 gated by the branch kill and the flush), not through 500 ps of logic, so the unit figure is the
 pessimistic one. ``elm_fpu`` was running, and ``elm_issue``, ``elm_fp_exu``, ``elm_lsu``,
 ``elm_dcache``, ``elm_icache`` and ``elm_frontend`` (Application) were queued; they have no
-figure from this session. The remedies proposed for the paths named as candidates are
+figure from that run. The remedies proposed for the paths named as candidates are
 unchanged: for the load write-back into the bypass and the multiplier's first stage
 (``elm_exu``), bypass selects decoded one cycle early from the load wakeup's destination tag,
 so that only the data select stays in E1; for the load pipe's M2 (``elm_lsu`` and
