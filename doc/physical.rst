@@ -387,7 +387,7 @@ slack).
 
 No unit measured in that run fails 2500 ps (after repair; ``elm_exu`` as synthesized), so
 no RTL change was made for timing. ``elm_exu`` (Application, with its branch unit and ECC
-recovery split off, first ``elm_exu`` row) finished synthesis after 55 minutes; its run was
+recovery split off, first ``elm_exu`` row) finished synthesis after 55 minutes; its run
 was stopped during the first timing pass, after the path reports and before
 the summary and the ``repair_design`` pass, so its row gives the netlist as synthesized (WNS
 and r2r read from ``sta_wc_paths.rpt`` and ``sta_wc_reg2reg.rpt``; TNS and the repaired figures
@@ -727,8 +727,8 @@ Not run
   unit; at about 30,000 cells an hour this takes many hours and was not run. No
   post-layout figures exist.
 * Post-synthesis timing of the Application units that are not in the Application table
-  (see Whole core and Application units: those still queued or running at the end of the
-  session).
+  (see Whole core and Application units and Application units of this release: those
+  still queued or running when the figures were taken).
 * Synthesis of the uncommitted ``elm_exu`` and ``elm_dcache`` sources: only commit
   ``4b18ec5`` was synthesized. The ``synth-units`` table (``build/syn/units_mgmt.rpt``)
   was not regenerated with the two units; their figures are from ``synth`` alone.
