@@ -48,6 +48,7 @@ package elm_pkg;
   // Width of the issue-queue free counts (entries per queue below 2**IqCntW)
   localparam int unsigned IqCntW = 6;
   localparam int unsigned RasPtrW = 4;  // up to 16 return-stack entries
+  localparam int unsigned MaxTriggers = 4;  // Sdtrig triggers of the largest configuration
 
   // AXI4 master: 128-bit data, 56-bit address, 4-bit ID (the Management configuration uses
   // IDs 0 to 3 only).
@@ -86,6 +87,12 @@ package elm_pkg;
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
+  // Conditional-branch direction predictor of the front end
+  typedef enum logic [0:0] {
+    BpGshare = 1'b0,  // gshare of two-bit counters (GshareCounters)
+    BpTage   = 1'b1   // TAGE-class: bimodal base and tagged components (sizes in elm_tage_pkg)
+  } elm_bp_kind_e;
+
   typedef struct packed {
     // Width of the machine
     int unsigned DecodeWidth;        // instructions decoded, renamed and dispatched per cycle
@@ -107,6 +114,7 @@ package elm_pkg;
     // Front end
     int unsigned FetchQueueEntries;  // 16-byte packets
     int unsigned ResumeBufEntries;
+    elm_bp_kind_e BranchPredictor;   // direction predictor
     int unsigned GshareCounters;     // two-bit counters, FetchParcels per row
     int unsigned BtbEntries;
     int unsigned BtbWays;
@@ -130,6 +138,8 @@ package elm_pkg;
     // Bus and safety
     int unsigned AxiIds;
     int unsigned ErrRecords;
+    // Debug
+    int unsigned DebugTriggers;      // Sdtrig triggers (tselect range)
     // Identification and memory map
     logic [63:0] MvendorId;
     logic [63:0] MarchId;
@@ -163,6 +173,14 @@ package elm_pkg;
   };
   localparam elm_pma_region_t PmaUnused = '0;
 
+  // A configuration with another direction predictor, all else equal.
+  function automatic elm_cfg_t elm_cfg_with_bp(elm_cfg_t cfg, elm_bp_kind_e kind);
+    elm_cfg_t c;
+    c = cfg;
+    c.BranchPredictor = kind;
+    return c;
+  endfunction
+
   localparam elm_cfg_t ElmCfgApplication = '{
       DecodeWidth: 4,
       CommitWidth: 4,
@@ -181,6 +199,7 @@ package elm_pkg;
       LfstEntries: 64,
       FetchQueueEntries: 8,
       ResumeBufEntries: 4,
+      BranchPredictor: BpGshare,
       GshareCounters: 4096,
       BtbEntries: 512,
       BtbWays: 4,
@@ -201,6 +220,7 @@ package elm_pkg;
       PmpRegions: 16,
       AxiIds: 16,
       ErrRecords: 8,
+      DebugTriggers: 4,
       MvendorId: 64'd0,
       MarchId: 64'd0,
       MimpId: 64'h0000_0000_0001_0000,
@@ -225,6 +245,7 @@ package elm_pkg;
       LfstEntries: 16,
       FetchQueueEntries: 4,
       ResumeBufEntries: 2,
+      BranchPredictor: BpGshare,
       GshareCounters: 1024,
       BtbEntries: 128,
       BtbWays: 4,
@@ -245,11 +266,17 @@ package elm_pkg;
       PmpRegions: 16,
       AxiIds: 4,
       ErrRecords: 8,
+      DebugTriggers: 2,
       MvendorId: 64'd0,
       MarchId: 64'd0,
       MimpId: 64'h0000_0000_0001_0001,
       Pma: '{PmaUnused, PmaUnused, PmaDevice, PmaMainMemory}
   };
+
+  // Application sizes with the TAGE-class predictor instead of gshare (next release; built and
+  // tested beside the two shipped configurations).
+  localparam elm_cfg_t ElmCfgApplicationTage = elm_cfg_with_bp(ElmCfgApplication, BpTage);
+
 
   // Number of integer register-file write ports, one per result bus: each ALU port (the
   // multiplier and divider share ALU1's, or ALU0's with one ALU) and each load pipe.
@@ -279,6 +306,7 @@ package elm_pkg;
         (cfg.RasEntries >= 2) && (cfg.RasEntries <= (1 << RasPtrW)) &&
         (cfg.DcacheMshrs >= 1) && (cfg.DcacheMshrs <= MaxMshrs) &&
         (cfg.AxiIds >= 4) && (cfg.AxiIds <= MaxAxiIds) &&
+        (cfg.DebugTriggers <= MaxTriggers) &&
         (cfg.DcacheBytes / cfg.DcacheWays == 4096);
   endfunction
 
@@ -955,6 +983,42 @@ package elm_pkg;
     elm_snoop_cd_t cd;
     logic          cd_valid;
   } elm_snoop_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Debug Module Interface (the default DMI request and response types of elm_core)
+  // ---------------------------------------------------------------------------------------------
+  // The debug transport (JTAG DTM) is outside the block; it reaches the Debug Module through one
+  // DMI port: a request channel (valid/ready) and a response channel (valid/ready), one response
+  // per request, in request order (RISC-V External Debug Support, Debug Module Interface).
+  localparam int unsigned DmiAddrW = 7;  // Debug Module registers 0x00 to 0x7F
+  localparam int unsigned DmiDataW = 32;
+
+  typedef enum logic [1:0] {
+    DmiOpNop   = 2'd0,
+    DmiOpRead  = 2'd1,
+    DmiOpWrite = 2'd2
+  } elm_dmi_op_e;
+
+  typedef enum logic [1:0] {
+    DmiRespSuccess = 2'd0,
+    DmiRespFailed  = 2'd2,
+    DmiRespBusy    = 2'd3
+  } elm_dmi_resp_e;
+
+  typedef struct packed {
+    logic                req_valid;
+    logic [DmiAddrW-1:0] addr;
+    logic [DmiDataW-1:0] data;
+    elm_dmi_op_e         op;
+    logic                rsp_ready;
+  } elm_dmi_req_t;
+
+  typedef struct packed {
+    logic                req_ready;
+    logic                rsp_valid;
+    logic [DmiDataW-1:0] data;
+    elm_dmi_resp_e       resp;
+  } elm_dmi_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
   // AXI4 (the default request and response types of elm_core)
