@@ -37,8 +37,9 @@ Architecture
 * ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,
   grants safe state after a delay (reference clock).
 * ``dv/tb/elm_commit_monitor.sv``, bound into ``elm_core`` by
-  ``dv/tb/elm_commit_monitor_bind.sv``: reads ``u_commit.retire_o`` and
-  ``u_exu.u_int_rf.rf_q`` and writes a Spike-format commit log.
+  ``dv/tb/elm_commit_monitor_bind.sv``: reads ``u_commit.retire_o``, the integer and FP
+  physical register files and the architectural CSR registers of ``u_commit.u_csr_file``
+  (with ``u_commit.pmp_o``), and writes a Spike-format commit log with the CSR state.
 
 Software: ``dv/sw/crt0.S`` (clears x1..x31, sets mtvec, mstatus.FS, gp, sp,
 clears .bss, calls ``main``; ``main``'s return value is the test code; the weak
@@ -74,8 +75,12 @@ the binary shipped in the PyPI package ``spike`` under ``riscv/data/bin``, then
 ``PATH``) and fails when there is none.  Spike needs ``dtc`` (Debian package
 ``device-tree-compiler``) at run time.  Command line::
 
-  spike --isa=rv64gc -m0x60000000:0x1000,0x80000000:0x10000000 \
-        --log-commits --log=<file> <elf>
+  spike --isa=rv64imafdc_zicsr_zifencei_zicntr -m0x60000000:0x1000,0x80000000:0x10000000 \
+        --pmpregions=16 --pmpgranularity=4096 -l --log-commits --log=<file> <elf>
+
+``-l`` adds Spike's instruction trace (skipped by the comparison) and its trap lines
+(``core   0: exception trap_load_access_fault, epc 0x...`` and ``core   0:           tval
+0x...``), which the CSR comparison reads.
 
 Spike's exit status is the tohost code.  Spike starts in its boot ROM at
 0x1000 (5 instructions, then a jump to the ELF entry).
@@ -120,8 +125,10 @@ integer writes; it cannot print memory addresses (no source in ``retire_o``).
   polling the mailbox).  A DUT line ``# reset`` drops the DUT entries before it.
 * Per instruction: privilege, pc, instruction bits and the lists of integer
   and FP register writes (register and value) must match (the commit monitor
-  prints an FP write from the FP register file as Spike does, ``f<n>``).  CSR
-  writes are ignored: FP flags are compared where a program reads them.  Memory addresses are compared only when both lines have them.
+  prints an FP write from the FP register file as Spike does, ``f<n>``).  Memory addresses
+  are compared only when both lines have them.
+* CSR writes and trap entries, from the architectural CSR registers of the commit unit
+  (section CSR comparison below).
 * Values of CSR reads of counters (mcycle, minstret, mhpmcounter, cycle, time,
   instret, hpmcounter) and of misa, mvendorid, marchid, mimpid, mhartid,
   mconfigptr are not compared (the destination register is).
@@ -129,6 +136,84 @@ integer writes; it cannot print memory addresses (no source in ``retire_o``).
   empty log fails; a DUT log shorter than Spike's fails; a longer DUT log passes
   only after the tohost store (the core retires the wait loop until the
   testbench stops).
+
+CSR comparison
+~~~~~~~~~~~~~~
+
+Spike logs a CSR write as ``c<number>_<name> 0x<value>`` on the line of the instruction that
+wrote it: CSR instructions, MRET and SRET (mstatus), FP instructions that raise a flag
+(``c1_fflags``, the accrued value) or that make mstatus.FS dirty (``c768_mstatus``). It does
+not log the writes of a trap entry; its ``-l`` trap line gives the cause, epc and tval
+instead.  The monitor reads the architectural registers of the CSR file
+(``u_commit.u_csr_file``: ``priv_q``, ``fflags_q``, ``frm_q``, the read views ``mstatus_rd``,
+``sstatus_rd`` and ``mip_rd``, ``medeleg_q``, ``mideleg_q``, ``mie_q``, ``mtvec_*_q``,
+``stvec_*_q``, ``mscratch_q``, ``sscratch_q``, ``mepc_q``, ``sepc_q``, ``mcause_q``,
+``scause_q``, ``mtval_q``, ``stval_q``, ``m/scounteren_q``, ``m/senvcfg_fiom_q``,
+``satp_*_q``; ``u_commit.pmp_o`` for pmpcfg0, pmpcfg2, pmpaddr0-15; the trap command
+``cmd_i.trap``), at the clock edge at which it reads the retire slots, and prints:
+
+* ``# csr ; <every CSR>`` at the first edge out of each reset;
+* `` ; <CSRs changed since the last print>`` at the end of the last line of each retirement
+  group (a CSR instruction, MRET and SRET retire alone; FP instructions retire in groups of
+  up to ``CommitWidth``);
+* ``# trap <privilege> ; <cause, epc, tval of the entered mode, other changed CSRs>`` the
+  cycle after a trap entry (nothing retires in the trap cycle; asserted).
+
+``compare_commits.py`` keeps the DUT's CSR state and, at the end of each DUT retirement
+group, checks:
+
+* every CSR Spike logged as written by an instruction of the group holds Spike's last
+  written value (so a wrong accrued flag fails at the group of the FP instruction that
+  raised it, a wrong MRET at the MRET);
+* every CSR that changed in the DUT was written by Spike in the group, directly or through
+  a view (sstatus for mstatus, fcsr for fflags and frm, sie for mie, pmpcfg for the
+  pmpaddr read views); fcsr, sstatus, sie, sip and mip are views or follow the interrupt
+  lines and are not checked for changes of their own;
+* before each instruction, the DUT took the same number of trap entries as Spike, and after
+  each one the cause, epc and tval registers of the entered mode (mcause/mepc/mtval or
+  scause/sepc/stval) hold Spike's cause (bit 63 for an interrupt), epc and tval (zero when
+  Spike prints no tval line), and nothing but those and mstatus changed.  The entered mode
+  is checked through the privilege of the next instruction; mstatus after a trap is
+  compared at its next logged write or read.
+
+A CSR that Spike logs and that is neither compared nor in the table below fails the test.
+Entries dropped by a skipped pc range pass their CSR writes and trap entries on to the next
+kept entry.  ``compare_commits.py --no-csrs`` compares without CSRs (a Spike log without
+``-l``).
+
+Compared: fflags, frm, fcsr, sstatus, sie, stvec, scounteren, senvcfg, sscratch, sepc,
+scause, stval, sip, satp, mstatus, medeleg, mideleg, mie, mtvec, mcounteren, menvcfg,
+mscratch, mepc, mcause, mtval, mip, pmpcfg0, pmpcfg2, pmpaddr0-15.  Not compared (the
+values of CSR reads of these registers are not compared either, see below):
+
+=====================  ======================================================================
+CSR                    Reason
+=====================  ======================================================================
+mcycle, minstret,      The core counts its own pipeline's cycles and events, Spike its own:
+mhpmcounter3-31        a written value is only the start of a count.
+cycle, time, instret,  Read-only views of the counters and of the platform time (never
+hpmcounter3-31         written); their reads are not compared either.
+mcountinhibit          Acts only on the counters, whose values are not compared.
+mhpmevent3-31          Event numbers are implementation-defined (WARL): the core's events are
+                       its own (1 to 22), Spike has others.
+mvip                   Spike logs this register of its own interrupt model with every mip
+                       write; the core has no such CSR (the mip write is compared).
+mip bit 7 (MTIP)       Spike's built-in timer holds the machine timer interrupt pending from
+                       reset; the testbench's timer line stays idle unless a test drives it.
+pmpaddr bits 9:0       Spike logs a pmpaddr write as stored; the read value (the core's view)
+                       shows bits G-1:0 of the 4 KiB grain (G = 10) as its mode makes them
+                       read (zeros, or ones for NAPOT). The bits above are compared.
+menvcfg bit 61 (ADUE)  The core updates A and D bits in hardware without this bit (it reads
+                       zero); the virtual-memory tests run Spike with Svadu and set it so
+                       that Spike updates them too.
+0x7C0-0x7CF            Custom safety CSRs: Spike does not implement them; the tests that use
+                       them run without Spike (``--no-spike``).
+trap-entry mstatus     Spike does not log the writes of a trap entry; mstatus is compared at
+                       its next logged write or read instead.
+=====================  ======================================================================
+
+The tests run with ``--no-spike`` (interrupt lines, bus errors, hardware errors, counters
+written by the program) have no comparison at all, CSRs included.
 
 Tests
 -----

@@ -6,8 +6,8 @@ Flow for test NAME:
      by gen_random_test.py into the build folder first.
   2. ELF: riscv64-unknown-elf-gcc -march=rv64gc -mabi=lp64d -mcmodel=medany
      -nostdlib -static -T dv/sw/link.ld dv/sw/crt0.S <source>
-  3. Spike: reference commit log (--log-commits); Spike's exit status is the
-     tohost code, 0 = pass.
+  3. Spike: reference commit log (--log-commits, with -l for its trap lines, which
+     the CSR comparison reads); Spike's exit status is the tohost code, 0 = pass.
   4. unless --spike-only: ELF -> memory image (objcopy -O verilog, then 128-bit
      rows), run the Verilator model of tb_elm_core, then compare_commits.py.
 --no-spike skips steps 3 and the comparison (tests whose events Spike cannot
@@ -185,7 +185,9 @@ def run_spike(name, elf, wdir, isa=SPIKE_ISA):
     if spike is None:
         raise TestError("Spike not found (dv/scripts/find_spike.py)")
     clog = os.path.join(wdir, "spike_commits.log")
-    cmd = [spike, isa, SPIKE_MEM] + SPIKE_PMP + ["--log-commits", "--log=" + clog, elf]
+    # -l adds the instruction trace and the trap lines ("exception ..., epc", "tval") that
+    # the CSR comparison reads; the trace lines are skipped by the parser.
+    cmd = [spike, isa, SPIKE_MEM] + SPIKE_PMP + ["-l", "--log-commits", "--log=" + clog, elf]
     rc = run(cmd, os.path.join(wdir, "spike.log"), SPIKE_TIMEOUT_S)
     if rc != 0:
         raise TestError(f"Spike reports tohost code {rc} (see {os.path.join(wdir, 'spike.log')})")
