@@ -3,11 +3,15 @@
 
 Each mutant is applied to a copy of the repository's rtl/, dv/, syn/, sw/ and Makefile in
 BUILD/<id>/src: the recorded line must hold the old text exactly once, else the mutant is
-an error. The named test of dv/suite/tests.txt is built there (its unit testbench, or the
-core of its configuration) and run. A mutant is killed only when the test fails through
-its own checks: a FAIL line, an assertion or the testbench's cycle watchdog. A build error,
-a wall-clock time-out or a test that passes is not a kill. Mutants marked waived or
-equivalent in the table are applied and run too, and reported in their own column.
+an error. The test column names one test of dv/suite/tests.txt or a chain "unit>core": the
+first test is built there (its unit testbench, or the core of its configuration) and run;
+only when the mutant survives it is the next test of the chain built and run (a mutant in
+a unit with a unit testbench runs there first and on the whole core only if it survives).
+A mutant is killed only when a test fails through its own checks: a FAIL line, an
+assertion or the testbench's cycle watchdog. A build error, a wall-clock time-out or a test
+that passes is not a kill. Builds run in parallel (--builds at once, each with --vjobs
+threads), test runs --sims at once. Mutants marked waived or equivalent in the table are
+applied and run too, and reported in their own column.
 Prints one line per mutant and the summary "mutants: N killed, N survived, N waived, N
 error"; exits non-zero when any mutant survives unwaived or ends in error.
 """
@@ -120,7 +124,7 @@ def classify(code, out, work):
     return "error", f"exit {code} without a FAIL line"
 
 
-def run_mutant(mut, args, tests, build_lock, sim_slots):
+def run_mutant(mut, args, tests, build_slots, sim_slots):
     start = time.monotonic()
     work = pathlib.Path(args.build).resolve() / mut["id"]
     src = work / "src"
@@ -135,28 +139,43 @@ def run_mutant(mut, args, tests, build_lock, sim_slots):
     why = apply_mutant(src, mut)
     if why:
         return mut, "error", why, time.monotonic() - start
-    test_cmd = tests.get(mut["test"])
-    if test_cmd is None:
-        return mut, "error", f"test {mut['test']} not in tests.txt", time.monotonic() - start
-    build_cmd = build_command(test_cmd, tests)
-    if build_cmd is None:
-        return mut, "error", f"no build step for {mut['test']}", time.monotonic() - start
+    chain = mut["test"].split(">")
+    missing = [t for t in chain if t not in tests]
+    if missing:
+        return mut, "error", f"test {missing[0]} not in tests.txt", time.monotonic() - start
     env = dict(os.environ, BUILD=str(work / "build"), VERILATOR=args.verilator,
                PYTHON=args.python, DV_VJOBS=str(args.vjobs))
     if args.cxx_opt:
         # Command-line make variables reach the make that Verilator starts: the C++ of the
         # model is compiled at this level (build time over simulation speed).
         env["MAKEFLAGS"] = f"OPT_FAST={args.cxx_opt} OPT_GLOBAL={args.cxx_opt}"
-    # One build at a time: a core build uses --vjobs threads (DV_VJOBS of dv/tests/tests.mk),
-    # a unit-testbench build the two of its make file.
-    with build_lock:
-        code, _ = run(build_cmd, src, env, args.build_timeout, work / "build.log")
-    if code != 0:
-        why = "build time-out" if code is None else "build error (see build.log)"
-        return mut, "error", why, time.monotonic() - start
-    with sim_slots:
-        code, out = run(test_cmd, src, env, args.test_timeout, work / "test.log")
-    result, why = classify(code, out, work)
+    built = set()
+    result, why, steps = "survived", "test passed", []
+    if args.stages:
+        chain = chain[:args.stages]
+    for stage, test in enumerate(chain):
+        test_cmd = tests[test]
+        build_cmd = build_command(test_cmd, tests)
+        if build_cmd is None:
+            return mut, "error", f"no build step for {test}", time.monotonic() - start
+        if build_cmd not in built:
+            # A core build uses --vjobs threads (DV_VJOBS of dv/tests/tests.mk), a
+            # unit-testbench build the two of its make file; --builds of them at once.
+            with build_slots:
+                code, _ = run(build_cmd, src, env, args.build_timeout,
+                              work / f"build{stage}.log")
+            if code != 0:
+                why = "build time-out" if code is None else f"build error (see build{stage}.log)"
+                return mut, "error", why, time.monotonic() - start
+            built.add(build_cmd)
+        with sim_slots:
+            code, out = run(test_cmd, src, env, args.test_timeout, work / f"test{stage}.log")
+        result, why = classify(code, out, work)
+        steps.append(f"{test}: {result}")
+        if result != "survived":
+            break
+    if len(chain) > 1:
+        why = f"{why} [{'; '.join(steps)}]"
     if result == "survived" and mut["note"].startswith(("waived", "equivalent")):
         result = "waived"
         why = mut["note"][:90]
@@ -175,6 +194,10 @@ def main():
     parser.add_argument("--python", default="python3")
     parser.add_argument("--select", default="", help="regex on mutant ids")
     parser.add_argument("--sims", type=int, default=2, help="test runs at once")
+    parser.add_argument("--builds", type=int, default=2, help="builds at once")
+    parser.add_argument("--stages", type=int, default=0,
+                        help="run only the first N tests of each chain (0: all); a check of "
+                             "the machinery, not a result: a survivor of a cut chain fails")
     parser.add_argument("--first", default="", help="comma-separated ids to run first")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
     parser.add_argument("--test-timeout", type=int, default=1200, help="seconds per test")
@@ -193,21 +216,21 @@ def main():
         print("FAIL mutants: no mutant selected")
         return 1
     tests = read_tests(TESTS)
-    build_lock = threading.Lock()
+    build_slots = threading.Semaphore(args.builds)
     sim_slots = threading.Semaphore(args.sims)
     start = time.monotonic()
     counts = {"killed": 0, "survived": 0, "waived": 0, "timeout": 0, "error": 0}
     # Unit-testbench mutants first: their builds are short, and their tests then run beside
     # the core builds.
     first = [x for x in args.first.split(",") if x]
-    muts.sort(key=lambda m: (1 if "core" in m["config"] else 0,
+    muts.sort(key=lambda m: (0 if "unit" in m["config"] else 1,
                              first.index(m["id"]) if m["id"] in first else len(first)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, m, args, tests, build_lock, sim_slots) for m in muts]
+        futures = [pool.submit(run_mutant, m, args, tests, build_slots, sim_slots) for m in muts]
         for future in concurrent.futures.as_completed(futures):
             mut, result, why, secs = future.result()
             counts[result] += 1
-            print(f"{result.upper():9} {mut['id']:4} {mut['test']:24} {secs:6.0f} s  {why}",
+            print(f"{result.upper():9} {mut['id']:4} {mut['test']:32} {secs:6.0f} s  {why}",
                   flush=True)
     total = time.monotonic() - start
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
