@@ -4,7 +4,8 @@
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
 # make coverage - line, branch and functional coverage of both configurations (report in
 #               $(BUILD)/coverage/report.txt), see doc/testplan.rst
-# make formal  - SymbiYosys proofs of the common control cells (dv/formal), summary table
+# make formal  - SymbiYosys proofs of the common control cells and checks of five units
+#               (dv/formal: complete or bounded, as the table says), summary table
 # make mutants - the one-line RTL faults of dv/mutants/mutants.tsv, each run against its test
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
 
@@ -105,8 +106,10 @@ coverage:
 # ---------------------------------------------------------------------------------------------
 FORMAL_JOBS ?= 2
 MUTANT_JOBS ?= 4
+MUTANT_BUILDS ?= 2
 
-# Every proof must end PASS; an undecided, failed or missing proof fails the target.
+# Every task must end PROVED (mode prove) or BOUNDED (mode bmc, to its depth), or be a listed
+# known failure that still fails; an undecided, failed or missing result fails the target.
 formal:
 	@mkdir -p $(BUILD)/formal
 	@TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
@@ -115,7 +118,7 @@ formal:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  --verilator $(VERILATOR) --python $(PYTHON)
+	  --builds $(MUTANT_BUILDS) --verilator $(VERILATOR) --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst

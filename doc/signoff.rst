@@ -2,8 +2,8 @@ Formal proofs and mutation testing
 ==================================
 
 Two sign-off targets complement the simulation suite: ``make formal`` proves the common
-control cells with SymbiYosys, and ``make mutants`` measures whether the suite catches
-one-line faults drawn at random from the units' RTL.
+control cells and checks five units with SymbiYosys, and ``make mutants`` measures whether
+the suite catches one-line faults drawn at random from the units' RTL.
 
 Formal proofs (``make formal``)
 -------------------------------
@@ -13,12 +13,16 @@ Formal proofs (``make formal``)
 and free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiYosys file
 (``<block>.sby``) whose tasks are the parameter sets. Yosys reads the sources with ``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
 the checkers' immediate assertions over registered history are proved, the blocks' own
-concurrent assertions (which Yosys does not read) are left out. Every proof uses ``abc pdr``
-(property-directed reachability), a complete method: a pass is a proof for every reachable
-state, not a bounded check. ``dv/formal/run_formal.py`` runs the proofs two at a time and
-prints a table of block and parameter set, assertion count, engine, last frame, result and
-seconds; any result other than PASS (FAIL, ERROR, UNKNOWN, a time-out, a missing status, a
-proof without assertions) fails the target.
+concurrent assertions (which Yosys does not read) are left out. A task of ``mode prove`` uses
+``abc pdr`` (property-directed reachability), a complete method: a pass (PROVED) is a proof
+for every reachable state. A task of ``mode bmc`` (``smtbmc boolector``) checks every state
+reachable within its depth from reset: a pass is reported BOUNDED with the depth and is never
+called a proof. ``dv/formal/run_formal.py`` runs the tasks two at a time and prints a table of
+block and parameter set, assertion count, engine, depth (last frame of a proof, or the bound),
+result and seconds; a failed task, ERROR, UNKNOWN, a time-out, a missing status or a task
+without assertions fails the target. A ``# known-fail: <task> <reason>`` line of a ``.sby``
+file names a task that shows a known design issue: it is run, reported KNOWNFAIL when it
+fails, and fails the target when it passes (the issue is then gone and the line must go).
 
 ========================= ============================ ==========================================
 Block                     Parameter sets               Properties
@@ -52,6 +56,105 @@ SECDED encoder + decoder  (72,64)                      any word and any change o
                                                        entries (assumed)
 ========================= ============================ ==========================================
 
+Unit checks. The checker of a unit is bound into the unit (``<unit>_props_bind.sv``, a bind
+statement with no module) so that it can read internal state (buffers, pointers, queue
+handshakes) by name; the harness instantiates only the unit. Rules of the unit's
+environment (``r_*``) are assumptions of the proof and assertions in simulation;
+properties are ``p_*``.
+
+========================= ======================== ========= ==================================
+Unit                      Parameters               Result    Properties
+========================= ======================== ========= ==================================
+``elm_rename_freelist``   6 entries (index wraps   complete  no physical register twice in the
+(rename free list)        at a non-power of two),            buffer, so none allocated twice;
+                          2 pops, 2 pushes, 2                entries in range; free count plus
+                          checkpoints                        registers in flight equals the
+                                                             entries, tail = committed head
+                                                             with the wrap bit inverted; indices
+                                                             in range. Rules: a pushed old_pdst
+                                                             is held by the committed map (not
+                                                             in the buffer, except at a
+                                                             position an earlier push of the
+                                                             cycle retires), pushes distinct, no
+                                                             more pushes than in flight, pops
+                                                             within the free count, a restored
+                                                             head inside the in-flight window
+``elm_rob``               Management configuration complete  occupancy, free count, head and
+(pointers, occupancy)     with 10 entries                    tail against a reference model
+                          (2 dispatch, 2 retire)             (count, head as a position modulo
+                                                             twice the entries); head slot k
+                                                             valid exactly when k < count, not
+                                                             in a flush, not younger than the
+                                                             mispredicting branch. Rules:
+                                                             dispatch contiguous within the
+                                                             free count, retirement within the
+                                                             valid heads and not in a flush, a
+                                                             mispredicting branch allocated
+``elm_dcache_snoop``      64-byte line             complete  against a model of the open snoop:
+(snoop responder)                                            an AC only when the previous snoop
+                                                             is fully answered, so one response
+                                                             per request in request order; op
+                                                             and line to the controller from
+                                                             the AC; one CR per snoop with the
+                                                             controller's result, after the
+                                                             I-cache took an invalidation; four
+                                                             CD beats in line order with the
+                                                             line's rows and last on the
+                                                             fourth; CR, CD and invalidation
+                                                             held with a stable payload; busy.
+                                                             Rule: a result only for a waiting
+                                                             snoop
+``elm_safety_records``    2 ports, 2-entry queues, bounded,  against a queue-occupancy model: an
+(error records)           2 records                depth 12  event refused only by a full
+                                                             queue, held events offered, a
+                                                             work-conserving one-hot drain; a
+                                                             refused event sets the queue
+                                                             overflow; every event at the table
+                                                             is counted in its record
+                                                             (saturating at 0xFFFF), takes a
+                                                             free record with count 1, or sets
+                                                             the table overflow; counts never
+                                                             decrease or wrap; valid exactly
+                                                             with a non-zero count; records
+                                                             unique; overflow bits sticky
+``elm_biu``               Management configuration bounded,  AR, AW, W valid held with a stable
+(AXI4 master)             (4 AXI IDs)              depth 8   payload until the handshake; each
+                                                             write burst (by WLAST) has
+                                                             AWLEN + 1 beats, matched in AW
+                                                             order; no AR or AW with an ID still
+                                                             open (until its last R beat or B:
+                                                             a timed-out ID stays open,
+                                                             quarantined); no FIXED burst, WRAP
+                                                             of 2, 4, 8 or 16 beats aligned to
+                                                             its size, INCR within 4 KiB.
+                                                             Rules: responses only for open IDs
+                                                             with RLAST on the last beat; a B
+                                                             only when the W beats owed so far
+                                                             were sent (formal only: stronger
+                                                             than AXI); word requests of at
+                                                             most 8 bytes aligned to their size
+========================= ======================== ========= ==================================
+
+The two bounded checks: property-directed reachability did not close within 10 minutes
+(safety records: the source, address and syndrome fields of the records and queues are in
+the cone of the match) and 15 minutes (BIU: the 512-bit line data of the write path is in
+the cone of the W payload rule) on the shared machine; each is run as a bounded model check
+to the depth given, which covers the scenarios of these sizes that need few cycles (a full
+queue, both records taken, an overflow, a saturated count needs 65,535 events and is not
+reached: its rule is checked on the increment only), and says nothing beyond that depth.
+
+The safety-record check runs with one assumption more (task ``r2p2``): no record is cleared
+(``clr_sel_i``) in a cycle in which an event reaches the table. Without it (task
+``r2p2_race``, a known failure) ``p_cnt_valid`` fails at step 6: an event that merges into
+the record being cleared increments its count while the clear drops its valid bit, so the
+record is invalid with a count of 2 and the event is neither in a record nor flagged. The
+fix belongs to the safety unit (``rtl/safety/elm_safety_records.sv``) and is not made here.
+
+In simulation the unit checkers run as concurrent assertions in the coverage build of the
+top-level model (``dv/cov/cov.mk`` compiles them with their binds), so every coverage run
+checks the properties and the environment rules on the running core (the BIU checker with
+the testbench's memory model as the slave).
+
 Each property also runs in Verilator: every checker has a second form of its properties,
 selected when ``FORMAL`` is not defined, as concurrent assertions (``assert property`` with
 ``|=>`` and ``$stable`` for the two-cycle properties); the two combinational cells without a
@@ -66,16 +169,28 @@ Environment assumptions of the proofs (the credit protocol, a one-hot select, at
 changed bits) are not asserted by the checkers in simulation; the cells' own assertions check
 the protocol there.
 
-Measured: ``make formal`` proves all 17 parameter sets in 105 to 145 s with two jobs on a
-shared, heavily loaded 8-core development machine (the SECDED pair and the 8-requester age
-arbiter take 50 to 90 s each); the budget is 5 minutes on 2 cores.
+Measured: ``make formal`` (``FORMAL_JOBS=2``) on this revision, on the shared 8-core machine
+at a load average of 35 to 40: 20 proved, 2 bounded, 1 known failure, 778 s wall time, about
+210 s of CPU time (the proofs mostly waited for a core). Per task (seconds, wall time under
+that load): ``elm_rename_freelist`` proved in 45 (last frame 10), ``elm_rob`` proved in 379
+(frame 15; 92 s on a less loaded machine earlier the same day), ``elm_dcache_snoop`` proved
+in 203 (frame 9), ``elm_safety_records`` bounded to depth 12 in 117 (``r2p2_race`` fails at
+step 6 in 17, as listed), ``elm_biu`` bounded to depth 8 in 329; the 17 parameter sets of the
+common cells 3 to 226 s each (SECDED 226, the 8-requester age arbiter 117). Earlier runs of
+the same checks: the safety records bounded to depth 14 in 232 s and the BIU reached depth 8
+of 10 in about 5 minutes without a counterexample before the depth was cut for the target's
+time; property-directed reachability on the safety records ran 10 minutes and on the BIU 15
+minutes without closing.
 
 Mutation testing (``make mutants``)
 -----------------------------------
 
-``dv/mutants/mutants.tsv`` is one table of 30 deliberate one-line faults: id, file, line,
-kind (15 control, 15 datapath), configuration, the test that catches it, old text, new text and
-a note. Its header records the draw: ``dv/mutants/line_pool.awk`` lists every line of the unit
+``dv/mutants/mutants.tsv`` is one table of 62 deliberate one-line faults (deliberate test bugs,
+applied to copies only): id, file, line, kind, configuration, the test or tests that should
+catch it, old text, new text and a note. M01 to M30 (15 control, 15 datapath) are the first
+draw; M31 to M62 extend it over every unit (at least three mutants each in the front end,
+I-cache, decode, rename, ROB, commit and CSRs, issue, integer execution, FPU, LSU, D-cache,
+MMU, BIU and safety) by continuing the same draw, as the table's header records. Its header records the draw: ``dv/mutants/line_pool.awk`` lists every line of the unit
 folders that can carry a one-line fault (assignments, conditions, case selectors and
 conditional operators, outside comments, declarations and assertion blocks), ``shuf`` with a
 fixed random source shuffles the list once, and the drawn lines were taken in order, each
@@ -86,12 +201,15 @@ with its reason. Each mutant was written by hand for its line.
 ``build/mutants/<id>/src``, applies the one change (the old text must occur exactly once on the
 recorded line, else the mutant is an error), builds the test's model there once (its unit
 testbench, or the core of its configuration) and runs the named test of ``dv/suite/tests.txt``.
+The test column may name a chain ``<unit test>><core test>``: a mutant in a unit with a unit
+testbench runs there first, and only when it survives is the core test built and run.
 A mutant is killed only when the test fails through its own checks: a ``FAIL`` line, an
 assertion, or the testbench's cycle watchdog. A build error or a wall-clock time-out is an
 error, never a kill; a test that passes is a survivor. The summary line gives killed, survived,
 waived and error counts, and the target fails when any mutant survives unwaived or ends in
-error. Mutants run ``MUTANT_JOBS`` at a time (default 4), their builds one at a time beside
-the test runs of earlier mutants (``--sims``, default 2): a core build with ``--vjobs`` threads
+error. Mutants run ``MUTANT_JOBS`` at a time (default 4), their builds in parallel
+(``--builds`` at once, default 2) beside the test runs of earlier mutants (``--sims``,
+default 2), unit-testbench mutants first: a core build with ``--vjobs`` threads
 (default ``DV_VJOBS`` from the environment or the make line, else 2), a unit-testbench build
 with the two of its make file. The models of mutant builds are compiled with ``-O0``
 (``--cxx-opt``): a whole-core build is dominated by the C++ compile, and the mutants' tests are

@@ -1,9 +1,14 @@
 #!/usr/bin/env python3
 """Run every SymbiYosys proof of dv/formal and print a summary table.
 
-Each .sby file here proves one block; its tasks are parameter sets. A proof passes only when
-sby ends with status PASS; FAIL, ERROR, UNKNOWN, a time-out, a missing status or a missing
-tool fails the run. Usage: run_formal.py --build BUILD [--jobs N] [--timeout S] [--select RE]
+Each .sby file here proves one block; its tasks are parameter sets. A task of `mode prove`
+passes as PROVED (complete: induction closed) only when sby ends with status PASS; a task of
+`mode bmc` that ends PASS is reported BOUNDED with its depth (no counterexample up to that
+depth; never called proved). FAIL, ERROR, UNKNOWN, a time-out, a missing status or a missing
+tool fails the run. A line `# known-fail: <task> <reason>` of a .sby file names a task that
+is expected to fail (a known issue of the design): it is run, reported KNOWNFAIL when it
+fails and fails the run when it passes (the known issue is then gone).
+Usage: run_formal.py --build BUILD [--jobs N] [--timeout S] [--select RE]
 """
 
 import argparse
@@ -30,6 +35,36 @@ def sby_tasks(sby):
         if in_tasks and line and not line.startswith("#"):
             tasks.append(line.split()[0])
     return tasks or [""]
+
+
+def mode_of(sby, task):
+    """(mode, depth) of a task: the [options] mode and depth lines, with task prefixes."""
+    mode, depth = "prove", 0
+    in_opts = False
+    for line in sby.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            in_opts = line == "[options]"
+            continue
+        if not in_opts or not line:
+            continue
+        if ":" in line.split()[0]:
+            prefix, line = line.split(":", 1)
+            if task not in prefix.split():
+                continue
+            line = line.strip()
+        words = line.split()
+        if words[0] == "mode":
+            mode = words[1]
+        elif words[0] == "depth":
+            depth = int(words[1])
+    return mode, depth
+
+
+def known_fails(sby):
+    """Tasks named by `# known-fail: <task> <reason>` lines."""
+    return {m.group(1): m.group(2).strip()
+            for m in re.finditer(r"^#\s*known-fail:\s*(\S+)\s*(.*)$", sby.read_text(), re.M)}
 
 
 def engine_of(sby):
@@ -71,6 +106,14 @@ def run_one(sby, task, build, timeout):
     # A proof with no assertion proves nothing.
     if status == "PASS" and asserts == 0:
         status = "NOASSERT"
+    mode, bound = mode_of(sby, task)
+    if status == "PASS":
+        status = "PROVED" if mode == "prove" else "BOUNDED"
+        if mode == "bmc":
+            depth = bound
+    known = known_fails(sby)
+    if task in known:
+        status = "KNOWNFAIL" if status == "FAIL" else f"{status}!"
     return name, asserts, engine_of(sby), depth, status, seconds
 
 
@@ -78,7 +121,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", required=True, help="build folder for the proof folders")
     parser.add_argument("--jobs", type=int, default=2, help="proofs run at once")
-    parser.add_argument("--timeout", type=int, default=240, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
     parser.add_argument("--select", default="", help="regex on <block>_<task>")
     args = parser.parse_args()
 
@@ -103,16 +146,25 @@ def main():
         results = list(pool.map(lambda j: run_one(j[0], j[1], build, args.timeout), jobs))
     total = time.monotonic() - start
 
-    header = f"{'block':28} {'props':>5}  {'engine':10} {'depth':>5}  {'result':8} {'seconds':>7}"
+    header = (f"{'block':32} {'props':>5}  {'engine':16} {'depth':>5}  {'result':9} "
+              f"{'seconds':>7}")
     print(header)
     print("-" * len(header))
-    failed = 0
+    failed = proved = bounded = known = 0
     for name, asserts, engine, depth, status, seconds in results:
-        print(f"{name:28} {asserts:5d}  {engine:10} {depth:5d}  {status:8} {seconds:7.1f}")
-        if status != "PASS":
+        print(f"{name:32} {asserts:5d}  {engine:16} {depth:5d}  {status:9} {seconds:7.1f}")
+        if status == "PROVED":
+            proved += 1
+        elif status == "BOUNDED":
+            bounded += 1
+        elif status == "KNOWNFAIL":
+            known += 1
+        else:
             failed += 1
     print("-" * len(header))
-    print(f"formal: {len(results) - failed} proved, {failed} not proved, {total:.0f} s")
+    print("depth: the last frame of a proof (PROVED) or the bound checked (BOUNDED)")
+    print(f"formal: {proved} proved, {bounded} bounded, {known} known failures, {failed} "
+          f"failed, {total:.0f} s")
     if failed:
         print("FAIL formal")
         return 1
