@@ -263,6 +263,20 @@ survived, no error.
 * corrected: M10's new text named no encoding (``FuFmul``) and was a build error, now the
   FMA unit (``FuFma``).
 
+Runs of the extended table (M31 to M62), pieces only, to check the chain and the parallel
+builds, not a result of the table: ``run_mutants.py --jobs 2 --builds 1 --sims 1 --select
+'^M(31|56)$'``: both killed in their unit test (M31 by ``rename.app`` in 166 s, M56 by
+``biu.mgmt``, assertion ``a_r_id_busy``, in 96 s), 167 s wall; ``--stages 1 --select
+'^M(38|46|50|59)$'`` (first test of each chain only): M38 killed by ``fpu.app`` (163 s), M46
+(``dcache.app``), M50 (``mmu.app``) and M59 (``frontend.app``) survived their unit tests,
+318 s wall; M59's whole chain: it survived ``frontend.app`` and ``mgmt.isa_rvc`` (296 s, the
+core built in the mutant's copy at ``-O0``), and the new Spike-compared test
+``mut_rvc_far`` (C.J offsets of +256, +512, +1024 and two backward ones, over C.EBREAK
+filler) kills it in the core (``mgmt.mut_rvc_far``, branch-unit assertion
+``a_jal_predicted``, 337 s) after it survives the unit test. Not run: M32 to M37, M39 to M45,
+M47 to M49, M51 to M58 and M60 to M62, and the core stages of M46 and M50; M01 to M30 were not
+run again on this revision. ``make mutants`` has not passed as one run.
+
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
 ``mut_load_miss_use``), never the wall-clock limits of the runner.
 

@@ -138,13 +138,19 @@ Covergroups
 -----------
 
 * Queue occupancy: ROB, integer and memory issue queues, load and store queues, fetch queue
-  (empty, low, high, full bins).
+  (empty, low, high, full bins); FP issue queue, D-cache MSHRs and write-back buffer (empty,
+  between, full; ``cg_occupancy_fp_mem``).
 * Hazard pairs: producer class x consumer class (ALU, multiply, divide, load) at distances
-  0 to 3, except a divide reading a divide at 0 and 1 (below); store-to-load forwarding
+  0 to 3, except a divide reading a divide at 0 and 1 (below); FP pairs (``elm_cov_fp_hazard``):
+  producer FMA, FP misc, divide/square root or FP load x consumer FMA, FP misc, divide/square
+  root or FP store data, at issue-packet distances 1 to 8 and far; store-to-load forwarding
   (full, partial, two stores, unknown address).
-* Trap causes: every exception cause and interrupt, per privilege; the reason of every
-  commit flush; every WFI retirement, with or without sleep, in M and S.
-* MSHR states: allocation, merge, full, refill beat order, refill after write-back.
+* Trap causes: every exception cause and interrupt, per privilege; from S and U crossed with
+  the privilege entered (delegated to S or not; a trap from M always enters M); the reason
+  of every commit flush; every WFI retirement, with or without sleep, in M and S.
+* MSHR states: allocation, merge, full, refill beat order, refill after write-back; the
+  state of the MSHR holding a snooped line (none, allocated, refill sent, beats in) crossed
+  with the snoop type (``cg_mshr_snoop``).
 
 Cover points left out, each with its reason (``dv/cov``, in the model's header comment):
 

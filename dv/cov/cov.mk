@@ -2,7 +2,9 @@
 # calls these, then dv/cov/cov_report.py):
 #   make -f dv/cov/cov.mk BUILD=build/coverage VERILATOR=verilator <target>
 #   dv-build-cov-app / dv-build-cov-mgmt  the dv-build-app / dv-build-mgmt sources plus
-#                                         dv/cov/*.sv, built with --coverage-line and
+#                                         dv/cov/*.sv and the unit property checkers of
+#                                         dv/formal (concurrent form, bound into their
+#                                         units), built with --coverage-line and
 #                                         --coverage-user into $(BUILD)/obj_app or
 #                                         $(BUILD)/obj_mgmt (BUILD must be a folder of its
 #                                         own: run_test.py finds the model there)
@@ -14,6 +16,10 @@ COV_BUILD_JOBS ?= 4
 COV_FILES := $(sort $(wildcard dv/cov/elm_cov_*.sv))
 COV_BIND := dv/cov/elm_cov_bind.sv
 COV_SV := $(filter-out $(COV_BIND),$(COV_FILES)) $(COV_BIND)
+# The unit proofs' properties as concurrent assertions in the top-level model: free list,
+# ROB, snoop responder, safety records and BIU (each checker file, then its bind)
+FV_UNITS := rename_freelist rob dcache_snoop safety_records biu
+COV_SV += $(foreach u,$(FV_UNITS),dv/formal/elm_$(u)_props.sv dv/formal/elm_$(u)_props_bind.sv)
 # Line and branch coverage of the RTL (--coverage-line) plus the covergroups and cover
 # properties (--coverage-user). The instrumented model is about twice the C++ of the plain
 # one; it is compiled with COV_OPT (default -O0: the build is several times faster, the runs

@@ -3,7 +3,8 @@
 // top-level model compiles this file (dv/cov/cov.mk, --coverage-user). Hierarchical
 // references: u_frontend.fq_count (fetch-queue packets), u_commit.u_trap_ctrl.cmd_o (the
 // commit decision; with elm_core's retire count and WFI sleep) and the signals of
-// u_dcache.u_mshr; in elm_lsu_pipe its M2 forwarding signals. Each covergroup is named once
+// u_dcache.u_mshr, u_dcache.u_snoop (op_valid_o, op_o, line_o), u_dcache.u_wbbuf.valid_q;
+// in elm_lsu_pipe its M2 forwarding signals. Each covergroup is named once
 // in coverage.dat, so instances add up.
 module elm_cov_bind;
   bind elm_core elm_cov_occupancy #(
@@ -17,7 +18,10 @@ module elm_cov_bind;
       .ldq_free_i   (ldq_free),
       .stq_free_i   (stq_free),
       .fq_count_i   (u_frontend.fq_count),
-      .fe_valid_i   (fe_valid)
+      .fe_valid_i   (fe_valid),
+      .fp_iq_free_i (fp_iq_free),
+      .mshr_valid_i (u_dcache.u_mshr.valid_q),
+      .wb_valid_i   (u_dcache.u_wbbuf.valid_q)
   );
 
   bind elm_core elm_cov_hazard #(
@@ -28,6 +32,19 @@ module elm_cov_bind;
       .wakeup_i       (wakeup),
       .iss_int_valid_i(iss_int_valid),
       .iss_int_uop_i  (iss_int_uop),
+      .iss_mem_valid_i(iss_mem_valid),
+      .iss_mem_uop_i  (iss_mem_uop),
+      .iss_std_valid_i(iss_std_valid),
+      .iss_std_uop_i  (iss_std_uop)
+  );
+
+  bind elm_core elm_cov_fp_hazard #(
+      .Cfg(Cfg)
+  ) u_cov_fp_hazard (
+      .clk_i          (clk_core),
+      .rst_ni         (rst_core_n),
+      .iss_fp_valid_i (iss_fp_valid),
+      .iss_fp_uop_i   (iss_fp_uop),
       .iss_mem_valid_i(iss_mem_valid),
       .iss_mem_uop_i  (iss_mem_uop),
       .iss_std_valid_i(iss_std_valid),
@@ -62,7 +79,10 @@ module elm_cov_bind;
       .wb_line_i  (u_dcache.u_mshr.wb_line_i),
       .req_fire_i (u_dcache.u_mshr.req_valid_o && u_dcache.u_mshr.req_ready_i),
       .req_id_i   (u_dcache.u_mshr.req_id),
-      .rsp_i      (u_dcache.u_mshr.rsp_i)
+      .rsp_i      (u_dcache.u_mshr.rsp_i),
+      .snoop_op_valid_i(u_dcache.u_snoop.op_valid_o),
+      .snoop_op_i      (u_dcache.u_snoop.op_o),
+      .snoop_line_i    (u_dcache.u_snoop.line_o)
   );
 
   bind elm_lsu_pipe elm_cov_stlf #(

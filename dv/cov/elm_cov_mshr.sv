@@ -11,6 +11,10 @@
 //   beat_error                 a refill beat with a bus error
 // occupancy bins empty, partial and full, and each refill beat as (arrival number within its
 // line, row index): critical-row-first order shows as beat n carrying row (critical + n).
+// cg_mshr_snoop samples each snoop once, in its first cycle at the maintenance controller
+// (the snoop responder's op_valid_o): the state of the MSHR that holds the snooped line (no
+// entry; allocated, refill not sent; refill sent, no beat in; some beats in) crossed with
+// the snoop type (invalidate, clean, clean-and-invalidate).
 // Connected by elm_cov_bind to elm_core's load responses and, through hierarchical
 // references, to the signals of the D-cache's MSHR instance (u_dcache.u_mshr).
 module elm_cov_mshr #(
@@ -45,8 +49,12 @@ module elm_cov_mshr #(
     input logic                    [     IdW-1:0]                   req_id_i,
     // data and last of a beat are not covered
     /* verilator lint_off UNUSEDSIGNAL */
-    input elm_pkg::elm_biu_rsp_t                                    rsp_i
+    input elm_pkg::elm_biu_rsp_t                                    rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // snoop handed to the maintenance controller (snoop responder)
+    input logic                                                     snoop_op_valid_i,
+    input elm_pkg::elm_snoop_op_e                                   snoop_op_i,
+    input logic                    [   LineW-1:0]                   snoop_line_i
 );
   import elm_pkg::*;
 
@@ -96,7 +104,60 @@ module elm_cov_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on VARHIDDEN */
 
+  typedef enum logic [1:0] {
+    MsNone    = 2'd0,  // no entry holds the line
+    MsAlloc   = 2'd1,  // allocated, refill request not sent
+    MsSent    = 2'd2,  // refill sent, no beat in
+    MsPartial = 2'd3   // some refill beats in
+  } mshr_state_e;
+
+  /* verilator lint_off VARHIDDEN */
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup cg_mshr_snoop with function sample (mshr_state_e s_st, elm_pkg::elm_snoop_op_e s_op);
+    cp_mshr_state: coverpoint s_st {
+      bins none = {MsNone};
+      bins alloc = {MsAlloc};
+      bins sent = {MsSent};
+      bins partial = {MsPartial};
+    }
+    cp_snoop_op: coverpoint s_op {
+      bins inv = {elm_pkg::SnoopInv};
+      bins clean = {elm_pkg::SnoopClean};
+      bins clean_inv = {elm_pkg::SnoopCleanInv};
+    }
+    x_state_op: cross cp_mshr_state, cp_snoop_op;
+  endgroup
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on VARHIDDEN */
+
   cg_mshr cg = new();
+  cg_mshr_snoop cg_sn = new();
+  bit snoop_seen_q;  // the snoop at the controller was sampled already
+
+  initial begin
+    snoop_seen_q = 1'b0;
+  end
+
+  function automatic mshr_state_e snoop_state();
+    mshr_state_e st = MsNone;
+    for (int unsigned e = 0; e < N; e++) begin
+      if (valid_i[e] && (line_i[e] == snoop_line_i)) begin
+        if (!sent_i[e]) st = MsAlloc;
+        else if (beat_i[e] == '0) st = MsSent;
+        else st = MsPartial;
+      end
+    end
+    return st;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      snoop_seen_q <= 1'b0;
+    end else begin
+      if (snoop_op_valid_i && !snoop_seen_q) cg_sn.sample(snoop_state(), snoop_op_i);
+      snoop_seen_q <= snoop_op_valid_i;
+    end
+  end
 
   bit [N-1:0] wb_held;  // entry seen waiting for the write-back buffer
 

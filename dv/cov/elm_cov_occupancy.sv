@@ -3,7 +3,9 @@
 // issue queues, the load and store queues (capacity minus the free count each unit reports to
 // dispatch) and the fetch queue (16-byte packets held), each in the bins empty, low (1 to
 // half), high (above half, below full) and full; and the number of valid instruction slots
-// the front end presents to decode (D0), one bin per count.
+// the front end presents to decode (D0), one bin per count. cg_occupancy_fp_mem samples the
+// FP issue queue, the D-cache MSHRs and the write-back buffer in the bins empty, between
+// and full.
 // Latency: the free counts are those dispatch sees in the sampled cycle.
 // Bound into elm_core by elm_cov_bind; reads the core's own signals only.
 module elm_cov_occupancy #(
@@ -22,7 +24,11 @@ module elm_cov_occupancy #(
     input logic        [elm_pkg::StqIdxW:0]    stq_free_i,
     // fetch queue packets held and D0 valid slots
     input logic        [        FqCntW-1:0]    fq_count_i,
-    input logic        [             W-1:0]    fe_valid_i
+    input logic        [             W-1:0]    fe_valid_i,
+    // FP issue-queue free count, MSHRs and write-back buffer entries in use
+    input logic        [               5:0]    fp_iq_free_i,
+    input logic        [Cfg.DcacheMshrs-1:0]   mshr_valid_i,
+    input logic        [Cfg.WbBufEntries-1:0]  wb_valid_i
 );
   localparam int unsigned RobN = Cfg.RobEntries;
   localparam int unsigned IntN = Cfg.IntIqEntries;
@@ -90,13 +96,35 @@ module elm_cov_occupancy #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on VARHIDDEN */
 
+  localparam int unsigned FpN = Cfg.FpIqEntries;
+  localparam int unsigned MshrN = Cfg.DcacheMshrs;
+  localparam int unsigned WbN = Cfg.WbBufEntries;
+
+  /* verilator lint_off VARHIDDEN */
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup cg_occupancy_fp_mem with function sample (
+      int unsigned s_fp, int unsigned s_mshr, int unsigned s_wb
+  );
+    cp_fp_iq: coverpoint s_fp {bins empty = {0}; bins between = {[1 : FpN - 1]}; bins full = {FpN};}
+    cp_mshr: coverpoint s_mshr {
+      bins empty = {0}; bins between = {[1 : MshrN - 1]}; bins full = {MshrN};
+    }
+    cp_wb_buf: coverpoint s_wb {
+      bins empty = {0}; bins between = {[1 : WbN - 1]}; bins full = {WbN};
+    }
+  endgroup
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on VARHIDDEN */
+
   cg_occupancy cg = new();
+  cg_occupancy_fp_mem cg_fm = new();
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cg.sample(RobN - int'(rob_free_i), IntN - int'(int_iq_free_i), MemN - int'(mem_iq_free_i),
                 LdqN - int'(ldq_free_i), StqN - int'(stq_free_i), int'(fq_count_i), $countones(
                 fe_valid_i));
+      cg_fm.sample(FpN - int'(fp_iq_free_i), $countones(mshr_valid_i), $countones(wb_valid_i));
     end
   end
 endmodule

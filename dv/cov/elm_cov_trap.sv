@@ -12,6 +12,9 @@
 //               page fault is left out for M: M-mode fetches are never translated)
 //   cp_irq_*    every interrupt cause (16: platform bus error) per privilege
 //   cp_target   the privilege the trap enters (M, or S when delegated)
+//   x_*_target  each exception and interrupt cause taken from S and from U crossed with the
+//               privilege it enters (delegated to S or not); a trap taken from M always
+//               enters M (delegation does not apply to it), so M has no cross
 // cg_wfi samples each WFI retirement (slot 0, alone) in the cycle after it: the core slept
 // (wfi_sleep, no interrupt pending) or went on (an interrupt pending but not taken), and the
 // privilege it retired in (M or S; WFI is illegal in U).
@@ -140,6 +143,10 @@ module elm_cov_trap (
     cp_target: coverpoint s_to_s iff ((s_rsn == RsnExc) || (s_rsn == RsnIrq)) {
       bins to_m = {1'b0}; bins to_s = {1'b1};
     }
+    x_exc_s_target: cross cp_exc_s, cp_target;
+    x_exc_u_target: cross cp_exc_u, cp_target;
+    x_irq_s_target: cross cp_irq_s, cp_target;
+    x_irq_u_target: cross cp_irq_u, cp_target;
   endgroup
 
   covergroup cg_wfi with function sample (bit s_slept, priv_e s_priv);
