@@ -267,10 +267,11 @@ beats.  Three seeds each.
 Not yet checked
 ---------------
 
-* No run on the core: the RTL does not run yet, and the monitor needs
-  ``u_exu.u_int_rf.rf_q``, which the EXU does not have yet.  The core build and
-  the flow up to the watchdog were exercised only with a stub core.
 * Memory addresses and store data are not compared.
+* CSR state is compared at the end of each retirement group, not after each instruction of
+  a group (two FP instructions of one group that raise flags are compared through the
+  group's last value), and mstatus after a trap entry only at its next logged write or
+  read.
 * ``mtval`` of an illegal instruction: the directed test accepts 0 or the
   instruction bits, but the commit comparison follows Spike (instruction bits).
 * Snoop data and coherence effects are checked only by the coherence tests (section
