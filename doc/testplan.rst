@@ -293,6 +293,15 @@ consumer's other source from a chain of 0 to 14 ALU instructions (multiply and d
 the last integer port; whether these distances can occur was not analysed). The whole suite
 (272 lines that run a model or a unit testbench) was not run.
 
+Run of the new covergroups (this revision, not ``make coverage``): the Application coverage
+model (``dv-build-cov-app``, with the unit checkers of ``dv/formal`` bound in) and
+``cov_report.py --select '^(fpu\.app|app\.(isa_fp|isa_fp_state|rand_fp_1|perf_daxpy))$'``,
+the FP unit's lines only, 7 min 43 s wall with 2 jobs: 5 runs passed, no checker assertion
+fired; ``rtl/fpu`` lines 749/787 = 95.2 %, branches 316/331 = 95.5 %; ``cg_fp_hazard`` 51 of
+161 bins (no pair at distance 1 or 2), ``cg_occupancy_fp_mem`` 5/9, ``cg_mshr_snoop`` 3/19.
+The six hazard bins above are neither closed nor argued away in this revision; the bins of
+the new covergroups have not been run on the coverage selection.
+
 Verification races
 ------------------
 
