@@ -183,8 +183,9 @@ kept entry.  ``compare_commits.py --no-csrs`` compares without CSRs (a Spike log
 
 Compared: fflags, frm, fcsr, sstatus, sie, stvec, scounteren, senvcfg, sscratch, sepc,
 scause, stval, sip, satp, mstatus, medeleg, mideleg, mie, mtvec, mcounteren, menvcfg,
-mscratch, mepc, mcause, mtval, mip, pmpcfg0, pmpcfg2, pmpaddr0-15.  Not compared (the
-values of CSR reads of these registers are not compared either, see below):
+mscratch, mepc, mcause, mtval, mip, pmpcfg0, pmpcfg2, pmpaddr0-15.  Writes not compared
+(a CSR read's value is still compared where the read rule below says so: all but the
+counters and ID registers, mip without MTIP):
 
 =====================  ======================================================================
 CSR                    Reason
