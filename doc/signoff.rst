@@ -273,9 +273,16 @@ builds, not a result of the table: ``run_mutants.py --jobs 2 --builds 1 --sims 1
 core built in the mutant's copy at ``-O0``), and the new Spike-compared test
 ``mut_rvc_far`` (C.J offsets of +256, +512, +1024 and two backward ones, over C.EBREAK
 filler) kills it in the core (``mgmt.mut_rvc_far``, branch-unit assertion
-``a_jal_predicted``, 337 s) after it survives the unit test. Not run: M32 to M37, M39 to M45,
-M47 to M49, M51 to M58 and M60 to M62, and the core stages of M46 and M50; M01 to M30 were not
-run again on this revision. ``make mutants`` has not passed as one run.
+``a_jal_predicted``, 337 s) after it survives the unit test. M50 (PMP W bit taken from the R bit) survived
+``mmu.app`` and ``mgmt.priv_su`` (479 s; its PMP entries are all RWX); the new test
+``mut_pmp_ro`` (a read-only NAPOT region stored to from S-mode: store access fault, mcause,
+mtval and mepc checked, compared with Spike) kills it in the core (``mgmt.mut_pmp_ro``,
+watchdog: the store does not fault and the program never reaches tohost, 507 s). M46 (the
+victim-valid output of the line controller tied to 0, so the LSU is never told of an
+eviction) survived ``dcache.app`` and ``mgmt.isa_ldst`` (695 s): it needs a test in which a
+victim eviction must reach the load-store unit; none is written yet. Not run: M32 to M37,
+M39 to M45, M47 to M49, M51 to M58 and M60 to M62; M01 to M30 were not run again on this
+revision. ``make mutants`` has not passed as one run.
 
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
 ``mut_load_miss_use``), never the wall-clock limits of the runner.
