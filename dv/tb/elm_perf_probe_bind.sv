@@ -3,8 +3,9 @@
 // accounting at dispatch) and elm_perf_probe_misp (per-mispredict timeline and resume-buffer
 // hit rate). They read the core's nets and, by hierarchical reference, the D2 register and
 // room check of u_rename, the I-cache miss hold of u_icache, the MSHR valid bits of
-// u_dcache, the refetch decision of u_commit (also counted as ordering refetches) and the front end's resume-buffer hit and
-// allocation. Testbench only.
+// u_dcache, the refetch decision of u_commit (also counted as ordering refetches), the front
+// end's resume-buffer hit and allocation, the rename D2 register, the branch unit's E1
+// resolution and the two issue queues' entry state. Testbench only.
 module elm_perf_probe_bind;
   bind elm_core elm_perf_probe #(
       .W(Cfg.DecodeWidth)
@@ -52,7 +53,9 @@ module elm_perf_probe_bind;
   bind elm_core elm_perf_probe_misp #(
       .W         (Cfg.DecodeWidth),
       .NumAlu    (Cfg.NumAlu),
-      .NumAp (Cfg.NumAddrPipes)
+      .NumAp     (Cfg.NumAddrPipes),
+      .NInt      (Cfg.IntIqEntries),
+      .NMem      (Cfg.MemIqEntries)
   ) u_perf_probe_misp (
       .clk_i          (clk_core),
       .rst_ni         (rst_ni),
@@ -72,6 +75,33 @@ module elm_perf_probe_bind;
       .rb_alloc_i     (u_frontend.rb_alloc),
       .rb_nt_alloc_i  (u_frontend.nt_alloc),
       .rb_pf_fire_i   (u_frontend.fire_pf),
-      .fetch_idle_i   (!u_frontend.ic_req_valid_o)
+      .fetch_idle_i   (!u_frontend.ic_req_valid_o),
+      .fe_valid_i     (fe_valid),
+      .fe_instr_i     (fe_instr),
+      .fe_ready_i     (fe_ready),
+      .f1_taken_br_i  (u_frontend.f1_redirect && (u_frontend.f1_cf == elm_pkg::CfBranch)),
+      .f1_br_end_i    ({u_frontend.f1_pc_q[elm_pkg::PcW-1:4], u_frontend.f1_end, 1'b0}),
+      .f1_rb_ok_i     (u_frontend.rb_alloc_ok),
+      .rb_hit_straddle_i(u_frontend.rb_hit_data.straddle),
+      .d2_valid_i     (u_rename.d2_valid_q),
+      .d2_uop_i       (u_rename.d2_uop_q),
+      .br_resolve_i   (u_exu.u_branch.br_update_d),
+      .ld_wakeup_i    (ld_wakeup),
+      .iiq_valid_i    (u_issue.u_int_iq.valid_q),
+      .iiq_issued_i   (u_issue.u_int_iq.issued_q),
+      .iiq_rdy1_i     (u_issue.u_int_iq.s1_rdy),
+      .iiq_rdy2_i     (u_issue.u_int_iq.s2_rdy),
+      .iiq_req0_i     (u_issue.u_int_iq.req[0]),
+      .iiq_gnt0_i     (u_issue.u_int_iq.gnt[0]),
+      .iiq_uop_i      (u_issue.u_int_iq.uop_q),
+      .miq_valid_i    (u_issue.u_mem_iq.valid_q),
+      .miq_waiting_i  (u_issue.u_mem_iq.valid_q & ~u_issue.u_mem_iq.a_iss_q &
+                       ~u_issue.u_mem_iq.a_done_q),
+      .miq_rdy1_i     (u_issue.u_mem_iq.s1_rdy),
+      .miq_ss_block_i (u_issue.u_mem_iq.ss_block),
+      .miq_req_i      (u_issue.u_mem_iq.req[0]),
+      .miq_gnt_i      (u_issue.u_mem_iq.a_gnt_any),
+      .miq_block_i    (u_issue.u_mem_iq.mem_block_q),
+      .miq_uop_i      (u_issue.u_mem_iq.uop_q)
   );
 endmodule
