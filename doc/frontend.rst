@@ -68,7 +68,21 @@ F0
   ``elm_fetch_pc`` selects the request address: commit flush (``flush_i.pc``), then execute
   mispredict (``br_update_i.target``, or the restart address behind a resume-buffer packet), both
   combinational in the cycle they arrive; then the registered F3 correction; then the register,
-  which holds the sequential packet or the F1 target. The request (aligned packet address) is
+  which holds the sequential packet or the F1 target. The address is one AND-OR select of
+  registers (the flush pc, the branch target, the ``next_pc`` of the resume-buffer entry of the
+  resolving checkpoint, the F3 correction, the prefetch address, the next-request register);
+  its selects are a few gates of the flush and mispredict valids, the checkpoint compare and
+  the entry state, so the cross-unit path from ``br_update_o`` or ``flush_o`` to the I-cache
+  RAM addresses no longer passes the checkpoint restore, the resume-buffer hit and the chained
+  redirect multiplexers. The restart select takes the entry in the resolved direction without
+  the target compare of a target entry and without the return-stack top of a packet that ends
+  in a return; when that guess is wrong (the compare fails, or the packet ends in a return) the
+  next cycle corrects F0 through the F3-correction register (to the target, or to the restored
+  stack top), with the fetch queue kept. The boot address is loaded into the next-request
+  register in the first cycle after reset (no request in that cycle; the gshare reset sweep
+  holds fetch much longer), so ``boot_addr_i`` does not reach the I-cache combinationally;
+  ``fetch_stop_i`` and the room check gate only the request valid. The request (aligned
+  packet address) is
   issued when the fetch queue has room for one more packet counting every packet in flight,
   ``fetch_stop_i`` is low, the gshare reset sweep is done and fetch is not halted after a fault.
   The same address indexes the BTB ways and the gshare row; the row index is the packet address
@@ -223,7 +237,10 @@ Measured in the smoke test, from the cycle ``br_update_i`` is valid with a mispr
 cycle the first correct-path instruction is at ``dec_valid_o`` (I-cache hit, decode ready):
 4 cycles without a resume-buffer hit (F0 +0, F1 +1, F2 +2, F3 +3, D0 +4), 1 cycle with a hit.
 Relative to branch resolution at the end of E1 this is D0 at +5 and +2, so rename at +6 and +3.
-An F1 taken prediction costs one bubble, an F3 correction three cycles.
+An F1 taken prediction costs one bubble, an F3 correction three cycles. A resume-buffer hit
+whose packet ends in a return requests the packet behind the entry first and the restored
+stack top one cycle later (the restart select's guess, see F0): the instructions of the
+resumed packet are not delayed, the return's target is one cycle later than before.
 
 Hazards and kill rules
 ----------------------
@@ -306,11 +323,97 @@ named:
    a hit 1 to 4, mean 3.7 (74 cases); which hits take more than 1 cycle was not looked into
    (a tail whose last parcel starts a 32-bit instruction waits for the next packet).
 
+Mispredict loop: timeline and budget
+------------------------------------
+
+``elm_perf_probe_misp`` (testbench) follows each mispredict's redirect (the registered
+``br_update`` visible) to the next mispredict's redirect, in segments: the first correct-path
+instruction accepted from D0 and its rename; the rename of the load that the next
+mispredicting branch waited for last (its latest-ready source, followed back through integer
+producers to a load), that load's dispatch, issue (I1) and wakeup; the branch's issue, its
+resolution in E1 and the redirect. The cycles the load and the branch spent in their queues
+are split by cause (operand not ready, store-set block, a ready request not selected, pipe
+reserved by the LSU), and the mispredicts are classed (predicted taken and resolved not taken
+or the reverse; resume-buffer hit, of a fall-through or a target entry, with a straddling
+last parcel; miss with no free entry at F1, with no entry for another reason, with an entry
+that did not hit, and resolved taken with no target entry). It prints ``PERF misp_loop``
+(averages), ``PERF misp_loop_hist <segment>`` (0 to 15 or more cycles), ``PERF
+misp_load_wait``, ``PERF misp_branch_wait``, ``PERF misp_loop_start`` (loops by the kind of
+restart) and ``PERF misp_class``.
+
+``app.perf_sort_hash`` on this release's RTL before the changes below: 59,685 cycles, 69,010
+instructions, IPC 1.156, 2,224 mispredicts. 1,755 loops have a branch that waited for a load
+renamed on the correct path (the other 338 average 34.94 cycles, mostly several loop
+iterations between mispredicts without a load on the branch's latest source):
+
+=====================================  =======  ===============================================
+Segment                                Average  Histogram and causes
+=====================================  =======  ===============================================
+redirect to the first D0 instruction      2.63  1 cycle: 799 (buffer hits), 4: 955 (refetch)
+to its rename                             1.00
+to the rename of the critical load        9.54  1: 374, 5-7: 595, 10-14: 343, 15 or more: 324
+load rename to dispatch                   1.01
+load dispatch to issue (I1)               6.31  2 is the minimum; operand wait 4.31 (the
+                                                address chain ``mv``, ``subw``, ``slli``,
+                                                ``srli``, ``add``); store set, select, port 0
+load issue to wakeup                      2.29  1: 1471; 7: 204, 13: 68, 15 or more: 12 (LSU
+                                                replays)
+wakeup to branch issue                    2.01  2 is the designed minimum; select wait 0.02
+branch issue to resolution (E1)           1.00
+resolution to redirect                    1.00  the registered ``br_update``
+total                                    26.79  (13 to 14 cycles: 7 loops)
+=====================================  =======  ===============================================
+
+Classes: 1,191 predicted taken and resolved not taken (the exit of Shell sort's inner loop):
+1,073 served by fall-through entries (110 of them with a straddling last parcel), 39 found no
+free entry in F1, 79 had no entry for another reason; 1,033 predicted not taken and resolved
+taken (the same loop continuing), none served (125 target entries allocated, none
+prefetched). Loops that start with a refetch take 28.89 cycles, with a buffer hit 27.27
+(``PERF misp_loop_start``): the restart saves its 3 cycles, but what follows it is the same.
+
+Budget. The requirement's 1.6 is at most 43,131 cycles, 19.4 per mispredict at today's count;
+the aim, with margin, is 17 cycles per loop against 26.79, 9.8 cycles less:
+
+=====================================  =======  =====  ========================================
+Segment                                Now      Aim    What would take it there
+=====================================  =======  =====  ========================================
+redirect to the first D0 instruction      2.63   1.2   serve the resolved-taken misses (1,033)
+                                                       from target entries captured from the
+                                                       fetch stream (the loop head passed F3
+                                                       one iteration earlier)
+to the critical load's rename             9.54   5.5   no F1 taken-prediction bubble on the
+                                                       path to the load (loop head ``bgeu``,
+                                                       back edges), the packet after a tail
+                                                       held with it (no 3-cycle gap)
+load dispatch to issue                    6.31   4.3   the address chain starts earlier with
+                                                       the instructions above; the chain itself
+                                                       is the program's
+load issue to wakeup                      2.29   1.0   no LSU replay of the critical load
+other segments                            6.02   5.0   the resumed packet into D0 in the cycle
+                                                       of the hit (one cycle); the rest is at
+                                                       its minimum
+total                                    26.79  17.0
+=====================================  =======  =====  ========================================
+
+The first two rows are the front end's (about 5 cycles), the fourth the LSU's; no segment
+alone closes the gap. The figures of the table are measured (``app.perf_sort_hash``, ``PERF
+misp_*`` lines); the aims are estimates, none measured.
+
 Post-synthesis timing of the Application ``elm_frontend`` (``make -f syn/syn.mk synth
 TOP=elm_frontend CFG=app``, slow corner, 2.5 ns, worst slack after ``repair_design``): with
 attempt 1, +386.5 ps (reg2reg +508.1 ps), 83,424 cells; with attempts 1 and 3 (this
 release), +307.9 ps (reg2reg +424.7 ps, input to output +417.9 ps), 83,992 cells. The
 Application ``elm_exu`` is not changed here.
+
+After the F0 restructure (the AND-OR address select, the registered boot address, the restart
+select without the target compare; same command, the front-end sources of this chapter):
++182.9 ps as synthesized and after ``repair_design`` (0 failing end points), 83,330 cells,
+16,698.6 um2. The worst path is reg2reg, ``f3_rsp_q`` to the gshare lookup RAM's read address
+(32 levels, the last net of fanout 16 to the RAM tiles); input to output +875.0 ps (from
++417.9 ps), the worst of it ``flush_i`` to ``ic_req_o``; ``br_update_i`` to ``ic_req_o`` takes
+606.7 ps in 13 levels (4 of them buffers) with +893.3 ps slack; before, the input-to-output
+slack of +417.9 ps left 1,082 ps for it (20 levels as synthesized). The stitched figure of
+that cross-unit path (-175.2 ps after repair with the previous netlists) was not rerun.
 
 Not yet built / known limits
 ----------------------------

@@ -5,8 +5,8 @@
 // instruction (the saved history shifted by br_before zeros, then by the actual direction of a
 // conditional branch); that history after the resumed packet on a resume-buffer hit (its
 // branches, the last one taken when it is predicted taken); the return-stack operation to
-// apply again (the resolved instruction's push or pop, else the resumed packet's); and the
-// address F0 restarts at (the resolved target, or the address behind the resumed packet).
+// apply again (the resolved instruction's push or pop, else the resumed packet's). The F0
+// restart address is selected in elm_fetch_pc from the target and the resume buffer.
 // Latency: the state is written one cycle after ckpt_take_i; the outputs are combinational.
 // Handshakes: none; a ckpt_take_i in a kill cycle (flush or mispredict) is ignored.
 module elm_fe_restore
@@ -30,8 +30,7 @@ module elm_fe_restore
     output logic     [GhistW-1:0] ghist_restored_o,   // after the resolved instruction
     output logic     [GhistW-1:0] ghist_resumed_o,    // ... and after the resumed packet
     output elm_ras_op_e           restore_op_o,
-    output elm_pc_t               restore_push_addr_o,
-    output elm_pc_t               restart_pc_o        // F0 address of the mispredict
+    output elm_pc_t               restore_push_addr_o
 );
 
   localparam int unsigned Ckpts = Cfg.Checkpoints;
@@ -75,21 +74,13 @@ module elm_fe_restore
     end
   end
 
-  // Restart address: behind the resumed packet (a return in it goes to the restored stack top)
-  always_comb begin
-    if (rb_hit_i) begin
-      restart_pc_o = rb_hit_data_i.taken_is_ret ? saved_o.ras_top : rb_hit_data_i.next_pc;
-    end else begin
-      restart_pc_o = br_update_i.target;
-    end
-  end
-
   // Only the resolution fields that name the state and the restore are used here; of the
   // resumed packet only its history, stack and restart fields.
   logic unused_bits;
 
   assign unused_bits = ^br_update_i.rob_idx ^ br_update_i.valid ^ br_update_i.mispredict ^
-      ^rb_hit_data_i.pkt ^ rb_hit_data_i.straddle ^ ^rb_hit_data_i.last_parcel ^
+      ^br_update_i.target ^ ^rb_hit_data_i.pkt ^ rb_hit_data_i.straddle ^
+      ^rb_hit_data_i.last_parcel ^ rb_hit_data_i.taken_is_ret ^ ^rb_hit_data_i.next_pc ^
       ckpt_take_i.rb_valid ^ ^ckpt_take_i.rb_idx;
 
 `ifndef SYNTHESIS

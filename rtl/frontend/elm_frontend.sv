@@ -80,7 +80,10 @@ module elm_frontend
   logic [GhistW-1:0] ghist_resumed;      // ... and after the resumed packet on a hit
   elm_ras_op_e       restore_op;         // return-stack operation applied again
   elm_pc_t           restore_push_addr;
-  elm_pc_t           br_restart_pc;      // F0 address of the mispredict
+  logic              rs_hit;             // F0 restarts behind a resume-buffer entry
+  elm_pc_t           rs_pc;
+  logic              br_fix;             // ... whose packet did not resume or ends in a return
+  elm_pc_t           br_fix_pc;
 
   elm_fe_restore #(
       .Cfg(Cfg)
@@ -96,9 +99,17 @@ module elm_frontend
       .ghist_restored_o   (ghist_restored),
       .ghist_resumed_o    (ghist_resumed),
       .restore_op_o       (restore_op),
-      .restore_push_addr_o(restore_push_addr),
-      .restart_pc_o       (br_restart_pc)
+      .restore_push_addr_o(restore_push_addr)
   );
+
+  // The F0 restart select of a mispredict takes the resume-buffer entry of the checkpoint in
+  // the resolved direction without the target compare of a target entry, and the address
+  // behind the packet without the return-stack top of a packet ending in a return. When that
+  // guess is wrong (no hit after the compare, or a return), the next cycle corrects F0 as an F3
+  // correction does (the fetch queue, with a resumed packet, is kept): to the target, or to the
+  // restored stack top.
+  assign br_fix    = br_mispredict && rs_hit && (!rb_hit || rb_hit_data.taken_is_ret);
+  assign br_fix_pc = rb_hit ? saved.ras_top : br_update_i.target;
 
   // ---------------------------------------------------------------------------------------------
   // Speculative history, F3 carry state, fetch halt after a fault
@@ -132,12 +143,10 @@ module elm_frontend
   logic [FqCntW-1:0] fq_count;
   logic [FqCntW-1:0] inflight_q;  // accepted requests not yet through F3
 
-  // Room: after a flush or mispredict only the resumed packet can be queued; after an F3
-  // correction nothing is in flight any more.
+  // Room: after an F3 correction nothing is in flight any more; after a flush or mispredict
+  // only the resumed packet can be queued (elm_fetch_pc adds that case).
   always_comb begin
-    if (kill_all) begin
-      room = 1'b1;
-    end else if (f3_redir_q) begin
+    if (f3_redir_q) begin
       room = (fq_count < FqCntW'(FqEntries));
     end else begin
       room = ((fq_count + inflight_q) < FqCntW'(FqEntries));
@@ -151,7 +160,9 @@ module elm_frontend
       .flush_i       (flush_i.valid),
       .flush_pc_i    (flush_i.pc),
       .br_i          (br_mispredict),
-      .br_pc_i       (br_restart_pc),
+      .br_pc_i       (br_update_i.target),
+      .rs_hit_i      (rs_hit),
+      .rs_pc_i       (rs_pc),
       .f3_i          (f3_redir_q),
       .f3_pc_i       (f3_redir_pc_q),
       .f1_i          (f1_redirect),
@@ -591,7 +602,7 @@ module elm_frontend
       halt_q        <= 1'b0;
       f3_redir_q    <= 1'b0;
     end else begin
-      f3_redir_q <= f3_predict && scan.redirect;
+      f3_redir_q <= (f3_predict && scan.redirect) || br_fix;
       if (flush_i.valid) begin
         straddle_q <= 1'b0;
         halt_q     <= 1'b0;
@@ -606,7 +617,9 @@ module elm_frontend
   end
 
   always_ff @(posedge clk_i) begin
-    if (f3_predict && scan.redirect) begin
+    if (br_fix) begin
+      f3_redir_pc_q <= br_fix_pc;
+    end else if (f3_predict && scan.redirect) begin
       f3_redir_pc_q <= scan.redirect_pc;
     end
     if (br_mispredict && rb_hit) begin
@@ -675,7 +688,9 @@ module elm_frontend
       .br_update_i(br_update_i),
       .flush_i    (flush_i),
       .hit_o      (rb_hit),
-      .hit_data_o (rb_hit_data)
+      .hit_data_o (rb_hit_data),
+      .rs_hit_o   (rs_hit),
+      .rs_pc_o    (rs_pc)
   );
 
   // ---------------------------------------------------------------------------------------------

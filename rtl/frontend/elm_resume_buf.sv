@@ -8,7 +8,8 @@
 // its branch leaves F3, bound to the branch's checkpoint by ckpt_take. When that checkpoint
 // resolves mispredicted in the entry's direction (not taken for a fall-through entry; taken to
 // the entry's address for a target entry) and the entry is filled, hit_o presents it in the
-// same cycle (the caller writes the packet into the fetch queue and restarts fetch behind it).
+// same cycle (the caller writes the packet into the fetch queue and restarts fetch behind it);
+// rs_hit_o and rs_pc_o select the restart address with fewer gates (see the port comment).
 // Any other resolution of the checkpoint, a kill of the checkpoint (a mispredict of an older
 // one, tracked here from the checkpoint order of ckpt_take), a mispredict while unbound, a
 // commit flush, or an F3 correction before the branch left F3 frees the entry. An entry whose
@@ -44,7 +45,12 @@ module elm_resume_buf
     input  elm_flush_t            flush_i,
     // Resume (same cycle as br_update_i)
     output logic                  hit_o,
-    output elm_rb_data_t          hit_data_o
+    output elm_rb_data_t          hit_data_o,
+    // Restart select for the fetch address: an entry of the resolving checkpoint, filled, in
+    // the resolved direction (the target compare of a target entry left out), and the address
+    // behind its packet
+    output logic                  rs_hit_o,
+    output elm_pc_t               rs_pc_o
 );
 
   localparam int unsigned Entries = Cfg.ResumeBufEntries;
@@ -152,16 +158,24 @@ module elm_resume_buf
     end
   end
 
+  // The match is one-hot (SVA below): the selects are AND-OR, not a priority chain.
+  logic [Entries-1:0] dir_ok;   // the entry resumes the resolved direction
+  logic [Entries-1:0] hit_vec;
+
   always_comb begin
-    hit_o      = 1'b0;
     hit_data_o = '0;
+    rs_pc_o    = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (br_match[e] && filled_q[e]) begin
-        hit_o      = tgt_q[e] ? (resume_t && (br_update_i.target == tgt_pc_q[e])) : resume_nt;
-        hit_data_o = entry_data[e];
-      end
+      dir_ok[e]  = tgt_q[e] ? resume_t : resume_nt;
+      hit_vec[e] = br_match[e] && filled_q[e] && dir_ok[e] &&
+          (!tgt_q[e] || (br_update_i.target == tgt_pc_q[e]));
+      hit_data_o = hit_data_o | ({$bits(elm_rb_data_t){br_match[e]}} & entry_data[e]);
+      rs_pc_o    = rs_pc_o | ({PcW{br_match[e]}} & entry_data[e].next_pc);
     end
   end
+
+  assign hit_o    = |hit_vec;
+  assign rs_hit_o = |(br_match & filled_q & dir_ok);
 
   // Entries freed this cycle
   logic [Entries-1:0] free;
@@ -277,6 +291,10 @@ module elm_resume_buf
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ok_o)
   else $error("elm_resume_buf: allocation without a free entry");
+
+  a_rs_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> rs_hit_o)
+  else $error("elm_resume_buf: hit without the restart select");
 
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(br_match))
