@@ -322,6 +322,27 @@ named:
    ``frontend.app`` the redirect latency with a resume-buffer hit is 1 to 4 cycles, mean 1.2 (126 cases), without
    a hit 1 to 4, mean 3.7 (74 cases); which hits take more than 1 cycle was not looked into
    (a tail whose last parcel starts a 32-bit instruction waits for the next packet).
+4. F0 address select restructured for the cross-unit timing (see F0 and the post-synthesis
+   figures below), no IPC aim: ``app.perf_sort_hash`` 59,685 cycles and every ``PERF misp_*``
+   figure as before; ``app.perf_mispredict`` 48,884; ``app.perf_load_use`` 6191 (the same as
+   the build before the change); ``app.perf_daxpy`` 1865 cycles (1863 before, 1.82
+   cycles/element either way); Management ``mgmt.perf_sort_hash`` 78,103 and
+   ``mgmt.perf_mispredict`` 58,748 (the figures of attempt 1). Branch resolution to
+   correct-path rename: 6 cycles on a refetch (at most 7), 3 on a buffer hit
+   (``app.perf_sort_hash``). The new test ``fe_resume_ret`` resumes 329 (Application) and 295
+   (Management) fall-through entries that end in a return, each corrected one cycle after the
+   mispredict.
+5. Branch before ALU work on port 0 of ``elm_int_iq`` (a ready conditional branch takes port 0
+   when port 0's oldest is an ALU uop, which port 1 then takes): the timeline shows the
+   critical branch waiting 0.02 cycles per loop for select (``PERF misp_branch_wait``: 6.94
+   cycles for its operand, the load), so the change cannot gain more than about 35 cycles on
+   the kernel. It was built on a copy of the sources; the first build was stopped by the
+   machine's memory limit and the second had not finished when this chapter was written, so
+   it has no measured figure, and it is not kept.
+
+IPC 1.6 is missed: the best figure is 59,685 cycles, IPC 1.156 (``app.perf_sort_hash``), with
+the segments of the next section; the 9.8 cycles per loop the budget asks for are spread over
+the front end's fetch of the loop body, the address chain, LSU replays and the restart.
 
 Mispredict loop: timeline and budget
 ------------------------------------

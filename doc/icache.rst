@@ -37,15 +37,10 @@ is the physical page number (PA[55:12], which includes PA bit 12 because the ind
 bit 12) with one parity bit. Every array is an ``elm_ram_1p``; each way has one data RAM
 per row of the line (address bits [5:4]), so a fill writes a whole line of one way in one
 cycle and a fetch enables only one bank of one way. Each RAM has its own address select and
-write enable, driven by its own request term (a tag RAM and a data bank: the fill of its
-way, else the read), so that no net drives the macros of more than one RAM (see the physical
-chapter: one shared select drove all 208 macro address pins of the Application
-configuration). The address and write enable of a data bank follow the fill select (a flop of
-the refill unit) alone; the way prediction and the bank compare reach only the bank's request
-pin. The read index is the request's set unless a snoop or prefetch probe takes the port
-(those happen only while ``ic_req_ready_o`` is low and no replay runs), so a fetch address
-passes two multiplexers from ``ic_req_i`` to the RAM address pins and the request valid is
-not in that path. The valid bits and the way predictor are flops.
+write enable, driven by its own request term (a tag RAM: the fill of its way, else the read;
+a data bank: its read select, else the fill), so that no net drives the macros of more than
+one RAM (see the physical chapter: one shared select drove all 208 macro address pins of the
+Application configuration). The valid bits and the way predictor are flops.
 
 Pipeline
 --------

@@ -75,7 +75,7 @@ module elm_fe_restore
   end
 
   // Only the resolution fields that name the state and the restore are used here; of the
-  // resumed packet only its history, stack and restart fields.
+  // resumed packet only its history and stack fields.
   logic unused_bits;
 
   assign unused_bits = ^br_update_i.rob_idx ^ br_update_i.valid ^ br_update_i.mispredict ^

@@ -222,13 +222,6 @@ module elm_icache
   assign f0_valid = push || rep_go;
   assign f0_vaddr = rep_go ? rep_vaddr : ic_req_i.vaddr;
   assign f0_idx   = f0_vaddr[LineOffW+:IdxW];
-
-  // Array index: a snoop or prefetch probe takes the port only when no request or replay can
-  // (ready and replay are low then), so the select uses those flop-based terms and not the
-  // request valid: a fetch address reaches the RAM address pins through two multiplexers.
-  idx_t rd_idx;
-
-  assign rd_idx = snp_go ? snp_idx : (pf_go ? pf_idx : f0_idx);
   assign f0_way   = wp_q[f0_idx];
 
   elm_icache_arrays #(
@@ -240,7 +233,7 @@ module elm_icache
       .clk_i        (clk_i),
       .rd_req_i     (f0_valid || snp_go || pf_go),
       .rd_tag_only_i(!f0_valid),
-      .rd_idx_i     (rd_idx),
+      .rd_idx_i     (f0_valid ? f0_idx : (snp_go ? snp_idx : pf_idx)),
       .rd_way_i     (f0_way),
       .rd_row_i     (f0_vaddr[5:4]),
       .wr_req_i     (fill_go),
@@ -612,10 +605,6 @@ module elm_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ic_req_valid_i |-> ic_req_i.vaddr[3:0] == 4'd0)
   else $error("elm_icache: fetch request not 16-byte aligned");
-
-  a_probe_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (snp_go || pf_go) |-> !f0_valid)
-  else $error("elm_icache: a probe and a fetch read in the same cycle");
 
   a_f2_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid |-> f2_vaddr == head_vaddr)

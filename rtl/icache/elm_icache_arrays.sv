@@ -101,12 +101,11 @@ module elm_icache_arrays #(
       logic            data_we;
       logic [IdxW-1:0] data_addr;
 
-      // Requested for the read of this bank or the fill of this way (never both). The address
-      // and write enable follow the fill select alone (registered state of the top), so the
-      // way prediction of the read reaches only the request pin, not the address pins.
+      // Requested for the read of this bank or the fill of this way (never both): a request
+      // without the read select is the fill.
       assign data_req  = rd_sel[w][b] || wr_sel[w];
-      assign data_we   = wr_sel[w];
-      assign data_addr = wr_sel[w] ? wr_idx_i : rd_idx_i;
+      assign data_we   = !rd_sel[w][b];
+      assign data_addr = rd_sel[w][b] ? rd_idx_i : wr_idx_i;
 
       elm_ram_1p #(
           .Depth(Sets),
