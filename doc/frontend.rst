@@ -330,8 +330,8 @@ named:
    ``mgmt.perf_mispredict`` 58,748 (the figures of attempt 1). Branch resolution to
    correct-path rename: 6 cycles on a refetch (at most 7), 3 on a buffer hit
    (``app.perf_sort_hash``). The new test ``fe_resume_ret`` resumes 329 (Application) and 295
-   (Management) fall-through entries that end in a return, each corrected one cycle after the
-   mispredict.
+   (Management, 78 of them target entries) buffer entries whose packet ends in a return, each
+   corrected one cycle after the mispredict (``PERF misp_class``).
 5. Branch before ALU work on port 0 of ``elm_int_iq`` (a ready conditional branch takes port 0
    when port 0's oldest is an ALU uop, which port 1 then takes): the timeline shows the
    critical branch waiting 0.02 cycles per loop for select (``PERF misp_branch_wait``: 6.94
