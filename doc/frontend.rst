@@ -8,6 +8,15 @@ packets and presents up to ``Cfg.DecodeWidth`` realigned instructions to decode 
 and the timing contracts with the I-cache, decode, rename and ALU0 are those of the unit
 interfaces chapter.
 
+The direction predictor is chosen by the configuration's ``BranchPredictor`` field. This
+chapter describes gshare (``BpGshare``, the Application and Management configurations). With
+``BpTage`` (``ElmCfgApplicationTage``) ``elm_tage`` takes gshare's place: its base directions
+serve F1 and the target prefetch, its final TAGE directions go into the request bookkeeping and
+are checked by the F3 scan (a disagreement is an F3 correction), and the front-end state's
+history field carries the packet's position in the TAGE history ring instead of the 12-bit
+history; the BTB, return stack, resume buffer and fetch-address logic are unchanged. See the
+TAGE direction predictor chapter.
+
 Modules
 -------
 

@@ -10,6 +10,7 @@ Elmwood core specification
    registers
    common
    frontend
+   tage
    icache
    decode
    rename

@@ -45,8 +45,12 @@ else
     ELM_CFG_PARAM := elm_pkg::ElmCfgManagement
   else ifeq ($(CFG),app)
     ELM_CFG_PARAM := elm_pkg::ElmCfgApplication
+  else ifeq ($(CFG),app_tage)
+    # Application sizes with the TAGE direction predictor (units other than the front end
+    # are those of app)
+    ELM_CFG_PARAM := elm_pkg::ElmCfgApplicationTage
   else
-    $(error CFG must be mgmt or app)
+    $(error CFG must be mgmt, app or app_tage)
   endif
   # Parameters other than Cfg that elm_core gives a unit where they differ from the unit's
   # defaults, so that a unit netlist has the ports and constants of its instance in the core

@@ -59,7 +59,8 @@ ACK_RE = re.compile(r"ELM_COH_ACK:\s*(\S+)")
 SKIP_PC_RE = re.compile(r"ELM_COMPARE_SKIP_PC:\s*(\S+)\s+(\S+)")
 DIRECTIVE_LINES = 60
 RESET_INFO = "INFO reset under traffic"
-MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
+MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core",
+         "app_tage": "obj_app_tage/Vtb_elm_core"}
 
 
 class TestError(Exception):

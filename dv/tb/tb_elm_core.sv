@@ -1,7 +1,8 @@
 // tb_elm_core: top-level testbench of the Elmwood core. CfgSel 0 instantiates elm_core_app
-// (16 AXI IDs), 1 elm_core_mgmt (4 AXI IDs). Clocks: core 400 MHz (2.5 ns), reference
-// 100 MHz (10 ns); reset low for 10 core cycles. hart_id_i = 0, boot_addr_i = 0x8000_0000,
-// time_i counts reference-clock cycles. Memory: elm_axi_mem_bfm loaded from +elf_image.
+// (16 AXI IDs), 1 elm_core_mgmt (4 AXI IDs), 2 elm_core_app_tage (16 AXI IDs). Clocks: core
+// 400 MHz (2.5 ns), reference 100 MHz (10 ns); reset low for 10 core cycles. hart_id_i = 0,
+// boot_addr_i = 0x8000_0000, time_i counts reference-clock cycles. Memory: elm_axi_mem_bfm
+// loaded from +elf_image.
 // The test ends when the program writes tohost: (code << 1) | 1 with code 0 is a pass.
 // +max_cycles=N (default 2,000,000 core cycles) fails a hung test. +reset_at=N asserts
 // reset again at core cycle N for 10 cycles, reloads the image and re-runs the program.
@@ -24,6 +25,7 @@ module tb_elm_core #(
 
   localparam int unsigned CfgApp = 0;
   localparam int unsigned CfgMgmt = 1;
+  localparam int unsigned CfgAppTage = 2;
   localparam int unsigned NumIds = (CfgSel == CfgMgmt) ? 4 : 16;
   localparam int unsigned ResetCycles = 10;
   localparam time CoreHalfPeriod = 1250ps;
@@ -31,8 +33,8 @@ module tb_elm_core #(
   localparam logic [63:0] BootAddr = 64'h0000_0000_8000_0000;
   localparam logic [55:0] PerfAddr = 56'h6000_0080;  // raw mcycle, minstret at start and end
 
-  if (CfgSel > CfgMgmt) begin : gen_chk_cfgsel
-    $fatal(1, "tb_elm_core: CfgSel must be 0 (application) or 1 (management)");
+  if (CfgSel > CfgAppTage) begin : gen_chk_cfgsel
+    $fatal(1, "tb_elm_core: CfgSel must be 0 (application), 1 (management) or 2 (app_tage)");
   end
 
   // clocks and reset
@@ -89,6 +91,33 @@ module tb_elm_core #(
 
   if (CfgSel == CfgMgmt) begin : gen_mgmt
     elm_core_mgmt u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .clk_ref_i(clk_ref),
+        .hart_id_i(64'd0),
+        .boot_addr_i(BootAddr),
+        .axi_req_o(axi_req),
+        .axi_rsp_i(axi_rsp),
+        .snoop_req_i(snoop_req),
+        .snoop_rsp_o(snoop_rsp),
+        .irq_m_ext_i(irq_m_ext),
+        .irq_s_ext_i(irq_s_ext),
+        .irq_m_timer_i(irq_m_timer),
+        .irq_s_timer_i(irq_s_timer),
+        .irq_m_soft_i(irq_m_soft),
+        .irq_s_soft_i(irq_s_soft),
+        .time_i(time_cnt),
+        .fault_corrected_o(fault_corrected),
+        .fault_corrected_ack_i(fault_corrected_ack),
+        .fault_uncorrected_o(fault_uncorrected),
+        .fault_uncorrected_ack_i(fault_uncorrected_ack),
+        .fault_fatal_o(fault_fatal),
+        .fault_fatal_ack_i(fault_fatal_ack),
+        .safe_state_req_o(safe_state_req),
+        .safe_state_gnt_i(safe_state_gnt)
+    );
+  end else if (CfgSel == CfgAppTage) begin : gen_app_tage
+    elm_core_app_tage u_dut (
         .clk_i(clk),
         .rst_ni(rst_n),
         .clk_ref_i(clk_ref),

@@ -2,6 +2,7 @@
 #   make -f dv/tests/tests.mk BUILD=build/dv VERILATOR=verilator PYTHON=python3 <target>).
 # Run from the repository root. Variables: BUILD (build folder), VERILATOR, PYTHON.
 #   dv-build-app / dv-build-mgmt  Verilator model of tb_elm_core per configuration
+#   dv-build-app_tage             ... of the Application configuration with TAGE
 #   dv-test-app / dv-test-mgmt    whole top-level suite on one configuration
 #   dv-test                       both configurations
 #   dv-spike-selftest             every test on Spike alone, plus the AXI BFM self-test
@@ -20,6 +21,7 @@ DV_TESTS := $(DV_DIRECTED) $(DV_RANDOM) $(DV_FP)
 
 DV_APP_F ?= rtl/elm_core_app.f
 DV_MGMT_F ?= rtl/elm_core_mgmt.f
+DV_APP_TAGE_F ?= rtl/elm_core_app_tage.f
 DV_BFM_FILES := dv/tb/elm_coh_pkg.sv dv/bfm/elm_axi_mem_bfm.sv dv/bfm/elm_snoop_bfm.sv dv/bfm/elm_irq_bfm.sv \
                 dv/bfm/elm_safety_bfm.sv
 DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_monitor_bind.sv \
@@ -42,13 +44,19 @@ DV_SELFTEST_FILES := dv/bfm/elm_axi_mem_bfm.sv dv/tb/elm_axi_rand_master.sv \
                      dv/tb/tb_axi_bfm_selftest.sv
 DV_SELFTEST_ARGS := +axi_slverr_lo=90000000 +axi_slverr_hi=90001000
 
-.PHONY: dv-build-app dv-build-mgmt dv-test-app dv-test-mgmt dv-test dv-spike-selftest \
+.PHONY: dv-build-app dv-build-mgmt dv-build-app_tage dv-test-app dv-test-mgmt dv-test dv-spike-selftest \
         dv-bfm-selftest
 
 dv-build-app:
 	@mkdir -p $(BUILD)/obj_app
 	$(VERILATOR) $(DV_VFLAGS) -GCfgSel=0 -Mdir $(BUILD)/obj_app -f $(DV_APP_F) $(DV_TB_FILES) \
 	  > $(BUILD)/obj_app/build.log 2>&1 || (tail -30 $(BUILD)/obj_app/build.log; exit 1)
+
+dv-build-app_tage:
+	@mkdir -p $(BUILD)/obj_app_tage
+	$(VERILATOR) $(DV_VFLAGS) -GCfgSel=2 -Mdir $(BUILD)/obj_app_tage -f $(DV_APP_TAGE_F) \
+	  $(DV_TB_FILES) > $(BUILD)/obj_app_tage/build.log 2>&1 || \
+	  (tail -30 $(BUILD)/obj_app_tage/build.log; exit 1)
 
 dv-build-mgmt:
 	@mkdir -p $(BUILD)/obj_mgmt

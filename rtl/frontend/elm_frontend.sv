@@ -118,7 +118,7 @@ module elm_frontend
   logic            f1_redirect;
   elm_pc_t         f1_target;
   logic            room;
-  logic            gshare_init;
+  logic            bp_busy;       // direction predictor: reset sweep (TAGE: update queue)
   logic            fire;
   elm_pc_t         fire_pc;
   logic            fire_bubble;
@@ -157,7 +157,7 @@ module elm_frontend
       .f1_i          (f1_redirect),
       .f1_pc_i       (f1_target),
       .room_i        (room),
-      .stop_i        (fetch_stop_i || gshare_init || (halt_q && !kill_all)),
+      .stop_i        (fetch_stop_i || bp_busy || (halt_q && !kill_all)),
       .pf_i          (pf_valid && (32'(inflight_q) < FqEntries)),
       .pf_pc_i       (pf_pc),
       .fire_pf_o     (fire_pf),
@@ -213,22 +213,35 @@ module elm_frontend
     end
   end
 
-  elm_gshare #(
-      .Cfg(Cfg)
-  ) u_gshare (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_busy_o   (gshare_init),
-      .lookup_valid_i(fire),
-      .lookup_pc_i   (fire_pc),
-      .lookup_ghist_i(lookup_ghist),
-      .ctr_taken_o   (f1_ctr_taken),
-      .ctr_weak_nt_o (f1_ctr_weak_nt),
-      .train_valid_i (gs_train),
-      .train_pc_i    (br_end_pc),
-      .train_ghist_i (saved.ghist),
-      .train_taken_i (br_update_i.taken)
-  );
+  // Direction predictor of the configuration. gshare: its directions serve F1 and F3. TAGE
+  // (gen_tage, below the history): base directions in F1, final directions checked in F3, and
+  // the packet's history-ring position in the front-end state's history field.
+  logic [FetchParcels-1:0] f1_ctr_final;  // directions of the F1 packet checked in F3
+  logic [GhistW-1:0]       tage_f1_hist;  // TAGE: history field of the F1 packet
+  logic [GhistW-1:0]       tage_rb_hist;  // TAGE: history field of a resumed packet
+
+  if (Cfg.BranchPredictor == BpGshare) begin : gen_gshare
+    elm_gshare #(
+        .Cfg(Cfg)
+    ) u_gshare (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .init_busy_o   (bp_busy),
+        .lookup_valid_i(fire),
+        .lookup_pc_i   (fire_pc),
+        .lookup_ghist_i(lookup_ghist),
+        .ctr_taken_o   (f1_ctr_taken),
+        .ctr_weak_nt_o (f1_ctr_weak_nt),
+        .train_valid_i (gs_train),
+        .train_pc_i    (br_end_pc),
+        .train_ghist_i (saved.ghist),
+        .train_taken_i (br_update_i.taken)
+    );
+
+    assign f1_ctr_final = f1_ctr_taken;
+    assign tage_f1_hist = '0;
+    assign tage_rb_hist = '0;
+  end
 
   elm_btb #(
       .Cfg(Cfg)
@@ -385,8 +398,8 @@ module elm_frontend
     f1_meta             = '0;
     f1_meta.pc          = f1_pc_q;
     f1_meta.kind        = f1_kind_q;
-    f1_meta.ghist       = f1_ghist_q;
-    f1_meta.ctr_taken   = f1_ctr_taken;
+    f1_meta.ghist       = (Cfg.BranchPredictor == BpTage) ? tage_f1_hist : f1_ghist_q;
+    f1_meta.ctr_taken   = f1_ctr_final;
     f1_meta.btb_br      = f1_br_mask;
     f1_meta.pred_taken  = f1_redirect;
     f1_meta.pred_end    = f1_end;
@@ -560,7 +573,7 @@ module elm_frontend
     rb_pkt.rb_valid         = 1'b0;
     rb_pkt.rb_nt_valid      = 1'b0;
     rb_pkt.rb_idx           = '0;
-    rb_pkt.fe_state.ghist   = ghist_restored;
+    rb_pkt.fe_state.ghist   = (Cfg.BranchPredictor == BpTage) ? tage_rb_hist : ghist_restored;
     rb_pkt.fe_state.ras_ptr = saved.ras_ptr;
     rb_pkt.fe_state.ras_top = saved.ras_top;
     if (rb_hit_data.taken_is_ret) begin
@@ -582,6 +595,51 @@ module elm_frontend
     end else if (f1_predict) begin
       ghist_q <= (ghist_q << f1_n) | GhistW'(f1_t_br);
     end
+  end
+
+  // TAGE: its own history follows the updates of ghist_q above (see the TAGE chapter).
+  if (Cfg.BranchPredictor == BpTage) begin : gen_tage
+    elm_tage #(
+        .Cfg(Cfg)
+    ) u_tage (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .busy_o        (bp_busy),
+        .lookup_valid_i(fire),
+        .lookup_pc_i   (fire_pc),
+        .base_taken_o  (f1_ctr_taken),
+        .base_weak_nt_o(f1_ctr_weak_nt),
+        .pred_taken_o  (f1_ctr_final),
+        .f1_pos_o      (tage_f1_hist),
+        .flush_i       (flush_i.valid),
+        .mispredict_i  (br_mispredict),
+        .br_update_i   (br_update_i),
+        .br_end_pc_i   (br_end_pc),
+        .rb_hit_i      (rb_hit),
+        .rb_pc_i       (rb_hit_data.pkt.pc),
+        .rb_n_br_i     (rb_hit_data.n_br),
+        .rb_t_br_i     (rb_hit_data.taken_is_br),
+        .restored_pos_o(tage_rb_hist),
+        .f3_fix_i      (f3_predict && scan.redirect),
+        .f3_pos_i      (f3_meta_q.ghist),
+        .f3_pc_i       (f3_meta_q.pc),
+        .f3_n_br_i     (scan.n_br),
+        .f3_t_br_i     (scan.taken_is_br),
+        .f1_predict_i  (f1_predict),
+        .f1_pc_i       (f1_pc_q),
+        .f1_n_nt_i     (f1_n_nt),
+        .f1_n_i        (f1_n),
+        .f1_t_br_i     (f1_t_br),
+        .ckpt_take_i   (ckpt_take_i),
+        .train_valid_i (gs_train),
+        .train_pc_i    (br_end_pc),
+        .train_taken_i (br_update_i.taken)
+    );
+
+    // TAGE trains with its own checkpoint copy of the history, not the saved history field.
+    logic unused_saved;
+
+    assign unused_saved = ^saved.ghist;
   end
 
   // F3 state registers

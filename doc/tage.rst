@@ -1,0 +1,170 @@
+TAGE direction predictor
+========================
+
+A configuration whose ``BranchPredictor`` field is ``BpTage`` (``ElmCfgApplicationTage``, top
+``elm_core_app_tage``) predicts conditional branches with ``elm_tage`` in place of
+``elm_gshare``: a bimodal base table and four tagged components indexed by geometric lengths
+of the global history and by a path history, after the TAGE predictor of A. Seznec and P.
+Michaud ("A case for (partially) TAgged GEometric history length branch prediction", Journal
+of Instruction-Level Parallelism, 2006). The BTB, the return stack, the resume buffer and the
+fetch-address logic are those of the front-end chapter and work unchanged. The Application
+and Management configurations of release 1 keep gshare.
+
+This chapter is the specification of the predictor: the RTL (``rtl/frontend/elm_tage*.sv``)
+and the reference model of its unit testbench (``dv/unit/tage``) are both written from it.
+
+Modules
+-------
+
+================== ============================================================================
+Module             Function
+================== ============================================================================
+elm_tage_pkg       sizes, history lengths, the index, tag and fold functions, the choice of
+                   provider and alternate, the counter arithmetic
+elm_tage           top: reset sweep, F0 index and tag, tables, F1 base and final predictions
+elm_tage_hist      speculative global and path history, history ring, checkpoint copies,
+                   restore on a flush, a mispredict and an F3 correction
+elm_tage_update    update queue, update read and read-modify-write of the tables, useful
+                   bits, alternate-use counter, allocation, periodic useful-bit reset
+================== ============================================================================
+
+Sizes and storage
+-----------------
+
+================================ ==============================================================
+Item                             Application with TAGE
+================================ ==============================================================
+base table                       256 rows x 8 parcels, 2-bit counters (4,096 bits)
+tagged components T1 to T4       128 rows x 8 parcels each; entry: 9-bit tag and 3-bit counter
+                                 (4 x 128 x 96 bits = 49,152 bits)
+useful bits                      2 bits per tagged entry, in flops (4 x 1,024 x 2 = 8,192 bits)
+history lengths T1 to T4         5, 12, 27, 64 conditional branches (ratio about 2.3)
+path history                     16 bits (one per history bit), used up to the length of each
+                                 component
+total predictor storage          61,440 bits (60 Kbit); beside it 512 bits of history ring,
+                                 8 x 80 bits of checkpoint copies and the 4-bit alternate
+                                 counter
+================================ ==============================================================
+
+The tables hold one entry per parcel in a row, as the gshare rows do: a row is indexed by the
+16-byte packet, and the entry of parcel ``p`` predicts the conditional branch whose last parcel
+is ``p``. One read of each table gives the predictions of every branch of the packet.
+
+Histories
+---------
+
+The global history ``h`` is the sequence of conditional-branch directions in the order of the
+front end's history (the branches of a packet up to its taken instruction, as counted by F1 and
+corrected by F3, exactly the bits that gshare's 12-bit history receives); ``h[0]`` is the most
+recent. Each history bit has a path bit: bit 4 of the address of the packet whose branch it
+is (the packet holding the branch's last parcel); ``p[0]`` is the most recent. A packet's
+lookup history is the history before its own branches.
+
+``fold(x, L, w)`` is the XOR of the ``w``-bit chunks of ``x[L-1:0]`` (chunk ``c`` is
+``x[c*w +: w]``, the last one zero-extended). With ``a`` the packet address, ``L_t`` the
+length of component ``t`` (1 to 4) and ``P_t = min(L_t, 16)``:
+
+* base row: ``a[11:4]``;
+* row of ``T_t`` (7 bits): ``a[10:4] ^ a[17:11] ^ fold(h, L_t, 7) ^ fold(p, P_t, 7)``;
+* tag of ``T_t`` (9 bits): ``a[19:11] ^ fold(h, L_t, 9) ^ (fold(h, L_t, 8) << 1)``.
+
+Prediction
+----------
+
+For parcel ``q`` of the packet, component ``t`` hits when the entry's tag equals the packet's
+tag of ``T_t``. The provider is the hitting component with the longest history; the alternate
+prediction is the direction of the next hitting component below it, else the base counter's
+MSB. The provider's direction is its counter's MSB (counters 0 to 7, taken from 4). The
+provider is newly allocated-like (weak) when its counter is 3 or 4. The final direction is:
+the base counter's MSB when no component hits; the alternate prediction when the provider is
+weak and the MSB of the 4-bit alternate-use counter ``use_alt`` is set; else the provider's
+direction.
+
+Pipelining:
+
+* F0: the row and tag of each component and the base row from the fetch address and the lookup
+  history; one read of each table (``elm_ram_1r1w``).
+* F1: the base direction of each parcel goes to the F1 prediction (the next-fetch address path
+  sees only the base table's read data, as with gshare). The final direction of each parcel (tag
+  compares, provider, alternate) goes into the request bookkeeping only, not into the
+  next-fetch address.
+* F3: the F3 scan uses the final directions; where they differ from the F1 prediction of a
+  branch that decides the packet's path, F3 redirects fetch (the F3 correction of the front-end
+  chapter). The override therefore costs the F3 correction's bubble (two cycles more than an F1
+  redirect) on those packets.
+
+Speculative history and its repair
+----------------------------------
+
+``elm_tage_hist`` keeps the history as a ring of 256 entries (direction and path bit) written
+at a position counter ``head`` (8 bits), and the last 64 directions and 16 path bits in two
+shift registers for the lookup. A packet's history position (the ``head`` of its lookup) is
+what the front end carries for it in the front-end state's history field in this
+configuration (the field is opaque to the back end): in the request bookkeeping, the fetch
+queue, the checkpoint and the resume-buffer packet. Updates follow the front end's history
+exactly:
+
+* F1 predicted packet: its ``n`` history bits (zeros, the last one 1 when the taken
+  instruction is a conditional branch) are written at ``head``; ``head`` advances by ``n``.
+* F3 correction: the bits of the F3 packet (``n_br``, ``taken_is_br``) are written at the F3
+  packet's position, ``head`` is that position plus ``n_br``; the shift registers are reloaded
+  from the ring at the packet's position and shifted.
+* Checkpoint taken: the 64 directions and 16 path bits below the branch's packet position are
+  copied from the ring into the checkpoint's copy.
+* Mispredict: from the checkpoint copy, ``br_before`` zeros and the branch's resolved
+  direction (conditional branches only) are shifted in, then on a resume-buffer hit the
+  resumed packet's bits; ``head`` becomes the position after them; the ring gets the same bits.
+* Flush: history and ring cleared, ``head`` zero (as gshare's history is cleared).
+
+The ring holds every position a live packet may still read: at most 12 packets are between F1
+and rename (fetch-queue entries and the stages around them), 96 history bits, plus the 80
+bits below the oldest, fewer than 256. A branch in the back end keeps its checkpoint copy and
+needs no ring entry.
+
+Update
+------
+
+Every resolved conditional branch (``br_update_i`` with ``cf == CfBranch``, not in a flush
+cycle) updates the predictor with its resolved direction ``taken``, the address of its last
+parcel and the lookup history of its packet (its checkpoint copy). Its base row, component rows
+and tags are computed in the resolution cycle and queued (update queue, 4 entries). An update
+reads the tables in a cycle without a lookup (U0), then (U1) recomputes the provider, the
+alternate and the final direction from the rows read (the tables may have changed since the
+lookup by older updates: the update sees them as they are) and writes:
+
+1. With a provider: its counter moves toward ``taken`` (saturating at 0 and 7). When the
+   provider is weak and its direction differs from the alternate prediction, ``use_alt`` moves
+   up when the alternate prediction equals ``taken``, else down (saturating at 0 and 15).
+   When the provider's direction differs from the alternate prediction, its useful bits move up
+   when the provider's direction equals ``taken``, else down (saturating at 0 and 3).
+2. Without a provider: the base counter moves toward ``taken`` (saturating at 0 and 3).
+3. Allocation when the final direction differs from ``taken`` and the provider (none counts as
+   0) is below T4: among the components above the provider, the lowest one whose entry has
+   useful bits 0 gets the entry: tag of the packet, counter 4 when ``taken`` else 3, useful
+   bits 0. When none has useful bits 0, the useful bits of all of them are decremented.
+4. Useful-bit reset: the updates are counted (13 bits); at every 8,192nd update, after its own
+   writes, the most significant useful bit of every tagged entry is cleared, at the next
+   8,192nd the least significant one, alternately.
+
+The update queue is drained in cycles without a fetch request. When three entries are
+occupied the front end requests no fetch until one leaves (``busy_o``); a held request may
+still be accepted in that cycle, so the queue never overflows. A row written by an update in
+the cycle of the next update's read is forwarded to that update.
+
+Reset
+-----
+
+After reset the tables are written one row per cycle (256 cycles, fetch stopped): base
+counters 2 (weakly taken), tagged entries tag 0 and counter 4; the useful bits are cleared,
+``use_alt`` is 8 and the update count 0.
+
+Verification
+------------
+
+``dv/unit/tage`` drives ``elm_tage`` with random branch streams and with streams recorded from
+Spike logs of top-level programs, and compares, against a reference model written from this
+chapter, the predictions of every parcel of every packet looked up and every table entry,
+useful bit and the alternate counter after every update; mispredicts, flushes and F3
+corrections are driven so that the history repair is checked through the predictions. At the
+top level the ``app_tage.*`` lines of the suite run programs on ``elm_core_app_tage`` compared
+with Spike.
