@@ -22,6 +22,8 @@ DV_TESTS := $(DV_DIRECTED) $(DV_RANDOM) $(DV_FP)
 DV_APP_F ?= rtl/elm_core_app.f
 DV_MGMT_F ?= rtl/elm_core_mgmt.f
 DV_APP_TAGE_F ?= rtl/elm_core_app_tage.f
+# TAGE override and F3-correction counts (app_tage model only)
+DV_TAGE_PROBE_FILES := dv/unit/tage/elm_tage_probe.sv dv/unit/tage/elm_tage_probe_bind.sv
 DV_BFM_FILES := dv/tb/elm_coh_pkg.sv dv/bfm/elm_axi_mem_bfm.sv dv/bfm/elm_snoop_bfm.sv dv/bfm/elm_irq_bfm.sv \
                 dv/bfm/elm_safety_bfm.sv
 DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_monitor_bind.sv \
@@ -55,7 +57,7 @@ dv-build-app:
 dv-build-app_tage:
 	@mkdir -p $(BUILD)/obj_app_tage
 	$(VERILATOR) $(DV_VFLAGS) -GCfgSel=2 -Mdir $(BUILD)/obj_app_tage -f $(DV_APP_TAGE_F) \
-	  $(DV_TB_FILES) > $(BUILD)/obj_app_tage/build.log 2>&1 || \
+	  $(DV_TB_FILES) $(DV_TAGE_PROBE_FILES) > $(BUILD)/obj_app_tage/build.log 2>&1 || \
 	  (tail -30 $(BUILD)/obj_app_tage/build.log; exit 1)
 
 dv-build-mgmt:
