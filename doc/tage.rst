@@ -168,3 +168,39 @@ useful bit and the alternate counter after every update; mispredicts, flushes an
 corrections are driven so that the history repair is checked through the predictions. At the
 top level the ``app_tage.*`` lines of the suite run programs on ``elm_core_app_tage`` compared
 with Spike.
+
+Measured
+--------
+
+Mispredicts per 1,000 instructions (all mispredicts of the window, ``PERF resume_buffer``) and
+IPC, gshare (``app.*`` lines) against TAGE (``app_tage.*`` lines) of ``make test``. Window:
+the kernel between the two reads of ``mcycle`` for the perf programs (``PERF <test>``), the
+whole run for the random programs (cycles of ``PERF cpi_stack``, instructions retired by
+Spike).
+
+================= ============ ============ ========== ==========
+Program           MPKI gshare  MPKI TAGE    IPC gshare IPC TAGE
+================= ============ ============ ========== ==========
+perf_sort_hash    32.23        31.79        1.156      1.064
+perf_mispredict   46.83        47.90        0.880      0.803
+rand_1            71.33        70.33        0.331      0.336
+rand_2            71.26        73.90        0.316      0.323
+rand_3            65.44        65.78        0.315      0.324
+rand_4            69.14        66.31        0.295      0.300
+rand_5            61.29        59.31        0.313      0.317
+rand_6            71.59        72.32        0.291      0.295
+================= ============ ============ ========== ==========
+
+The directions of these programs are mostly data-dependent (hashed and random values), so
+TAGE removes few mispredicts (2194 against 2224 on perf_sort_hash). Its IPC is lower on the
+perf kernels, for two measured reasons:
+
+* The update read costs a fetch cycle when fetch is otherwise busy: the cycles without a
+  fetch request in the kernel window (``idle_fetch`` of ``PERF resume_buffer``) rise from 8
+  to 8,191 on perf_mispredict (about one per conditional branch of the kernel) and from
+  2,456 to 16,668 on perf_sort_hash. Banked tables or a second read copy (as gshare has)
+  would remove this; the update queue with a read in idle fetch cycles is what is built.
+* Resume-buffer hits fall (perf_sort_hash: 669 of 2194 mispredicts against 1073 of 2224;
+  perf_mispredict: 6 of 2060 against 948 of 2014): entries are allocated by the F1
+  prediction (the base table here), an F3 override drops the entry of its packet, and a
+  branch that only TAGE predicts taken gets none.
