@@ -8,7 +8,8 @@ of the global history and by a path history, after the TAGE predictor of A. Sezn
 Michaud ("A case for (partially) TAgged GEometric history length branch prediction", Journal
 of Instruction-Level Parallelism, 2006). The BTB, the return stack, the resume buffer and the
 fetch-address logic are those of the front-end chapter and work unchanged. The Application
-and Management configurations of release 1 keep gshare.
+and Management configurations of release 1 keep gshare. There is no loop predictor and no
+statistical corrector: the base table and the tagged components are the whole predictor.
 
 This chapter is the specification of the predictor: the RTL (``rtl/frontend/elm_tage*.sv``)
 and the reference model of its unit testbench (``dv/unit/tage``) are both written from it.
