@@ -19,16 +19,19 @@ document on the MIPS R3000 and R6000:
   (``elm_mmu_fill``) that computes PMP and PMA of a page (``elm_phys_check``) before a
   micro-TLB is filled.
 
-=====================  ====================  ====================
-Structure              Application           Management
-=====================  ====================  ====================
-ITLB                   16 entries            4 entries
-DTLB                   32 entries, 2 ports   8 entries, 1 port
-L2 TLB                 1024 entries, 4-way   64 entries, 4-way
-Walk cache             16 entries            16 entries
-Walkers                2                     1
-PMP entries            16                    16
-=====================  ====================  ====================
+=====================  ======================  ======================
+Structure              Application             Management
+=====================  ======================  ======================
+ITLB                   16 entries              4 entries
+DTLB                   32 entries, 2 ports,    8 entries, 1 port,
+                       2 misses outstanding    1 miss outstanding
+L2 TLB, 4 KB pages     1024 entries, 4-way     64 entries, 4-way
+L2 TLB, 2 MB pages     128 entries, 4-way      8 entries, 4-way
+L2 TLB, 1 GB pages     16 entries, 4-way       8 entries, 4-way
+Walk cache             16 entries              16 entries
+Walkers                2                       1
+PMP entries            16                      16
+=====================  ======================  ======================
 
 Micro-TLB (``elm_tlb``)
 -----------------------
@@ -56,14 +59,21 @@ fault; then A clear, or D clear for a store, asks for an update (below); then th
 and the PMP permission of the effective privilege give an access fault. ``rsp.pma`` carries
 the device, cacheable and AMO attributes. The caller reports tval = the virtual address.
 
-Miss. A lookup that misses sends one miss to the MMU (``miss_valid_o``/``miss_ready_i``,
-registered): page, identity flag, access type, at-head flag. A micro-TLB has one miss
-outstanding; other ports and pages replay until the fill. The answer ``fill_i`` is one of:
-an entry (written over any entry of the same page, else into the first invalid entry, else
-the round-robin victim), a page fault or an access fault for the page (kept in a one-entry
-fault record; faults are not cached as entries), or a retry (nothing filled; the caller's
-replay misses again). A page fault (invalid or reserved PTE, misaligned superpage, no leaf)
-answers every lookup of its page and ASID until the next fault answer, a flush or
+Miss. A lookup that misses sends a miss to the MMU (``miss_valid_o``/``miss_ready_i``, from
+registers): page, identity flag, access type, at-head flag. A micro-TLB has one miss slot per
+lookup port, so the DTLB of the Application configuration has two misses outstanding, one
+per address pipe. Misses are per page: a lookup whose page (and identity flag) is already
+outstanding, or is missed by a lower port in the same cycle, replays without a new miss; the
+others take the free slots in port order, and a lookup that finds no free slot replays. The
+one miss port sends the requested slots one after the other (it stays on a slot until the
+slot is accepted). The answer ``fill_i`` carries the page of its miss and answers the slot
+of that page (the pages of the slots differ, so never two; SVA). It is one of: an entry
+(written over any entry of the same page, else into the first invalid entry, else the
+round-robin victim), a page fault or an access fault for the page (kept in the fault record
+of the slot, one per slot, so that the faults of two misses answered close together are both
+kept; faults are not cached as entries), or a retry (nothing filled; the caller's replay
+misses again). A page fault (invalid or reserved PTE, misaligned superpage, no leaf)
+answers every lookup of its page and ASID until the slot's next fault answer, a flush or
 SFENCE.VMA; the specification lets a TLB keep an invalid translation until SFENCE.VMA (a
 spurious page fault after software made an invalid PTE valid without it). An answer that
 the first lookup used up would be lost when the caller drops that lookup: the I-cache's
@@ -78,9 +88,12 @@ micro-TLB sends a miss with ``ad_update``; the walk sets the bits and the new en
 the old one. A data access that is not at the ROB head replays until it is.
 
 Flushes. ``flush_i`` (the cycle after a PMP CSR write) invalidates every entry and the fault
-record. ``sfence_i`` invalidates the matching translated entries: by address (any ASID,
-global entries included, page-size mask of the entry), by ASID (global entries excluded),
-both, or all; the fault record is cleared. A lookup in a flush cycle answers ``hit = 0``
+records. ``sfence_i`` invalidates the matching translated entries: by address (any ASID,
+global entries included, page-size mask of a superpage entry; a 4 KB entry matches every
+address of its 1 GB region, because it may be the splinter of a 2 MB or 1 GB leaf, which an
+SFENCE.VMA of any address in that leaf must remove, and the entry does not record it: a
+superset, which the specification allows), by ASID (global entries excluded), both, or
+all; the fault records are cleared. A lookup in a flush cycle answers ``hit = 0``
 and a fill arriving in a flush cycle is dropped.
 
 Parity. The parity of every matching entry is checked in the lookup cycle (a flipped tag bit
@@ -94,7 +107,12 @@ setting is ignored (one parity bit).
 Second level (``elm_mmu``)
 --------------------------
 
-Each micro-TLB owns a request slot (one outstanding miss each). A slot goes:
+The MMU has one request slot per outstanding miss: slot 0 for the ITLB and one per DTLB
+address pipe (``1 + Cfg.NumAddrPipes``: three in the Application configuration, two in the
+Management one). A DTLB miss takes the lowest idle DTLB slot; the DTLB never has more misses
+outstanding than there are DTLB slots, and a slot is idle again when its result enters the
+fill stage, two cycles before the DTLB frees its own slot, so a DTLB miss never waits for a
+slot. A slot goes:
 
 - identity miss: straight to the fill stage;
 - translated miss: if a walker is walking the same page and ASID (not an A/D update), it
@@ -103,7 +121,26 @@ Each micro-TLB owns a request slot (one outstanding miss each). A slot goes:
   page);
 - A/D update miss: always a new walk (never merged, never from the L2 TLB).
 
-The two slots take the L2 TLB, the walkers and the fill stage with an alternating priority.
+The slots take the L2 TLB (one lookup a cycle), the walkers (each slot that wants one, in
+priority order, takes the lowest free walker) and the fill stage (one result a cycle) in a
+round-robin order: the first priority moves on when its slot is granted something or wants
+nothing, so a slot that waits keeps it until it is served. With two DTLB slots and two
+walkers, both address pipes' misses on different pages walk at once.
+
+Input registers. ``csr_ctrl_i`` (the fields the walks use), ``sfence_i`` and ``flush_i`` come
+from the commit unit's logic and are registered at the MMU's input; the slots, the L2 TLB and
+the walk cache act on the registered copies, one cycle later, so that no input reaches the
+L2 TLB's read address or its valid bits through the slot logic in the cycle it arrives (the
+path that missed the clock before). This is exact: a slot in SNew in cycle x holds the miss
+of a lookup made in x - 2 or earlier and uses the control of x - 1, and a flush seen one
+cycle late still makes every request stale. Two users keep the flush of its own cycle, with
+a few loads each: the walkers (a walk that evaluates a PTE after the flush never starts an
+A/D compare-and-swap from it; the unit test found this case when the walkers too saw the
+flush one cycle late) and the fill stage, which drops a result in the cycle of the flush
+itself, so that no translation made before a flush reaches a micro-TLB after it (the
+micro-TLBs drop a fill in the flush cycle themselves). A walker's L2 TLB fill offered in the
+flush cycle is dropped by the L2 TLB, which sees the flush while the fill is in its
+pipeline.
 
 Fill stage (``elm_mmu_fill``). F1 (registered slot result): ``elm_phys_check`` computes PMP
 and PMA of the whole page and of the 4 KB page of the miss (the splinter). PMP has a 4 KB
@@ -112,22 +149,58 @@ PMA region covers only part of it is filled as the 4 KB splinter (page of the mi
 the VPN bits below the page size, PMP and PMA of that 4 KB page). F2: the registered fill to
 the micro-TLB of the slot. The L2 TLB keeps the whole superpage.
 
-L2 TLB (``elm_l2tlb``). Cfg.L2TlbEntries / Cfg.L2TlbWays sets; one ``elm_ram_1p`` per way
-(VPN, ASID, global, page size, R/W/X/U/A/D, PPN, two parity bits: 98 bits; 256 x 98 per way
-in the Application configuration, mapped to macros by the wrapper; 16 x 98 flops in
-Management);
-valid and global bits in flops. Probe order: 4 KB (set from VPN[0]), 2 MB (set from VPN[1]),
-1 GB (set from VPN[2]). The three reads are issued in consecutive cycles; a macro read takes
-its whole stage, so each read's data is registered and compared one cycle later (all ways:
-page size, VPN under the size mask, ASID or global, parity). The answer comes 3, 4 or 5 cycles
-after the request (first hit at 4 KB, 2 MB, 1 GB, or a miss); one lookup at a time (5
-cycles). A fill (from a walk) reads its set and two cycles later writes the way holding the
-same page (an A/D update replaces it), else the first invalid way, else the round-robin way.
-A parity error in a valid way read by a probe invalidates the way and is a miss (the walk
-re-reads the PTE); corrected record on ``err_o``. The two parity bits cover the even and the
+L2 TLB (``elm_l2tlb``). Pipelined: a new lookup can enter every cycle. One array per page
+size, each ``Cfg.L2TlbWays`` ways of one ``elm_ram_1p`` each: 4 KB pages
+(``Cfg.L2TlbEntries``, set from VPN[0]), 2 MB pages (``L2TlbEntries / 8``, set from VPN[1])
+and 1 GB pages (``L2TlbEntries / 64``, set from VPN[2]), at least two sets each (the table
+above). A word holds VPN, ASID, global, page size, R/W/X/U/A/D, PPN and two parity bits
+(98 bits; the Application 4 KB array is 256 x 98 per way, mapped to macros by the wrapper, the
+others are flops); valid and global bits are flops. The three arrays are read in the same
+cycle, so that the three page sizes are probed at once instead of in turn:
+
+- cycle t: the lookup is accepted (``req_valid_i``/``req_ready_o``, VPN, ASID and the slot
+  index as tag) into the L1 register;
+- L1 (t + 1): every array reads the set of its page size, addressed from the L1 register;
+- L2 (t + 2): the macro read takes the stage; the data is registered;
+- L3 (t + 3): compare of all ways of the three sets and of the fill register (page size,
+  VPN under the size mask, ASID or global, parity); the answer (``rsp_valid_o``, hit, entry,
+  tag) goes to the slot named by the tag. First the fill register, then 4 KB, 2 MB, 1 GB.
+
+The answer comes 3 cycles after acceptance for every page size and for a miss (before: 3, 4 or
+5 cycles, one lookup at a time). A fill (from a walk, ``fill_valid_i``/``fill_ready_o``) is
+taken when no other fill is in flight and goes down the same pipeline: it takes the L1 slot to
+read its set in the array of its page size and writes in its L3 the way holding the same page
+(an A/D update replaces it), else the first invalid way, else the round-robin way. No lookup is
+accepted in the cycle the fill is taken (the fill reads in the next cycle) nor while the fill
+is in L2 (it writes in the next cycle), so a fill costs two lookup slots; a fill has priority
+over lookups. A parity error in a valid way read by a lookup invalidates the way and is a miss
+(the walk re-reads the PTE); one corrected record per lookup on ``err_o`` (the syndrome holds
+the bad ways of the three arrays).
+
+Hazard rules of the pipelined L2 TLB:
+
+- A fill to a set being looked up. A lookup reads its set two cycles before its compare, so a
+  fill that writes the set in between is not in the data the lookup holds, while the valid
+  bit of the written way already describes the new word. Only the lookup in L2 during the
+  write can meet this (the cycle before the write takes nothing): when its set is the written
+  one, the written way is ignored in its compare. The fill register, which holds the last fill
+  from its acceptance until the next fill or a flush, is compared with every lookup like an
+  extra way, so that lookup (and every other lookup that read the set before the write) still
+  finds the new entry instead of walking the page again.
+- Two fills to one set: one fill in flight at a time, so a fill always reads a set that holds
+  every earlier fill.
+- A flush or SFENCE.VMA while a fill is in flight: the fill writes nothing; the fill register
+  stops answering. The valid bits are cleared in the flush cycle, so a lookup compared after it
+  misses; a lookup compared in the flush cycle answers a slot that is stale and ends in a
+  retry.
+- Invalidations after a lookup's read (parity, flush): the compare uses the valid bits of its
+  own cycle, so an entry invalidated after the read does not hit.
+
+The two parity bits cover the even and the
 odd bit positions of the stored word, so that two adjacent flipped bits are seen as well.
 Injection: the safety unit's one-shot ``InjL2Tlb`` flips one or two adjacent bits of the word
-of the next fill write (index set x ways + way, or any), ``inj_done_o`` pulses then.
+of the next fill write (index: set x ways + way in the 4 KB array, followed by the entries of
+the 2 MB and then of the 1 GB array; or any), ``inj_done_o`` pulses then.
 
 Walk cache (``elm_walk_cache``). 16 flop entries of non-leaf PTEs: a level-2 PTE (tag VPN[2],
 next table at level 1) or a level-1 PTE (tag VPN[2:1], next table at level 0), with the ASID
@@ -138,12 +211,13 @@ Injection: ``InjWalkCache`` on the next fill (index: entry). Each lookup port re
 event (the VPN of that port's walk).
 
 Error events (``elm_mmu_err``). The L2 TLB and each walk-cache lookup port can report in the
-same cycle; each has a fall-through queue of two events, and a round-robin arbiter sends one
+same cycle; each has a fall-through queue of four events, and a round-robin arbiter sends one
 event a cycle, registered, to the MMU's ``err_o``. A source reports at most once per lookup:
-an L2 TLB lookup takes three cycles or more, a walker looks up the walk cache once per walk,
-so with at most three sources every queue is served before its next event (SVA: no event
-meets a full queue; a queued event leaves in the next cycle). An event that meets no other
-leaves one cycle after its report.
+a walker looks up the walk cache once per walk; the L2 TLB takes a lookup a cycle, but each
+request slot has one lookup in flight and looks up again 6 cycles later at the earliest
+(lookup 3, fill stage, next miss), and each event invalidates the bad word it reports, so a
+burst is one event per slot (SVA: no event meets a full queue; a queued event leaves in the
+next cycle). An event that meets no other leaves one cycle after its report.
 
 Walker (``elm_ptw``), per the "Virtual Address Translation Process" of the specification:
 walk-cache lookup, then for each level: PMP (an implicit S-mode read) and PMA (cacheable main
@@ -163,9 +237,9 @@ walker is chosen when the port is free and keeps it until the response (one requ
 time); requests carry the client tag ``DcaClient``.
 
 SFENCE.VMA and stale walks. ``sfence_i`` (from the commit unit at the ROB head) flushes the
-micro-TLBs exactly (above), the L2 TLB by a superset (everything; every non-global entry for
-by-ASID; every way of the three candidate sets of the address for by-address, non-global only
-when also by ASID) and the whole walk cache, and makes every request in flight stale: the
+micro-TLBs (above), the L2 TLB by a superset (everything; every non-global entry for
+by-ASID; for by-address every way of the set of the address in each of the three arrays,
+non-global only when also by ASID) and the whole walk cache, and makes every request in flight stale: the
 slots, the walkers (a PTE read or an A/D compare-and-swap already sent completes; a stale walk
 writes neither the walk cache nor the L2 TLB) and the fill stage. A stale request ends in a
 retry answer: the micro-TLB's replay misses again and walks the new tables. A PMP CSR write
@@ -176,7 +250,7 @@ completes, fills the L2 TLB and the micro-TLB (or leaves its fault in the fault 
 answers nothing else; no uop is woken or faulted by it.
 
 Performance events (one-cycle pulses): ``itlb_miss`` and ``dtlb_miss`` (a miss accepted by
-the MMU, identity fills included), ``l2tlb_miss`` (an L2 TLB probe sequence that missed),
+the MMU, identity fills included), ``l2tlb_miss`` (an L2 TLB lookup that missed),
 ``walk`` (a walker started).
 
 Assertions
@@ -184,12 +258,15 @@ Assertions
 
 Micro-TLB: at most one entry matches a lookup; response valid follows the request; never a
 page fault and an access fault together; the miss request is stable until accepted; a fill
-only answers an outstanding, accepted miss. L2 TLB: at most one way hits; a fill offer is
-held until taken (or a flush); fill and lookup never take the RAM port together. Walk cache:
+answers exactly one outstanding, accepted miss; two outstanding misses never have the same
+page; a miss is loaded only into a free slot. L2 TLB: at most one way of each array hits; a
+fill offer is held until taken (or a flush); fill and lookup are never accepted together;
+nothing reads in the cycle of a fill write; one fill in flight. Walk cache:
 at most one entry of each level matches. Walker: the D-cache request is stable until
 accepted; a response only in a wait state; a walk starts only when idle; the L2 TLB fill is
-held until taken or stale. MMU: miss requests held until accepted; an L2 TLB answer belongs to
-a slot in the lookup state; the D-cache request is stable and every response of its client
+held until taken or stale. MMU: miss requests held until accepted; a DTLB miss goes to one slot; an L2
+TLB lookup is accepted only for a new slot, and its answer belongs to a slot in the lookup
+state; the D-cache request is stable and every response of its client
 tag answers an accepted request; a walk starts only on an idle walker.
 
 Verification
@@ -212,7 +289,13 @@ without fault must find A (and D for a store) set in the leaf PTE; D may be set 
 that a store at the ROB head asked for; no request may wait longer than 3000 cycles. Cover
 points that must be reached: each SFENCE.VMA kind, SFENCE.VMA during an A/D update, a walk
 completing for a squashed load, A/D updates and failed A/D updates, parity errors, page and
-access faults, L2 TLB hits, superpage answers and at least 300 translated answers. Error
+access faults, L2 TLB hits, superpage answers and at least 300 translated answers, and, for
+the concurrency the requirements ask for (two walkers, one DTLB miss per address pipe, an L2
+TLB that takes a lookup every cycle) with two pipes and two walkers: cycles with a DTLB miss
+outstanding on every pipe, cycles with two walkers walking for data accesses, and L2 TLB
+lookups taken in consecutive cycles (with two pipes: also on Management, where the ITLB and
+DTLB slots overlap). The testbench also checks the rule that misses are per page: the DTLB
+never holds two outstanding misses of one page. Error
 events (``tb_elm_mmu_err_check``): every event of the L2 TLB and of each walk-cache port must
 leave on ``err_o`` once, unchanged, within one cycle per source; a last phase forces the
 sources' outputs for one cycle so that they report together (16 rounds: every combination of
@@ -259,11 +342,14 @@ Not built or not verified
   D-cache holds dirty (the coherence contract in the integration chapter), so a program
   cannot store instructions and then execute them; ``rand_vmp`` places its RET words in the
   image for that reason.
-- A micro-TLB has one miss outstanding: a second DTLB port that misses on another page
-  replays until the first miss is answered.
-- The L2 TLB serves one lookup at a time (2 to 4 cycles each) and over-flushes on SFENCE.VMA
-  (a superset, which the specification allows); the walk cache is flushed by every
-  SFENCE.VMA.
+- A DTLB port that misses on a third page while both miss slots are taken replays until one
+  is answered (one miss per pipe, not per access).
+- The L2 TLB over-flushes on SFENCE.VMA (a superset, which the specification allows; by
+  address: the address's set in each of the three arrays); the walk cache is flushed by every
+  SFENCE.VMA. A micro-TLB 4 KB entry is removed by an SFENCE.VMA of any address in its 1 GB
+  region (it may be a splinter; above).
+- A fill costs the L2 TLB two lookup slots (its read and its write share the single RAM port);
+  a lookup that was refused waits in its slot.
 - The L2 TLB, the walk cache and the micro-TLBs take the safety unit's injection registers
   (tests ``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``,
   ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike``, ``safety.*.utlb_inj_spike``). A bit

@@ -1,39 +1,40 @@
-// elm_l2tlb: set-associative L2 TLB (Cfg.L2TlbEntries, Cfg.L2TlbWays ways) shared by the
-// micro-TLBs. One elm_ram_1p per way holds VPN, ASID, global, page size, permissions, PPN and
-// two interleaved parity bits (even and odd bit positions of the stored word, so that two
-// adjacent flipped bits are seen); valid and global bits are flops (flushed in one cycle).
-// Lookup (req_valid_i/req_ready_o; a request may be withdrawn before it is taken): the page
-// sizes are probed in turn, 4 KB, 2 MB, 1 GB, each probe reading the set indexed by the low
-// bits of that level's VPN (cycle k: read; k+1: the macro read takes the stage, data
-// registered; k+2: compare all ways, page size, ASID or global match, parity). The
-// response (rsp_valid_o, one cycle) comes 3 cycles after acceptance for a 4 KB hit, 4 for
-// 2 MB, 5 for 1 GB or a miss; one lookup at a time (5 cycles).
-// Fill (fill_valid_i/fill_ready_o): read the set, two cycles later write the way holding the
-// same page (an A/D update replaces it), else the first invalid way, else the round-robin; a
-// fill is taken only between lookups and a lookup is not accepted while a fill waits.
-// Parity error in a valid way read by a probe: the way is invalidated, the probe treats it as
-// a miss (the walk re-reads the PTE) and err_o carries a corrected record. Injection: an armed
-// inj_i flips bit bitpos (and bitpos + 1, or bitpos - 1 for the last bit) of the word of the
-// next fill write, to entry idx (set * ways + way) or any entry; inj_done_o pulses then.
-// SFENCE.VMA (a superset of the matching entries is flushed): neither: all; by ASID: every
-// non-global entry; by address: every way of the three candidate sets (non-global only when
-// also by ASID). flush_i clears all.
+// elm_l2tlb: pipelined set-associative L2 TLB shared by the micro-TLBs: one array per page size
+// (4 KB: Cfg.L2TlbEntries, 2 MB: L2TlbEntries / 8, 1 GB: L2TlbEntries / 64, at least two sets
+// each), Cfg.L2TlbWays ways, one elm_ram_1p per way and size; a word holds VPN, ASID, global,
+// page size, permissions, PPN and two interleaved parity bits; valid and global bits are flops.
+// Lookup (req_valid_i/req_ready_o, one per cycle, req_tag_i returned with the answer): L1 (the
+// cycle after acceptance) the three arrays read the set of their page size from the L1
+// register; L2 the macro read takes the stage, data registered; L3 compare of all ways and of
+// the fill register (size, VPN under the size mask, ASID or global, parity), rsp_valid_o: 3
+// cycles after acceptance for every page size. Fill (fill_valid_i/fill_ready_o, one in flight,
+// before lookups): reads its set in L1, writes in its L3 the way of the same page, else the
+// first invalid, else the round-robin way; no lookup is taken in the cycle before either.
+// Hazard: a lookup that read its set in the cycle before a fill's write ignores the written
+// way, and every lookup compares the fill register (the last fill, until the next or a flush).
+// Parity error in a valid way read by a lookup: the way is invalidated, one corrected record
+// per lookup on err_o. Injection: inj_i flips one or two adjacent bits of the next fill word
+// (entry index: 4 KB, then 2 MB, then 1 GB array, set * ways + way each). SFENCE.VMA: all; by
+// ASID every non-global entry; by address the address's set in each array (non-global only
+// when also by ASID). flush_i clears all.
 module elm_l2tlb
   import elm_pkg::*;
 #(
-    parameter elm_cfg_t Cfg = ElmCfgApplication
+    parameter elm_cfg_t    Cfg  = ElmCfgApplication,
+    parameter int unsigned TagW = 2
 ) (
     input  logic                   clk_i,
     // The SVA disable iff samples this asynchronous reset (simulation only).
     /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Lookup
+    // Lookup (tag returned with the response)
     input  logic                   req_valid_i,
     output logic                   req_ready_o,
     input  logic [VpnW-1:0]        req_vpn_i,
     input  logic [AsidW-1:0]       req_asid_i,
+    input  logic [TagW-1:0]        req_tag_i,
     output logic                   rsp_valid_o,
+    output logic [TagW-1:0]        rsp_tag_o,
     output logic                   rsp_hit_o,
     output elm_l2tlb_entry_t       rsp_entry_o,
     // Fill from a walk
@@ -49,23 +50,51 @@ module elm_l2tlb
     output logic                   inj_done_o
 );
 
+  localparam int unsigned NumSz = 3;  // arrays: 0 4 KB, 1 2 MB, 2 1 GB
   localparam int unsigned Ways = Cfg.L2TlbWays;
-  localparam int unsigned Sets = Cfg.L2TlbEntries / Cfg.L2TlbWays;
-  localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned EntW = $bits(elm_l2tlb_entry_t);
   localparam int unsigned ParW = 2;  // parity of the even and of the odd bit positions
   localparam int unsigned RamW = EntW + ParW;
   localparam int unsigned PosW = $clog2(RamW);
 
-  if ((Sets < 2) || ((1 << SetW) != Sets) || (Sets * Ways != Cfg.L2TlbEntries)) begin : gen_chk
-    $fatal(1, "elm_l2tlb: L2TlbEntries / L2TlbWays must be a power of two of at least 2");
+  // Sets of the array of page size z
+  function automatic int unsigned sets_of(int unsigned z);
+    int unsigned n;
+    case (z)
+      1:       n = Cfg.L2TlbEntries / 8;
+      2:       n = Cfg.L2TlbEntries / 64;
+      default: n = Cfg.L2TlbEntries;
+    endcase
+    n = n / Cfg.L2TlbWays;
+    return (n < 2) ? 2 : n;
+  endfunction
+
+  // First injection index of the array of page size z
+  function automatic int unsigned base_of(int unsigned z);
+    int unsigned b;
+    b = 0;
+    for (int unsigned k = 0; k < z; k++) begin
+      b += sets_of(k) * Ways;
+    end
+    return b;
+  endfunction
+
+  if ((Ways < 1) || (Cfg.L2TlbEntries % Ways != 0) || ((1 << $clog2(
+          Cfg.L2TlbEntries / Ways
+      )) != Cfg.L2TlbEntries / Ways)) begin : gen_chk
+    $fatal(1, "elm_l2tlb: L2TlbEntries / L2TlbWays must be a power of two");
+  end
+  if ((Cfg.L2TlbEntries / Ways < 2) || ($clog2(
+          Cfg.L2TlbEntries / Ways
+      ) > VpnLevelW)) begin : gen_chk_set
+    $fatal(1, "elm_l2tlb: the 4 KB array needs 2 to 512 sets (one VPN level indexes it)");
   end
   if (RamW > 256) begin : gen_chk_inj
     $fatal(1, "elm_l2tlb: the injection bit position cannot reach every stored bit");
   end
-  if (SetW > VpnLevelW) begin : gen_chk_set
-    $fatal(1, "elm_l2tlb: more sets than one VPN level indexes");
+  if (base_of(NumSz) > 65536) begin : gen_chk_idx
+    $fatal(1, "elm_l2tlb: the injection index cannot reach every entry");
   end
 
   typedef logic [VpnW-1:0] vpn_t;
@@ -97,19 +126,6 @@ module elm_l2tlb
     return (^(w & Group0)) || (^(w & Group1));
   endfunction
 
-  // The VPN bits above the set index of each level are the tag, compared by vpn_match.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SetW-1:0] set_of(vpn_t vpn, elm_pg_size_e size);
-    logic [SetW-1:0] s;
-    case (size)
-      Pg2M:    s = vpn[VpnLevelW+:SetW];
-      Pg1G:    s = vpn[2*VpnLevelW+:SetW];
-      default: s = vpn[SetW-1:0];
-    endcase
-    return s;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic logic vpn_match(vpn_t a, vpn_t b, elm_pg_size_e size);
     vpn_t mask;
     case (size)
@@ -120,328 +136,346 @@ module elm_l2tlb
     return ((a ^ b) & mask) == '0;
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
-  // Control: lookup probes and fills share the RAM port. A read issued in cycle k returns data
-  // late in k+1 (a macro read takes the stage); it is registered and compared in k+2.
-  // ---------------------------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    StIdle,
-    StProbe,      // three probe reads issued (k, k+1, k+2), compares in k+2 to k+4
-    StFillRead,   // set of the fill read last cycle: data being registered
-    StFillWrite   // compare the registered set and write the chosen way
-  } state_e;
-
-  state_e           state_q;
-  state_e           state_d;
-  logic [1:0]       issue_q;        // probes issued so far in StProbe
-  logic             done_q;         // the lookup has been answered (a hit came first)
-  vpn_t             vpn_q;
-  logic [AsidW-1:0] asid_q;
-  logic             lookup_load;
-  elm_l2tlb_entry_t fill_q;
-  logic             fill_load;
-
-  // RAM port
-  logic                ram_req;
-  logic                ram_we;
-  logic [SetW-1:0]     ram_addr;
-  logic [RamW-1:0]     ram_wdata;
-  logic [Ways-1:0]     ram_way_we;
-  logic [Ways-1:0][RamW-1:0] ram_rdata;
-
-  // Read stage (data arriving) and compare stage (data registered)
-  logic             rd_valid_q;
-  elm_pg_size_e     rd_size_q;
-  logic [SetW-1:0]  rd_set_q;
-  logic             cmp_valid_q;
-  elm_pg_size_e     cmp_size_q;
-  logic [SetW-1:0]  cmp_set_q;
-  logic [Ways-1:0][RamW-1:0] cmp_data_q;
-
-  // Valid and global flops
-  logic [Sets-1:0][Ways-1:0] valid_q;
-  logic [Sets-1:0][Ways-1:0] valid_d;
-  logic [Sets-1:0][Ways-1:0] glob_q;
-  logic [WayW-1:0]           rr_q;
-
-  // Compare of the registered set
-  logic [Ways-1:0]  way_hit;
-  logic [Ways-1:0]  way_par_err;
-  logic [Ways-1:0]  way_same;         // fill: same page already present
-  elm_l2tlb_entry_t [Ways-1:0] way_ent;
-  logic             any_hit;
-  elm_l2tlb_entry_t hit_ent;
-  logic             probe_cmp;        // a probe compare this cycle
-
-  assign probe_cmp = (state_q == StProbe) && cmp_valid_q;
-
-  for (genvar w = 0; w < Ways; w++) begin : gen_way_cmp
-    logic set_valid;
-    assign way_ent[w] = cmp_data_q[w][EntW-1:0];
-    assign set_valid = valid_q[cmp_set_q][w];
-    assign way_par_err[w] = probe_cmp && set_valid && par_bad(cmp_data_q[w]);
-    assign way_hit[w] = probe_cmp && set_valid && !way_par_err[w] &&
-        (way_ent[w].size == cmp_size_q) && vpn_match(way_ent[w].vpn, vpn_q, cmp_size_q) &&
-        (way_ent[w].g || (way_ent[w].asid == asid_q));
-    assign way_same[w] = set_valid && (way_ent[w].size == fill_q.size) &&
-        vpn_match(way_ent[w].vpn, fill_q.vpn, fill_q.size) &&
-        (way_ent[w].g || fill_q.g || (way_ent[w].asid == fill_q.asid));
-  end
-
-  assign any_hit = |way_hit;
-
-  always_comb begin
-    hit_ent = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (way_hit[w]) begin
-        hit_ent = way_ent[w];
-      end
-    end
-  end
-
-  // Next state and the RAM port
-  logic         last_cmp;
-  elm_pg_size_e issue_size;
-
-  assign last_cmp = probe_cmp && (cmp_size_q == Pg1G);
-  assign issue_size = (issue_q == 2'd1) ? Pg2M : Pg1G;
-  assign req_ready_o = (state_q == StIdle) && !fill_valid_i;
-  assign fill_ready_o = (state_q == StIdle);
-  assign lookup_load = req_valid_i && req_ready_o;
-  assign fill_load = fill_valid_i && fill_ready_o;
-
-  always_comb begin
-    state_d     = state_q;
-    ram_req     = 1'b0;
-    ram_we      = 1'b0;
-    ram_addr    = '0;
-    rsp_valid_o = 1'b0;
-    case (state_q)
-      StIdle: begin
-        if (fill_load) begin
-          ram_req  = 1'b1;
-          ram_addr = set_of(fill_entry_i.vpn, fill_entry_i.size);
-          state_d  = StFillRead;
-        end else if (lookup_load) begin
-          ram_req  = 1'b1;
-          ram_addr = set_of(req_vpn_i, Pg4K);
-          state_d  = StProbe;
-        end
-      end
-      StProbe: begin
-        // The 2 MB and 1 GB reads follow the 4 KB read; the first hit answers, the last
-        // compare ends the lookup.
-        if (issue_q != 2'd3) begin
-          ram_req  = 1'b1;
-          ram_addr = set_of(vpn_q, issue_size);
-        end
-        rsp_valid_o = !done_q && (any_hit || last_cmp);
-        if (last_cmp) begin
-          state_d = StIdle;
-        end
-      end
-      StFillRead: begin
-        state_d = StFillWrite;
-      end
-      StFillWrite: begin
-        // A flush in the cycle of the write drops the fill
-        ram_req  = !flush_i && !sfence_i.valid;
-        ram_we   = !flush_i && !sfence_i.valid;
-        ram_addr = cmp_set_q;
-        state_d  = StIdle;
-      end
-      default: state_d = StIdle;
+  function automatic elm_pg_size_e size_of(int unsigned z);
+    case (z)
+      1:       return Pg2M;
+      2:       return Pg1G;
+      default: return Pg4K;
     endcase
-  end
+  endfunction
 
-  assign rsp_hit_o   = any_hit;
-  assign rsp_entry_o = hit_ent;
+  // ---------------------------------------------------------------------------------------------
+  // Pipeline: L1 (RAM read, or the fill's read or write), L2 (data arriving), L3 (compare).
+  // An operation is a lookup or the fill's set read; the fill writes in its L3.
+  // ---------------------------------------------------------------------------------------------
+  logic             lk_take;
+  logic             fl_take;
+  logic             p1_valid_q;
+  logic             p1_fill_q;
+  logic             p2_valid_q;
+  logic             p2_fill_q;
+  logic             p3_valid_q;
+  logic             p3_fill_q;
+  vpn_t             p1_vpn_q;
+  vpn_t             p2_vpn_q;
+  vpn_t             p3_vpn_q;
+  logic [AsidW-1:0] p1_asid_q;
+  logic [AsidW-1:0] p2_asid_q;
+  logic [AsidW-1:0] p3_asid_q;
+  logic [TagW-1:0]  p1_tag_q;
+  logic [TagW-1:0]  p2_tag_q;
+  logic [TagW-1:0]  p3_tag_q;
 
-  // Fill way: the way with the same page, else the first invalid, else round-robin
-  logic [WayW-1:0] fill_way;
+  // Fill register (also the bypass entry of the hazard rule) and its state
+  elm_l2tlb_entry_t fl_q;
+  logic             byp_valid_q;    // fl_q may answer lookups
+  logic             fl_drop_q;      // a flush met the fill in flight: it writes nothing
+  logic             fl_write;       // the fill writes this cycle (its L3)
+  logic             flush_evt;
 
-  always_comb begin
-    fill_way = rr_q;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!valid_q[cmp_set_q][w]) begin
-        fill_way = WayW'(w);
+  assign flush_evt = flush_i || sfence_i.valid;
+
+  // A fill is taken when none is in flight; a lookup is not taken in the cycle of a fill's take
+  // (the fill reads in the next cycle) nor while the fill is in L2 (it writes in the next).
+  assign fill_ready_o = !(p1_valid_q && p1_fill_q) && !(p2_valid_q && p2_fill_q) &&
+      !(p3_valid_q && p3_fill_q);
+  assign fl_take      = fill_valid_i && fill_ready_o;
+  assign req_ready_o  = !fl_take && !(p2_valid_q && p2_fill_q);
+  assign lk_take      = req_valid_i && req_ready_o;
+  assign fl_write     = p3_valid_q && p3_fill_q && !fl_drop_q && !flush_evt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q  <= 1'b0;
+      p2_valid_q  <= 1'b0;
+      p3_valid_q  <= 1'b0;
+      byp_valid_q <= 1'b0;
+      fl_drop_q   <= 1'b0;
+    end else begin
+      p1_valid_q <= lk_take || fl_take;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      if (flush_evt) begin
+        byp_valid_q <= 1'b0;
+      end else if (fl_take) begin
+        byp_valid_q <= 1'b1;
+      end
+      if (fl_take) begin
+        fl_drop_q <= flush_evt;
+      end else if (flush_evt) begin
+        fl_drop_q <= 1'b1;
       end
     end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (way_same[w]) begin
-        fill_way = WayW'(w);
-      end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lk_take || fl_take) begin
+      p1_fill_q <= fl_take;
+      p1_vpn_q  <= fl_take ? fill_entry_i.vpn : req_vpn_i;
+      p1_asid_q <= req_asid_i;
+      p1_tag_q  <= req_tag_i;
+    end
+    if (p1_valid_q) begin
+      p2_fill_q <= p1_fill_q;
+      p2_vpn_q  <= p1_vpn_q;
+      p2_asid_q <= p1_asid_q;
+      p2_tag_q  <= p1_tag_q;
+    end
+    if (p2_valid_q) begin
+      p3_fill_q <= p2_fill_q;
+      p3_vpn_q  <= p2_vpn_q;
+      p3_asid_q <= p2_asid_q;
+      p3_tag_q  <= p2_tag_q;
+    end
+    if (fl_take) begin
+      fl_q <= fill_entry_i;
     end
   end
 
-  // Fault injection into the word of the fill write
+  // A lookup compare in L3
+  logic p3_lookup;
+
+  assign p3_lookup = p3_valid_q && !p3_fill_q;
+
+  // Fault injection into the word of the fill write (index within the fill's array added below)
   logic [PosW-1:0] inj_pos;
   logic [PosW-1:0] inj_pos2;
-  word_t       inj_mask;
-  logic        inj_hit;
-  logic [15:0] fill_entry_idx;
+  word_t           inj_flip;
 
-  assign inj_pos = (inj_i.bitpos < 8'(RamW)) ? PosW'(inj_i.bitpos) : '0;
+  assign inj_pos  = (inj_i.bitpos < 8'(RamW)) ? PosW'(inj_i.bitpos) : '0;
   assign inj_pos2 = (inj_pos == PosW'(RamW - 1)) ? inj_pos - 1'b1 : inj_pos + 1'b1;
-  assign fill_entry_idx = 16'(cmp_set_q) * 16'(Ways) + 16'(fill_way);
-  assign inj_hit = inj_i.arm && ram_we && (inj_i.any_idx || (inj_i.idx == fill_entry_idx));
-  assign inj_done_o = inj_hit;
 
   always_comb begin
-    inj_mask = '0;
-    if (inj_hit) begin
-      inj_mask[inj_pos] = 1'b1;
-      if (inj_i.dbl) begin
-        inj_mask[inj_pos2] = 1'b1;
-      end
+    inj_flip = '0;
+    inj_flip[inj_pos] = 1'b1;
+    if (inj_i.dbl) begin
+      inj_flip[inj_pos2] = 1'b1;
     end
-  end
-
-  assign ram_wdata = encode(fill_q) ^ inj_mask;
-
-  always_comb begin
-    ram_way_we = '0;
-    if (ram_we) begin
-      ram_way_we[fill_way] = 1'b1;
-    end
-  end
-
-  for (genvar w = 0; w < Ways; w++) begin : gen_ram
-    elm_ram_1p #(
-        .Depth(Sets),
-        .Width(RamW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req && (!ram_we || ram_way_we[w])),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
-        .rdata_o(ram_rdata[w])
-    );
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Valid and global bits: fill, parity invalidation, flushes
+  // One array per page size
   // ---------------------------------------------------------------------------------------------
-  logic [SetW-1:0] sf_set_4k;
-  logic [SetW-1:0] sf_set_2m;
-  logic [SetW-1:0] sf_set_1g;
-  vpn_t            sf_vpn;
+  logic             [NumSz-1:0]           arr_hit;
+  elm_l2tlb_entry_t [NumSz-1:0]           arr_ent;
+  logic             [NumSz-1:0][Ways-1:0] arr_par_err;
+  logic             [NumSz-1:0]           arr_inj;
 
-  assign sf_vpn    = sfence_i.vaddr[VpnW+PageOffW-1:PageOffW];
-  assign sf_set_4k = set_of(sf_vpn, Pg4K);
-  assign sf_set_2m = set_of(sf_vpn, Pg2M);
-  assign sf_set_1g = set_of(sf_vpn, Pg1G);
+  for (genvar z = 0; z < NumSz; z++) begin : gen_arr
+    localparam int unsigned Sets = sets_of(z);
+    localparam int unsigned SetW = $clog2(Sets);
+    localparam elm_pg_size_e Size = size_of(z);
 
-  logic in_sets;
-
-  always_comb begin
-    valid_d = valid_q;
-    in_sets = 1'b0;
-    valid_d[cmp_set_q] = valid_q[cmp_set_q] & ~way_par_err;
-    if (ram_we) begin
-      valid_d[cmp_set_q][fill_way] = 1'b1;
+    if ((1 << SetW) != Sets) begin : gen_chk_pow2
+      $fatal(1, "elm_l2tlb: the sets of an array must be a power of two");
     end
-    if (sfence_i.valid) begin
-      for (int unsigned s = 0; s < Sets; s++) begin
-        in_sets = !sfence_i.by_addr || (SetW'(s) == sf_set_4k) || (SetW'(s) == sf_set_2m) ||
-            (SetW'(s) == sf_set_1g);
-        if (in_sets) begin
-          valid_d[s] = sfence_i.by_asid ? (valid_d[s] & glob_q[s]) : '0;
+
+    // The VPN bits of this page size's level above the set index are the tag (vpn_match)
+    /* verilator lint_off UNUSEDSIGNAL */
+    function automatic logic [SetW-1:0] set_of(vpn_t vpn);
+      return vpn[z*VpnLevelW+:SetW];
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    logic                      is_fill_sz;   // the fill in flight is of this size
+    logic [Ways-1:0][RamW-1:0] ram_rdata;
+    logic [Ways-1:0][RamW-1:0] data_q;       // registered read data (L3)
+    logic [Sets-1:0][Ways-1:0] valid_q;
+    logic [Sets-1:0][Ways-1:0] valid_d;
+    logic [Sets-1:0][Ways-1:0] glob_q;
+    logic [WayW-1:0]           rr_q;
+    logic [SetW-1:0]           rd_set;
+    logic [SetW-1:0]           cmp_set;
+    logic                      rd_req;
+    logic                      wr_req;
+    logic [Ways-1:0]           way_hit;
+    logic [Ways-1:0]           way_same;
+    logic [Ways-1:0]           par_err;
+    elm_l2tlb_entry_t [Ways-1:0] way_ent;
+    elm_l2tlb_entry_t          hit_ent;
+    logic [WayW-1:0]           fill_way;
+    logic                      inj_hit;
+    logic [15:0]               fill_idx;
+    logic [Ways-1:0]           wmask_q;      // ways written after this L3 lookup's read
+
+    assign is_fill_sz = (fl_q.size == Size);
+    assign rd_set  = set_of(p1_vpn_q);
+    assign cmp_set = set_of(p3_vpn_q);
+    // L1: every array reads for a lookup, the fill's array for the fill
+    assign rd_req  = p1_valid_q && (!p1_fill_q || is_fill_sz);
+    assign wr_req  = fl_write && is_fill_sz;
+
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      logic set_valid;
+      assign way_ent[w] = data_q[w][EntW-1:0];
+      assign set_valid  = valid_q[cmp_set][w] && !wmask_q[w];
+      assign par_err[w] = p3_lookup && set_valid && par_bad(data_q[w]);
+      assign way_hit[w] = p3_lookup && set_valid && !par_err[w] && (way_ent[w].size == Size) &&
+          vpn_match(way_ent[w].vpn, p3_vpn_q, Size) &&
+          (way_ent[w].g || (way_ent[w].asid == p3_asid_q));
+      assign way_same[w] = set_valid && (way_ent[w].size == fl_q.size) &&
+          vpn_match(way_ent[w].vpn, fl_q.vpn, fl_q.size) &&
+          (way_ent[w].g || fl_q.g || (way_ent[w].asid == fl_q.asid));
+
+      elm_ram_1p #(
+          .Depth(Sets),
+          .Width(RamW)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (rd_req || (wr_req && (fill_way == WayW'(w)))),
+          .we_i   (wr_req),
+          .addr_i (wr_req ? cmp_set : rd_set),
+          .wdata_i(encode(fl_q) ^ (inj_hit ? inj_flip : '0)),
+          .rdata_o(ram_rdata[w])
+      );
+    end
+
+    always_comb begin
+      hit_ent = '0;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (way_hit[w]) begin
+          hit_ent = way_ent[w];
         end
       end
     end
-    if (flush_i) begin
-      valid_d = '0;
+
+    assign arr_hit[z]     = |way_hit;
+    assign arr_ent[z]     = hit_ent;
+    assign arr_par_err[z] = par_err;
+
+    // Fill way: the way with the same page, else the first invalid, else round-robin
+    always_comb begin
+      fill_way = rr_q;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (!valid_q[cmp_set][w]) begin
+          fill_way = WayW'(w);
+        end
+      end
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (way_same[w]) begin
+          fill_way = WayW'(w);
+        end
+      end
     end
+
+    assign fill_idx = 16'(base_of(z)) + 16'(cmp_set) * 16'(Ways) + 16'(fill_way);
+    assign inj_hit = inj_i.arm && wr_req && (inj_i.any_idx || (inj_i.idx == fill_idx));
+    assign arr_inj[z] = inj_hit;
+
+    // Valid bits: fill, parity invalidation, flushes (by address: the set of this size)
+    logic [SetW-1:0] sf_set;
+
+    assign sf_set = set_of(sfence_i.vaddr[VpnW+PageOffW-1:PageOffW]);
+
+    always_comb begin
+      valid_d = valid_q;
+      valid_d[cmp_set] = valid_q[cmp_set] & ~par_err;
+      if (wr_req) begin
+        valid_d[cmp_set][fill_way] = 1'b1;
+      end
+      if (sfence_i.valid) begin
+        for (int unsigned s = 0; s < Sets; s++) begin
+          if (!sfence_i.by_addr || (SetW'(s) == sf_set)) begin
+            valid_d[s] = sfence_i.by_asid ? (valid_d[s] & glob_q[s]) : '0;
+          end
+        end
+      end
+      if (flush_i) begin
+        valid_d = '0;
+      end
+    end
+
+    // Hazard: the lookup in L2 during a fill write read the set one cycle before it. When it is
+    // the same set, the written way's valid bit belongs to the new word while the lookup holds
+    // the old one (maybe an entry flushed long ago): that way is ignored in its L3 compare,
+    // and the new entry is found in the fill register.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wmask_q <= '0;
+      end else begin
+        wmask_q <= '0;
+        if (wr_req && p2_valid_q && !p2_fill_q && (set_of(p2_vpn_q) == cmp_set)) begin
+          wmask_q[fill_way] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= '0;
+        rr_q    <= '0;
+      end else begin
+        valid_q <= valid_d;
+        if (wr_req) begin
+          rr_q <= (rr_q == WayW'(Ways - 1)) ? '0 : rr_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_req) begin
+        glob_q[cmp_set][fill_way] <= fl_q.g;
+      end
+      if (p2_valid_q && (!p2_fill_q || is_fill_sz)) begin
+        data_q <= ram_rdata;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_one_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit))
+    else $error("elm_l2tlb: more than one way hits");
+`endif
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q  <= StIdle;
-      valid_q  <= '0;
-      rr_q     <= '0;
-    end else begin
-      state_q  <= state_d;
-      valid_q  <= valid_d;
-      if (ram_we) begin
-        rr_q <= (rr_q == WayW'(Ways - 1)) ? '0 : rr_q + 1'b1;
+  // ---------------------------------------------------------------------------------------------
+  // Response: the fill register first (newest), then the 4 KB, 2 MB and 1 GB arrays
+  // ---------------------------------------------------------------------------------------------
+  logic byp_hit;
+
+  assign byp_hit = p3_lookup && byp_valid_q && vpn_match(
+      fl_q.vpn, p3_vpn_q, fl_q.size
+  ) && (fl_q.g || (fl_q.asid == p3_asid_q));
+
+  always_comb begin
+    rsp_entry_o = fl_q;
+    if (!byp_hit) begin
+      rsp_entry_o = '0;
+      for (int z = NumSz - 1; z >= 0; z--) begin
+        if (arr_hit[z]) begin
+          rsp_entry_o = arr_ent[z];
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ram_we) begin
-      glob_q[cmp_set_q][fill_way] <= fill_q.g;
-    end
-  end
+  assign rsp_valid_o = p3_lookup;
+  assign rsp_tag_o   = p3_tag_q;
+  assign rsp_hit_o   = byp_hit || (|arr_hit);
+  assign inj_done_o  = |arr_inj;
 
-  // Probe sequencing and the read and compare stages (control reset, data with enables)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q     <= '0;
-      done_q      <= 1'b0;
-      rd_valid_q  <= 1'b0;
-      cmp_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q  <= ram_req && !ram_we;
-      cmp_valid_q <= rd_valid_q;
-      if (lookup_load) begin
-        issue_q <= 2'd1;
-        done_q  <= 1'b0;
-      end else if ((state_q == StProbe) && (issue_q != 2'd3)) begin
-        issue_q <= issue_q + 2'd1;
-      end
-      if (rsp_valid_o) begin
-        done_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_req && !ram_we) begin
-      rd_set_q  <= ram_addr;
-      rd_size_q <= lookup_load ? Pg4K : issue_size;
-    end
-    if (rd_valid_q) begin
-      cmp_set_q  <= rd_set_q;
-      cmp_size_q <= rd_size_q;
-      cmp_data_q <= ram_rdata;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_load) begin
-      vpn_q  <= req_vpn_i;
-      asid_q <= req_asid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_load) begin
-      fill_q <= fill_entry_i;
-    end
-  end
-
-  // Corrected record of a parity error
+  // Corrected record of a parity error (one per lookup, every array's ways in the syndrome)
   logic           err_valid_q;
   elm_err_event_t err_q;
+  logic           any_par_err;
+
+  assign any_par_err = |arr_par_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= |way_par_err;
+      err_valid_q <= any_par_err;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|way_par_err) begin
+    if (any_par_err) begin
       err_q          <= '0;
       err_q.src      <= ErrSrcTlb;
       err_q.sev      <= SevCorrected;
-      err_q.addr     <= PaddrW'({vpn_q, {PageOffW{1'b0}}});
-      err_q.syndrome <= 16'(way_par_err);
+      err_q.addr     <= PaddrW'({p3_vpn_q, {PageOffW{1'b0}}});
+      err_q.syndrome <= 16'(arr_par_err);
     end
   end
 
@@ -460,15 +494,20 @@ module elm_l2tlb
       (fill_valid_i && !fill_ready_o) |=> (fill_valid_i || flush_i || sfence_i.valid))
   else $error("elm_l2tlb: fill withdrawn before it was accepted");
 
-  a_one_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StProbe) |-> $onehot0(
-      way_hit
-  ))
-  else $error("elm_l2tlb: more than one way hits");
-
   a_one_port_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_load && lookup_load))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fl_take && lk_take))
   else $error("elm_l2tlb: fill and lookup accepted together");
+
+  // The fill's write (L3) never meets a read in L1: the cycle before it took nothing
+  a_write_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p3_valid_q && p3_fill_q) |-> !p1_valid_q)
+  else $error("elm_l2tlb: a read in the cycle of the fill write");
+
+  a_one_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {p1_valid_q && p1_fill_q, p2_valid_q && p2_fill_q, p3_valid_q && p3_fill_q}
+  ))
+  else $error("elm_l2tlb: two fills in flight");
 `endif
 
 endmodule

@@ -3,9 +3,11 @@
 // Every source has its own elm_fifo of Depth entries (fall-through); a round-robin arbiter
 // (elm_rr_arb) sends one head event per cycle to the registered output, so no event is lost
 // and none waits for more than NumSrc - 1 others of its turn.
-// Sizing (checked by SVA): a source reports at most one event per lookup, an L2 TLB lookup
-// takes at least three cycles and a walker looks up the walk cache once per walk, so with
-// NumSrc <= 3 every queue is served before its next event; Depth 2 leaves one in reserve.
+// Sizing (checked by SVA): a source reports at most one event per lookup; a walker looks up
+// the walk cache once per walk; the L2 TLB takes a lookup a cycle, but each request slot of
+// the MMU (at most 3) has one lookup in flight and looks up again 6 cycles later at the
+// earliest, and every event invalidates the bad word it reports, so a burst is at most one
+// event per slot; the MMU uses Depth 4.
 // Latency: one cycle (an event that meets no other one leaves in the cycle after its report).
 // Handshake: the inputs and the output are one-cycle valid pulses (no back-pressure).
 module elm_mmu_err

@@ -307,7 +307,10 @@ module elm_ptw
   assign dca_valid_o = (state_q == StRead) || (state_q == StCas);
 
   // Never offered in the cycle of a flush: the L2 TLB takes no fill that the flush missed
-  assign l2_fill_valid_o = (state_q == StL2Fill) && !stale_q && !fail_q && !stale_i;
+  // A fill offered in the cycle of a flush is dropped by the L2 TLB, which sees the flush one
+  // cycle later while the fill is still in its pipeline (stale_i stays off this output: it
+  // comes straight from the core's flush and SFENCE.VMA).
+  assign l2_fill_valid_o = (state_q == StL2Fill) && !stale_q && !fail_q;
   assign l2_fill_o       = ent_q;
 
   assign busy_o       = (state_q != StIdle);

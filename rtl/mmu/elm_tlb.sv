@@ -5,17 +5,17 @@
 // rsp.hit = 0 asks the caller to replay. Translated lookups (satp Sv39, effective privilege
 // below M) match VPN, page size, ASID or global; Bare and M-mode lookups match identity
 // entries. Permissions (U, SUM, MXR, MPRV/MPP), PMP and PMA are checked on the hit entry.
-// Miss: one outstanding miss (miss_valid_o/miss_ready_i, registered); fill_i answers it with an
-// entry, a fault for the page (held in a one-entry fault record: a page fault answers every
-// lookup of its page until the next fault, a flush or SFENCE.VMA; an access fault is taken
-// by the first lookup of its page), or a retry. A hit entry with A clear (D clear for a store) asks for an A/D
-// update walk only when at_head_i (the ITLB ties it high: A may be set speculatively);
-// otherwise it answers hit = 0 and the access replays until it is at the ROB head.
+// Miss: one outstanding miss per lookup port (miss_valid_o/miss_ready_i from registers, the
+// slots sent one after the other; misses are per page); fill_i answers the miss of its page
+// with an entry, a fault for the page (held in the fault record of its miss slot: a page fault
+// answers every lookup of its page until the slot's next fault, a flush or SFENCE.VMA; an
+// access fault is taken by the first lookup of its page), or a retry. A hit entry with A clear
+// (D clear for a store) asks for an A/D update walk only when at_head_i (the ITLB ties it
+// high); otherwise it answers hit = 0 and the access replays until it is at the ROB head.
 // Parity error on a matching entry: the matching entries are invalidated, the lookup answers
-// hit = 0 (the replay misses and re-walks), err_o carries a corrected record. Injection: an
-// armed inj_i flips bit bitpos of the stored word {entry, parity} (parity at bit 0, positions
-// past the word wrap to 0) of the next fill, to entry idx or any entry; inj_done_o pulses
-// then. One parity bit cannot see two flips: dbl is ignored.
+// hit = 0 (the replay re-walks), err_o carries a corrected record. Injection: an armed inj_i
+// flips bit bitpos of the stored word {entry, parity} (parity at bit 0, past the word: 0) of
+// the next fill, to entry idx or any entry; inj_done_o pulses then; dbl is ignored.
 // flush_i invalidates everything; sfence_i invalidates the matching translated entries.
 module elm_tlb
   import elm_pkg::*;
@@ -86,28 +86,33 @@ module elm_tlb
   elm_tlb_entry_t [Entries-1:0] ent_q;
   logic           [Entries-1:0] ent_par_q;
 
-  logic          rec_valid_q;
-  logic          rec_valid_d;
-  logic          rec_ident_q;
-  page_t         rec_page_q;
-  logic [AsidW-1:0] rec_asid_q;
-  elm_tlb_fill_e rec_kind_q;
+  // Fault records, one per miss slot (written by the fault answer of that slot's miss)
+  logic             [NumPorts-1:0] rec_valid_q;
+  logic             [NumPorts-1:0] rec_valid_d;
+  logic             [NumPorts-1:0] rec_ident_q;
+  page_t            [NumPorts-1:0] rec_page_q;
+  logic [NumPorts-1:0][AsidW-1:0]  rec_asid_q;
+  elm_tlb_fill_e    [NumPorts-1:0] rec_kind_q;
 
-  // Outstanding miss: requested (valid until accepted), then pending until fill_i
-  logic          miss_valid_q;
-  logic          miss_valid_d;
-  logic          miss_pend_q;
-  logic          miss_pend_d;
-  elm_tlb_miss_t miss_q;
-  elm_tlb_miss_t miss_d;
-  logic          miss_load;
+  // Outstanding misses, one per lookup port (NumPorts slots): requested (valid until
+  // accepted), then pending until the fill_i of its page
+  logic          [NumPorts-1:0] ms_req_q;
+  logic          [NumPorts-1:0] ms_req_d;
+  logic          [NumPorts-1:0] ms_pend_q;
+  logic          [NumPorts-1:0] ms_pend_d;
+  elm_tlb_miss_t [NumPorts-1:0] ms_q;
+  logic          [NumPorts-1:0] ms_load;
+  elm_tlb_miss_t [NumPorts-1:0] ms_d;
+  logic          [NumPorts-1:0] ms_fill;       // the fill answers this slot
+  logic [PortIdxW-1:0]          send_q;        // slot on the miss port
+  logic [PortIdxW-1:0]          send_d;
 
   // Per-port lookup results (cycle t)
   logic [NumPorts-1:0] want_miss;
   elm_tlb_miss_t [NumPorts-1:0] port_miss;
   logic [NumPorts-1:0] par_err;
   logic [NumPorts-1:0][Entries-1:0] par_inval;
-  logic [NumPorts-1:0] rec_take;
+  logic [NumPorts-1:0][NumPorts-1:0] rec_take;  // port p answered from record k
   page_t [NumPorts-1:0] port_page;
 
   // ---------------------------------------------------------------------------------------------
@@ -177,7 +182,10 @@ module elm_tlb
     elm_tlb_entry_t     hit_ent;
     logic               cam_hit;
     logic               bad_addr;
+    logic [NumPorts-1:0] rec_match;
     logic               rec_hit;
+    logic               rec_pf;
+    logic               rec_af;
     logic               perm_ok;
     logic               need_ad;
     logic [63:0]        va;
@@ -212,8 +220,19 @@ module elm_tlb
     assign cam_hit = |match;
     assign par_err[p] = req_i[p].valid && (|(match & ent_bad));
     assign par_inval[p] = par_err[p] ? match : '0;
-    assign rec_hit = rec_valid_q && (rec_ident_q == !translate) &&
-        (rec_page_q == port_page[p]) && (rec_asid_q == csr_ctrl_i.satp_asid);
+    // At most one record matches: a page with a valid page-fault record does not miss again
+    // under the same ASID, and an access-fault record is used up by its first lookup.
+    always_comb begin
+      rec_pf = 1'b0;
+      rec_af = 1'b0;
+      for (int unsigned k = 0; k < NumPorts; k++) begin
+        rec_match[k] = rec_valid_q[k] && (rec_ident_q[k] == !translate) &&
+            (rec_page_q[k] == port_page[p]) && (rec_asid_q[k] == csr_ctrl_i.satp_asid);
+        rec_pf = rec_pf || (rec_match[k] && (rec_kind_q[k] == FillPageFault));
+        rec_af = rec_af || (rec_match[k] && (rec_kind_q[k] == FillAccessFault));
+      end
+    end
+    assign rec_hit = |rec_match;
     assign perm_ok = hit_ent.ident ||
         elm_pte_perm_ok(hit_ent.perm, req_i[p].access, eff_priv, csr_ctrl_i.sum,
                         csr_ctrl_i.mxr);
@@ -224,7 +243,7 @@ module elm_tlb
       rsp_d[p]               = '0;
       rsp_d[p].valid         = req_i[p].valid;
       want_miss[p]           = 1'b0;
-      rec_take[p]            = 1'b0;
+      rec_take[p]            = '0;
       port_miss[p]           = '0;
       port_miss[p].ident     = !translate;
       port_miss[p].page      = port_page[p];
@@ -258,9 +277,9 @@ module elm_tlb
         end
       end else if (rec_hit && !cam_hit) begin
         rsp_d[p].hit          = 1'b1;
-        rsp_d[p].page_fault   = (rec_kind_q == FillPageFault);
-        rsp_d[p].access_fault = (rec_kind_q == FillAccessFault);
-        rec_take[p]           = req_i[p].valid;
+        rsp_d[p].page_fault   = rec_pf;
+        rsp_d[p].access_fault = rec_af;
+        rec_take[p]           = req_i[p].valid ? rec_match : '0;
       end else if (!cam_hit) begin
         want_miss[p] = req_i[p].valid;
       end
@@ -269,45 +288,83 @@ module elm_tlb
         rsp_d[p].page_fault   = 1'b0;
         rsp_d[p].access_fault = 1'b0;
         want_miss[p]          = 1'b0;
-        rec_take[p]           = 1'b0;
+        rec_take[p]           = '0;
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Miss request: one outstanding; the lowest port that needs one wins, the others replay
+  // Miss requests: one outstanding per lookup port. Misses are per page: a port whose page
+  // (and identity flag) is pending, or is missed by a lower port in the same cycle, replays
+  // without a new miss; the others take the free slots in port order. The miss port sends the
+  // requested slots one after the other (send_q stays on a slot until it is accepted), and a
+  // fill answers the pending slot of its page (never two: the pages of the slots differ).
   // ---------------------------------------------------------------------------------------------
-  logic [PortIdxW-1:0] miss_port;
+  logic [NumPorts-1:0] miss_dup;
+  logic [NumPorts-1:0] dup_lower;  // port 0 misses the same page in this cycle (NumPorts <= 2)
 
-  always_comb begin
-    miss_port = '0;
-    for (int p = NumPorts - 1; p >= 0; p--) begin
-      if (want_miss[p]) begin
-        miss_port = PortIdxW'(p);
+  assign dup_lower[0] = 1'b0;
+  if (NumPorts > 1) begin : gen_dup_lower
+    assign dup_lower[1] = want_miss[0] && (port_miss[0].ident == port_miss[1].ident) &&
+        (port_miss[0].page == port_miss[1].page);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_dup
+    always_comb begin
+      miss_dup[p] = dup_lower[p];
+      for (int unsigned k = 0; k < NumPorts; k++) begin
+        if (ms_pend_q[k] && (ms_q[k].ident == port_miss[p].ident) &&
+            (ms_q[k].page == port_miss[p].page)) begin
+          miss_dup[p] = 1'b1;
+        end
       end
     end
   end
 
-  assign miss_load = !miss_pend_q && (|want_miss);
-  assign miss_d = port_miss[miss_port];
-
   always_comb begin
-    miss_valid_d = miss_valid_q;
-    miss_pend_d  = miss_pend_q;
-    if (miss_valid_q && miss_ready_i) begin
-      miss_valid_d = 1'b0;
-    end
-    if (fill_i.valid) begin
-      miss_pend_d = 1'b0;
-    end
-    if (miss_load) begin
-      miss_valid_d = 1'b1;
-      miss_pend_d  = 1'b1;
+    logic [NumPorts-1:0] free;
+    logic                taken;
+    free    = ~ms_pend_q;
+    ms_load = '0;
+    ms_d    = ms_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      taken = 1'b0;
+      for (int unsigned k = 0; k < NumPorts; k++) begin
+        if (want_miss[p] && !miss_dup[p] && !taken && free[k]) begin
+          ms_load[k] = 1'b1;
+          ms_d[k]    = port_miss[p];
+          free[k]    = 1'b0;
+          taken      = 1'b1;
+        end
+      end
     end
   end
 
-  assign miss_valid_o = miss_valid_q;
-  assign miss_o       = miss_q;
+  always_comb begin
+    for (int unsigned k = 0; k < NumPorts; k++) begin
+      ms_fill[k] = fill_i.valid && ms_pend_q[k] && !ms_req_q[k] &&
+          (ms_q[k].ident == fill_i.entry.ident) && (ms_q[k].page == fill_i.page);
+    end
+    ms_req_d  = ms_req_q;
+    ms_pend_d = ms_pend_q & ~ms_fill;
+    if (miss_valid_o && miss_ready_i) begin
+      ms_req_d[send_q] = 1'b0;
+    end
+    ms_req_d  = ms_req_d | ms_load;
+    ms_pend_d = ms_pend_d | ms_load;
+    // the miss port stays on its slot until accepted, then moves to the lowest requested one
+    send_d = send_q;
+    if (!ms_req_d[send_q]) begin
+      for (int k = NumPorts - 1; k >= 0; k--) begin
+        if (ms_req_d[k]) begin
+          send_d = PortIdxW'(k);
+        end
+      end
+    end
+  end
+
+  assign miss_valid_o = ms_req_q[send_q];
+  assign miss_o       = ms_q[send_q];
 
   // ---------------------------------------------------------------------------------------------
   // Fill: an entry replaces any entry it overlaps (the A/D update of a present page), else the
@@ -407,15 +464,20 @@ module elm_tlb
   end
 
   // SFENCE.VMA match of a translated entry: by address (any ASID, globals included), by ASID
-  // (globals excluded), both, or neither (all)
+  // (globals excluded), both, or neither (all). A 4 KB entry may be the splinter of a 2 MB or
+  // 1 GB leaf (a superpage not uniform under PMP or PMA), which SFENCE.VMA of any address in
+  // that leaf must remove; the entry does not record it, so a 4 KB entry matches an address
+  // in its 1 GB region (a superset, which the specification allows). Superpage entries are
+  // whole leaves and match under their own size.
   logic [Entries-1:0] sfence_hit;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      sfence_hit[e] = !ent_q[e].ident &&
-          (!sfence_i.by_addr || page_match(
-           ent_q[e].page, page_t'(sfence_i.vaddr[VpnW+PageOffW-1:PageOffW]), ent_q[e].size)) &&
-          (!sfence_i.by_asid || (!ent_q[e].g && (ent_q[e].asid == sfence_i.asid)));
+      sfence_hit[e] = !ent_q[e].ident && (!sfence_i.by_addr || page_match(
+        ent_q[e].page,
+        page_t'(sfence_i.vaddr[VpnW+PageOffW-1:PageOffW]),
+        (ent_q[e].size == Pg4K) ? Pg1G : ent_q[e].size
+      )) && (!sfence_i.by_asid || (!ent_q[e].g && (ent_q[e].asid == sfence_i.asid)));
     end
   end
 
@@ -443,13 +505,22 @@ module elm_tlb
   // would walk again, and the same pattern could repeat without end. An access fault (PMP or
   // PMA of a PTE address, a bus error on a PTE read) may be transient and is taken by the
   // first lookup of its page.
+  // With one record per miss slot, the faults of two misses answered close together are both
+  // kept until their accesses look them up.
   always_comb begin
-    rec_valid_d = rec_valid_q && !((|rec_take) && (rec_kind_q != FillPageFault));
-    if (fill_fault) begin
-      rec_valid_d = 1'b1;
-    end
-    if (flush_i || sfence_i.valid) begin
-      rec_valid_d = 1'b0;
+    for (int unsigned k = 0; k < NumPorts; k++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        taken = taken || rec_take[p][k];
+      end
+      rec_valid_d[k] = rec_valid_q[k] && !(taken && (rec_kind_q[k] != FillPageFault));
+      if (fill_fault && ms_fill[k]) begin
+        rec_valid_d[k] = 1'b1;
+      end
+      if (flush_i || sfence_i.valid) begin
+        rec_valid_d[k] = 1'b0;
+      end
     end
   end
 
@@ -457,15 +528,17 @@ module elm_tlb
     if (!rst_ni) begin
       ent_valid_q  <= '0;
       rr_ptr_q     <= '0;
-      rec_valid_q  <= 1'b0;
-      miss_valid_q <= 1'b0;
-      miss_pend_q  <= 1'b0;
+      rec_valid_q  <= '0;
+      ms_req_q     <= '0;
+      ms_pend_q    <= '0;
+      send_q       <= '0;
     end else begin
       ent_valid_q  <= ent_valid_d;
       rr_ptr_q     <= rr_ptr_d;
       rec_valid_q  <= rec_valid_d;
-      miss_valid_q <= miss_valid_d;
-      miss_pend_q  <= miss_pend_d;
+      ms_req_q     <= ms_req_d;
+      ms_pend_q    <= ms_pend_d;
+      send_q       <= send_d;
     end
   end
 
@@ -477,18 +550,20 @@ module elm_tlb
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fill_fault) begin
-      rec_ident_q <= fill_i.entry.ident;
-      rec_page_q  <= fill_i.page;
-      rec_asid_q  <= fill_i.asid;
-      rec_kind_q  <= fill_i.kind;
+  for (genvar k = 0; k < NumPorts; k++) begin : gen_ms_reg
+    always_ff @(posedge clk_i) begin
+      if (fill_fault && ms_fill[k]) begin
+        rec_ident_q[k] <= fill_i.entry.ident;
+        rec_page_q[k]  <= fill_i.page;
+        rec_asid_q[k]  <= fill_i.asid;
+        rec_kind_q[k]  <= fill_i.kind;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (miss_load) begin
-      miss_q <= miss_d;
+    always_ff @(posedge clk_i) begin
+      if (ms_load[k]) begin
+        ms_q[k] <= ms_d[k];
+      end
     end
   end
 
@@ -579,13 +654,19 @@ module elm_tlb
   )))
   else $error("elm_tlb: miss request changed before it was accepted");
 
-  a_fill_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i.valid |-> miss_pend_q)
-  else $error("elm_tlb: fill without an outstanding miss");
+  a_fill_answers_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i.valid |-> $onehot(ms_fill))
+  else $error("elm_tlb: fill that answers no outstanding, accepted miss (or two)");
 
-  a_fill_after_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i.valid |-> !miss_valid_q)
-  else $error("elm_tlb: fill before the miss was accepted");
+  a_slot_pages_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (NumPorts < 2) || !(&ms_pend_q) ||
+      (ms_q[0].ident != ms_q[NumPorts-1].ident) || (ms_q[0].page != ms_q[NumPorts-1].page))
+  else $error("elm_tlb: two outstanding misses of one page");
+
+  a_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ms_load & ms_pend_q) == '0)
+  else $error("elm_tlb: a miss loaded into a pending slot");
 `endif
 
 endmodule

@@ -15,7 +15,9 @@
 // page that a store at the ROB head asked for; no request waits longer than a limit.
 // Cover points (each must be reached): SFENCE.VMA of each kind, SFENCE.VMA during an A/D
 // update, a walk completing for an abandoned (squashed) load, A/D updates (some failing),
-// parity errors, faults, L2 TLB hits, superpages, 300 translations. Error events: every event
+// parity errors, faults, L2 TLB hits, superpages, 300 translations; with two pipes and two
+// walkers a DTLB miss outstanding per pipe, two data walks at once, L2 TLB lookups in
+// consecutive cycles (the DTLB never holds two misses of one page). Error events: every event
 // of the L2 TLB and of each walk-cache port leaves on the MMU's err_o (tb_elm_mmu_err_check); a
 // last phase forces the sources' outputs so that they report in the same cycle, 16 times.
 // Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
@@ -28,7 +30,7 @@ module tb_elm_mmu #(
   localparam elm_cfg_t Cfg = (CfgSel == 0) ? ElmCfgApplication : ElmCfgManagement;
   localparam int unsigned NP = Cfg.NumAddrPipes;
   localparam int unsigned NPort = NP + 1;  // port 0: ITLB, 1..NP: DTLB
-  localparam int unsigned SimCycles = 60000;
+  localparam int unsigned SimCycles = 80000;
   localparam int unsigned WaitLimit = 3000;
   localparam int unsigned HeadAfter = 12;  // replays before a request counts as at the head
   localparam int unsigned SquashPerMille = 15;
@@ -245,6 +247,10 @@ module tb_elm_mmu #(
   int unsigned n_l2_hit;
   int unsigned n_walk;
   int unsigned n_flush;
+  int unsigned n_dual_dmiss;  // cycles with a DTLB miss outstanding on every address pipe
+  int unsigned n_dual_dwalk;  // cycles with two walkers walking for data accesses
+  int unsigned n_l2_b2b;      // L2 TLB lookups taken in consecutive cycles
+  bit          l2_take_q;
   int unsigned errors;
 
   task automatic fail(string msg);
@@ -469,6 +475,37 @@ module tb_elm_mmu #(
     end
     if (perf_walk) n_walk++;
     if (ierr.valid || derr.valid || merr.valid) n_par_err++;
+    concurrency_step();
+  endtask
+
+  // Concurrency (the requirements' two walkers, one DTLB miss per address pipe, an L2 TLB that
+  // takes a lookup every cycle): the DTLB holds at most one miss per pipe, never two of one
+  // page (misses are per page); cover points of the concurrent cases
+  task automatic concurrency_step();
+    int unsigned n_pend;
+    int unsigned n_dwalk;
+    bit          l2_take;
+    n_pend = 0;
+    for (int unsigned k = 0; k < NP; k++) begin
+      if (u_dtlb.ms_pend_q[k]) begin
+        n_pend++;
+        for (int unsigned j = 0; j < k; j++) begin
+          if (u_dtlb.ms_pend_q[j] && (u_dtlb.ms_q[j].page == u_dtlb.ms_q[k].page) &&
+              (u_dtlb.ms_q[j].ident == u_dtlb.ms_q[k].ident)) begin
+            fail($sformatf("two DTLB misses of page %h outstanding", u_dtlb.ms_q[k].page));
+          end
+        end
+      end
+    end
+    if ((NP > 1) && (n_pend == NP)) n_dual_dmiss++;
+    n_dwalk = 0;
+    for (int unsigned w = 0; w < Cfg.NumWalkers; w++) begin
+      if (u_mmu.wk_busy[w] && (u_mmu.wk_cmd[w].access != AccFetch)) n_dwalk++;
+    end
+    if (n_dwalk >= 2) n_dual_dwalk++;
+    l2_take = u_mmu.u_l2tlb.req_valid_i && u_mmu.u_l2tlb.req_ready_o;
+    if (l2_take && l2_take_q) n_l2_b2b++;
+    l2_take_q = l2_take;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -603,6 +640,10 @@ module tb_elm_mmu #(
     asid_of[1] = 32'h00a5;
     asid_of[2] = 32'hffff;
     errors = 0;
+    n_dual_dmiss = 0;
+    n_dual_dwalk = 0;
+    n_l2_b2b = 0;
+    l2_take_q = 1'b0;
     csr = '0;
     csr.priv = PrivS;
     csr.satp_mode = SatpModeSv39;
@@ -708,6 +749,14 @@ module tb_elm_mmu #(
     if ((n_cas == 0) || (n_cas_fail == 0)) fail("cover: no A/D update, or none that failed");
     if (n_par_err == 0) fail("cover: no parity error");
     if ((n_page_fault == 0) || (n_access_fault == 0)) fail("cover: no page or access fault");
+    $display("DTLB miss on every pipe %0d cycles, two data walks %0d cycles, L2 TLB lookups in",
+             n_dual_dmiss, n_dual_dwalk);
+    $display("consecutive cycles %0d", n_l2_b2b);
+    if ((NP > 1) && (n_dual_dmiss == 0)) fail("cover: never a DTLB miss outstanding per pipe");
+    if ((Cfg.NumWalkers > 1) && (NP > 1) && (n_dual_dwalk == 0)) begin
+      fail("cover: never two data walks at once");
+    end
+    if ((NP > 1) && (n_l2_b2b == 0)) fail("cover: no L2 TLB lookups in consecutive cycles");
     if ((n_l2_hit == 0) || (n_super == 0) || (n_xlat < 300)) begin
       fail("cover: no L2 TLB hit or superpage, or too few translations");
     end
