@@ -253,6 +253,24 @@ Performance events (one-cycle pulses): ``itlb_miss`` and ``dtlb_miss`` (a miss a
 the MMU, identity fills included), ``l2tlb_miss`` (an L2 TLB lookup that missed),
 ``walk`` (a walker started).
 
+Timing
+------
+
+The previous release's unit synthesis of the Application ``elm_mmu`` missed 2500 ps by
+1050.4 ps as synthesized (``csr_ctrl_i`` to the L2 TLB read-set register, 14 levels, a cell of
+fanout 65 driven by the flush) and met it by 141.0 ps after ``repair_design`` (the physical
+chapter). In this release no input reaches the L2 TLB's read address: ``csr_ctrl_i``,
+``sfence_i`` and ``flush_i`` end in the input registers (and, for the flush, in the walkers'
+stale flags and the fill stage's retry select), the L2 TLB reads from its L1 register, and
+the slot arbitration ends in that register. Unit synthesis of this release:
+``make -f syn/syn.mk synth TOP=elm_mmu CFG=app NUM_CORES=1 SYN_BUILD=$PWD/build/syn``
+(reports in ``build/syn/elm_mmu/app/``) was started on an intermediate version of this change
+(the walkers on the registered flush, which the final version gives the flush of its own
+cycle, and the walker's L2 TLB fill offer still gated by the flush) and was still in
+technology mapping (ABC, more than 90 minutes, on a machine loaded about four times over) when
+this release was made. There is no slack figure of this release: the timing of ``elm_mmu``
+after this change is not measured, and the path above is fixed in the RTL structure only.
+
 Assertions
 ----------
 
@@ -301,9 +319,24 @@ leave on ``err_o`` once, unchanged, within one cycle per source; a last phase fo
 sources' outputs for one cycle so that they report together (16 rounds: every combination of
 two or three sources). Injection into the micro-TLBs is one-shot as in the core (the armed
 register flips one stored bit of the next fill). The three tests passed on seeds 1, 2 and 3
-(60,000 cycles each) before this release and again in this release (81, 82 and 81 error
-events, 16 cycles with two or more reports each, all of them in the forced phase: the random
-part had none).
+(60,000 cycles each) in the previous release. With the miss slots per pipe and the pipelined
+L2 TLB, the Management test on seed 2 reached 286 translated answers in 60,000 cycles (a
+random trajectory with a restrictive PMP for long stretches: 3380 access faults; seeds 3 to
+5 gave 358 to 512), below the required 300, so the random phase now runs 80,000 cycles; the
+thresholds are unchanged. Results of this release (``make -f dv/unit/mmu/tests.mk
+run-mmu-unit``): all three pass; ``mmu.app`` 13,302 answers checked, 1,099 translated, 7,325
+walks, 59,339 cycles with a DTLB miss outstanding on both pipes, 12,973 cycles with two data
+walks, 939 L2 TLB lookups in consecutive cycles; ``mmu.app_s2`` 10,889 / 358 / 6,514 /
+43,143 / 8,482 / 888; ``mmu.mgmt`` 7,824 answers, 464 translated, 5,193 walks, 314 L2 TLB
+lookups in consecutive cycles (the ITLB and DTLB slots); 92, 72 and 89 error events, 16
+cycles with two or more reports each, all of them in the forced phase. The test found two
+errors during this change: a micro-TLB 4 KB splinter of a 1 GB page that an SFENCE.VMA by
+another address of that page left in place (a bug of the previous release, which its timing
+did not expose; fixed by the 1 GB match above), and, in an intermediate version, walkers that
+saw the flush one cycle late and set D from a PTE read before it (fixed: the walkers take the
+flush of its own cycle). The first hazard rule of the L2 TLB (the written way's valid bit
+with the old word) was found by reading the pipeline, not by a failing test; no test was
+run without it to show that the unit test reaches it.
 
 Top level (compared with Spike on every retired instruction): ``vm_basic`` (M-mode builds a
 page table and enters S-mode through a 1 GB identity superpage; 4 KB pages, an alias page
@@ -331,6 +364,46 @@ delayed by 0 to 63 dependent ADDs; the testbench's ``elm_mmu_probe`` prints
 above zero on both configurations. ``kernel_sv39`` also runs AMOs and LR/SC on a shared and a
 private page and FP with lazy FS switching, on AXI seeds 1, 2 and 3 (``*.kernel_sv39_axi2``
 and ``_axi3``).
+
+``vm_dual_walk``: two data walks in flight at once. S-mode loads one doubleword of each of 256
+4 KB pages (page i mapped onto one of 8 physical pages), 8 independent loads per block, two
+pages per pair of loads, in 4 rounds each after SFENCE.VMA, so that both address pipes miss the
+DTLB on two new pages in the same cycles; the program checks the sum and Spike compares every
+retired instruction. The probe prints ``COVER mmu_dual_data_walk`` (cycles with two walkers
+walking for data accesses), which the suite requires above zero on the Application
+configuration (``app.vm_dual_walk``; ``mgmt.vm_dual_walk`` runs the same program with one
+walker).
+
+Runs of this release: the 102 lines of the suite whose names match
+``vm|kernel|rand_[0-9]|misaligned|ptw|l2tlb|wc_|utlb`` (the Spike-only lines, 45 Application
+and 44 Management lines: the VM, kernel, random, misaligned, coherence-random and safety
+injection tests), two at a time, all passed against Spike (``app.vm_dual_walk``: 2,702 cycles
+of two data walks; ``mgmt.vm_dual_walk``: none, one walker).
+
+Measured effect (Application, cycles from ``PERF cpi_stack`` of ``python3
+dv/scripts/run_test.py --cfg app --max-cycles <n> <test>``, the previous release against this
+one):
+
+==================  ========  ========
+Test                Before    After
+==================  ========  ========
+vm_dual_walk          27,967    15,617
+kernel_sv39           44,914    44,931
+rand_vm_1              7,859     7,859
+rand_vm_2             10,549    10,549
+rand_vm_3             11,659    11,723
+rand_vmp_1            25,321    25,066
+rand_vmp_2            27,450    27,586
+rand_vmp_3            28,271    28,267
+rand_vmp_4            22,082    22,115
+perf_sort_hash        59,685    59,685
+==================  ========  ========
+
+``vm_dual_walk`` (two new pages per pair of loads) takes 44 % fewer cycles, with 2,702 cycles
+of two data walks at once (``COVER mmu_dual_data_walk``). The other programs have few data
+misses that meet: they change by -1.0 % to +0.5 %. Where they grow, the likely costs are the
+1 GB match of 4 KB micro-TLB entries on SFENCE.VMA by address and the two lookup slots of an
+L2 TLB fill; this was not measured apart.
 
 Not built or not verified
 -------------------------
