@@ -239,8 +239,8 @@ time); requests carry the client tag ``DcaClient``.
 SFENCE.VMA and stale walks. ``sfence_i`` (from the commit unit at the ROB head) flushes the
 micro-TLBs (above), the L2 TLB by a superset (everything; every non-global entry for
 by-ASID; for by-address every way of the set of the address in each of the three arrays,
-non-global only when also by ASID) and the whole walk cache, and makes every request in flight stale: the
-slots, the walkers (a PTE read or an A/D compare-and-swap already sent completes; a stale walk
+non-global only when also by ASID) and the whole walk cache, and makes every request in
+flight stale: the slots, the walkers (a PTE read or an A/D compare-and-swap already sent completes; a stale walk
 writes neither the walk cache nor the L2 TLB) and the fill stage. A stale request ends in a
 retry answer: the micro-TLB's replay misses again and walks the new tables. A PMP CSR write
 does the same with ``flush_i`` in the next cycle.
@@ -282,10 +282,10 @@ fill offer is held until taken (or a flush); fill and lookup are never accepted 
 nothing reads in the cycle of a fill write; one fill in flight. Walk cache:
 at most one entry of each level matches. Walker: the D-cache request is stable until
 accepted; a response only in a wait state; a walk starts only when idle; the L2 TLB fill is
-held until taken or stale. MMU: miss requests held until accepted; a DTLB miss goes to one slot; an L2
-TLB lookup is accepted only for a new slot, and its answer belongs to a slot in the lookup
-state; the D-cache request is stable and every response of its client
-tag answers an accepted request; a walk starts only on an idle walker.
+held until taken or stale. MMU: miss requests held until accepted; a DTLB miss goes to one
+slot; an L2 TLB lookup is accepted only for a new slot, and its answer belongs to a slot in
+the lookup state; the D-cache request is stable and every response of its client tag answers
+an accepted request; a walk starts only on an idle walker.
 
 Verification
 ------------
