@@ -241,9 +241,9 @@ micro-TLBs (above), the L2 TLB by a superset (everything; every non-global entry
 by-ASID; for by-address every way of the set of the address in each of the three arrays,
 non-global only when also by ASID) and the whole walk cache, and makes every request in
 flight stale: the slots, the walkers (a PTE read or an A/D compare-and-swap already sent
-completes; a stale walk writes neither the walk cache nor the L2 TLB) and the fill stage. A stale request ends in a
-retry answer: the micro-TLB's replay misses again and walks the new tables. A PMP CSR write
-does the same with ``flush_i`` in the next cycle.
+completes; a stale walk writes neither the walk cache nor the L2 TLB) and the fill stage. A
+stale request ends in a retry answer: the micro-TLB's replay misses again and walks the new
+tables. A PMP CSR write does the same with ``flush_i`` in the next cycle.
 
 A killed access. Misses are per page, not per instruction: a walk whose access was squashed
 completes, fills the L2 TLB and the micro-TLB (or leaves its fault in the fault record) and
