@@ -17,15 +17,15 @@ VERIBLE_FLAGS := --flagfile=lint/verible.flags
 RTL_SV := $(shell find rtl -name '*.sv' | sort)
 DV_SV  := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test unit-tests top-tests coverage \
-        formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-lockstep lint-format elab test unit-tests \
+        top-tests coverage formal mutants clean
 
 all: lint elab test
 
 # ---------------------------------------------------------------------------------------------
 # lint
 # ---------------------------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-lockstep
 
 # Both configurations at once; each log is printed whole and a failure of either fails.
 lint-verilator:
@@ -44,6 +44,21 @@ lint-slang:
 	  echo "== slang elm_core_$$c"; \
 	  slang -q -f rtl/elm_core_$$c.f --top elm_core_$$c || exit 1; \
 	done
+
+# The split-lock tops (two cores): Verilator -Wall (with the waivers of rtl/lockstep) and slang.
+lint-lockstep:
+	@mkdir -p $(BUILD)/lint
+	@for c in $(CONFIGS); do \
+	  ( $(VERILATOR) --lint-only -Wall lint/verilator.vlt rtl/lockstep/elm_lockstep.vlt \
+	    -f rtl/elm_lockstep_$$c.f --top-module elm_lockstep_$$c \
+	    > $(BUILD)/lint/verilator_lockstep_$$c.log 2>&1; \
+	    echo $$? > $(BUILD)/lint/verilator_lockstep_$$c.rc ) & \
+	done; wait; fail=0; for c in $(CONFIGS); do \
+	  echo "== verilator lint elm_lockstep_$$c"; cat $(BUILD)/lint/verilator_lockstep_$$c.log; \
+	  test "$$(cat $(BUILD)/lint/verilator_lockstep_$$c.rc)" = 0 || fail=1; \
+	  echo "== slang elm_lockstep_$$c"; \
+	  slang -q -f rtl/elm_lockstep_$$c.f --top elm_lockstep_$$c || fail=1; \
+	done; exit $$fail
 
 lint-format:
 	@echo "== verible format check"

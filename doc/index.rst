@@ -23,6 +23,7 @@ Elmwood core specification
    mmu
    biu
    safety
+   lockstep
    commit
    physical
    testplan

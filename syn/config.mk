@@ -35,6 +35,8 @@ else
   # A unit top lives in the folder named after it, except where its folder is shared.
   ELM_UNIT_FOLDER_elm_fp_exu   := fpu
   ELM_UNIT_FOLDER_elm_fp_issue := issue
+  # the lockstep comparator, timed alone (the two-core top is not a unit)
+  ELM_UNIT_FOLDER_elm_ls_compare := lockstep
   ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(or $(ELM_UNIT_FOLDER_$(TOP)),$(patsubst elm_%,%,$(TOP)))
   ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
   ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))
