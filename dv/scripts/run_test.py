@@ -60,6 +60,8 @@ SKIP_PC_RE = re.compile(r"ELM_COMPARE_SKIP_PC:\s*(\S+)\s+(\S+)")
 DIRECTIVE_LINES = 60
 RESET_INFO = "INFO reset under traffic"
 MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
+# --tb lockstep: the split-lock top (tb_elm_lockstep, make dv-build-lockstep-<cfg>)
+LS_MODEL = {"app": "obj_ls_app/Vtb_elm_lockstep", "mgmt": "obj_ls_mgmt/Vtb_elm_lockstep"}
 
 
 class TestError(Exception):
@@ -230,13 +232,17 @@ def elf_to_image(elf, wdir):
 def run_dut(name, elf, wdir, args):
     """Run the Verilator model; return the DUT commit log path."""
     model = os.path.join(args.build, MODEL[args.cfg])
+    if args.tb == "lockstep":
+        model = os.path.join(args.build, LS_MODEL[args.cfg])
     if not os.access(model, os.X_OK):
-        raise TestError(f"no Verilator model {model} (make dv-build-{args.cfg})")
+        raise TestError(f"no Verilator model {model} (make dv-build-{args.cfg} or "
+                        f"dv-build-lockstep-{args.cfg})")
     img = elf_to_image(elf, wdir)
     clog = os.path.join(wdir, f"dut_commits_{args.cfg}.log")
     cmd = [model, f"+elf_image={img}", f"+commit_log={clog}", f"+test={name}",
            f"+max_cycles={args.max_cycles}", f"+seed={args.seed}",
            f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"] + args.plusarg
+    cmd += getattr(args, "ls_plusargs", [])
     log = os.path.join(wdir, f"dut_{args.cfg}.log")
     rc = run(cmd, log, DUT_TIMEOUT_S)
     with open(log, encoding="utf-8", errors="replace") as fh:
@@ -258,6 +264,40 @@ def run_dut(name, elf, wdir, args):
     return clog
 
 
+def run_lockstep(name, src, elf, wdir, args, skip_pcs, agent):
+    """--tb lockstep: run the split-lock top; compare core A's log and core B's log with Spike
+    (core B: the same program in lock mode, --prog-b in split mode). Returns the exit status."""
+    clog_b = os.path.join(wdir, f"dut_commits_{args.cfg}_b.log")
+    args.ls_plusargs = [f"+commit_log_b={clog_b}"]
+    src_b, elf_b, skip_b, agent_b = src, elf, skip_pcs, agent
+    if args.prog_b:
+        wdir_b = os.path.join(wdir, "core_b")
+        os.makedirs(wdir_b, exist_ok=True)
+        src_b = find_source(args.prog_b, wdir_b)
+        elf_b = build_elf(args.prog_b, src_b, wdir_b)
+        _, skip_b, agent_b = source_coherence(src_b, elf_b)
+        args.ls_plusargs += [f"+elf_image_b={elf_to_image(elf_b, wdir_b)}", "+ls_split"]
+    if args.no_spike:
+        print(f"INFO {name}: --no-spike: no Spike run, no commit comparison; "
+              f"the programs' own pass codes decide")
+        run_dut(name, elf, wdir, args)
+    else:
+        spike_log = run_spike(name, elf, wdir, source_spike_isa(src))
+        spike_b = spike_log
+        if args.prog_b:
+            spike_b = run_spike(args.prog_b, elf_b, os.path.dirname(elf_b),
+                                source_spike_isa(src_b))
+        dut_log = run_dut(name, elf, wdir, args)
+        for core, slog, dlog, e, sk, ag in (("A", spike_log, dut_log, elf, skip_pcs, agent),
+                                            ("B", spike_b, clog_b, elf_b, skip_b, agent_b)):
+            ok, msg = compare_commits.compare_files(slog, dlog, e, sk, ag)
+            print(f"core {core}: {msg}")
+            if not ok:
+                raise TestError(f"commit log of core {core} differs from Spike")
+    print(f"PASS {name}")
+    return 0
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("name", help="test name (dv/tests/cases/<name>.S|.c or rand_<seed>)")
@@ -273,6 +313,12 @@ def main():
     ap.add_argument("--expect-log", action="append", default=[],
                     help="regular expression that some simulation log line must match, e.g. "
                          "a cover point's count: --expect-log 'COVER x: n [1-9]'")
+    ap.add_argument("--tb", choices=["core", "lockstep"], default="core",
+                    help="lockstep: the split-lock top; core B's commit log is compared with "
+                         "Spike as well (lock mode: the same program, the checker's log)")
+    ap.add_argument("--prog-b", default="",
+                    help="with --tb lockstep: split mode, core B runs this program on its own "
+                         "AXI model and Spike run")
     ap.add_argument("--plusarg", action="append", default=[],
                     help="extra plusarg for the simulation, e.g. --plusarg=+axi_bp_pct=30")
     args = ap.parse_args()
@@ -287,6 +333,8 @@ def main():
         elf = build_elf(name, src, wdir)
         coh_plusargs, skip_pcs, agent = source_coherence(src, elf)
         args.plusarg = coh_plusargs + args.plusarg
+        if args.tb == "lockstep":
+            return run_lockstep(name, src, elf, wdir, args, skip_pcs, agent)
         if args.no_spike:
             print(f"INFO {name}: --no-spike: no Spike run, no commit comparison; "
                   f"the program's own pass code decides")

@@ -113,3 +113,25 @@ dv-spike-selftest: dv-bfm-selftest
 	    || echo "FAIL $$n: no result line (see $(BUILD)/selftest/$$n.log)"; \
 	done; \
 	echo "dv-spike-selftest: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Split-lock lockstep top (tb_elm_lockstep on elm_lockstep, two cores of one configuration):
+#   dv-build-lockstep-app / dv-build-lockstep-mgmt  Verilator model per configuration
+#   (run_test.py --tb lockstep runs a program on it)
+DV_LS_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_ls_commit_log.sv dv/tb/tb_elm_lockstep.sv
+DV_LS_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
+                --top-module tb_elm_lockstep -o Vtb_elm_lockstep -j $(DV_VJOBS) \
+                --x-assign unique --x-initial unique
+
+.PHONY: dv-build-lockstep-app dv-build-lockstep-mgmt
+
+dv-build-lockstep-app:
+	@mkdir -p $(BUILD)/obj_ls_app
+	$(VERILATOR) $(DV_LS_VFLAGS) -GCfgSel=0 -Mdir $(BUILD)/obj_ls_app -f rtl/elm_lockstep_app.f \
+	  $(DV_LS_TB_FILES) > $(BUILD)/obj_ls_app/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/obj_ls_app/build.log; exit 1)
+
+dv-build-lockstep-mgmt:
+	@mkdir -p $(BUILD)/obj_ls_mgmt
+	$(VERILATOR) $(DV_LS_VFLAGS) -GCfgSel=1 -Mdir $(BUILD)/obj_ls_mgmt -f rtl/elm_lockstep_mgmt.f \
+	  $(DV_LS_TB_FILES) > $(BUILD)/obj_ls_mgmt/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/obj_ls_mgmt/build.log; exit 1)
