@@ -268,3 +268,55 @@ Limits and hazards
 * False stops of the fault group (above), never missed faults.
 * The whole two-core top was not synthesized in this release (too large for the synthesis slot
   of the release); the comparator was synthesized alone.
+
+Tests
+-----
+
+``dv/tb/tb_elm_lockstep.sv`` instantiates ``elm_lockstep`` with the BFMs of the single-core
+bench once per port set (AXI model, snoop BFM, safety BFM; the interrupt BFM on port set A) and
+two commit logs (``elm_ls_commit_log``, one plusarg each: the commit monitor bound into every
+``elm_core`` would open one file twice). ``run_test.py --tb lockstep`` compares both cores'
+logs with Spike (the same program in lock mode, ``--prog-b`` in split mode). Independent of the
+design's comparator, the bench compares core B's outputs with core A's of ``Delay`` cycles
+before (valid-qualified, as above), the two copies' fault levels, and the valid retire slots
+(which must be equal in lock mode), and measures the latency of the fatal output and the
+safe-state request from the first difference against the bound above (22 core cycles for a
+core-domain group, 28 for the fault group). Suite lines ``lockstep.*``:
+
+==================================== ===========================================================
+Test                                 Checks
+==================================== ===========================================================
+``lockstep.mgmt.isa_alu``,           lock mode, both logs equal to Spike's, no lockstep error,
+``isa_fp``, ``kernel_sv39``,         retire slots of B equal to A's; ``coh_snoop``: a random
+``coh_snoop``,                       program with clean snoops (the checker takes them delayed)
+``lockstep.app.kernel_sv39``
+``lockstep.mgmt.flip_rf1``,          one (two) bits of the checker's register of the next retired
+``flip_rf2``                         integer write flipped at cycle 3000: its correction (its
+                                     uncorrected error) is the checker's alone; fatal and request
+                                     within the fault-group bound, record names the group
+``lockstep.mgmt.flip_rob``           the exception flag of the checker's oldest ROB entry of
+                                     bank 0 flipped: the checker traps alone
+``lockstep.mgmt.ecc_both``           program ``safety_rf`` (software injections, corrected and
+                                     uncorrected register-file errors, cause 19): records and
+                                     fault outputs in both copies, no lockstep error
+``lockstep.mgmt.selftest``           self-test input at cycle 3000: every core-domain group in
+                                     ``first``, ``selftest`` set, fatal and request
+``lockstep.mgmt.mode_change``        strap inverted at cycle 3000: ``mode_chg``, fatal, request
+``lockstep.mgmt.reset``              reset under traffic at cycle 6000: the program re-runs in
+                                     both copies, both logs equal to Spike's after the reset
+``lockstep.mgmt.split``              split mode: ``isa_alu`` on core A, ``isa_muldiv`` on core B,
+                                     each on its own AXI model and compared with its own Spike run
+==================================== ===========================================================
+
+The flips are applied by the testbench to core B's state only (a hierarchical write into the
+register-file array or the ROB status), never through a switch in the design.
+
+What was run
+------------
+
+The tests above in this release, each alone (run_test.py with the suite line's arguments), on
+the Verilator models of ``dv-build-lockstep-mgmt`` and ``dv-build-lockstep-app``. Measured (fatal and request after the first difference): 25 core cycles for
+the register-file flips (fault group, bound 28), 13 for the self-test and the mode change
+(counted from the injection). ``make lint`` with the lockstep tops. Not run: ``make test``,
+``make elab`` of the lockstep tops (not part of the target), the synthesis of the two-core top.
+
