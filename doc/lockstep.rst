@@ -315,8 +315,12 @@ What was run
 ------------
 
 The tests above in this release, each alone (run_test.py with the suite line's arguments), on
-the Verilator models of ``dv-build-lockstep-mgmt`` and ``dv-build-lockstep-app``. Measured (fatal and request after the first difference): 25 core cycles for
-the register-file flips (fault group, bound 28), 13 for the self-test and the mode change
-(counted from the injection). ``make lint`` with the lockstep tops. Not run: ``make test``,
+the Verilator models of ``dv-build-lockstep-mgmt`` and ``dv-build-lockstep-app``. Measured
+(fatal and request after the first difference): 25 core cycles for the register-file flips
+(fault group, bound 28), 13 for the self-test and the mode change (counted from the injection).
+``lockstep.mgmt.flip_rob`` fails: the checker diverges (first differing output in the AR group
+23 cycles after the flip), then its own I-cache assertion (a refill beat for a slot that is not
+waiting: after the divergence core B receives the responses to core A's requests) stops the
+simulation before the fatal reaches the port; the bench must turn the checker's assertions off
+at the first difference. ``make lint`` with the lockstep tops passed. Not run: ``make test``,
 ``make elab`` of the lockstep tops (not part of the target), the synthesis of the two-core top.
-
