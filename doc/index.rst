@@ -24,6 +24,7 @@ Elmwood core specification
    mmu
    biu
    safety
+   lockstep
    commit
    physical
    testplan
