@@ -3,8 +3,8 @@
 
 Tests are listed in dv/suite/tests.txt, one per line: `name | command` (run from the
 repository root with BUILD, VERILATOR and PYTHON in the environment). Lines whose name starts
-with `@` are build steps: they run first, one after the other, and a failed step fails every
-test (the suite reports it as a failure of its own). A test passes when its
+with `@` are build steps: they run first, side by side (--build-jobs at a time), and a failed
+step fails every test (the suite reports it as a failure of its own). A test passes when its
 command exits 0 and prints a line starting with "PASS". A test that fails and is named in the
 known-issues list of README.md (a line containing `test:<name>`) is reported as a known
 failure and does not fail the suite; every other failure, a crash or a time-out does.
@@ -73,6 +73,7 @@ def main():
     ap.add_argument("--python", default="python3")
     ap.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
     ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--build-jobs", type=int, default=4, help="build steps at a time")
     ap.add_argument("--select", default="", help="regular expression on test names")
     args = ap.parse_args()
 
@@ -91,11 +92,14 @@ def main():
         return 1
 
     passed = failed = known_failed = 0
-    for step in steps:
-        name, ok, why, secs, _ = run_one(step, env, logdir, args.timeout, need_pass=False)
-        print(f"{'BUILD' if ok else 'FAIL '} {name:32s} {secs:6.1f} s  {why}")
-        if not ok:
-            failed += 1
+    # Build steps are independent models: they run side by side (each with the build threads
+    # its own command gives), all of them before the first test.
+    with ThreadPoolExecutor(max_workers=max(1, min(args.build_jobs, len(steps) or 1))) as pool:
+        for name, ok, why, secs, _ in pool.map(
+                lambda s: run_one(s, env, logdir, args.timeout, need_pass=False), steps):
+            print(f"{'BUILD' if ok else 'FAIL '} {name:32s} {secs:6.1f} s  {why}")
+            if not ok:
+                failed += 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, ok, why, secs, perf in pool.map(
                 lambda t: run_one(t, env, logdir, args.timeout), tests):
