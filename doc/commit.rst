@@ -185,6 +185,19 @@ as software reads them (grain applied), zero for unimplemented entries; the MMU 
 the checks. satp accepts Sv39; ``csr_ctrl_o`` broadcasts the privilege, MPRV, MPP, SUM,
 MXR and satp to the MMU and caches.
 
+Debug mode and triggers
+-----------------------
+
+``elm_trap_ctrl`` also enters and leaves debug mode at the head (halt request like an
+interrupt, EBREAK with ``dcsr.ebreakm/s/u``, the end of a single step, an execute trigger
+with action 1), masks interrupts and holds fetch in debug mode, reports each fed
+instruction's retirement or exception to the Debug Module (``dbg_rsp_o``) instead of
+trapping, and retires DRET (a ``SysMret`` uop with DRET's encoding) to ``dpc``. Execute
+triggers are matched on the pc of every head slot and registered; while one is armed the
+head retires one instruction per cycle. ``elm_dbg_csrs`` (``dcsr``, ``dpc``, scratch and
+data CSRs, debug mode state) and ``elm_trig_csrs`` are sub-blocks of the CSR file; the
+counters stop in debug mode with ``dcsr.stopcount``. The debug chapter has the details.
+
 Assertions
 ----------
 

@@ -24,6 +24,7 @@ Elmwood core specification
    biu
    safety
    commit
+   debug
    physical
    testplan
    signoff

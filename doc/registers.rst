@@ -274,9 +274,31 @@ Sources: 1 I-cache tag, 2 I-cache data, 3 D-cache tag, 4 D-cache data, 5 TLB, 6 
 register file, 7 FP register file, 8 bus read error, 9 bus write error, 10 bus timeout,
 11 commit watchdog. The header ``sw/elm_safety_regs.h`` gives the same map.
 
+Debug and trigger CSRs
+----------------------
+
+See the debug chapter for the fields and their behaviour.
+
+=======  ============  ==============================================================
+Address  Name          Access
+=======  ============  ==============================================================
+0x7A0    tselect       M; index 0 to ``Cfg.DebugTriggers`` - 1
+0x7A1    tdata1        M; mcontrol6 (type 6), icount (type 3, stored only), 15 off
+0x7A2    tdata2        M; the compared address
+0x7A3    tdata3        M; reads 0, writes ignored
+0x7A4    tinfo         M, read-only; version 1, types 3, 6, 15
+0x7B0    dcsr          debug mode only; debugver 4, ebreakm/s/u, stepie, stopcount
+                       (reset 1), stoptime 0, cause, mprven, nmip 0, step, prv
+0x7B1    dpc           debug mode only
+0x7B2    dscratch0     debug mode only (used by the Debug Module's sequences)
+0x7B3    dscratch1     debug mode only (used by the Debug Module's sequences)
+0x7B4    ddata0        debug mode only, custom: the Debug Module's arg0 (data1:data0)
+0x7B5    ddata1        debug mode only, custom: the Debug Module's arg1 (data3:data2)
+=======  ============  ==============================================================
+
 Not implemented
 ---------------
 
-Hypervisor and debug CSRs (including the trigger CSRs), the RV32-only high halves
-(``0xC80`` to ``0xC9F``), ``stimecmp`` and the Sscofpmf overflow bits are not implemented
-and raise illegal-instruction exceptions.
+Hypervisor CSRs, ``tcontrol`` (``0x7A5``), ``mcontext`` and the other trigger context CSRs,
+the RV32-only high halves (``0xC80`` to ``0xC9F``), ``stimecmp`` and the Sscofpmf overflow
+bits are not implemented and raise illegal-instruction exceptions.

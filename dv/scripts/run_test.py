@@ -23,6 +23,12 @@ skip the register values of accesses to it; "ELM_COH_ACK: <sym>" passes +coh_ack
 symbol that is missing fails the test.
 --tag T writes the outputs to <build>/tests/<name>-T (runs of one program with
 different plusargs or configurations in parallel).
+--dbg-check (debug tests, with a +dbg_seq plusarg): the instructions the Debug Module feeds
+(pc 0x800) are dropped from the DUT log before the comparison, the simulation log must
+end its sequence ("DBG end"), and at every "DBG halt" record the dpc must be the pc of Spike's
+entry number minstret and the registers read ("DBG reg", "DBG csr" for mscratch, sscratch,
+mtvec and stvec when Spike logged a write of them) must equal the state Spike's log gives
+after minstret instructions.
 The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
 status is 0 only on PASS.
 """
@@ -60,6 +66,12 @@ SKIP_PC_RE = re.compile(r"ELM_COMPARE_SKIP_PC:\s*(\S+)\s+(\S+)")
 DIRECTIVE_LINES = 60
 RESET_INFO = "INFO reset under traffic"
 MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core"}
+DBG_FEED = (0x800, 0x804)
+DBG_HALT_RE = re.compile(r"^DBG halt \d+ dpc 0x([0-9a-f]+) minstret (\d+) cause (\d+)")
+DBG_REG_RE = re.compile(r"^DBG reg ([xf])(\d+) 0x([0-9a-f]+)")
+DBG_CSR_RE = re.compile(r"^DBG csr 0x([0-9a-f]+) 0x([0-9a-f]+)")
+SPIKE_CSR_RE = re.compile(r"\bc(\d+)_\S+\s+0x([0-9a-fA-F]+)")
+DBG_CSRS = {0x340, 0x140, 0x305, 0x105}
 
 
 class TestError(Exception):
@@ -227,6 +239,82 @@ def elf_to_image(elf, wdir):
     return img
 
 
+def drop_fed(dut_log):
+    """Copy of the DUT commit log without the instructions fed by the Debug Module."""
+    out = dut_log.replace(".log", "_nofeed.log")
+    dropped = 0
+    with open(dut_log, encoding="utf-8") as src, open(out, "w", encoding="utf-8") as dst:
+        for n, line in enumerate(src, 1):
+            ent = compare_commits.parse_line(n, line.rstrip("\n"))
+            if ent is not None and DBG_FEED[0] <= ent.pc < DBG_FEED[1]:
+                dropped += 1
+                continue
+            dst.write(line)
+    if dropped == 0:
+        raise TestError("--dbg-check: no instruction fed by the Debug Module in the DUT log")
+    print(f"INFO dbg-check: {dropped} fed instructions dropped from the DUT log")
+    return out
+
+
+def dbg_records(lines):
+    """Halt records of the debug transport model: [(dpc, minstret, regs, csrs)]."""
+    halts = []
+    for ln in lines:
+        m = DBG_HALT_RE.match(ln)
+        if m:
+            halts.append((int(m.group(1), 16), int(m.group(2)), {}, {}))
+            continue
+        m = DBG_REG_RE.match(ln)
+        if m and halts:
+            halts[-1][2][(m.group(1), int(m.group(2)))] = int(m.group(3), 16)
+            continue
+        m = DBG_CSR_RE.match(ln)
+        if m and halts:
+            halts[-1][3][int(m.group(1), 16)] = int(m.group(2), 16)
+    return halts
+
+
+def dbg_check(spike_log, elf, lines):
+    """Compare the debug model's halt records with Spike's state; raise TestError."""
+    if not any(ln.startswith("DBG end") for ln in lines):
+        raise TestError("--dbg-check: the debug sequence did not end (no DBG end line)")
+    ref = compare_commits.trim_spike(compare_commits.parse_log(spike_log, "spike"),
+                                     compare_commits.entry_point(elf))
+    halts = dbg_records(lines)
+    if not halts:
+        raise TestError("--dbg-check: no DBG halt record")
+    state = {("x", r): 0 for r in range(32)}
+    csrs = {}
+    done = 0
+    n_regs = 0
+    for dpc, n, regs, rcsrs in sorted(halts, key=lambda h: h[1]):
+        if n >= len(ref):
+            raise TestError(f"--dbg-check: halt after {n} instructions, Spike retired {len(ref)}")
+        for ent in ref[done:n]:
+            for r, v in ent.xw:
+                state[("x", r)] = v
+            for r, v in ent.fw:
+                state[("f", r)] = v
+            for num, val in SPIKE_CSR_RE.findall(ent.text):
+                csrs[int(num)] = int(val, 16)
+        done = n
+        if dpc != ref[n].pc:
+            raise TestError(f"--dbg-check: dpc 0x{dpc:016x} after {n} instructions, Spike's "
+                            f"next pc 0x{ref[n].pc:016x}")
+        for key, val in regs.items():
+            if key in state and state[key] != val:
+                raise TestError(f"--dbg-check: {key[0]}{key[1]} = 0x{val:016x} after {n} "
+                                f"instructions, Spike 0x{state[key]:016x}")
+            n_regs += key in state
+        for num, val in rcsrs.items():
+            if num in DBG_CSRS and num in csrs:
+                n_regs += 1
+                if csrs[num] != val:
+                    raise TestError(f"--dbg-check: CSR 0x{num:03x} = 0x{val:016x} after {n} "
+                                    f"instructions, Spike 0x{csrs[num]:016x}")
+    print(f"INFO dbg-check: {len(halts)} halts, dpc and {n_regs} register values match Spike")
+
+
 def run_dut(name, elf, wdir, args):
     """Run the Verilator model; return the DUT commit log path."""
     model = os.path.join(args.build, MODEL[args.cfg])
@@ -255,7 +343,7 @@ def run_dut(name, elf, wdir, args):
         if not any(ln.startswith(RESET_INFO) for ln in lines):
             raise TestError(f"+reset_at given but no reset under traffic happened: the "
                             f"program ended before that cycle (see {log})")
-    return clog
+    return clog, lines
 
 
 def main():
@@ -273,6 +361,8 @@ def main():
     ap.add_argument("--expect-log", action="append", default=[],
                     help="regular expression that some simulation log line must match, e.g. "
                          "a cover point's count: --expect-log 'COVER x: n [1-9]'")
+    ap.add_argument("--dbg-check", action="store_true",
+                    help="debug test: drop the fed instructions, compare the halt records")
     ap.add_argument("--plusarg", action="append", default=[],
                     help="extra plusarg for the simulation, e.g. --plusarg=+axi_bp_pct=30")
     args = ap.parse_args()
@@ -294,12 +384,16 @@ def main():
         else:
             spike_log = run_spike(name, elf, wdir, source_spike_isa(src))
             if not args.spike_only:
-                dut_log = run_dut(name, elf, wdir, args)
+                dut_log, sim_lines = run_dut(name, elf, wdir, args)
+                if args.dbg_check:
+                    dut_log = drop_fed(dut_log)
                 ok, msg = compare_commits.compare_files(spike_log, dut_log, elf, skip_pcs,
                                                         agent)
                 print(msg)
                 if not ok:
                     raise TestError("commit logs differ")
+                if args.dbg_check:
+                    dbg_check(spike_log, elf, sim_lines)
     except TestError as exc:
         print(f"FAIL {name}: {exc}")
         return 1

@@ -52,6 +52,9 @@ module tb_elm_core #(
   logic fault_uncorrected, fault_uncorrected_ack;
   logic fault_fatal, fault_fatal_ack;
   logic safe_state_req, safe_state_gnt;
+  elm_pkg::elm_dmi_req_t dmi_req;
+  elm_pkg::elm_dmi_rsp_t dmi_rsp;
+  logic dmi_error;
 
   // testbench status
   logic tohost_valid;
@@ -112,7 +115,9 @@ module tb_elm_core #(
         .fault_fatal_o(fault_fatal),
         .fault_fatal_ack_i(fault_fatal_ack),
         .safe_state_req_o(safe_state_req),
-        .safe_state_gnt_i(safe_state_gnt)
+        .safe_state_gnt_i(safe_state_gnt),
+        .dmi_req_i(dmi_req),
+        .dmi_rsp_o(dmi_rsp)
     );
   end else begin : gen_app
     elm_core_app u_dut (
@@ -139,7 +144,9 @@ module tb_elm_core #(
         .fault_fatal_o(fault_fatal),
         .fault_fatal_ack_i(fault_fatal_ack),
         .safe_state_req_o(safe_state_req),
-        .safe_state_gnt_i(safe_state_gnt)
+        .safe_state_gnt_i(safe_state_gnt),
+        .dmi_req_i(dmi_req),
+        .dmi_rsp_o(dmi_rsp)
     );
   end
 
@@ -246,6 +253,15 @@ module tb_elm_core #(
       .irq_s_soft_o(irq_s_soft)
   );
 
+  // Debug transport model on the DMI port (+dbg_seq=NAME; idle without it)
+  elm_dmi_bfm u_dmi (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_o  (dmi_req),
+      .rsp_i  (dmi_rsp),
+      .error_o(dmi_error)
+  );
+
   elm_safety_bfm u_safety (
       .clk_i(clk_ref),
       .rst_ni(rst_ref_n),
@@ -350,6 +366,7 @@ module tb_elm_core #(
       if (axi_error) finish(0, "AXI protocol error (see ERROR lines above)");
       if (snoop_error) finish(0, "snoop protocol error (see ERROR lines above)");
       if (safety_error) finish(0, "safety handshake error (see ERROR lines above)");
+      if (dmi_error) finish(0, "debug transport model error (see ERROR lines above)");
       if (safety_fault && !allow_faults) finish(0, "uncorrected or fatal fault reported");
       if (elm_coh_pkg::end_reason != "") finish(0, elm_coh_pkg::end_reason);
       if (elm_safety_probe_pkg::probe_error)

@@ -21,7 +21,7 @@ DV_TESTS := $(DV_DIRECTED) $(DV_RANDOM) $(DV_FP)
 DV_APP_F ?= rtl/elm_core_app.f
 DV_MGMT_F ?= rtl/elm_core_mgmt.f
 DV_BFM_FILES := dv/tb/elm_coh_pkg.sv dv/bfm/elm_axi_mem_bfm.sv dv/bfm/elm_snoop_bfm.sv dv/bfm/elm_irq_bfm.sv \
-                dv/bfm/elm_safety_bfm.sv
+                dv/bfm/elm_safety_bfm.sv dv/bfm/elm_dmi_bfm.sv
 DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_monitor_bind.sv \
                dv/tb/elm_perf_probe.sv dv/tb/elm_perf_probe_cpi.sv \
                dv/tb/elm_perf_probe_misp.sv dv/tb/elm_perf_probe_bind.sv \

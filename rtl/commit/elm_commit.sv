@@ -12,8 +12,10 @@
 // tlb_flush_o is a one-cycle pulse with the flush of its SFENCE.VMA, and sfence_o is valid in
 // that cycle with the fence's operands (taken from its request in ALU0); wfi_sleep_o stays high
 // from the cycle after a WFI retires until an interrupt is pending (mip & mie != 0).
-// Submodules: elm_trap_ctrl (retirement and traps), elm_csr_file (CSRs, with elm_counters and
-// elm_pmp_csrs).
+// Debug mode: dbg_req_i halt requests from the Debug Module, dbg_rsp_o debug mode and the
+// completion of each fed instruction; the data CSRs read dm_data_i and write dm_data_wr_o.
+// Submodules: elm_trap_ctrl (retirement and traps), elm_csr_file (CSRs, with elm_counters,
+// elm_pmp_csrs and elm_dbg_csrs).
 module elm_commit
   import elm_pkg::*;
   import elm_commit_pkg::*;
@@ -58,7 +60,12 @@ module elm_commit
     output logic                                   fetch_hold_o,     // WFI sleep or far target
     // Custom safety CSRs, forwarded to the safety unit
     output elm_safety_csr_wr_t                     safety_csr_wr_o,
-    input  logic           [63:0]                  safety_csr_rdata_i
+    input  logic           [63:0]                  safety_csr_rdata_i,
+    // Debug Module: run control and the data CSRs
+    input  elm_dbg_pkg::elm_dbg_req_t              dbg_req_i,
+    output elm_dbg_pkg::elm_dbg_rsp_t              dbg_rsp_o,
+    input  logic           [1:0][63:0]             dm_data_i,
+    output elm_dbg_pkg::elm_dbg_data_wr_t          dm_data_wr_o
 );
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
@@ -91,6 +98,8 @@ module elm_commit
       .csr_req_valid_i (csr_req_i.valid),
       .sb_empty_i      (sb_empty_i),
       .dev_ld_pending_i(dev_ld_pending_i),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_rsp_o       (dbg_rsp_o),
       .fencei_req_o    (fencei_req_o),
       .fencei_done_i   (fencei_done_i),
       .tlb_flush_o     (tlb_flush_o),
@@ -107,7 +116,9 @@ module elm_commit
       .hart_id_i    (hart_id_i),
       .csr_req_i    (csr_req_i),
       .csr_rsp_o    (csr_rsp_o),
-      .block_wr_i   (flush_o.valid),
+      // A trap or debug entry in the cycle of a CSR request (an execute trigger on the CSR
+      // uop) blocks its write, like the flush cycle.
+      .block_wr_i   (flush_o.valid || cmd.trap || cmd.dbg_enter),
       .cmd_i        (cmd),
       .events_i     (events),
       .perf_i       (perf_i),
@@ -118,7 +129,9 @@ module elm_commit
       .trap_csr_o   (trap_csr),
       .pmp_o         (pmp_o),
       .safety_wr_o   (safety_csr_wr_o),
-      .safety_rdata_i(safety_csr_rdata_i)
+      .safety_rdata_i(safety_csr_rdata_i),
+      .dm_data_i     (dm_data_i),
+      .dm_data_wr_o  (dm_data_wr_o)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -4,6 +4,7 @@ package elm_commit_pkg;
 
   import elm_isa_pkg::*;
   import elm_pkg::*;
+  import elm_dbg_pkg::*;
 
   // Interrupt-enable and pending vectors cover causes 0 to 16 (16: platform bus error).
   localparam int unsigned IrqW = 17;
@@ -24,7 +25,25 @@ package elm_commit_pkg;
     logic        sret;      // an SRET retires
     logic        fp_dirty;  // a retiring instruction wrote FP state
     logic [4:0]  fflags;    // accrued FP exception flags of the retiring instructions
+    logic        dbg_enter; // enter debug mode: dpc = epc, dcsr.cause, dcsr.prv = priv
+    elm_dbg_cause_e dbg_cause;
+    logic        dret;      // a DRET retires: leave debug mode, priv = dcsr.prv
+    logic [MaxTriggers-1:0] trig_hit;  // set hit0 of these triggers
   } elm_commit_cmd_t;
+
+  // Debug mode state and dcsr control bits (elm_dbg_csrs).
+  typedef struct packed {
+    logic        dmode;      // in debug mode
+    priv_e       prv;        // dcsr.prv
+    logic        step;
+    logic        stepie;
+    logic        stopcount;
+    logic        mprven;
+    logic        ebreakm;
+    logic        ebreaks;
+    logic        ebreaku;
+    logic [PcW-1:0] dpc;
+  } elm_dbg_state_t;
 
   // CSR state used by the trap controller for trap, return and interrupt decisions.
   typedef struct packed {
@@ -44,6 +63,8 @@ package elm_commit_pkg;
     logic            stvec_vec;
     logic [63:0]     mepc;
     logic [63:0]     sepc;
+    elm_dbg_state_t  dbg;         // debug mode and dcsr
+    elm_trig_cfg_t [MaxTriggers-1:0] trig;  // trigger configuration (unused ones zero)
   } elm_trap_csr_t;
 
   // Commit events of one cycle, registered, for the counters. Counts are 0 to CommitWidth.

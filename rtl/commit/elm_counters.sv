@@ -6,6 +6,7 @@
 // cycles after they happen. mhpmevent is WARL: a write of a value that is not an event
 // selector (elm_hpm_event_e) stores zero, no event. A CSR write in the same cycle as an increment wins over it. The CSR instruction
 // that writes minstret does not count itself, so the next instruction reads the value written.
+// stop_i (debug mode with dcsr.stopcount) holds every counter.
 // Access checks (privilege, counteren) are done by the CSR file; this module only decodes.
 // Latency: rdata_o is combinational from raddr_i; writes take effect at the next edge.
 module elm_counters
@@ -18,6 +19,8 @@ module elm_counters
     // Clock and reset
     input  logic                clk_i,
     input  logic                rst_ni,
+    // Debug mode with dcsr.stopcount (registered with the events): no counter increments
+    input  logic                stop_i,
     // Commit events (registered) and time
     input  elm_commit_events_t  events_i,
     input  elm_perf_events_t    perf_i,    // from the units, registered here
@@ -186,14 +189,14 @@ module elm_counters
     end else begin
       if (we_i && (waddr_i == AddrMcycle)) begin
         mcycle_q <= wdata_i;
-      end else if (!inhibit_q[CntCycle]) begin
+      end else if (!inhibit_q[CntCycle] && !stop_i) begin
         mcycle_q <= mcycle_q + 64'd1;
       end
       if (we_i && (waddr_i == AddrMinstret)) begin
         minstret_q     <= wdata_i;
         instret_skip_q <= 1'b1;
       end else begin
-        if (!inhibit_q[CntInstret]) begin
+        if (!inhibit_q[CntInstret] && !stop_i) begin
           minstret_q <= minstret_q + 64'(instret_inc);
         end
         if (events_i.retired != '0) begin
@@ -214,7 +217,7 @@ module elm_counters
       end else begin
         if (w_hpm && (wnum == cnt_num_t'(i + CntHpmFirst))) begin
           hpm_q[i] <= wdata_i;
-        end else if (!inhibit_q[i+CntHpmFirst]) begin
+        end else if (!inhibit_q[i+CntHpmFirst] && !stop_i) begin
           hpm_q[i] <= hpm_q[i] + 64'(event_amount(hpm_sel_q[i], events_i, perf_q));
         end
         if (w_event && (wnum == cnt_num_t'(i + CntHpmFirst))) begin

@@ -43,7 +43,10 @@ module elm_csr_file
     output elm_pmp_state_t     pmp_o,
     // Custom safety CSRs (forwarded to the safety unit)
     output elm_safety_csr_wr_t safety_wr_o,
-    input  logic [63:0]        safety_rdata_i
+    input  logic [63:0]        safety_rdata_i,
+    // Debug Module data registers behind the data CSRs 0x7B4 / 0x7B5
+    input  logic [1:0][63:0]   dm_data_i,
+    output elm_dbg_pkg::elm_dbg_data_wr_t dm_data_wr_o
 );
 
   localparam int unsigned NumHpm = 8;
@@ -184,6 +187,13 @@ module elm_csr_file
   logic [63:0]         cnt_rdata;
   logic                pmp_hit;
   logic [63:0]         pmp_rdata;
+  logic                dbg_hit;
+  logic                trig_hit;
+  logic [63:0]         trig_rdata;
+  elm_dbg_pkg::elm_trig_cfg_t [Cfg.DebugTriggers-1:0] trig_cfg;
+  logic                dbg_illegal;
+  logic [63:0]         dbg_rdata;
+  elm_dbg_state_t      dbg;
 
   assign addr = csr_req_i.addr;
 
@@ -228,6 +238,10 @@ module elm_csr_file
           rdata = cnt_rdata;
         end else if (pmp_hit) begin
           rdata = pmp_rdata;
+        end else if (dbg_hit) begin
+          rdata = dbg_rdata;
+        end else if (trig_hit) begin
+          rdata = trig_rdata;
         end else if (addr[CsrAddrW-1:SafetyCsrOffW] == SafetyCsrBase[11:SafetyCsrOffW]) begin
           rdata = safety_rdata_i;
         end else begin
@@ -260,6 +274,10 @@ module elm_csr_file
       illegal = 1'b1;
     end
     if ((addr == CsrSatp) && (priv_q == PrivS) && mstatus_q.tvm) begin
+      illegal = 1'b1;
+    end
+    // The debug CSRs exist in debug mode only.
+    if (dbg_hit && dbg_illegal) begin
       illegal = 1'b1;
     end
   end
@@ -360,6 +378,14 @@ module elm_csr_file
       mstatus_d.spie = 1'b1;
       mstatus_d.spp  = 1'b0;
       mstatus_d.mprv = 1'b0;
+    end else if (cmd_i.dbg_enter) begin
+      // Debug mode runs in M; dcsr.prv keeps the mode to return to.
+      priv_d = PrivM;
+    end else if (cmd_i.dret) begin
+      priv_d = dbg.prv;
+      if (dbg.prv != PrivM) begin
+        mstatus_d.mprv = 1'b0;
+      end
     end
     // Any write of FP state marks it dirty
     if (FpuPresent && (cmd_i.fp_dirty || wr(CsrFflags) || wr(CsrFrm) || wr(CsrFcsr))) begin
@@ -466,7 +492,7 @@ module elm_csr_file
   // epc bit 0 is zero (mepc and sepc do not store it); the request's ROB index is not needed
   // (a CSR request always belongs to the head uop); read has no side effect here.
   logic unused_bits;
-  assign unused_bits = ^{epc_sext[0], csr_req_i.rob_idx, csr_req_i.read,
+  assign unused_bits = ^{epc_sext[0], csr_req_i.rob_idx, csr_req_i.read, cmd_i.trig_hit,
                         csr_req_i.sfence_by_addr, csr_req_i.sfence_by_asid,
                         csr_req_i.sfence_asid};
 
@@ -498,11 +524,55 @@ module elm_csr_file
   // ---------------------------------------------------------------------------------------
   // Counters and PMP
   // ---------------------------------------------------------------------------------------
+  // Counters stop in debug mode with dcsr.stopcount; registered like the commit events, so
+  // that the events of the DRET's cycle (still in debug mode) are not counted either.
+  logic cnt_stop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_stop_q <= 1'b0;
+    end else begin
+      cnt_stop_q <= dbg.dmode && dbg.stopcount;
+    end
+  end
+
+  elm_dbg_csrs u_dbg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (addr),
+      .hit_o       (dbg_hit),
+      .illegal_o   (dbg_illegal),
+      .rdata_o     (dbg_rdata),
+      .we_i        (we),
+      .wdata_i     (wval),
+      .cmd_i       (cmd_i),
+      .priv_i      (priv_q),
+      .state_o     (dbg),
+      .dm_data_i   (dm_data_i),
+      .dm_data_wr_o(dm_data_wr_o)
+  );
+
+  elm_trig_csrs #(
+      .NumTrig(Cfg.DebugTriggers)
+  ) u_trig (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .addr_i   (addr),
+      .hit_o    (trig_hit),
+      .rdata_o  (trig_rdata),
+      .we_i     (we),
+      .wdata_i  (wval),
+      .dmode_i  (dbg.dmode),
+      .cfg_o    (trig_cfg),
+      .hit_set_i(cmd_i.trig_hit[Cfg.DebugTriggers-1:0])
+  );
+
   elm_counters #(
       .NumHpm(NumHpm)
   ) u_counters (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .stop_i  (cnt_stop_q),
       .events_i(events_i),
       .perf_i  (perf_i),
       .time_i  (time_i),
@@ -534,7 +604,8 @@ module elm_csr_file
   // ---------------------------------------------------------------------------------------
   always_comb begin
     csr_ctrl_o.priv      = priv_q;
-    csr_ctrl_o.mprv      = mstatus_q.mprv;
+    // dcsr.mprven 0: MPRV is ignored in debug mode
+    csr_ctrl_o.mprv      = mstatus_q.mprv && (!dbg.dmode || dbg.mprven);
     csr_ctrl_o.mpp       = mstatus_q.mpp;
     csr_ctrl_o.sum       = mstatus_q.sum;
     csr_ctrl_o.mxr       = mstatus_q.mxr;
@@ -565,17 +636,20 @@ module elm_csr_file
     trap_csr_o.stvec_vec  = stvec_vec_q;
     trap_csr_o.mepc       = {mepc_q, 1'b0};
     trap_csr_o.sepc       = {sepc_q, 1'b0};
+    trap_csr_o.dbg        = dbg;
+    trap_csr_o.trig       = '0;
+    trap_csr_o.trig[Cfg.DebugTriggers-1:0] = trig_cfg;
   end
 
 `ifndef SYNTHESIS
   a_no_write_with_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      we |-> !(cmd_i.trap || cmd_i.mret || cmd_i.sret))
+      we |-> !(cmd_i.trap || cmd_i.mret || cmd_i.sret || cmd_i.dbg_enter || cmd_i.dret))
   else $error("elm_csr_file: CSR write in the cycle of a trap or return");
 
   a_one_cmd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {cmd_i.trap, cmd_i.mret, cmd_i.sret}
+      {cmd_i.trap, cmd_i.mret, cmd_i.sret, cmd_i.dbg_enter, cmd_i.dret}
   ))
   else $error("elm_csr_file: more than one of trap, mret, sret");
 `endif

@@ -17,6 +17,14 @@
 // wfi_sleep_o is held until an interrupt is pending. A next pc beyond PcW bits (JALR, MRET,
 // SRET, trap vector) holds fetch (fetch_hold_o, not wfi_sleep_o: the core clock must keep
 // running) and takes its fetch fault after the flush. fetch_hold_o covers WFI sleep too.
+// Debug mode (see the debug chapter): a halt request is taken like an interrupt, EBREAK with
+// dcsr.ebreakm/s/u and the end of a single step enter debug mode at the head; in debug mode
+// fetch is held, interrupts are masked, an exception of a fed instruction is reported on
+// dbg_rsp_o instead of trapping, and DRET returns to dpc.
+// Execute triggers (Sdtrig mcontrol6): the pc of every head slot is matched (elm_trig_match)
+// and registered; while a trigger is armed for the current mode, instructions retire one per
+// cycle and only with the registered result of their own pc, so that a match is taken before
+// the instruction: a breakpoint exception (cause 3, tval = pc) or debug entry (cause 2).
 module elm_trap_ctrl
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -44,6 +52,9 @@ module elm_trap_ctrl
     // Load-store unit state
     input  logic                                   sb_empty_i,
     input  logic                                   dev_ld_pending_i,
+    // Debug Module: halt requests, debug mode and fed-instruction completion
+    input  elm_dbg_pkg::elm_dbg_req_t              dbg_req_i,
+    output elm_dbg_pkg::elm_dbg_rsp_t              dbg_rsp_o,
     // Cache and TLB maintenance
     output logic                                   fencei_req_o,
     input  logic                                   fencei_done_i,
@@ -89,6 +100,13 @@ module elm_trap_ctrl
   logic            csr_block_q;
   logic            csr_block_d;
   logic            csr_block;
+  // Debug: single step armed by DRET, then done (halt at the next head instruction)
+  logic            step_armed_q;
+  logic            step_armed_d;
+  logic            step_done_q;
+  logic            step_done_d;
+  logic            dbg_done_q;
+  logic            dbg_exc_q;
 
   // ---------------------------------------------------------------------------------------
   // Interrupt candidate: M-level (not delegated) interrupts first, in the order MEI, MSI,
@@ -140,7 +158,22 @@ module elm_trap_ctrl
   logic            active;         // decisions allowed this cycle
   logic            irq_take;
   logic            sys_illegal;
-  logic            exc_take;
+  logic            exc_take_raw;   // slot 0 raises an exception
+  logic            exc_take;       // and it traps
+  logic            dmode;          // debug mode
+  logic            is_dret;        // slot 0 is DRET (a return uop with DRET's encoding)
+  logic            halt_pend;      // a reason to enter debug mode at the head
+  logic            dbg_halt_take;  // enter debug mode before slot 0 (halt request, step)
+  logic            dbg_ebreak;     // EBREAK enters debug mode (dcsr.ebreakm/s/u)
+  logic            dbg_exc;        // exception of a fed instruction in debug mode
+  logic            ebreak_dbg_en;
+  logic            step_irq_mask;  // stepping with dcsr.stepie 0
+  logic            trig_armed;     // an execute trigger can match in the current mode
+  logic            trig_ok;        // the registered match result of slot 0 is known
+  logic            trig_wait;      // armed, result not yet known: slot 0 waits a cycle
+  logic            trig_take;      // a trigger fires before slot 0
+  logic            trig_exc;       // with a breakpoint exception (action 0)
+  logic            trig_dbg;       // with debug entry (action 1)
   logic            jalr_tgt_fault;  // JALR whose target is beyond PcW bits (exu's mark)
   logic            tgt_take;        // StTgt: take the fetch fault at tgt_q
   logic            tgt_irq;         // StTgt: an interrupt comes first, epc = tgt_q
@@ -163,14 +196,81 @@ module elm_trap_ctrl
   // performed at the request and must belong to a retiring instruction.
   assign csr_block = csr_block_q || csr_req_valid_i;
 
+  // Debug entry by a halt request or the end of a step is taken like an interrupt, before it.
+  assign dmode = csr_i.dbg.dmode;
+  assign is_dret = (head0.sys == SysMret) && (head0.raw == elm_dbg_pkg::InstrDret);
+  assign halt_pend = dbg_req_i.halt || dbg_req_i.reset_halt || step_done_q;
+  assign dbg_halt_take = active && !dmode && halt_pend && rob_head_valid_i[0] &&
+      !dev_ld_pending_i && !csr_block;
+  assign step_irq_mask = step_armed_q && !csr_i.dbg.stepie;
+
   assign irq_take = active && irq_cand_q.valid && rob_head_valid_i[0] && !dev_ld_pending_i &&
-      !csr_block;
+      !csr_block && !dmode && !halt_pend && !step_irq_mask;
+
+  // ---------------------------------------------------------------------------------------
+  // Execute triggers: match of every head slot, registered with its pc. In the next cycle the
+  // head is the slot that followed the retired ones; its result is used if its pc is the one
+  // matched (the result depends on the pc, the trigger CSRs and the mode only; a change of
+  // those is followed by a flush, which drops the results).
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NumTrig = Cfg.DebugTriggers;
+
+  elm_dbg_pkg::elm_trig_res_t [CommitW-1:0] trig_res;
+  elm_dbg_pkg::elm_trig_res_t [CommitW-1:0] trig_res_q;
+  elm_pc_t                    [CommitW-1:0] trig_pc_q;
+  logic                       [CommitW-1:0] trig_valid_q;
+  logic                       [2:0]         trig_shift_q;  // slots retired in the last cycle
+  elm_dbg_pkg::elm_trig_res_t               trig_sel;
+
+  for (genvar k = 0; k < CommitW; k++) begin : gen_trig_slot
+    elm_trig_match #(
+        .NumTrig(NumTrig)
+    ) u_trig_match (
+        .cfg_i (csr_i.trig[NumTrig-1:0]),
+        .priv_i(csr_i.priv),
+        .mie_i (csr_i.mie),
+        .addr_i(elm_pc_sext(rob_head_i[k].pc)),
+        .res_o (trig_res[k])
+    );
+  end
+
+  always_comb begin
+    trig_armed = 1'b0;
+    for (int i = 0; i < NumTrig; i++) begin
+      unique case (csr_i.priv)
+        PrivM:   trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].m);
+        PrivS:   trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].s);
+        default: trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].u);
+      endcase
+    end
+    trig_armed = trig_armed && !dmode;
+  end
+
+  always_comb begin
+    trig_sel = '0;
+    trig_ok  = 1'b0;
+    for (int k = 0; k < CommitW; k++) begin
+      if (trig_shift_q == 3'(k)) begin
+        trig_sel = trig_res_q[k];
+        trig_ok  = trig_valid_q[k] && (trig_pc_q[k] == head0.pc);
+      end
+    end
+  end
+
+  assign trig_wait = trig_armed && rob_head_valid_i[0] && !trig_ok;
+  // Like an interrupt: before the instruction, which need not be complete.
+  // A CSR request of slot 0 in this cycle is blocked (the CSR file ignores a write in the cycle
+  // of a trap or debug entry); one of an earlier cycle has written: the trigger is too late.
+  assign trig_take = active && trig_armed && trig_ok && trig_sel.fire && rob_head_valid_i[0] &&
+      !irq_take && !dbg_halt_take && !dev_ld_pending_i && !csr_block_q;
+  assign trig_exc = trig_take && !trig_sel.action;
+  assign trig_dbg = trig_take && trig_sel.action;
 
   // Privilege checks of the system instructions (decode checks them too; priv cannot change
   // between decode and commit without a flush).
   always_comb begin
     unique case (head0.sys)
-      SysMret:   sys_illegal = (csr_i.priv != PrivM);
+      SysMret:   sys_illegal = is_dret ? !dmode : (csr_i.priv != PrivM);
       SysSret:   sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tsr);
       SysWfi:    sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tw);
       SysSfence: sys_illegal = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.tvm);
@@ -183,19 +283,37 @@ module elm_trap_ctrl
   // tval, which always fits.
   assign jalr_tgt_fault = head0_ok && head0.exc_valid && (head0.exc_cause == ExcInstrAccess) &&
       !elm_pc_fits(head0.tval);
-  assign exc_take = active && !irq_take && head0_ok && !jalr_tgt_fault &&
+  assign exc_take_raw = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+      head0_ok && !jalr_tgt_fault &&
       (head0.exc_valid || sys_illegal || (head0.sys == SysEcall) || (head0.sys == SysEbreak));
+  always_comb begin
+    unique case (csr_i.priv)
+      PrivM:   ebreak_dbg_en = csr_i.dbg.ebreakm;
+      PrivS:   ebreak_dbg_en = csr_i.dbg.ebreaks;
+      default: ebreak_dbg_en = csr_i.dbg.ebreaku;
+    endcase
+  end
+  // Decode keeps sys = SysEbreak only for an EBREAK without a fetch fault.
+  assign dbg_ebreak = exc_take_raw && !dmode && (head0.sys == SysEbreak) && ebreak_dbg_en;
+  assign dbg_exc = exc_take_raw && dmode;
+  assign exc_take = (exc_take_raw && !dbg_ebreak && !dbg_exc) || trig_exc;
   // An interrupt pending when the far target would be fetched is taken before the fetch,
   // with epc = the target (the fault comes when the handler returns there).
-  assign tgt_irq = (state_q == StTgt) && !flush_q.valid && irq_cand_q.valid && !dev_ld_pending_i;
+  assign tgt_irq = (state_q == StTgt) && !flush_q.valid && irq_cand_q.valid && !dev_ld_pending_i &&
+      !step_irq_mask;
   assign tgt_take = (state_q == StTgt) && !flush_q.valid && !tgt_irq;
-  assign refetch_take = active && !irq_take && head0_ok && !exc_take && head0.refetch;
+  assign refetch_take = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+      head0_ok && !exc_take_raw && head0.refetch;
   assign special = (head0.sys != SysNone) || head0.serialize || head0.flush_after ||
       jalr_tgt_fault;
 
-  // ECALL's cause follows the privilege (8 + priv: U 8, S 9, M 11).
+  // ECALL's cause follows the privilege (8 + priv: U 8, S 9, M 11). An execute trigger comes
+  // before every exception of the instruction.
   always_comb begin
-    if (head0.sys == SysEcall) begin
+    if (trig_exc) begin
+      exc_cause = 5'(ExcBreakpoint);
+      exc_tval  = elm_pc_sext(head0.pc);
+    end else if (head0.sys == SysEcall) begin
       exc_cause = 5'(ExcEcallU) + {3'd0, csr_i.priv};
       exc_tval  = '0;
     end else if (head0.sys == SysEbreak) begin
@@ -219,6 +337,7 @@ module elm_trap_ctrl
   logic               slot0_flush;   // and flushes to the next pc
   logic               fence_ready;
   logic [2:0]         retire_cnt;
+  logic               slot0_go;      // slot 0 is handled this cycle (no trap, no debug entry)
 
   always_comb begin
     logic store_seen;
@@ -251,6 +370,9 @@ module elm_trap_ctrl
   // flush_after instructions.
   state_e state_s0;  // next state of the slot-0 handling, before the target checks
 
+  assign slot0_go = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+      head0_ok && !exc_take_raw && !refetch_take;
+
   always_comb begin
     slot0_retire = 1'b0;
     slot0_flush  = 1'b0;
@@ -258,11 +380,11 @@ module elm_trap_ctrl
     tlb_flush_d  = 1'b0;
     unique case (state_q)
       StRun: begin
-        if (active && !irq_take && head0_ok && !exc_take && !refetch_take && jalr_tgt_fault) begin
+        if (slot0_go && jalr_tgt_fault) begin
           // The JALR retires; the fetch fault at its target follows (see below).
           slot0_retire = 1'b1;
           slot0_flush  = 1'b1;
-        end else if (active && !irq_take && head0_ok && !exc_take && !refetch_take && special) begin
+        end else if (slot0_go && special) begin
           unique case (head0.sys)
             SysFence: begin
               slot0_retire = fence_ready;
@@ -303,7 +425,8 @@ module elm_trap_ctrl
         end
       end
       StWfi: begin
-        if (irq_any_q) begin
+        // A pending interrupt or a reason to halt ends the sleep.
+        if (irq_any_q || halt_pend) begin
           state_s0 = StRun;
         end
       end
@@ -318,8 +441,10 @@ module elm_trap_ctrl
     retire_cnt = '0;
     if (slot0_retire) begin
       retire_cnt = 3'd1;
-    end else if (active && !irq_take && !exc_take && !refetch_take && !(head0_ok && special)) begin
-      retire_cnt = group_cnt;
+    end else if (active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+                 !exc_take_raw && !refetch_take && !(head0_ok && special)) begin
+      // A single step, or an armed execute trigger, retires one instruction.
+      retire_cnt = ((step_armed_q || trig_armed) && (group_cnt != '0)) ? 3'd1 : group_cnt;
     end
   end
 
@@ -337,6 +462,8 @@ module elm_trap_ctrl
   logic [63:0] trap_target;
   logic        ret_mret;
   logic        ret_sret;
+  logic        ret_dret;
+  logic        dbg_enter;
 
   // A fetch below M with satp.MODE Sv39 is translated: an address that is not a valid
   // virtual address is a page fault there, an access fault otherwise.
@@ -348,7 +475,9 @@ module elm_trap_ctrl
   assign trap_cause = trap_irq ? irq_cand_q.cause : sync_cause;
   assign trap_to_s  = trap_irq ? irq_cand_q.to_s :
       ((csr_i.priv != PrivM) && csr_i.medeleg[sync_cause]);
-  assign ret_mret   = slot0_retire && (head0.sys == SysMret);
+  assign ret_mret   = slot0_retire && (head0.sys == SysMret) && !is_dret;
+  assign ret_dret   = slot0_retire && is_dret;
+  assign dbg_enter  = dbg_halt_take || dbg_ebreak || trig_dbg;
   assign ret_sret   = slot0_retire && (head0.sys == SysSret);
 
   // Vectored mode adds 4 * cause for interrupts only. Full width: a vector beyond PcW bits
@@ -384,7 +513,12 @@ module elm_trap_ctrl
 
   always_comb begin
     flush_d = '0;
-    if (trap_take) begin
+    if (dbg_enter || dbg_exc) begin
+      // Fetch is held in debug mode: the pc only restarts the front end, which stays idle.
+      flush_d = '{valid: 1'b1, pc: elm_dbg_pkg::DbgFeedPc};
+    end else if (ret_dret) begin
+      flush_d = '{valid: 1'b1, pc: csr_i.dbg.dpc};
+    end else if (trap_take) begin
       flush_d = '{valid: 1'b1, pc: trap_target[PcW-1:0]};
     end else if (refetch_take) begin
       flush_d = '{valid: 1'b1, pc: head0.pc};
@@ -438,6 +572,24 @@ module elm_trap_ctrl
     cmd_o.epc      = (tgt_take || tgt_irq) ? tgt_q : elm_pc_sext(head0.pc);
     cmd_o.mret     = ret_mret;
     cmd_o.sret     = ret_sret;
+    cmd_o.dret     = ret_dret;
+    cmd_o.dbg_enter = dbg_enter;
+    // Cause priorities: trigger, EBREAK, halt on reset, halt request, step
+    if (trig_dbg) begin
+      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseTrigger;
+    end else if (dbg_ebreak) begin
+      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseEbreak;
+    end else if (dbg_req_i.reset_halt) begin
+      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseResethalt;
+    end else if (dbg_req_i.halt) begin
+      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseHaltreq;
+    end else begin
+      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseStep;
+    end
+    // Hit bits: the triggers that matched the instruction that retires or traps on them
+    if (trig_armed && trig_ok && (trig_take || (retire_cnt != '0))) begin
+      cmd_o.trig_hit = trig_sel.hit;
+    end
     for (int k = 0; k < CommitW; k++) begin
       if (3'(k) < retire_cnt) begin
         cmd_o.fflags   = cmd_o.fflags | rob_head_i[k].fflags;
@@ -464,6 +616,23 @@ module elm_trap_ctrl
     end
   end
 
+  // Single step: DRET with dcsr.step arms it; the first retirement or trap completes it, and
+  // the halt is then taken at the next instruction at the head.
+  always_comb begin
+    step_armed_d = step_armed_q;
+    step_done_d  = step_done_q;
+    if (ret_dret) begin
+      step_armed_d = csr_i.dbg.step;
+    end else if (step_armed_q && ((retire_cnt != '0) || trap_take)) begin
+      step_armed_d = 1'b0;
+      step_done_d  = 1'b1;
+    end
+    if (dbg_enter) begin
+      step_armed_d = 1'b0;
+      step_done_d  = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
@@ -476,6 +645,12 @@ module elm_trap_ctrl
       irq_cand_q  <= '0;
       irq_any_q   <= 1'b0;
       csr_block_q <= 1'b0;
+      step_armed_q <= 1'b0;
+      step_done_q <= 1'b0;
+      dbg_done_q  <= 1'b0;
+      dbg_exc_q   <= 1'b0;
+      trig_valid_q <= '0;
+      trig_shift_q <= '0;
     end else begin
       state_q     <= state_d;
       flush_q     <= flush_d;
@@ -486,6 +661,21 @@ module elm_trap_ctrl
       irq_cand_q  <= irq_cand_d;
       irq_any_q   <= (csr_i.irq_pend != '0);
       csr_block_q <= csr_block_d;
+      step_armed_q <= step_armed_d;
+      step_done_q <= step_done_d;
+      dbg_done_q  <= (dmode && (retire_cnt != '0)) || dbg_exc;
+      dbg_exc_q   <= dbg_exc;
+      trig_shift_q <= retire_cnt;
+      for (int k = 0; k < CommitW; k++) begin
+        trig_valid_q[k] <= rob_head_valid_i[k] && !flush_d.valid && !flush_q.valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trig_res_q <= trig_res;
+    for (int k = 0; k < CommitW; k++) begin
+      trig_pc_q[k] <= rob_head_i[k].pc;
     end
   end
 
@@ -493,7 +683,14 @@ module elm_trap_ctrl
   assign tlb_flush_o  = tlb_flush_q;
   assign fencei_req_o = (state_q == StFenceI);
   assign wfi_sleep_o  = (state_q == StWfi);
-  assign fetch_hold_o = (state_q == StWfi) || (state_q == StTgt);
+  assign fetch_hold_o = (state_q == StWfi) || (state_q == StTgt) || dmode;
+
+  always_comb begin
+    dbg_rsp_o        = '0;
+    dbg_rsp_o.halted = dmode;
+    dbg_rsp_o.done   = dbg_done_q;
+    dbg_rsp_o.exc    = dbg_exc_q;
+  end
 
   // Retirement report: valid bits reset, payload registered only when a slot retires.
   logic [CommitW-1:0] retire_valid_q;
@@ -587,6 +784,14 @@ module elm_trap_ctrl
       flush_q.valid |-> (retire_cnt == '0) && !trap_take)
   else $error("elm_trap_ctrl: decision in the flush cycle");
 
+  a_dbg_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> (retire_cnt <= 3'd1))
+  else $error("elm_trap_ctrl: more than one fed instruction retired in a cycle");
+
+  a_dbg_no_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> !trap_take)
+  else $error("elm_trap_ctrl: trap taken in debug mode");
+
   a_trap_no_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       trap_take || refetch_take |-> (retire_cnt == '0))
@@ -594,7 +799,7 @@ module elm_trap_ctrl
 
   a_no_trap_with_csr_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_req_valid_i && !flush_q.valid |-> !trap_take)
+      csr_req_valid_i && !flush_q.valid |-> !trap_take || trig_take)
   else $error("elm_trap_ctrl: trap in the cycle of a CSR request");
 
   // A fetch fault at a target beyond the pc width: fetch stays stopped and nothing retires

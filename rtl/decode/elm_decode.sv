@@ -8,6 +8,9 @@
 // (br_update_i.valid && mispredict) or a commit flush empties the register in that cycle;
 // a group offered in the same cycle is dropped.
 // Decoding itself is elm_decode_slot per slot (RV64GC with the privilege checks).
+// Debug instruction feed: while dbg_valid_i is high (the hart is halted and fetch is held)
+// the Debug Module's instruction is decoded as slot 0 alone instead of the front end's group
+// (fe_ready_o is low); dbg_taken_o pulses when decode takes it.
 module elm_decode
   import elm_pkg::*;
 #(
@@ -28,6 +31,10 @@ module elm_decode
     output elm_uop_t         [Cfg.DecodeWidth-1:0]  ren_uop_o,
     output elm_fe_state_t    [Cfg.DecodeWidth-1:0]  ren_fe_state_o,
     input  logic                                    ren_ready_i,
+    // Debug Module instruction feed (a 32-bit instruction, pc elm_dbg_pkg::DbgFeedPc)
+    input  logic                                    dbg_valid_i,
+    input  logic             [31:0]                 dbg_instr_i,
+    output logic                                    dbg_taken_o,
     // Privilege state for illegal-instruction checks
     input  elm_csr_ctrl_t                           csr_ctrl_i,
     // Mispredict and commit flush: everything in decode is younger, drop it
@@ -47,13 +54,27 @@ module elm_decode
   // -----------------------------------------------------------------------------------------
   // Combinational decode of the offered group
   // -----------------------------------------------------------------------------------------
-  elm_uop_t      [Width-1:0] dec_uop;
-  elm_fe_state_t [Width-1:0] fe_state_in;  // front-end state passed to rename with the uop
+  elm_uop_t         [Width-1:0] dec_uop;
+  elm_fe_state_t    [Width-1:0] fe_state_in;  // front-end state passed to rename with the uop
+  logic             [Width-1:0] in_valid;     // the front end's group or the fed instruction
+  elm_fetch_instr_t [Width-1:0] in_instr;
+
+  always_comb begin
+    in_valid = fe_valid_i;
+    in_instr = fe_instr_i;
+    if (dbg_valid_i) begin
+      in_valid       = Width'(1);
+      in_instr[0]    = '0;
+      in_instr[0].pc = elm_dbg_pkg::DbgFeedPc;
+      in_instr[0].instr = dbg_instr_i;
+      in_instr[0].raw = dbg_instr_i;
+    end
+  end
 
   for (genvar s = 0; s < Width; s++) begin : gen_slot
-    assign fe_state_in[s] = fe_instr_i[s].fe_state;
+    assign fe_state_in[s] = in_instr[s].fe_state;
     elm_decode_slot u_slot (
-        .instr_i   (fe_instr_i[s]),
+        .instr_i   (in_instr[s]),
         .csr_ctrl_i(csr_ctrl_i),
         .uop_o     (dec_uop[s])
     );
@@ -66,17 +87,20 @@ module elm_decode
   logic [Width-1:0] valid_d;
   logic             kill;
   logic             load;
+  logic             in_ready;
 
   assign kill = flush_i.valid || (br_update_i.valid && br_update_i.mispredict);
-  assign fe_ready_o = !(|valid_q) || ren_ready_i;
-  assign load = fe_ready_o && (|fe_valid_i);
+  assign in_ready = !(|valid_q) || ren_ready_i;
+  assign fe_ready_o = in_ready && !dbg_valid_i;
+  assign dbg_taken_o = dbg_valid_i && in_ready && !kill;
+  assign load = in_ready && (|in_valid);
 
   always_comb begin
     valid_d = valid_q;
     if (kill) begin
       valid_d = '0;
-    end else if (fe_ready_o) begin
-      valid_d = fe_valid_i;
+    end else if (in_ready) begin
+      valid_d = in_valid;
     end
   end
 

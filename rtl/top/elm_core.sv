@@ -6,7 +6,8 @@
 // Latency: see the pipeline table of the architecture chapter (F0..F3, D0..D2, I0, I1, E1..).
 // Handshakes: AXI4 (valid/ready per channel, request and response structs as type
 //   parameters); snoop AC/CR/CD valid/ready with one CR per AC in order; fault outputs are
-//   sticky levels on clk_ref_i cleared by their acknowledge; safe_state_req_o/gnt_i 4-phase.
+//   sticky levels on clk_ref_i cleared by their acknowledge; safe_state_req_o/gnt_i 4-phase;
+//   DMI request/response valid/ready on clk_i (elm_dm, one request outstanding).
 // Parameters: Cfg is the one configuration struct (ElmCfgApplication or ElmCfgManagement).
 module elm_core
   import elm_pkg::*;
@@ -15,7 +16,9 @@ module elm_core
     parameter type      axi_req_t   = elm_axi_req_t,
     parameter type      axi_rsp_t   = elm_axi_rsp_t,
     parameter type      snoop_req_t = elm_snoop_req_t,
-    parameter type      snoop_rsp_t = elm_snoop_rsp_t
+    parameter type      snoop_rsp_t = elm_snoop_rsp_t,
+    parameter type      dmi_req_t   = elm_dmi_req_t,
+    parameter type      dmi_rsp_t   = elm_dmi_rsp_t
 ) (
     // Clocks, reset and identity
     input  logic              clk_i,                   // core clock
@@ -46,7 +49,10 @@ module elm_core
     input  logic              fault_fatal_ack_i,
     // Safe state request and grant (clk_ref_i domain)
     output logic              safe_state_req_o,
-    input  logic              safe_state_gnt_i
+    input  logic              safe_state_gnt_i,
+    // Debug Module Interface (clk_i domain; the debug transport is outside the block)
+    input  dmi_req_t          dmi_req_i,
+    output dmi_rsp_t          dmi_rsp_o
 );
 
   // -----------------------------------------------------------------------------------------
@@ -69,17 +75,28 @@ module elm_core
   // -----------------------------------------------------------------------------------------
   logic rst_core_n;  // core-domain reset, deasserted synchronously to clk_i
   logic rst_ref_n;  // reference-domain reset, deasserted synchronously to clk_ref_i
+  logic rst_dm_n;  // Debug Module reset: the block reset only
+  logic dm_core_reset;  // ndmreset or hartreset of the Debug Module (registered)
+  logic rst_hart_n;  // block reset or a reset by the Debug Module
+
+  assign rst_hart_n = rst_ni && !dm_core_reset;
 
   elm_rst_sync u_rst_sync_core (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_hart_n),
       .rst_no(rst_core_n)
   );
 
   elm_rst_sync u_rst_sync_ref (
       .clk_i (clk_ref_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_hart_n),
       .rst_no(rst_ref_n)
+  );
+
+  elm_rst_sync u_rst_sync_dm (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_dm_n)
   );
 
   elm_irq_t irq_sync;
@@ -380,6 +397,17 @@ module elm_core
 
   // (end of commit interconnect)
 
+  // Interconnect of the Debug Module
+  elm_dbg_pkg::elm_dbg_req_t     dbg_req;
+  elm_dbg_pkg::elm_dbg_rsp_t     dbg_rsp;
+  logic                          dbg_feed_valid;
+  logic                   [31:0] dbg_feed_instr;
+  logic                          dbg_feed_taken;
+  logic             [1:0][63:0]  dm_data;
+  elm_dbg_pkg::elm_dbg_data_wr_t dm_data_wr;
+
+  // (end of Debug Module interconnect)
+
   // Interconnect of the front end and issue
 
   // (end of front end and issue interconnect)
@@ -459,6 +487,9 @@ module elm_core
       .ren_uop_o     (dec_uop),
       .ren_fe_state_o(dec_fe_state),
       .ren_ready_i   (dec_ready),
+      .dbg_valid_i   (dbg_feed_valid),
+      .dbg_instr_i   (dbg_feed_instr),
+      .dbg_taken_o   (dbg_feed_taken),
       .csr_ctrl_i    (csr_ctrl),
       .br_update_i   (br_update),
       .flush_i       (flush)
@@ -551,7 +582,34 @@ module elm_core
       .wfi_sleep_o     (wfi_sleep),
       .fetch_hold_o    (fetch_hold),
       .safety_csr_wr_o   (safety_csr_wr),
-      .safety_csr_rdata_i(safety_csr_rdata)
+      .safety_csr_rdata_i(safety_csr_rdata),
+      .dbg_req_i         (dbg_req),
+      .dbg_rsp_o         (dbg_rsp),
+      .dm_data_i         (dm_data),
+      .dm_data_wr_o      (dm_data_wr)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Debug Module: free-running clock, block reset only (ndmreset and hartreset reset the rest)
+  // -----------------------------------------------------------------------------------------
+  elm_dm #(
+      .Cfg      (Cfg),
+      .dmi_req_t(dmi_req_t),
+      .dmi_rsp_t(dmi_rsp_t)
+  ) u_dm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_dm_n),
+      .dmi_req_i     (dmi_req_i),
+      .dmi_rsp_o     (dmi_rsp_o),
+      .core_reset_o  (dm_core_reset),
+      .core_unavail_i(!rst_core_n),
+      .dbg_req_o     (dbg_req),
+      .dbg_rsp_i     (dbg_rsp),
+      .feed_valid_o  (dbg_feed_valid),
+      .feed_instr_o  (dbg_feed_instr),
+      .feed_taken_i  (dbg_feed_taken),
+      .data_o        (dm_data),
+      .data_wr_i     (dm_data_wr)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -983,10 +1041,13 @@ module elm_core
   end
 
   assign rob_complete = {rf_ecc_complete, complete};
-  assign retire_any = retire[0].valid;
+  // The commit watchdog is paused while the hart is halted in debug mode (debug chapter).
+  assign retire_any = retire[0].valid || dbg_rsp.halted;
   // Wake-up sources of WFI sleep (all on the free-running clock or held while gated):
   // interrupt lines (synchronized above), a snoop request, an open bus transaction.
-  assign core_wake = (|irq_sync) || snoop_req_i.ac_valid || !biu_quiet;
+  // A halt request of the Debug Module ends WFI sleep too.
+  assign core_wake = (|irq_sync) || snoop_req_i.ac_valid || !biu_quiet || dbg_req.halt ||
+      dbg_req.reset_halt;
 
   elm_safety #(
       .Cfg(Cfg)

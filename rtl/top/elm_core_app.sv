@@ -32,7 +32,10 @@ module elm_core_app
     output logic                  fault_fatal_o,
     input  logic                  fault_fatal_ack_i,
     output logic                  safe_state_req_o,
-    input  logic                  safe_state_gnt_i
+    input  logic                  safe_state_gnt_i,
+    // Debug Module Interface
+    input  elm_dmi_req_t          dmi_req_i,
+    output elm_dmi_rsp_t          dmi_rsp_o
 );
 
   elm_core #(
@@ -40,7 +43,9 @@ module elm_core_app
       .axi_req_t  (elm_axi_req_t),
       .axi_rsp_t  (elm_axi_rsp_t),
       .snoop_req_t(elm_snoop_req_t),
-      .snoop_rsp_t(elm_snoop_rsp_t)
+      .snoop_rsp_t(elm_snoop_rsp_t),
+      .dmi_req_t  (elm_dmi_req_t),
+      .dmi_rsp_t  (elm_dmi_rsp_t)
   ) u_core (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -65,7 +70,9 @@ module elm_core_app
       .fault_fatal_o          (fault_fatal_o),
       .fault_fatal_ack_i      (fault_fatal_ack_i),
       .safe_state_req_o       (safe_state_req_o),
-      .safe_state_gnt_i       (safe_state_gnt_i)
+      .safe_state_gnt_i       (safe_state_gnt_i),
+      .dmi_req_i              (dmi_req_i),
+      .dmi_rsp_o              (dmi_rsp_o)
   );
 
 endmodule

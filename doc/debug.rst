@@ -1,0 +1,295 @@
+Debug run control
+=================
+
+Elmwood implements external debug support as in the RISC-V Debug Specification (External
+Debug Support, version 1.0): debug mode in the core, a Debug Module (DM) inside the block
+behind one Debug Module Interface (DMI) port, and Access Register abstract commands. The
+debug transport (JTAG DTM) is outside the block; in the testbench it is a bus-functional
+model (``dv/bfm/elm_dmi_bfm.sv``). Sections below cite the specification by its section
+titles.
+
+Blocks
+------
+
+=====================  ===================================================================
+Module                 Function
+=====================  ===================================================================
+``elm_dm``             DMI port, DM register map (``dmcontrol``, ``dmstatus``,
+                       ``hartinfo``, ``haltsum0``, ``abstractcs``, ``command``,
+                       ``data0`` to ``data3``, ``abstractauto``), hart run control
+                       (halt, resume, reset, halt on reset). ``rtl/debug/``.
+``elm_dm_cmd``         Abstract command sequencer: turns a command into a short sequence
+                       of ordinary instructions fed in front of decode, reports
+                       ``cmderr``. ``rtl/debug/``.
+``elm_dbg_pkg``        DM register addresses, field positions, debug CSR numbers and the
+                       instruction encodings the sequencer builds.
+``elm_dbg_csrs``       ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``, the data CSRs,
+                       debug mode state (``rtl/commit/``, inside ``elm_csr_file``).
+``elm_trap_ctrl``      Debug entry and exit at the ROB head (with the traps).
+``elm_decode``         Instruction feed input: in debug mode the DM's instruction replaces
+                       the fetch queue's output.
+=====================  ===================================================================
+
+Clocks and resets
+-----------------
+
+The DM runs on the free-running ``clk_i`` (not the gated core clock: a halt request must
+reach a hart asleep in WFI) and is reset only by the block reset ``rst_ni`` (power-on); while
+``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value
+(Debug Module Registers, ``dmcontrol``). ``ndmreset`` and ``hartreset`` both reset the whole
+core but the DM: the reset of the core and of the safety unit's reference domain is the
+block reset ORed with the two bits, through the existing reset synchronizers; the DM sees
+the synchronized core reset to report ``allunavail`` and ``allhavereset``. The commit monitor
+of the testbench marks only the block reset in its log.
+
+DMI port
+--------
+
+``dmi_req_i`` (``elm_dmi_req_t``) and ``dmi_rsp_o`` (``elm_dmi_rsp_t``) on ``clk_i``: a
+request (address, data, op) is taken when ``req_valid`` and ``req_ready``; its response
+(data, status) is offered on the next cycle and held until ``rsp_ready``. ``req_ready`` is
+low while a response waits, so one request is outstanding at a time. Every response status
+is success (0): an abstract command in progress is reported by ``abstractcs.busy`` and
+``cmderr``, never by a DMI busy status. A nop request gets a response with data 0.
+
+Debug Module registers
+----------------------
+
+One hart (index 0). ``hartsello`` keeps 10 written bits, ``hartselhi`` and ``hasel`` read 0;
+a selection other than 0 reads ``allnonexistent``/``anynonexistent`` and ignores
+``haltreq``, ``resumereq``, ``hartreset`` and ``ackhavereset``.
+
+==============  ======  ==============================================================
+Register        Addr    Implementation
+==============  ======  ==============================================================
+data0..data3    0x04    32 bits each; arg0 = data1:data0, arg1 = data3:data2.
+                -0x07   Written and read by the DMI and by the hart through the data
+                        CSRs; a DMI access while ``busy`` sets ``cmderr`` 1 (busy) and
+                        is ignored (a read returns 0); with ``autoexecdata[i]`` an
+                        access to data *i* runs ``command`` again.
+dmcontrol       0x10    ``haltreq`` (level, kept), ``resumereq`` (W1, clears
+                        ``resumeack``, ignored with ``haltreq`` set), ``hartreset``,
+                        ``ackhavereset`` (W1), ``setresethaltreq`` and
+                        ``clrresethaltreq`` (W1), ``ndmreset``, ``dmactive``.
+                        ``setkeepalive``, ``clrkeepalive`` and ``ackunavail``: no
+                        effect.
+dmstatus        0x11    ``version`` 3 (1.0), ``authenticated`` 1,
+                        ``hasresethaltreq`` 1, ``impebreak`` 0, halted / running /
+                        unavailable (core in reset) / resume ack / have reset of the
+                        selected hart, ``ndmresetpending`` while the core reset
+                        requested by ``ndmreset`` is not yet released.
+hartinfo        0x12    ``nscratch`` 2, ``dataaccess`` 0 (data registers shadowed by
+                        CSRs), ``datasize`` 2, ``dataaddr`` 0x7B4.
+haltsum0        0x40    bit 0: hart 0 halted.
+abstractcs      0x16    ``progbufsize`` 0, ``busy``, ``relaxedpriv`` 0, ``cmderr``
+                        (W1C), ``datacount`` 4.
+command         0x17    Write starts a command (below); reads 0.
+abstractauto    0x18    ``autoexecdata`` bits 3:0; ``autoexecprogbuf`` 0.
+sbcs            0x38    0: no system bus access (memory is reached through the hart).
+others                  Read 0, writes ignored.
+==============  ======  ==============================================================
+
+Run control in the core
+-----------------------
+
+Debug mode is a state of the commit unit (``elm_dbg_csrs.dmode``). It is entered at the ROB
+head, like a trap, with the younger work flushed:
+
+* a halt request (``haltreq``, or the halt-on-reset request below) is taken like an
+  interrupt: when slot 0 is valid, no device load is outstanding (``dev_ld_pending``: it
+  finishes first) and the CSR block is not active. ``dpc`` is the pc of the slot-0
+  instruction, which does not retire. A halt request ends WFI sleep (the safety unit's
+  wake-up sources include it), so a hart halted in WFI enters debug mode at the instruction
+  after the WFI. With the ROB empty (fetch waiting on a refill or a page walk) the entry
+  waits until the next instruction reaches the head; the walk or refill completes first, so
+  nothing is lost.
+* EBREAK at the head in a mode whose ``dcsr.ebreakm/s/u`` is set: ``dpc`` is the EBREAK's
+  pc, no trap CSR is written, cause 1.
+* single step: the DRET that resumes with ``dcsr.step`` set arms a one-instruction limit:
+  the first instruction retires alone (or traps), and the halt is then taken at the next
+  instruction at the head (the correct path: a mispredicted one is flushed before it gets
+  there), so ``dpc`` is the next pc after the stepped instruction, or the trap handler's
+  first instruction when it trapped. With ``dcsr.stepie`` 0 no interrupt is taken while
+  stepping.
+
+Cause priorities (``dcsr.cause``, Debug Mode, Core Debug Registers): trigger (2) before
+EBREAK (1) before halt on reset (5) before halt request (3) before step (4). On entry
+``dcsr.prv`` gets the privilege, the privilege becomes M, ``dpc`` and ``dcsr.cause`` are
+written, fetch is held (``fetch_hold_o``) and the flush empties the pipeline.
+
+In debug mode interrupts are masked; an exception of a fed instruction does not trap: no
+trap CSR is written, the instruction is flushed and the DM is told (``cmderr`` 3). The
+counters (``mcycle``, ``minstret``, ``mhpmcounter*``) do not count while ``dcsr.stopcount``
+is set (reset value 1), including the fed instructions. ``dcsr.stoptime`` is read-only 0:
+``time`` comes from ``time_i``, a platform timer outside the block that the core cannot
+stop (the specification lets an implementation not support the bit).
+``dcsr.mprven`` is writable; with 0 (reset) MPRV is ignored in debug mode. ``dcsr.nmip``
+reads 0 (no NMI). ``dcsr.debugver`` is 4.
+
+DRET leaves debug mode: the privilege becomes ``dcsr.prv`` (MPRV cleared when that is not
+M, as the specification's DRET asks), fetch restarts at ``dpc``. Outside debug mode DRET is
+an illegal instruction. Decode sends DRET as a return uop (``SysMret``); the commit unit
+tells it from MRET by its encoding at the head.
+
+Debug CSRs: ``dcsr`` 0x7B0, ``dpc`` 0x7B1, ``dscratch0`` 0x7B2, ``dscratch1`` 0x7B3, and the
+data CSRs 0x7B4 (arg0: ``data1:data0``) and 0x7B5 (arg1: ``data3:data2``), all accessible in
+debug mode only (illegal instruction otherwise), as the specification reserves 0x7B0 to
+0x7BF for debug mode.
+
+Abstract commands by instruction feed
+-------------------------------------
+
+The lead architecture reads registers through the committed map and the register-file read
+ports. This specification differs: the DM turns each abstract command into a short sequence
+of ordinary instructions, fed one at a time in front of decode while the hart is halted
+(``elm_decode`` takes the DM's instruction instead of the fetch queue's slot 0). The reasons:
+
+* every GPR, FPR and CSR is reached with no new read or write port on the register files,
+  the map tables or the CSR file, and the values are the committed ones because each fed
+  instruction retires before the next one is fed;
+* a CSR access gets the CSR file's own legality checks and side effects;
+* memory (Access Memory, when built) goes through the load-store path, coherent with the
+  D-cache, with the translation and privilege that debug mode gives (M, with MPRV as
+  ``dcsr.mprven`` selects);
+* nothing in the issue queues, the execution units or the LSU knows about debug mode.
+
+Each fed instruction has pc 0x800 (``DbgFeedPc``; the specification's usual debug ROM
+address, which no program of the testbench uses; no fed instruction uses its pc) and is an ordinary 32-bit instruction; the DM waits
+for its retirement (or its exception) before feeding the next one. ``s0`` is saved in
+``dscratch0`` around sequences that need a scratch register (``dscratch1`` when the command
+accesses ``dscratch0`` itself); the restore is fed even after an exception. Sequences
+(``DD0`` is CSR 0x7B4):
+
+===========================  ==============================================================
+Command                      Fed instructions
+===========================  ==============================================================
+read GPR xN                  ``csrw DD0, xN``
+write GPR xN                 ``csrr xN, DD0``
+read FPR fN                  save; ``fmv.x.d s0, fN`` (``fmv.x.w`` for 32 bits);
+                             ``csrw DD0, s0``; restore
+write FPR fN                 save; ``csrr s0, DD0``; ``fmv.d.x fN, s0`` (``fmv.w.x``);
+                             restore
+read CSR c                   save; ``csrr s0, c``; ``csrw DD0, s0``; restore
+write CSR c                  save; ``csrr s0, DD0``; ``csrw c, s0``; restore
+resume                       ``dret`` (the DM's resume request)
+===========================  ==============================================================
+
+Access Register (Abstract Commands, Access Register): ``regno`` 0x0000-0x0FFF CSRs,
+0x1000-0x101F GPRs, 0x1020-0x103F FPRs; ``aarsize`` 2 (32 bits: the low word of the
+register; a write sign-extends it for GPRs and CSRs, NaN-boxes it for FPRs) or 3 (64 bits);
+``transfer`` 0 does nothing; ``aarpostincrement`` increments ``regno`` after the transfer;
+``postexec`` is not supported (no program buffer). A command writes arg0 only: a 32-bit read
+writes ``data0`` alone.
+
+``cmderr`` (W1C, Abstract Commands): 1 busy (``command``, ``abstractcs``, ``abstractauto``
+or a data register accessed while ``busy``); 2 not supported (a ``cmdtype`` other than 0,
+``aarsize`` other than 2 and 3, ``postexec``, a ``regno`` above 0x103F); 3 exception (a fed
+instruction raised one: a CSR that does not exist or is read-only for the write, an FPR
+access with ``mstatus.FS`` off); 4 halt/resume (the hart is not halted, or it is unavailable).
+A command is not started while ``cmderr`` is not 0.
+
+Resume (``resumereq``): the DM feeds DRET; ``resumeack`` is set when debug mode has been left
+(the DRET retired).
+
+Halt on reset
+-------------
+
+``setresethaltreq`` sets the DM's halt-on-reset bit, ``clrresethaltreq`` clears it (Debug
+Module Registers, ``dmcontrol``). The bit is in the DM, reset only by the block reset, so it
+acts on the resets the DM drives: after ``ndmreset`` or ``hartreset`` with the bit set, a halt
+request is pending from the release of the core reset until the hart halts, with cause 5, at
+its first instruction (``dpc`` = the boot address).
+
+Safety unit in debug mode
+-------------------------
+
+The commit watchdog counts cycles without progress (retirement or WFI sleep). In debug mode
+the hart makes no progress for as long as the debugger wants: the specification's decision is
+that the watchdog is paused while the hart is halted. ``elm_core`` gives the safety unit's
+progress input the halted state too, so the count restarts from zero when the hart resumes.
+Error records are unchanged: an array error taken in debug mode (a register-file error of a
+fed instruction, a D-cache error of a fed access) is recorded as at any other time.
+
+Access Memory
+-------------
+
+Access Memory (Abstract Commands, Access Memory) is carried out by the hart like the register
+commands, through the load-store unit, so the D-cache stays coherent and the access gets the
+hart's PMP and PMA checks; ``s0`` and ``s1`` are saved in ``dscratch0`` and ``dscratch1``:
+
+==============  ============================================================================
+Command         Fed instructions
+==============  ============================================================================
+read            save s0, s1; ``csrr s0, DD1``; ``lbu/lhu/lwu/ld s1, 0(s0)``;
+                ``csrw DD0, s1``; [``addi s0, s0, size``; ``csrw DD1, s0``]; restore s1, s0
+write           save s0, s1; ``csrr s0, DD1``; ``csrr s1, DD0``; ``sb/sh/sw/sd s1, 0(s0)``;
+                [``addi s0, s0, size``; ``csrw DD1, s0``]; restore s1, s0
+==============  ============================================================================
+
+``aamsize`` 0 to 3 (8 to 64 bits; a read zero-extends into ``data0``), ``aampostincrement``
+(the bracketed pair), ``aamvirtual`` 0 only: debug mode runs in M, and with
+``dcsr.mprven`` 0 (reset) the address is physical; ``aamvirtual`` 1 and ``target-specific``
+are not supported (``cmderr`` 2). A fault of the load or store (access fault, a bus error
+reported as one, misaligned access beyond what the LSU splits) ends the command with
+``cmderr`` 5 (bus), after the restore. A write sets the DM's memory-written bit: the next
+resume feeds FENCE.I before DRET, so that fetch sees the written code. There is no system
+bus access (``sbcs`` reads 0).
+
+Triggers (Sdtrig)
+-----------------
+
+``Cfg.DebugTriggers`` triggers (Application 4, Management 2): ``tselect`` 0x7A0 (writes of
+an index beyond the last trigger are ignored), ``tdata1`` 0x7A1, ``tdata2`` 0x7A2, ``tdata3``
+0x7A3 (reads 0, writes ignored: no textra), ``tinfo`` 0x7A4 (version 1, types 3, 6 and 15),
+all M-mode CSRs (``elm_trig_csrs``, in the CSR file). ``tdata1`` types (Sdtrig, mcontrol6):
+
+* type 6 (mcontrol6): ``dmode`` (written in debug mode only; a trigger with ``dmode`` 1
+  ignores writes from M-mode), ``hit1``, ``hit0``, ``select``, ``action`` (0, or 1 with
+  ``dmode`` 1; other values become 0), ``chain`` (0 on the last trigger), ``match`` 0
+  (equal), 1 (NAPOT), 2 (greater or equal), 3 (less than); other values become 0, ``m``,
+  ``s``, ``u``, ``execute``, ``store``, ``load``; ``size`` reads 0, ``vs``, ``vu`` and
+  ``uncertain`` read 0. A match compares the whole 64-bit address with ``tdata2``.
+* type 3 (icount): stored as written (``hit``, ``count``, ``m``, ``pending``, ``s``, ``u``,
+  ``action`` 0 or 1); the count is not built (see below).
+* any other type written reads back as 15 (no trigger), ``dmode`` kept.
+
+Execute matches are taken at the ROB head rather than in the front end (the lead
+architecture matches them in the front end): the pc of every head slot is matched
+(``elm_trig_match``, one per slot) and registered with that pc; in the next cycle the head is
+the slot after the ones retired, and its result is used when its pc is the one matched. While
+an execute trigger is enabled for the current mode, instructions retire one per cycle and
+only with the result of their own pc, so every instruction is checked exactly once before it
+retires, a fetch across a page or a refetched instruction included, and no predictor or
+front-end state depends on the triggers. A match at the head is taken like an interrupt
+(before the instruction, which need not be complete): action 0 is a breakpoint exception
+(cause 3, tval = epc = the pc, delegated by ``medeleg`` like any other), action 1 enters
+debug mode with ``dcsr.cause`` 2 and ``dpc`` = the pc. Timing is before the instruction. A
+CSR uop sends its access from E1, at least three cycles after its dispatch (issue, I1, E1),
+and its trigger result is known one cycle after it reaches the head; a trigger taken in the
+cycle of the access blocks the CSR write (as the flush cycle does).
+
+Chaining: triggers i..j with ``chain`` set on i..j-1 fire together when each matches the same
+instruction; the action is trigger j's. ``hit0`` is set on each trigger that matched with its
+chain predecessors matched, when the instruction retires or traps on it.
+
+M-mode re-entry rule: ``tcontrol`` is not implemented (illegal, as on the reference model);
+the specification's alternative is built instead: a trigger with action 0 does not match in
+M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M-mode trap
+handler (Sdtrig, Native M-Mode Triggers).
+
+Triggers do not match in debug mode.
+
+Not built
+---------
+
+Listed in the known-issues list of the README:
+
+* load and store address triggers (``load`` and ``store`` are kept in ``tdata1`` but never
+  match): the match belongs in the address pipes (``elm_lsu_pipe``, with the trigger
+  configuration on a new port of ``elm_lsu``); the ROB head has no load or store address;
+* the icount count (type 3 is stored, never counts or fires), data-value matches
+  (``select`` 1 never matches), ``size``, the mask matches 4 and 5, types 2, 4 and 5;
+* the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
+  supported), quick access, the system bus access, ``aamvirtual`` 1;
+* ``dcsr.stoptime`` (read-only 0);
+* the trigger test in the random generator.

@@ -1,0 +1,476 @@
+// elm_dmi_bfm: debug transport model on the DMI port of elm_core (the JTAG DTM's side): one
+// request at a time, each response awaited. Runs the sequence named by +dbg_seq=NAME (none:
+// the port stays idle) and prints what it reads as "DBG ..." lines, which the test script
+// compares with Spike's commit log (run_test.py --dbg-check); a failed expectation prints an
+// "ERROR elm_dmi_bfm" line and raises error_o.
+// Sequences (plusargs: +dbg_at=N first halt at core cycle N, +dbg_halts=K halts, +dbg_gap=G
+// cycles between them, +dbg_steps=S steps):
+//   halt_regs   halt K times; read dcsr, dpc, minstret, x1..x31, f0..f31 and a CSR set
+//   step        halt once, then S single steps, each dpc and minstret printed
+//   write       halt; write x/f/CSR registers with new values, read them back, restore
+//   ebreak      halt at once, set dcsr.ebreakm, resume; at the program's EBREAK: cause 1,
+//               write a0 = 0x600d and dpc + 4, resume (the program checks a0)
+//   reset_halt  setresethaltreq, ndmreset: the hart halts at the boot address, cause 5
+//   cmderr      not supported, exception, busy and halt/resume errors, s0 kept
+//   wfi         halt while the program sleeps in WFI (dpc after the WFI)
+//   memory      halt; Access Memory writes and reads of 8, 32 and 64 bits, with
+//               aampostincrement, in a region no program uses (0x8020_0000)
+//   trigger     halt; an execute trigger with action 1 (dmode) on dpc; resume: the hart
+//               halts again before that instruction with cause 2 and hit0 set
+module elm_dmi_bfm #(
+    parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
+    parameter type dmi_rsp_t = elm_pkg::elm_dmi_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    output dmi_req_t req_o,
+    input  dmi_rsp_t rsp_i,
+    output logic     error_o
+);
+  import elm_dbg_pkg::*;
+
+  localparam int unsigned PollLimit = 20000;
+  localparam logic [63:0] BootAddr = 64'h8000_0000;
+
+  string seq;
+  longint cycle;
+  int unsigned halt_n;
+
+  initial begin
+    req_o   = '0;
+    error_o = 1'b0;
+    cycle   = 0;
+    halt_n  = 0;
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  function automatic void fail(string why);
+    $display("ERROR elm_dmi_bfm: %s", why);
+    error_o = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // DMI accesses
+  // ---------------------------------------------------------------------------------------
+  // Signals are driven and sampled at the falling edge; the DM works on the rising edge.
+  task automatic dmi(input elm_pkg::elm_dmi_op_e op, input logic [6:0] addr,
+                     input logic [31:0] wdata, output logic [31:0] rdata);
+    logic taken;
+    @(negedge clk_i);
+    req_o.req_valid = 1'b1;
+    req_o.addr      = addr;
+    req_o.data      = wdata;
+    req_o.op        = op;
+    req_o.rsp_ready = 1'b1;
+    do begin
+      taken = rsp_i.req_ready;
+      @(negedge clk_i);
+    end while (!taken);
+    req_o.req_valid = 1'b0;
+    while (!rsp_i.rsp_valid) @(negedge clk_i);
+    rdata = rsp_i.data;
+    if (rsp_i.resp != elm_pkg::DmiRespSuccess) fail($sformatf("DMI response %0d", rsp_i.resp));
+    @(negedge clk_i);
+  endtask
+
+  task automatic wr(input logic [6:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    dmi(elm_pkg::DmiOpWrite, addr, data, unused);
+  endtask
+
+  task automatic rd(input logic [6:0] addr, output logic [31:0] data);
+    dmi(elm_pkg::DmiOpRead, addr, '0, data);
+  endtask
+
+  task automatic wait_idle(output logic [31:0] cs);
+    int n = 0;
+    do begin
+      rd(DmAbstractcs, cs);
+      n++;
+    end while (cs[12] && n < PollLimit);
+    if (cs[12]) fail("abstract command did not end");
+  endtask
+
+  // Access Register; returns cmderr (cleared afterwards)
+  task automatic access_reg(input logic [15:0] regno, input bit write, input bit size64,
+                            inout logic [63:0] val, output logic [2:0] err);
+    logic [31:0] cs, lo, hi;
+    if (write) begin
+      wr(DmData0, val[31:0]);
+      wr(DmData0 + 1, val[63:32]);
+    end
+    wr(DmCommand, {8'd0, 1'b0, size64 ? 3'd3 : 3'd2, 1'b0, 1'b0, 1'b1, write, regno});
+    wait_idle(cs);
+    err = cs[10:8];
+    if (err != 0) begin
+      wr(DmAbstractcs, 32'h0000_0700);
+    end else if (!write) begin
+      rd(DmData0, lo);
+      rd(DmData0 + 1, hi);
+      val = size64 ? {hi, lo} : {32'd0, lo};
+    end
+  endtask
+
+  task automatic read_reg(input logic [15:0] regno, output logic [63:0] val);
+    logic [2:0] err;
+    val = '0;
+    access_reg(regno, 1'b0, 1'b1, val, err);
+    if (err != 0) fail($sformatf("read of regno 0x%04h: cmderr %0d", regno, err));
+  endtask
+
+  task automatic write_reg(input logic [15:0] regno, input logic [63:0] v);
+    logic [2:0] err;
+    logic [63:0] val = v;
+    access_reg(regno, 1'b1, 1'b1, val, err);
+    if (err != 0) fail($sformatf("write of regno 0x%04h: cmderr %0d", regno, err));
+  endtask
+
+  task automatic expect_err(input string what, input logic [2:0] got, input logic [2:0] exp);
+    if (got != exp) fail($sformatf("%s: cmderr %0d, expected %0d", what, got, exp));
+    else $display("DBG cmderr %s %0d", what, got);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Run control
+  // ---------------------------------------------------------------------------------------
+  task automatic wait_status(input int bit_n, input string what);
+    logic [31:0] st;
+    int n = 0;
+    do begin
+      rd(DmStatus, st);
+      n++;
+    end while (!st[bit_n] && n < PollLimit);
+    if (!st[bit_n]) fail($sformatf("dmstatus: %s not reached", what));
+  endtask
+
+  task automatic halt();
+    wr(DmControl, 32'h8000_0001);
+    wait_status(9, "allhalted");
+    wr(DmControl, 32'h0000_0001);
+  endtask
+
+  task automatic resume();
+    wr(DmControl, 32'h4000_0001);
+    wait_status(17, "allresumeack");
+  endtask
+
+  // dcsr, dpc and minstret at a halt, printed for the script
+  task automatic report_halt(input logic [2:0] exp_cause, output logic [63:0] dpc);
+    logic [63:0] dcsr, minstret;
+    read_reg(16'(CsrDcsr), dcsr);
+    read_reg(16'(CsrDpc), dpc);
+    read_reg(16'h0B02, minstret);
+    $display("DBG halt %0d dpc 0x%016h minstret %0d cause %0d", halt_n, dpc, minstret, dcsr[8:6]);
+    if (dcsr[8:6] != exp_cause)
+      fail($sformatf("dcsr.cause %0d, expected %0d", dcsr[8:6], exp_cause));
+    if (dcsr[31:28] != 4'd4) fail("dcsr.debugver is not 4");
+    halt_n++;
+  endtask
+
+  localparam logic [11:0] CsrList[6] = '{12'h340, 12'h140, 12'h305, 12'h105, 12'h300, 12'h301};
+
+  task automatic dump_regs();
+    logic [63:0] v;
+    for (int r = 1; r < 32; r++) begin
+      read_reg(RegnoGprFirst + 16'(r), v);
+      $display("DBG reg x%0d 0x%016h", r, v);
+    end
+    for (int r = 0; r < 32; r++) begin
+      read_reg(RegnoFprFirst + 16'(r), v);
+      $display("DBG reg f%0d 0x%016h", r, v);
+    end
+    foreach (CsrList[i]) begin
+      read_reg(16'(CsrList[i]), v);
+      $display("DBG csr 0x%03h 0x%016h", CsrList[i], v);
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------------------
+  task automatic seq_halt_regs(input int at, input int halts, input int gap);
+    logic [63:0] dpc;
+    wait_cycles(at);
+    for (int k = 0; k < halts; k++) begin
+      halt();
+      report_halt(3'(DbgCauseHaltreq), dpc);
+      dump_regs();
+      resume();
+      wait_cycles(gap);
+    end
+  endtask
+
+  task automatic seq_step(input int at, input int steps);
+    logic [63:0] dpc, dcsr;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr | 64'(1 << DcsrStep));
+    for (int k = 0; k < steps; k++) begin
+      resume();
+      wait_status(9, "allhalted after a step");
+      report_halt(3'(DbgCauseStep), dpc);
+    end
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr & ~64'(1 << DcsrStep));
+    resume();
+  endtask
+
+  task automatic seq_write(input int at);
+    logic [63:0] dpc, old, back;
+    logic [15:0] regs[5] = '{
+        RegnoGprFirst + 16'd5,
+        RegnoGprFirst + 16'd8,
+        RegnoFprFirst + 16'd3,
+        16'h0340,
+        16'(CsrDscratch0)
+    };
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    foreach (regs[i]) begin
+      read_reg(regs[i], old);
+      write_reg(regs[i], 64'h0123_4567_89AB_CDEF ^ 64'(i));
+      read_reg(regs[i], back);
+      if (back != (64'h0123_4567_89AB_CDEF ^ 64'(i))) begin
+        fail($sformatf("regno 0x%04h read back 0x%016h after a write", regs[i], back));
+      end
+      write_reg(regs[i], old);
+      read_reg(regs[i], back);
+      if (back != old) fail($sformatf("regno 0x%04h not restored", regs[i]));
+      $display("DBG write regno 0x%04h ok", regs[i]);
+    end
+    dump_regs();
+    resume();
+  endtask
+
+  task automatic seq_ebreak();
+    logic [63:0] dpc, dcsr;
+    wr(DmControl, 32'h0000_0001);
+    halt();
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr | 64'(1 << DcsrEbreakm));
+    resume();
+    wait_status(9, "allhalted at EBREAK");
+    report_halt(3'(DbgCauseEbreak), dpc);
+    write_reg(RegnoGprFirst + 16'd10, 64'h600d);
+    write_reg(16'(CsrDpc), dpc + 64'd4);
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr & ~64'(1 << DcsrEbreakm));
+    resume();
+  endtask
+
+  task automatic seq_reset_halt();
+    logic [31:0] st;
+    logic [63:0] dpc;
+    wr(DmControl, 32'h0000_0001);
+    wr(DmControl, 32'h0000_0009);  // setresethaltreq
+    wr(DmControl, 32'h0000_0003);  // ndmreset
+    rd(DmStatus, st);
+    if (!st[24]) fail("dmstatus.ndmresetpending not set during ndmreset");
+    wr(DmControl, 32'h0000_0001);
+    wait_status(9, "allhalted after ndmreset");
+    report_halt(3'(DbgCauseResethalt), dpc);
+    if (dpc != BootAddr) fail($sformatf("dpc 0x%016h after reset, not the boot address", dpc));
+    rd(DmStatus, st);
+    if (!st[19]) fail("dmstatus.allhavereset not set after ndmreset");
+    wr(DmControl, 32'h1000_0005);  // ackhavereset, clrresethaltreq
+    rd(DmStatus, st);
+    if (st[19]) fail("dmstatus.allhavereset still set after ackhavereset");
+    resume();
+  endtask
+
+  task automatic seq_cmderr(input int at);
+    logic [31:0] cs;
+    logic [63:0] v, s0_before, s0_after, dpc;
+    logic [2:0] err;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    read_reg(RegnoGprFirst + 16'd8, s0_before);
+    // not supported: quick access, 128-bit size, postexec, regno beyond the FPRs
+    wr(DmCommand, 32'h0100_0000);
+    wait_idle(cs);
+    expect_err("quick_access", cs[10:8], 3'(CmdErrNotSupp));
+    // with cmderr set, a command is not started
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b001, 1'b0, RegnoGprFirst + 16'd1});
+    wait_idle(cs);
+    expect_err("sticky", cs[10:8], 3'(CmdErrNotSupp));
+    wr(DmAbstractcs, 32'h0000_0700);
+    wr(DmCommand, {8'd0, 1'b0, 3'd4, 3'b001, 1'b0, RegnoGprFirst + 16'd1});
+    wait_idle(cs);
+    expect_err("size128", cs[10:8], 3'(CmdErrNotSupp));
+    wr(DmAbstractcs, 32'h0000_0700);
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b011, 1'b0, RegnoGprFirst + 16'd1});
+    wait_idle(cs);
+    expect_err("postexec", cs[10:8], 3'(CmdErrNotSupp));
+    wr(DmAbstractcs, 32'h0000_0700);
+    v = '0;
+    access_reg(16'hC000, 1'b0, 1'b1, v, err);
+    expect_err("regno_custom", err, 3'(CmdErrNotSupp));
+    // exception: a CSR that does not exist, a write of a read-only CSR
+    access_reg(16'h05C0, 1'b0, 1'b1, v, err);
+    expect_err("csr_absent", err, 3'(CmdErrException));
+    v = 64'h1234;
+    access_reg(16'h0F11, 1'b1, 1'b1, v, err);
+    expect_err("csr_readonly", err, 3'(CmdErrException));
+    read_reg(RegnoGprFirst + 16'd8, s0_after);
+    if (s0_after != s0_before) fail("s0 changed by a command that raised an exception");
+    // busy: a second command while the first runs, then a data write while busy
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b001, 1'b0, 16'h0340});
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b001, 1'b0, 16'h0340});
+    wait_idle(cs);
+    expect_err("busy", cs[10:8], 3'(CmdErrBusy));
+    wr(DmAbstractcs, 32'h0000_0700);
+    // transfer 0: nothing to do, no error
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b000, 1'b0, RegnoGprFirst + 16'd1});
+    wait_idle(cs);
+    expect_err("no_transfer", cs[10:8], 3'(CmdErrNone));
+    // autoexecdata: a read of data0 runs the command again (x1 twice)
+    wr(DmAbstractauto, 32'h0000_0001);
+    wr(DmCommand, {8'd0, 1'b0, 3'd3, 3'b001, 1'b0, RegnoGprFirst + 16'd1});
+    wait_idle(cs);
+    rd(DmData0, cs);
+    wait_idle(cs);
+    expect_err("autoexec", cs[10:8], 3'(CmdErrNone));
+    wr(DmAbstractauto, 32'h0000_0000);
+    resume();
+    // halt/resume: the hart runs
+    v = '0;
+    access_reg(RegnoGprFirst + 16'd1, 1'b0, 1'b1, v, err);
+    expect_err("running", err, 3'(CmdErrHaltResume));
+  endtask
+
+  // Access Memory at addr (arg1); returns cmderr
+  task automatic access_mem(input logic [63:0] addr, input bit write, input logic [2:0] size,
+                            input bit postinc, inout logic [63:0] val, output logic [2:0] err);
+    logic [31:0] cs, lo, hi;
+    wr(DmData0 + 2, addr[31:0]);
+    wr(DmData0 + 3, addr[63:32]);
+    if (write) begin
+      wr(DmData0, val[31:0]);
+      wr(DmData0 + 1, val[63:32]);
+    end
+    wr(DmCommand, {8'd2, 1'b0, size, postinc, 2'b00, write, 16'd0});
+    wait_idle(cs);
+    err = cs[10:8];
+    if (err != 0) begin
+      wr(DmAbstractcs, 32'h0000_0700);
+    end else if (!write) begin
+      rd(DmData0, lo);
+      rd(DmData0 + 1, hi);
+      val = (size == 3'd3) ? {hi, lo} : {32'd0, lo};
+    end
+  endtask
+
+  task automatic mem_check(input logic [63:0] addr, input logic [2:0] size, input logic [63:0] exp);
+    logic [63:0] v = '0;
+    logic [2:0] err;
+    access_mem(addr, 1'b0, size, 1'b0, v, err);
+    if (err != 0) fail($sformatf("memory read at 0x%016h: cmderr %0d", addr, err));
+    else if (v != exp)
+      fail($sformatf("memory read at 0x%016h: 0x%016h, expected 0x%016h", addr, v, exp));
+    else $display("DBG mem 0x%016h 0x%016h ok", addr, v);
+  endtask
+
+  task automatic seq_memory(input int at);
+    localparam logic [63:0] Base = 64'h8020_0000;
+    logic [63:0] dpc, v, a;
+    logic [31:0] lo, hi;
+    logic [2:0] err;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    v = 64'hDEAD_BEEF;
+    access_mem(Base, 1'b1, 3'd2, 1'b0, v, err);
+    expect_err("mem_write32", err, 3'(CmdErrNone));
+    mem_check(Base, 3'd2, 64'hDEAD_BEEF);
+    v = 64'h0123_4567_89AB_CDEF;
+    access_mem(Base + 8, 1'b1, 3'd3, 1'b0, v, err);
+    expect_err("mem_write64", err, 3'(CmdErrNone));
+    mem_check(Base + 8, 3'd3, 64'h0123_4567_89AB_CDEF);
+    v = 64'h5A;
+    access_mem(Base + 1, 1'b1, 3'd0, 1'b0, v, err);
+    expect_err("mem_write8", err, 3'(CmdErrNone));
+    mem_check(Base, 3'd2, 64'hDEAD_5AEF);
+    mem_check(Base + 1, 3'd0, 64'h5A);
+    // two writes with aampostincrement: arg1 advances by 8 each
+    v = 64'h1111_2222_3333_4444;
+    access_mem(Base + 16, 1'b1, 3'd3, 1'b1, v, err);
+    wr(DmData0, 32'h7777_8888);
+    wr(DmData0 + 1, 32'h5555_6666);
+    wr(DmCommand, {8'd2, 1'b0, 3'd3, 1'b1, 2'b00, 1'b1, 16'd0});
+    wait_idle(lo);
+    expect_err("mem_postinc", lo[10:8], 3'(CmdErrNone));
+    rd(DmData0 + 2, lo);
+    rd(DmData0 + 3, hi);
+    a = {hi, lo};
+    if (a != Base + 32) fail($sformatf("arg1 0x%016h after two post-incremented writes", a));
+    mem_check(Base + 16, 3'd3, 64'h1111_2222_3333_4444);
+    mem_check(Base + 24, 3'd3, 64'h5555_6666_7777_8888);
+    // the instruction at dpc, as the program image holds it (printed for the log)
+    access_mem(dpc, 1'b0, 3'd2, 1'b0, v, err);
+    $display("DBG mem 0x%016h 0x%016h instruction", dpc, v);
+    resume();
+  endtask
+
+  task automatic seq_trigger(input int at);
+    logic [63:0] dpc, dpc2, v;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    read_reg(16'(CsrTinfo), v);
+    $display("DBG csr 0x7a4 0x%016h", v);
+    write_reg(16'(CsrTselect), 64'd0);
+    write_reg(16'(CsrTdata2), dpc);
+    // mcontrol6: dmode, action 1, m, s, u, execute
+    write_reg(16'(CsrTdata1), (64'd6 << 60) | (64'd1 << 59) | (64'd1 << 12) | 64'h5C);
+    read_reg(16'(CsrTdata1), v);
+    if (v[15:12] != 4'd1 || !v[59]) fail($sformatf("tdata1 0x%016h: action 1 not kept", v));
+    resume();
+    wait_status(9, "allhalted on the trigger");
+    report_halt(3'(DbgCauseTrigger), dpc2);
+    if (dpc2 != dpc) fail($sformatf("trigger halt at 0x%016h, expected 0x%016h", dpc2, dpc));
+    read_reg(16'(CsrTdata1), v);
+    if (!v[22]) fail("tdata1.hit0 not set by the trigger");
+    write_reg(16'(CsrTdata1), 64'd0);
+    resume();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    int at, gap;
+    int halts, steps;
+    if (!$value$plusargs("dbg_seq=%s", seq)) seq = "";
+    if (!$value$plusargs("dbg_at=%d", at)) at = 3000;
+    if (!$value$plusargs("dbg_halts=%d", halts)) halts = 3;
+    if (!$value$plusargs("dbg_gap=%d", gap)) gap = 2000;
+    if (!$value$plusargs("dbg_steps=%d", steps)) steps = 20;
+    if (seq != "") begin
+      @(posedge rst_ni);
+      repeat (2) @(posedge clk_i);
+      if (seq != "reset_halt" && seq != "ebreak") wr(DmControl, 32'h0000_0001);
+      case (seq)
+        "halt_regs", "wfi": seq_halt_regs(at, (seq == "wfi") ? 1 : halts, gap);
+        "step": seq_step(at, steps);
+        "write": seq_write(at);
+        "ebreak": seq_ebreak();
+        "reset_halt": seq_reset_halt();
+        "cmderr": seq_cmderr(at);
+        "trigger": seq_trigger(at);
+        "memory": seq_memory(at);
+        default: fail($sformatf("unknown +dbg_seq=%s", seq));
+      endcase
+      $display("DBG end %s at cycle %0d", seq, cycle);
+    end
+  end
+
+endmodule

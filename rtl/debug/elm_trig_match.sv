@@ -1,0 +1,69 @@
+// elm_trig_match: match of one address against the Sdtrig triggers (RISC-V Debug
+// Specification, Sdtrig, mcontrol6): equal, NAPOT, greater-or-equal and less-than compares
+// of the whole 64-bit address with tdata2, the mode enables of the current privilege, the
+// M-mode re-entry rule and chaining. Combinational (the user registers the result).
+// M-mode rule: a trigger with action 0 (breakpoint exception) does not match in M-mode while
+// mstatus.MIE is 0, so that a breakpoint cannot fire again inside its own M-mode handler
+// (the specification's alternative to tcontrol, as on the reference model).
+// Chaining: triggers i..j with chain set on i..j-1 fire together when each of them matches;
+// the action is that of trigger j. hit lists the triggers that matched with their chain
+// prefix matched too (as the reference model sets hit).
+module elm_trig_match
+  import elm_isa_pkg::*;
+  import elm_pkg::*;
+  import elm_dbg_pkg::*;
+#(
+    parameter int unsigned NumTrig = 4
+) (
+    input  elm_trig_cfg_t [NumTrig-1:0] cfg_i,
+    input  priv_e                       priv_i,
+    input  logic                        mie_i,     // mstatus.MIE
+    input  logic          [63:0]        addr_i,
+    output elm_trig_res_t               res_o
+);
+
+  if ((NumTrig < 1) || (NumTrig > MaxTriggers)) begin : gen_chk_num
+    $fatal(1, "elm_trig_match: NumTrig must be 1 to MaxTriggers");
+  end
+
+  logic [NumTrig-1:0] match;
+
+  for (genvar i = 0; i < NumTrig; i++) begin : gen_trig
+    logic mode_ok;
+    logic cmp;
+    always_comb begin
+      unique case (priv_i)
+        PrivM:   mode_ok = cfg_i[i].m && (cfg_i[i].action || mie_i);
+        PrivS:   mode_ok = cfg_i[i].s;
+        default: mode_ok = cfg_i[i].u;
+      endcase
+      unique case (cfg_i[i].match)
+        TrigMatchEq:    cmp = (addr_i == cfg_i[i].tdata2);
+        TrigMatchNapot: cmp = ((addr_i ^ cfg_i[i].tdata2) & cfg_i[i].care) == '0;
+        TrigMatchGe:    cmp = (addr_i >= cfg_i[i].tdata2);
+        default:        cmp = (addr_i < cfg_i[i].tdata2);
+      endcase
+    end
+    assign match[i] = cfg_i[i].exec && mode_ok && cmp;
+  end
+
+  // Chain resolution in trigger order.
+  always_comb begin
+    logic chain_ok;  // every earlier member of the current chain matched
+    res_o    = '0;
+    chain_ok = 1'b1;
+    for (int i = 0; i < NumTrig; i++) begin
+      if (chain_ok && match[i]) begin
+        res_o.hit[i] = 1'b1;
+        if (!cfg_i[i].chain && !res_o.fire) begin
+          res_o.fire   = 1'b1;
+          res_o.action = cfg_i[i].action;
+        end
+      end
+      // A chain continues only while its members match; a trigger without chain starts a new
+      // one after it.
+      chain_ok = cfg_i[i].chain ? (chain_ok && match[i]) : 1'b1;
+    end
+  end
+
+endmodule
