@@ -21,11 +21,16 @@ Module                 Function
 ``elm_dm_cmd``         Abstract command sequencer: turns a command into a short sequence
                        of ordinary instructions fed in front of decode, reports
                        ``cmderr``. ``rtl/debug/``.
-``elm_dbg_pkg``        DM register addresses, field positions, debug CSR numbers and the
-                       instruction encodings the sequencer builds.
+``elm_dbg_pkg``        DM register addresses and fields, ``cmderr`` and the instruction
+                       encodings the sequencer builds (``rtl/debug/``); the debug CSR
+                       numbers, the DM-commit types and the trigger types are in
+                       ``elm_pkg`` (commit section), as decode and commit use them.
 ``elm_dbg_csrs``       ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``, the data CSRs,
                        debug mode state (``rtl/commit/``, inside ``elm_csr_file``).
 ``elm_trap_ctrl``      Debug entry and exit at the ROB head (with the traps).
+``elm_trig_csrs``      Trigger CSRs (``rtl/commit/``, inside ``elm_csr_file``).
+``elm_trig_match``     Match of one address against the triggers (``rtl/commit/``, one per
+                       head slot in ``elm_trap_ctrl``).
 ``elm_decode``         Instruction feed input: in debug mode the DM's instruction replaces
                        the fetch queue's output.
 =====================  ===================================================================
@@ -278,6 +283,17 @@ M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M
 handler (Sdtrig, Native M-Mode Triggers).
 
 Triggers do not match in debug mode.
+
+Timing
+------
+
+``elm_dm`` alone, Management configuration, slow corner, 2.5 ns:
+``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 ELM_UNIT_FOLDER_elm_dm=debug``
+(the unit lives in ``rtl/debug``; ``syn/config.mk`` has no folder entry for it yet, hence the
+variable): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
+the sequencer's start), register to register +1895 ps, no failing endpoint. The commit unit
+with the debug additions (``elm_trap_ctrl``: the trigger match of every head slot, the debug
+entry terms in the decision) has not been synthesized again.
 
 Not built
 ---------

@@ -68,6 +68,8 @@ rtl/commit/elm_commit.sv
 rtl/commit/elm_counters.sv
 rtl/commit/elm_csr_file.sv
 rtl/commit/elm_dbg_csrs.sv
+rtl/commit/elm_trig_csrs.sv
+rtl/commit/elm_trig_match.sv
 rtl/commit/elm_pmp_csrs.sv
 rtl/commit/elm_trap_ctrl.sv
 rtl/issue/elm_fp_iq.sv
@@ -138,8 +140,6 @@ rtl/safety/elm_safety_ref.sv
 rtl/safety/elm_safety.sv
 # (end of safety unit)
 # Debug Module
-rtl/debug/elm_trig_match.sv
-rtl/debug/elm_trig_csrs.sv
 rtl/debug/elm_dm_cmd.sv
 rtl/debug/elm_dm.sv
 # (end of Debug Module)

@@ -27,6 +27,7 @@ module elm_dmi_bfm #(
     input  dmi_rsp_t rsp_i,
     output logic     error_o
 );
+  import elm_pkg::*;
   import elm_dbg_pkg::*;
 
   localparam int unsigned PollLimit = 20000;

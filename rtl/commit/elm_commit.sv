@@ -62,10 +62,10 @@ module elm_commit
     output elm_safety_csr_wr_t                     safety_csr_wr_o,
     input  logic           [63:0]                  safety_csr_rdata_i,
     // Debug Module: run control and the data CSRs
-    input  elm_dbg_pkg::elm_dbg_req_t              dbg_req_i,
-    output elm_dbg_pkg::elm_dbg_rsp_t              dbg_rsp_o,
+    input  elm_dbg_req_t              dbg_req_i,
+    output elm_dbg_rsp_t              dbg_rsp_o,
     input  logic           [1:0][63:0]             dm_data_i,
-    output elm_dbg_pkg::elm_dbg_data_wr_t          dm_data_wr_o
+    output elm_dbg_data_wr_t          dm_data_wr_o
 );
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg

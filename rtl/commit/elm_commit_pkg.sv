@@ -4,7 +4,6 @@ package elm_commit_pkg;
 
   import elm_isa_pkg::*;
   import elm_pkg::*;
-  import elm_dbg_pkg::*;
 
   // Interrupt-enable and pending vectors cover causes 0 to 16 (16: platform bus error).
   localparam int unsigned IrqW = 17;

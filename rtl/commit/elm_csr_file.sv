@@ -46,7 +46,7 @@ module elm_csr_file
     input  logic [63:0]        safety_rdata_i,
     // Debug Module data registers behind the data CSRs 0x7B4 / 0x7B5
     input  logic [1:0][63:0]   dm_data_i,
-    output elm_dbg_pkg::elm_dbg_data_wr_t dm_data_wr_o
+    output elm_dbg_data_wr_t dm_data_wr_o
 );
 
   localparam int unsigned NumHpm = 8;
@@ -190,7 +190,7 @@ module elm_csr_file
   logic                dbg_hit;
   logic                trig_hit;
   logic [63:0]         trig_rdata;
-  elm_dbg_pkg::elm_trig_cfg_t [Cfg.DebugTriggers-1:0] trig_cfg;
+  elm_trig_cfg_t [Cfg.DebugTriggers-1:0] trig_cfg;
   logic                dbg_illegal;
   logic [63:0]         dbg_rdata;
   elm_dbg_state_t      dbg;

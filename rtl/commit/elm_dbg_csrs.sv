@@ -10,7 +10,6 @@
 module elm_dbg_csrs
   import elm_isa_pkg::*;
   import elm_pkg::*;
-  import elm_dbg_pkg::*;
   import elm_commit_pkg::*;
 (
     // Clock and reset

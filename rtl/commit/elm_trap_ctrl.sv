@@ -53,8 +53,8 @@ module elm_trap_ctrl
     input  logic                                   sb_empty_i,
     input  logic                                   dev_ld_pending_i,
     // Debug Module: halt requests, debug mode and fed-instruction completion
-    input  elm_dbg_pkg::elm_dbg_req_t              dbg_req_i,
-    output elm_dbg_pkg::elm_dbg_rsp_t              dbg_rsp_o,
+    input  elm_dbg_req_t              dbg_req_i,
+    output elm_dbg_rsp_t              dbg_rsp_o,
     // Cache and TLB maintenance
     output logic                                   fencei_req_o,
     input  logic                                   fencei_done_i,
@@ -198,7 +198,7 @@ module elm_trap_ctrl
 
   // Debug entry by a halt request or the end of a step is taken like an interrupt, before it.
   assign dmode = csr_i.dbg.dmode;
-  assign is_dret = (head0.sys == SysMret) && (head0.raw == elm_dbg_pkg::InstrDret);
+  assign is_dret = (head0.sys == SysMret) && (head0.raw == InstrDret);
   assign halt_pend = dbg_req_i.halt || dbg_req_i.reset_halt || step_done_q;
   assign dbg_halt_take = active && !dmode && halt_pend && rob_head_valid_i[0] &&
       !dev_ld_pending_i && !csr_block;
@@ -215,12 +215,12 @@ module elm_trap_ctrl
   // ---------------------------------------------------------------------------------------
   localparam int unsigned NumTrig = Cfg.DebugTriggers;
 
-  elm_dbg_pkg::elm_trig_res_t [CommitW-1:0] trig_res;
-  elm_dbg_pkg::elm_trig_res_t [CommitW-1:0] trig_res_q;
+  elm_trig_res_t [CommitW-1:0] trig_res;
+  elm_trig_res_t [CommitW-1:0] trig_res_q;
   elm_pc_t                    [CommitW-1:0] trig_pc_q;
   logic                       [CommitW-1:0] trig_valid_q;
   logic                       [2:0]         trig_shift_q;  // slots retired in the last cycle
-  elm_dbg_pkg::elm_trig_res_t               trig_sel;
+  elm_trig_res_t               trig_sel;
 
   for (genvar k = 0; k < CommitW; k++) begin : gen_trig_slot
     elm_trig_match #(
@@ -515,7 +515,7 @@ module elm_trap_ctrl
     flush_d = '0;
     if (dbg_enter || dbg_exc) begin
       // Fetch is held in debug mode: the pc only restarts the front end, which stays idle.
-      flush_d = '{valid: 1'b1, pc: elm_dbg_pkg::DbgFeedPc};
+      flush_d = '{valid: 1'b1, pc: DbgFeedPc};
     end else if (ret_dret) begin
       flush_d = '{valid: 1'b1, pc: csr_i.dbg.dpc};
     end else if (trap_take) begin
@@ -576,15 +576,15 @@ module elm_trap_ctrl
     cmd_o.dbg_enter = dbg_enter;
     // Cause priorities: trigger, EBREAK, halt on reset, halt request, step
     if (trig_dbg) begin
-      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseTrigger;
+      cmd_o.dbg_cause = DbgCauseTrigger;
     end else if (dbg_ebreak) begin
-      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseEbreak;
+      cmd_o.dbg_cause = DbgCauseEbreak;
     end else if (dbg_req_i.reset_halt) begin
-      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseResethalt;
+      cmd_o.dbg_cause = DbgCauseResethalt;
     end else if (dbg_req_i.halt) begin
-      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseHaltreq;
+      cmd_o.dbg_cause = DbgCauseHaltreq;
     end else begin
-      cmd_o.dbg_cause = elm_dbg_pkg::DbgCauseStep;
+      cmd_o.dbg_cause = DbgCauseStep;
     end
     // Hit bits: the triggers that matched the instruction that retires or traps on them
     if (trig_armed && trig_ok && (trig_take || (retire_cnt != '0))) begin

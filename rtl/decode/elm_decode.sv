@@ -31,7 +31,7 @@ module elm_decode
     output elm_uop_t         [Cfg.DecodeWidth-1:0]  ren_uop_o,
     output elm_fe_state_t    [Cfg.DecodeWidth-1:0]  ren_fe_state_o,
     input  logic                                    ren_ready_i,
-    // Debug Module instruction feed (a 32-bit instruction, pc elm_dbg_pkg::DbgFeedPc)
+    // Debug Module instruction feed (a 32-bit instruction, pc DbgFeedPc)
     input  logic                                    dbg_valid_i,
     input  logic             [31:0]                 dbg_instr_i,
     output logic                                    dbg_taken_o,
@@ -65,7 +65,7 @@ module elm_decode
     if (dbg_valid_i) begin
       in_valid       = Width'(1);
       in_instr[0]    = '0;
-      in_instr[0].pc = elm_dbg_pkg::DbgFeedPc;
+      in_instr[0].pc = DbgFeedPc;
       in_instr[0].instr = dbg_instr_i;
       in_instr[0].raw = dbg_instr_i;
     end

@@ -152,7 +152,7 @@ module elm_decode_int
       sys_priv = SysEcall;
     end else if (instr_i == InstrEbreak) begin
       sys_priv = SysEbreak;
-    end else if ((instr_i == InstrMret) || (instr_i == elm_dbg_pkg::InstrDret)) begin
+    end else if ((instr_i == InstrMret) || (instr_i == InstrDret)) begin
       // DRET travels as a return uop; the commit unit tells it from MRET by its encoding.
       sys_priv = SysMret;
     end else if (instr_i == InstrSret) begin

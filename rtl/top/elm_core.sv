@@ -398,13 +398,13 @@ module elm_core
   // (end of commit interconnect)
 
   // Interconnect of the Debug Module
-  elm_dbg_pkg::elm_dbg_req_t     dbg_req;
-  elm_dbg_pkg::elm_dbg_rsp_t     dbg_rsp;
+  elm_dbg_req_t     dbg_req;
+  elm_dbg_rsp_t     dbg_rsp;
   logic                          dbg_feed_valid;
   logic                   [31:0] dbg_feed_instr;
   logic                          dbg_feed_taken;
   logic             [1:0][63:0]  dm_data;
-  elm_dbg_pkg::elm_dbg_data_wr_t dm_data_wr;
+  elm_dbg_data_wr_t dm_data_wr;
 
   // (end of Debug Module interconnect)
 

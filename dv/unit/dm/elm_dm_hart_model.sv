@@ -5,6 +5,7 @@
 // DRET. Instruction semantics are those of the RISC-V ISA for the instructions the Debug
 // Module feeds (CSR accesses, fmv, loads, stores, addi, fence.i, dret).
 module elm_dm_hart_model
+  import elm_pkg::*;
   import elm_dbg_pkg::*;
 (
     input  logic                    clk_i,

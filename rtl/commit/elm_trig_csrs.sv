@@ -11,7 +11,6 @@
 module elm_trig_csrs
   import elm_isa_pkg::*;
   import elm_pkg::*;
-  import elm_dbg_pkg::*;
 #(
     parameter int unsigned NumTrig = 4
 ) (
