@@ -308,4 +308,25 @@ Listed in the known-issues list of the README:
 * the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
   supported), quick access, the system bus access, ``aamvirtual`` 1;
 * ``dcsr.stoptime`` (read-only 0);
-* the trigger test in the random generator.
+* the trigger test in the random generator; top-level tests of a halt during a page walk and
+  with a device load outstanding (the entry waits for both by design; no test forces them),
+  and of an array error taken in debug mode.
+
+Tests
+-----
+
+``dm.unit`` (``dv/unit/dm``): random DMI sequences against ``elm_dm`` with a hart model,
+every read compared with a reference model of the register map written from the
+specification. Top level (``dv/suite/tests.txt``, both configurations), with the DMI model
+``elm_dmi_bfm`` (``+dbg_seq``) and ``run_test.py --dbg-check``: ``dbg_halt_regs`` and
+``dbg_halt_rand`` (halt a running program three times and read every GPR, FPR and a set of
+CSRs; compared with the state Spike's log gives after ``minstret`` instructions),
+``dbg_step`` (20 single steps, each ``dpc`` compared with Spike's next pc), ``dbg_write``
+(write, read back and restore GPRs, an FPR and CSRs), ``dbg_cmderr`` (not supported,
+exception with ``s0`` kept, busy, no transfer, ``autoexecdata``, halt/resume),
+``dbg_reset_halt`` (halt on reset after ``ndmreset``, ``dpc`` = boot address, havereset and
+its acknowledge), ``dbg_ebreak`` (EBREAK with ``ebreakm``; the program checks the register
+the debugger wrote), ``dbg_wfi`` (halt out of WFI sleep), ``dbg_memory`` (Access Memory of 8,
+32 and 64 bits with post-increment), ``dbg_trigger`` (execute trigger with action 1, cause 2,
+``hit0``) and ``dbg_trig`` (triggers with action 0 in M, S and U, equal, NAPOT, chained GE
+and LT, the MIE rule, compared with Spike on every retired instruction).

@@ -22,5 +22,10 @@ main:
   add   s2, s0, s1
   li    t0, 0x68ac
   CHECK_REG(s2, t0, 1)
+  /* keep running while the debugger's sequence ends (it waits +dbg_gap cycles) */
+  li    t1, 3000
+1:
+  addi  t1, t1, -1
+  bnez  t1, 1b
   li    a0, 0
   ret
