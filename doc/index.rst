@@ -26,6 +26,7 @@ Elmwood core specification
    safety
    lockstep
    commit
+   debug
    physical
    testplan
    signoff

@@ -25,7 +25,7 @@ DV_APP_TAGE_F ?= rtl/elm_core_app_tage.f
 # TAGE override and F3-correction counts (app_tage model only)
 DV_TAGE_PROBE_FILES := dv/unit/tage/elm_tage_probe.sv dv/unit/tage/elm_tage_probe_bind.sv
 DV_BFM_FILES := dv/tb/elm_coh_pkg.sv dv/bfm/elm_axi_mem_bfm.sv dv/bfm/elm_snoop_bfm.sv dv/bfm/elm_irq_bfm.sv \
-                dv/bfm/elm_safety_bfm.sv
+                dv/bfm/elm_safety_bfm.sv dv/bfm/elm_dmi_bfm.sv
 DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_monitor_bind.sv \
                dv/tb/elm_perf_probe.sv dv/tb/elm_perf_probe_cpi.sv \
                dv/tb/elm_perf_probe_misp.sv dv/tb/elm_perf_probe_bind.sv \
