@@ -16,6 +16,7 @@ Load pipes                      2                       1
 Data macros (64 x 144)          4 banks x 8 ways        4 banks x 2 ways
 Tag array (flops)               64 x 8 x 47 bits        64 x 2 x 47 bits
 MSHRs (line buffer each)        8                       2
+Fill line buffer (lines)        1                       1
 Write-back buffer (lines)       4                       2
 Store merge buffer (rows)       4                       2
 =============================== ======================= =======================
@@ -29,7 +30,12 @@ Store merge buffer (rows)       4                       2
   One read port per load pipe, one for the controller, one write port. Replacement: the first
   invalid way, else a round-robin pointer per set advanced at every fill.
 * ``elm_dcache_mshr``: one entry per line being refilled (line address, critical row, request
-  sent, beats received, bus error, fill started, 64-byte line buffer).
+  sent, beats received, bus error, 64-byte line buffer), and the fill line buffer (FLB: line
+  address, the identifier of the MSHR it came from, bus error, fill started, 64 bytes). At its
+  last beat a line moves from its MSHR into the FLB (the last beat bypasses the MSHR's
+  buffer) and the MSHR is free in the next cycle; while the FLB holds an unfinished fill, an
+  MSHR with all its beats keeps them and moves at the edge where the FLB is freed. An MSHR is
+  therefore held from allocation to its last beat, and the controller fills from the FLB.
 * ``elm_dcache_wbbuf``: dirty victim lines waiting for or in their ``BiuWrLine``.
 * ``elm_dcache_merge``: committed stores, one 16-byte row per entry.
 * ``elm_dcache_pipe``: the load pipeline and the arrays: ``elm_dcache_ldpipe`` (the M0 and M1
@@ -117,16 +123,20 @@ takes a fixed number of cycles (at most five outside the Idle cycle, checked by 
 assertion); none waits on an AXI response.
 
 Fill
-  Pick cycle: the MSHR's line buffer with the merge-buffer stores of the line applied is
-  registered (the merged entries are freed; the line will be Dirty if any store merged), the
-  victim way is chosen. A dirty victim waits for a free write-back entry and is read (V0 read
-  of all four banks of the victim way, V1 way select, V2 SECDED decode into the write-back
-  buffer). FW: the line is encoded and written to the four banks of the victim way in one
-  cycle, the tag is written, the MSHR is freed and Wait entries of the merge buffer on that
-  MSHR return to Pend. The freed MSHR can be allocated again in the FW cycle itself (its old
-  line still matches in that cycle's load lookups, which nack on a started fill, and no
-  controller lookup runs in FW). Loads to any bank are nacked in V0 and FW. A refill with a bus error is
-  not filled: the MSHR is freed at once; merge-buffer entries (committed stores) of that line
+  The line comes from the FLB. Pick cycle: the FLB's line with the merge-buffer stores of the
+  line applied is registered (the merged entries are freed; the line will be Dirty if any
+  store merged), the victim way is chosen. A dirty victim waits for a free write-back entry
+  and is read (V0 read of all four banks of the victim way, V1 way select, V2 SECDED decode
+  into the write-back buffer). FW: the line is encoded and written to the four banks of the
+  victim way in one cycle, the tag is written, the FLB is freed and Wait entries of the merge
+  buffer on the FLB's MSHR identifier return to Pend. Lookups see the FLB as an MSHR with all
+  beats under that identifier; loads are served from it until the pick, nacked after it. The
+  identifier may already hold another line by then (the MSHR was freed at the last beat): a
+  merge-buffer entry or an atomic woken by the FLB's free for another line looks up again
+  and waits again (an atomic takes a bus error only for its own line), and a load waiting on
+  an identifier has had all beats of the old line before the identifier could be reused.
+  Loads to any bank are nacked in V0 and FW. A refill with a bus error is
+  not filled: the FLB is freed at once; merge-buffer entries (committed stores) of that line
   go back to Pend, are marked retried and allocate a new refill at their next L stage
   (``ErrSrcBusRead``, corrected). An entry that is already marked retried when a refill of
   its line fails again is dropped (``ErrSrcBusRead``, uncorrected); a new entry starts
@@ -237,8 +247,9 @@ Under refill, read not yet sent   the MSHR holds nothing: the snoop applies to t
                                   orders it after the snoop
 Under refill, read sent           clean: hit, not dirty, at once (the line's stores are still
                                   in the merge buffer). Invalidate or clean-and-invalidate:
-                                  after the last beat, hit, not dirty; the MSHR is freed
-                                  without a fill (its loads were served by the beats; the
+                                  after the last beat, hit, not dirty; the MSHR, or the FLB
+                                  once the line is there, is freed without a fill (its loads
+                                  were served by the beats; the
                                   ``lsu_snoop`` pulse lets the LSU order younger loads that
                                   took a beat; its stores and an atomic waiting on it allocate
                                   again). A refill with a bus error answers miss
@@ -379,14 +390,56 @@ down otherwise, the stride replaced at zero). From confidence 2 a load asks for 
   line, so a stream reaches its distance within a few loads and holds it.
 * Longer strides ask for 2 (confidence 2) or 4 (confidence 3) strides ahead, per entry.
 
-A target in another 4 KB page is never asked for (the addresses are physical: the next page
-is unknown). A 4-entry queue takes one target per cycle (pipe 0 first); a target equal to a
-queued one or held by an MSHR counts as asked; one that finds the queue full is not taken and
-is asked for again by the next training load (so a stream leaves no holes). The controller
-takes the head in an Idle cycle with no store waiting: it drops it when the line is present,
-in an MSHR or in a set with a tag parity error; it allocates an MSHR with no load waiting
-while more than one MSHR is free (``PfReserve`` = 1 of ``elm_dcache_mshr``: one is kept for
-demand misses) and no refill request waits for the bus; otherwise the head stays (in order).
+Next page. A run-ahead stream whose target reaches the last line of its page (in the
+stride's direction) asks for the translation of the next virtual page: the loads bring their
+virtual page (``ld_vpage_i``, address bits [55:12] of the M2 access, registered by the LSU
+from the DTLB request of M1), and the prefetcher sends that page plus or minus one
+(``pf_xlat_valid_o``, ``pf_xlat_vaddr_o``; one request at a time). The LSU looks it up in
+the DTLB through the port of a pipe whose M1 holds no lookup in that cycle (chosen from
+registers, the highest such pipe), so a demand lookup is never delayed, with the access type
+of a load, at the ROB head never (no A/D update), and answers in the next cycle from the
+port's registered response: ok only for a hit without page or access fault (the entry's
+permissions with the current privilege, SUM and MXR, and the entry's PMP and PMA for a load)
+whose PMA is readable, cacheable and not a device, with the physical page. The stream is then
+linked to that page and runs on into it: the target after the last line of the page is the
+first line of the linked page (a target there counts 64 lines on for the distance), up to
+the end of the linked page (one page ahead at most). When the loads reach the linked page,
+the stream moves there (the link is used up, and the next page is asked for from there).
+A fault, a device or non-cacheable page or a DTLB miss answers not ok.
+
+*Specification decision: a prefetch translation miss is dropped.* The prefetcher never waits
+for a walk: the stream stays at the end of its page and may ask again 16 cycles after a
+dropped answer (``XlatBackoff``), while its loads still reach that end; otherwise the loads
+enter the next page and start a new stream there, as without next-page prefetching. Reason:
+a walk for a prefetch would hold the DTLB's miss register and a walker against demand misses
+(the requirements' walkers serve demand misses), and a walk may end in a page fault or an
+error of a PTE read that a prefetch must not report; a stream whose next page has been used
+recently finds it in the DTLB (32 entries of at least 4 KB). Limit of the existing port: the
+DTLB's lookup port has no lookup that leaves a miss alone, so a prefetch lookup that misses
+also makes the DTLB request the entry from the MMU as a demand miss would (an identity fill in
+Bare and M-mode, a walk under Sv39, without A/D update since the lookup is never at the ROB
+head), and a demand miss that follows while that request is open waits for it; a repeated ask
+then finds the entry. A port on ``elm_tlb`` that makes the drop exact: a per-port input
+``probe_i`` that, for a probe lookup, keeps the miss register, the fault record (no
+``rec_take``) and the parity invalidation and record untouched and answers ``hit = 0``
+instead.
+
+SFENCE.VMA and TLB flushes (``pf_xlat_flush_i``, the DTLB's own flush and SFENCE.VMA inputs)
+drop every link, the pending translation and the prefetch queue, so no target comes from a
+translation they removed.
+
+A target in another page is asked for only through a link (physical addresses: the next
+physical page is known only from a translation). A 4-entry queue takes one target per cycle
+(pipe 0 first); a target equal to a queued one or held by an MSHR counts as asked; one that
+finds the queue full is not taken and is asked for again by the next training load (so a
+stream leaves no holes). The controller takes the head in an Idle cycle with no store
+waiting: it drops it when the line is present, in an MSHR or in a set with a tag parity
+error; it allocates an MSHR with no load waiting and no refill request waiting for the bus
+while an MSHR is free, and while more than ``PfReserve`` = 1 are free when a demand miss
+waits for one (a load pipe's or the store port's allocation for a store or an atomic was
+refused for lack of an MSHR within the last ``DemandHold`` = 16 cycles and no demand miss
+has allocated since; a refused load requests its replay slot at once, LSU chapter, section
+Refill, replay and write-back slots); otherwise the head stays (in order).
 Each allocation pulses ``pf_issue_o`` (``perf_events.dc_prefetch``). Demand loads to a
 prefetching MSHR merge into it as usual and are completed from its beats.
 
@@ -438,10 +491,13 @@ one MSHR per line; beats are broadcast as they arrive and each line takes one fi
 Assertions
 ----------
 
-MSHR: no two valid entries with the same line; beats only for sent entries, once per row,
-``last`` on the fourth; refill request held until ready with a stable payload; no refill
-request for a line whose snoop data is owed; fill select
-one-hot; two allocation ports never granted one entry, and only free entries. Elaboration
+MSHR: no two valid entries with the same line, and none with the line of the fill line
+buffer; beats only for sent entries, once per row, ``last`` on the fourth; refill request held
+until ready with a stable payload; no refill request for a line whose snoop data is owed; at
+most one entry moves into the FLB per cycle; a fill free only with a line in the FLB, a snoop
+free only of a line with all beats (never of an FLB whose fill has started), a fill start
+only with a line in the FLB; two allocation ports never granted one entry, only free
+entries, and no load port an entry whose beat is broadcast in that cycle. Elaboration
 checks: ``NumAddrPipes`` 1 or 2 (the bank-clash and new-miss merge logic compare with pipe 0
 only), merge buffer of at least two entries. Write-back buffer: no allocation when full;
 responses only for sent entries; drop only
@@ -455,7 +511,7 @@ four banks, 16-byte rows and a merge buffer of at least two entries. Load pipe f
 load granted in M0 uses no bank the controller uses and reads its own set; elaboration checks
 of one or two pipes, four banks and 64 sets. Tags: write way one-hot. M2 (``elm_dcache_m2``): at most one of hit,
 ``miss_ok``, ``nack``, none for a load not in M2, and an MSHR allocation only for a cacheable
-load. MSHR reallocation in the fill-write cycle: only the entry being filled, exactly one.
+load.
 Fault injection: a double data flip within one code word, the number of flipped bits as
 asked, at most one tag bit, done only in a fill write. Repair slot: run only when full, its
 way one-hot. Line sequencer: no operation longer than five cycles, operations started only
@@ -465,7 +521,9 @@ page. The way multiplexers
 entry. Atomic unit: one port taken per cycle, lookup results only for a lookup, hit and miss
 exclusive, X only while running, requests naturally aligned, a reserved line never misses,
 no snoop held longer than the reservation bound. Prefetcher: head taken only when present,
-targets in the load's page, queue valid bits contiguous. Snoop progress: see Snoop channel.
+targets in the load's page or, through a link, in the linked page, queue valid bits
+contiguous, a translation answer only for a request (or around a flush), a request taken
+only when presented. Snoop progress: see Snoop channel.
 
 What was run
 ------------
@@ -547,8 +605,9 @@ Not yet built and known limits
 * Streaming loads against the 30-cycle memory fall short of the requirement's 12 bytes per
   cycle (section Stride prefetcher: the figure and the bound of the MSHR count and the page
   boundary).
-* The prefetcher stops at the 4 KB page boundary (physical addresses), so every page of a
-  stream begins with a demand miss.
+* The prefetcher crosses into the next page only when the next page's translation is in the
+  DTLB when the stream asks (a miss is dropped; section Stride prefetcher, with the DTLB port
+  that would make the drop exact); a stream runs at most one page ahead.
 * A refill blocked by a full write-back buffer also holds off repairs and stores.
 * A store miss while the MSHRs are full retries the same merge-buffer entry.
 * M2 timing: tag compare and 8-way row multiplexer in series, then the LSU's alignment; M1

@@ -83,7 +83,14 @@ M0
   ``ld_wakeup_o`` (speculative: hit assumed).
 M1
   DTLB request from the M1 register (the DTLB compares in M1 and registers its response for
-  M2). ``elm_lsu_forward`` compares the load's row (address bits [11:4]) and byte mask with
+  M2). A pipe whose M1 register holds no lookup uop (from registers: M1 valid and its kind,
+  not the branch kill) lends its DTLB port to the D-cache prefetcher's next-page lookup
+  (``pf_xlat_*``; the highest idle pipe, access type load, never at the ROB head): the answer
+  in the next cycle (ok: hit, no page or access fault, PMA readable, cacheable, not a device;
+  and the physical page) goes back to the prefetcher, never into the pipe's M2 (empty in
+  that cycle). The virtual page of each M1 lookup is registered into ``dc_ld_vpage_o`` for
+  the D-cache's M2 (the prefetcher's next virtual page); ``pf_xlat_flush_o`` passes the
+  DTLB's SFENCE.VMA and flush to the prefetcher (D-cache chapter, Stride prefetcher). ``elm_lsu_forward`` compares the load's row (address bits [11:4]) and byte mask with
   every older store whose address is known, including a store address written by any pipe's M2
   in the same cycle (bypass); device and faulting stores are no candidates on either path (M2
   does not forward from them, so a youngest such candidate would hide an older overlapping
@@ -412,7 +419,11 @@ checks forwarding (partial, from two stores, into either half of a split load), 
 violation detection and refetch, split accesses and the store buffer's drain order by their
 results; it does not compare the queues' internal states with a model. Each of three
 one-line faults (second-row forwarding, split-store drain, ordering mark) made it fail when
-tried by hand.
+tried by hand. A stand-in for the D-cache prefetcher asks for next-page lookups at random
+(a quarter of the cycles, pages of the test's windows and the device page) through
+``pf_xlat_*``; every answer must follow a lookup and an ok answer must carry the identity page
+of a non-device page (the testbench's MMU model gives M-mode identity entries), so the
+program runs with DTLB slots and DTLB misses taken by prefetch lookups.
 
 The same binaries run with more traffic, selected by plusargs (tests ``lsu.app_miss``,
 ``lsu.app_snoop``, ``lsu.app_dev``, ``lsu.app_amo`` and the ``lsu.mgmt_*`` ones):

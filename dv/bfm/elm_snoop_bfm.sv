@@ -86,6 +86,7 @@ module elm_snoop_bfm #(
   line_t base_line;
   longint unsigned rng;
   int unsigned hint_rr;
+  bit [HintNum-1:0] hint_mask;
   // agent
   bit agent_proto;
   ag_state_e ag_state;
@@ -119,6 +120,13 @@ module elm_snoop_bfm #(
     if (!$value$plusargs("snoop_ready_pct=%d", ready_pct)) ready_pct = 80;
     if (!$value$plusargs("snoop_base=%h", base)) base = 56'h8000_0000;
     if (!$value$plusargs("snoop_timed_pct=%d", timed_pct)) timed_pct = 0;
+    // Hints a timed snoop may aim at (bit per elm_coh_pkg::hint_e); the prefetch hints only
+    // when asked for
+    if (!$value$plusargs("snoop_hint_mask=%h", hint_mask)) begin
+      hint_mask = '1;
+      hint_mask[HintPfQueue] = 1'b0;
+      hint_mask[HintPfRefill] = 1'b0;
+    end
     base_line = base[AddrW-1:6];
     err_cnt = 0;
     if ($value$plusargs("coh_agent_lo=%h", lo) && $value$plusargs("coh_agent_hi=%h", hi)) begin
@@ -202,7 +210,7 @@ module elm_snoop_bfm #(
   function automatic bit pick_hint(output line_t l);
     for (int k = 0; k < int'(HintNum); k++) begin
       int s = (int'(hint_rr) + k) % int'(HintNum);
-      if (hint_valid[s]) begin
+      if (hint_valid[s] && hint_mask[s]) begin
         l = hint_line[s];
         hint_rr = (s + 1) % int'(HintNum);
         return 1'b1;

@@ -1,6 +1,7 @@
 // elm_coh_bind: binds the coherence probe (elm_coh_probe) and the memory checker
 // (elm_coh_checker) into every elm_core instance. Hierarchical references: the D-cache's
-// MSHRs (u_dcache.u_mshr valid_q, sent_q, beat_q, line_q), write-back buffer (u_wbbuf valid_q,
+// MSHRs (u_dcache.u_mshr valid_q, sent_q, beat_q, line_q, alloc_set), the prefetcher's queue
+// and allocations (u_prefetch q_valid_q, q_line_q; pf_issue, sn_busy), write-back buffer (u_wbbuf valid_q,
 // line_q), reservation (u_atomic resv_valid_q, resv_line_q) and merge buffer (u_merge state_q,
 // row_q); the LSU's queues (lq_entries, lq_valid, lq_head, sq_entries, sq_valid, sq_cmt), its
 // dispatch inputs, atomic response (amo_done, amo_data, amo_exc) and the load queue's snoop
@@ -19,6 +20,13 @@ module elm_coh_bind;
       .mshr_sent_i    (u_dcache.u_mshr.sent_q),
       .mshr_beat_i    (u_dcache.u_mshr.beat_q),
       .mshr_line_i    (u_dcache.u_mshr.line_q),
+      .mshr_alloc_i   (u_dcache.u_mshr.alloc_set),
+      .pf_q_valid_i   (4'(u_dcache.u_prefetch.q_valid_q)),
+      .pf_q_line_i    (u_dcache.u_prefetch.q_line_q),
+      .pf_issue_i     (u_dcache.pf_issue),
+      .pf_issue_id_i  (3'(u_dcache.mh_alloc_id[Cfg.NumAddrPipes])),
+      .pf_issue_snp_i (u_dcache.sn_busy &&
+                       (u_dcache.sn_line == u_dcache.mh_alloc_line[Cfg.NumAddrPipes])),
       .refill_i       (dc_refill),
       .wb_valid_i     (u_dcache.u_wbbuf.valid_q),
       .wb_line_i      (u_dcache.u_wbbuf.line_q),

@@ -19,6 +19,8 @@ package elm_coh_pkg;
     HintMergeBuf,      // committed store in the merge buffer
     HintStoreQueue,    // store with its address in the store queue
     HintIcFetch,       // I-cache miss being fetched
+    HintPfQueue,       // line at the head of the D-cache prefetch queue (not yet allocated)
+    HintPfRefill,      // refill read of a prefetch sent, beats owed
     HintNum
   } hint_e;
 

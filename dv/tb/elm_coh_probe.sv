@@ -1,8 +1,8 @@
 // elm_coh_probe: line states for timed snoops and the coherence cover points (testbench only;
 // bound into every elm_core by elm_coh_probe_bind). Every cycle it publishes in elm_coh_pkg
 // one line per state (D-cache MSHR unsent, owing beats, with a beat forwarded to a load;
-// write-back buffer; LR reservation; merge buffer; store queue; I-cache fetch), taking the
-// entries in turn. At each snoop AC handshake it counts the state of the snooped line; at each
+// write-back buffer; LR reservation; merge buffer; store queue; I-cache fetch; the head of the
+// prefetch queue; a prefetch's refill owing beats), taking the entries in turn. At each snoop AC handshake it counts the state of the snooped line; at each
 // snoop invalidation sent to the load queue it counts the race of the requirements: a load
 // holds data of the line taken from a refill beat while an older load to the line (or of
 // unknown address) has no data yet. Printed at the end as "COVER coh_<state> <count>".
@@ -28,6 +28,13 @@ module elm_coh_probe #(
     input logic                  [NM-1:0]               mshr_sent_i,
     input logic                  [NM-1:0][3:0]          mshr_beat_i,
     input logic                  [NM-1:0][LW-1:0]       mshr_line_i,
+    input logic                  [NM-1:0]               mshr_alloc_i,   // allocated this cycle
+    // D-cache prefetcher: queue, allocation (pulse, MSHR), open snoop of the controller
+    input logic                  [3:0]                  pf_q_valid_i,
+    input logic                  [3:0][LW-1:0]          pf_q_line_i,
+    input logic                                         pf_issue_i,
+    input logic                  [2:0]                  pf_issue_id_i,
+    input logic                                         pf_issue_snp_i, // its line's snoop open
     input elm_pkg::elm_dc_refill_t                      refill_i,
     // D-cache write-back buffer, LR reservation, merge buffer
     input logic                  [NW-1:0]               wb_valid_i,
@@ -71,6 +78,9 @@ module elm_coh_probe #(
     CovIcFetch,
     CovRace,
     CovLdqMark,
+    CovPfQueued,
+    CovPfAllocSnooped,
+    CovPfInflight,
     CovNum
   } cov_e;
 
@@ -85,17 +95,22 @@ module elm_coh_probe #(
       "store_queue",
       "icache_fetch",
       "race_forwarded_older_pending",
-      "ldq_snoop_mark"
+      "ldq_snoop_mark",
+      "pf_queued_line",
+      "pf_alloc_under_snoop",
+      "pf_refill_owing_beats"
   };
 
   longint unsigned cov[CovNum];
   bit fwd_mshr[NM];  // a refill beat of this MSHR went to a waiting load
   bit beat_ld[NL];  // this load took its data from a refill beat
+  bit pf_mshr[NM];  // this MSHR was allocated by a prefetch
   int unsigned rr;
 
   initial begin
     for (int c = 0; c < int'(CovNum); c++) cov[c] = 0;
     for (int e = 0; e < int'(NM); e++) fwd_mshr[e] = 1'b0;
+    for (int e = 0; e < int'(NM); e++) pf_mshr[e] = 1'b0;
     for (int i = 0; i < int'(NL); i++) beat_ld[i] = 1'b0;
     rr = 0;
   end
@@ -131,6 +146,10 @@ module elm_coh_probe #(
           hint_valid[HintRefillFwd] = 1'b1;
           hint_line[HintRefillFwd] = mshr_line_i[e];
         end
+        if (mshr_valid_i[e] && pf_mshr[e] && mshr_sent_i[e] && !(&mshr_beat_i[e])) begin
+          hint_valid[HintPfRefill] = 1'b1;
+          hint_line[HintPfRefill] = mshr_line_i[e];
+        end
       end
       for (int k = 0; k < int'(NW); k++) begin
         automatic int e = (k + int'(rr)) % int'(NW);
@@ -139,6 +158,8 @@ module elm_coh_probe #(
           hint_line[HintWriteBack] = wb_line_i[e];
         end
       end
+      hint_valid[HintPfQueue] = pf_q_valid_i[0];
+      hint_line[HintPfQueue] = pf_q_line_i[0];
       hint_valid[HintReserved] = resv_valid_i;
       hint_line[HintReserved] = resv_line_i;
       for (int k = 0; k < int'(MbEntries); k++) begin
@@ -175,6 +196,7 @@ module elm_coh_probe #(
           if (mshr_valid_i[e] && mshr_line_i[e] == l) begin
             if (!mshr_sent_i[e]) hit[CovRefillUnsent] = 1'b1;
             else if (!(&mshr_beat_i[e])) hit[CovRefillWait] = 1'b1;
+            if (pf_mshr[e] && mshr_sent_i[e] && !(&mshr_beat_i[e])) hit[CovPfInflight] = 1'b1;
             if (fwd_mshr[e]) begin
               hit[CovRefillFwd] = 1'b1;
               if (inv) hit[CovRefillFwdInv] = 1'b1;
@@ -183,6 +205,8 @@ module elm_coh_probe #(
         end
         for (int e = 0; e < int'(NW); e++)
         if (wb_valid_i[e] && wb_line_i[e] == l) hit[CovWriteBack] = 1;
+        for (int e = 0; e < 4; e++)
+        if (pf_q_valid_i[e] && pf_q_line_i[e] == l) hit[CovPfQueued] = 1;
         if (resv_valid_i && resv_line_i == l) hit[CovReserved] = 1'b1;
         for (int e = 0; e < int'(MbEntries); e++) begin
           if (mb_state_i[e] != MbEmpty && mb_row_i[e][LW+1:2] == l) hit[CovMergeBuf] = 1'b1;
@@ -227,6 +251,10 @@ module elm_coh_probe #(
         if (race) cov[CovRace]++;
       end
       if (lq_mark_i != '0) cov[CovLdqMark]++;
+      if (pf_issue_i && pf_issue_snp_i) cov[CovPfAllocSnooped]++;
+      for (int e = 0; e < int'(NM); e++) begin
+        if (mshr_alloc_i[e]) pf_mshr[e] = pf_issue_i && (int'(pf_issue_id_i) == e);
+      end
       for (int i = 0; i < int'(NL); i++) begin
         if (lq_valid_i[i] && lq_i[i].state == LqMissWait && refill_i.valid && !refill_i.err &&
             refill_i.mshr_id == lq_i[i].mshr_id && refill_i.beat == lq_i[i].vaddr[5:4] &&

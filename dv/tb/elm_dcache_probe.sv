@@ -7,6 +7,13 @@
 //   PERF dcache_prefetch: asked <n> queued <n> taken <n> issued <n>
 //   PERF dcache_loads: hit <n> miss_new <n> miss_merge <n> nack <n> ldq_avg <x>
 //   PERF dcache_bus: req_wait_cycles <n> beat_cycles <n>
+//   PERF dcache_path: grant_to_ar <c> ar_to_r <c> r_to_beat <c>   (AXI handshakes, per line)
+//   COVER pf_cross_queued <n>, COVER pf_xlat_ok <n>, COVER pf_xlat_drop <n>,
+//   COVER pf_xlat_drop_after_marker <n>   (next-page prefetching)
+// An MSHR is freed when its line moves into the fill line buffer (or a snoop drops it).
+// Check (+pf_forbid_page=<hex page address> +pf_forbid_marker=<hex address>): once a committed
+// store to the marker's dword reaches the D-cache, a refill read of the forbidden physical
+// page fails the test (a prefetch through a translation SFENCE.VMA removed).
 // Testbench only; no product port.
 module elm_dcache_probe #(
     parameter int unsigned N      = 8,  // MSHRs
@@ -19,12 +26,17 @@ module elm_dcache_probe #(
     input logic          [N-1:0]         valid_i,
     input logic          [N-1:0]         sent_i,
     input logic          [N-1:0]         alloc_i,
-    input logic                          free_i,
-    input logic          [2:0]           free_id_i,
+    input logic          [N-1:0]         free_i,       // entries freed this cycle
     input logic                          req_valid_i,
     input logic                          req_ready_i,
     input logic          [2:0]           req_id_i,
     input elm_pkg::elm_biu_rsp_t         rsp_i,
+    // AXI: the ID the BIU gives a granted request, AR and R handshakes
+    input logic          [3:0]           biu_alloc_id_i,
+    input logic                          ar_fire_i,
+    input logic          [3:0]           ar_id_i,
+    input logic                          r_fire_i,
+    input logic          [3:0]           r_id_i,
     // prefetcher
     input logic                          pf_asked_i,
     input logic                          pf_queued_i,
@@ -34,16 +46,57 @@ module elm_dcache_probe #(
     input elm_pkg::elm_dc_ld_rsp_t [NP-1:0] ld_rsp_i,
     input logic          [NP-1:0]        ld_new_i,
     input logic          [7:0]           ldq_free_i,
-    input elm_pkg::elm_csr_req_t         csr_req_i
+    input elm_pkg::elm_csr_req_t         csr_req_i,
+    // refill request address, committed stores, next-page prefetching
+    input logic          [elm_pkg::PaddrW-1:0] req_addr_i,
+    input logic                          st_hs_i,
+    input logic          [elm_pkg::PaddrW-1:0] st_addr_i,
+    input logic                          pf_cross_i,
+    input logic                          xlat_rsp_valid_i,
+    input logic                          xlat_rsp_ok_i
 );
   bit in_window = 1'b1;
   int unsigned mcycle_reads = 0;
   longint unsigned cyc, busy_sum, full_cyc, lines, a2r, r2b, beats, l2f, occ;
   longint unsigned asked, queued, taken, issued, hit, miss_new, miss_merge, nack, ldq_sum;
-  longint unsigned req_wait, beat_cyc;
+  longint unsigned req_wait, beat_cyc, g2a, a2f, f2b;
   longint now = 0;  // free-running cycle count: the time stamps (cyc restarts with the window)
-  longint t_alloc[N], t_req[N], t_first[N], t_last[N];
+  longint t_alloc[N], t_req[N], t_first[N], t_last[N], t_ar[N], t_r[N];
+  int axi_id[N];  // AXI ID of each sent entry
+  bit wait_ar[N], wait_r[N];
   bit wait_first[N];  // request sent, first beat not yet in
+  longint unsigned c_cross = 0, c_xok = 0, c_xdrop = 0, c_xdrop_m = 0;
+  bit forbid_on = 1'b0, forbid_armed = 1'b0;
+  logic [elm_pkg::PaddrW-1:0] forbid_page, forbid_marker;
+  initial begin
+    if ($value$plusargs(
+            "pf_forbid_page=%h", forbid_page
+        ) && $value$plusargs(
+            "pf_forbid_marker=%h", forbid_marker
+        )) begin
+      forbid_on = 1'b1;
+    end
+  end
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_cross += pf_cross_i;
+      if (xlat_rsp_valid_i && xlat_rsp_ok_i) c_xok++;
+      if (xlat_rsp_valid_i && !xlat_rsp_ok_i) begin
+        c_xdrop++;
+        if (forbid_armed) c_xdrop_m++;
+      end
+      if (forbid_on && st_hs_i && st_addr_i[elm_pkg::PaddrW-1:3] ==
+          forbid_marker[elm_pkg::PaddrW-1:3]) begin
+        forbid_armed = 1'b1;
+      end
+      if (forbid_armed && req_valid_i && req_ready_i &&
+          req_addr_i[elm_pkg::PaddrW-1:12] == forbid_page[elm_pkg::PaddrW-1:12]) begin
+        $display("FAIL elm_dcache_probe: refill of %h after the marker store (a prefetch %s)",
+                 req_addr_i, "through a removed translation)");
+        $fatal(1, "forbidden refill");
+      end
+    end
+  end
 
   function automatic void clear();
     cyc = 0;
@@ -66,6 +119,9 @@ module elm_dcache_probe #(
     ldq_sum = 0;
     req_wait = 0;
     beat_cyc = 0;
+    g2a = 0;
+    a2f = 0;
+    f2b = 0;
   endfunction
 
   initial begin
@@ -75,6 +131,9 @@ module elm_dcache_probe #(
       t_req[e]   = -1;
       t_first[e] = -1;
       t_last[e]  = -1;
+      t_ar[e]    = -1;
+      t_r[e]     = -1;
+      axi_id[e]  = -1;
     end
   end
 
@@ -89,6 +148,22 @@ module elm_dcache_probe #(
         if (alloc_i[e]) t_alloc[e] = now;
         if (req_valid_i && req_ready_i && req_id_i == 3'(e)) t_req[e] = now;
       end
+      for (int e = 0; e < N; e++) begin
+        if (ar_fire_i && wait_ar[e] && axi_id[e] == int'(ar_id_i)) begin
+          t_ar[e] = now;
+          wait_ar[e] = 1'b0;
+          wait_r[e] = 1'b1;
+        end else if (r_fire_i && wait_r[e] && axi_id[e] == int'(r_id_i)) begin
+          t_r[e] = now;
+          wait_r[e] = 1'b0;
+        end
+      end
+      for (int e = 0; e < N; e++) begin
+        if (req_valid_i && req_ready_i && req_id_i == 3'(e)) begin
+          axi_id[e] = int'(biu_alloc_id_i);
+          wait_ar[e] = 1'b1;
+        end
+      end
       if (rsp_i.valid && int'(rsp_i.tag) < N) begin
         automatic int e = int'(rsp_i.tag);
         if (wait_first[e]) t_first[e] = now;
@@ -100,10 +175,14 @@ module elm_dcache_probe #(
       end
       // Only an MSHR that went through a whole refill since its allocation is timed (one
       // freed without a bus read, or one whose stamps predate its allocation, is not).
-      if (free_i && in_window) begin
-        automatic int e = int'(free_id_i);
-        if (t_req[e] >= t_alloc[e] && t_first[e] >= t_req[e] && t_last[e] >= t_first[e]) begin
+      for (int e = 0; e < N; e++) begin
+        if (free_i[e] && in_window &&
+            t_req[e] >= t_alloc[e] && t_first[e] >= t_req[e] && t_last[e] >= t_first[e] &&
+            t_ar[e] >= t_req[e] && t_r[e] >= t_ar[e] && t_first[e] >= t_r[e]) begin
           lines++;
+          g2a += longint'(t_ar[e] - t_req[e]);
+          a2f += longint'(t_r[e] - t_ar[e]);
+          f2b += longint'(t_first[e] - t_r[e]);
           a2r += longint'(t_req[e] - t_alloc[e]);
           r2b += longint'(t_first[e] - t_req[e]);
           beats += longint'(t_last[e] - t_first[e]);
@@ -145,5 +224,11 @@ module elm_dcache_probe #(
     $display("PERF dcache_loads: hit %0d miss_new %0d miss_merge %0d nack %0d ldq_avg %0.2f", hit,
              miss_new, miss_merge, nack, real'(ldq_sum) / c);
     $display("PERF dcache_bus: req_wait_cycles %0d beat_cycles %0d", req_wait, beat_cyc);
+    $display("COVER pf_cross_queued %0d", c_cross);
+    $display("COVER pf_xlat_ok %0d", c_xok);
+    $display("COVER pf_xlat_drop %0d", c_xdrop);
+    if (forbid_on) $display("COVER pf_xlat_drop_after_marker %0d", c_xdrop_m);
+    $display("PERF dcache_path: grant_to_ar %0.2f ar_to_r %0.2f r_to_beat %0.2f", real'(g2a) / l,
+             real'(a2f) / l, real'(f2b) / l);
   end
 endmodule

@@ -33,6 +33,15 @@ module elm_dcache
     input  elm_dc_ld_tag_t  [Cfg.NumAddrPipes-1:0]   ld_tag_i,
     output elm_dc_ld_rsp_t  [Cfg.NumAddrPipes-1:0]   ld_rsp_o,
     output elm_dc_refill_t                           refill_o,
+    input  logic [Cfg.NumAddrPipes-1:0][PaddrW-PageOffW-1:0] ld_vpage_i,  // M2: VA [55:12]
+    // Prefetcher's next-page translation through the LSU's DTLB, and its invalidation
+    output logic                                     pf_xlat_valid_o,
+    output logic            [63:0]                   pf_xlat_vaddr_o,
+    input  logic                                     pf_xlat_ready_i,
+    input  logic                                     pf_xlat_rsp_valid_i,
+    input  logic                                     pf_xlat_rsp_ok_i,
+    input  logic            [PaddrW-PageOffW-1:0]    pf_xlat_rsp_page_i,
+    input  logic                                     pf_xlat_flush_i,
     // Committed stores (merge buffer)
     input  logic                                     st_valid_i,
     input  elm_dc_st_req_t                           st_req_i,
@@ -141,7 +150,8 @@ module elm_dcache
   logic [NP+2:0]                         mh_lk_hit;
   logic [NP+2:0][MshrW-1:0]              mh_lk_id;
   logic                                  mh_pf_room;
-  logic                                  mh_free_fw;
+  logic                                  mh_free_snp;
+  logic                                  mh_alloc_pf;
   // Prefetcher
   logic [NP-1:0]                         pf_train;
   logic [NP-1:0][LdPcW-1:0]              pf_train_pc;
@@ -336,6 +346,7 @@ module elm_dcache
       .alloc_row_i (mh_alloc_row),
       .alloc_gnt_o (mh_alloc_gnt),
       .alloc_id_o  (mh_alloc_id),
+      .alloc_pf_i  (mh_alloc_pf),
       .wb_valid_i  (wb_valid),
       .wb_line_i   (wb_line),
       .fill_req_o  (mh_fill_req),
@@ -346,7 +357,7 @@ module elm_dcache
       .fill_take_i (mh_fill_take),
       .free_i      (mh_free),
       .free_id_i   (mh_free_id),
-      .free_fw_i   (mh_free_fw),
+      .free_snp_i  (mh_free_snp),
       .req_valid_o (refill_req_valid_o),
       .req_o       (refill_req_o),
       .req_ready_i (refill_req_ready_i),
@@ -471,13 +482,14 @@ module elm_dcache
       .fill_err_i     (mh_fill_err),
       .fill_take_o    (mh_fill_take),
       .mshr_free_o    (mh_free),
-      .mshr_fw_o      (mh_free_fw),
+      .mshr_snp_o     (mh_free_snp),
       .mshr_free_id_o (mh_free_id),
       .st_line_o      (st_lk_line),
       .st_row_o       (st_lk_row),
       .st_mshr_hit_i  (mh_lk_hit[NP]),
       .st_mshr_id_i   (mh_lk_id[NP]),
       .st_alloc_o     (st_alloc),
+      .st_alloc_pf_o  (mh_alloc_pf),
       .st_alloc_gnt_i (mh_alloc_gnt[NP]),
       .st_alloc_id_i  (mh_alloc_id[NP]),
       .snp_mshr_hit_i (mh_lk_hit[NP+1]),
@@ -572,6 +584,14 @@ module elm_dcache
       .train_i       (pf_train),
       .train_pc_i    (pf_train_pc),
       .train_addr_i  (pf_train_addr),
+      .train_vpage_i (ld_vpage_i),
+      .xlat_valid_o  (pf_xlat_valid_o),
+      .xlat_vaddr_o  (pf_xlat_vaddr_o),
+      .xlat_ready_i  (pf_xlat_ready_i),
+      .xlat_rsp_valid_i(pf_xlat_rsp_valid_i),
+      .xlat_rsp_ok_i (pf_xlat_rsp_ok_i),
+      .xlat_rsp_page_i(pf_xlat_rsp_page_i),
+      .xlat_flush_i  (pf_xlat_flush_i),
       .mshr_lk_line_o(mh_lk_line[NP+2]),
       .mshr_lk_hit_i (mh_lk_hit[NP+2]),
       .head_valid_o  (pf_valid),
@@ -606,7 +626,9 @@ module elm_dcache
       .miss_id_i      (at_miss_id),
       .mshr_free_i    (mh_free),
       .mshr_free_id_i (mh_free_id),
-      .mshr_free_err_i(at_free_err),
+      // An identifier is reused while the fill line buffer holds its previous line: the
+      // error answers the atomic only for its own line (otherwise it looks again).
+      .mshr_free_err_i(at_free_err && (mh_fill_line == at_line)),
       .x_i            (at_x),
       .x_dw_i         (at_x_dw),
       .x_double_i     (at_x_double),

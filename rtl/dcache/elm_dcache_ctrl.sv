@@ -64,7 +64,7 @@ module elm_dcache_ctrl
     input  logic                                   fill_err_i,       // refill bus error
     output logic                                   fill_take_o,      // fill started
     output logic                                   mshr_free_o,      // free an MSHR
-    output logic                                   mshr_fw_o,        // freed by a fill write
+    output logic                                   mshr_snp_o,       // freed by a snoop
     output logic            [MshrW-1:0]            mshr_free_id_o,   // which
     // MSHR lookup and allocation for a store miss; snoop line check
     output logic            [LineW-1:0]            st_line_o,        // line of the L stage
@@ -72,6 +72,7 @@ module elm_dcache_ctrl
     input  logic                                   st_mshr_hit_i,    // an MSHR holds it
     input  logic            [MshrW-1:0]            st_mshr_id_i,     // that MSHR
     output logic                                   st_alloc_o,       // allocate for it
+    output logic                                   st_alloc_pf_o,    // the allocation: prefetch
     input  logic                                   st_alloc_gnt_i,   // allocated
     input  logic            [MshrW-1:0]            st_alloc_id_i,    // new MSHR
     input  logic                                   snp_mshr_hit_i,   // snoop line has an MSHR
@@ -413,6 +414,7 @@ module elm_dcache_ctrl
     end
   end
   assign st_alloc_o    = ((go_st || go_amo) && !lk_hit && !st_mshr_hit_i) || pf_alloc;
+  assign st_alloc_pf_o = pf_alloc;
   assign mb_pick_o     = go_st && (lk_hit || st_mshr_hit_i || st_alloc_gnt_i);
   assign mb_wait_o     = go_st && !lk_hit && (st_mshr_hit_i || st_alloc_gnt_i);
   assign mb_wait_idx_o = mb_pick_idx_i;
@@ -485,6 +487,7 @@ module elm_dcache_ctrl
   // MSHR free: at the fill write, at once for a refill with a bus error, or by an
   // invalidating snoop of its line once all beats are in (no fill)
   assign mshr_free_o     = go_fill_err || st_fw || snp_kill;
+  assign mshr_snp_o      = snp_kill;
   assign mshr_free_err_o = go_fill_err;
   always_comb begin
     if (go_fill_err) begin
@@ -509,7 +512,6 @@ module elm_dcache_ctrl
   // Fill write (fault injection of the arrays)
   // ------------------------------------------------------------------------------------------
   assign fill_wr_o = st_fw;
-  assign mshr_fw_o = st_fw;
 
   // ------------------------------------------------------------------------------------------
   // Line datapath: line register, data-array requests, shared SECDED decoders and encoders

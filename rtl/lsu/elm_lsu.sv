@@ -55,6 +55,15 @@ module elm_lsu
     output elm_dc_ld_tag_t  [Cfg.NumAddrPipes-1:0]   dc_ld_tag_o,
     input  elm_dc_ld_rsp_t  [Cfg.NumAddrPipes-1:0]   dc_ld_rsp_i,
     input  elm_dc_refill_t                           dc_refill_i,
+    output logic [Cfg.NumAddrPipes-1:0][PaddrW-PageOffW-1:0] dc_ld_vpage_o,  // M2: VA [55:12]
+    // D-cache prefetcher's next-page lookup in an idle DTLB slot; answer one cycle later
+    input  logic                                     pf_xlat_valid_i,
+    input  logic            [63:0]                   pf_xlat_vaddr_i,
+    output logic                                     pf_xlat_ready_o,
+    output logic                                     pf_xlat_rsp_valid_o,
+    output logic                                     pf_xlat_rsp_ok_o,   // hit, may be read
+    output logic            [PaddrW-PageOffW-1:0]    pf_xlat_rsp_page_o,
+    output logic                                     pf_xlat_flush_o,    // translations dropped
     output logic                                     dc_st_valid_o,
     output elm_dc_st_req_t                           dc_st_req_o,
     input  logic                                     dc_st_ready_i,
@@ -120,6 +129,9 @@ module elm_lsu
   lsu_sq_event_t std_evt;
   lsu_sq_event_t drain_evt;
   elm_tlb_req_t [NP-1:0] tlb_req;
+  elm_tlb_req_t [NP-1:0] pipe_tlb_req;
+  logic [NP-1:0] pf_slot;
+  logic [NP-1:0] pipe_slot_busy;
   elm_tlb_rsp_t [NP-1:0] tlb_rsp;
   elm_rob_idx_t [NP-1:0] tlb_rob_idx;
   logic [NP-1:0] tlb_at_head;
@@ -313,9 +325,78 @@ module elm_lsu
       .inj_done_o  (dtlb_inj_done_o)
   );
 
-  // A/D bits are set only for the access at the ROB head
+  // A/D bits are set only for the access at the ROB head (never for a prefetch lookup)
   for (genvar p = 0; p < NP; p++) begin : gen_tlb_head
-    assign tlb_at_head[p] = (tlb_rob_idx[p] == rob_head_i);
+    assign tlb_at_head[p] = (tlb_rob_idx[p] == rob_head_i) && !pf_slot[p];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Prefetch translation: the D-cache prefetcher's next-page lookup takes a DTLB port whose
+  // pipe has no lookup uop in M1 (the highest such port: pipe 0 keeps the first claim on the
+  // DTLB's miss register), so it never delays a demand lookup. The choice comes from
+  // registers only (M1 valid and kind, the prefetcher's request), so the address multiplexer
+  // in front of the DTLB CAM does not wait for the branch kill. The answer is the port's
+  // registered response in the next cycle: ok only for a hit without fault whose PMA is
+  // cacheable, readable and not a device (the entry's permissions, PMP and PMA for a load);
+  // anything else is dropped by the prefetcher. No fault or record reaches the pipe: its M2
+  // stage is empty in that cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic [NP-1:0] pf_slot_q;
+  elm_tlb_rsp_t pf_rsp;
+
+  always_comb begin
+    pf_slot = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (pf_xlat_valid_i && !pipe_slot_busy[p]) begin
+        pf_slot = '0;
+        pf_slot[p] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : gen_pf_slot
+    always_comb begin
+      tlb_req[p] = pipe_tlb_req[p];
+      if (pf_slot[p]) begin
+        tlb_req[p].valid  = 1'b1;
+        tlb_req[p].vaddr  = pf_xlat_vaddr_i;
+        tlb_req[p].access = AccLoad;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_slot_q <= '0;
+    end else begin
+      pf_slot_q <= pf_slot;
+    end
+  end
+
+  always_comb begin
+    pf_rsp = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (pf_slot_q[p]) begin
+        pf_rsp = tlb_rsp[p];
+      end
+    end
+  end
+
+  assign pf_xlat_ready_o     = |pf_slot;
+  assign pf_xlat_rsp_valid_o = |pf_slot_q;
+  assign pf_xlat_rsp_ok_o    = pf_rsp.valid && pf_rsp.hit && !pf_rsp.page_fault &&
+                               !pf_rsp.access_fault && pf_rsp.pma.hit && pf_rsp.pma.read &&
+                               pf_rsp.pma.cacheable && !pf_rsp.pma.device;
+  assign pf_xlat_rsp_page_o  = pf_rsp.paddr[PaddrW-1:PageOffW];
+  assign pf_xlat_flush_o     = tlb_flush_i || tlb_sfence_i.valid;
+
+  // Virtual page of each pipe's M2 access (its M1 lookup), for the prefetcher's next page
+  for (genvar p = 0; p < NP; p++) begin : gen_vpage
+    always_ff @(posedge clk_i) begin
+      if (pipe_tlb_req[p].valid) begin
+        dc_ld_vpage_o[p] <= pipe_tlb_req[p].vaddr[PaddrW-1:PageOffW];
+      end
+    end
   end
 
   for (genvar p = 0; p < NP; p++) begin : gen_pipe
@@ -334,9 +415,10 @@ module elm_lsu
         .sq_bypass_i (sq_upd),
         .std_evt_i   (std_evt),
         .drain_evt_i (drain_evt),
-        .tlb_req_o   (tlb_req[p]),
+        .tlb_req_o   (pipe_tlb_req[p]),
         .tlb_rsp_i   (tlb_rsp[p]),
         .tlb_rob_idx_o(tlb_rob_idx[p]),
+        .tlb_slot_busy_o(pipe_slot_busy[p]),
         .dc_ld_req_o (dc_ld_req_o[p]),
         .dc_ld_tag_o (dc_ld_tag_o[p]),
         .dc_ld_rsp_i (dc_ld_rsp_i[p]),

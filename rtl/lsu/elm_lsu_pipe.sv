@@ -43,6 +43,7 @@ module elm_lsu_pipe
     output elm_tlb_req_t                           tlb_req_o,
     input  elm_tlb_rsp_t                           tlb_rsp_i,
     output elm_rob_idx_t                           tlb_rob_idx_o,  // uop of the lookup
+    output logic                                   tlb_slot_busy_o,  // M1 holds a lookup uop
     // D-cache load pipe and refill beats
     output elm_dc_ld_req_t                         dc_ld_req_o,
     output elm_dc_ld_tag_t                         dc_ld_tag_o,
@@ -231,6 +232,8 @@ module elm_lsu_pipe
                              ((m1_q.kind == PkAmo) && (m1_q.amo_op != F5Lr))) ? AccStore
                                                                              : AccLoad;
   assign tlb_rob_idx_o = m1_q.rob_idx;
+  // From registers only (no kill): the idle slot another lookup may take
+  assign tlb_slot_busy_o = m1_valid_q && (m1_q.kind != PkResult);
 
   elm_lsu_forward #(
       .Cfg(Cfg)

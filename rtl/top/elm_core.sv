@@ -218,6 +218,15 @@ module elm_core
   elm_dc_ld_tag_t [NumAp-1:0] dc_ld_tag;
   elm_dc_ld_rsp_t [NumAp-1:0] dc_ld_rsp;
   elm_dc_refill_t dc_refill;
+  // Prefetcher next-page translation (D-cache to the LSU's DTLB) and the M2 virtual pages
+  logic [Cfg.NumAddrPipes-1:0][PaddrW-PageOffW-1:0] dc_ld_vpage;
+  logic pf_xlat_valid;
+  logic [63:0] pf_xlat_vaddr;
+  logic pf_xlat_ready;
+  logic pf_xlat_rsp_valid;
+  logic pf_xlat_rsp_ok;
+  logic [PaddrW-PageOffW-1:0] pf_xlat_rsp_page;
+  logic pf_xlat_flush;
   logic dc_st_valid;
   elm_dc_st_req_t dc_st_req;
   logic dc_st_ready;
@@ -683,6 +692,14 @@ module elm_core
       .dc_ld_tag_o      (dc_ld_tag),
       .dc_ld_rsp_i      (dc_ld_rsp),
       .dc_refill_i      (dc_refill),
+      .dc_ld_vpage_o    (dc_ld_vpage),
+      .pf_xlat_valid_i  (pf_xlat_valid),
+      .pf_xlat_vaddr_i  (pf_xlat_vaddr),
+      .pf_xlat_ready_o  (pf_xlat_ready),
+      .pf_xlat_rsp_valid_o(pf_xlat_rsp_valid),
+      .pf_xlat_rsp_ok_o (pf_xlat_rsp_ok),
+      .pf_xlat_rsp_page_o(pf_xlat_rsp_page),
+      .pf_xlat_flush_o  (pf_xlat_flush),
       .dc_st_valid_o    (dc_st_valid),
       .dc_st_req_o      (dc_st_req),
       .dc_st_ready_i    (dc_st_ready),
@@ -717,6 +734,14 @@ module elm_core
       .ld_tag_i          (dc_ld_tag),
       .ld_rsp_o          (dc_ld_rsp),
       .refill_o          (dc_refill),
+      .ld_vpage_i        (dc_ld_vpage),
+      .pf_xlat_valid_o   (pf_xlat_valid),
+      .pf_xlat_vaddr_o   (pf_xlat_vaddr),
+      .pf_xlat_ready_i   (pf_xlat_ready),
+      .pf_xlat_rsp_valid_i(pf_xlat_rsp_valid),
+      .pf_xlat_rsp_ok_i  (pf_xlat_rsp_ok),
+      .pf_xlat_rsp_page_i(pf_xlat_rsp_page),
+      .pf_xlat_flush_i   (pf_xlat_flush),
       .st_valid_i        (dc_st_valid),
       .st_req_i          (dc_st_req),
       .st_ready_o        (dc_st_ready),

@@ -111,6 +111,15 @@ module tb_elm_dcache_coh #(
       .ld_tag_i          (ld_tag),
       .ld_rsp_o          (ld_rsp),
       .refill_o          (refill),
+      // The next-page translation of the prefetcher is not exercised here (top level)
+      .ld_vpage_i        ('0),
+      .pf_xlat_valid_o   (),
+      .pf_xlat_vaddr_o   (),
+      .pf_xlat_ready_i   (1'b0),
+      .pf_xlat_rsp_valid_i(1'b0),
+      .pf_xlat_rsp_ok_i  (1'b0),
+      .pf_xlat_rsp_page_i('0),
+      .pf_xlat_flush_i   (1'b0),
       .st_valid_i        (st_valid),
       .st_req_i          (st_req),
       .st_ready_o        (st_ready),
@@ -321,6 +330,10 @@ module tb_elm_dcache_coh #(
       if (!u_dut.u_mshr.sent_q[mshr_e]) cov[CovRefillUnsent]++;
       else if (&u_dut.u_mshr.beat_q[mshr_e]) cov[CovRefillFull]++;
       if (fwd_line[mshr_e] == sn_li) cov[CovRefillFwd]++;
+    end else if (u_dut.u_mshr.flb_valid_q && line_of_no(u_dut.u_mshr.flb_line_q) == sn_li) begin
+      // All beats in: the line has moved from its MSHR into the fill line buffer
+      cov[CovRefillFull]++;
+      if (fwd_line[u_dut.u_mshr.flb_id_q] == sn_li) cov[CovRefillFwd]++;
     end else if (u_dut.u_ctrl.lk_hit) begin
       cov[u_dut.u_ctrl.lk_dirty?CovDirty : CovClean]++;
     end else begin

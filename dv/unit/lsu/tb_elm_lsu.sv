@@ -94,6 +94,65 @@ module tb_elm_lsu #(
   elm_err_event_t dtlb_err;  // parity errors of the DTLB: none are injected here
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Prefetcher stand-in: next-page lookups at random into idle DTLB slots (pages of the
+  // test's windows and the device page, whose answer must not be ok); every answer is checked
+  // against the M-mode identity map of tb_elm_lsu_mmu.
+  logic                        pfx_valid;
+  logic [63:0]                 pfx_vaddr;
+  logic                        pfx_ready;
+  logic                        pfx_rsp_valid;
+  logic                        pfx_rsp_ok;
+  logic [PaddrW-PageOffW-1:0]  pfx_rsp_page;
+  logic                        pfx_wait_q;
+  logic [63:0]                 pfx_vaddr_q;
+  int unsigned                 pfx_ok_n = 0;
+  int unsigned                 pfx_lookups = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfx_valid  <= 1'b0;
+      pfx_vaddr  <= '0;
+      pfx_wait_q <= 1'b0;
+    end else begin
+      pfx_wait_q <= pfx_valid && pfx_ready;
+      if (pfx_valid && pfx_ready) begin
+        pfx_vaddr_q <= pfx_vaddr;
+      end
+      if (!pfx_valid || pfx_ready) begin
+        pfx_valid <= ($urandom_range(3) == 0);
+        case ($urandom_range(
+            3
+        ))
+          0: pfx_vaddr <= DevBase & ~64'hFFF;
+          1: pfx_vaddr <= SnoopBase & ~64'hFFF;
+          2: pfx_vaddr <= AmoBase & ~64'hFFF;
+          default: pfx_vaddr <= (Base & ~64'hFFF) + 64'h1000;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pfx_rsp_valid) begin
+      if (!pfx_wait_q) begin
+        $display("ERROR tb_elm_lsu: prefetch translation answer without a lookup");
+        $fatal(1);
+      end
+      pfx_lookups++;
+      if (pfx_rsp_ok) begin
+        pfx_ok_n++;
+        if (pfx_rsp_page != pfx_vaddr_q[PaddrW-1:PageOffW] ||
+            pfx_vaddr_q[PaddrW-1:PageOffW] == DevBase[PaddrW-1:PageOffW]) begin
+          $display("ERROR tb_elm_lsu: prefetch translation of %h answered ok with page %h",
+                   pfx_vaddr_q, pfx_rsp_page);
+          $fatal(1);
+        end
+      end
+    end
+  end
+
+  final $display("INFO tb_elm_lsu: prefetch lookups %0d, ok %0d", pfx_lookups, pfx_ok_n);
+
   elm_lsu #(
       .Cfg(Cfg)
   ) dut (
@@ -127,6 +186,14 @@ module tb_elm_lsu #(
       .dc_ld_tag_o      (dc_ld_tag),
       .dc_ld_rsp_i      (dc_ld_rsp),
       .dc_refill_i      (dc_refill),
+      .dc_ld_vpage_o    (),
+      .pf_xlat_valid_i  (pfx_valid),
+      .pf_xlat_vaddr_i  (pfx_vaddr),
+      .pf_xlat_ready_o  (pfx_ready),
+      .pf_xlat_rsp_valid_o(pfx_rsp_valid),
+      .pf_xlat_rsp_ok_o (pfx_rsp_ok),
+      .pf_xlat_rsp_page_o(pfx_rsp_page),
+      .pf_xlat_flush_o  (),
       .dc_st_valid_o    (dc_st_valid),
       .dc_st_req_o      (dc_st_req),
       .dc_st_ready_i    (dc_st_ready),
