@@ -463,17 +463,44 @@ a line holds its MSHR 39.4 cycles (1.0 from allocation to the request, 33.4 from
 to the first beat through the BIU and the memory model, 3.0 for the other beats, 2.0 from the
 last beat to the fill write). The probe was written with the change, so these figures have no before column.
 
-The target of 12 bytes per cycle is not met. Bound with the specification's sizes: with a
-line holding its MSHR 39.4 cycles, 8 MSHRs carry at most 8 x 64 / 39.4 = 13.0 bytes per
-cycle and the 7 a prefetch may use 11.4; each of the 16 pages of the stream begins with a
-demand miss (the prefetcher stops at the page end) while the MSHRs drain and refill; and the
-kernel alone needs about 5,200 cycles at four instructions per cycle (12.6 bytes per cycle
-without any miss). With the reservation for demand misses and the page boundary, the
-specification's 8 MSHRs do not reach 12 bytes per cycle on this kernel.
-``app.perf_stream`` (random-latency memory): 7,139 cycles (9.18 bytes per cycle; 7,392
-before). Management: see ``mgmt.perf_stream_mem30`` (section What was run).
-DAXPY (``app.perf_daxpy``, 1,871 cycles, 1.83 per element) and load-to-use
-(``app.perf_load_use``, 6,173 cycles, 3.01 per load) are unchanged.
+Next-page prefetching, the fill line buffer and the demand reservation only while a demand
+miss waits (``app.perf_stream_mem30``, same probe): 6,461 cycles (10.14 bytes per cycle,
+from 7,100 and 9.23); CPI stack load_miss 889 cycles, base 4,616, narrow 890; 1,033 lines
+refilled, 1,036 prefetches issued (251 targets queued in a linked next page, 16 next-page
+lookups answered ok and 16 dropped: a first lookup of a page misses and the repeated one, 16
+cycles later, hits), 4 demand misses that allocated (52 before), 55 demand loads merged into a
+refilling MSHR; 5.58 MSHRs busy on average, all eight for 1,076 cycles. The fill line buffer
+alone with the reservation relaxed (a build without next-page prefetching): 7,002 cycles,
+9.36 bytes per cycle. Per line, from the probe's stamps (``PERF dcache_path``): allocation to
+the BIU grant 1.0 cycle (the M2 or controller result registered into the MSHR), grant to the
+AR handshake 1.0 (the BIU's AR register: AXI outputs from flops), AR to the first R beat at
+the port 31.2 (the model's 30 plus 1.2 behind other lines' beats on the R channel), R beat to
+the MSHR 1.0 (the BIU's R input register), the other three beats 3.0. The 3.4 cycles of the
+previous release above the 30-cycle memory were these: 1.0 AR register, 1.0 R register, 1.4
+R-channel queueing; none of them was removed (registered AXI outputs and inputs are the BIU's
+timing rule, the queueing is bandwidth). What was removed is the hold from the last beat to
+the fill write (2.0 cycles and any wait for the controller): an MSHR is now held 37.2 cycles
+from allocation to its last beat and can be allocated again in the next cycle (by a load one
+cycle later), 38.2 cycles per line against 39.4 before.
+
+Bound now: 8 MSHRs x 64 bytes / 38.2 cycles = 13.4 bytes per cycle, the reservation taking
+none in this kernel (no demand miss waits); the kernel itself needs 5,506 cycles of dispatch
+without any load-miss stall (CPI stack base plus narrow: 18 instructions per line, four per
+cycle, narrower groups around the taken loop branch), 11.9 bytes per cycle. The target of 12
+bytes per cycle is not met (10.14 after two attempts: the fill line buffer with the
+reservation change, then next-page prefetching); the remaining 889 cycles of load-miss stall
+come with all eight MSHRs busy (1,076 cycles), and the kernel's dispatch alone stays below
+12 bytes per cycle on this program.
+
+Earlier release, before these changes: with a line holding its MSHR 39.4 cycles, 8 MSHRs
+carried at most 8 x 64 / 39.4 = 13.0 bytes per cycle and the 7 a prefetch could use 11.4;
+each of the 16 pages of the stream began with a demand miss (the prefetcher stopped at the
+page end).
+``app.perf_stream`` (random-latency memory): 6,459 cycles (10.15 bytes per cycle; 7,139 in
+the previous release, 7,392 before that). Management: see ``mgmt.perf_stream_mem30`` (section What was run).
+DAXPY (``app.perf_daxpy``, 1,864 cycles, 1.82 per element; 1,863 before), load-to-use
+(``app.perf_load_use``, 6,191 cycles, 3.02 per load) and ``app.perf_sort_hash`` (59,685
+cycles) are unchanged by the fill line buffer and next-page prefetching.
 
 Kill and flush
 --------------
@@ -572,6 +599,19 @@ configuration, 3.01 cycles per dependent load as before; 6,174 in the Management
 ``dcache_ecc``, ``dc_inj_spike``, ``rand_1`` to ``rand_3``, ``perf_stream_mem30`` (7,103 and
 52,329 cycles, the figures above) and ``coh_agent``: all pass. The ``lsu.*`` unit tests were
 not run: their testbench models the D-cache and does not compile ``rtl/dcache``.
+
+After the fill line buffer, the demand reservation change and next-page prefetching:
+Verilator ``-Wall``, slang and Verible (``make lint-verilator lint-slang lint-format``) on both
+configurations; the nine ``dcache.*`` unit tests and the ten ``lsu.*`` ones (all pass); on
+builds of both configurations the 121 top-level lines of the suite matching ``app.rand_*``,
+``mgmt.rand_*``, ``*coh*``, ``app.kernel_sv39*``, ``*vm_*``, ``*misaligned*``, ``*amo*`` and
+``*perf_*``, with the new ``app.coh_pf_snoop_queue``, ``app.coh_pf_snoop_inflight``,
+``app.pf_sfence_cross`` and ``mgmt.pf_sfence_cross``: all pass. The Spike-only lines
+(``spike.*``) of that selection were not run (they do not run the design). A first build in which an MSHR freed at its last beat
+could be allocated by a load in the cycle of that beat's broadcast failed
+``pf_sfence_cross`` and ``coh_pf_snoop_inflight`` (a load took the old line's last beat as
+its own): load ports no longer take that entry in that cycle (assertion
+``a_alloc_no_bcast``).
 
 Unit tests of the atomic ports, coherence, errors and prefetcher (``dv/unit/dcache``, all run
 by ``run-dcache-unit`` and by the suite as ``dcache.*``):

@@ -333,7 +333,7 @@ module tb_elm_dcache_coh #(
     end else if (u_dut.u_mshr.flb_valid_q && line_of_no(u_dut.u_mshr.flb_line_q) == sn_li) begin
       // All beats in: the line has moved from its MSHR into the fill line buffer
       cov[CovRefillFull]++;
-      if (fwd_line[u_dut.u_mshr.flb_id_q] == sn_li) cov[CovRefillFwd]++;
+      if (fwd_line[int'(u_dut.u_mshr.flb_id_q)] == sn_li) cov[CovRefillFwd]++;
     end else if (u_dut.u_ctrl.lk_hit) begin
       cov[u_dut.u_ctrl.lk_dirty?CovDirty : CovClean]++;
     end else begin
