@@ -84,6 +84,9 @@ Group           Compared word                                     Domain
 ``LsGrpSnpCr``  ``cr_valid``, ``cr`` when ``cr_valid``             ``clk_i``
 ``LsGrpSnpCd``  ``cd_valid``, ``cd`` when ``cd_valid``             ``clk_i``
 ``LsGrpSnpRdy`` ``ac_ready``                                      ``clk_i``
+``LsGrpDmiRsp`` ``rsp_valid``, ``data`` and ``resp`` when         ``clk_i``
+                ``rsp_valid``
+``LsGrpDmiRdy`` ``req_ready`` of the DMI request channel          ``clk_i``
 ``LsGrpFault``  ``fault_corrected_o``, ``fault_uncorrected_o``,   ``clk_ref_i``
                 ``fault_fatal_o``, ``safe_state_req_o``
 =============== ================================================= =============================
@@ -104,7 +107,7 @@ released): from then on the delay line holds core A's outputs of its cycles out 
 it, core B's outputs in reset (constant readies) would be compared with the delay line's reset
 value.
 
-A new output port of ``elm_core`` (for example a DMI response) is one more group: a value in
+A new output port of ``elm_core`` is one more group (as the DMI response and ready were): a value in
 ``elm_ls_grp_e`` (``LsNumGroups`` follows), one more ``elm_ls_cmp_group`` instance in
 ``elm_ls_compare`` with its valid and payload, and the port's connection and delay in
 ``elm_lockstep``.
@@ -263,7 +266,10 @@ physical chapter does not yet list the lockstep blocks.
 Limits and hazards
 ------------------
 
-* No DMI port is compared: ``elm_core`` has none in this release (one more group when it comes).
+* The DMI request of port set A reaches core B through the input delay line like the other
+  inputs; the DMI port of port set A stays open after a lockstep error (for diagnosis), while
+  its AXI and snoop valids are held low after the grant. No test drives the DMI port of the
+  lockstep top (its bench keeps it idle).
 * Interrupt latency is two core cycles longer on port set A than in the single-core top.
 * False stops of the fault group (above), never missed faults.
 * The whole two-core top was not synthesized in this release (too large for the synthesis slot

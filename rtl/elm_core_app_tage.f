@@ -1,7 +1,8 @@
-# File list of the elm_core_app_tage configuration in compile order,
-# from the repository root (Application sizes, TAGE direction predictor).
+# File list of the elm_core_app_tage configuration (Application sizes, TAGE direction
+# predictor), in compile order, from the repository root.
 rtl/pkg/elm_isa_pkg.sv
 rtl/pkg/elm_pkg.sv
+rtl/debug/elm_dbg_pkg.sv
 rtl/common/elm_age_arb.sv
 rtl/common/elm_clk_gate.sv
 rtl/common/elm_credit_cnt.sv
@@ -71,6 +72,9 @@ rtl/commit/elm_commit_pkg.sv
 rtl/commit/elm_commit.sv
 rtl/commit/elm_counters.sv
 rtl/commit/elm_csr_file.sv
+rtl/commit/elm_dbg_csrs.sv
+rtl/commit/elm_trig_csrs.sv
+rtl/commit/elm_trig_match.sv
 rtl/commit/elm_pmp_csrs.sv
 rtl/commit/elm_trap_ctrl.sv
 rtl/issue/elm_fp_iq.sv
@@ -140,5 +144,9 @@ rtl/safety/elm_safety_records.sv
 rtl/safety/elm_safety_ref.sv
 rtl/safety/elm_safety.sv
 # (end of safety unit)
+# Debug Module
+rtl/debug/elm_dm_cmd.sv
+rtl/debug/elm_dm.sv
+# (end of Debug Module)
 rtl/top/elm_core.sv
 rtl/top/elm_core_app_tage.sv

@@ -31,6 +31,7 @@ rtl/mmu/elm_mmu_err.sv
 rtl/mmu/elm_mmu.sv
 # (end of MMU units)
 rtl/frontend/elm_fe_pkg.sv
+rtl/frontend/elm_tage_pkg.sv
 rtl/frontend/elm_btb.sv
 rtl/frontend/elm_f1_predict.sv
 rtl/frontend/elm_fe_restore.sv
@@ -44,6 +45,9 @@ rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv
 rtl/frontend/elm_rb_prefetch.sv
 rtl/frontend/elm_rvc_expand.sv
+rtl/frontend/elm_tage_hist.sv
+rtl/frontend/elm_tage_update.sv
+rtl/frontend/elm_tage.sv
 rtl/icache/elm_icache_pkg.sv
 rtl/icache/elm_icache.sv
 rtl/icache/elm_icache_arrays.sv

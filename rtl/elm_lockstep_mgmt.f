@@ -1,6 +1,7 @@
 # File list of the elm_lockstep_mgmt split-lock top, in compile order, from the repository root.
 rtl/pkg/elm_isa_pkg.sv
 rtl/pkg/elm_pkg.sv
+rtl/debug/elm_dbg_pkg.sv
 rtl/common/elm_age_arb.sv
 rtl/common/elm_clk_gate.sv
 rtl/common/elm_credit_cnt.sv
@@ -30,6 +31,7 @@ rtl/mmu/elm_mmu_err.sv
 rtl/mmu/elm_mmu.sv
 # (end of MMU units)
 rtl/frontend/elm_fe_pkg.sv
+rtl/frontend/elm_tage_pkg.sv
 rtl/frontend/elm_btb.sv
 rtl/frontend/elm_f1_predict.sv
 rtl/frontend/elm_fe_restore.sv
@@ -43,6 +45,9 @@ rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv
 rtl/frontend/elm_rb_prefetch.sv
 rtl/frontend/elm_rvc_expand.sv
+rtl/frontend/elm_tage_hist.sv
+rtl/frontend/elm_tage_update.sv
+rtl/frontend/elm_tage.sv
 rtl/icache/elm_icache_pkg.sv
 rtl/icache/elm_icache.sv
 rtl/icache/elm_icache_arrays.sv
@@ -66,6 +71,9 @@ rtl/commit/elm_commit_pkg.sv
 rtl/commit/elm_commit.sv
 rtl/commit/elm_counters.sv
 rtl/commit/elm_csr_file.sv
+rtl/commit/elm_dbg_csrs.sv
+rtl/commit/elm_trig_csrs.sv
+rtl/commit/elm_trig_match.sv
 rtl/commit/elm_pmp_csrs.sv
 rtl/commit/elm_trap_ctrl.sv
 rtl/issue/elm_fp_iq.sv
@@ -135,6 +143,10 @@ rtl/safety/elm_safety_records.sv
 rtl/safety/elm_safety_ref.sv
 rtl/safety/elm_safety.sv
 # (end of safety unit)
+# Debug Module
+rtl/debug/elm_dm_cmd.sv
+rtl/debug/elm_dm.sv
+# (end of Debug Module)
 rtl/top/elm_core.sv
 # Split-lock lockstep top
 rtl/lockstep/elm_ls_pkg.sv

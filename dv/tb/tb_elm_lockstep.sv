@@ -66,6 +66,10 @@ module tb_elm_lockstep #(
   elm_axi_rsp_t axi_rsp[2];
   elm_snoop_req_t snoop_req[2];
   elm_snoop_rsp_t snoop_rsp[2];
+  // The Debug Module Interface of both port sets is idle (no debugger in this bench).
+  elm_dmi_req_t dmi_idle;
+  elm_dmi_rsp_t dmi_rsp[2];
+  assign dmi_idle = '{req_valid: 1'b0, addr: '0, data: '0, op: DmiOpNop, rsp_ready: 1'b1};
   logic [2:0] fault[2];  // corrected, uncorrected, fatal
   logic [2:0] fault_ack[2];
   logic safe_req[2], safe_gnt[2];
@@ -79,7 +83,9 @@ module tb_elm_lockstep #(
       .axi_req_t  (elm_axi_req_t),
       .axi_rsp_t  (elm_axi_rsp_t),
       .snoop_req_t(elm_snoop_req_t),
-      .snoop_rsp_t(elm_snoop_rsp_t)
+      .snoop_rsp_t(elm_snoop_rsp_t),
+      .dmi_req_t  (elm_dmi_req_t),
+      .dmi_rsp_t  (elm_dmi_rsp_t)
   ) u_dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
@@ -93,6 +99,8 @@ module tb_elm_lockstep #(
       .axi_rsp_a_i              (axi_rsp[0]),
       .snoop_req_a_i            (snoop_req[0]),
       .snoop_rsp_a_o            (snoop_rsp[0]),
+      .dmi_req_a_i              (dmi_idle),
+      .dmi_rsp_a_o              (dmi_rsp[0]),
       .irq_m_ext_a_i            (irq_m_ext),
       .irq_s_ext_a_i            (irq_s_ext),
       .irq_m_timer_a_i          (irq_m_timer),
@@ -114,6 +122,8 @@ module tb_elm_lockstep #(
       .axi_rsp_b_i              (axi_rsp[1]),
       .snoop_req_b_i            (snoop_req[1]),
       .snoop_rsp_b_o            (snoop_rsp[1]),
+      .dmi_req_b_i              (dmi_idle),
+      .dmi_rsp_b_o              (dmi_rsp[1]),
       .irq_m_ext_b_i            (1'b0),
       .irq_s_ext_b_i            (1'b0),
       .irq_m_timer_b_i          (1'b0),

@@ -16,6 +16,8 @@ module elm_lockstep
     parameter type         axi_rsp_t   = elm_axi_rsp_t,
     parameter type         snoop_req_t = elm_snoop_req_t,
     parameter type         snoop_rsp_t = elm_snoop_rsp_t,
+    parameter type         dmi_req_t   = elm_dmi_req_t,
+    parameter type         dmi_rsp_t   = elm_dmi_rsp_t,
     parameter int unsigned Delay       = 2,  // checker delay, core cycles
     parameter int unsigned FaultTol    = 4   // fault-group tolerance, reference cycles
 ) (
@@ -33,6 +35,8 @@ module elm_lockstep
     input  axi_rsp_t              axi_rsp_a_i,
     input  snoop_req_t            snoop_req_a_i,
     output snoop_rsp_t            snoop_rsp_a_o,
+    input  dmi_req_t              dmi_req_a_i,               // Debug Module Interface
+    output dmi_rsp_t              dmi_rsp_a_o,
     // Port set A: interrupts (asynchronous levels) and time (clk_i)
     input  logic                  irq_m_ext_a_i,
     input  logic                  irq_s_ext_a_i,
@@ -57,6 +61,8 @@ module elm_lockstep
     input  axi_rsp_t              axi_rsp_b_i,
     input  snoop_req_t            snoop_req_b_i,
     output snoop_rsp_t            snoop_rsp_b_o,
+    input  dmi_req_t              dmi_req_b_i,               // Debug Module Interface
+    output dmi_rsp_t              dmi_rsp_b_o,
     // Port set B: interrupts and time
     input  logic                  irq_m_ext_b_i,
     input  logic                  irq_s_ext_b_i,
@@ -92,6 +98,7 @@ module elm_lockstep
   typedef struct packed {
     axi_rsp_t    axi_rsp;
     snoop_req_t  snoop_req;
+    dmi_req_t    dmi_req;
     elm_irq_t    irq;
     logic [63:0] time_v;
   } ls_in_t;
@@ -100,6 +107,7 @@ module elm_lockstep
   typedef struct packed {
     axi_req_t   axi_req;
     snoop_rsp_t snoop_rsp;
+    dmi_rsp_t   dmi_rsp;
   } ls_out_t;
 
   // reference-domain inputs of a core
@@ -188,7 +196,13 @@ module elm_lockstep
 
   ls_in_t in_a, in_a_dly;
 
-  assign in_a = '{axi_rsp: axi_rsp_a_i, snoop_req: snoop_req_a_i, irq: irq_a, time_v: time_a_i};
+  assign in_a = '{
+          axi_rsp: axi_rsp_a_i,
+          snoop_req: snoop_req_a_i,
+          dmi_req: dmi_req_a_i,
+          irq: irq_a,
+          time_v: time_a_i
+      };
 
   elm_ls_delay #(
       .Depth (Delay),
@@ -222,6 +236,7 @@ module elm_lockstep
   logic [63:0] hart_id_b, boot_addr_b, time_b;
   axi_rsp_t axi_rsp_b;
   snoop_req_t snoop_req_b;
+  dmi_req_t dmi_req_b;
   elm_irq_t irq_b;
   ls_ref_in_t ref_in_b;
 
@@ -231,6 +246,7 @@ module elm_lockstep
       boot_addr_b = boot_addr_a_i;
       axi_rsp_b   = in_a_dly.axi_rsp;
       snoop_req_b = in_a_dly.snoop_req;
+      dmi_req_b   = in_a_dly.dmi_req;
       irq_b       = in_a_dly.irq;
       time_b      = in_a_dly.time_v;
       ref_in_b    = ref_in_a_q;
@@ -239,6 +255,7 @@ module elm_lockstep
       boot_addr_b = boot_addr_b_i;
       axi_rsp_b   = axi_rsp_b_i;
       snoop_req_b = snoop_req_b_i;
+      dmi_req_b   = dmi_req_b_i;
       irq_b       = '{
           m_ext: irq_m_ext_b_i,
           s_ext: irq_s_ext_b_i,
@@ -262,6 +279,7 @@ module elm_lockstep
   // -----------------------------------------------------------------------------------------
   axi_req_t axi_req_a, axi_req_b;
   snoop_rsp_t snoop_rsp_a, snoop_rsp_b;
+  dmi_rsp_t dmi_rsp_a, dmi_rsp_b;
   logic [NumFaultSig-1:0] flt_a, flt_b;  // {safe_state_req, fatal, uncorrected, corrected}
 
   elm_core #(
@@ -269,7 +287,9 @@ module elm_lockstep
       .axi_req_t  (axi_req_t),
       .axi_rsp_t  (axi_rsp_t),
       .snoop_req_t(snoop_req_t),
-      .snoop_rsp_t(snoop_rsp_t)
+      .snoop_rsp_t(snoop_rsp_t),
+      .dmi_req_t  (dmi_req_t),
+      .dmi_rsp_t  (dmi_rsp_t)
   ) u_core_a (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
@@ -294,7 +314,9 @@ module elm_lockstep
       .fault_fatal_o          (flt_a[2]),
       .fault_fatal_ack_i      (fault_fatal_ack_a_i),
       .safe_state_req_o       (flt_a[3]),
-      .safe_state_gnt_i       (safe_state_gnt_a_i)
+      .safe_state_gnt_i       (safe_state_gnt_a_i),
+      .dmi_req_i              (dmi_req_a_i),
+      .dmi_rsp_o              (dmi_rsp_a)
   );
 
   elm_core #(
@@ -302,7 +324,9 @@ module elm_lockstep
       .axi_req_t  (axi_req_t),
       .axi_rsp_t  (axi_rsp_t),
       .snoop_req_t(snoop_req_t),
-      .snoop_rsp_t(snoop_rsp_t)
+      .snoop_rsp_t(snoop_rsp_t),
+      .dmi_req_t  (dmi_req_t),
+      .dmi_rsp_t  (dmi_rsp_t)
   ) u_core_b (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_b_n),
@@ -327,7 +351,9 @@ module elm_lockstep
       .fault_fatal_o          (flt_b[2]),
       .fault_fatal_ack_i      (ref_in_b.fatal_ack),
       .safe_state_req_o       (flt_b[3]),
-      .safe_state_gnt_i       (ref_in_b.gnt)
+      .safe_state_gnt_i       (ref_in_b.gnt),
+      .dmi_req_i              (dmi_req_b),
+      .dmi_rsp_o              (dmi_rsp_b)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -335,7 +361,7 @@ module elm_lockstep
   // -----------------------------------------------------------------------------------------
   ls_out_t out_a, out_a_dly;
 
-  assign out_a = '{axi_req: axi_req_a, snoop_rsp: snoop_rsp_a};
+  assign out_a = '{axi_req: axi_req_a, snoop_rsp: snoop_rsp_a, dmi_rsp: dmi_rsp_a};
 
   elm_ls_delay #(
       .Depth (Delay),
@@ -374,7 +400,8 @@ module elm_lockstep
   elm_ls_compare #(
       .Cfg        (Cfg),
       .axi_req_t  (axi_req_t),
-      .snoop_rsp_t(snoop_rsp_t)
+      .snoop_rsp_t(snoop_rsp_t),
+      .dmi_rsp_t  (dmi_rsp_t)
   ) u_compare (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
@@ -384,6 +411,8 @@ module elm_lockstep
       .axi_b_i  (axi_req_b),
       .snoop_a_i(out_a_dly.snoop_rsp),
       .snoop_b_i(snoop_rsp_b),
+      .dmi_a_i  (out_a_dly.dmi_rsp),
+      .dmi_b_i  (dmi_rsp_b),
       .grp_mis_o(grp_mis)
   );
 
@@ -452,6 +481,8 @@ module elm_lockstep
     end
   end
 
+  // The Debug Module's port stays open after a lockstep error, for diagnosis.
+  assign dmi_rsp_a_o           = dmi_rsp_a;
   assign fault_corrected_a_o   = flt_a[0];
   assign fault_uncorrected_a_o = flt_a[1];
   assign fault_fatal_a_o       = flt_a[2] || ls_fatal;
@@ -460,6 +491,7 @@ module elm_lockstep
   // the checker's outputs never reach a port
   assign axi_req_b_o           = lock_q ? '0 : axi_req_b;
   assign snoop_rsp_b_o         = lock_q ? '0 : snoop_rsp_b;
+  assign dmi_rsp_b_o           = lock_q ? '0 : dmi_rsp_b;
   assign fault_corrected_b_o   = !lock_q && flt_b[0];
   assign fault_uncorrected_b_o = !lock_q && flt_b[1];
   assign fault_fatal_b_o       = !lock_q && flt_b[2];
@@ -473,7 +505,8 @@ module elm_lockstep
   // in lock mode port set B is silent
   a_b_silent :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   lock_q |-> (axi_req_b_o == '0) && (snoop_rsp_b_o == '0))
+                   lock_q |-> (axi_req_b_o == '0) && (snoop_rsp_b_o == '0) &&
+                       (dmi_rsp_b_o == '0))
   else $error("elm_lockstep: the checker's outputs reached port set B");
   // isolated valids stay low
   a_iso :

@@ -1,5 +1,5 @@
 // elm_lockstep_mgmt: the Management configuration of the split-lock top elm_lockstep, with the
-// default AXI4 and snoop structs of elm_pkg, the default delay (2 core cycles) and fault-group
+// default AXI4, snoop and DMI structs of elm_pkg, the default delay (2 core cycles) and fault-group
 // tolerance. Testbench top of that configuration; no logic of its own.
 // Latency and handshakes: those of elm_lockstep.
 module elm_lockstep_mgmt
@@ -20,6 +20,8 @@ module elm_lockstep_mgmt
     input  elm_axi_rsp_t            axi_rsp_a_i,
     input  elm_snoop_req_t            snoop_req_a_i,
     output elm_snoop_rsp_t            snoop_rsp_a_o,
+    input  elm_dmi_req_t          dmi_req_a_i,               // Debug Module Interface
+    output elm_dmi_rsp_t          dmi_rsp_a_o,
     // Port set A: interrupts (asynchronous levels) and time (clk_i)
     input  logic                  irq_m_ext_a_i,
     input  logic                  irq_s_ext_a_i,
@@ -44,6 +46,8 @@ module elm_lockstep_mgmt
     input  elm_axi_rsp_t            axi_rsp_b_i,
     input  elm_snoop_req_t            snoop_req_b_i,
     output elm_snoop_rsp_t            snoop_rsp_b_o,
+    input  elm_dmi_req_t          dmi_req_b_i,               // Debug Module Interface
+    output elm_dmi_rsp_t          dmi_rsp_b_o,
     // Port set B: interrupts and time
     input  logic                  irq_m_ext_b_i,
     input  logic                  irq_s_ext_b_i,
@@ -68,7 +72,9 @@ module elm_lockstep_mgmt
       .axi_req_t  (elm_axi_req_t),
       .axi_rsp_t  (elm_axi_rsp_t),
       .snoop_req_t(elm_snoop_req_t),
-      .snoop_rsp_t(elm_snoop_rsp_t)
+      .snoop_rsp_t(elm_snoop_rsp_t),
+      .dmi_req_t  (elm_dmi_req_t),
+      .dmi_rsp_t  (elm_dmi_rsp_t)
   ) u_ls (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -82,6 +88,8 @@ module elm_lockstep_mgmt
       .axi_rsp_a_i(axi_rsp_a_i),
       .snoop_req_a_i(snoop_req_a_i),
       .snoop_rsp_a_o(snoop_rsp_a_o),
+      .dmi_req_a_i(dmi_req_a_i),
+      .dmi_rsp_a_o(dmi_rsp_a_o),
       .irq_m_ext_a_i(irq_m_ext_a_i),
       .irq_s_ext_a_i(irq_s_ext_a_i),
       .irq_m_timer_a_i(irq_m_timer_a_i),
@@ -103,6 +111,8 @@ module elm_lockstep_mgmt
       .axi_rsp_b_i(axi_rsp_b_i),
       .snoop_req_b_i(snoop_req_b_i),
       .snoop_rsp_b_o(snoop_rsp_b_o),
+      .dmi_req_b_i(dmi_req_b_i),
+      .dmi_rsp_b_o(dmi_rsp_b_o),
       .irq_m_ext_b_i(irq_m_ext_b_i),
       .irq_s_ext_b_i(irq_s_ext_b_i),
       .irq_m_timer_b_i(irq_m_timer_b_i),

@@ -11,7 +11,8 @@ module elm_ls_compare
 #(
     parameter elm_cfg_t Cfg         = ElmCfgManagement,
     parameter type      axi_req_t   = elm_axi_req_t,
-    parameter type      snoop_rsp_t = elm_snoop_rsp_t
+    parameter type      snoop_rsp_t = elm_snoop_rsp_t,
+    parameter type      dmi_rsp_t   = elm_dmi_rsp_t
 ) (
     input  logic                       clk_i,      // core clock (free running)
     input  logic                       rst_ni,     // asynchronous reset, active low
@@ -22,6 +23,8 @@ module elm_ls_compare
     input  axi_req_t                   axi_b_i,
     input  snoop_rsp_t                 snoop_a_i,
     input  snoop_rsp_t                 snoop_b_i,
+    input  dmi_rsp_t                   dmi_a_i,
+    input  dmi_rsp_t                   dmi_b_i,
     // mismatch per core-domain group (registered)
     output logic [LsNumCoreGroups-1:0] grp_mis_o
 );
@@ -37,6 +40,7 @@ module elm_ls_compare
   localparam int unsigned WW = $bits(axi_a_i.w);
   localparam int unsigned CrW = $bits(snoop_a_i.cr);
   localparam int unsigned CdW = $bits(snoop_a_i.cd);
+  localparam int unsigned DmiW = $bits(dmi_a_i.data) + $bits(dmi_a_i.resp);
 
   elm_ls_cmp_group #(
       .Width(AxW)
@@ -134,6 +138,34 @@ module elm_ls_compare
       .valid_b_i(1'b1),
       .data_b_i (snoop_b_i.ac_ready),
       .mis_o    (grp_mis_o[LsGrpSnpRdy])
+  );
+
+  elm_ls_cmp_group #(
+      .Width(DmiW)
+  ) u_grp_dmi_rsp (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .inject_i (inject_i),
+      .valid_a_i(dmi_a_i.rsp_valid),
+      .data_a_i ({dmi_a_i.data, dmi_a_i.resp}),
+      .valid_b_i(dmi_b_i.rsp_valid),
+      .data_b_i ({dmi_b_i.data, dmi_b_i.resp}),
+      .mis_o    (grp_mis_o[LsGrpDmiRsp])
+  );
+
+  elm_ls_cmp_group #(
+      .Width(1)
+  ) u_grp_dmi_rdy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .inject_i (inject_i),
+      .valid_a_i(1'b1),
+      .data_a_i (dmi_a_i.req_ready),
+      .valid_b_i(1'b1),
+      .data_b_i (dmi_b_i.req_ready),
+      .mis_o    (grp_mis_o[LsGrpDmiRdy])
   );
 
 endmodule

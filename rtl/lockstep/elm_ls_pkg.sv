@@ -4,18 +4,20 @@ package elm_ls_pkg;
 
   // Compared output groups of elm_core, in record bit order. A new output port of elm_core is
   // one more value here (before LsNumGroups' use) and one more elm_ls_cmp_group instance.
-  typedef enum logic [2:0] {
-    LsGrpAxiAw  = 3'd0,  // AXI AW channel: aw_valid, aw when valid
-    LsGrpAxiW   = 3'd1,  // AXI W channel: w_valid, w when valid
-    LsGrpAxiAr  = 3'd2,  // AXI AR channel: ar_valid, ar when valid
-    LsGrpAxiRdy = 3'd3,  // AXI response readies: b_ready, r_ready
-    LsGrpSnpCr  = 3'd4,  // snoop CR: cr_valid, cr when valid
-    LsGrpSnpCd  = 3'd5,  // snoop CD: cd_valid, cd when valid
-    LsGrpSnpRdy = 3'd6,  // snoop AC ready
-    LsGrpFault  = 3'd7   // fault outputs and safe-state request (clk_ref_i domain)
+  typedef enum logic [3:0] {
+    LsGrpAxiAw  = 4'd0,  // AXI AW channel: aw_valid, aw when valid
+    LsGrpAxiW   = 4'd1,  // AXI W channel: w_valid, w when valid
+    LsGrpAxiAr  = 4'd2,  // AXI AR channel: ar_valid, ar when valid
+    LsGrpAxiRdy = 4'd3,  // AXI response readies: b_ready, r_ready
+    LsGrpSnpCr  = 4'd4,  // snoop CR: cr_valid, cr when valid
+    LsGrpSnpCd  = 4'd5,  // snoop CD: cd_valid, cd when valid
+    LsGrpSnpRdy = 4'd6,  // snoop AC ready
+    LsGrpDmiRsp = 4'd7,  // DMI response: rsp_valid, data and resp when valid
+    LsGrpDmiRdy = 4'd8,  // DMI request ready
+    LsGrpFault  = 4'd9   // fault outputs and safe-state request (clk_ref_i domain)
   } elm_ls_grp_e;
 
-  localparam int unsigned LsNumGroups = 8;
+  localparam int unsigned LsNumGroups = 10;
   // groups compared in the core domain: every group but LsGrpFault
   localparam int unsigned LsNumCoreGroups = LsNumGroups - 1;
 

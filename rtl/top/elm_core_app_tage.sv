@@ -1,6 +1,6 @@
-// elm_core_app_tage: the Application configuration of elm_core with the TAGE direction predictor
-// (ElmCfgApplicationTage), with the default AXI4 and snoop
-// structs of elm_pkg. Synthesis and testbench top of that configuration; no logic of its own.
+// elm_core_app_tage: the Application configuration of elm_core with the TAGE direction
+// predictor (ElmCfgApplicationTage); otherwise as elm_core_app, with the default AXI4, snoop
+// and DMI structs of elm_pkg. Synthesis and testbench top of that configuration; no logic.
 // Latency and handshakes: those of elm_core.
 module elm_core_app_tage
   import elm_pkg::*;
@@ -33,7 +33,10 @@ module elm_core_app_tage
     output logic                  fault_fatal_o,
     input  logic                  fault_fatal_ack_i,
     output logic                  safe_state_req_o,
-    input  logic                  safe_state_gnt_i
+    input  logic                  safe_state_gnt_i,
+    // Debug Module Interface
+    input  elm_dmi_req_t          dmi_req_i,
+    output elm_dmi_rsp_t          dmi_rsp_o
 );
 
   elm_core #(
@@ -41,7 +44,9 @@ module elm_core_app_tage
       .axi_req_t  (elm_axi_req_t),
       .axi_rsp_t  (elm_axi_rsp_t),
       .snoop_req_t(elm_snoop_req_t),
-      .snoop_rsp_t(elm_snoop_rsp_t)
+      .snoop_rsp_t(elm_snoop_rsp_t),
+      .dmi_req_t  (elm_dmi_req_t),
+      .dmi_rsp_t  (elm_dmi_rsp_t)
   ) u_core (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -66,7 +71,9 @@ module elm_core_app_tage
       .fault_fatal_o          (fault_fatal_o),
       .fault_fatal_ack_i      (fault_fatal_ack_i),
       .safe_state_req_o       (safe_state_req_o),
-      .safe_state_gnt_i       (safe_state_gnt_i)
+      .safe_state_gnt_i       (safe_state_gnt_i),
+      .dmi_req_i              (dmi_req_i),
+      .dmi_rsp_o              (dmi_rsp_o)
   );
 
 endmodule
