@@ -38,8 +38,11 @@ Merge rule: an event whose source and address equal those of a valid record coun
 record (16-bit saturating count, severity raised to the worse of the two, syndrome of the
 latest). Otherwise it takes the lowest free record with count 1. With all eight records valid
 and no match, the table-overflow bit is set. Records stay until software clears one
-(``errinfo`` bit 0) or all (``errstatus`` bit 16). The address is the physical address for
-the caches and the bus, the physical register number for the register files.
+(``errinfo`` bit 0) or all (``errstatus`` bit 16). An event that reaches the table in the
+cycle of a clear is not lost: if it would count in the record being cleared, it starts that
+record anew with count 1; in the cycle of a clear of all records it takes the first record.
+The address is the physical address for the caches and the bus, the physical register number
+for the register files.
 
 Fault classes and outputs
 -------------------------

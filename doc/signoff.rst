@@ -143,12 +143,13 @@ to the depth given, which covers the scenarios of these sizes that need few cycl
 queue, both records taken, an overflow, a saturated count needs 65,535 events and is not
 reached: its rule is checked on the increment only), and says nothing beyond that depth.
 
-The safety-record check runs with one assumption more (task ``r2p2``): no record is cleared
-(``clr_sel_i``) in a cycle in which an event reaches the table. Without it (task
-``r2p2_race``, a known failure) ``p_cnt_valid`` fails at step 6: an event that merges into
-the record being cleared increments its count while the clear drops its valid bit, so the
-record is invalid with a count of 2 and the event is neither in a record nor flagged. The
-fix belongs to the safety unit (``rtl/safety/elm_safety_records.sv``) and is not made here.
+The safety-record check has the clears as free inputs in every cycle. An earlier form of the
+record table failed it (``p_cnt_valid`` at step 6): an event that merged into the record being
+cleared incremented its count while the clear dropped its valid bit, so the record was invalid
+with a count of 2 and the event was neither in a record nor flagged. The table now starts
+that record anew with the event (and an event of the cycle of a clear of every record takes
+the first record); the check passes to depth 12 without the assumption of no clear in the
+event's cycle that it needed before.
 
 In simulation the unit checkers run as concurrent assertions in the coverage build of the
 top-level model (``dv/cov/cov.mk`` compiles them with their binds), so every coverage run
@@ -170,12 +171,14 @@ changed bits) are not asserted by the checkers in simulation; the cells' own ass
 the protocol there.
 
 Measured: ``make formal`` (``FORMAL_JOBS=2``) on this revision, on the shared 8-core machine
-at a load average of 35 to 40: 20 proved, 2 bounded, 1 known failure, 778 s wall time, about
+at a load average of 35 to 40: 20 proved, 2 bounded, 1 known failure (the record race, fixed
+since), 778 s wall time, about
 210 s of CPU time (the proofs mostly waited for a core). Per task (seconds, wall time under
 that load): ``elm_rename_freelist`` proved in 45 (last frame 10), ``elm_rob`` proved in 379
 (frame 15; 92 s on a less loaded machine earlier the same day), ``elm_dcache_snoop`` proved
-in 203 (frame 9), ``elm_safety_records`` bounded to depth 12 in 117 (``r2p2_race`` fails at
-step 6 in 17, as listed), ``elm_biu`` bounded to depth 8 in 329; the 17 parameter sets of the
+in 203 (frame 9), ``elm_safety_records`` bounded to depth 12 in 117 (before the record table's
+clear fix, with the no-clear assumption; without it, after the fix, depth 12 in about 25 s on
+a lightly loaded machine), ``elm_biu`` bounded to depth 8 in 329; the 17 parameter sets of the
 common cells 3 to 226 s each (SECDED 226, the 8-requester age arbiter 117). Earlier runs of
 the same checks: the safety records bounded to depth 14 in 232 s and the BIU reached depth 8
 of 10 in about 5 minutes without a counterexample before the depth was cut for the target's

@@ -1,14 +1,10 @@
 # elm_safety_records against elm_safety_records_props (bound into it): two reporting ports
 # with two-entry queues and two records; bounded model check to depth 12 (property-directed
 # reachability did not close within 10 minutes: the records' source, address and syndrome
-# fields are in the cone of the match), assuming
-# no record clear in a cycle in which an event reaches the table (r2p2). r2p2_race, without
-# that assumption, fails on p_cnt_valid (see elm_safety_records_props.sv); run_formal.py runs
-# it and reports it as a known failure of the record table.
-# known-fail: r2p2_race a record cleared in the cycle an event merges into it stays invalid with a count: the event is lost
+# fields are in the cone of the match). Clears are free in every cycle, also in the cycle an
+# event reaches the table.
 [tasks]
 r2p2
-r2p2_race
 
 [options]
 mode bmc
@@ -18,8 +14,7 @@ depth 12
 smtbmc boolector
 
 [script]
-r2p2: read_slang -f elm_safety_records.f -D ELM_FV_NO_CLEAR_RACE -G NumRecords=2 -G NumPorts=2 -G QueueDepth=2
-r2p2_race: read_slang -f elm_safety_records.f -G NumRecords=2 -G NumPorts=2 -G QueueDepth=2
+r2p2: read_slang -f elm_safety_records.f -G NumRecords=2 -G NumPorts=2 -G QueueDepth=2
 prep -top elm_safety_records_fv
 
 [files]

@@ -3,10 +3,8 @@
 // event register and the record table. With FORMAL (SymbiYosys, elm_safety_records.sby) each
 // property is an immediate assertion over registered history; otherwise (Verilator) a
 // concurrent assertion. Every input is free (no environment rule).
-// With ELM_FV_NO_CLEAR_RACE (the proof's task r2p2) the proof assumes that no record is
-// cleared (clr_sel_i) in a cycle in which an event reaches the table: without it p_cnt_valid
-// fails (task r2p2_race): an event that merges into the record being cleared leaves that
-// record invalid with a count, and the event is neither in a record nor flagged.
+// Clears are free inputs too, in any cycle (an event that reaches the table in the cycle of a
+// clear of its record must start that record anew).
 // "Cleared" below: clr_sel_i, clr_all_i or clr_ovf_i in the previous cycle.
 //   p_queue      per port, against a model of the queue occupancy: an event is refused only
 //                when its queue holds QueueDepth events, and a queue with events offers one
@@ -160,14 +158,6 @@ module elm_safety_records_props
   end
 
 `ifdef FORMAL
-`ifdef ELM_FV_NO_CLEAR_RACE
-  always_comb begin
-    if (rst_ni) begin
-      assume (!(clr_sel_i && ev_valid_q));
-    end
-  end
-`endif
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (p_queue);

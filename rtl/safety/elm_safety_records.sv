@@ -3,7 +3,8 @@
 // arbiter moves one event per cycle from the queues into the table. Merge rule: an event whose
 // source and address equal those of a valid record counts in that record (saturating count,
 // severity raised to the worse one, latest syndrome); otherwise it takes the lowest free
-// record; with no free record the table-overflow bit is set. A push into a full queue sets the
+// record; with no free record the table-overflow bit is set. An event that reaches the table
+// in the cycle of a software clear starts its record anew (no event is lost to a clear). A push into a full queue sets the
 // queue-overflow bit; neither case drops an event without a trace.
 // Latency: an event reaches its queue's output one cycle after its port reports it and the
 // table one cycle after the grant; a record read (rd_sel_i) is combinational.
@@ -127,7 +128,9 @@ module elm_safety_records
   logic           [RecIdxW-1:0]    free_idx;
   logic                            no_free;
   logic                            merge;
+  logic                            renew;
   logic                            alloc;
+  logic                            alloc_first;
   logic                            ovf_set;
   logic                            table_ovf_q;
   logic                            queue_ovf_q;
@@ -157,10 +160,17 @@ module elm_safety_records
       .empty_o(no_free)
   );
 
-  assign match_any = |match;
-  assign merge     = ev_valid_q && match_any && !clr_all_i;
-  assign alloc     = ev_valid_q && !match_any && !no_free && !clr_all_i;
-  assign ovf_set   = ev_valid_q && !match_any && no_free;
+  // An event of the cycle of a software clear is never lost: an event that would merge into
+  // the record being cleared starts that record anew (renew), and an event of the cycle of a
+  // clear of every record takes the first record (alloc_first).
+  assign match_any   = |match;
+  assign merge       = ev_valid_q && match_any && !clr_all_i &&
+      !(clr_sel_i && (match_idx == rd_sel_i));
+  assign renew       = ev_valid_q && match_any && !clr_all_i && clr_sel_i &&
+      (match_idx == rd_sel_i);
+  assign alloc       = ev_valid_q && !match_any && !no_free && !clr_all_i;
+  assign alloc_first = ev_valid_q && clr_all_i;
+  assign ovf_set     = ev_valid_q && !match_any && no_free && !clr_all_i;
 
   // Valid bits and counts (control state)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,8 +178,9 @@ module elm_safety_records
       rec_valid_q <= '0;
       rec_cnt_q   <= '0;
     end else if (clr_all_i) begin
-      rec_valid_q <= '0;
-      rec_cnt_q   <= '0;
+      rec_valid_q    <= NumRecords'(alloc_first);
+      rec_cnt_q      <= '0;
+      rec_cnt_q[0]   <= {15'd0, alloc_first};
     end else begin
       if (clr_sel_i) begin
         rec_valid_q[rd_sel_i] <= 1'b0;
@@ -177,6 +188,10 @@ module elm_safety_records
       end
       if (merge && (rec_cnt_q[match_idx] != CountMax)) begin
         rec_cnt_q[match_idx] <= rec_cnt_q[match_idx] + 16'd1;
+      end
+      if (renew) begin
+        rec_valid_q[match_idx] <= 1'b1;
+        rec_cnt_q[match_idx]   <= 16'd1;
       end
       if (alloc) begin
         rec_valid_q[free_idx] <= 1'b1;
@@ -189,6 +204,12 @@ module elm_safety_records
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       rec_q[free_idx] <= ev_q;
+    end
+    if (alloc_first) begin
+      rec_q[0] <= ev_q;
+    end
+    if (renew) begin
+      rec_q[match_idx] <= ev_q;
     end
     if (merge) begin
       rec_q[match_idx].syndrome <= ev_q.syndrome;
