@@ -56,8 +56,9 @@ Cycle  Work
 I0     wakeup and select (``elm_fp_iq``), issue packet registered
 I1     FP register read (P0: rs1, rs2, rs3; P1: rs1, rs2), integer read of an integer rs1 of
        P1 (one more read port of the integer file), registered
-EX     bypass from every FP result bus of the cycle, DYN rounding replaced by ``frm``,
-       request into ``elm_fpu``
+EX     bypass from every FP result bus of the cycle (the FMA and misc buses by a select
+       registered in I1 from ``fma_tag_o`` / ``misc_tag_o``, the divide and load buses by tag
+       compare), DYN rounding replaced by ``frm``, request into ``elm_fpu``
 EX+L   response on the port's result bus: FP file write, bypass, ROB completion with flags
 =====  =======================================================================================
 
@@ -102,9 +103,21 @@ Crossings to the integer side
 Kill and flush
 --------------
 
-A mispredict kills queue entries, I1/EX registers, wakeup delay lines, FPU stages (inside
-``elm_fpu``), results on the buses and buffered FP-to-integer results whose branch mask has the
-mispredicted checkpoint; a correct resolution clears its bit everywhere. A flush empties all.
+A mispredict kills queue entries, I1 packets and wakeup delay lines (``elm_fp_issue``, in its
+own cycle), and, from the next cycle on through a registered kill vector (the mispredicted
+checkpoint, one-hot, and the flush), the EX registers, the FPU stages (inside ``elm_fpu``), the
+FP-to-integer shadow count, buffer and grant stages whose branch mask has the checkpoint; a
+correct resolution clears its bit everywhere in its own cycle. A result on a bus in the cycle
+of the mispredict or flush is not withdrawn: it writes a register that has no live reader, its
+completion is dropped by the ROB, and its consumers carry the same bit. ``f2i_res_o`` is also
+masked by the kill of its own cycle, as the integer write-back takes it without a kill. A flush
+empties the FP-to-integer buffer in its own cycle.
+
+Bypass select. ``elm_fpu`` announces the destination of each FMA and misc response one cycle
+ahead (``fma_tag_o``, ``misc_tag_o``); I1 compares the five FP register reads with them and
+registers a one-hot select, so that EX puts only an AND-OR between the FPU's response registers
+and its next request (the FP result loop: response register, bypass, the FMA's first stage).
+An assertion checks the select against the tag compare for every used source of a live uop.
 A killed entry of the FP-to-integer buffer stays as a dead entry and leaves from the head
 without a request.
 

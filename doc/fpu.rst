@@ -159,13 +159,26 @@ square root 32; a special result 2 (counted from the state sequence of the RTL).
 Kill
 ----
 
-Every stage of both pipes holds its uop's branch mask; in each cycle a mispredicted
-``br_update_i`` on a set bit, or ``flush_i``, drops the uop, and a correct resolution clears
-the bit. This applies in the request cycle (a killed request does not enter), in every stage
-and in the output cycle (the response valid is masked combinationally, and the output
-``br_mask`` has the bit of a correct resolution of that cycle cleared). The divide/sqrt unit
-keeps the mask of its operation and returns to idle on a kill, in any state, the write-slot
-request and the two cycles after the grant included.
+Every stage of both pipes holds its uop's branch mask. ``elm_fpu`` registers the kill: the
+checkpoint of a mispredicted ``br_update_i`` (one-hot) and ``flush_i`` of cycle t reach the
+pipes as ``kill_mask_i`` and ``kill_all_i`` in cycle t + 1, where they drop every uop whose mask
+has the bit (every uop on a flush): in the request cycle (a killed request does not enter), in
+every stage and in the output cycle. A response of cycle t itself is not withdrawn by the kill
+of cycle t: the ROB drops the completion of an entry that its mispredict or flush of that
+cycle kills, the register it writes has no live reader (it is freed by that mispredict), and
+every consumer of it carries the same mask bit and dies in cycle t + 1. So no response valid,
+and no bypass select in ``elm_fp_exu``, depends on the resolving branch of its own cycle; the
+kill enters each pipe through a register, one AND-OR of the mask per stage. A correct
+resolution clears its bit in its own cycle (``clear_mask_i``: a mask update only, and the
+output ``br_mask`` has it cleared). The divide/sqrt unit keeps the mask of its operation and
+returns to idle on the registered kill, in any state, the write-slot request and the two cycles
+after the grant included (a grant of the kill's own cycle is answered by no response).
+
+``fma_tag_o`` and ``misc_tag_o`` give the destination of the response of the next cycle (the
+stage before the response register, after the kill; FP destinations only). ``elm_fp_exu``
+compares them with its register reads to select the bypass one cycle before the data arrives.
+The response may still be killed by the kill of the tag's cycle; its consumers are killed with
+it.
 
 Assertions
 ----------

@@ -2,9 +2,9 @@
 // I1: the FP issue packets read elm_fp_regfile (port P0 three sources, port P1 two) and, for
 // an integer rs1 of P1 (FCVT.*.X, FMV.*.X), the integer file through int_raddr_o; the store-
 // data packet of the memory queue reads its FP rs2. EX (request cycle): FP operands are
-// bypassed from every FP result bus of the cycle (FMA, misc, divide/square root, load pipes),
-// DYN rounding is replaced by frm, and the requests go to elm_fpu; the FP store data leaves
-// in the same stage (M0) to the integer execution unit's store-data output.
+// bypassed from every FP result bus of the cycle (FMA and misc by a select registered in I1
+// from the FPU's next-cycle tags, divide/square root and loads by tag compare), DYN rounding
+// is replaced by frm, and the requests go to elm_fpu; the FP store data leaves in M0.
 // Write-back: FPU responses with an FP destination and FP load data write the FP file,
 // bypass to EX and complete in the ROB with their flags. Responses with an integer
 // destination enter a four-entry buffer whose oldest entry requests the integer write slot
@@ -16,8 +16,8 @@
 // counts when the operand was not bypassed and the uop is live. The oldest flagged uop gets a
 // completion (ecc_complete_o) in the next cycle: refetch for a single-bit error (the file
 // has scrubbed the register), cause 19 for a double. err_o reports the lowest counted flag.
-// Kill: by branch mask in every stage; all on flush.
-// Latency: I1 one cycle, then the FPU's (FMA 4, misc 3 from EX). Handshake: f2i_req/gnt.
+// Kill: by branch mask in every stage, all on flush, from the registered kill of the previous
+// cycle (f2i_res_o this cycle's too). Latency: I1 1, then FMA 4, misc 3. Handshake: f2i_req/gnt.
 module elm_fp_exu
   import elm_pkg::*;
 #(
@@ -43,8 +43,10 @@ module elm_fp_exu
     // FPU ports
     output elm_fpu_req_t                       fma_req_o,
     input  elm_fpu_rsp_t                       fma_rsp_i,
+    input  elm_wakeup_t                        fma_tag_i,
     output elm_fpu_req_t                       misc_req_o,
     input  elm_fpu_rsp_t                       misc_rsp_i,
+    input  elm_wakeup_t                        misc_tag_i,
     input  elm_fpu_rsp_t                       div_rsp_i,
     // FP load data from the load pipes
     input  elm_wb_t        [A-1:0]             ld_wb_i,
@@ -108,6 +110,27 @@ module elm_fp_exu
     return flush || (kill && m[c]);
   endfunction
 
+  // The kill of in-flight FP work: the mispredicted checkpoint (one-hot) and the flush of the
+  // previous cycle, registered, as inside elm_fpu. A result of the resolution's own cycle is
+  // not withdrawn: the ROB drops completions of killed entries and every consumer of it
+  // carries the same mask bit, so it dies in the next cycle.
+  elm_br_mask_t kill_mask_q;
+  logic         kill_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_mask_q <= '0;
+      kill_all_q  <= 1'b0;
+    end else begin
+      kill_mask_q <= br_kill ? (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+      kill_all_q  <= flush_i.valid;
+    end
+  end
+
+  function automatic logic dead(input elm_br_mask_t m, input elm_br_mask_t km, input logic ka);
+    return ka || ((m & km) != '0);
+  endfunction
+
   function automatic logic is_f2i(input elm_fu_e fu, input elm_rtype_e rd_type);
     return (fu == FuFmisc) && (rd_type != RtFp);
   endfunction
@@ -118,15 +141,13 @@ module elm_fp_exu
   elm_wb_t [NumFpWb-1:0] bus;
 
   always_comb begin
-    bus[BusFma] = '{valid: fma_rsp_i.valid && fma_rsp_i.pdst_fp &&
-        !killed(fma_rsp_i.br_mask, br_kill, br_update_i.ckpt, flush_i.valid),
-        pdst: fma_rsp_i.pdst, fp: 1'b1, data: fma_rsp_i.data};
-    bus[BusMisc] = '{valid: misc_rsp_i.valid && misc_rsp_i.pdst_fp &&
-        !killed(misc_rsp_i.br_mask, br_kill, br_update_i.ckpt, flush_i.valid),
-        pdst: misc_rsp_i.pdst, fp: 1'b1, data: misc_rsp_i.data};
-    bus[BusDiv] = '{valid: div_rsp_i.valid && div_rsp_i.pdst_fp &&
-        !killed(div_rsp_i.br_mask, br_kill, br_update_i.ckpt, flush_i.valid),
-        pdst: div_rsp_i.pdst, fp: 1'b1, data: div_rsp_i.data};
+    // The FPU has applied the registered kill to its responses.
+    bus[BusFma] = '{valid: fma_rsp_i.valid && fma_rsp_i.pdst_fp, pdst: fma_rsp_i.pdst,
+        fp: 1'b1, data: fma_rsp_i.data};
+    bus[BusMisc] = '{valid: misc_rsp_i.valid && misc_rsp_i.pdst_fp, pdst: misc_rsp_i.pdst,
+        fp: 1'b1, data: misc_rsp_i.data};
+    bus[BusDiv] = '{valid: div_rsp_i.valid && div_rsp_i.pdst_fp, pdst: div_rsp_i.pdst,
+        fp: 1'b1, data: div_rsp_i.data};
     for (int unsigned p = 0; p < A; p++) begin
       bus[BusLd+p] = ld_wb_i[p];
       bus[BusLd+p].valid = ld_wb_i[p].valid && ld_wb_i[p].fp;
@@ -141,6 +162,25 @@ module elm_fp_exu
         bypass = b[w].data;
       end
     end
+  endfunction
+
+  // Operand bypass of EX. The FMA and misc results are selected by a one-hot select
+  // registered in I1 (early: FMA, misc), so that only an AND-OR stands between the FPU's
+  // response registers and its next request; the divide/square root and load buses are
+  // compared by tag here (at most one bus carries a register in a cycle). An early select
+  // whose response is killed picks a dead value only for a consumer killed with it.
+  function automatic logic [63:0] bypass_ex(input logic [1:0] early, input elm_preg_t preg,
+                                            input logic [63:0] rf_val,
+                                            input elm_wb_t [NumFpWb-1:0] b);
+    logic [63:0] late;
+    late = rf_val;
+    for (int unsigned w = BusDiv; w < NumFpWb; w++) begin
+      if (b[w].valid && (b[w].pdst == preg)) begin
+        late = b[w].data;
+      end
+    end
+    return ({64{early[0]}} & b[BusFma].data) | ({64{early[1]}} & b[BusMisc].data) |
+        ({64{early == 2'b00}} & late);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -207,15 +247,24 @@ module elm_fp_exu
   logic     [1:0][63:0] ex_a_q;
   logic     [1:0][63:0] ex_b_q;
   logic     [63:0]      ex_c_q;
+  logic     [4:0][1:0]  ex_sel_q;  // early bypass select of the five FP reads: {misc, FMA}
+  logic     [4:0][1:0]  i1_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= '0;
     end else begin
       for (int unsigned k = 0; k < 2; k++) begin
-        ex_valid_q[k] <= iss_valid_i[k] &&
-            !killed(iss_uop_i[k].br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
+        ex_valid_q[k] <= iss_valid_i[k] && !dead(iss_uop_i[k].br_mask, kill_mask_q, kill_all_q);
       end
+    end
+  end
+
+  // I1: which read finds its register on the FMA or misc bus of the next cycle
+  always_comb begin
+    for (int unsigned r = 0; r < 5; r++) begin
+      i1_sel[r][0] = fma_tag_i.valid && (fma_tag_i.pdst == rf_raddr[r]);
+      i1_sel[r][1] = misc_tag_i.valid && (misc_tag_i.pdst == rf_raddr[r]);
     end
   end
 
@@ -227,11 +276,13 @@ module elm_fp_exu
       end
     end
     if (iss_valid_i[PortFma]) begin
+      ex_sel_q[2:0]   <= i1_sel[2:0];
       ex_a_q[PortFma] <= rf_rdata[0];
       ex_b_q[PortFma] <= rf_rdata[1];
       ex_c_q          <= rf_rdata[2];
     end
     if (iss_valid_i[PortMisc]) begin
+      ex_sel_q[4:3] <= i1_sel[4:3];
       unique case (iss_uop_i[PortMisc].rs1_type)
         RtInt:   ex_a_q[PortMisc] <= int_rdata_i;
         RtFp:    ex_a_q[PortMisc] <= rf_rdata[3];
@@ -254,15 +305,15 @@ module elm_fp_exu
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      ex_live[k] = ex_valid_q[k] &&
-          !killed(ex_uop_q[k].br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
+      ex_live[k] = ex_valid_q[k] && !dead(ex_uop_q[k].br_mask, kill_mask_q, kill_all_q);
     end
-    fma_a = bypass(ex_uop_q[PortFma].prs1, ex_a_q[PortFma], bus);
-    fma_b = bypass(ex_uop_q[PortFma].prs2, ex_b_q[PortFma], bus);
-    fma_c = bypass(ex_uop_q[PortFma].prs3, ex_c_q, bus);
+    fma_a = bypass_ex(ex_sel_q[0], ex_uop_q[PortFma].prs1, ex_a_q[PortFma], bus);
+    fma_b = bypass_ex(ex_sel_q[1], ex_uop_q[PortFma].prs2, ex_b_q[PortFma], bus);
+    fma_c = bypass_ex(ex_sel_q[2], ex_uop_q[PortFma].prs3, ex_c_q, bus);
     misc_a = (ex_uop_q[PortMisc].rs1_type == RtFp) ?
-        bypass(ex_uop_q[PortMisc].prs1, ex_a_q[PortMisc], bus) : ex_a_q[PortMisc];
-    misc_b = bypass(ex_uop_q[PortMisc].prs2, ex_b_q[PortMisc], bus);
+        bypass_ex(ex_sel_q[3], ex_uop_q[PortMisc].prs1, ex_a_q[PortMisc], bus) :
+        ex_a_q[PortMisc];
+    misc_b = bypass_ex(ex_sel_q[4], ex_uop_q[PortMisc].prs2, ex_b_q[PortMisc], bus);
   end
 
   // Requests; DYN rounding (111) takes frm
@@ -386,8 +437,7 @@ module elm_fp_exu
     ecc_live[ChkInt] = ex_live[PortMisc];
     ecc_rob[ChkInt]  = ex_uop_q[PortMisc].rob_idx;
     ecc_brm[ChkInt]  = ex_uop_q[PortMisc].br_mask & ~clear_bit;
-    ecc_live[RdStd]  = std_live_i && sd_fp_q &&
-        !killed(sd_brm_q, br_kill, br_update_i.ckpt, flush_i.valid);
+    ecc_live[RdStd]  = std_live_i && sd_fp_q && !dead(sd_brm_q, kill_mask_q, kill_all_q);
     ecc_rob[RdStd]   = sd_rob_q;
     ecc_brm[RdStd]   = sd_brm_q & ~clear_bit;
     for (int unsigned r = 0; r < NumChk; r++) begin
@@ -441,8 +491,7 @@ module elm_fp_exu
       ecc_cpl_v_q   <= 1'b0;
       ecc_cpl_brm_q <= '0;
     end else begin
-      ecc_cpl_v_q   <= ecc_sel_v && !killed(ecc_sel_brm, br_kill, br_update_i.ckpt,
-                                            flush_i.valid);
+      ecc_cpl_v_q   <= ecc_sel_v && !dead(ecc_sel_brm, kill_mask_q, kill_all_q);
       ecc_cpl_brm_q <= ecc_sel_brm & ~clear_bit;
     end
   end
@@ -456,8 +505,7 @@ module elm_fp_exu
 
   always_comb begin
     ecc_complete_o           = '0;
-    ecc_complete_o.valid     = ecc_cpl_v_q &&
-        !killed(ecc_cpl_brm_q, br_kill, br_update_i.ckpt, flush_i.valid);
+    ecc_complete_o.valid     = ecc_cpl_v_q && !dead(ecc_cpl_brm_q, kill_mask_q, kill_all_q);
     ecc_complete_o.rob_idx   = ecc_cpl_rob_q;
     ecc_complete_o.exc_valid = ecc_cpl_dbl_q;
     ecc_complete_o.exc_cause = elm_isa_pkg::ExcHwError;
@@ -497,10 +545,10 @@ module elm_fp_exu
   logic                         ex_f2i;
   logic                         i1_f2i;
 
-  assign i1_f2i = iss_valid_i[PortMisc] && is_f2i(iss_uop_i[PortMisc].fu, iss_uop_i[PortMisc].rd_type);
+  assign i1_f2i = iss_valid_i[PortMisc] &&
+      is_f2i(iss_uop_i[PortMisc].fu, iss_uop_i[PortMisc].rd_type);
   assign ex_f2i = ex_live[PortMisc] && is_f2i(ex_uop_q[PortMisc].fu, ex_uop_q[PortMisc].rd_type);
-  assign f2i_in = misc_rsp_i.valid && !misc_rsp_i.pdst_fp &&
-      !killed(misc_rsp_i.br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
+  assign f2i_in = misc_rsp_i.valid && !misc_rsp_i.pdst_fp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,8 +558,7 @@ module elm_fp_exu
       sh_valid_q[0] <= ex_f2i;
       sh_brm_q[0]   <= ex_uop_q[PortMisc].br_mask & ~clear_bit;
       for (int unsigned d = 1; d < F2iShadow; d++) begin
-        sh_valid_q[d] <= sh_valid_q[d-1] &&
-            !killed(sh_brm_q[d-1], br_kill, br_update_i.ckpt, flush_i.valid);
+        sh_valid_q[d] <= sh_valid_q[d-1] && !dead(sh_brm_q[d-1], kill_mask_q, kill_all_q);
         sh_brm_q[d]   <= sh_brm_q[d-1] & ~clear_bit;
       end
     end
@@ -531,7 +578,7 @@ module elm_fp_exu
   assign buf_cnt = tail_q - head_q;
   assign buf_head = buf_q[head_q[F2iPtrW-1:0]];
   assign head_live = (buf_cnt != '0) && buf_head.valid &&
-      !killed(buf_head.br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
+      !dead(buf_head.br_mask, kill_mask_q, kill_all_q);
   assign pop = (buf_cnt != '0) && (f2i_gnt_i || !head_live);
 
   always_comb begin
@@ -557,7 +604,7 @@ module elm_fp_exu
     end else begin
       for (int unsigned e = 0; e < F2iDepth; e++) begin
         buf_q[e].br_mask <= buf_q[e].br_mask & ~clear_bit;
-        if (br_kill && buf_q[e].br_mask[br_update_i.ckpt]) begin
+        if (dead(buf_q[e].br_mask, kill_mask_q, 1'b0)) begin
           buf_q[e].valid <= 1'b0;
         end
       end
@@ -584,22 +631,24 @@ module elm_fp_exu
       gnt_q[0].valid <= f2i_gnt_i && head_live;
       gnt_q[0].br_mask <= buf_head.br_mask & ~clear_bit;
       gnt_q[1] <= gnt_q[0];
-      gnt_q[1].valid <= gnt_q[0].valid &&
-          !killed(gnt_q[0].br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
+      gnt_q[1].valid <= gnt_q[0].valid && !dead(gnt_q[0].br_mask, kill_mask_q, kill_all_q);
       gnt_q[1].br_mask <= gnt_q[0].br_mask & ~clear_bit;
     end
   end
 
+  // The integer write-back takes f2i_res_o without a kill of its own: this cycle's kill too.
   always_comb begin
     f2i_res_o = gnt_q[1];
-    f2i_res_o.valid = gnt_q[1].valid &&
+    f2i_res_o.valid = gnt_q[1].valid && !dead(gnt_q[1].br_mask, kill_mask_q, kill_all_q) &&
         !killed(gnt_q[1].br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
     f2i_res_o.br_mask = gnt_q[1].br_mask & ~clear_bit;
   end
 
   // Fields not used here
   logic unused_inputs;
-  assign unused_inputs = ^{flush_i.pc, iss_std_uop_i, br_update_i};
+  // (the FMA and divide masks: their kill is applied inside elm_fpu)
+  assign unused_inputs = ^{flush_i.pc, iss_std_uop_i, br_update_i, fma_rsp_i.br_mask,
+                           div_rsp_i.br_mask, fma_tag_i.fp, misc_tag_i.fp};
 
 `ifndef SYNTHESIS
   a_f2i_no_overflow :
@@ -612,6 +661,31 @@ module elm_fp_exu
   a_f2i_gnt_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f2i_gnt_i |-> f2i_req_o.valid)
   else $error("elm_fp_exu: FP-to-integer grant without a request");
+  // The early select of I1 picks exactly the FMA or misc bus that carries a used FP source
+  // of a live uop in EX.
+  for (genvar r = 0; r < 5; r++) begin : gen_sva_sel
+    localparam int unsigned K = (r < 3) ? PortFma : PortMisc;
+    elm_preg_t  preg;
+    elm_rtype_e rtype;
+    always_comb begin
+      unique case (r)
+        0, 3:    preg = ex_uop_q[K].prs1;
+        1, 4:    preg = ex_uop_q[K].prs2;
+        default: preg = ex_uop_q[K].prs3;
+      endcase
+      unique case (r)
+        0, 3:    rtype = ex_uop_q[K].rs1_type;
+        1, 4:    rtype = ex_uop_q[K].rs2_type;
+        default: rtype = ex_uop_q[K].rs3_type;
+      endcase
+    end
+    a_early_sel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (ex_live[K] && (rtype == RtFp)) |->
+        (ex_sel_q[r] == {bus[BusMisc].valid && (bus[BusMisc].pdst == preg),
+                         bus[BusFma].valid && (bus[BusFma].pdst == preg)}))
+    else $error("elm_fp_exu: early bypass select of read %0d wrong", r);
+  end
   a_fma_fp_dst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fma_rsp_i.valid |-> fma_rsp_i.pdst_fp)
   else $error("elm_fp_exu: FMA result for the integer file");

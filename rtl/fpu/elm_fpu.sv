@@ -8,9 +8,14 @@
 // instead: they are accepted only while div_busy_o is low; the divide/sqrt unit runs on its
 // own and requests a write slot with div_wb_req_o (held until div_wb_gnt_i); its response
 // div_rsp_o is valid two cycles after the grant, as for the integer divider.
-// Kill: every stage drops a uop whose br_mask has the bit of a mispredicted branch
-// (br_update_i), and all uops on flush_i; a correctly resolved branch clears its mask bit. A
-// request is killed already in its request cycle. Responses carry the updated br_mask.
+// Kill: the mispredicted checkpoint of br_update_i and flush_i are registered here and applied
+// in the next cycle: from then on every stage (the request and the output cycle included)
+// drops a uop whose br_mask has that bit, or every uop after a flush. A response of the cycle
+// of the resolution is not withdrawn (the ROB ignores completions of killed entries, and
+// their consumers carry the same bit), so no result or bypass select depends on the resolving
+// branch of its own cycle. A correct resolution clears its mask bit in its own cycle.
+// fma_tag_o / misc_tag_o: the FP destination of next cycle's response, for the consumers'
+// bypass select one cycle ahead of the data. Responses carry the updated br_mask.
 // Latency: fma_rsp_o 4, misc_rsp_o 3, div_rsp_o 2 after div_wb_gnt_i.
 // Handshake: P1 FpDiv/FpSqrt only while div_busy_o is low; div_wb_req_o/div_wb_gnt_i.
 module elm_fpu
@@ -26,9 +31,11 @@ module elm_fpu
     // Port P0: fused multiply-add pipe
     input  req_t           fma_req_i,
     output rsp_t           fma_rsp_o,
+    output elm_wakeup_t    fma_tag_o,
     // Port P1: add/convert/compare pipe, and FpDiv/FpSqrt to the divide/sqrt unit
     input  req_t           misc_req_i,
     output rsp_t           misc_rsp_o,
+    output elm_wakeup_t    misc_tag_o,
     // Divide/sqrt unit: busy for the issue queue, write-slot handshake, result
     output logic           div_busy_o,
     output elm_wakeup_t    div_wb_req_o,
@@ -38,6 +45,31 @@ module elm_fpu
     input  elm_br_update_t br_update_i,
     input  logic           flush_i
 );
+
+  // Registered kill: the mispredicted checkpoint (one-hot) and the flush of the previous cycle.
+  // Only the kill leaves through a register; the clear of a correct resolution is a mask
+  // update (no valid or select depends on it).
+  elm_br_mask_t kill_mask_q;
+  logic         kill_all_q;
+  elm_br_mask_t clear_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_mask_q <= '0;
+      kill_all_q  <= 1'b0;
+    end else begin
+      kill_mask_q <= (br_update_i.valid && br_update_i.mispredict) ?
+          (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+      kill_all_q  <= flush_i;
+    end
+  end
+
+  assign clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
+      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+
+  logic unused_br_fields;
+  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
+                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf};
 
   // FpDiv and FpSqrt go to the divide/sqrt unit, every other P1 operation to the pipe.
   req_t misc_req;
@@ -58,10 +90,12 @@ module elm_fpu
   ) u_fma (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (fma_req_i),
-      .br_update_i(br_update_i),
-      .flush_i    (flush_i),
-      .rsp_o      (fma_rsp_o)
+      .req_i       (fma_req_i),
+      .kill_mask_i (kill_mask_q),
+      .kill_all_i  (kill_all_q),
+      .clear_mask_i(clear_mask),
+      .rsp_o       (fma_rsp_o),
+      .tag_o       (fma_tag_o)
   );
 
   elm_fpu_misc #(
@@ -70,10 +104,12 @@ module elm_fpu
   ) u_misc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (misc_req),
-      .br_update_i(br_update_i),
-      .flush_i    (flush_i),
-      .rsp_o      (misc_rsp_o)
+      .req_i       (misc_req),
+      .kill_mask_i (kill_mask_q),
+      .kill_all_i  (kill_all_q),
+      .clear_mask_i(clear_mask),
+      .rsp_o       (misc_rsp_o),
+      .tag_o       (misc_tag_o)
   );
 
   elm_fpu_divsqrt #(
@@ -84,8 +120,9 @@ module elm_fpu
       .rst_ni     (rst_ni),
       .req_i      (div_req),
       .busy_o     (div_busy_o),
-      .br_update_i(br_update_i),
-      .flush_i    (flush_i),
+      .kill_mask_i (kill_mask_q),
+      .kill_all_i  (kill_all_q),
+      .clear_mask_i(clear_mask),
       .wb_req_o   (div_wb_req_o),
       .wb_gnt_i   (div_wb_gnt_i),
       .rsp_o      (div_rsp_o)

@@ -10,9 +10,10 @@
 // Square root: radix-2 restoring recurrence (one root bit a step: the remainder with the next
 // two radicand bits against 4 * root + 1) on the significand made even-exponent; 56 steps
 // (binary64) or 28 (binary32) give 56 or 28 root bits, the leading one at the top.
-// Kill: a mispredict of a bit of its branch mask or a flush returns the unit to Idle; a
-// request killed in its own cycle does not start. Done holds req_o until gnt_i; the response
-// is valid two cycles after the grant, as for the integer divider.
+// Kill: the registered kill (a mispredict of a bit of its branch mask or a flush in the previous
+// cycle) returns the unit to Idle; a request killed so in its own cycle does not start. Done
+// holds req_o until gnt_i; the response is valid two cycles after the grant, as for the
+// integer divider.
 // Latency: start to Done 4 + steps cycles (binary64 divide 32, sqrt 60; binary32 18, 32), and
 // 2 (Unpack to Done) for a special result. Handshake: start only while busy_o is low.
 module elm_fpu_divsqrt
@@ -28,9 +29,11 @@ module elm_fpu_divsqrt
     // Start: an FpDiv or FpSqrt request, only while busy_o is low
     input  req_t           req_i,
     output logic           busy_o,
-    // Kill
-    input  elm_br_update_t br_update_i,
-    input  logic           flush_i,
+    // Kill (registered in elm_fpu): the mispredicted checkpoint and the flush of the
+    // previous cycle; the correct resolution of this cycle
+    input  elm_br_mask_t   kill_mask_i,
+    input  logic           kill_all_i,
+    input  elm_br_mask_t   clear_mask_i,
     // Write-slot handshake
     output elm_wakeup_t    wb_req_o,
     input  logic           wb_gnt_i,
@@ -100,17 +103,12 @@ module elm_fpu_divsqrt
   logic         kill;
   logic         start;
 
-  assign kill_mask = (br_update_i.valid && br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-  assign clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-  assign kill = (state_q != DsIdle) && (flush_i || ((brm_q & kill_mask) != '0));
-  assign start = (state_q == DsIdle) && req_i.valid && !flush_i &&
+  assign kill_mask = kill_mask_i;
+  assign clear_mask = clear_mask_i;
+  assign kill = (state_q != DsIdle) && (kill_all_i || ((brm_q & kill_mask) != '0));
+  assign start = (state_q == DsIdle) && req_i.valid && !kill_all_i &&
       ((req_i.br_mask & kill_mask) == '0);
 
-  logic unused_br_fields;
-  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
-                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf};
   logic unused_req;
   assign unused_req = ^{req_i.c, req_i.word};
 

@@ -12,7 +12,7 @@
 //    second pass; a far larger addend keeps the product as a sticky bit only.
 // F4: elm_fpu_round (leading-zero count, normalizing or denormalizing shift, increment,
 //    overflow and underflow), special-result select, response register.
-// Kill: each stage drops its uop on flush_i or a mispredict of a bit in its branch mask; a
+// Kill: each stage drops its uop on kill_all_i or a mispredict of a bit in its branch mask; a
 // correct resolution clears the bit. The response valid is also masked in the output cycle.
 // Latency: request in cycle t, rsp_o valid in t+4; one operation a cycle. Handshake: none.
 module elm_fpu_fma
@@ -27,11 +27,14 @@ module elm_fpu_fma
     input  logic           rst_ni,
     // Request (F1)
     input  req_t           req_i,
-    // Kill
-    input  elm_br_update_t br_update_i,
-    input  logic           flush_i,
-    // Response (four cycles after the request)
-    output rsp_t           rsp_o
+    // Kill (registered in elm_fpu): the mispredicted checkpoint and the flush of the
+    // previous cycle; the correct resolution of this cycle
+    input  elm_br_mask_t   kill_mask_i,
+    input  logic           kill_all_i,
+    input  elm_br_mask_t   clear_mask_i,
+    // Response (four cycles after the request) and the tag of the next cycle's response
+    output rsp_t           rsp_o,
+    output elm_wakeup_t    tag_o
 );
 
   localparam int unsigned ProdW = 2 * ManW;  // 106-bit exact product
@@ -69,14 +72,9 @@ module elm_fpu_fma
   elm_br_mask_t kill_mask;
   elm_br_mask_t clear_mask;
 
-  assign kill_mask = (br_update_i.valid && br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-  assign clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+  assign kill_mask = kill_mask_i;
+  assign clear_mask = clear_mask_i;
 
-  logic unused_br_fields;
-  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
-                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf};
 
   function automatic meta_t meta_next(meta_t m, elm_br_mask_t km, elm_br_mask_t cm, logic fl);
     meta_t n;
@@ -342,10 +340,10 @@ module elm_fpu_fma
   meta_t m2_n;
   meta_t m3_n;
 
-  assign m0_n = meta_next(m0, kill_mask, clear_mask, flush_i);
-  assign m1_n = meta_next(m1_q, kill_mask, clear_mask, flush_i);
-  assign m2_n = meta_next(m2_q, kill_mask, clear_mask, flush_i);
-  assign m3_n = meta_next(m3_q, kill_mask, clear_mask, flush_i);
+  assign m0_n = meta_next(m0, kill_mask, clear_mask, kill_all_i);
+  assign m1_n = meta_next(m1_q, kill_mask, clear_mask, kill_all_i);
+  assign m2_n = meta_next(m2_q, kill_mask, clear_mask, kill_all_i);
+  assign m3_n = meta_next(m3_q, kill_mask, clear_mask, kill_all_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -391,7 +389,7 @@ module elm_fpu_fma
   // Response: the output cycle is killed like the stages
   // ---------------------------------------------------------------------------------------
   meta_t m4_n;
-  assign m4_n = meta_next(m4_q, kill_mask, clear_mask, flush_i);
+  assign m4_n = meta_next(m4_q, kill_mask, clear_mask, kill_all_i);
 
   always_comb begin
     rsp_o         = '0;
@@ -404,6 +402,8 @@ module elm_fpu_fma
     rsp_o.br_mask = m4_n.br_mask;
   end
 
+  assign tag_o = '{valid: m3_n.valid && m3_n.pdst_fp, pdst: m3_n.pdst, fp: 1'b1};
+
 `ifndef SYNTHESIS
   // The product of two normalized significands has its leading one at bit 104 or 105.
   a_prod_norm :
@@ -413,7 +413,7 @@ module elm_fpu_fma
   else $error("elm_fpu_fma: product not normalized");
   a_rsp_meta :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_o.valid |-> (m4_q.valid && ((m4_q.br_mask & kill_mask) == '0) && !flush_i))
+      rsp_o.valid |-> (m4_q.valid && ((m4_q.br_mask & kill_mask) == '0) && !kill_all_i))
   else $error("elm_fpu_fma: killed response delivered");
   a_fflags_special :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

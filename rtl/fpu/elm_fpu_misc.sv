@@ -9,7 +9,9 @@
 //    FCVT.I.F: shift right to the binary point, rounding increment.
 // M3: elm_fpu_round for add and FCVT to FP; FCVT.I.F: range check, saturation, negation,
 //    sign extension of a 32-bit result; result select and response register.
-// Kill: as elm_fpu_fma (each stage, the request cycle and the output cycle included).
+// Kill: as elm_fpu_fma (each stage, the request cycle and the output cycle included, on the
+// registered kill of the previous cycle's resolution). tag_o: as elm_fpu_fma (FP destinations
+// only).
 // Latency: request in cycle t, rsp_o valid in t+3; one operation a cycle. Handshake: none.
 module elm_fpu_misc
   import elm_pkg::*;
@@ -23,11 +25,14 @@ module elm_fpu_misc
     input  logic           rst_ni,
     // Request (M1)
     input  req_t           req_i,
-    // Kill
-    input  elm_br_update_t br_update_i,
-    input  logic           flush_i,
-    // Response (three cycles after the request)
-    output rsp_t           rsp_o
+    // Kill (registered in elm_fpu): the mispredicted checkpoint and the flush of the
+    // previous cycle; the correct resolution of this cycle
+    input  elm_br_mask_t   kill_mask_i,
+    input  logic           kill_all_i,
+    input  elm_br_mask_t   clear_mask_i,
+    // Response (three cycles after the request) and the tag of the next cycle's response
+    output rsp_t           rsp_o,
+    output elm_wakeup_t    tag_o
 );
 
   localparam int unsigned ProdW = 2 * ManW;
@@ -79,14 +84,9 @@ module elm_fpu_misc
   elm_br_mask_t kill_mask;
   elm_br_mask_t clear_mask;
 
-  assign kill_mask = (br_update_i.valid && br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-  assign clear_mask = (br_update_i.valid && !br_update_i.mispredict) ?
-      (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
+  assign kill_mask = kill_mask_i;
+  assign clear_mask = clear_mask_i;
 
-  logic unused_br_fields;
-  assign unused_br_fields = ^{br_update_i.rob_idx, br_update_i.taken, br_update_i.target,
-                              br_update_i.pc, br_update_i.is_rvc, br_update_i.cf};
 
   function automatic meta_t meta_next(meta_t m, elm_br_mask_t km, elm_br_mask_t cm, logic fl);
     meta_t n;
@@ -437,10 +437,10 @@ module elm_fpu_misc
   meta_t m2_n;
   meta_t m3_n;
 
-  assign m0_n = meta_next(m0, kill_mask, clear_mask, flush_i);
-  assign m1_n = meta_next(m1_q, kill_mask, clear_mask, flush_i);
-  assign m2_n = meta_next(m2_q, kill_mask, clear_mask, flush_i);
-  assign m3_n = meta_next(m3_q, kill_mask, clear_mask, flush_i);
+  assign m0_n = meta_next(m0, kill_mask, clear_mask, kill_all_i);
+  assign m1_n = meta_next(m1_q, kill_mask, clear_mask, kill_all_i);
+  assign m2_n = meta_next(m2_q, kill_mask, clear_mask, kill_all_i);
+  assign m3_n = meta_next(m3_q, kill_mask, clear_mask, kill_all_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,13 +488,15 @@ module elm_fpu_misc
     rsp_o.br_mask = m3_n.br_mask;
   end
 
+  assign tag_o = '{valid: m2_n.valid && m2_n.pdst_fp, pdst: m2_n.pdst, fp: 1'b1};
+
   logic unused_ctl;
   assign unused_ctl = ^{req_i.c, c2_q.sc, c2_q.eff_sub, c2_q.c_far};
 
 `ifndef SYNTHESIS
   a_rsp_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_o.valid |-> (m3_q.valid && ((m3_q.br_mask & kill_mask) == '0) && !flush_i))
+      rsp_o.valid |-> (m3_q.valid && ((m3_q.br_mask & kill_mask) == '0) && !kill_all_i))
   else $error("elm_fpu_misc: killed response delivered");
   a_int_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -325,8 +325,10 @@ module elm_core
   logic [63:0] fp_int_rdata;
   elm_fpu_req_t fma_req;
   elm_fpu_rsp_t fma_rsp;
+  elm_wakeup_t fma_tag;  // destination of the next cycle's FMA response (bypass select)
   elm_fpu_req_t misc_req;
   elm_fpu_rsp_t misc_rsp;
+  elm_wakeup_t misc_tag;
   elm_fpu_rsp_t fdiv_rsp;
   logic fdiv_busy;
   elm_wakeup_t fdiv_wb_req;
@@ -872,8 +874,10 @@ module elm_core
       .frm_i          (csr_ctrl.frm),
       .fma_req_o      (fma_req),
       .fma_rsp_i      (fma_rsp),
+      .fma_tag_i      (fma_tag),
       .misc_req_o     (misc_req),
       .misc_rsp_i     (misc_rsp),
+      .misc_tag_i     (misc_tag),
       .div_rsp_i      (fdiv_rsp),
       .ld_wb_i        (ld_wb),
       .iss_std_valid_i(iss_std_valid),
@@ -900,8 +904,10 @@ module elm_core
       .rst_ni      (rst_core_n),
       .fma_req_i   (fma_req),
       .fma_rsp_o   (fma_rsp),
+      .fma_tag_o   (fma_tag),
       .misc_req_i  (misc_req),
       .misc_rsp_o  (misc_rsp),
+      .misc_tag_o  (misc_tag),
       .div_busy_o  (fdiv_busy),
       .div_wb_req_o(fdiv_wb_req),
       .div_wb_gnt_i(fdiv_wb_gnt),

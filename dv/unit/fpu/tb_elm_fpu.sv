@@ -2,11 +2,13 @@
 // written from the IEEE 754 and RISC-V specifications). Both ports issue back to back (with
 // random bubbles); FpDiv/FpSqrt vectors go to port P1 whenever the divide/sqrt unit is free.
 // Random branch resolutions (mispredicts and correct resolutions on random checkpoints) and
-// flushes kill uops in flight; the test keeps its own copy of each uop's branch mask, expects a
-// response exactly at its fixed latency (P0 4, P1 3, divide 2 cycles after the grant) when it
-// is still live, expects none when killed, and issues a killed vector again later. The
+// flushes kill uops in flight from the next cycle on (the FPU registers the kill; a correct
+// resolution clears its bit at once); the test keeps its own copy of each uop's branch mask,
+// expects a response exactly at its fixed latency (P0 4, P1 3, divide 2 cycles after the grant)
+// when it is still live, expects none when killed, and issues a killed vector again later. The
 // divide write-slot grant is withheld at random. Data, fflags, tag and branch mask are
-// compared bit for bit. Plusargs: +vectors=FILE (required), +seed=N, +ports=MASK (bit n
+// compared bit for bit; every response of P0 and P1 must have been announced by fma_tag_o /
+// misc_tag_o in the cycle before, and an announced one missing only after a kill. Plusargs: +vectors=FILE (required), +seed=N, +ports=MASK (bit n
 // loads the vectors of port n; default all three).
 // Ends with "PASS tb_elm_fpu" or "FAIL tb_elm_fpu".
 module tb_elm_fpu;
@@ -55,6 +57,8 @@ module tb_elm_fpu;
   elm_fpu_rsp_t   div_rsp;
   elm_br_update_t br_update;
   logic           flush;
+  elm_wakeup_t    fma_tag;
+  elm_wakeup_t    misc_tag;
 
   elm_fpu #(
       .Cfg  (Cfg),
@@ -65,8 +69,10 @@ module tb_elm_fpu;
       .rst_ni      (rst_n),
       .fma_req_i   (fma_req),
       .fma_rsp_o   (fma_rsp),
+      .fma_tag_o   (fma_tag),
       .misc_req_i  (misc_req),
       .misc_rsp_o  (misc_rsp),
+      .misc_tag_o  (misc_tag),
       .div_busy_o  (div_busy),
       .div_wb_req_o(div_wb_req),
       .div_wb_gnt_i(div_wb_gnt),
@@ -207,6 +213,16 @@ module tb_elm_fpu;
     logic bu_valid;
     logic bu_mis;
     int unsigned bu_ckpt;
+    logic kill_all;  // the kill of the previous cycle, applied in this one
+    logic kill_mis;
+    int unsigned kill_ckpt;
+    elm_wakeup_t fma_tag_q;
+    elm_wakeup_t misc_tag_q;
+    kill_all = 1'b0;
+    kill_mis = 1'b0;
+    kill_ckpt = 0;
+    fma_tag_q = '0;
+    misc_tag_q = '0;
     errors   = 0;
     killed   = 0;
     cyc      = 0;
@@ -286,9 +302,10 @@ module tb_elm_fpu;
         live.push_back(l);
       end
 
-      // Kill and clear in the test's copy of the masks (the request cycle included)
+      // Kill of the previous cycle and clear of this one in the test's copy of the masks (the
+      // request cycle included)
       for (int i = live.size() - 1; i >= 0; i--) begin
-        if (flush || (bu_valid && bu_mis && live[i].mask[bu_ckpt])) begin
+        if (kill_all || (kill_mis && live[i].mask[kill_ckpt])) begin
           todo[live[i].port].push_back(live[i].idx);
           if (live[i].port == 2) div_live = 1'b0;
           live.delete(i);
@@ -308,6 +325,26 @@ module tb_elm_fpu;
         end
       end
       #1;
+      // Next-cycle tags: a P0 or P1 response with an FP destination was announced
+      if ((fma_rsp.valid && fma_rsp.pdst_fp) != fma_tag_q.valid && !(kill_all || kill_mis) ||
+          (fma_rsp.valid && fma_rsp.pdst_fp && (!fma_tag_q.valid ||
+          (fma_tag_q.pdst != fma_rsp.pdst)))) begin
+        errors++;
+        $display("ERROR cycle %0d: P0 response %0b/%h, tag of the cycle before %0b/%h", cyc,
+                 fma_rsp.valid, fma_rsp.pdst, fma_tag_q.valid, fma_tag_q.pdst);
+      end
+      if ((misc_rsp.valid && misc_rsp.pdst_fp) != misc_tag_q.valid && !(kill_all || kill_mis) ||
+          (misc_rsp.valid && misc_rsp.pdst_fp && (!misc_tag_q.valid ||
+          (misc_tag_q.pdst != misc_rsp.pdst)))) begin
+        errors++;
+        $display("ERROR cycle %0d: P1 response %0b/%h, tag of the cycle before %0b/%h", cyc,
+                 misc_rsp.valid, misc_rsp.pdst, misc_tag_q.valid, misc_tag_q.pdst);
+      end
+      fma_tag_q  = fma_tag;
+      misc_tag_q = misc_tag;
+      kill_all   = flush;
+      kill_mis   = bu_valid && bu_mis;
+      kill_ckpt  = bu_ckpt;
       if (fma_rsp.valid) check_rsp(0, fma_rsp);
       if (misc_rsp.valid) check_rsp(1, misc_rsp);
       if (div_rsp.valid) check_rsp(2, div_rsp);
