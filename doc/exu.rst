@@ -46,11 +46,16 @@ Pipeline
 * I1: register read with forwarding; port 0 also computes pc + imm, the link or
   fall-through pc + 2 / pc + 4 (``is_rvc``) and whether pc + imm equals ``pred_target``.
 * E1: each operand is the I1 value or a matching result bus of the cycle (the write-back
-  register of each port and ``ld_wb_i``), then the source select (rs1, pc, zero, zimm; rs2 or
+  register of each port by tag compare; ``ld_wb_i`` by a select registered in I1, see Load
+  bypass), then the source select (rs1, pc, zero, zimm; rs2 or
   immediate) and the unit:
 
   - ALU: all RV64I operations and the W forms.
-  - Branch (port 0): compare, JALR target (rs1 + imm) with bit 0 cleared; mispredict when the
+  - Branch (port 0): compare, JALR target (rs1 + imm) with bit 0 cleared; a taken target
+    that is not a sign-extended 40-bit address (the JALR sum, or pc + imm of a JAL or branch,
+    computed one bit wider in I1, which the front end's own pc + imm wraps) completes the uop
+    with an instruction access fault whose tval is the whole target; the commit unit retires it
+    and takes the fault at the target, as for the fetch of that address. Mispredict when the
     direction or the target differs from ``pred_taken`` / ``pred_target``. A checkpointed
     branch or JALR registers ``br_update_o`` (sent in the next cycle) with ckpt = ``br_tag``,
     the correct next pc as target, taken, pc, is_rvc and cf. JAL has no checkpoint and sends
@@ -157,12 +162,24 @@ write-back register two cycles after the grant, as a divide result does, with it
 which the port's completion carries to the ROB. The store-data output takes ``fp_std_data_i``
 (the FP side's M0 data, already bypassed) for an FP store.
 
+Load bypass
+-----------
+
+A load wakes its consumers in M0 (``ld_wakeup_i``, cycle m) and writes back on ``ld_wb_i`` in
+m + 3 from the LSU's M3 register, when a consumer selected on that wakeup is in E1. That
+consumer is in I1 in m + 2: there its sources are compared with the wakeups of m (two cycles
+delayed) and the match is registered per source and load pipe. E1 then selects the load data
+by that register, so neither the valid nor the tag of ``ld_wb_i`` (whose valid the LSU masks
+with the kill of its cycle) is on the path into the ALUs and the multiplier's first stage. A
+wakeup withdrawn in M2 (``ld_cancel_i``) kills that consumer in E1, so a select whose load did
+not write back serves only a dead uop. The write-back buses of the ports keep the tag compare.
+An assertion checks the select against the tag compare for every used source of a live uop.
+The address pipes' base and the store data (M0) keep the tag compare of every bus.
+
 Not yet built
 -------------
 
 * ECC correction and recovery of register-file errors (reported only).
-* A JALR target that does not fit the 40-bit pc is truncated; the fault of such a target is
-  not raised here.
 * One divider; a second divide waits in the queue.
 * Synthesis timing of the multiplier stages, the divider Norm and Shift states and the E1
   bypass-plus-branch path has not been run; the multiplier's E2 has no carry-propagate add

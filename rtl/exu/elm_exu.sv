@@ -1,7 +1,7 @@
 // elm_exu: integer execution: register read (I1), bypass and execute (E1), write-back.
 // I1: the issue packets read elm_int_regfile (u_int_rf; writes of the cycle are forwarded).
 // E1: operands are bypassed from every result bus of the cycle (the write-back register of
-// each ALU port and ld_wb_i of each load pipe), then ALU0 (ALU, branches, JAL/JALR, CSR
+// each ALU port by tag; ld_wb_i of each load pipe by a select registered in I1), then ALU0 (ALU, branches, JAL/JALR, CSR
 // access), ALU1 (ALU), the three-stage multiplier and the radix-4 divider on the last port
 // (port 0 with one ALU) execute. The port's write-back register is the result bus of the
 // next cycle: it writes the register file, bypasses to E1 and completes the uop in the ROB.
@@ -29,8 +29,9 @@ module elm_exu
     input  logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Issue packets from elm_issue: ports defined with elm_issue
-    // Load results and cancels from the LSU
+    // Load results, wakeups (M0: the early select of the load bypass) and cancels from the LSU
     input  elm_wb_t         [Cfg.NumAddrPipes-1:0]  ld_wb_i,
+    input  elm_wakeup_t     [Cfg.NumAddrPipes-1:0]  ld_wakeup_i,
     input  elm_wakeup_t     [Cfg.NumAddrPipes-1:0]  ld_cancel_i,
     // Address and store-data issue to the LSU (M0)
     output elm_mem_issue_t  [Cfg.NumAddrPipes-1:0]  mem_issue_o,
@@ -139,6 +140,27 @@ module elm_exu
     return flush || (kill && m[c]);
   endfunction
 
+  // ALU operand bypass of E1: the port write-back buses by tag compare, the load buses by the
+  // select of I1 (ldsel, one bit per load pipe), so that neither the valid nor the tag of
+  // ld_wb_i is on the path into the ALUs and the multiplier's first stage.
+  function automatic logic [63:0] bypass_e1(input logic [A-1:0] ldsel, input elm_preg_t preg,
+                                            input logic [63:0] rf_val,
+                                            input elm_wb_t [NumWb-1:0] b);
+    logic [63:0] v;
+    logic [63:0] ld;
+    v  = rf_val;
+    ld = '0;
+    for (int unsigned w = 0; w < P; w++) begin
+      if (b[w].valid && (b[w].pdst == preg) && (preg != '0)) begin
+        v = b[w].data;
+      end
+    end
+    for (int unsigned p = 0; p < A; p++) begin
+      ld |= {64{ldsel[p]}} & b[P+p].data;
+    end
+    return (ldsel != '0) ? ld : v;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ldc_q <= '0;
@@ -236,8 +258,13 @@ module elm_exu
   logic     [P-1:0][SpecW-1:0] e1_spec_q;
   logic     [P-1:0][63:0]      e1_rs1_q;
   logic     [P-1:0][63:0]      e1_rs2_q;
+  logic     [P-1:0][1:0][A-1:0] e1_ldsel_q;  // rs1, rs2 from load pipe p (see below)
+  logic     [P-1:0][1:0][A-1:0] i1_ldsel;
+  elm_wakeup_t [1:0][A-1:0]     lwk_q;        // load wakeups of the two cycles before
   // Branch values of port 0 prepared in I1 (they do not depend on registers)
   elm_pc_t                     e1_tgt_q;      // pc + imm
+  logic                        e1_tgt_sign_q; // bit PcW of the exact pc + imm (far target)
+  logic     [PcW:0]            i1_tgt;        // pc + imm, one bit wider than a pc
   elm_pc_t                     e1_link_q;     // pc + 2 or pc + 4
   logic                        e1_tgt_ok_q;   // pc + imm equals the predicted target
 
@@ -253,6 +280,37 @@ module elm_exu
     end
   end
 
+  // Load bypass select. A load that wakes its consumers in M0 (cycle m, ld_wakeup_i) writes
+  // back on ld_wb_i in m + 3 (the LSU's M3 register), when a consumer selected on that wakeup
+  // is in E1; that consumer is in I1 in m + 2 and meets the wakeup there, two cycles delayed.
+  // A wakeup withdrawn in M2 (ld_cancel_i in m + 2) kills that consumer in E1 (spec_hit), so a
+  // select whose load does not write back picks data only for a dead uop; a killed load's
+  // register has no live reader before it is allocated again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lwk_q <= '0;
+    end else begin
+      lwk_q[0] <= ld_wakeup_i;
+      lwk_q[1] <= lwk_q[0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      for (int unsigned p = 0; p < A; p++) begin
+        i1_ldsel[k][0][p] = lwk_q[1][p].valid && !lwk_q[1][p].fp &&
+            (lwk_q[1][p].pdst == iss_int_uop_i[k].prs1) && (iss_int_uop_i[k].prs1 != '0);
+        i1_ldsel[k][1][p] = lwk_q[1][p].valid && !lwk_q[1][p].fp &&
+            (lwk_q[1][p].pdst == iss_int_uop_i[k].prs2) && (iss_int_uop_i[k].prs2 != '0);
+      end
+    end
+  end
+
+  // The exact direct target: a sign-extended pc plus the offset cannot leave PcW + 1 bits.
+  assign i1_tgt = {iss_int_uop_i[0].pc[PcW-1], iss_int_uop_i[0].pc} + (PcW + 1)'($signed(
+      iss_int_uop_i[0].imm
+  ));
+
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < P; k++) begin
       if (iss_int_valid_i[k]) begin
@@ -261,10 +319,12 @@ module elm_exu
         e1_spec_q[k]        <= spec_age(iss_int_spec_i[k]);
         e1_rs1_q[k]         <= rf_rdata[2*k];
         e1_rs2_q[k]         <= rf_rdata[2*k+1];
+        e1_ldsel_q[k]       <= i1_ldsel[k];
       end
     end
     if (iss_int_valid_i[0]) begin
-      e1_tgt_q    <= iss_int_uop_i[0].pc + PcW'($signed(iss_int_uop_i[0].imm));
+      e1_tgt_q      <= i1_tgt[PcW-1:0];
+      e1_tgt_sign_q <= i1_tgt[PcW];
       e1_link_q   <= iss_int_uop_i[0].pc + (iss_int_uop_i[0].is_rvc ? PcW'(2) : PcW'(4));
       e1_tgt_ok_q <= (iss_int_uop_i[0].pc + PcW'($signed(iss_int_uop_i[0].imm))) ==
           iss_int_uop_i[0].pred_target;
@@ -286,8 +346,8 @@ module elm_exu
     assign e1_live[k] = e1_valid_q[k] &&
         !killed(e1_uop_q[k].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
         !spec_hit(e1_spec_q[k], ldc_q);
-    assign op1[k] = bypass(e1_uop_q[k].prs1, e1_rs1_q[k], bus);
-    assign op2[k] = bypass(e1_uop_q[k].prs2, e1_rs2_q[k], bus);
+    assign op1[k] = bypass_e1(e1_ldsel_q[k][0], e1_uop_q[k].prs1, e1_rs1_q[k], bus);
+    assign op2[k] = bypass_e1(e1_ldsel_q[k][1], e1_uop_q[k].prs2, e1_rs2_q[k], bus);
 
     always_comb begin
       unique case (e1_uop_q[k].src1)
@@ -326,6 +386,7 @@ module elm_exu
       .op1_i      (op1[0]),
       .op2_i      (op2[0]),
       .tgt_i      (e1_tgt_q),
+      .tgt_sign_i (e1_tgt_sign_q),
       .link_i     (e1_link_q),
       .tgt_ok_i   (e1_tgt_ok_q),
       .br_update_o(br_update_q),
@@ -712,6 +773,21 @@ module elm_exu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (e1_live[MdPort] && (umd.fu == FuDiv)) |-> !div_busy_o)
   else $error("elm_exu: divide started while the divider is busy");
+  // The load select of I1 picks exactly the load bus that carries a used source of a live uop.
+  for (genvar k = 0; k < P; k++) begin : gen_sva_ldsel
+    for (genvar p = 0; p < A; p++) begin : gen_pipe
+      a_ldsel_rs1 :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (e1_live[k] && (e1_uop_q[k].rs1_type == RtInt) && (e1_uop_q[k].prs1 != '0)) |->
+          (e1_ldsel_q[k][0][p] == (bus[P+p].valid && (bus[P+p].pdst == e1_uop_q[k].prs1))))
+      else $error("elm_exu: load bypass select of rs1 (port %0d, pipe %0d) wrong", k, p);
+      a_ldsel_rs2 :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (e1_live[k] && (e1_uop_q[k].rs2_type == RtInt) && (e1_uop_q[k].prs2 != '0)) |->
+          (e1_ldsel_q[k][1][p] == (bus[P+p].valid && (bus[P+p].pdst == e1_uop_q[k].prs2))))
+      else $error("elm_exu: load bypass select of rs2 (port %0d, pipe %0d) wrong", k, p);
+    end
+  end
   for (genvar k = 1; k < P; k++) begin : gen_sva_p0_only
     a_p0_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

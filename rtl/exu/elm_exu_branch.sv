@@ -2,10 +2,11 @@
 // Resolves conditional branches, JAL and JALR on the bypassed operands of E1: condition,
 // taken, next pc (link, pc + imm prepared in I1, or the JALR sum) and the mispredict against
 // the front end's prediction (direction, and target: the JALR sum or the I1 compare of
-// pc + imm). A JALR target that is not a sign-extended PcW-bit address cannot be fetched:
-// tgt_bad_o makes the JALR complete with an instruction access fault whose tval is the whole
-// target (tgt_addr_o); the commit unit retires the JALR and then takes the fault at the
-// target (a page fault when fetch is translated), as the fetch of that address would.
+// pc + imm). A taken target (JALR sum, or the exact pc + imm of JAL and a branch, which the
+// front end wraps in PcW bits) that is not a sign-extended PcW-bit address cannot be fetched:
+// tgt_bad_o makes the uop complete with an instruction access fault whose tval is the whole
+// target (tgt_addr_o); the commit unit retires it and then takes the fault at the target (a
+// page fault when fetch is translated), as the fetch of that address would.
 // Latency: br_update_o is registered, one cycle after E1 (the kill of every stage of the
 // next cycle); tgt_bad_o and tgt_addr_o are combinational in E1. Handshake: none.
 module elm_exu_branch
@@ -23,9 +24,10 @@ module elm_exu_branch
     input  logic    [63:0] op2_i,
     // Values prepared in I1: pc + imm, link address, pc + imm equals the predicted target
     input  elm_pc_t        tgt_i,
+    input  logic           tgt_sign_i,  // bit PcW of the exact pc + imm
     input  elm_pc_t        link_i,
     input  logic           tgt_ok_i,
-    // Branch resolution (registered) and the JALR target check (E1)
+    // Branch resolution (registered) and the target check of a taken uop (E1)
     output elm_br_update_t br_update_o,
     output logic           tgt_bad_o,
     output logic    [63:0] tgt_addr_o
@@ -65,8 +67,9 @@ module elm_exu_branch
     endcase
   end
 
-  assign tgt_addr_o      = {jalr_sum[63:1], 1'b0};
-  assign tgt_bad_o       = br_is_jalr && !elm_pc_fits(tgt_addr_o);
+  assign tgt_addr_o      = br_is_jalr ? {jalr_sum[63:1], 1'b0} :
+      {{(64 - PcW) {tgt_sign_i}}, tgt_i};
+  assign tgt_bad_o       = br_taken && !elm_pc_fits(tgt_addr_o);
   assign unused_jalr_lsb = jalr_sum[0];
   assign unused_uop      = ^uop_i;
 

@@ -615,6 +615,7 @@ module elm_core
       .clk_i      (clk_core),
       .rst_ni     (rst_core_n),
       .ld_wb_i    (ld_wb),
+      .ld_wakeup_i(ld_wakeup),
       .ld_cancel_i(ld_cancel),
       .mem_issue_o(mem_issue),
       .std_issue_o(std_issue),
