@@ -122,8 +122,15 @@ Safe        request held; the core clock is gated through ``elm_clk_gate`` until
 ==========  ============================================================================
 
 Quiet (BIU ``quiet_o``): no ID outstanding except quarantined ones, no termination in
-progress, AR, AW and W skid registers empty. Once stopped and quiet (or abandoned), the AXI
-valids (AR, AW, W) and the snoop response valids (CR, CD) at the core's ports are held low.
+progress, AR, AW and W skid registers empty. Once stopped and quiet (or abandoned), no new
+handshake starts on the AXI request channels (AR, AW, W) or the snoop response channels (CR,
+CD) at the core's ports: a valid that rises after the block stays low at the port, but a valid
+already shown and waiting for its ready stays up until the handshake (neither AXI nor the snoop
+channel lets a master withdraw a valid), also when the abandon step closes the bus with
+transactions open. ``elm_core`` keeps one flag per channel (valid at the port without ready at
+the last edge); assertions at the ports check that no valid falls before its handshake and that
+under the block a valid is high only where one was waiting. The test ``safety.app.safe_abandon``
+enters the abandon step while a read address waits on AR ready.
 With fetch stopped the uops already dispatched drain; a lost response is ended by the drain
 limit, so the request comes with no transaction open on the bus except those the
 interconnect has dropped. Reset values: drain limit 256, quiescence limit 1024 reference

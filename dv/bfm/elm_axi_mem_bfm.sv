@@ -159,6 +159,14 @@ module elm_axi_mem_bfm #(
   bit dropped_lines[addr_t];
   int unsigned late_cycles;
   int unsigned n_dropped;
+  // +axi_ar_stall_lo/hi=<hex> +axi_ar_stall_cycles=<n>: a read address in [lo, hi) waits n
+  // cycles with AR ready low before it is taken (a slave that stops taking reads)
+  bit ar_stall_en;
+  addr_t ar_stall_lo, ar_stall_hi;
+  int unsigned ar_stall_cycles;
+  int unsigned ar_wait_q;
+  logic ar_stall_addr;
+  logic ar_stall;
   addr_t slverr_lo, slverr_hi, decerr_lo, decerr_hi, drop_addr;
   addr_t wr_slverr_lo, wr_slverr_hi, wr_decerr_lo, wr_decerr_hi;
   int unsigned err_cnt;
@@ -210,6 +218,9 @@ module elm_axi_mem_bfm #(
     if (!$value$plusargs("axi_drop_count=%d", drop_count)) drop_count = 0;
     drop_once = $test$plusargs("axi_drop_once");
     if (!$value$plusargs("axi_late_cycles=%d", late_cycles)) late_cycles = 0;
+    ar_stall_en = $value$plusargs("axi_ar_stall_lo=%h", ar_stall_lo);
+    if (!$value$plusargs("axi_ar_stall_hi=%h", ar_stall_hi)) ar_stall_hi = ar_stall_lo + 1;
+    if (!$value$plusargs("axi_ar_stall_cycles=%d", ar_stall_cycles)) ar_stall_cycles = 0;
     n_dropped = 0;
     err_cnt = 0;
     if ($value$plusargs("elf_image=%s", img)) begin
@@ -480,6 +491,7 @@ module elm_axi_mem_bfm #(
         wr_out[i] = 0;
       end
       cyc_q <= 0;
+      ar_wait_q <= 0;
       fclean_valid_o <= 1'b0;
       fclean_line_o <= '0;
       r_sel = -1;
@@ -498,7 +510,8 @@ module elm_axi_mem_bfm #(
       tohost_valid_q <= 1'b0;
       fclean_valid_o <= 1'b0;
       // ---- request channels ----
-      if (req_i.ar_valid && ar_ready_q) begin
+      ar_wait_q <= (ar_stall_addr && !rsp_o.ar_ready) ? ar_wait_q + 1 : 0;
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
         automatic txn_t t = new_txn(req_i.ar, 1'b0, cyc_q);
         automatic line_t l = req_i.ar.addr[AddrW-1:6];
         automatic bit cacheable = (req_i.ar.cache == 4'b1111) && (req_i.ar.addr >= MainBase);
@@ -581,11 +594,15 @@ module elm_axi_mem_bfm #(
     end
   end
 
+  assign ar_stall_addr = ar_stall_en && req_i.ar_valid && (req_i.ar.addr >= ar_stall_lo) &&
+      (req_i.ar.addr < ar_stall_hi);
+  assign ar_stall = ar_stall_addr && (ar_wait_q < ar_stall_cycles);
+
   always_comb begin
     rsp_o = '0;
     rsp_o.aw_ready = aw_ready_q;
     rsp_o.w_ready = w_ready_q;
-    rsp_o.ar_ready = ar_ready_q;
+    rsp_o.ar_ready = ar_ready_q && !ar_stall;
     rsp_o.r_valid = r_valid_q;
     rsp_o.r = r_q;
     rsp_o.b_valid = b_valid_q;

@@ -42,7 +42,7 @@ module elm_safety
     input  logic                              retire_i,
     input  logic                              wfi_sleep_i,
     input  logic                              wake_i,
-    // Core control: stop fetch and issue, hold snoop and AXI valids low, clock enable
+    // Core control: stop fetch and issue, block new snoop and AXI handshakes, clock enable
     output logic                              stop_o,
     output logic                              bus_block_o,
     output logic                              core_clk_en_o,
@@ -477,7 +477,8 @@ module elm_safety
   assign biu_ctrl_o = '{tick_div: tick_div_q, timeout: timeout_q, stop: stop_s,
                         abandon: abandon_s};
   assign stop_o = stop_s;
-  // AXI and snoop valids are held low once the bus is quiet (or abandoned) in safe state.
+  // In safe state, once the bus is quiet (or abandoned), no new AXI or snoop-response handshake
+  // starts (elm_core keeps a valid that waits for its ready).
   assign bus_block_o = stop_s && (biu_quiet_i || abandon_s);
   assign core_clk_en_o = !gate_s && (!wfi_sleep_i || wake_i);
 

@@ -1026,18 +1026,71 @@ module elm_core
       .safe_state_gnt_i       (safe_state_gnt_i)
   );
 
-  // Safe state: AXI and snoop valids held low once the bus is closed.
+  // Safe state: once the bus is closed, no new AXI (AR, AW, W) or snoop response (CR, CD)
+  // handshake starts. A valid already shown at the port without its ready stays up until the
+  // handshake (neither AXI nor the snoop channel lets a master withdraw a valid), also when the
+  // block comes from the abandon step with transactions open: blk_pend_q marks a channel whose
+  // port valid was high without ready at the last edge. The BIU and the D-cache hold valid and
+  // payload until ready, so only the valid is gated here.
+  localparam int unsigned BlkAr = 0;
+  localparam int unsigned BlkAw = 1;
+  localparam int unsigned BlkW = 2;
+  localparam int unsigned BlkCr = 3;
+  localparam int unsigned BlkCd = 4;
+  localparam int unsigned NumBlk = 5;
+
+  logic [NumBlk-1:0] blk_valid_int;  // valids of the BIU and of the D-cache's snoop port
+  logic [NumBlk-1:0] blk_ready;
+  logic [NumBlk-1:0] blk_valid_out;  // valids at the core's ports
+  logic [NumBlk-1:0] blk_pend_q;
+
   always_comb begin
-    axi_req_o = axi_req_int;
-    snoop_rsp_o = snoop_rsp_int;
-    if (safety_bus_block) begin
-      axi_req_o.ar_valid = 1'b0;
-      axi_req_o.aw_valid = 1'b0;
-      axi_req_o.w_valid = 1'b0;
-      snoop_rsp_o.cr_valid = 1'b0;
-      snoop_rsp_o.cd_valid = 1'b0;
+    blk_valid_int[BlkAr] = axi_req_int.ar_valid;
+    blk_valid_int[BlkAw] = axi_req_int.aw_valid;
+    blk_valid_int[BlkW]  = axi_req_int.w_valid;
+    blk_valid_int[BlkCr] = snoop_rsp_int.cr_valid;
+    blk_valid_int[BlkCd] = snoop_rsp_int.cd_valid;
+    blk_ready[BlkAr]     = axi_rsp_i.ar_ready;
+    blk_ready[BlkAw]     = axi_rsp_i.aw_ready;
+    blk_ready[BlkW]      = axi_rsp_i.w_ready;
+    blk_ready[BlkCr]     = snoop_req_i.cr_ready;
+    blk_ready[BlkCd]     = snoop_req_i.cd_ready;
+  end
+
+  assign blk_valid_out = blk_valid_int & ({NumBlk{!safety_bus_block}} | blk_pend_q);
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      blk_pend_q <= '0;
+    end else begin
+      blk_pend_q <= blk_valid_out & ~blk_ready;
     end
   end
+
+  always_comb begin
+    axi_req_o            = axi_req_int;
+    snoop_rsp_o          = snoop_rsp_int;
+    axi_req_o.ar_valid   = blk_valid_out[BlkAr];
+    axi_req_o.aw_valid   = blk_valid_out[BlkAw];
+    axi_req_o.w_valid    = blk_valid_out[BlkW];
+    snoop_rsp_o.cr_valid = blk_valid_out[BlkCr];
+    snoop_rsp_o.cd_valid = blk_valid_out[BlkCd];
+  end
+
+`ifndef SYNTHESIS
+  // At the core's ports: a valid without its ready stays up in the next cycle, and under the
+  // bus block a valid rises only where one was already waiting.
+  for (genvar c = 0; c < NumBlk; c++) begin : gen_blk_sva
+    a_port_valid_held :
+    assert property (@(posedge clk_core) disable iff (!rst_core_n)
+        (blk_valid_out[c] && !blk_ready[c]) |=> blk_valid_out[c])
+    else $error("elm_core: port valid %0d withdrawn before its handshake", c);
+    a_port_block_new :
+    assert property (@(posedge clk_core) disable iff (!rst_core_n)
+        (safety_bus_block && blk_valid_out[c]) |-> blk_pend_q[c])
+    else $error("elm_core: new handshake %0d under the safe-state bus block", c);
+  end
+`endif
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Not consumed: the D-cache's merged event (every event of a cycle arrives on dc_err_all).
