@@ -32,12 +32,11 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   four 32 x 1 ROMs (see Whole core and Application units). Synthesis is flat,
   with ``SYNTH_ARGS = -noabc`` (the flow's own ABC mapping against the slow-corner Liberty
   still runs, with a 2500 ps target) and an empty ``ADDER_MAP_FILE``; ``CORNERS = WC BC``.
-* ``syn/elm_core.sdc`` - the one SDC. ``clk_i`` is the core clock; on a core top
-  ``clk_ref_i`` is the reference clock, asynchronous to it, with the fault and safe-state
-  ports timed against it. Every other input and output has a fifth of the period (500 ps)
-  outside. ``rst_ni`` (and, on a core top, the interrupt levels) are false paths. A top
-  without ``clk_ref_i`` is a unit: one clock, the same io delays. Port sets are built with
-  Tcl list operations, as OpenSTA has no ``remove_from_collection``.
+* ``syn/elm_core.sdc`` - the one SDC (see Constraints). ``clk_i`` is the core clock; on a
+  core top and ``elm_safety`` ``clk_ref_i`` is the reference clock, asynchronous to it, with
+  the fault and safe-state ports timed against it. A top without ``clk_ref_i`` is a unit: one
+  clock, the same io delays. Port sets are built with Tcl list operations, as OpenSTA has no
+  ``remove_from_collection``.
 * ``syn/syn.mk`` - make targets; ``syn/sta_synth.tcl`` - post-synthesis timing;
   ``syn/sta_levels.py`` - path summaries and the unit table.
 * ``syn/stitch_glue.tcl``, ``syn/stitch_ports.py``, ``syn/sta_stitch.tcl`` - timing of the
@@ -45,6 +44,46 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
 
 Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
 it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
+
+Constraints
+-----------
+
+``syn/elm_core.sdc`` is the one SDC of every top; each constraint and its reason:
+
+============================  ===================================================================
+Constraint                    Reason
+============================  ===================================================================
+``clk_i``: 2500 ps            the requirement: 400 MHz at the slow corner
+``clk_ref_i``: 10,000 ps      the safety reference clock, 100 MHz (core tops and ``elm_safety``)
+Crossings between the two     the clocks are asynchronous: no setup relation of their waveforms
+clocks: ``set_max_delay``     holds, so each crossing gets a data-path bound instead, clock
+2500 ps, clock latency        latency left out, and no hold check. Every crossing enters an
+ignored, no hold check        ``elm_sync`` first stage or is the data of an
+                              ``elm_sync_handshake``. The bound (one core period) is below one
+                              period of either receiving clock and keeps the routed delay from
+                              eating the first stage's resolution time. For the Gray-coded
+                              fault-class counts (``elm_safety``, core to reference domain; one
+                              bit changes at most once per core cycle) a per-bit delay between 0
+                              and 2500 ps keeps the skew between the bits below one core period,
+                              so the reference domain samples a code the count has held. OpenSTA
+                              has no bus-skew constraint, so the per-bit bound stands for it.
+                              Clock groups are not used: they would cut these paths entirely.
+Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop and
+outputs: 500 ps               ``time_i`` ports of the core face an interconnect that registers
+                              them (clock-to-output and wire on the far side); on a unit top the
+                              same 500 ps stands for the neighbour's logic, so a unit's
+                              input-to-output path has 1500 ps and the stitched run checks the
+                              real neighbour
+Reference-domain ports:       a fifth of the reference period: the fault outputs and their
+2000 ps                       acknowledges and the safe-state request and grant are handshakes
+                              of the SoC's safety controller on that clock
+``rst_ni``: false path        synchronized inside (``elm_rst_sync``), not buffered before
+                              placement; recovery and removal are not checked
+``irq_*_i``: false path       asynchronous levels, synchronized by ``elm_sync``
+``hart_id_i``,                straps: held by the SoC for as long as the core is out of reset
+``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
+                              request after reset is taken), so no edge samples a change
+============================  ===================================================================
 
 How to run
 ----------

@@ -1,9 +1,11 @@
 # Timing constraints of the Elmwood core and of each of its units, ASAP7 (units: ps).
-# clk_i: core clock 400 MHz. clk_ref_i (core tops only): safety reference clock 100 MHz.
-# The two clocks are asynchronous: every crossing goes through the elm_sync* cells, so the
-# paths between them are not timed (the synchronizer's first flop resolves metastability).
+# clk_i: core clock 400 MHz. clk_ref_i (core tops and elm_safety): safety reference clock
+# 100 MHz (10 ns). The two clocks are asynchronous; every crossing enters an elm_sync first
+# stage (single-bit levels, the bits of the Gray-coded fault-class counts) or is the data of an
+# elm_sync_handshake, held while its request crosses. Crossings have no clock relation, so
+# each is given a maximum data-path delay instead (see below) and no hold check.
 # A top without clk_ref_i is a unit: one clock on clk_i, every other input and every output
-# with a fifth of the period outside the unit.
+# with a fifth of the period outside the unit. The reasons of every budget: doc/physical.rst.
 # Written for OpenSTA (OpenROAD): port sets are built with Tcl list operations, as OpenSTA
 # has no remove_from_collection.
 
@@ -11,6 +13,13 @@
 set clk_period 2500
 set ref_period 10000
 set io_fraction 0.2
+# Maximum data-path delay of a clock-domain crossing, clock latency left out: one core period,
+# below one period of either receiving clock. For a Gray-coded fault-class count (one bit
+# changes at most once per core cycle) every bit's delay between 0 and this bound keeps the
+# skew between its bits below one core period, so the reference domain samples a code the
+# count has held (OpenSTA has no bus-skew constraint; this per-bit bound stands for it). For a
+# synchronizer's first stage it keeps the routed delay from eating the resolution time.
+set cdc_max_delay $clk_period
 
 set core_io_delay [expr {$clk_period * $io_fraction}]
 set ref_io_delay [expr {$ref_period * $io_fraction}]
@@ -51,7 +60,15 @@ set has_ref_clock [expr {[llength $ref_clock_ports] > 0}]
 
 if {$has_ref_clock} {
   create_clock -name clk_ref -period $ref_period [get_ports clk_ref_i]
-  set_clock_groups -asynchronous -group {clk_core} -group {clk_ref}
+  # Crossings in both directions: the data-path bound above replaces the setup relation of
+  # the two waveforms, and the hold check between unrelated edges is dropped. (Clock groups
+  # would cut these paths entirely and override the bound.)
+  set_max_delay -ignore_clock_latency $cdc_max_delay -from [get_clocks clk_core] \
+      -to [get_clocks clk_ref]
+  set_max_delay -ignore_clock_latency $cdc_max_delay -from [get_clocks clk_ref] \
+      -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_ref]
+  set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_core]
 }
 
 # Core-domain inputs and outputs (AXI, snoop, time, IDs on a core top; every data port of a
@@ -79,8 +96,10 @@ if {$has_ref_clock} {
 
 # The asynchronous reset is synchronized inside the core (elm_rst_sync) and is not buffered
 # before placement: its paths are false paths. The interrupt levels of a core top go through
-# elm_sync.
-set async_inputs [concat $reset_ports [elm_ports {irq_*_i}]]
+# elm_sync. hart_id_i and boot_addr_i are straps: the SoC holds them for as long as the core
+# is out of reset (the front end fetches from it only until its first request after reset),
+# so no edge of clk_i samples a change.
+set async_inputs [concat $reset_ports [elm_ports {irq_*_i hart_id_i* boot_addr_i*}]]
 if {$has_ref_clock && [llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 } elseif {[llength $reset_ports] > 0} {

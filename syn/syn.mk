@@ -35,6 +35,10 @@
 #     (every unit in SYN_UNITS), from the same config and SDC.
 # make pnr-unit-<unit>
 #     Full flow of one unit of the Management configuration.
+# make pnr-report [PNR_REPORT_UNITS=<units>]
+#     One table row per unit from its layout (syn/pnr_report.py): setup and hold worst slack
+#     at the slow and the fast corner (the final database re-timed per corner), router DRC
+#     count, utilization, power; a unit without a finished layout is listed as not run.
 
 SYN_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_ROOT    := $(abspath $(SYN_DIR)/..)
@@ -101,7 +105,7 @@ define syn_one
 
 endef
 
-.PHONY: synth synth-units synth-core-units stitch-core pnr pnr-core pnr-units
+.PHONY: synth synth-units synth-core-units stitch-core pnr pnr-core pnr-units pnr-report
 
 synth:
 	$(call syn_one,$(TOP),$(CFG))
@@ -225,3 +229,14 @@ pnr-unit-%:
 	@$(call syn_orfs,$*,mgmt) finish > $(SYN_BUILD)/$*.mgmt.pnr.log 2>&1 || \
 	  { echo "FAIL pnr $*"; tail -20 $(SYN_BUILD)/$*.mgmt.pnr.log; exit 1; }
 	@echo "PASS pnr $* (mgmt)"
+
+# Layout figures of the Management units (syn/pnr_report.py): setup and hold worst slack at
+# both corners, router DRC count, utilization and power; a unit without a finished layout is
+# listed as not run. make pnr-report [PNR_REPORT_UNITS=...]
+PNR_REPORT_UNITS ?= $(SYN_UNITS)
+pnr-report:
+	@ELM_WC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-WC_LIB_FILES | \
+	  sed -n 's/^WC_LIB_FILES: //p')" \
+	ELM_BC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-BC_LIB_FILES | \
+	  sed -n 's/^BC_LIB_FILES: //p')" OPENROAD=$(OPENROAD) \
+	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD) mgmt $(PNR_REPORT_UNITS)
