@@ -20,6 +20,19 @@ GROUPS = ("reg2reg", "in2reg", "reg2out", "in2out", "clk_core", "clk_ref")
 CELL_RE = re.compile(r"^\s+(\d+\s+)?[-\d.]+\s+[-\d.]+\s+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
 
 
+def flops(path):
+    """Flip-flops (every DFF cell) of a Yosys stat report, or None."""
+    if not os.path.exists(path):
+        return None
+    count = None
+    with open(path, encoding="utf-8") as fh:
+        for line in fh:
+            m = re.match(r"^\s+(\d+)\s+[\d.eE+]+\s+DFF\S*\s*$", line)
+            if m:
+                count = (count or 0) + int(m.group(1))
+    return count
+
+
 def synth_stat(path):
     """(cells, area in um^2) of a Yosys stat report."""
     cells = None
@@ -131,12 +144,13 @@ def write_levels(top_dir, tag):
 
 def table(build, cfg, units):
     print("WNS raw: netlist as synthesized; rep: after repair_design; r2r: register to register")
-    print(f"{'unit':<14} {'cfg':<5} {'cells':>7} {'area_um2':>9} {'wns_raw':>8} "
+    print(f"{'unit':<14} {'cfg':<5} {'cells':>7} {'flops':>6} {'area_um2':>9} {'wns_raw':>8} "
           f"{'wns_rep':>8} {'tns_rep':>9} {'fail_rep':>8} {'r2r_rep':>8}  "
           f"worst path after repair (levels)")
     for u in units:
         d = os.path.join(build, u, cfg)
         cells, area = synth_stat(os.path.join(d, "synth_stat.txt"))
+        nff = flops(os.path.join(d, "synth_stat.txt"))
         raw = summary(os.path.join(d, "sta_wc_summary.rpt"))
         rep = summary(os.path.join(d, "sta_wc_rep_summary.rpt"))
         plist = sorted(paths(os.path.join(d, "sta_wc_rep_paths.rpt")), key=lambda p: p["slack"])
@@ -144,7 +158,7 @@ def table(build, cfg, units):
             if plist else "-"
         area_s = f"{area:.1f}" if area is not None else "-"
         print(f"{u:<14} {cfg:<5} {str(cells if cells is not None else '-'):>7} "
-              f"{area_s:>9} {raw.get('wns_ps', '-'):>8} {rep.get('wns_ps', '-'):>8} "
+              f"{str(nff if nff is not None else '-'):>6} {area_s:>9} {raw.get('wns_ps', '-'):>8} {rep.get('wns_ps', '-'):>8} "
               f"{rep.get('tns_ps', '-'):>9} {rep.get('failing_endpoints', '-'):>8} "
               f"{rep.get('wns_reg2reg_ps', '-'):>8}  {worst}")
 

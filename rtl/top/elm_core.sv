@@ -1087,7 +1087,9 @@ module elm_core
     else $error("elm_core: port valid %0d withdrawn before its handshake", c);
     a_port_block_new :
     assert property (@(posedge clk_core) disable iff (!rst_core_n)
-        (safety_bus_block && blk_valid_out[c]) |-> blk_pend_q[c])
+        (safety_bus_block && blk_valid_out[c]) |-> $past(
+        blk_valid_out[c] && !blk_ready[c]
+    ))
     else $error("elm_core: new handshake %0d under the safe-state bus block", c);
   end
 `endif
