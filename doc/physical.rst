@@ -747,6 +747,75 @@ that remain are the FP result loop (``elm_exu`` > ``elm_fpu`` > ``elm_fp_exu`` >
 into the I-cache (+32.0 ps), the resume-buffer match (+69.2 ps), ``boot_addr_i`` (+226.6 ps),
 the safety stop (+336.9 ps) and the two MMU paths meet after the repair.
 
+Timing closure of this release
+------------------------------
+
+RTL changes for the failing cross-unit paths of the stitched run above (FP side and EXU):
+
+* FP branch kill (``elm_exu`` > ``elm_fpu`` > ``elm_fp_exu`` > ``elm_fpu``, -537.8 ps at 67
+  levels; from the commit flush -278.2 ps). The FPU's response valid was masked with the
+  mispredict of its own cycle, and ``elm_fp_exu`` masked its result buses again, so the
+  branch-resolution register drove the bypass selects and, through them, the FPU's first
+  stage (and the enables of its datapath registers). Now ``elm_fpu`` and ``elm_fp_exu``
+  register the kill vector (the mispredicted checkpoint one-hot, and the flush) and apply it
+  one cycle later in every stage; results of the resolution's own cycle are not withdrawn (see
+  the FP and FPU chapters for why that is safe). No FP response valid, bypass select or
+  datapath enable depends on ``br_update_o`` or ``flush_o`` of the same cycle any more: the
+  path now starts at the FP side's own kill register and passes one AND-OR of the mask.
+* FP result loop (``u_fma.m4_q`` > ``fma_rsp_o`` > bypass > ``fma_req_o`` > ``u_fma.red1_q``,
+  -140.4 ps at 56 levels). The bypass compared each operand's tag with every result bus in
+  EX and chained the data through a priority mux (one level per bus, the FMA bus the deepest).
+  The FPU now announces the destination of the next cycle's FMA and misc responses, I1
+  compares and registers a one-hot select, and EX puts one AND-OR (two levels) between the
+  response register and the next request; the divide and load buses, whose consumers read
+  the register file (their wakeups come with the data), keep the compare off the FMA data.
+* Load write-back into the bypass and the multiplier's first stage (``ld_wb_i`` to
+  ``u_mul.e2_pp_q``, 41 levels, +126 ps with the 500 ps input budget in the unit run): the
+  select of the load buses is registered in I1 from the load wakeups (see the EXU chapter),
+  so the LSU's valid (masked there with the kill of its cycle) and tag no longer gate the
+  operand into the ALUs and the multiplier.
+* CSR round trip between ``elm_exu`` and ``elm_commit`` (``csr_req_o`` from the bypassed E1
+  operand, the CSR file's read and legality check, ``csr_rsp_i`` into the write-back select):
+  not changed. The fix within ``elm_exu`` alone would be to register the CSR request at the end
+  of E1 and take the response one cycle later into the port-0 write-back (CSR uops execute at
+  the ROB head, so the extra cycle costs nothing), which needs the issue unit to keep port 0's
+  write slot of the next cycle free for it; in ``elm_commit`` the read data could instead be
+  selected from a registered address decode. Neither was made here (the commit unit is not
+  part of this change); its stitched figure needs the ``elm_exu`` and ``elm_commit`` netlists of
+  one commit.
+
+These changes were verified by simulation (the FPU unit tests, the FP, branch, random and
+safety programs of both configurations) but not synthesized: the session's three
+synthesis jobs were taken by ``synth-units`` of both configurations on the commit the
+session started from (``c425f43``), which the stitched figures below use.
+
+Arrays held in flip-flops
+-------------------------
+
+From the netlist of ``make elab`` (this release, RAM wrappers in their flop view): every
+two-dimensional array outside ``elm_ram_1p`` / ``elm_ram_1r1w``, and the integer register
+file, which the elaboration flattens into a vector. Management: 26 arrays of 19,178 bits and
+the integer register file (48 x 72 = 3,456), none above 4,096 bits (the largest array: the FP
+register file 40 x 72 = 2,880; the three issue-queue payloads 8 x 285 = 2,280 each).
+Application: 33 arrays of 45,108 bits and the integer register file; five above 4,096 bits,
+none of which can be a macro:
+
+==============================  ===========  =====  ================================================
+Array                           Rows x bits  Bits   Why not a RAM macro
+==============================  ===========  =====  ================================================
+``u_exu.u_int_rf.rf_q``         128 x 72     9,216  8 read and 4 write ports a cycle (a macro has
+                                                    one of each)
+``u_fp_exu.u_fp_rf.rf_q``       128 x 72     9,216  6 read and 5 write ports a cycle
+``u_issue.u_mem_iq.uop_q``      24 x 285     6,840  every entry is read by each port's select in its
+                                                    cycle and written per entry at dispatch
+``u_issue.u_int_iq.uop_q``      24 x 285     6,840  the same
+``u_fp_issue.u_fp_iq.uop_q``    16 x 285     4,560  the same
+==============================  ===========  =====  ================================================
+
+The arrays inside the RAM wrappers (29 in Management, 187,904 bits; 63 in Application,
+824,832 bits) become fakeram macros in synthesis where they exceed 4,096 bits. The flip-flops
+of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
+
 Layout
 ------
 
