@@ -789,6 +789,62 @@ safety programs of both configurations) but not synthesized: the session's three
 synthesis jobs were taken by ``synth-units`` of both configurations on the commit the
 session started from (``c425f43``), which the stitched figures below use.
 
+Units and stitched timing of this release
+-----------------------------------------
+
+``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1``, then the same for
+``CFG=app``, on a clone at commit ``c425f43`` (the RTL this release's session started from,
+before the RTL changes above), on the shared machine (load average 20 to 40 on 8 cores).
+When this chapter was written, ten Management units had finished; ``elm_exu``,
+``elm_fp_exu`` and ``elm_fpu`` were in synthesis, ``elm_dcache``, ``elm_mmu`` and
+``elm_safety`` queued, and the Application run not started (it follows). Every unit that
+finished meets 2500 ps after ``repair_design`` (no failing end point, so TNS 0); slack in ps,
+levels as in ``sta_wc_rep_levels.rpt``; flops: every DFF cell of the Yosys statistics.
+
+============  ======  ======  ========  =======  =======  =======  =================================
+Unit           Cells   Flops  Area um2  WNS raw  WNS rep  r2r rep  Worst path after repair (levels)
+============  ======  ======  ========  =======  =======  =======  =================================
+elm_decode     2,796     550     404.4   1434.6   1434.6   2034.9  ``fe_instr_i`` to ``ren_uop_o``
+                                                                   (10)
+elm_rename    30,527   3,551   3,832.9    975.0    975.0   1734.1  ``fp_wakeup_i`` to ``dis_uop_o``
+                                                                   (12)
+elm_rob       27,887   3,833   3,612.2    962.0    962.0   1298.6  ``complete_i`` to ``tval_q`` (22)
+elm_commit    20,157   2,751   2,650.5    715.3    715.3   1497.9  ``csr_req_i`` to
+                                                                   ``safety_csr_wr_o`` (17)
+elm_frontend  66,575   8,008   9,280.0    314.9    314.9    314.9  ``f3_rsp_q`` to the gshare read
+                                                                   register (44)
+elm_icache    57,643  10,168  11,843.7    922.7    922.7   1185.9  ``itlb_fill_i`` to
+                                                                   ``itlb_inj_done_o`` (13)
+elm_biu       14,409   1,949   2,003.4   1119.0   1119.0   1733.2  ``wb_req_i`` to
+                                                                   ``dev_req_ready_o`` (9)
+elm_lsu       85,330   9,434  10,731.9    290.6    290.6    691.2  ``br_update_i`` to ``complete_o``
+                                                                   (33)
+elm_issue     29,589   5,984   4,663.3    619.6    619.6   1451.4  ``rob_head_i`` to ``cancel_o``
+                                                                   (21)
+elm_fp_issue  18,292   3,188   2,786.8   1260.4   1260.4   1780.6  ``br_update_i`` to
+                                                                   ``fp_wakeup_o`` (7)
+============  ======  ======  ========  =======  =======  =======  =================================
+
+Synthesis times (from the flow's log files; Yosys and the two timing runs): ``elm_decode``
+1 minute, ``elm_rename`` 4, ``elm_rob`` 5, ``elm_commit`` and ``elm_biu`` 9, ``elm_fp_issue``
+15, ``elm_issue`` 22, ``elm_icache`` 34, ``elm_frontend`` 43, ``elm_lsu`` 65 (60 of them in
+Yosys, 26 in its coarse passes before ABC), three at a time on the loaded machine. No
+Management unit ran past about an hour, so none was restructured for synthesis time; the
+Application units (three to four times the queues and arrays) had not started.
+
+Partial stitched timing, Management. ``make -f syn/syn.mk stitch-core CFG=mgmt
+STITCH_UNITS_DIR=<synth-units folder> STITCH_STUB_UNITS="elm_exu elm_fp_exu elm_fpu
+elm_dcache elm_mmu elm_safety"`` on the ten netlists above (``c425f43``) and the other six
+as register stubs: the port check passes for all 16 units; as synthesized, WNS +314.9 ps,
+TNS 0, no failing end point. The worst path is inside ``elm_frontend`` (``f3_rsp_q`` to the
+gshare read register, 44 levels); the worst paths across units: ``elm_rob`` > ``elm_issue`` >
+``elm_rename`` > ``elm_issue`` (the ROB head into the issue cancel, rename's dispatch and the
+queue's ready bits, +329.8 ps, 45 levels), ``elm_frontend`` > ``elm_decode`` (+356.2 ps, 38
+levels), ``elm_lsu`` > ``elm_rename`` > ``elm_lsu`` (+392.3 ps, 44 levels), and the redirect
+from the ``elm_exu`` stub through the front end into an I-cache macro address (+440.1 ps, 29
+levels). Paths into and out of the six stubs carry none of their logic: the FP loop, the
+load pipe's M2, the load write-back into the EXU and the CSR round trip have no figure in it.
+
 Arrays held in flip-flops
 -------------------------
 
@@ -819,6 +875,27 @@ of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
 Layout
 ------
 
+Layouts of this release (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` on the
+``synth-units`` netlists of ``c425f43``, smallest first, one at a time), read by ``make -f
+syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final database re-timed per corner with
+its extracted parasitics; DRC from ``5_route_drc.rpt``; utilization and total power from the
+finish stage's metrics). Slack in ps, power in mW:
+
+==========  ========  =======  ========  =======  =====  ======  =====
+Unit        WC setup  WC hold  BC setup  BC hold  DRC    Util %  Power
+==========  ========  =======  ========  =======  =====  ======  =====
+elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
+==========  ========  =======  ========  =======  =====  ======  =====
+
+``elm_decode``: the first attempt was stopped by the machine's out-of-memory killer in
+detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
+the whole flow (about 95 minutes on the shared machine), every net routed with an empty
+router DRC report. The other fifteen Management units were not laid out in this session:
+their layouts follow the end of the Management synthesis one at a time (two attempts each),
+and had not started.
+
+Earlier layout attempts:
+
 ``make -f syn/syn.mk pnr-unit-elm_decode NUM_CORES=1`` (Management): the first attempt
 stopped at pin placement (1,332 port bits do not fit the die perimeter at 40 %
 utilization), so ``elm_decode`` is laid out at 25 %. The second attempt ran floorplan,
@@ -829,6 +906,23 @@ wide interfaces are pin-limited in general.
 
 Not run
 -------
+
+In this release's session:
+
+* The full stitched timing of either configuration: at the end of the session the Management
+  ``elm_exu``, ``elm_fp_exu`` and ``elm_fpu`` were in synthesis and ``elm_dcache``,
+  ``elm_mmu`` and ``elm_safety`` queued; the Application run had not started. The run
+  continues: ``synth-units`` of both configurations, then ``stitch-core`` of each (reports in
+  ``build/syn/stitch/<cfg>/`` of the run's folder) and the Management unit layouts, smallest
+  first, two attempts each.
+* Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
+  the FP result loop, the FP kill or the load bypass after the change.
+* Layouts of the Management units other than ``elm_decode``.
+* The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
+  two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
+  directions, and the hold check across is dropped).
+
+Earlier releases:
 
 * ``make pnr`` of the whole Management configuration: its units add up to well over
   40,000 cells (``elm_frontend`` and ``elm_icache`` alone exceed it), so it runs unit by
