@@ -842,8 +842,12 @@ gshare read register, 44 levels); the worst paths across units: ``elm_rob`` > ``
 queue's ready bits, +329.8 ps, 45 levels), ``elm_frontend`` > ``elm_decode`` (+356.2 ps, 38
 levels), ``elm_lsu`` > ``elm_rename`` > ``elm_lsu`` (+392.3 ps, 44 levels), and the redirect
 from the ``elm_exu`` stub through the front end into an I-cache macro address (+440.1 ps, 29
-levels). Paths into and out of the six stubs carry none of their logic: the FP loop, the
-load pipe's M2, the load write-back into the EXU and the CSR round trip have no figure in it.
+levels). After ``repair_design`` on the stitched design (10 cells resized): WNS +314.9 ps,
+TNS 0, no failing end point; the electrical violations left are maximum-slew ones, most on
+the reset net, which is not buffered before placement. Paths into and out of the six stubs
+carry none of their logic: the FP loop, the load pipe's M2, the load write-back into the EXU
+and the CSR round trip have no figure in it. Reports: ``build/syn/stitch/mgmt_partial/``
+(``STITCH_BUILD``) of the run's folder.
 
 Arrays held in flip-flops
 -------------------------
