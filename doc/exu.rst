@@ -11,6 +11,11 @@ store-data uops to the LSU.
 
 Files: ``elm_exu`` (top), ``elm_int_regfile`` (register file with SECDED), ``elm_alu``,
 ``elm_mul`` (three-stage multiplier), ``elm_div`` (radix-4 divider).
+``elm_exu`` keeps the I1 registers, the E1 operand bypass and select, the address-pipe and
+store-data M0 stage and the CSR request; its sub-modules are ``elm_exu_branch`` (branch
+resolution of port 0), ``elm_exu_wb`` (the write-back registers of the ports, that is their
+result buses and ROB completions, and the arbitration of the last port's write slot between
+the divider and the FP-to-integer results) and ``elm_exu_ecc`` (register-file ECC recovery).
 
 Ports between the issue unit and this unit (each ``elm_issue`` output ``x_o`` drives the
 ``elm_exu`` input ``x_i`` through wire ``x`` and the reverse):

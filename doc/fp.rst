@@ -13,7 +13,9 @@ written with the FPU).
 
 Files: ``rtl/issue/elm_fp_issue.sv`` (wakeup schedule, integer-source table, I1 packets),
 ``rtl/issue/elm_fp_iq.sv`` (queue and select), ``rtl/fpu/elm_fp_exu.sv`` (register read,
-bypass, FPU requests, write-back, completion, FP-to-integer buffer),
+bypass, FPU requests, write-back, completion, register-file ECC recovery),
+``rtl/fpu/elm_fp_exu_f2i.sv`` (its sub-module for the FP-to-integer results: in-flight
+count, four-entry buffer, write-slot request and the granted result),
 ``rtl/fpu/elm_fp_regfile.sv`` (FP physical register file). Rename of the FP class is in
 ``elm_rename`` (see the rename chapter).
 
@@ -86,7 +88,7 @@ Crossings to the integer side
 -----------------------------
 
 * FP-to-integer results (FMV.X.W/D, FCVT to an integer, FEQ/FLT/FLE, FCLASS) leave the misc
-  pipe into a four-entry buffer in ``elm_fp_exu``. Its oldest entry requests the integer write
+  pipe into a four-entry buffer in ``elm_fp_exu_f2i`` (inside ``elm_fp_exu``). Its oldest entry requests the integer write
   slot of the multiplier and divider port through the divider's request and grant (the divider
   first, no request in the cycle after a grant, so the issue unit still never grants twice in
   a row). The grant wakes the integer consumers; the result enters the port's write-back

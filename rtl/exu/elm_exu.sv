@@ -1,21 +1,22 @@
 // elm_exu: integer execution: register read (I1), bypass and execute (E1), write-back.
 // I1: the issue packets read elm_int_regfile (u_int_rf; writes of the cycle are forwarded).
 // E1: operands are bypassed from every result bus of the cycle (the write-back register of
-// each ALU port by tag; ld_wb_i of each load pipe by a select registered in I1), then ALU0 (ALU, branches, JAL/JALR, CSR
-// access), ALU1 (ALU), the three-stage multiplier and the radix-4 divider on the last port
-// (port 0 with one ALU) execute. The port's write-back register is the result bus of the
-// next cycle: it writes the register file, bypasses to E1 and completes the uop in the ROB.
-// Branches resolve in E1 (elm_exu_branch); br_update_o is registered and sent in the next
-// cycle. Register-file ECC flags count in the consumer stage (elm_exu_ecc). Address
-// pipes and store data leave after I1 (M0: mem_issue_o, std_issue_o, bases bypassed).
-// A uop is dropped in any stage when br_update_o kills it, on flush_i, or when its load
-// speculation is cancelled (registered ld_cancel_i against the mask of age three).
-// FP side: FP-to-integer results (elm_fp_exu) share the divider's write slot (one request
-// toward the issue unit, the divider first, never in the cycle after a grant); the FP side
-// reads the integer file through one more read port and sees the result buses (int_bus_o);
-// FP store data (fp_std_data_i, M0) replaces the integer data of an FP store.
-// Latency: I1 one cycle, ALU result on the bus one cycle after E1, multiply three cycles
-// after E1, divide after the granted slot. Handshake: divider slot via div_wb_req_o/gnt_i.
+// each ALU port by tag; ld_wb_i of each load pipe by a select registered in I1), then ALU0
+// (ALU, branches, JAL/JALR, CSR access), ALU1 (ALU), the three-stage multiplier and the
+// radix-4 divider on the last port (port 0 with one ALU) execute. The port's write-back
+// register (elm_exu_wb) is the result bus of the next cycle: it writes the register file,
+// bypasses to E1 and completes the uop in the ROB. Branches resolve in E1 (elm_exu_branch);
+// br_update_o is registered and sent in the next cycle. Register-file ECC flags count in the
+// consumer stage (elm_exu_ecc). Address pipes and store data leave after I1 (M0:
+// mem_issue_o, std_issue_o, bases bypassed). A uop is dropped in any stage when br_update_o
+// kills it, on flush_i, or when its load speculation is cancelled (registered ld_cancel_i
+// against the mask of age three). FP side: FP-to-integer results (elm_fp_exu) share the
+// divider's write slot (elm_exu_wb: one request toward the issue unit, the divider first,
+// never in the cycle after a grant); the FP side reads the integer file through one more
+// read port and sees the result buses (int_bus_o); FP store data (fp_std_data_i, M0)
+// replaces the integer data of an FP store. Latency: I1 one cycle, ALU result on the bus one
+// cycle after E1, multiply three after E1, divide after the granted slot. Handshake: divider
+// slot via div_wb_req_o/div_wb_gnt_i.
 module elm_exu
   import elm_pkg::*;
 #(
@@ -118,12 +119,8 @@ module elm_exu
     end
   endfunction
 
-  logic [P-1:0]            wb_valid_q;
-  logic [P-1:0]            wb_wen_q;
-  elm_preg_t [P-1:0]       wb_pdst_q;
-  logic [P-1:0][63:0]      wb_data_q;
-  elm_br_mask_t [P-1:0]    wb_brm_q;
   elm_wb_t [NumWb-1:0]     bus;
+  elm_wb_t [P-1:0]         port_bus;  // write-back registers of the ports (elm_exu_wb)
 
   function automatic logic [63:0] bypass(input elm_preg_t preg, input logic [63:0] rf_val,
                                          input elm_wb_t [NumWb-1:0] b);
@@ -173,13 +170,7 @@ module elm_exu
 
   // Result buses: write-back registers of the ports, then the load pipes.
   always_comb begin
-    for (int unsigned k = 0; k < P; k++) begin
-      bus[k].valid = wb_valid_q[k] && wb_wen_q[k] && (wb_pdst_q[k] != '0) &&
-          !killed(wb_brm_q[k], br_kill, br_update_q.ckpt, flush_i.valid);
-      bus[k].pdst  = wb_pdst_q[k];
-      bus[k].fp    = 1'b0;
-      bus[k].data  = wb_data_q[k];
-    end
+    bus[P-1:0] = port_bus;
     for (int unsigned p = 0; p < A; p++) begin
       bus[P+p].valid = ld_wb_i[p].valid && !ld_wb_i[p].fp && (ld_wb_i[p].pdst != '0);
       bus[P+p].pdst  = ld_wb_i[p].pdst;
@@ -488,141 +479,47 @@ module elm_exu
       .res_br_mask_o(div_brm)
   );
 
-  // One write-slot request toward the issue unit: the divider's, else the FP side's; none in
-  // the cycle after a grant (the issue unit never grants twice in a row).
-  logic md_gnt_q;
-  logic md_req_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      md_gnt_q <= 1'b0;
-    end else begin
-      md_gnt_q <= div_wb_gnt_i;
-    end
-  end
-
-  assign md_req_ok = !md_gnt_q;
-  assign div_wb_req_o = div_req ? '{valid: md_req_ok, pdst: div_req_pdst, fp: 1'b0} :
-      '{valid: md_req_ok && f2i_req_i.valid, pdst: f2i_req_i.pdst, fp: 1'b0};
-  assign f2i_gnt_o = div_wb_gnt_i && !div_req;
-
   // ---------------------------------------------------------------------------------------
-  // Write-back registers (result bus and completion of the next cycle)
+  // Write-back registers and the write slot of the last port (elm_exu_wb)
   // ---------------------------------------------------------------------------------------
-  logic         [P-1:0]       one_cycle;
-  logic         [P-1:0]       wb_valid_d;
-  logic         [P-1:0]       wb_wen_d;
-  elm_preg_t    [P-1:0]       wb_pdst_d;
-  logic         [P-1:0][63:0] wb_data_d;
-  elm_rob_idx_t [P-1:0]       wb_rob_d;
-  elm_br_mask_t [P-1:0]       wb_brm_d;
-  logic         [P-1:0]       wb_exc_d;
-  logic         [P-1:0][4:0]  wb_fflags_d;
-  logic         [P-1:0][4:0]  wb_fflags_q;
-  elm_rob_idx_t [P-1:0]       wb_rob_q;
-  logic         [P-1:0]       wb_exc_q;
-  logic         [P-1:0][31:0] wb_raw_q;
-  logic                       wb_tgt_q;   // port 0: JALR target fault (else illegal CSR)
-  logic         [63:0]        wb_tgt_addr_q;
-
-  always_comb begin
-    for (int unsigned k = 0; k < P; k++) begin
-      one_cycle[k] = (e1_uop_q[k].fu == FuAlu) || (e1_uop_q[k].fu == FuBr) ||
-          (e1_uop_q[k].fu == FuCsr);
-      wb_valid_d[k] = e1_live[k] && one_cycle[k];
-      wb_wen_d[k]   = e1_uop_q[k].rd_type == RtInt;
-      wb_pdst_d[k]  = e1_uop_q[k].pdst;
-      wb_rob_d[k]   = e1_uop_q[k].rob_idx;
-      wb_brm_d[k]   = e1_uop_q[k].br_mask & ~br_clear_mask;
-      wb_exc_d[k]   = 1'b0;
-      wb_fflags_d[k] = '0;
-      unique case (e1_uop_q[k].fu)
-        FuBr:    wb_data_d[k] = elm_pc_sext(e1_link_q);
-        FuCsr:   wb_data_d[k] = csr_rsp_i.rdata;
-        default: wb_data_d[k] = alu_res[k];
-      endcase
-      if ((k == 0) && (e1_uop_q[k].fu == FuCsr)) begin
-        wb_exc_d[k] = csr_rsp_i.illegal;
-        wb_wen_d[k] = (e1_uop_q[k].rd_type == RtInt) && !csr_rsp_i.illegal;
-      end
-      if ((k == 0) && (e1_uop_q[k].fu == FuBr)) begin
-        wb_exc_d[k] = jalr_tgt_bad;
-      end
-      if (k == MdPort) begin
-        if (div_valid) begin
-          wb_valid_d[k] = 1'b1;
-          wb_wen_d[k]   = div_wen;
-          wb_pdst_d[k]  = div_pdst;
-          wb_data_d[k]  = div_data;
-          wb_rob_d[k]   = div_rob;
-          wb_brm_d[k]   = div_brm;
-          wb_exc_d[k]   = 1'b0;
-        end else if (mul_valid) begin
-          wb_valid_d[k] = 1'b1;
-          wb_wen_d[k]   = mul_wen;
-          wb_pdst_d[k]  = mul_pdst;
-          wb_data_d[k]  = mul_data;
-          wb_rob_d[k]   = mul_rob;
-          wb_brm_d[k]   = mul_brm;
-          wb_exc_d[k]   = 1'b0;
-        end else if (f2i_res_i.valid) begin
-          wb_valid_d[k]  = 1'b1;
-          wb_wen_d[k]    = 1'b1;
-          wb_pdst_d[k]   = f2i_res_i.pdst;
-          wb_data_d[k]   = f2i_res_i.data;
-          wb_rob_d[k]    = f2i_res_i.rob_idx;
-          wb_brm_d[k]    = f2i_res_i.br_mask & ~br_clear_mask;
-          wb_exc_d[k]    = 1'b0;
-          wb_fflags_d[k] = f2i_res_i.fflags;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= '0;
-      wb_brm_q   <= '0;
-    end else begin
-      wb_valid_q <= wb_valid_d;
-      wb_brm_q   <= wb_brm_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < P; k++) begin
-      if (wb_valid_d[k]) begin
-        wb_wen_q[k]  <= wb_wen_d[k];
-        wb_pdst_q[k] <= wb_pdst_d[k];
-        wb_data_q[k] <= wb_data_d[k];
-        wb_rob_q[k]  <= wb_rob_d[k];
-        wb_exc_q[k]  <= wb_exc_d[k];
-        wb_fflags_q[k] <= wb_fflags_d[k];
-        wb_raw_q[k]  <= e1_uop_q[k].raw;
-      end
-    end
-    if (wb_valid_d[0]) begin
-      wb_tgt_q      <= (e1_uop_q[0].fu == FuBr);
-      wb_tgt_addr_q <= jalr_tgt_addr;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < P; k++) begin
-      complete_o[k]           = '0;
-      complete_o[k].valid     = wb_valid_q[k] &&
-          !killed(wb_brm_q[k], br_kill, br_update_q.ckpt, flush_i.valid);
-      complete_o[k].rob_idx   = wb_rob_q[k];
-      complete_o[k].exc_valid = wb_exc_q[k];
-      complete_o[k].exc_cause = elm_isa_pkg::ExcIllegalInstr;
-      complete_o[k].tval      = wb_exc_q[k] ? {32'b0, wb_raw_q[k]} : '0;
-      complete_o[k].fflags    = wb_fflags_q[k];
-      if ((k == 0) && wb_tgt_q && wb_exc_q[k]) begin
-        complete_o[k].exc_cause = elm_isa_pkg::ExcInstrAccess;
-        complete_o[k].tval      = wb_tgt_addr_q;
-      end
-    end
-  end
+  elm_exu_wb #(
+      .Cfg(Cfg)
+  ) u_wb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .e1_live_i      (e1_live),
+      .e1_uop_i       (e1_uop_q),
+      .alu_res_i      (alu_res),
+      .link_i         (e1_link_q),
+      .csr_rsp_i      (csr_rsp_i),
+      .tgt_bad_i      (jalr_tgt_bad),
+      .tgt_addr_i     (jalr_tgt_addr),
+      .mul_valid_i    (mul_valid),
+      .mul_data_i     (mul_data),
+      .mul_pdst_i     (mul_pdst),
+      .mul_wen_i      (mul_wen),
+      .mul_rob_i      (mul_rob),
+      .mul_brm_i      (mul_brm),
+      .div_valid_i    (div_valid),
+      .div_data_i     (div_data),
+      .div_pdst_i     (div_pdst),
+      .div_wen_i      (div_wen),
+      .div_rob_i      (div_rob),
+      .div_brm_i      (div_brm),
+      .div_req_i      (div_req),
+      .div_req_pdst_i (div_req_pdst),
+      .f2i_req_i      (f2i_req_i),
+      .f2i_gnt_o      (f2i_gnt_o),
+      .f2i_res_i      (f2i_res_i),
+      .div_wb_req_o   (div_wb_req_o),
+      .div_wb_gnt_i   (div_wb_gnt_i),
+      .br_kill_i      (br_kill),
+      .br_ckpt_i      (br_update_q.ckpt),
+      .br_clear_mask_i(br_clear_mask),
+      .flush_i        (flush_i.valid),
+      .bus_o          (port_bus),
+      .complete_o     (complete_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Address pipes and store data: I1 read, M0 output with bypass
@@ -756,19 +653,13 @@ module elm_exu
   logic unused_inputs;
   always_comb begin
     // Of the ECC flags only port 0's (the CSR write operand) is used here.
-    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q) ^ f2i_req_i.fp ^
-        (^ecc_flag[NumRd-1:1]);
+    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q) ^ (^ecc_flag[NumRd-1:1]);
     for (int unsigned p = 0; p < A; p++) begin
       unused_inputs ^= ld_cancel_i[p].pdst[0];
     end
   end
 
 `ifndef SYNTHESIS
-  a_md_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {div_valid, mul_valid, f2i_res_i.valid, e1_live[MdPort] && one_cycle[MdPort]}
-  ))
-  else $error("elm_exu: two results for one write-back register");
   a_div_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (e1_live[MdPort] && (umd.fu == FuDiv)) |-> !div_busy_o)

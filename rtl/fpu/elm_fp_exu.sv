@@ -7,10 +7,10 @@
 // is replaced by frm, and the requests go to elm_fpu; the FP store data leaves in M0.
 // Write-back: FPU responses with an FP destination and FP load data write the FP file,
 // bypass to EX and complete in the ROB with their flags. Responses with an integer
-// destination enter a four-entry buffer whose oldest entry requests the integer write slot
-// of the multiplier/divider port (f2i_req_o/f2i_gnt_i); the result follows two cycles after
-// the grant (f2i_res_o) and completes there. f2i_allow_o admits a new such uop only when
-// every uop in flight has a buffer entry.
+// destination enter a four-entry buffer (elm_fp_exu_f2i) whose oldest entry requests the
+// integer write slot of the multiplier/divider port (f2i_req_o/f2i_gnt_i); the result follows
+// two cycles after the grant (f2i_res_o) and completes there. f2i_allow_o admits a new such
+// uop only when every uop in flight has a buffer entry.
 // Register-file ECC: the flags of the I1 reads (FP file, the integer operand's read of the
 // integer file, the store data) travel with the uop; in EX (M0 for the store data) a flag
 // counts when the operand was not bypassed and the uop is live. The oldest flagged uop gets a
@@ -81,10 +81,6 @@ module elm_fp_exu
   localparam int unsigned BusLd = 3;
   localparam int unsigned NumRd = 6;
   localparam int unsigned RdStd = 5;
-  localparam int unsigned F2iDepth = 4;
-  localparam int unsigned F2iPtrW = 2;
-  localparam int unsigned F2iShadow = FpMiscLatency;  // FPU stages after EX up to the response
-  localparam int unsigned CntW = 4;
   localparam int unsigned NumChk = NumRd + 1;  // FP reads and the integer operand
   localparam int unsigned ChkInt = NumRd;  // the integer operand of port 1
 
@@ -104,11 +100,6 @@ module elm_fp_exu
   assign br_kill = br_update_i.valid && br_update_i.mispredict;
   assign clear_bit = (br_update_i.valid && !br_update_i.mispredict) ?
       (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-
-  function automatic logic killed(input elm_br_mask_t m, input logic kill, input elm_ckpt_t c,
-                                  input logic flush);
-    return flush || (kill && m[c]);
-  endfunction
 
   // The kill of in-flight FP work: the mispredicted checkpoint (one-hot) and the flush of the
   // previous cycle, registered, as inside elm_fpu. A result of the resolution's own cycle is
@@ -537,112 +528,40 @@ module elm_fp_exu
   assign complete_o[2] = rsp_complete(bus[BusDiv].valid, div_rsp_i.rob_idx, div_rsp_i.fflags);
 
   // ---------------------------------------------------------------------------------------
-  // FP-to-integer results: in-flight count, buffer, write-slot request
+  // FP-to-integer results: in-flight count, buffer, write-slot request (elm_fp_exu_f2i)
   // ---------------------------------------------------------------------------------------
-  logic         [F2iShadow-1:0] sh_valid_q;  // f2i uops in the misc pipe after EX
-  elm_br_mask_t [F2iShadow-1:0] sh_brm_q;
-  logic                         f2i_in;      // a response for the integer file
-  logic                         ex_f2i;
-  logic                         i1_f2i;
+  logic i1_f2i;
+  logic ex_f2i_valid;
+  logic ex_f2i_live;
 
   assign i1_f2i = iss_valid_i[PortMisc] &&
       is_f2i(iss_uop_i[PortMisc].fu, iss_uop_i[PortMisc].rd_type);
-  assign ex_f2i = ex_live[PortMisc] && is_f2i(ex_uop_q[PortMisc].fu, ex_uop_q[PortMisc].rd_type);
-  assign f2i_in = misc_rsp_i.valid && !misc_rsp_i.pdst_fp;
+  assign ex_f2i_valid = ex_valid_q[PortMisc] &&
+      is_f2i(ex_uop_q[PortMisc].fu, ex_uop_q[PortMisc].rd_type);
+  assign ex_f2i_live = ex_live[PortMisc] &&
+      is_f2i(ex_uop_q[PortMisc].fu, ex_uop_q[PortMisc].rd_type);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sh_valid_q <= '0;
-      sh_brm_q   <= '0;
-    end else begin
-      sh_valid_q[0] <= ex_f2i;
-      sh_brm_q[0]   <= ex_uop_q[PortMisc].br_mask & ~clear_bit;
-      for (int unsigned d = 1; d < F2iShadow; d++) begin
-        sh_valid_q[d] <= sh_valid_q[d-1] && !dead(sh_brm_q[d-1], kill_mask_q, kill_all_q);
-        sh_brm_q[d]   <= sh_brm_q[d-1] & ~clear_bit;
-      end
-    end
-  end
-
-  // Buffer: circular, in response order; a killed entry stays as a dead entry and leaves
-  // from the head without a request.
-  elm_f2i_res_t [F2iDepth-1:0] buf_q;
-  logic         [F2iPtrW:0]    head_q;
-  logic         [F2iPtrW:0]    tail_q;
-  logic         [F2iPtrW:0]    buf_cnt;
-  elm_f2i_res_t                buf_head;
-  logic                        head_live;
-  logic                        pop;
-  logic [CntW-1:0]             inflight;
-
-  assign buf_cnt = tail_q - head_q;
-  assign buf_head = buf_q[head_q[F2iPtrW-1:0]];
-  assign head_live = (buf_cnt != '0) && buf_head.valid &&
-      !dead(buf_head.br_mask, kill_mask_q, kill_all_q);
-  assign pop = (buf_cnt != '0) && (f2i_gnt_i || !head_live);
-
-  always_comb begin
-    inflight = CntW'(i1_f2i) +
-        CntW'(ex_valid_q[PortMisc] && is_f2i(ex_uop_q[PortMisc].fu, ex_uop_q[PortMisc].rd_type));
-    for (int unsigned d = 0; d < F2iShadow; d++) begin
-      inflight = inflight + CntW'(sh_valid_q[d]);
-    end
-  end
-
-  assign f2i_allow_o = (inflight + CntW'(buf_cnt)) < CntW'(F2iDepth);
-  assign f2i_req_o = '{valid: head_live, pdst: buf_head.pdst, fp: 1'b0};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      buf_q  <= '0;
-    end else if (flush_i.valid) begin
-      head_q <= '0;
-      tail_q <= '0;
-      buf_q  <= '0;
-    end else begin
-      for (int unsigned e = 0; e < F2iDepth; e++) begin
-        buf_q[e].br_mask <= buf_q[e].br_mask & ~clear_bit;
-        if (dead(buf_q[e].br_mask, kill_mask_q, 1'b0)) begin
-          buf_q[e].valid <= 1'b0;
-        end
-      end
-      if (f2i_in) begin
-        buf_q[tail_q[F2iPtrW-1:0]] <= '{valid: 1'b1, pdst: misc_rsp_i.pdst,
-            data: misc_rsp_i.data, fflags: misc_rsp_i.fflags, rob_idx: misc_rsp_i.rob_idx,
-            br_mask: misc_rsp_i.br_mask & ~clear_bit};
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
-    end
-  end
-
-  // Granted result: two cycles to the write-back register of the integer port
-  elm_f2i_res_t [1:0] gnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_q <= '0;
-    end else begin
-      gnt_q[0] <= buf_head;
-      gnt_q[0].valid <= f2i_gnt_i && head_live;
-      gnt_q[0].br_mask <= buf_head.br_mask & ~clear_bit;
-      gnt_q[1] <= gnt_q[0];
-      gnt_q[1].valid <= gnt_q[0].valid && !dead(gnt_q[0].br_mask, kill_mask_q, kill_all_q);
-      gnt_q[1].br_mask <= gnt_q[0].br_mask & ~clear_bit;
-    end
-  end
-
-  // The integer write-back takes f2i_res_o without a kill of its own: this cycle's kill too.
-  always_comb begin
-    f2i_res_o = gnt_q[1];
-    f2i_res_o.valid = gnt_q[1].valid && !dead(gnt_q[1].br_mask, kill_mask_q, kill_all_q) &&
-        !killed(gnt_q[1].br_mask, br_kill, br_update_i.ckpt, flush_i.valid);
-    f2i_res_o.br_mask = gnt_q[1].br_mask & ~clear_bit;
-  end
+  elm_fp_exu_f2i #(
+      .Cfg(Cfg)
+  ) u_f2i (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .i1_f2i_i      (i1_f2i),
+      .ex_f2i_valid_i(ex_f2i_valid),
+      .ex_f2i_live_i (ex_f2i_live),
+      .ex_br_mask_i  (ex_uop_q[PortMisc].br_mask),
+      .misc_rsp_i    (misc_rsp_i),
+      .f2i_allow_o   (f2i_allow_o),
+      .f2i_req_o     (f2i_req_o),
+      .f2i_gnt_i     (f2i_gnt_i),
+      .f2i_res_o     (f2i_res_o),
+      .kill_mask_i   (kill_mask_q),
+      .kill_all_i    (kill_all_q),
+      .clear_bit_i   (clear_bit),
+      .br_kill_i     (br_kill),
+      .br_ckpt_i     (br_update_i.ckpt),
+      .flush_i       (flush_i.valid)
+  );
 
   // Fields not used here
   logic unused_inputs;
@@ -651,16 +570,6 @@ module elm_fp_exu
                            div_rsp_i.br_mask, fma_tag_i.fp, misc_tag_i.fp};
 
 `ifndef SYNTHESIS
-  a_f2i_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2i_in |-> (buf_cnt < (F2iPtrW + 1)'(F2iDepth)) || pop)
-  else $error("elm_fp_exu: FP-to-integer buffer overflow");
-  a_f2i_matches_shadow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2i_in |-> sh_valid_q[F2iShadow-1])
-  else $error("elm_fp_exu: FP-to-integer response without a uop in flight");
-  a_f2i_gnt_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2i_gnt_i |-> f2i_req_o.valid)
-  else $error("elm_fp_exu: FP-to-integer grant without a request");
   // The early select of I1 picks exactly the FMA or misc bus that carries a used FP source
   // of a live uop in EX.
   for (genvar r = 0; r < 5; r++) begin : gen_sva_sel
