@@ -13,7 +13,9 @@ written with the FPU).
 
 Files: ``rtl/issue/elm_fp_issue.sv`` (wakeup schedule, integer-source table, I1 packets),
 ``rtl/issue/elm_fp_iq.sv`` (queue and select), ``rtl/fpu/elm_fp_exu.sv`` (register read,
-bypass, FPU requests, write-back, completion, FP-to-integer buffer),
+bypass, FPU requests, write-back, completion, register-file ECC recovery),
+``rtl/fpu/elm_fp_exu_f2i.sv`` (its sub-module for the FP-to-integer results: in-flight
+count, four-entry buffer, write-slot request and the granted result),
 ``rtl/fpu/elm_fp_regfile.sv`` (FP physical register file). Rename of the FP class is in
 ``elm_rename`` (see the rename chapter).
 
@@ -56,8 +58,9 @@ Cycle  Work
 I0     wakeup and select (``elm_fp_iq``), issue packet registered
 I1     FP register read (P0: rs1, rs2, rs3; P1: rs1, rs2), integer read of an integer rs1 of
        P1 (one more read port of the integer file), registered
-EX     bypass from every FP result bus of the cycle, DYN rounding replaced by ``frm``,
-       request into ``elm_fpu``
+EX     bypass from every FP result bus of the cycle (the FMA and misc buses by a select
+       registered in I1 from ``fma_tag_o`` / ``misc_tag_o``, the divide and load buses by tag
+       compare), DYN rounding replaced by ``frm``, request into ``elm_fpu``
 EX+L   response on the port's result bus: FP file write, bypass, ROB completion with flags
 =====  =======================================================================================
 
@@ -85,7 +88,7 @@ Crossings to the integer side
 -----------------------------
 
 * FP-to-integer results (FMV.X.W/D, FCVT to an integer, FEQ/FLT/FLE, FCLASS) leave the misc
-  pipe into a four-entry buffer in ``elm_fp_exu``. Its oldest entry requests the integer write
+  pipe into a four-entry buffer in ``elm_fp_exu_f2i`` (inside ``elm_fp_exu``). Its oldest entry requests the integer write
   slot of the multiplier and divider port through the divider's request and grant (the divider
   first, no request in the cycle after a grant, so the issue unit still never grants twice in
   a row). The grant wakes the integer consumers; the result enters the port's write-back
@@ -102,9 +105,21 @@ Crossings to the integer side
 Kill and flush
 --------------
 
-A mispredict kills queue entries, I1/EX registers, wakeup delay lines, FPU stages (inside
-``elm_fpu``), results on the buses and buffered FP-to-integer results whose branch mask has the
-mispredicted checkpoint; a correct resolution clears its bit everywhere. A flush empties all.
+A mispredict kills queue entries, I1 packets and wakeup delay lines (``elm_fp_issue``, in its
+own cycle), and, from the next cycle on through a registered kill vector (the mispredicted
+checkpoint, one-hot, and the flush), the EX registers, the FPU stages (inside ``elm_fpu``), the
+FP-to-integer shadow count, buffer and grant stages whose branch mask has the checkpoint; a
+correct resolution clears its bit everywhere in its own cycle. A result on a bus in the cycle
+of the mispredict or flush is not withdrawn: it writes a register that has no live reader, its
+completion is dropped by the ROB, and its consumers carry the same bit. ``f2i_res_o`` is also
+masked by the kill of its own cycle, as the integer write-back takes it without a kill. A flush
+empties the FP-to-integer buffer in its own cycle.
+
+Bypass select. ``elm_fpu`` announces the destination of each FMA and misc response one cycle
+ahead (``fma_tag_o``, ``misc_tag_o``); I1 compares the five FP register reads with them and
+registers a one-hot select, so that EX puts only an AND-OR between the FPU's response registers
+and its next request (the FP result loop: response register, bypass, the FMA's first stage).
+An assertion checks the select against the tag compare for every used source of a live uop.
 A killed entry of the FP-to-integer buffer stays as a dead entry and leaves from the head
 without a request.
 

@@ -32,12 +32,11 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   four 32 x 1 ROMs (see Whole core and Application units). Synthesis is flat,
   with ``SYNTH_ARGS = -noabc`` (the flow's own ABC mapping against the slow-corner Liberty
   still runs, with a 2500 ps target) and an empty ``ADDER_MAP_FILE``; ``CORNERS = WC BC``.
-* ``syn/elm_core.sdc`` - the one SDC. ``clk_i`` is the core clock; on a core top
-  ``clk_ref_i`` is the reference clock, asynchronous to it, with the fault and safe-state
-  ports timed against it. Every other input and output has a fifth of the period (500 ps)
-  outside. ``rst_ni`` (and, on a core top, the interrupt levels) are false paths. A top
-  without ``clk_ref_i`` is a unit: one clock, the same io delays. Port sets are built with
-  Tcl list operations, as OpenSTA has no ``remove_from_collection``.
+* ``syn/elm_core.sdc`` - the one SDC (see Constraints). ``clk_i`` is the core clock; on a
+  core top and ``elm_safety`` ``clk_ref_i`` is the reference clock, asynchronous to it, with
+  the fault and safe-state ports timed against it. A top without ``clk_ref_i`` is a unit: one
+  clock, the same io delays. Port sets are built with Tcl list operations, as OpenSTA has no
+  ``remove_from_collection``.
 * ``syn/syn.mk`` - make targets; ``syn/sta_synth.tcl`` - post-synthesis timing;
   ``syn/sta_levels.py`` - path summaries and the unit table.
 * ``syn/stitch_glue.tcl``, ``syn/stitch_ports.py``, ``syn/sta_stitch.tcl`` - timing of the
@@ -45,6 +44,46 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
 
 Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
 it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
+
+Constraints
+-----------
+
+``syn/elm_core.sdc`` is the one SDC of every top; each constraint and its reason:
+
+============================  ===================================================================
+Constraint                    Reason
+============================  ===================================================================
+``clk_i``: 2500 ps            the requirement: 400 MHz at the slow corner
+``clk_ref_i``: 10,000 ps      the safety reference clock, 100 MHz (core tops and ``elm_safety``)
+Crossings between the two     the clocks are asynchronous: no setup relation of their waveforms
+clocks: ``set_max_delay``     holds, so each crossing gets a data-path bound instead, clock
+2500 ps, clock latency        latency left out, and no hold check. Every crossing enters an
+ignored, no hold check        ``elm_sync`` first stage or is the data of an
+                              ``elm_sync_handshake``. The bound (one core period) is below one
+                              period of either receiving clock and keeps the routed delay from
+                              eating the first stage's resolution time. For the Gray-coded
+                              fault-class counts (``elm_safety``, core to reference domain; one
+                              bit changes at most once per core cycle) a per-bit delay between 0
+                              and 2500 ps keeps the skew between the bits below one core period,
+                              so the reference domain samples a code the count has held. OpenSTA
+                              has no bus-skew constraint, so the per-bit bound stands for it.
+                              Clock groups are not used: they would cut these paths entirely.
+Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop and
+outputs: 500 ps               ``time_i`` ports of the core face an interconnect that registers
+                              them (clock-to-output and wire on the far side); on a unit top the
+                              same 500 ps stands for the neighbour's logic, so a unit's
+                              input-to-output path has 1500 ps and the stitched run checks the
+                              real neighbour
+Reference-domain ports:       a fifth of the reference period: the fault outputs and their
+2000 ps                       acknowledges and the safe-state request and grant are handshakes
+                              of the SoC's safety controller on that clock
+``rst_ni``: false path        synchronized inside (``elm_rst_sync``), not buffered before
+                              placement; recovery and removal are not checked
+``irq_*_i``: false path       asynchronous levels, synchronized by ``elm_sync``
+``hart_id_i``,                straps: held by the SoC for as long as the core is out of reset
+``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
+                              request after reset is taken), so no edge samples a change
+============================  ===================================================================
 
 How to run
 ----------
@@ -708,8 +747,158 @@ that remain are the FP result loop (``elm_exu`` > ``elm_fpu`` > ``elm_fp_exu`` >
 into the I-cache (+32.0 ps), the resume-buffer match (+69.2 ps), ``boot_addr_i`` (+226.6 ps),
 the safety stop (+336.9 ps) and the two MMU paths meet after the repair.
 
+Timing closure of this release
+------------------------------
+
+RTL changes for the failing cross-unit paths of the stitched run above (FP side and EXU):
+
+* FP branch kill (``elm_exu`` > ``elm_fpu`` > ``elm_fp_exu`` > ``elm_fpu``, -537.8 ps at 67
+  levels; from the commit flush -278.2 ps). The FPU's response valid was masked with the
+  mispredict of its own cycle, and ``elm_fp_exu`` masked its result buses again, so the
+  branch-resolution register drove the bypass selects and, through them, the FPU's first
+  stage (and the enables of its datapath registers). Now ``elm_fpu`` and ``elm_fp_exu``
+  register the kill vector (the mispredicted checkpoint one-hot, and the flush) and apply it
+  one cycle later in every stage; results of the resolution's own cycle are not withdrawn (see
+  the FP and FPU chapters for why that is safe). No FP response valid, bypass select or
+  datapath enable depends on ``br_update_o`` or ``flush_o`` of the same cycle any more: the
+  path now starts at the FP side's own kill register and passes one AND-OR of the mask.
+* FP result loop (``u_fma.m4_q`` > ``fma_rsp_o`` > bypass > ``fma_req_o`` > ``u_fma.red1_q``,
+  -140.4 ps at 56 levels). The bypass compared each operand's tag with every result bus in
+  EX and chained the data through a priority mux (one level per bus, the FMA bus the deepest).
+  The FPU now announces the destination of the next cycle's FMA and misc responses, I1
+  compares and registers a one-hot select, and EX puts one AND-OR (two levels) between the
+  response register and the next request; the divide and load buses, whose consumers read
+  the register file (their wakeups come with the data), keep the compare off the FMA data.
+* Load write-back into the bypass and the multiplier's first stage (``ld_wb_i`` to
+  ``u_mul.e2_pp_q``, 41 levels, +126 ps with the 500 ps input budget in the unit run): the
+  select of the load buses is registered in I1 from the load wakeups (see the EXU chapter),
+  so the LSU's valid (masked there with the kill of its cycle) and tag no longer gate the
+  operand into the ALUs and the multiplier.
+* CSR round trip between ``elm_exu`` and ``elm_commit`` (``csr_req_o`` from the bypassed E1
+  operand, the CSR file's read and legality check, ``csr_rsp_i`` into the write-back select):
+  not changed. The fix within ``elm_exu`` alone would be to register the CSR request at the end
+  of E1 and take the response one cycle later into the port-0 write-back (CSR uops execute at
+  the ROB head, so the extra cycle costs nothing), which needs the issue unit to keep port 0's
+  write slot of the next cycle free for it; in ``elm_commit`` the read data could instead be
+  selected from a registered address decode. Neither was made here (the commit unit is not
+  part of this change); its stitched figure needs the ``elm_exu`` and ``elm_commit`` netlists of
+  one commit.
+
+These changes were verified by simulation (the FPU unit tests, the FP, branch, random and
+safety programs of both configurations) but not synthesized: the session's three
+synthesis jobs were taken by ``synth-units`` of both configurations on the commit the
+session started from (``c425f43``), which the stitched figures below use.
+
+Units and stitched timing of this release
+-----------------------------------------
+
+``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1``, then the same for
+``CFG=app``, on a clone at commit ``c425f43`` (the RTL this release's session started from,
+before the RTL changes above), on the shared machine (load average 20 to 40 on 8 cores).
+When this chapter was written, ten Management units had finished; ``elm_exu``,
+``elm_fp_exu`` and ``elm_fpu`` were in synthesis, ``elm_dcache``, ``elm_mmu`` and
+``elm_safety`` queued, and the Application run not started (it follows). Every unit that
+finished meets 2500 ps after ``repair_design`` (no failing end point, so TNS 0); slack in ps,
+levels as in ``sta_wc_rep_levels.rpt``; flops: every DFF cell of the Yosys statistics.
+
+============  ======  ======  ========  =======  =======  =======  =================================
+Unit           Cells   Flops  Area um2  WNS raw  WNS rep  r2r rep  Worst path after repair (levels)
+============  ======  ======  ========  =======  =======  =======  =================================
+elm_decode     2,796     550     404.4   1434.6   1434.6   2034.9  ``fe_instr_i`` to ``ren_uop_o``
+                                                                   (10)
+elm_rename    30,527   3,551   3,832.9    975.0    975.0   1734.1  ``fp_wakeup_i`` to ``dis_uop_o``
+                                                                   (12)
+elm_rob       27,887   3,833   3,612.2    962.0    962.0   1298.6  ``complete_i`` to ``tval_q`` (22)
+elm_commit    20,157   2,751   2,650.5    715.3    715.3   1497.9  ``csr_req_i`` to
+                                                                   ``safety_csr_wr_o`` (17)
+elm_frontend  66,575   8,008   9,280.0    314.9    314.9    314.9  ``f3_rsp_q`` to the gshare read
+                                                                   register (44)
+elm_icache    57,643  10,168  11,843.7    922.7    922.7   1185.9  ``itlb_fill_i`` to
+                                                                   ``itlb_inj_done_o`` (13)
+elm_biu       14,409   1,949   2,003.4   1119.0   1119.0   1733.2  ``wb_req_i`` to
+                                                                   ``dev_req_ready_o`` (9)
+elm_lsu       85,330   9,434  10,731.9    290.6    290.6    691.2  ``br_update_i`` to ``complete_o``
+                                                                   (33)
+elm_issue     29,589   5,984   4,663.3    619.6    619.6   1451.4  ``rob_head_i`` to ``cancel_o``
+                                                                   (21)
+elm_fp_issue  18,292   3,188   2,786.8   1260.4   1260.4   1780.6  ``br_update_i`` to
+                                                                   ``fp_wakeup_o`` (7)
+============  ======  ======  ========  =======  =======  =======  =================================
+
+Synthesis times (from the flow's log files; Yosys and the two timing runs): ``elm_decode``
+1 minute, ``elm_rename`` 4, ``elm_rob`` 5, ``elm_commit`` and ``elm_biu`` 9, ``elm_fp_issue``
+15, ``elm_issue`` 22, ``elm_icache`` 34, ``elm_frontend`` 43, ``elm_lsu`` 65 (60 of them in
+Yosys, 26 in its coarse passes before ABC), three at a time on the loaded machine. No
+Management unit ran past about an hour, so none was restructured for synthesis time; the
+Application units (three to four times the queues and arrays) had not started.
+
+Partial stitched timing, Management. ``make -f syn/syn.mk stitch-core CFG=mgmt
+STITCH_UNITS_DIR=<synth-units folder> STITCH_STUB_UNITS="elm_exu elm_fp_exu elm_fpu
+elm_dcache elm_mmu elm_safety"`` on the ten netlists above (``c425f43``) and the other six
+as register stubs: the port check passes for all 16 units; as synthesized, WNS +314.9 ps,
+TNS 0, no failing end point. The worst path is inside ``elm_frontend`` (``f3_rsp_q`` to the
+gshare read register, 44 levels); the worst paths across units: ``elm_rob`` > ``elm_issue`` >
+``elm_rename`` > ``elm_issue`` (the ROB head into the issue cancel, rename's dispatch and the
+queue's ready bits, +329.8 ps, 45 levels), ``elm_frontend`` > ``elm_decode`` (+356.2 ps, 38
+levels), ``elm_lsu`` > ``elm_rename`` > ``elm_lsu`` (+392.3 ps, 44 levels), and the redirect
+from the ``elm_exu`` stub through the front end into an I-cache macro address (+440.1 ps, 29
+levels). After ``repair_design`` on the stitched design (10 cells resized): WNS +314.9 ps,
+TNS 0, no failing end point; the electrical violations left are maximum-slew ones, most on
+the reset net, which is not buffered before placement. Paths into and out of the six stubs
+carry none of their logic: the FP loop, the load pipe's M2, the load write-back into the EXU
+and the CSR round trip have no figure in it. Reports: ``build/syn/stitch/mgmt_partial/``
+(``STITCH_BUILD``) of the run's folder.
+
+Arrays held in flip-flops
+-------------------------
+
+From the netlist of ``make elab`` (this release, RAM wrappers in their flop view): every
+two-dimensional array outside ``elm_ram_1p`` / ``elm_ram_1r1w``, and the integer register
+file, which the elaboration flattens into a vector. Management: 26 arrays of 19,178 bits and
+the integer register file (48 x 72 = 3,456), none above 4,096 bits (the largest array: the FP
+register file 40 x 72 = 2,880; the three issue-queue payloads 8 x 285 = 2,280 each).
+Application: 33 arrays of 45,108 bits and the integer register file; five above 4,096 bits,
+none of which can be a macro:
+
+==============================  ===========  =====  ================================================
+Array                           Rows x bits  Bits   Why not a RAM macro
+==============================  ===========  =====  ================================================
+``u_exu.u_int_rf.rf_q``         128 x 72     9,216  8 read and 4 write ports a cycle (a macro has
+                                                    one of each)
+``u_fp_exu.u_fp_rf.rf_q``       128 x 72     9,216  6 read and 5 write ports a cycle
+``u_issue.u_mem_iq.uop_q``      24 x 285     6,840  every entry is read by each port's select in its
+                                                    cycle and written per entry at dispatch
+``u_issue.u_int_iq.uop_q``      24 x 285     6,840  the same
+``u_fp_issue.u_fp_iq.uop_q``    16 x 285     4,560  the same
+==============================  ===========  =====  ================================================
+
+The arrays inside the RAM wrappers (29 in Management, 187,904 bits; 63 in Application,
+824,832 bits) become fakeram macros in synthesis where they exceed 4,096 bits. The flip-flops
+of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
+
 Layout
 ------
+
+Layouts of this release (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` on the
+``synth-units`` netlists of ``c425f43``, smallest first, one at a time), read by ``make -f
+syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final database re-timed per corner with
+its extracted parasitics; DRC from ``5_route_drc.rpt``; utilization and total power from the
+finish stage's metrics). Slack in ps, power in mW:
+
+==========  ========  =======  ========  =======  =====  ======  =====
+Unit        WC setup  WC hold  BC setup  BC hold  DRC    Util %  Power
+==========  ========  =======  ========  =======  =====  ======  =====
+elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
+==========  ========  =======  ========  =======  =====  ======  =====
+
+``elm_decode``: the first attempt was stopped by the machine's out-of-memory killer in
+detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
+the whole flow (about 95 minutes on the shared machine), every net routed with an empty
+router DRC report. The other fifteen Management units were not laid out in this session:
+their layouts follow the end of the Management synthesis one at a time (two attempts each),
+and had not started.
+
+Earlier layout attempts:
 
 ``make -f syn/syn.mk pnr-unit-elm_decode NUM_CORES=1`` (Management): the first attempt
 stopped at pin placement (1,332 port bits do not fit the die perimeter at 40 %
@@ -721,6 +910,23 @@ wide interfaces are pin-limited in general.
 
 Not run
 -------
+
+In this release's session:
+
+* The full stitched timing of either configuration: at the end of the session the Management
+  ``elm_exu``, ``elm_fp_exu`` and ``elm_fpu`` were in synthesis and ``elm_dcache``,
+  ``elm_mmu`` and ``elm_safety`` queued; the Application run had not started. The run
+  continues: ``synth-units`` of both configurations, then ``stitch-core`` of each (reports in
+  ``build/syn/stitch/<cfg>/`` of the run's folder) and the Management unit layouts, smallest
+  first, two attempts each.
+* Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
+  the FP result loop, the FP kill or the load bypass after the change.
+* Layouts of the Management units other than ``elm_decode``.
+* The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
+  two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
+  directions, and the hold check across is dropped).
+
+Earlier releases:
 
 * ``make pnr`` of the whole Management configuration: its units add up to well over
   40,000 cells (``elm_frontend`` and ``elm_icache`` alone exceed it), so it runs unit by
