@@ -13,6 +13,8 @@ BUILD     ?= build
 VERILATOR ?= verilator
 PYTHON    ?= python3
 CONFIGS   := app mgmt
+# Lint also covers the TAGE configuration's top (next release)
+LINT_CONFIGS := $(CONFIGS) app_tage
 VERIBLE_FLAGS := --flagfile=lint/verible.flags
 
 RTL_SV := $(shell find rtl -name '*.sv' | sort)
@@ -28,20 +30,20 @@ all: lint elab test
 # ---------------------------------------------------------------------------------------------
 lint: lint-verilator lint-slang lint-format lint-lockstep
 
-# Both configurations at once; each log is printed whole and a failure of either fails.
+# Every configuration at once; each log is printed whole and a failure of any fails.
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
-	@for c in $(CONFIGS); do \
+	@for c in $(LINT_CONFIGS); do \
 	  ( $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/elm_core_$$c.f \
 	    --top-module elm_core_$$c > $(BUILD)/lint/verilator_$$c.log 2>&1; \
 	    echo $$? > $(BUILD)/lint/verilator_$$c.rc ) & \
-	done; wait; fail=0; for c in $(CONFIGS); do \
+	done; wait; fail=0; for c in $(LINT_CONFIGS); do \
 	  echo "== verilator lint elm_core_$$c"; cat $(BUILD)/lint/verilator_$$c.log; \
 	  test "$$(cat $(BUILD)/lint/verilator_$$c.rc)" = 0 || fail=1; \
 	done; exit $$fail
 
 lint-slang:
-	@for c in $(CONFIGS); do \
+	@for c in $(LINT_CONFIGS); do \
 	  echo "== slang elm_core_$$c"; \
 	  slang -q -f rtl/elm_core_$$c.f --top elm_core_$$c || exit 1; \
 	done

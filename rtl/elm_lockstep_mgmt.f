@@ -88,6 +88,7 @@ rtl/issue/elm_mem_iq.sv
 rtl/exu/elm_alu.sv
 rtl/exu/elm_div.sv
 rtl/exu/elm_exu.sv
+rtl/exu/elm_exu_wb.sv
 rtl/exu/elm_exu_branch.sv
 rtl/exu/elm_exu_ecc.sv
 rtl/exu/elm_int_regfile.sv
@@ -132,6 +133,7 @@ rtl/fpu/elm_fpu_misc.sv
 rtl/fpu/elm_fpu_divsqrt.sv
 rtl/fpu/elm_fpu.sv
 rtl/fpu/elm_fp_exu.sv
+rtl/fpu/elm_fp_exu_f2i.sv
 rtl/fpu/elm_fp_regfile.sv
 # (end of FPU)
 rtl/biu/elm_biu.sv

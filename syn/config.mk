@@ -37,6 +37,7 @@ else
   ELM_UNIT_FOLDER_elm_fp_issue := issue
   # the lockstep comparator, timed alone (the two-core top is not a unit)
   ELM_UNIT_FOLDER_elm_ls_compare := lockstep
+  ELM_UNIT_FOLDER_elm_dm := debug
   ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(or $(ELM_UNIT_FOLDER_$(TOP)),$(patsubst elm_%,%,$(TOP)))
   ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
   ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))

@@ -9,7 +9,11 @@ Reference flow: ASAP7, core clock 400 MHz, safety reference clock 100 MHz.
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`). This release runs
 RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with Sv39 translation and
 PMP from the AXI model through the whole out-of-order pipeline, compared with Spike on every
-retired instruction; what is not built or not met is in the known-issues list.
+retired instruction, CSR writes and trap entries included; what is not built or not met is in
+the known-issues list. Of the next release, this tree also holds debug run control (a Debug
+Module on a DMI port, Sdtrig execute triggers), a split-lock dual-core lockstep top and a
+TAGE-class direction predictor in a third configuration; each is listed below with what of it
+works and what does not.
 
 ## Block diagram
 
@@ -32,11 +36,14 @@ retired instruction; what is not built or not met is in the known-issues list.
              | ROB -> COMMIT: 4 per     D-CACHE 32 KB 8-way VIPT, SECDED,     |
              |   cycle, precise traps,    8 MSHRs, WB buf 4, merge buffer,    |
              |   M/S/U CSRs, counters     snoops, atomic ports, prefetcher    |
-             | MMU: L2 TLB 1024 4-way, walk cache 16, 2 walkers, PMP 16       |
+             | MMU: L2 TLB 1024 4 KB + 128 2 MB + 16 1 GB 4-way, pipelined,   |
+             |   walk cache 16, 2 walkers, one DTLB miss per pipe, PMP 16     |
              | SAFETY: 8 error records, injection, watchdog and safe state    |
+             | DEBUG: Debug Module on DMI, halt/step/resume, abstract         |
+             |   commands by instruction feed, execute triggers (4)           |
              |   (clk_ref_i), core clock gate   BIU: 16 AXI IDs, timers       |
              +----------------------------------------------------------------+
-                         | AXI4 128-bit master        ^ snoop AC / CR / CD
+                         | AXI4 128-bit master        ^ snoop AC / CR / CD   ^ DMI
 ```
 
 ## Configurations
@@ -55,14 +62,20 @@ retired instruction; what is not built or not met is in the known-issues list.
 | gshare / BTB / return stack | 4K / 512 / 16 | 1K / 128 / 8 |
 | I-cache, D-cache | 32 KB 4-way, 32 KB 8-way | 8 KB 2-way, 8 KB 2-way |
 | MSHRs / write-back buffer | 8 / 4 | 2 / 2 |
-| ITLB / DTLB / L2 TLB | 16 / 32 / 1024 4-way | 4 / 8 / 64 4-way |
+| ITLB / DTLB (outstanding misses) | 16 / 32 (2) | 4 / 8 (1) |
+| L2 TLB, 4-way: 4 KB / 2 MB / 1 GB entries | 1024 / 128 / 16 | 64 / 8 / 8 |
 | walk cache / walkers | 16 / 2 | 16 / 1 |
 | PMP regions | 16 (4 KB grain) | 16 (4 KB grain) |
 | AXI IDs | 16 | 4 |
+| Sdtrig triggers | 4 | 2 |
 
 Both are values of the one configuration struct `elm_pkg::elm_cfg_t`
 (`ElmCfgApplication`, `ElmCfgManagement`); `rtl/elm_core_app.f` and `rtl/elm_core_mgmt.f` list
-their files.
+their files. Two more tops of the next release use the same units: `elm_core_app_tage`
+(`ElmCfgApplicationTage`, `rtl/elm_core_app_tage.f`: the Application sizes with the TAGE
+direction predictor, `BranchPredictor = BpTage`, instead of gshare; 60 Kbit of tables,
+doc/tage.rst) and the split-lock tops `elm_lockstep_app` and `elm_lockstep_mgmt` (two cores of
+one configuration and the comparators, `rtl/elm_lockstep_*.f`, doc/lockstep.rst).
 
 ## Features
 
@@ -74,7 +87,22 @@ Only what works and is tested is listed here; everything else is in the known-is
   and return, indirect jumps without a BTB entry predicted to the last resolved indirect
   target, resume buffer for mispredicted predicted-taken branches and target entries for
   weakly not-taken ones (fetched in idle fetch cycles), fetch queue with bypass, D0 realigner
-  with RVC expansion and 32-bit instructions split across packets.
+  with RVC expansion and 32-bit instructions split across packets. The F0 request address is
+  one AND-OR select of registers (commit flush, branch target, resume-buffer restart, F3
+  correction, prefetch, next request); the restart behind a resume-buffer packet is chosen
+  without the target compare and the return-stack top and corrected one cycle later when that
+  guess is wrong (`fe_resume_ret`); the boot address is registered.
+- TAGE-class direction predictor, selected by `elm_cfg_t.BranchPredictor` (the
+  `elm_core_app_tage` top; doc/tage.rst): bimodal base and four tagged components with
+  history lengths 5, 12, 27 and 64 and a 16-bit path history, 9-bit partial tags, 3-bit
+  counters, 2-bit useful bits with a periodic graceful reset, allocation on a mispredict,
+  alternate prediction for weak providers; base direction in F1, the TAGE direction checked in
+  F3; speculative history in a ring with checkpoint copies, restored exactly on a mispredict,
+  an F3 correction and a flush; tables behind `elm_ram_1r1w`, resolved branches through a
+  4-entry update queue. Unit testbench against a reference model written from the chapter
+  (random programs and branch streams recorded from Spike runs, every prediction and table
+  entry compared: `tage.unit`); 19 programs of the suite on the TAGE top compared with Spike
+  (`app_tage.*`).
 - I-cache: way prediction, predecode stored per parcel, parity on tags and data (error =
   miss and refetch, corrected record), next-line prefetch, two outstanding misses, WRAP
   refills critical row first, FENCE.I, snoop invalidation of both candidate sets; bus errors
@@ -91,10 +119,14 @@ Only what works and is tested is listed here; everything else is in the known-is
   dispatch stalls, prefetches), full-width mcause/scause, fetch faults at targets beyond the
   implemented address space (`priv_su`, `irq_s`, `hpm_counters`, `rand_su_1..4`,
   `trap_priv`, `irq_lines_priv_a..c`, `csr_sstatus`, `counters_write`).
-- MMU: Sv39 for fetch and data; ITLB and DTLB (one port per address pipe) with ASIDs, global
-  pages and 4 KB, 2 MB and 1 GB pages, PMP and PMA results computed at fill (4 KB splinters
-  where a page is not covered uniformly); L2 TLB behind the RAM wrapper probing each page
-  size; walk cache of non-leaf PTEs; walkers reading PTEs through the D-cache, with PMP on
+- MMU: Sv39 for fetch and data; ITLB and DTLB (one port and one outstanding miss per address
+  pipe) with ASIDs, global pages and 4 KB, 2 MB and 1 GB pages, PMP and PMA results computed
+  at fill (4 KB splinters where a page is not covered uniformly); L2 TLB behind the RAM
+  wrapper, pipelined: one lookup a cycle, one array per page size read in the same cycle, the
+  answer 3 cycles later for every page size, a fill register compared with every lookup; both
+  walkers serve the two address pipes at once (`vm_dual_walk`, cover `mmu_dual_data_walk`);
+  the translation control, SFENCE.VMA and the PMP flush registered at the MMU's input; walk cache
+  of non-leaf PTEs; walkers reading PTEs through the D-cache, with PMP on
   PTE reads and hardware A/D update (data accesses at the ROB head); SFENCE.VMA by address,
   ASID, both and neither, marking in-flight walks stale; parity on every TLB level with
   invalidate and re-walk, interleaved two-bit parity in the L2 TLB and walk cache, their
@@ -114,10 +146,17 @@ Only what works and is tested is listed here; everything else is in the known-is
   wakeup timed by producer latency, speculative wakeup behind integer loads with replay on a
   miss.
 - Integer execution: two ALUs (branches and JALR on ALU0), 3-stage multiplier, non-blocking
-  radix-4 divider with early out, full bypass, register file with SECDED: a single-bit error
+  radix-4 divider with early out, full bypass (the load write-back selected by a select
+  registered in I1 from the load wakeups), register file with SECDED: a single-bit error
   is scrubbed and the instruction refetched, a double-bit error is a precise cause-19
-  exception, both with an error record (`rf_ecc`, `rf_inj_spike`).
-- FPU: IEEE 754 single and double; 4-stage FMA; 3-stage add/convert/compare pipe;
+  exception, both with an error record (`rf_ecc`, `rf_inj_spike`); JAL and taken-branch
+  targets that are not sign-extended 40-bit addresses take the instruction access fault a far
+  JALR takes (tval the whole target) instead of wrapping; write-back registers and the last
+  port's write-slot arbitration in `elm_exu_wb`, the FP-to-integer buffer in `elm_fp_exu_f2i`.
+- FPU: IEEE 754 single and double; 4-stage FMA; 3-stage add/convert/compare pipe; in-flight
+  FP work killed from a registered kill vector one cycle after the resolution, and the FMA and
+  misc results bypassed by a one-hot select registered in I1 from the FPU's next-cycle
+  destination tags;
   non-blocking divide (radix 4) and square root (radix 2); subnormals in hardware, all five
   flags, five rounding modes with static and dynamic rounding, NaN boxing, canonical NaNs;
   flags accrued into fflags at commit; mstatus.FS and SD; FP register file 128 x 64 with
@@ -146,10 +185,16 @@ Only what works and is tested is listed here; everything else is in the known-is
   (`coh_snoop_hold_b`: the AXI model holds B behind every outstanding snoop), two atomic
   ports (LSU: LR/SC/AMO; MMU: PTE reads and A/D compare-and-swap) with the line held for the
   read-modify-write and the LR reservation held against snoops for at most 128 cycles,
-  stride prefetcher (PC-indexed, confidence, distance growing with confidence, within the
-  4 KB page, filtered against present and in-flight lines) with run-ahead streams per page
-  for strides up to a line (4 lines ahead, 16 at full confidence), one MSHR kept for demand
-  misses; fault injection into tag and data writes of line fills (`dcache_ecc`,
+  stride prefetcher (PC-indexed, confidence, distance growing with confidence, filtered
+  against present and in-flight lines) with run-ahead streams per page for strides up to a
+  line (4 lines ahead, 16 at full confidence) that continue into the next virtual page when
+  its translation is in the DTLB (looked up in an idle DTLB slot of the LSU: hit, no fault,
+  cacheable, readable, not a device; a miss is dropped and asked again 16 cycles later;
+  SFENCE.VMA and TLB flushes drop every link), one page ahead at most (`pf_sfence_cross`,
+  `coh_pf_snoop_queue`, `coh_pf_snoop_inflight`, with their cover points); a fill line
+  buffer (a line leaves its MSHR at its last beat and is written into the arrays from
+  there); one MSHR kept for demand misses only while a demand miss waits for one; fault injection
+  into tag and data writes of line fills (`dcache_ecc`,
   `dc_inj_spike`, `dctag_inj_spike`, `dc_dbl_spike`); a committed store lost after a
   repeated refill bus error raises the bus-error interrupt (`bus_err_store`); a memory
   scoreboard unit test with a second snoop agent and a cover point per line state
@@ -166,14 +211,52 @@ Only what works and is tested is listed here; everything else is in the known-is
   the I-cache and D-cache tags and data, the L2 TLB, the walk cache, the ITLB, the DTLB and
   the FP register file, escalation mask to fatal, fault outputs on `clk_ref_i` fed by Gray
   counts of the events through the common-cell synchronizers (no handshake back, so events
-  back to back are signalled within 16 cycles: `unc_b2b`), commit watchdog and safe-state sequencer on `clk_ref_i`,
+  back to back are signalled within 16 cycles: `unc_b2b`), commit watchdog and safe-state sequencer
+  on `clk_ref_i`,
   core clock gated in safe state and in WFI (`wdog_safe`, `wfi_gate`, `icache_par`,
   `ic_inj_spike`, `ic_dbl_spike`, `ecc_race`, `fp_ecc_race`, `l2tlb_inj_spike`,
-  `l2tlb_dbl_spike`, `wc_inj_spike`, `wc_dbl_spike`, `utlb_inj_spike`); FP register-file SECDED on registers
+  `l2tlb_dbl_spike`, `wc_inj_spike`, `wc_dbl_spike`, `utlb_inj_spike`); FP register-file SECDED on
+  registers
   written since reset, with scrub and refetch or a precise cause 19, including the FP side's
   integer operand (`fprf_ecc`, `fprf_inj_spike`); a lost walker read becomes an access fault
   of the walk (`ptw_timeout`); unit testbench of the BIU response timers (`biu_timers.*`);
-  `sw/` holds the register header and a small driver.
+  `sw/` holds the register header and a small driver. The safe-state bus block stops new AXI
+  and snoop-response handshakes only: a valid already waiting for its ready stays up until its
+  handshake, in the abandon case too (assertions at the core's ports; `safe_abandon`).
+- Debug run control (RISC-V External Debug Support; doc/debug.rst): a Debug Module inside the
+  block on one DMI port (`dmi_req_i`/`dmi_rsp_o`): dmcontrol (haltreq, resumereq, hartreset,
+  ackhavereset, set/clrresethaltreq, ndmreset, dmactive), dmstatus, hartinfo, haltsum0,
+  abstractcs (busy, cmderr), command, data0-3, abstractauto (autoexecdata). Debug mode is
+  entered at the ROB head like a trap on a halt request (also out of WFI sleep), on EBREAK
+  with dcsr.ebreakm/s/u, after a single step (stepie honoured) and on an execute trigger with
+  action 1; dcsr, dpc, dscratch0/1, DRET; interrupts masked and counters stopped (stopcount)
+  in debug mode; halt on reset after ndmreset and hartreset; the commit watchdog paused while
+  halted. Access Register (every GPR, FPR and CSR, 32 and 64 bits, postincrement) and Access
+  Memory (8 to 64 bits, postincrement, through the load-store path) are carried out by
+  instructions the Debug Module feeds in front of decode. Tests with a DMI bus-functional
+  model, both configurations (`dbg_halt_regs`, `dbg_halt_rand`, `dbg_step`, `dbg_write`,
+  `dbg_cmderr`, `dbg_reset_halt`, `dbg_ebreak`, `dbg_wfi`, `dbg_memory`, `dbg_trigger`):
+  the registers read at each halt and the dpc of each step compared with the state of Spike's
+  commit log, the program compared with Spike; a Debug Module unit testbench against a
+  register-map reference model written from the specification (`dm.unit`).
+- Sdtrig execute triggers (Application 4, Management 2): tselect, tdata1 (mcontrol6), tdata2,
+  tdata3, tinfo; equal, NAPOT, greater-or-equal and less-than matches, chaining, M/S/U
+  enables, hit bit, action 0 (breakpoint, cause 3, tval the pc) and action 1 (debug entry),
+  matched on the pc of the ROB head slots; an action-0 trigger does not fire in M-mode with
+  mstatus.MIE clear (`dbg_trig` compared with Spike on every retired instruction).
+- Split-lock dual-core lockstep (`elm_lockstep`, doc/lockstep.rst): two unchanged `elm_core`
+  instances of one configuration; a strap sampled in reset selects split mode (two
+  independent cores, a port set each) or lock mode (core B runs port set A's inputs 2 core
+  cycles later through registers of its own; its outputs never reach a port). Every output is
+  compared in ten groups (AXI AW, W, AR, response readies, snoop CR, CD, AC ready, DMI
+  response and ready: valid-qualified whole structs in registered compare trees; fault
+  outputs and safe-state request in the reference domain); a mismatch sets a sticky error and
+  a record on the status port `ls_status_o` and raises `fault_fatal_o` and `safe_state_req_o`
+  of port set A through the common-cell synchronizer; a strap change outside reset is fatal; a
+  one-shot self-test input makes every group differ (`lockstep.*`: programs in lock mode with
+  both cores compared with Spike, register-file bit flips in one core reaching the fatal
+  output within the bound, errors injected in both copies without a mismatch, the self-test,
+  the mode change, reset under traffic, split mode with two programs).
 - Common cells with SVA: FIFO, spill register, round-robin and age arbiters, leading-zero
   count, population count, one-hot mux, credit counter, synchronizers, reset synchronizer,
   clock gate, RAM wrappers with an ASAP7 macro tiling view, SECDED (72,64), parity.
@@ -181,8 +264,10 @@ Only what works and is tested is listed here; everything else is in the known-is
   injection, dropped and late responses, B held behind snoops, fixed 30-cycle mode, an L2
   directory that cleans a line the core may hold dirty before a fetch of it, so that code
   stored and run after FENCE.I is compared with Spike: `isa_fencei`, `isa_fencei_snoop`), snoop,
-  interrupt and safety BFMs, commit monitor compared with Spike on every retired instruction
-  (integer and FP register writes), constrained-random programs on fixed seeds (integer, FP,
+  interrupt, safety and DMI BFMs, commit monitor compared with Spike on every retired
+  instruction (integer and FP register writes, and every CSR write and trap entry that Spike
+  logs: cause, epc and tval of the mode entered; the CSRs not compared, each with its reason,
+  are one table in doc/testbench.rst), constrained-random programs on fixed seeds (integer, FP,
   AMO, S/U and Sv39 streams), directed feature tests, unit testbenches of rename, front end,
   D-cache (with a memory scoreboard), BIU, FPU, MMU and LSU with reference models written
   from the specification, performance probes (branch-to-rename, CPI stack, per-mispredict
@@ -197,10 +282,16 @@ Only what works and is tested is listed here; everything else is in the known-is
 - Sign-off targets: `make formal` proves with SymbiYosys (abc pdr, complete) the FIFO, spill
   register, both arbiters, credit counter, one-hot mux, SECDED pair and issue-queue age
   matrix (17 parameter sets), whose properties also run as concurrent SVA bound into the
-  `common.*` and `issue.age_matrix` unit tests; `make coverage` (line, branch and functional
-  coverage of both configurations, exclusions with reasons in `dv/cov/exclusions.txt`) and
-  `make mutants` (30 drawn one-line faults in `dv/mutants/mutants.tsv`, each applied to a
-  copy; survivors killed by `mut_jalr_pred` and `mut_load_miss_use`, with `mut_jalr_lsb`
+  `common.*` and `issue.age_matrix` unit tests, and checks of five units, each checker bound
+  into its unit: the rename free list, the ROB pointers and occupancy and the D-cache snoop
+  responder (complete proofs), the safety error records and the BIU's AXI4 master rules
+  (bounded, depths 12 and 8: not proofs); `make coverage` (line, branch and functional
+  coverage of both configurations, exclusions with reasons in `dv/cov/exclusions.txt`; new
+  covergroups for FP hazard pairs, FP queue, MSHR and write-back buffer occupancy, trap
+  causes from S and U by delegation, MSHR state by snoop type) and `make mutants` (62
+  deliberate test bugs in `dv/mutants/mutants.tsv` over every unit, each applied to a copy,
+  run in its unit testbench first and on the core only if it survives; survivors killed by
+  `mut_jalr_pred`, `mut_load_miss_use`, `mut_rvc_far` and `mut_pmp_ro`, with `mut_jalr_lsb`
   beside them) exist but have not passed as one run yet (known issues).
 
 ## Measured results
@@ -214,7 +305,7 @@ Application configuration unless noted; every figure from `make test` (the suite
 | DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.82 (1863 cycles, 1024 elements) | `app.perf_daxpy` |
 | Load-to-use | 3 cycles | 3.02 cycles per dependent load (6191 cycles / 2048 loads) | `app.perf_load_use` |
 | Branch resolution to correct-path rename | <= 8 cycles | refetch: 6 (1068 mispredicts); resume-buffer hit: 3 (948) | `app.perf_mispredict`, `app.perf_sort_hash` |
-| Streaming loads, 30-cycle memory | >= 12 B/cycle | 9.23 B/cycle (65536 bytes in 7100 cycles; miss) | `app.perf_stream_mem30` |
+| Streaming loads, 30-cycle memory | >= 12 B/cycle | 10.14 B/cycle (65536 bytes in 6461 cycles; miss) | `app.perf_stream_mem30` |
 | Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 cycles on every uncorrected event (register files, D-cache, bus errors, timeouts), 13 at worst on the events back to back (33 Application, 18 Management) | `safety.*.rf_ecc`, `safety.*.fprf_ecc`, `*.dcache_ecc`, `*.bus_err_fetch`, `safety.*.unc_b2b` |
 
 Management configuration, same tests (no targets): IPC 0.884 on the sort-and-hash kernel,
@@ -222,10 +313,33 @@ DAXPY 5.57 cycles per element, load-to-use 3.01 cycles, streaming 1.25 B/cycle.
 
 Other figures from `make test`: ordering-violation refetches on `app.rand_1` to `app.rand_6`
 fell from 134 without store sets to 65 with them, and stay at 65 with the wait in the
-memory issue queue (`PERF order_refetch`, 0 on the sort-and-hash kernel either way); resume-buffer hits on `app.perf_sort_hash` are 1073 of 2224
+memory issue queue (`PERF order_refetch`, 0 on the sort-and-hash kernel either way); resume-buffer
+hits on `app.perf_sort_hash` are 1073 of 2224
 mispredicts (`PERF resume_buffer`). CPI stack of `app.perf_sort_hash` in dispatch slots
 (`PERF cpi_stack`): 50 % mispredict recovery, 29 % useful, 10 % empty fetch queue, 6 % full
-issue queue.
+issue queue. Mispredict loop of `app.perf_sort_hash` (`PERF misp_loop`, 1,755 loops whose
+branch waits for a load renamed on the correct path, 26.79 cycles from one redirect to the
+next): redirect to the first correct-path instruction out of the front end 2.63, to its
+rename 1.00, to the critical load's rename 9.54, to its dispatch 1.01, to its issue 6.31
+(operand wait 4.31), to its wakeup 2.29, to the branch's issue 2.01, to resolution 1.00, to
+redirect 1.00; budget to 17 cycles in doc/frontend.rst. MSHR occupancy on
+`app.perf_stream_mem30` (`PERF dcache_mshr`, `PERF dcache_path`): 37.2 cycles from allocation
+to the last beat, 38.2 per line with the reuse, so 8 MSHRs carry at most 13.4 B/cycle. Two
+data walks at once: `app.vm_dual_walk` 15,617 cycles (27,967 with one outstanding DTLB miss
+and one L2 TLB lookup at a time), 2,702 cycles with both walkers busy (`COVER
+mmu_dual_data_walk`).
+
+TAGE against gshare (Application sizes; `app.*` and `app_tage.*` lines): mispredicts per
+thousand instructions and IPC: `perf_sort_hash` 32.23 / 31.79 and 1.156 / 1.064,
+`perf_mispredict` 46.83 / 47.90 and 0.880 / 0.803, `rand_1..6` 61.3-71.6 / 59.3-73.9 and
+0.291-0.331 / 0.295-0.336. TAGE loses on the kernels because each update reads the tables in a
+cycle without a fetch request and because an F3 override drops its packet's resume-buffer entry
+(known issues).
+
+Lockstep (`lockstep.*`, Management): fatal output and safe-state request 25 core cycles after
+the first differing fault level for a register-file flip in one core (bound 28), 13 core
+cycles after the self-test injection or a strap change; in lock mode both cores' commit logs
+equal Spike's (`kernel_sv39`: 58,524 compared cycles; Application 44,909).
 
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
 `repair_design`, each unit by `make -f syn/syn.mk synth TOP=<unit> CFG=<cfg>` with the
@@ -242,8 +356,20 @@ the other Management units of the previous release all meet. Timing across units
 the unit netlists stitched at the core level (`make -f syn/syn.mk stitch-core CFG=app`,
 doc/physical.rst); its figures are in the known issues.
 
-Sign-off: `make formal` ends with 17 complete proofs (a block at one parameter set each,
-SymbiYosys with abc pdr), all PASS, in 32 s with two jobs.
+Management units of this release's start (`make -f syn/syn.mk synth-units CFG=mgmt`,
+doc/physical.rst): every unit that finished meets 2.5 ns after `repair_design` (the worst:
+`elm_lsu` +290.6 ps, `elm_frontend` +314.9 ps); the partial stitched Management core (six units
+as register stubs) has WNS +314.9 ps, no failing end point. `elm_frontend` (Application) after
+the F0 change: +182.9 ps, `br_update_i` to `ic_req_o` 606.7 ps in 13 levels (1,082 ps before).
+`elm_dm` (Management) +1514 ps; the lockstep comparator `elm_ls_compare` +1786.7 ps. Layout of
+`elm_decode` (Management, `make -f syn/syn.mk pnr-unit-elm_decode`, read by `make -f
+syn/syn.mk pnr-report`): setup +1284.9 ps (slow) and +1447.0 ps (fast), hold +101.6 ps and
++50.2 ps, no router DRC violation, 29.8 % utilization, 0.854 mW.
+
+Sign-off: `make formal` ends with 20 complete proofs (abc pdr) and 2 bounded checks (depths
+12 and 8). The safety-record check found a lost event when software clears a record in the
+cycle an event merges into it; the record table now starts that record anew (the check passes
+with clears free in every cycle).
 
 ## Known issues
 
@@ -251,39 +377,58 @@ Each line is a feature not yet built, a weakness, a failing test or a missed tar
 reason. A failing test named here as `test:<name>` does not fail `make test`.
 
 Missed targets
-- IPC 1.156 against the target of 1.6 on the sort-and-hash kernel. Attempts: resume-buffer
-  target entries prefetched in idle fetch cycles (kept, 61717 cycles); that prefetch taking
-  sequential fetch cycles (reverted, 61742); fall-through (tail) entries for a taken
-  conditional branch at any parcel of its packet (kept, 59685 cycles); a shorter
-  mispredict loop (redirect from the branch's execute cycle, restart packet into D0) not
-  attempted (doc/frontend.rst, "Sort-and-hash kernel: attempts"). Bound: mispredict
-  recovery still takes 50 % of the cycles (`PERF cpi_stack`); 1073 of 2224 mispredicts
-  resume from the buffer (3 cycles to rename), the others refetch (6; a branch resolved
-  taken has no fall-through to resume, and a branch may find none of the 4 entries free:
-  how the misses divide between the two was not measured); per mispredict, load issue to
-  branch issue 4.51 cycles on average (minimum 3), branch issue to redirect 2, and the
-  kernel's own dependence chain ahead of the load.
-- Streaming loads at 9.23 B/cycle against the target of 12 B/cycle, after two attempts
-  (6.98 with the stride prefetcher; then run-ahead streams per page, a queue head that waits
-  for a free MSHR instead of dropping, one MSHR kept for demand misses, MSHR reuse in the
-  fill-write cycle). Bound (`PERF dcache_mshr`): a line holds its MSHR 39.4 cycles, 33.4 of
-  them from the request to the first beat, so 8 MSHRs carry at most 13.0 B/cycle and 11.4
-  with the demand reservation; the prefetcher stops at each 4 KB page, so each of the 16
-  pages starts with a demand miss. The Management prefetcher (4-entry table) does not train
-  on the kernel's 8 load PCs (1.25 B/cycle).
+- IPC 1.156 against the target of 1.6 on the sort-and-hash kernel. Earlier attempts:
+  resume-buffer target entries prefetched in idle fetch cycles (kept, 61717 cycles); that
+  prefetch taking sequential fetch cycles (reverted, 61742); fall-through (tail) entries for a
+  taken conditional branch at any parcel of its packet (kept, 59685 cycles). This release
+  measured the whole loop (`PERF misp_loop`, Measured results: 26.79 cycles from one redirect
+  to the next against the 17 of the budget in doc/frontend.rst): 9.54 cycles go to fetching
+  and renaming the instructions up to the load the next mispredicting branch depends on, 4.31
+  to that load's address chain, 2.29 to its issue-to-wakeup with LSU replays in 284 loops,
+  2.63 to the restart (1 on a buffer hit, 4 on a refetch); of 2,224 mispredicts 1,191 are
+  predicted taken and resolved not taken (1,073 served by the buffer, 39 found no free entry,
+  79 no entry) and 1,033 the reverse (none served: no target packet is captured). The F0
+  restructure of this release changes timing only (59,685 cycles before and after); a
+  branch-first select on port 0 was built on a copy and not measured (the branch waits 0.02
+  cycles per loop for select, so it bounds at about 35 cycles). The budget's changes
+  (target packets captured from the fetch stream, no taken-branch bubble before the load, no
+  LSU replay) were not built.
+- Streaming loads at 10.14 B/cycle against the target of 12 B/cycle, after two attempts of
+  this release (9.23 before: the fill line buffer with the demand reservation held only while
+  a demand miss waits, 7002 cycles; next-page prefetching, 6461 cycles). Bound: the kernel's
+  own dispatch takes 5506 cycles with no load-miss stall (`PERF cpi_stack` base and narrow
+  cycles: 18 instructions per line, four per cycle, narrower groups at the taken branch), 11.9
+  B/cycle at most; 8 MSHRs held 38.2 cycles per line carry at most 13.4 B/cycle; 889 cycles of
+  load-miss stall remain, with all eight MSHRs busy for 1076 cycles. The 3.4 cycles between
+  MSHR allocation and the AR handshake were measured as 1.0 address register, 1.0 read-data
+  input register and 1.4 of waiting behind other lines on the read channel; the two registers
+  stay (the bus unit's registered AXI signals). The Management prefetcher (4-entry table)
+  does not train on the kernel's 8 load PCs (1.25 B/cycle).
 - Branch resolution to correct-path rename exceeds 8 cycles when the correct-path target
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 6 (3 with a resume-buffer hit).
+- Timing closure of this release is not measured: the RTL changes for the failing paths of
+  the previous stitched run (the FP kill from a registered kill vector and the FP bypass
+  select from next-cycle tags, the registered load bypass select, the MMU's registered
+  inputs, the front end's F0 select) were simulated with the suite but only `elm_frontend`
+  (Application) was synthesized after its change; this release's Application units, the
+  Management `elm_exu`, `elm_dcache`, `elm_mmu` and `elm_safety` (still running when the
+  figures were taken) and both stitched cores have no figure. The CSR round trip between
+  `elm_exu` and `elm_commit` is unchanged (a proposal in doc/physical.rst). The front end's
+  register-to-register worst path (`f3_rsp_q` to the gshare lookup RAM address, +182.9 ps) has
+  less slack than the previous release's (+424.7 ps); the cause was not traced. An I-cache
+  change that took the way prediction off the RAM address pins missed by 540.0 ps (a fill
+  select of fanout 49) and was reverted.
 - Timing: the Application `elm_dcache` has no post-synthesis figure (its run of
   `make -f syn/syn.mk synth TOP=elm_dcache CFG=app` was not completed). The Management one
   meets 2.5 ns (+133.2 ps, load path +746.2 ps, doc/physical.rst) since the entry checks
   and the SECDED decode of every way moved from M2 to M1; before, it missed by 1.1 ps (the
   previous release by 93.4 ps) on the path from `ld_tag_i` through the tag compare, way
   select and ECC flags.
-- Timing across units (Application, `make -f syn/syn.mk stitch-core CFG=app`, doc/physical.rst):
-  with 11 of the 16 unit netlists of this release and `elm_dcache`, `elm_lsu`, `elm_rename`,
-  `elm_fp_issue` and `elm_decode` as register stubs (their runs had not finished), as
+- Timing across units (Application, `make -f syn/syn.mk stitch-core CFG=app`, doc/physical.rst),
+  the previous release's run, before this release's fixes: with 11 of its 16 unit netlists and
+  `elm_dcache`, `elm_lsu`, `elm_rename`, `elm_fp_issue` and `elm_decode` as register stubs (their runs had not finished), as
   synthesized: WNS -829.5 ps, 2,534 failing end points; after `repair_design` on the
   stitched design: WNS -537.8 ps, 728 failing end points. Failing paths across units after
   repair, not fixed: the FP result loop from `elm_fpu`'s `fma_rsp_o` through `elm_fp_exu`'s
@@ -297,35 +442,91 @@ Missed targets
   stubs).
 
 Not built or not run
-- `make coverage` fails on 6 hazard bins and was not run on the whole suite. On the
-  102-line coverage selection (`COV_SELECT=@dv/cov/selection.txt`; every line passed; several
-  `dv/cov/cov_report.py` invocations with 2 jobs on the same models, merged with
-  `--report-only`): lines 98.5 %, branches 97.6 %, 262 of 268 covergroup bins, CPU time of
-  the runs 23.2 minutes on 2 idle cores plus the model builds (about 59 minutes of wall time
-  on the loaded shared machine). Unhit: a divide producer towards load consumers at
-  distances 1 to 3, a multiply consumer at 2 and a divide consumer at 3, and a multiply
-  producer towards a divide consumer at 2 (multiply and divide share one port; whether
-  these distances can occur was not analysed). The other holes of the earlier 68-line run
-  are closed: the WFI flush bin (a WFI never flushes; a WFI covergroup replaces it), divide
-  to divide at 0 and 1 and the M-mode instruction page fault removed with their reasons
-  (doc/testplan.rst); the rest hit by `cov_vm_faults`, `cov_mshr_wb`, `cov_irq_m`,
-  `cov_buserr_su`, `cov_hwerr_su` and `cov_hazard_dist` (both configurations, run on the
-  coverage models only, not by `make test` here). The whole suite (272 lines) was not run.
+- `make coverage` has not passed as one run: it fails on 6 hazard bins (a divide producer
+  towards load consumers at distances 1 to 3, a multiply consumer at 2 and a divide consumer at
+  3, and a multiply producer towards a divide consumer at 2; multiply and divide share one
+  port; whether these distances can occur was not analysed) and was not run on the whole
+  suite. The previous release's run of the 102-line selection (`COV_SELECT=@dv/cov/selection.txt`)
+  gave lines 98.5 %, branches 97.6 %, 262 of 268 bins. This release's new covergroups (FP
+  hazard pairs, FP queue, MSHR and write-back buffer occupancy, traps from S and U by
+  delegation, MSHR state by snoop type) ran only on the FP unit's selection (`fpu.app` and
+  four FP programs, 7 min 43 s after a 35-minute model build on the loaded machine: rtl/fpu
+  95.2 % lines, 95.5 % branches; `cg_fp_hazard` 51 of 161 bins); their bins are not closed.
   It is not in CI.
-- `make mutants` has not passed as one run: every mutant was run once, in pieces with
-  `run_mutants.py --select` (29 killed, 1 waived: M13, SFENCE.VMA always flushes in the
-  commit unit, not proved equivalent with eqy; none survived, no error; doc/signoff.rst).
-  Its wall time is not measured; each mutant needs a whole-core Verilator build (2 to 3
-  build threads), so the target takes far longer than CI allows; it is not in CI.
-- Whole-core synthesis of the Application configuration in one flat run was not completed
-  (a run took over an hour of Yosys' coarse passes on the shared machine and was stopped); the
-  whole core is timed from its unit netlists instead (`stitch-core`, above), but not yet
-  with all 16: the Application `elm_dcache`, `elm_lsu`, `elm_rename`, `elm_fp_issue`,
-  `elm_decode` and `elm_fp_exu` have no unit figure of this release (their runs were still
-  going). `make pnr` (unit by unit, the Management units adding up to 537,781 cells) was
-  run on an earlier release: one unit layout had finished (`elm_decode`: routed, no router
-  DRC violation, setup +1284.9 ps, hold +50.2 ps); the other ten were not laid out, and the
-  netlist simulations of the release check were not run.
+- `make mutants` has not passed as one run: of its 62 deliberate test bugs only M31, M38,
+  M46, M50, M56 and M59 ran on this release (M31, M38, M56 killed in their unit tests; M59
+  and M50 survived their chains and are killed by the new `mut_rvc_far` and `mut_pmp_ro`);
+  M46 (`elm_dcache_line`: the victim-valid output tied to 0, so the LSU is not told of an
+  eviction) survives `dcache.app` and `mgmt.isa_ldst` and needs a test in which an eviction
+  must reach the LSU. M01 to M30 ran in the previous release (29 killed, M13 waived); M32 to
+  M62 but those above never ran. Its wall time is not measured; it is not in CI.
+- `make formal`: the safety error records (depth 12) and the BIU's AXI4 master rules (depth
+  8) are bounded checks, not proofs (PDR did not close in 10 and 15 minutes); the records'
+  saturating count is not reached within the bound (its rule is checked on the increment
+  only); the BIU check assumes a B only after every owed W beat (stronger than AXI) and word
+  requests of at most 8 bytes aligned to their size.
+- Whole-core synthesis in one flat run was not completed for either configuration; the core
+  is timed from its unit netlists (`stitch-core`). This release's `synth-units` of the
+  Management configuration (started at the release's start on its first commit) finished 12
+  units when the figures were taken; the Application units of this release were not
+  synthesized. `make pnr`: only `elm_decode` is laid out (above); the other 15 Management
+  units were not laid out, and the netlist simulations of the release check were not run.
+- Debug (doc/debug.rst): load and store address triggers are not built (tdata1.load and store
+  are stored but never match: the match needs the trigger configuration on a new port of the
+  LSU's address pipe); icount triggers only stored (never count or fire); data-value, size
+  and mask matches, trigger types 2, 4 and 5 and tcontrol not built (the M-mode re-entry rule
+  is the mstatus.MIE one, as on Spike); no program buffer (postexec and autoexecprogbuf not
+  supported), no quick access, no system bus access, Access Memory with aamvirtual 1 not
+  supported; dcsr.stoptime reads 0 (time comes from outside the block); no trigger test in
+  the random generator; no test of a halt during a page walk, with a device load
+  outstanding, or of an array error taken in debug mode (the design waits for the walk and
+  the load; no test forces them); the Application `make elab` of the debug branch did not
+  finish on the loaded machine before it was merged.
+- Debug weaknesses: execute triggers are matched on the pc at the ROB head and abstract
+  commands run as instructions fed in front of decode (the chapter gives the reasons); while
+  an execute trigger is armed for the current mode, retirement is one instruction per cycle;
+  a halt request waits for an instruction at the ROB head, so with fetch stalled forever (a
+  bus that never answers) the hart never halts.
+- Lockstep (doc/lockstep.rst): `test:lockstep.mgmt.flip_rob` fails: the flipped ROB flag
+  makes the checker diverge (the AR group differs 23 cycles after the flip), but the checker
+  then gets the responses to the main core's requests and its own I-cache assertion stops the
+  simulation before the fatal reaches the port (the bench must turn the checker's assertions
+  off at the first difference). The two-core tops are not synthesized and not elaborated by
+  Yosys (only `make lint` covers them); the comparator alone is timed. The physical chapter
+  does not list the lockstep blocks. A corrected ECC error in one copy only is a lockstep
+  fatal (the copy's corrected output and its refetch's bus timing differ), so the test of a
+  fault masked by ECC in one core is not built (`ecc_both` injects into both copies). A fault
+  level raised in the cycle of its acknowledge may be coalesced in one copy only: a false
+  lockstep fatal, never a missed one (not provoked by a test). After a core's own fatal the
+  two copies may step apart in the safe-state sequence (not tested). Port set A's interrupt
+  lines pass two more flops than in the single-core top. Most lockstep tests run on the
+  Management configuration (Application: `lockstep.app.kernel_sv39`); the core-domain bound
+  (22 core cycles) is not measured on a real core fault (the self-test measures the path from
+  its injection: 13); the isolation of port set A's valids at the grant and the DMI groups
+  are not tested.
+- TAGE (doc/tage.rst): the provider and alternate are recomputed from the tables at update,
+  not carried with the branch (only the history travels with it; the reference model does
+  the same); every update reads the tables in a cycle without a fetch request and fetch
+  stops while three updates wait (`idle_fetch` 8 to 8,191 on `perf_mispredict`); an F3
+  override costs an F3 correction and a branch that only TAGE predicts taken gets no
+  resume-buffer entry (hits 669 of 2,194 mispredicts on `perf_sort_hash` against 1,073 with
+  gshare): TAGE is slower than gshare on both kernels. No loop predictor or statistical
+  corrector. The unit timing of `elm_frontend` with TAGE is not measured (its synthesis had
+  not finished); `elm_core_app_tage` is in `make lint` but not in `make elab` (its Yosys
+  elaboration took 58 minutes on the loaded machine). Programs of the suite not run on the
+  TAGE top: the perf kernels other than the two above, the trap, privilege, interrupt, VM,
+  random-permission, safety, coherence, coverage-closure and misaligned programs,
+  `rand_fp_2..4`, and `kernel_sv39` with AXI seeds 2 and 3.
+- The JAL and branch far-target fault has no Spike-compared test: no configuration can run
+  code within a JAL's reach of the top of the 40-bit space (no memory region there, and Sv39
+  addresses stay 2^38 from it), and the runner's Spike memory map is fixed.
+- Next-page prefetching: the DTLB's lookup port has no miss-free lookup, so a prefetch lookup
+  that misses makes the DTLB ask the MMU for the entry like a demand miss (an identity fill
+  or a walk without A/D update; a demand miss right after waits for it), and a parity error
+  found by a prefetch lookup is recorded as the DTLB's corrected error (a `probe_i` qualifier
+  on `elm_tlb` would remove this; not built). Next-page prefetching is tested in the
+  Application configuration only (the Management prefetcher does not train on the loop); the
+  D-cache unit testbenches tie its port off.
 - A bit injected into an L2 TLB, walk-cache or micro-TLB tag field can leave an entry that
   no lookup matches, which is never reported.
 - `vm_misaligned_fault` and `isa_misaligned_fault` are self-checking, not compared with
@@ -358,8 +559,9 @@ Weaknesses
   the same cycle, the second entry is invalidated and walked again without its own record.
 - A response that never comes keeps its AXI ID quarantined until reset; with every ID
   quarantined the BIU stops and the watchdog raises fatal.
-- The fault-class counts cross bit by bit in Gray code: the skew of those paths must stay
-  below one core period, which `syn/elm_core.sdc` does not constrain yet.
+- The fault-class counts cross bit by bit in Gray code: `syn/elm_core.sdc` bounds every
+  crossing path by `set_max_delay -ignore_clock_latency 2500` (one core period; OpenSTA has
+  no bus-skew constraint), checked on a two-clock test netlist only, not on the core.
 - A squashed younger instruction can consume an armed injection (software re-arms); a device
   load with an ECC-flagged base register may reach the bus before the refetch (not tested);
   a flagged store-data operand completes in the ROB one cycle after the data leaves (the
@@ -374,30 +576,39 @@ Weaknesses
 - The Application SSIT (7,168 bits) is in flops, in two banks of 3,584 bits: four reads and
   two writes per cycle rule out a one-read one-write RAM. A uop whose SSIT entry is valid
   but whose set has no store in flight loses one cycle after allocation when it was ready.
-- MMU: one outstanding miss per micro-TLB; the L2 TLB serves one lookup at a time (3 to 5
-  cycles); SFENCE.VMA flushes more of the L2 TLB than it must and the whole walk cache; an
+- MMU: a DTLB port that misses on a third page while both miss slots are taken replays; an
+  L2 TLB fill takes two of its lookup slots (one-port RAM); a micro-TLB 4 KB entry is removed
+  by an SFENCE.VMA of any address in its 1 GB region (it may be the splinter of a superpage,
+  which the entry does not record; a superset the specification allows); the L2 TLB holds
+  1024 4 KB entries and, in arrays of their own, 128 2 MB and 16 1 GB entries (the
+  requirements' 1024 entries are the 4 KB array; Management 64, 8, 8) so that every page size
+  is looked up in one cycle; `mmu.mgmt`'s random phase was lengthened from 60,000 to 80,000
+  cycles with its thresholds unchanged (with the new timing, seed 2 reached 286 of the 300
+  translated answers its cover asks for); SFENCE.VMA flushes more of the L2 TLB than it must
+  and the whole walk cache; an
   identity (Bare or M-mode) micro-TLB miss takes about 5 cycles through the MMU; PMP NA4 is
   not selectable with the 4 KB grain (it reads as NAPOT, as the privileged specification
   allows).
 - I-cache: a wrong way prediction costs three cycles instead of one re-read.
 - FP loads wake their consumers when the data is written, not speculatively (about 2 cycles
   more FP load-to-use); FP-to-integer results retire at most one every two cycles (shared
-  write slot); square root takes one bit per cycle and neither divide nor square root ends
+  write slot): the speculative FP load wakeup needs replay in the FP queue and cancels in
+  rename's FP busy table and the memory queue's FP store data, and the one-per-cycle write
+  the issue unit's grant of the divider write slot in consecutive cycles; neither was made.
+  Square root takes one bit per cycle and neither divide nor square root ends
   early.
 - Misaligned loads that cross a row use their pipe slot twice; bytes of one half that come
   from two different stores wait for the store buffer to drain; every SC and AMO refetches
   the younger instructions, LR is ordered as an acquire, and the reservation is cleared on
   every commit flush.
-- JAL and branch targets are computed in 40 bits and wrap instead of faulting at the end of
-  the implemented address space.
 - menvcfg/senvcfg.FIOM is writable where Spike keeps it zero (checked by `irq_s` only); the
   counters have no per-mode filtering and no overflow interrupt.
 - Events 12 and 13 of the counters count line refills requested on the bus, prefetches
   included (event 20 counts the D-cache prefetches alone).
 - A resume-buffer target entry that is never prefetched stays reserved until the next
   I-cache flush.
-- `elm_frontend` (604 lines of logic) is at the guideline of about 600 lines of logic per
-  module; `elm_core` (855) is the top-level interconnect of the units.
+- `elm_frontend` (about 600 lines of logic) is at the guideline of about 600 lines of logic
+  per module; `elm_core` is the top-level interconnect of the units (longer).
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
   LSU and I-cache; renaming those nets breaks the testbench build.
 
@@ -428,7 +639,8 @@ make -j4 --output-sync=target lint elab test formal
   missing proof fails (doc/signoff.rst).
 - `make coverage`, `make mutants`: line, branch and functional coverage with its report
   (`build/coverage/report.txt`; `COV_SELECT` a regular expression on suite names or
-  `@dv/cov/selection.txt`, a proposed 102-line selection), and the mutation table of `dv/mutants/mutants.tsv` run
+  `@dv/cov/selection.txt`, a proposed 102-line selection), and the mutation table of
+  `dv/mutants/mutants.tsv` run
   against its tests (doc/testplan.rst, doc/signoff.rst); both fail today and are not in the
   test command (known issues).
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
