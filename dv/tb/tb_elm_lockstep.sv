@@ -393,6 +393,20 @@ module tb_elm_lockstep #(
   bit split, allow_faults, expect_fatal, expect_both, reset_done, flip_done;
   bit done_a, done_b;
 
+  // After a deliberate flip in the checker, its first differing output ends its agreement with
+  // the bus: it then receives the responses to the main core's requests, and its own protocol
+  // assertions would stop the run before the fatal output is seen. The bench turns the
+  // assertions off at that point in the fault tests only (Verilator applies $assertoff to the
+  // whole model: its scope argument is not honoured).
+  bit assert_off_done;
+  always @(posedge clk) begin
+    if (diff_seen && !assert_off_done && (flip_at >= 0 || flip_rob_at >= 0)) begin
+      assert_off_done = 1'b1;
+      $assertoff;
+      $display("LOCKSTEP assertions off after the first differing output (fault test)");
+    end
+  end
+
   task automatic fail(input string why);
     $display("FAIL %s: %s", test_name, why);
     $fatal(1, "test failed");
