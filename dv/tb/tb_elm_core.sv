@@ -146,7 +146,9 @@ module tb_elm_core #(
         .fault_fatal_o(fault_fatal),
         .fault_fatal_ack_i(fault_fatal_ack),
         .safe_state_req_o(safe_state_req),
-        .safe_state_gnt_i(safe_state_gnt)
+        .safe_state_gnt_i(safe_state_gnt),
+        .dmi_req_i(dmi_req),
+        .dmi_rsp_o(dmi_rsp)
     );
   end else begin : gen_app
     elm_core_app u_dut (

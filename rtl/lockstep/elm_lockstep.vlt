@@ -9,3 +9,5 @@ lint_off -rule VARHIDDEN -file "*rtl/issue/elm_issue.sv" -match "*flush*"
 lint_off -rule VARHIDDEN -file "*rtl/issue/elm_fp_issue.sv" -match "*flush*"
 lint_off -rule VARHIDDEN -file "*rtl/exu/elm_exu.sv" -match "*flush*"
 lint_off -rule VARHIDDEN -file "*rtl/fpu/elm_fp_exu.sv" -match "*flush*"
+lint_off -rule VARHIDDEN -file "*rtl/exu/elm_exu_wb.sv" -match "*flush*"
+lint_off -rule VARHIDDEN -file "*rtl/fpu/elm_fp_exu_f2i.sv" -match "*flush*"
