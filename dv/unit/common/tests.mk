@@ -16,8 +16,12 @@ COMMON_UNIT_TESTS := tb_elm_fifo tb_elm_rr_arb tb_elm_credit_cnt tb_elm_secded t
 COMMON_RTL_FILES := $(sort $(wildcard $(COMMON_RTL_DIR)/*.sv))
 # Property checkers of dv/formal (concurrent form of the proved properties) and their binds
 COMMON_FV_DIR := $(COMMON_UNIT_DIR)/../../formal
+# (the checkers of the common cells only: the unit checkers of dv/formal need elm_pkg and are
+# bound into their units)
+COMMON_FV_CELLS := age_arb credit_cnt fifo iq_age_matrix onehot_mux rr_arb secded spill_reg
 COMMON_FV_FILES := $(COMMON_FV_DIR)/elm_queue_model.sv \
-	$(sort $(wildcard $(COMMON_FV_DIR)/*_props.sv)) $(COMMON_FV_DIR)/elm_common_props_bind.sv
+	$(foreach c,$(COMMON_FV_CELLS),$(COMMON_FV_DIR)/elm_$(c)_props.sv) \
+	$(COMMON_FV_DIR)/elm_common_props_bind.sv
 COMMON_UNIT_OUT := $(BUILD)/unit/common
 COMMON_SIM_SEED := 1
 COMMON_SIM_TIMEOUT := 600
