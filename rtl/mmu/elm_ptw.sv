@@ -403,9 +403,11 @@ module elm_ptw
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == StIdle))
   else $error("elm_ptw: walk started while busy");
 
+  // A fill offered and not taken stays offered, unless a flush or SFENCE.VMA of that cycle
+  // makes the walk stale (the L2 TLB drops such a fill itself).
   a_l2_fill_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (l2_fill_valid_o && !l2_fill_ready_i) |=> (l2_fill_valid_o || stale_i))
+      (l2_fill_valid_o && !l2_fill_ready_i && !stale_i) |=> l2_fill_valid_o)
   else $error("elm_ptw: L2 TLB fill withdrawn");
 `endif
 
