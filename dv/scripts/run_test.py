@@ -379,9 +379,12 @@ def run_lockstep(name, src, elf, wdir, args, skip_pcs, agent):
             spike_b = run_spike(args.prog_b, elf_b, os.path.dirname(elf_b),
                                 source_spike_isa(src_b))
         dut_log, _ = run_dut(name, elf, wdir, args)
+        # The lockstep bench's commit logger records register writes, not the CSR state lines
+        # of the single-core commit monitor: the CSR and trap comparison runs on the
+        # single-core bench only.
         for core, slog, dlog, e, sk, ag in (("A", spike_log, dut_log, elf, skip_pcs, agent),
                                             ("B", spike_b, clog_b, elf_b, skip_b, agent_b)):
-            ok, msg = compare_commits.compare_files(slog, dlog, e, sk, ag)
+            ok, msg = compare_commits.compare_files(slog, dlog, e, sk, ag, csrs=False)
             print(f"core {core}: {msg}")
             if not ok:
                 raise TestError(f"commit log of core {core} differs from Spike")
