@@ -209,6 +209,9 @@ menvcfg bit 61 (ADUE)  The core updates A and D bits in hardware without this bi
                        that Spike updates them too.
 0x7C0-0x7CF            Custom safety CSRs: Spike does not implement them; the tests that use
                        them run without Spike (``--no-spike``).
+0x7A0-0x7A8            Trigger CSRs (tselect, tdata1-3, tinfo, tcontrol, mcontext): the commit
+                       monitor does not print the trigger module's state; the trigger tests
+                       check it through the breakpoint traps (cause, epc, tval compared).
 trap-entry mstatus     Spike does not log the writes of a trap entry; mstatus is compared at
                        its next logged write or read instead.
 =====================  ======================================================================

@@ -104,6 +104,10 @@ EXCLUDED_CSRS = [
                      "mip write; the core has no such CSR (the mip write is compared)"),
     ((0x7C0, 0x7CF), "custom safety CSRs: Spike does not implement them (the tests that use "
                      "them run without Spike)"),
+    ((0x7A0, 0x7A8), "trigger CSRs (tselect, tdata1-3, tinfo, tcontrol, mcontext): the commit "
+                     "monitor does not print the trigger module's state; the trigger tests "
+                     "check it through the breakpoint traps, whose cause, epc and tval are "
+                     "compared with Spike's"),
 ]
 # Bits not compared in a written value: mip.MTIP (Spike's built-in timer holds the machine
 # timer interrupt pending from reset, the testbench's timer line stays idle)

@@ -74,6 +74,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--build-jobs", type=int, default=4, help="build steps at a time")
+    ap.add_argument("--no-build", action="store_true",
+                    help="skip the build steps (models already built in --build)")
     ap.add_argument("--select", default="", help="regular expression on test names")
     args = ap.parse_args()
 
@@ -82,7 +84,7 @@ def main():
     logdir = os.path.join(args.build, "suite")
     os.makedirs(logdir, exist_ok=True)
     entries = read_tests(os.path.join(ROOT, "dv", "suite", "tests.txt"), "")
-    steps = [e for e in entries if e[0].startswith("@")]
+    steps = [e for e in entries if e[0].startswith("@") and not args.no_build]
     tests = [e for e in entries
              if not e[0].startswith("@") and (not args.select or re.search(args.select, e[0]))]
     known = read_known_failures(os.path.join(ROOT, "README.md"))
