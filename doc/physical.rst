@@ -701,25 +701,25 @@ repair: WNS -829.5 ps, TNS -875,687 ps, 2,534 failing end points. The worst path
 fanout 65 that the unit's repair buffers). The worst path of each pair of units that crosses a
 boundary and fails:
 
-=====================================  ========  ======  ===============================================
-Start -> end (regions passed)          Slack ps  Levels  Boundary nets
-=====================================  ========  ======  ===============================================
-elm_commit -> elm_mmu                    -711.6      15  ``csr_ctrl_o`` (``satp`` ASID) -> ``csr_ctrl_i``
-elm_exu > elm_frontend > elm_icache      -673.9      35  ``br_update_o`` -> front end -> ``ic_req_o``
-                                                         -> a data RAM's address
-elm_exu > elm_fpu > elm_fp_exu >         -537.8      67  ``br_update_o`` -> ``fma_rsp_o`` ->
-elm_fpu                                                  ``misc_req_o`` -> ``u_misc.stk1_q``
-glue -> elm_mmu                          -475.1      11  ``pmp_flush_q`` -> ``flush_i``
-elm_commit > elm_frontend > elm_icache   -466.7      33  ``flush_o`` -> front end -> ``ic_req_o``
-elm_frontend -> elm_icache               -429.5      31  ``u_resume_buf.ckpt_q`` -> ``ic_req_o``
-elm_commit > elm_fpu > elm_fp_exu >      -278.2      58  ``flush_o`` -> ``fma_rsp_o`` -> ``fma_req_o``
+=======================================  ========  ======  ===============================================
+Start -> end (regions passed)            Slack ps  Levels  Boundary nets
+=======================================  ========  ======  ===============================================
+elm_commit -> elm_mmu                      -711.6      15  ``csr_ctrl_o`` (``satp`` ASID) -> ``csr_ctrl_i``
+elm_exu > elm_frontend > elm_icache        -673.9      35  ``br_update_o`` -> front end -> ``ic_req_o``
+                                                           -> a data RAM's address
+elm_exu > elm_fpu > elm_fp_exu >           -537.8      67  ``br_update_o`` -> ``fma_rsp_o`` ->
+elm_fpu                                                    ``misc_req_o`` -> ``u_misc.stk1_q``
+glue -> elm_mmu                            -475.1      11  ``pmp_flush_q`` -> ``flush_i``
+elm_commit > elm_frontend > elm_icache     -466.7      33  ``flush_o`` -> front end -> ``ic_req_o``
+elm_frontend -> elm_icache                 -429.5      31  ``u_resume_buf.ckpt_q`` -> ``ic_req_o``
+elm_commit > elm_fpu > elm_fp_exu >        -278.2      58  ``flush_o`` -> ``fma_rsp_o`` -> ``fma_req_o``
 elm_fpu
-port > elm_frontend > elm_icache         -272.1      21  ``boot_addr_i`` -> ``ic_req_o``
-elm_safety > glue > elm_frontend >       -150.0      27  ``stop_o`` -> ``fetch_stop_i`` -> ``ic_req_o``
+port > elm_frontend > elm_icache           -272.1      21  ``boot_addr_i`` -> ``ic_req_o``
+elm_safety > glue > elm_frontend >         -150.0      27  ``stop_o`` -> ``fetch_stop_i`` -> ``ic_req_o``
 elm_icache
-elm_fpu > elm_fp_exu > elm_fpu           -140.4      56  ``u_fma.m4_q`` -> ``fma_rsp_o`` ->
-                                                         ``fma_req_o`` -> ``u_fma.red1_q``
-=====================================  ========  ======  ===============================================
+elm_fpu > elm_fp_exu > elm_fpu             -140.4      56  ``u_fma.m4_q`` -> ``fma_rsp_o`` ->
+                                                           ``fma_req_o`` -> ``u_fma.red1_q``
+=======================================  ========  ======  ===============================================
 
 What they show. (1) The front end's request to the I-cache is combinational from a redirect
 (the redirect address goes out in the cycle ``br_update_i`` or ``flush_i`` arrives, doc/
@@ -801,29 +801,46 @@ When this chapter was written, ten Management units had finished; ``elm_exu``,
 finished meets 2500 ps after ``repair_design`` (no failing end point, so TNS 0); slack in ps,
 levels as in ``sta_wc_rep_levels.rpt``; flops: every DFF cell of the Yosys statistics.
 
-============  ======  ======  ========  =======  =======  =======  =================================
-Unit           Cells   Flops  Area um2  WNS raw  WNS rep  r2r rep  Worst path after repair (levels)
-============  ======  ======  ========  =======  =======  =======  =================================
-elm_decode     2,796     550     404.4   1434.6   1434.6   2034.9  ``fe_instr_i`` to ``ren_uop_o``
-                                                                   (10)
-elm_rename    30,527   3,551   3,832.9    975.0    975.0   1734.1  ``fp_wakeup_i`` to ``dis_uop_o``
-                                                                   (12)
-elm_rob       27,887   3,833   3,612.2    962.0    962.0   1298.6  ``complete_i`` to ``tval_q`` (22)
-elm_commit    20,157   2,751   2,650.5    715.3    715.3   1497.9  ``csr_req_i`` to
-                                                                   ``safety_csr_wr_o`` (17)
-elm_frontend  66,575   8,008   9,280.0    314.9    314.9    314.9  ``f3_rsp_q`` to the gshare read
-                                                                   register (44)
-elm_icache    57,643  10,168  11,843.7    922.7    922.7   1185.9  ``itlb_fill_i`` to
-                                                                   ``itlb_inj_done_o`` (13)
-elm_biu       14,409   1,949   2,003.4   1119.0   1119.0   1733.2  ``wb_req_i`` to
-                                                                   ``dev_req_ready_o`` (9)
-elm_lsu       85,330   9,434  10,731.9    290.6    290.6    691.2  ``br_update_i`` to ``complete_o``
-                                                                   (33)
-elm_issue     29,589   5,984   4,663.3    619.6    619.6   1451.4  ``rob_head_i`` to ``cancel_o``
-                                                                   (21)
-elm_fp_issue  18,292   3,188   2,786.8   1260.4   1260.4   1780.6  ``br_update_i`` to
-                                                                   ``fp_wakeup_o`` (7)
-============  ======  ======  ========  =======  =======  =======  =================================
+============  =======  ======  ========  =======  =======  =======  =================================
+Unit            Cells   Flops  Area um2  WNS raw  WNS rep  r2r rep  Worst path after repair (levels)
+============  =======  ======  ========  =======  =======  =======  =================================
+elm_decode      2,796     550     404.4   1434.6   1434.6   2034.9  ``fe_instr_i`` to ``ren_uop_o``
+                                                                    (10)
+elm_rename     30,527   3,551   3,832.9    975.0    975.0   1734.1  ``fp_wakeup_i`` to ``dis_uop_o``
+                                                                    (12)
+elm_rob        27,887   3,833   3,612.2    962.0    962.0   1298.6  ``complete_i`` to ``tval_q`` (22)
+elm_commit     20,157   2,751   2,650.5    715.3    715.3   1497.9  ``csr_req_i`` to
+                                                                    ``safety_csr_wr_o`` (17)
+elm_frontend   66,575   8,008   9,280.0    314.9    314.9    314.9  ``f3_rsp_q`` to the gshare read
+                                                                    register (44)
+elm_icache     57,643  10,168  11,843.7    922.7    922.7   1185.9  ``itlb_fill_i`` to
+                                                                    ``itlb_inj_done_o`` (13)
+elm_biu        14,409   1,949   2,003.4   1119.0   1119.0   1733.2  ``wb_req_i`` to
+                                                                    ``dev_req_ready_o`` (9)
+elm_lsu        85,330   9,434  10,731.9    290.6    290.6    691.2  ``br_update_i`` to ``complete_o``
+                                                                    (33)
+elm_issue      29,589   5,984   4,663.3    619.6    619.6   1451.4  ``rob_head_i`` to ``cancel_o``
+                                                                    (21)
+elm_fp_issue   18,292   3,188   2,786.8   1260.4   1260.4   1780.6  ``br_update_i`` to
+                                                                    ``fp_wakeup_o`` (7)
+elm_exu       108,581       -  12,564.5     34.5     34.5    403.9  ``ld_wb_i`` to ``wb_exc_q`` (39)
+elm_fp_exu     82,958       -   8,895.7    569.7    569.7   1064.6  ``iss_std_uop_i`` to the FP
+                                                                    register file's scrub data (31)
+elm_fpu        54,376       -   6,485.3    177.9    177.9    344.0  ``misc_req_i`` to
+                                                                    ``u_misc.stk1_q`` (39)
+elm_dcache    106,903       -  17,252.4    133.2    133.2    588.9  ``resv_clear_i`` to
+                                                                    ``lsu_snoop_valid_o`` (31)
+elm_mmu        68,351       -   9,309.6    967.7    967.7   1291.7  ``pmp_i`` to
+                                                                    ``u_fill.dtlb_fill_o`` (22)
+elm_safety     30,038       -   4,102.6   1183.5   1183.5   1424.1  ``csr_off_i`` to
+                                                                    ``csr_rdata_o`` (7)
+============  =======  ======  ========  =======  =======  =======  =================================
+
+The last six rows finished after the chapter's first writing (their flop counts were not
+read out: "-"); all 16 Management units of ``c425f43`` meet 2500 ps alone: 804,412 cells and
+110,419 um2 in all (``build/syn/units_mgmt.rpt`` of the run's folder). The Application run
+had synthesized ``elm_decode``, ``elm_rename``, ``elm_rob`` and ``elm_commit`` when it was
+stopped to free the machine for the release's test run; its other units have no figure.
 
 Synthesis times (from the flow's log files; Yosys and the two timing runs): ``elm_decode``
 1 minute, ``elm_rename`` 4, ``elm_rob`` 5, ``elm_commit`` and ``elm_biu`` 9, ``elm_fp_issue``
@@ -848,6 +865,24 @@ the reset net, which is not buffered before placement. Paths into and out of the
 carry none of their logic: the FP loop, the load pipe's M2, the load write-back into the EXU
 and the CSR round trip have no figure in it. Reports: ``build/syn/stitch/mgmt_partial/``
 (``STITCH_BUILD``) of the run's folder.
+
+Stitched timing, Management, all 16 unit netlists of ``c425f43`` (``make -f syn/syn.mk
+stitch-core CFG=mgmt STITCH_UNITS_DIR=<synth-units folder>``, no stub): as synthesized WNS
+-634.6 ps, TNS -254,518.2 ps, 824 failing end points; after ``repair_design`` the same (15
+cells resized; 53 slew violations found, most on the unbuffered reset net). The failing pairs
+of start and end unit: ``elm_exu`` > ``elm_fpu`` -634.6 ps at 59 levels (``br_update_o``
+into the FPU's kill, through the divider response and ``elm_fp_exu``'s bypass into the next
+``fma_req_i``: the FP kill and FP result loop), ``elm_commit`` > ``elm_fpu`` -213.8 ps at 57
+levels (the commit flush through ``elm_lsu`` and ``elm_fp_exu`` into the FMA), ``elm_exu`` >
+``elm_issue`` -176.2 ps at 58 levels (``elm_exu`` > ``elm_lsu`` > ``elm_exu`` > ``elm_lsu`` >
+``elm_issue`` > ``elm_rename`` > ``elm_issue``: the load write-back and the load wakeup and
+cancel into rename and the queues), ``elm_exu`` > ``elm_exu`` -142.8 ps at 51 levels (through
+``elm_lsu``: the load write-back into the bypass), ``elm_fpu`` > ``elm_fpu`` -129.7 ps at 51
+levels (the FP result loop) and ``elm_exu`` > ``elm_fp_issue`` -90.1 ps at 58 levels. Inside
+the units the worst slack is ``elm_frontend``'s +314.9 ps. These are the paths that the RTL
+changes of this release (registered FP kill, FP bypass select from next-cycle tags, load bypass
+select registered in I1) address; those changes were not synthesized, so their effect on the
+stitched figure is not measured. The slow corner only; the fast corner (hold) was not timed.
 
 Arrays held in flip-flops
 -------------------------

@@ -356,10 +356,10 @@ the other Management units of the previous release all meet. Timing across units
 the unit netlists stitched at the core level (`make -f syn/syn.mk stitch-core CFG=app`,
 doc/physical.rst); its figures are in the known issues.
 
-Management units of this release's start (`make -f syn/syn.mk synth-units CFG=mgmt`,
-doc/physical.rst): every unit that finished meets 2.5 ns after `repair_design` (the worst:
-`elm_lsu` +290.6 ps, `elm_frontend` +314.9 ps); the partial stitched Management core (six units
-as register stubs) has WNS +314.9 ps, no failing end point. `elm_frontend` (Application) after
+Management units of this release's first commit (`make -f syn/syn.mk synth-units CFG=mgmt`,
+doc/physical.rst): all 16 meet 2.5 ns alone after `repair_design` (the worst: `elm_exu`
++34.5 ps, `elm_dcache` +133.2 ps, `elm_fpu` +177.9 ps), 804,412 cells and 110,419 um2 in all;
+the stitched Management core with all 16 netlists misses (known issues). `elm_frontend` (Application) after
 the F0 change: +182.9 ps, `br_update_i` to `ic_req_o` 606.7 ps in 13 levels (1,082 ps before).
 `elm_dm` (Management) +1514 ps; the lockstep comparator `elm_ls_compare` +1786.7 ps. Layout of
 `elm_decode` (Management, `make -f syn/syn.mk pnr-unit-elm_decode`, read by `make -f
@@ -408,6 +408,16 @@ Missed targets
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 6 (3 with a resume-buffer hit).
+- Timing across units, Management, all 16 unit netlists of this release's first commit
+  (`make -f syn/syn.mk stitch-core CFG=mgmt`, doc/physical.rst): WNS -634.6 ps, TNS
+  -254,518 ps, 824 failing end points, the same after `repair_design`. Failing pairs:
+  `elm_exu` > `elm_fpu` -634.6 ps at 59 levels (the branch kill into the FPU and the FP
+  result loop), `elm_commit` > `elm_fpu` -213.8 ps (the commit flush into the FMA), `elm_exu`
+  > `elm_issue` -176.2 ps (the load write-back, wakeup and cancel into rename and the queues),
+  `elm_exu` > `elm_exu` -142.8 ps (the load write-back into the bypass), `elm_fpu` >
+  `elm_fpu` -129.7 ps (the FP result loop), `elm_exu` > `elm_fp_issue` -90.1 ps. The RTL
+  changes of this release address these paths but were not synthesized (next item). The
+  Application configuration has no stitched figure of this release.
 - Timing closure of this release is not measured: the RTL changes for the failing paths of
   the previous stitched run (the FP kill from a registered kill vector and the FP bypass
   select from next-cycle tags, the registered load bypass select, the MMU's registered
