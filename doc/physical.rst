@@ -948,15 +948,22 @@ Not run
 
 In this release's session:
 
-* The full stitched timing of either configuration: at the end of the session the Management
-  ``elm_exu``, ``elm_fp_exu`` and ``elm_fpu`` were in synthesis and ``elm_dcache``,
-  ``elm_mmu`` and ``elm_safety`` queued; the Application run had not started. The run
-  continues: ``synth-units`` of both configurations, then ``stitch-core`` of each (reports in
-  ``build/syn/stitch/<cfg>/`` of the run's folder) and the Management unit layouts, smallest
-  first, two attempts each.
+* The stitched timing of the Application configuration: its ``synth-units`` run had finished
+  four units when it was stopped to free the machine for the release's test run. The
+  Management stitch with all 16 units ran (above). The layouts of the Management units after
+  ``elm_decode`` did not start.
 * Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
   the FP result loop, the FP kill or the load bypass after the change.
 * Layouts of the Management units other than ``elm_decode``.
+* The split-lock tops (doc/lockstep.rst): the two ``elm_core`` instances (``u_core_a``,
+  ``u_core_b``) and the comparator (``u_compare``, ``u_record``, ``u_ref``) are separate blocks,
+  to be placed apart against common-cause faults (separate power and clock-tree branches where
+  the floorplan allows); neither the two-core top nor its floorplan was synthesized or laid
+  out. The comparator alone (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``) meets
+  2500 ps: +1786.7 ps, register to register +2133.6 ps, 2,665 cells.
+* The Debug Module alone (``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt``): +1514 ps, 2,185
+  cells; the commit unit with the trigger and debug CSRs and the TAGE front end were not
+  synthesized.
 * The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
   two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
   directions, and the hold check across is dropped).
