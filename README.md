@@ -638,13 +638,16 @@ when it ends):
 make -j4 --output-sync=target lint elab test formal
 ```
 
-- `make lint`: Verilator `-Wall` and slang on both configurations, Verible format check
-  (waivers in `lint/verilator.vlt`, each with its reason).
+- `make lint`: Verilator `-Wall` and slang on both configurations, the TAGE top and the two
+  split-lock tops, Verible format check (waivers in `lint/verilator.vlt` and
+  `rtl/lockstep/elm_lockstep.vlt`, each with its reason).
 - `make elab`: Yosys elaboration of both configurations; fails on a latch (other than the
   clock gate's), a combinational loop, an undriven or a multiply driven net.
 - `make test`: every self-checking test listed in `dv/suite/tests.txt` (unit tests, the
-  Spike and BFM self-checks, and the top-level programs on both configurations); prints one
-  line per test and `N passed, N failed`.
+  Spike and BFM self-checks, and the top-level programs on both configurations, the TAGE top
+  and the split-lock tops); the model builds run side by side first; prints one line per test
+  and `N passed, N failed`. `python3 dv/suite/run_suite.py --select <regex> --no-build` runs a
+  selection on models already built.
 - `make formal`: the SymbiYosys proofs of `dv/formal` and a summary table; an undecided or
   missing proof fails (doc/signoff.rst).
 - `make coverage`, `make mutants`: line, branch and functional coverage with its report
