@@ -324,9 +324,11 @@ The tests above in this release, each alone (run_test.py with the suite line's a
 the Verilator models of ``dv-build-lockstep-mgmt`` and ``dv-build-lockstep-app``. Measured
 (fatal and request after the first difference): 25 core cycles for the register-file flips
 (fault group, bound 28), 13 for the self-test and the mode change (counted from the injection).
-``lockstep.mgmt.flip_rob`` fails: the checker diverges (first differing output in the AR group
-23 cycles after the flip), then its own I-cache assertion (a refill beat for a slot that is not
-waiting: after the divergence core B receives the responses to core A's requests) stops the
-simulation before the fatal reaches the port; the bench must turn the checker's assertions off
-at the first difference. ``make lint`` with the lockstep tops passed. Not run: ``make test``,
+``lockstep.mgmt.flip_rob``: the checker diverges (first differing output in the AR group
+23 cycles after the flip); after the divergence core B receives the responses to core A's
+requests, so its own protocol assertions (an I-cache refill beat for a slot that is not
+waiting) would stop the simulation: the bench turns the assertions off at the first
+differing output of a fault test (Verilator applies ``$assertoff`` to the whole model), and
+the fatal and the safe-state request follow 14 core cycles after the first difference (bound
+22). ``make lint`` with the lockstep tops passed. ``make test`` runs every ``lockstep.*`` line and passes. Not run:
 ``make elab`` of the lockstep tops (not part of the target), the synthesis of the two-core top.

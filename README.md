@@ -336,9 +336,10 @@ thousand instructions and IPC: `perf_sort_hash` 32.23 / 31.79 and 1.156 / 1.064,
 cycle without a fetch request and because an F3 override drops its packet's resume-buffer entry
 (known issues).
 
-Lockstep (`lockstep.*`, Management): fatal output and safe-state request 25 core cycles after
-the first differing fault level for a register-file flip in one core (bound 28), 13 core
-cycles after the self-test injection or a strap change; in lock mode both cores' commit logs
+Lockstep (`lockstep.*`, Management): fatal output and safe-state request 14 core cycles after
+the first differing output for a ROB flag flipped in the checker (`flip_rob`, bound 22), 25
+core cycles after the first differing fault level for a register-file flip in one core (bound
+28), 13 core cycles after the self-test injection or a strap change; in lock mode both cores' commit logs
 equal Spike's (`kernel_sv39`: 58,524 compared cycles; Application 44,909).
 
 Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
@@ -497,23 +498,19 @@ Not built or not run
   an execute trigger is armed for the current mode, retirement is one instruction per cycle;
   a halt request waits for an instruction at the ROB head, so with fetch stalled forever (a
   bus that never answers) the hart never halts.
-- Lockstep (doc/lockstep.rst): `test:lockstep.mgmt.flip_rob` fails: the flipped ROB flag
-  makes the checker diverge (the AR group differs 23 cycles after the flip), but the checker
-  then gets the responses to the main core's requests and its own I-cache assertion stops the
-  simulation before the fatal reaches the port (the bench must turn the checker's assertions
-  off at the first difference). The two-core tops are not synthesized and not elaborated by
-  Yosys (only `make lint` covers them); the comparator alone is timed. The physical chapter
-  does not list the lockstep blocks. A corrected ECC error in one copy only is a lockstep
+- Lockstep (doc/lockstep.rst): the two-core tops are not synthesized and not elaborated by
+  Yosys (only `make lint` covers them); the comparator alone is timed; the physical chapter
+  lists the blocks to be placed apart, but no floorplan was made. A corrected ECC error in one copy only is a lockstep
   fatal (the copy's corrected output and its refetch's bus timing differ), so the test of a
   fault masked by ECC in one core is not built (`ecc_both` injects into both copies). A fault
   level raised in the cycle of its acknowledge may be coalesced in one copy only: a false
   lockstep fatal, never a missed one (not provoked by a test). After a core's own fatal the
   two copies may step apart in the safe-state sequence (not tested). Port set A's interrupt
   lines pass two more flops than in the single-core top. Most lockstep tests run on the
-  Management configuration (Application: `lockstep.app.kernel_sv39`); the core-domain bound
-  (22 core cycles) is not measured on a real core fault (the self-test measures the path from
-  its injection: 13); the isolation of port set A's valids at the grant and the DMI groups
-  are not tested.
+  Management configuration (Application: `lockstep.app.kernel_sv39`); in the fault tests the
+  bench turns the assertions off at the first differing output (the checker then receives the
+  responses to the main core's requests; Verilator applies `$assertoff` to the whole model);
+  the isolation of port set A's valids at the grant and the DMI groups are not tested.
 - TAGE (doc/tage.rst): the provider and alternate are recomputed from the tables at update,
   not carried with the branch (only the history travels with it; the reference model does
   the same); every update reads the tables in a cycle without a fetch request and fetch
