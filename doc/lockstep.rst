@@ -330,5 +330,6 @@ requests, so its own protocol assertions (an I-cache refill beat for a slot that
 waiting) would stop the simulation: the bench turns the assertions off at the first
 differing output of a fault test (Verilator applies ``$assertoff`` to the whole model), and
 the fatal and the safe-state request follow 14 core cycles after the first difference (bound
-22). ``make lint`` with the lockstep tops passed. ``make test`` runs every ``lockstep.*`` line and passes. Not run:
-``make elab`` of the lockstep tops (not part of the target), the synthesis of the two-core top.
+22). ``make lint`` with the lockstep tops passed; ``make test`` runs every ``lockstep.*``
+line and passes. Not run: ``make elab`` of the lockstep tops (not part of the target), the
+synthesis of the two-core top.
