@@ -368,7 +368,7 @@ syn/syn.mk pnr-report`): setup +1284.9 ps (slow) and +1447.0 ps (fast), hold +10
 +50.2 ps, no router DRC violation, 29.8 % utilization, 0.854 mW.
 
 Sign-off: `make formal` ends with 20 complete proofs (abc pdr) and 2 bounded checks (depths
-12 and 8). The safety-record check found a lost event when software clears a record in the
+12 and 8), in 131 s with two jobs beside the other targets of the test command. The safety-record check found a lost event when software clears a record in the
 cycle an event merges into it; the record table now starts that record anew (the check passes
 with clears free in every cycle).
 
@@ -634,6 +634,10 @@ when it ends):
 ```
 make -j4 --output-sync=target lint elab test formal
 ```
+
+On the 8-core machine of this release the whole command (`.ci/run`, from a clean clone) took
+1312 s; the model builds (six Verilator models, two of them with two cores) take the first
+13 minutes of it.
 
 - `make lint`: Verilator `-Wall` and slang on both configurations, the TAGE top and the two
   split-lock tops, Verible format check (waivers in `lint/verilator.vlt` and
