@@ -144,7 +144,7 @@ debug mode only (illegal instruction otherwise), as the specification reserves 0
 Abstract commands by instruction feed
 -------------------------------------
 
-The lead architecture reads registers through the committed map and the register-file read
+The architecture chapter reads registers through the committed map and the register-file read
 ports. This specification differs: the DM turns each abstract command into a short sequence
 of ordinary instructions, fed one at a time in front of decode while the hart is halted
 (``elm_decode`` takes the DM's instruction instead of the fetch queue's slot 0). The reasons:
@@ -258,8 +258,8 @@ all M-mode CSRs (``elm_trig_csrs``, in the CSR file). ``tdata1`` types (Sdtrig, 
   ``action`` 0 or 1); the count is not built (see below).
 * any other type written reads back as 15 (no trigger), ``dmode`` kept.
 
-Execute matches are taken at the ROB head rather than in the front end (the lead
-architecture matches them in the front end): the pc of every head slot is matched
+Execute matches are taken at the ROB head rather than in the front end (the
+architecture chapter matches them in the front end): the pc of every head slot is matched
 (``elm_trig_match``, one per slot) and registered with that pc; in the next cycle the head is
 the slot after the ones retired, and its result is used when its pc is the one matched. While
 an execute trigger is enabled for the current mode, instructions retire one per cycle and

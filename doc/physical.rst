@@ -784,17 +784,17 @@ RTL changes for the failing cross-unit paths of the stitched run above (FP side 
   part of this change); its stitched figure needs the ``elm_exu`` and ``elm_commit`` netlists of
   one commit.
 
-These changes were verified by simulation (the FPU unit tests, the FP, branch, random and
-safety programs of both configurations) but not synthesized: the session's three
-synthesis jobs were taken by ``synth-units`` of both configurations on the commit the
-session started from (``c425f43``), which the stitched figures below use.
+These changes were simulated (the FPU unit tests, the FP, branch, random and safety
+programs of both configurations) but not synthesized: the three synthesis jobs of this
+release ran ``synth-units`` of both configurations on the release's first commit
+(``c425f43``), which the stitched figures below use.
 
 Units and stitched timing of this release
 -----------------------------------------
 
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1``, then the same for
-``CFG=app``, on a clone at commit ``c425f43`` (the RTL this release's session started from,
-before the RTL changes above), on the shared machine (load average 20 to 40 on 8 cores).
+``CFG=app``, on a clone at commit ``c425f43`` (the release's first commit, before
+the RTL changes above), on the shared machine (load average 20 to 40 on 8 cores).
 When this chapter was written, ten Management units had finished; ``elm_exu``,
 ``elm_fp_exu`` and ``elm_fpu`` were in synthesis, ``elm_dcache``, ``elm_mmu`` and
 ``elm_safety`` queued, and the Application run not started (it follows). Every unit that
@@ -929,7 +929,7 @@ elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
 ``elm_decode``: the first attempt was stopped by the machine's out-of-memory killer in
 detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
 the whole flow (about 95 minutes on the shared machine), every net routed with an empty
-router DRC report. The other fifteen Management units were not laid out in this session:
+router DRC report. The other fifteen Management units were not laid out in this release:
 their layouts follow the end of the Management synthesis one at a time (two attempts each),
 and had not started.
 
@@ -946,7 +946,7 @@ wide interfaces are pin-limited in general.
 Not run
 -------
 
-In this release's session:
+In this release:
 
 * The stitched timing of the Application configuration: its ``synth-units`` run had finished
   four units when it was stopped to free the machine for the release's test run. The
