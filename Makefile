@@ -94,10 +94,14 @@ elab:
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include dv/tests/tests.mk
 
+# The suite schedules its own work on every core (TEST_JOBS places, default nproc): a test
+# starts when the model builds it needs are done, the longest work first (dv/suite/run_suite.py).
+TEST_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
 test:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/suite/run_suite.py --build $(BUILD) --verilator $(VERILATOR) \
-	  --python $(PYTHON)
+	  --python $(PYTHON) --jobs $(TEST_JOBS)
 
 # ---------------------------------------------------------------------------------------------
 # coverage

@@ -24,6 +24,9 @@ TAGE_SIM_TIMEOUT := 900
 TAGE_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
 	-Wno-WIDTHTRUNC -Wno-WIDTHEXPAND
 TAGE_RANDOM_TESTS := random_1 random_2
+# Packets of a random-program test (+packets of tb_elm_tage)
+TAGE_RANDOM_PACKETS ?= 30000
+TAGE_RANDOM_ARGS = +verilator+rand+reset+2 +packets=$(TAGE_RANDOM_PACKETS)
 TAGE_STREAM_TESTS := perf_sort_hash perf_mispredict rand_1
 TAGE_UNIT_TESTS := $(TAGE_RANDOM_TESTS) $(addprefix stream_,$(TAGE_STREAM_TESTS))
 
@@ -61,7 +64,7 @@ endef
 define TAGE_RANDOM_RULE
 .PHONY: run-tage-$(1)
 run-tage-$(1): $(TAGE_UNIT_OUT)/Vtb_elm_tage
-	$(call TAGE_RUN,$(1),+verilator+seed+$(patsubst random_%,%,$(1)) +verilator+rand+reset+2)
+	$(call TAGE_RUN,$(1),+verilator+seed+$(patsubst random_%,%,$(1)) $(TAGE_RANDOM_ARGS))
 endef
 
 define TAGE_STREAM_RULE
