@@ -99,6 +99,61 @@ plusargs: section Coherence tests with a second agent); IRQ:
 m_ext, s_ext, m_timer, s_timer, m_soft, s_soft); safety: ``+safety_ack_max``,
 ``+safe_gnt_delay``.
 
+Running the suite
+-----------------
+
+``make test`` runs ``dv/suite/run_suite.py`` on every line of ``dv/suite/tests.txt``
+(``name | command``). Lines named ``@build.*`` are build steps (the Verilator models of the
+top-level benches, the LSU unit binaries); every other line is a test. The runner schedules
+both on ``--jobs`` places (``make test``: ``TEST_JOBS``, default ``nproc``):
+
+* A test starts as soon as the build steps it needs are done, not after all of them. The
+  needs are derived from the command: ``run_test.py --cfg X`` needs ``@build.X``, with
+  ``--tb lockstep`` ``@build.lockstep_X``; ``--spike-only`` needs no model; a unit test
+  (``make run-tb_...``) builds its own testbench. A comment line ``#needs <step> <regex>``
+  declares a step for the tests whose names match (``@build.lsu`` for ``lsu.*``). A command
+  that names the top-level model folder without a known configuration waits for every step.
+  A test whose step failed is not run and fails.
+* A build step takes ``--build-threads`` places (default 2) and builds with as many threads
+  (``DV_VJOBS``); at most ``--build-jobs`` (default 4) build at once. The longest work starts
+  first: a test by its CPU time in the last run (``<build>/suite/durations.txt``, else the
+  committed ``dv/suite/durations.txt``, else an estimate from its command), a build step by
+  its own time plus its longest test plus its tests' total spread over the places.
+* Each result line gives the wall time and the CPU time (user and system, of the command and
+  all it ran); the run ends with the 15 slowest tests, the suite's wall time, the CPU time of
+  the build steps and of the tests, and ``N passed, N failed (K known issues, U unexpected)``.
+  A test runs in its own process group; at its time-out (``--timeout``, 900 s; build steps
+  ``--build-timeout``, 3,600 s) the whole group is killed and the test fails.
+
+``--select <regex>`` runs the matching tests and only the build steps they need;
+``--no-build`` runs on models already built.
+
+Compiler settings of the top-level models (``dv/tests/tests.mk``): Verilator's generated
+make file compiles the evaluation code with ``OPT_FAST`` (default ``-Os``), the
+initialisation code with ``OPT_SLOW`` (no optimisation) and its run-time library with
+``OPT_GLOBAL`` (``-Os``). The models are built with ``OPT_FAST=-O1`` (``DV_OPT_FAST``).
+Measured on the Management model (``make -f dv/tests/tests.mk dv-build-mgmt DV_VJOBS=2``,
+user plus system CPU time from ``/usr/bin/time``, on the shared machine) and on
+``mgmt.kernel_sv39`` (600,000-cycle limit; the model's own CPU time from its simulation
+report):
+
+===========  ===================  ======================================
+OPT_FAST     build CPU time (s)   ``mgmt.kernel_sv39`` simulation CPU (s)
+===========  ===================  ======================================
+-Os          271                  4.6
+-O1          226                  4.1
+-O0          114                  32.6
+===========  ===================  ======================================
+
+``-O0`` halves the build but simulates seven times slower: its build saving (about 160 s) is
+lost after six tests of that length, and each model runs about 140 tests. ``-O1`` costs 17 %
+less to build at the same simulation speed. Of a build's CPU time, Verilator itself takes
+about 24 s (Management model); the run-time library (``verilated.cpp``,
+``verilated_threads.cpp``, ``verilated_timing.cpp``) about 11 s in every model and unit
+testbench, at ``-Os`` as at ``-O1``. The unit testbenches keep Verilator's defaults: the
+D-cache testbench (``tb_elm_dcache_app``) took 53 s to build at ``-Os``, 52 s at ``-O1`` and
+43 s at ``-O0``, where its run grew from 0.3 s to 2 s.
+
 Commit log format and comparison
 --------------------------------
 

@@ -36,11 +36,15 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv dv/tb/tb_elm_core.sv
 # Build threads of a core model (0: every core of the machine)
 DV_VJOBS ?= 0
-# Extra Verilator options of the top models (compiler settings: doc/testbench.rst)
+# C++ optimisation of the models' evaluation code (Verilator's default: -Os): -O1 builds the
+# model in 17 % less CPU time at the same simulation speed (measured: doc/testbench.rst,
+# section Running the suite); DV_VEXTRA: further Verilator options
+DV_OPT_FAST ?= -O1
 DV_VEXTRA ?=
+DV_VOPT := -MAKEFLAGS OPT_FAST=$(DV_OPT_FAST) $(DV_VEXTRA)
 DV_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
              --top-module tb_elm_core -o Vtb_elm_core -j $(DV_VJOBS) \
-             --x-assign unique --x-initial unique $(DV_VEXTRA)
+             --x-assign unique --x-initial unique $(DV_VOPT)
 # the repository package (with elm_isa_pkg first), else a private copy in the build folder
 DV_SELFTEST_PKG ?= $(if $(wildcard rtl/pkg/elm_pkg.sv),rtl/pkg/elm_isa_pkg.sv rtl/pkg/elm_pkg.sv,\
                    $(BUILD)/pkg/elm_pkg.sv)
@@ -132,7 +136,7 @@ dv-spike-selftest: dv-bfm-selftest
 DV_LS_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_ls_commit_log.sv dv/tb/tb_elm_lockstep.sv
 DV_LS_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
                 --top-module tb_elm_lockstep -o Vtb_elm_lockstep -j $(DV_VJOBS) \
-                --x-assign unique --x-initial unique $(DV_VEXTRA)
+                --x-assign unique --x-initial unique $(DV_VOPT)
 
 .PHONY: dv-build-lockstep-app dv-build-lockstep-mgmt
 
