@@ -28,6 +28,7 @@ import os
 import re
 import subprocess
 import sys
+import textwrap
 import threading
 import time
 
@@ -375,8 +376,10 @@ def main():
     timed = sorted(((s, n) for n, s in sched.results.items() if not n.startswith("@")),
                    reverse=True)[:SLOWEST]
     if timed:
-        print(f"Slowest tests (wall s): " +
-              ", ".join(f"{n} {s:.0f}" for s, n in timed))
+        text = ", ".join(f"{n} {s:.0f}/{sched.cpu[n]:.0f}" for s, n in timed)
+        print(f"Slowest {len(timed)} tests (wall/CPU s):")
+        for line in textwrap.wrap(text, 96, break_on_hyphens=False):
+            print(f"  {line}")
     c = sched.counts
     unexpected = c["failed"] - c["known"]
     cpu_steps = sum(c for n, c in sched.cpu.items() if n.startswith("@"))
