@@ -125,8 +125,35 @@ both on ``--jobs`` places (``make test``: ``TEST_JOBS``, default ``nproc``):
   A test runs in its own process group; at its time-out (``--timeout``, 900 s; build steps
   ``--build-timeout``, 3,600 s) the whole group is killed and the test fails.
 
-``--select <regex>`` runs the matching tests and only the build steps they need;
-``--no-build`` runs on models already built.
+``--select <regex>`` runs the matching tests and only the build steps they need; ``--no-build``
+runs on models already built. Each item's output is in ``<build>/suite/<name>.log``. When
+``ccache`` is installed (``.ci/run`` installs it), the runner sets ``OBJCACHE=ccache`` for
+Verilator's generated make files, with the cache in ``<build>/ccache`` and its depend mode:
+Verilator's run-time library, the same in every model and unit testbench, is then compiled once
+per build folder (``common.secded`` took 4 s of CPU time after ``common.fifo`` had filled the
+cache, 17 s without it; ``dcache.app`` 53 s instead of 57 s). ``--no-ccache`` turns it off.
+
+Measured, one run of ``make test`` (``make -j4 --output-sync=target test``, clean build folder)
+on the 8-core machine while it was shared with other work (load average 40 to 53): 379 tests
+passed, 1610 s wall, 4332 s of CPU time (ccache not yet in use): 1910 s in the build steps
+(Application model 372 s, Management 212 s, Application with TAGE 433 s, split-lock Application
+466 s and Management 223 s, LSU unit binaries 205 s), 1433 s in the 47 unit tests (almost all of
+it their testbench builds: the simulation reports of the unit runs add up to 79 s of CPU time,
+52 s of it in ``tage.unit``), 912 s in the 299 programs on the core models, 58 s in the 13
+split-lock programs and 17 s in the 20 Spike-only runs. The slowest tests by CPU time were
+``tage.unit`` (188 s), ``dcache.coh_app`` (78 s), ``dcache.ecc_app`` (59 s), ``dcache.app`` (57
+s), ``mmu.app_s2`` (54 s), ``dcache.app_s2`` (54 s), ``dcache.coh_mgmt`` (53 s), ``mmu.app`` (52
+s), ``app.coh_snoop_hold_b`` (50 s), ``dcache.atomic_app`` (49 s), ``dcache.ecc_mgmt`` (47 s),
+``dcache.mgmt`` (43 s), ``dcache.atomic_mgmt`` (43 s), ``fpu.app_seed2`` (42 s) and
+``dv.spike_and_bfm`` (42 s). ``dv/suite/durations.txt`` holds that run's times.
+
+Test lengths: the two random-program runs of ``tage.unit`` take 20,000 packets
+(``TAGE_RANDOM_PACKETS``, the testbench's default is 30,000): both seeds still pass two
+useful-bit resets, one of each phase (2\ :sup:`13` updates apart), and the branch-stream runs
+are unchanged. The D-cache unit tests simulate for 0.3 s to 1 s each; their time is their
+testbench build, so they are not shortened. ``dv.spike_and_bfm`` takes 42 s of CPU time (the BFM
+self-test build, 23 Spike runs, six BFM runs); it is not shortened either, it starts early (its
+recorded time orders it).
 
 Compiler settings of the top-level models (``dv/tests/tests.mk``): Verilator's generated
 make file compiles the evaluation code with ``OPT_FAST`` (default ``-Os``), the
@@ -145,14 +172,16 @@ OPT_FAST     build CPU time (s)   ``mgmt.kernel_sv39`` simulation CPU (s)
 -O0          114                  32.6
 ===========  ===================  ======================================
 
-``-O0`` halves the build but simulates seven times slower: its build saving (about 160 s) is
-lost after six tests of that length, and each model runs about 140 tests. ``-O1`` costs 17 %
-less to build at the same simulation speed. Of a build's CPU time, Verilator itself takes
-about 24 s (Management model); the run-time library (``verilated.cpp``,
-``verilated_threads.cpp``, ``verilated_timing.cpp``) about 11 s in every model and unit
-testbench, at ``-Os`` as at ``-O1``. The unit testbenches keep Verilator's defaults: the
-D-cache testbench (``tb_elm_dcache_app``) took 53 s to build at ``-Os``, 52 s at ``-O1`` and
-43 s at ``-O0``, where its run grew from 0.3 s to 2 s.
+The Application model took 600 s of CPU time at ``-Os`` (``dv-build-app``, built alone,
+``DV_VJOBS=2``) and 372 s at ``-O1`` (``@build.app`` in the suite run above). ``-O0`` halves the
+build but simulates seven times slower: its build saving (about 160 s) is lost after six tests
+of that length, and each model runs about 140 tests. ``-O1`` costs 17 % less to build
+(Management model; 38 % on the Application model) at the same simulation speed. Of a build's CPU
+time, Verilator itself takes about 24 s (Management model); the run-time library
+(``verilated.cpp``, ``verilated_threads.cpp``, ``verilated_timing.cpp``) about 11 s in every
+model and unit testbench, at ``-Os`` as at ``-O1``. The unit testbenches keep Verilator's
+defaults: the D-cache testbench (``tb_elm_dcache_app``) took 53 s to build at ``-Os``, 52 s at
+``-O1`` and 43 s at ``-O0``, where its run grew from 0.3 s to 2 s.
 
 Commit log format and comparison
 --------------------------------

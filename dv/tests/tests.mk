@@ -36,9 +36,9 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv dv/tb/tb_elm_core.sv
 # Build threads of a core model (0: every core of the machine)
 DV_VJOBS ?= 0
-# C++ optimisation of the models' evaluation code (Verilator's default: -Os): -O1 builds the
-# model in 17 % less CPU time at the same simulation speed (measured: doc/testbench.rst,
-# section Running the suite); DV_VEXTRA: further Verilator options
+# C++ optimisation of the models' evaluation code (Verilator's default: -Os): -O1 takes 17 %
+# (Management) to 38 % (Application) less build CPU time at the same simulation speed
+# (doc/testbench.rst, section Running the suite); DV_VEXTRA: further Verilator options
 DV_OPT_FAST ?= -O1
 DV_VEXTRA ?=
 DV_VOPT := -MAKEFLAGS OPT_FAST=$(DV_OPT_FAST) $(DV_VEXTRA)
