@@ -127,11 +127,18 @@ both on ``--jobs`` places (``make test``: ``TEST_JOBS``, default ``nproc``):
 
 ``--select <regex>`` runs the matching tests and only the build steps they need; ``--no-build``
 runs on models already built. Each item's output is in ``<build>/suite/<name>.log``. When
-``ccache`` is installed (``.ci/run`` installs it), the runner sets ``OBJCACHE=ccache`` for
-Verilator's generated make files, with the cache in ``<build>/ccache`` and its depend mode:
-Verilator's run-time library, the same in every model and unit testbench, is then compiled once
-per build folder (``common.secded`` took 4 s of CPU time after ``common.fifo`` had filled the
-cache, 17 s without it; ``dcache.app`` 53 s instead of 57 s). ``--no-ccache`` turns it off.
+``ccache`` is installed (``.ci/run`` installs it), the runner sets ``OBJCACHE`` of Verilator's
+generated make files to ``dv/suite/objcache.sh``, which passes the compiles of Verilator's
+run-time library (``include/verilated*.cpp``, the same in every model and unit testbench) to
+ccache, with the cache in ``<build>/ccache``, and runs every other compile as it is: the library
+is then compiled once per build folder. Measured on 14 unit tests (``--select
+'^(common|biu|rename)\.'``, two places, load average about 55): 254 s of CPU time, against 342 s
+for the same tests in the suite run below (no cache, load average 40 to 53); the common-cell
+tests took 3 to 8 s each instead of 15 to 19 s (``common.age_arb`` 19 s instead of 28 s). With
+every compile through ccache (``OBJCACHE=ccache``) the same selection took 270 s (its first two
+builds 52 s and 53 s, against 48 s and 50 s with the wrapper); the generated files differ
+between builds of a clean folder and never hit, so the wrapper keeps them out of the cache.
+``--no-ccache`` turns it off.
 
 Measured, one run of ``make test`` (``make -j4 --output-sync=target test``, clean build folder)
 on the 8-core machine while it was shared with other work (load average 40 to 53): 379 tests

@@ -13,8 +13,8 @@ fails. Build steps and tests share --jobs places (a build step takes --build-thr
 and gets as many build threads through DV_VJOBS; at most --build-jobs build steps at once);
 the longest work goes first (the durations of the last run in this build folder, else
 dv/suite/durations.txt, else an estimate from the command), build steps ahead of their tests
-by the length of the work that waits on them. With ccache installed, the models compile
-through it (OBJCACHE), with the cache in <build>/ccache.
+by the length of the work that waits on them. With ccache installed, Verilator's run-time
+library is compiled through it (OBJCACHE=dv/suite/objcache.sh, cache in <build>/ccache).
 
 A test passes when its command exits 0 and prints a line starting with "PASS". A test that
 fails and is named in the known-issues list of README.md (a line containing `test:<name>`)
@@ -336,11 +336,12 @@ def main():
 
     env = dict(os.environ, BUILD=os.path.abspath(args.build), VERILATOR=args.verilator,
                PYTHON=args.python)
-    # Verilator's generated make files compile through $(OBJCACHE): ccache, with its cache in
-    # the build folder, compiles the run-time library once for all models and testbenches
+    # Verilator's generated make files compile through $(OBJCACHE): objcache.sh passes the
+    # compiles of Verilator's run-time library to ccache (cache in the build folder), so that
+    # it is compiled once for all models and testbenches
     if "OBJCACHE" not in os.environ and not args.no_ccache:
         if shutil.which("ccache"):
-            env["OBJCACHE"] = "ccache"
+            env["OBJCACHE"] = "sh " + os.path.join(ROOT, "dv", "suite", "objcache.sh")
             env.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(args.build), "ccache"))
             # depend mode: a miss takes the compiler's -MMD output, no extra preprocessor run
             env.setdefault("CCACHE_DEPEND", "1")

@@ -37,8 +37,10 @@ Replace the `make test` bullet's "the model builds run side by side first" with:
   `tests.txt`); longest first by the CPU time of the last run (`dv/suite/durations.txt`,
   generated); `--select` builds only the models the selection needs; a timed-out test's whole
   process group is killed; build steps have their own time-out (3,600 s); the models compile
-  through ccache (cache in the build folder, for Verilator's run-time library shared by all
-  models and unit testbenches) when it is installed.
+  Verilator's run-time library through ccache when it is installed (`dv/suite/objcache.sh`,
+  cache in the build folder; `.ci/run` installs the Debian package `ccache`): it is compiled
+  once per run instead of once per model and unit testbench (the common-cell unit tests went
+  from 15 to 19 s of CPU time to 3 to 8 s each).
 - Top-level models are built with `OPT_FAST=-O1` instead of Verilator's `-Os`
   (`DV_OPT_FAST` in `dv/tests/tests.mk`): Management model 271 s to 226 s of build CPU time,
   Application model 600 s (`-Os`, built alone) to 372 s (`-O1`, in the suite run), at the same
