@@ -188,7 +188,10 @@ time, Verilator itself takes about 24 s (Management model); the run-time library
 (``verilated.cpp``, ``verilated_threads.cpp``, ``verilated_timing.cpp``) about 11 s in every
 model and unit testbench, at ``-Os`` as at ``-O1``. The unit testbenches keep Verilator's
 defaults: the D-cache testbench (``tb_elm_dcache_app``) took 53 s to build at ``-Os``, 52 s at
-``-O1`` and 43 s at ``-O0``, where its run grew from 0.3 s to 2 s.
+``-O1`` and 43 s at ``-O0``, where its run grew from 0.3 s to 2 s. CPU times on the shared
+machine grow with its load: the Management model at ``-O1`` took 212 s to 270 s of CPU time in
+four builds at load averages of 25 to 55, so differences of less than about 20 % between runs at
+different loads are not significant.
 
 Commit log format and comparison
 --------------------------------

@@ -398,8 +398,8 @@ def main():
             print(f"  {line}")
     c = sched.counts
     unexpected = c["failed"] - c["known"]
-    cpu_steps = sum(c for n, c in sched.cpu.items() if n.startswith("@"))
-    cpu_tests = sum(c for n, c in sched.cpu.items() if not n.startswith("@"))
+    cpu_steps = sum(t for n, t in sched.cpu.items() if n.startswith("@"))
+    cpu_tests = sum(t for n, t in sched.cpu.items() if not n.startswith("@"))
     print(f"Suite wall time {wall:.0f} s on {args.jobs} places; CPU time {cpu_steps:.0f} s "
           f"in build steps, {cpu_tests:.0f} s in tests")
     print(f"{c['passed']} passed, {c['failed']} failed ({c['known']} known issues, "
