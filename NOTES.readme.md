@@ -20,8 +20,10 @@ the model builds ... take the first 13 minutes of it" with:
 > model builds and the LSU unit build, 2422 s in the tests (1433 s of it in the 47 unit tests,
 > mostly their testbench builds; 912 s in the 299 programs on the core models). Divided over
 > 8 cores, the CPU time of `make test` is 540 s; `make lint` took 204 s of CPU time and
-> `make formal` about 210 s (doc/signoff.rst); `make elab` was not measured. The wall time of the whole command on an unshared machine was not measured here: the
-> CI run of this release gives it (the previous release took 1312 s).
+> `make formal` about 210 s (doc/signoff.rst); `make elab` was not measured. That run did not
+> yet compile Verilator's run-time library through ccache. The wall time of the whole command
+> on an unshared machine was not measured here: the CI run of this release gives it (the
+> previous release took 1312 s).
 
 Replace the `make test` bullet's "the model builds run side by side first" with:
 
@@ -47,3 +49,7 @@ Replace the `make test` bullet's "the model builds run side by side first" with:
   simulation speed (`mgmt.kernel_sv39`: 4.6 s and 4.1 s of simulation CPU time).
 - `tage.unit`: the two random-program runs take 20,000 packets instead of 30,000
   (`TAGE_RANDOM_PACKETS`); each still passes two useful-bit resets, one of each phase.
+
+## Known issues
+
+None added: the run of `make test` above passed all 379 tests.
