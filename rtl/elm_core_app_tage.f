@@ -45,6 +45,7 @@ rtl/frontend/elm_ras.sv
 rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv
 rtl/frontend/elm_rb_prefetch.sv
+rtl/frontend/elm_rb_capture.sv
 rtl/frontend/elm_rvc_expand.sv
 rtl/frontend/elm_tage_hist.sv
 rtl/frontend/elm_tage_update.sv

@@ -364,8 +364,13 @@ module elm_frontend
       ((f1_end != LastParcel) || fire_bubble);
   assign rb_alloc_bub = rb_alloc && (f1_end == LastParcel);
 
-  // Target prefetch of a weakly not-taken branch of the F1 packet
+  // Target prefetch of a weakly not-taken branch of the F1 packet, or its fill from a packet
+  // captured from the fetch stream
   logic            nt_alloc;
+  logic            cap_hit;
+  logic            cap_fill;
+  logic            cap_watch;
+  elm_rb_data_t    cap_data;
   elm_parcel_idx_t nt_end;
   elm_pc_t         nt_target;
 
@@ -396,6 +401,9 @@ module elm_frontend
       .fire_pf_i       (fire_pf),
       .pf_done_i       (pf_done),
       .pf_inflight_o   (pf_inflight),
+      .cap_hit_i       (cap_hit),
+      .cap_fill_o      (cap_fill),
+      .watch_o         (cap_watch),
       .kill_i          (kill_fe)
   );
 
@@ -576,6 +584,37 @@ module elm_frontend
     rb_fill_data.last_parcel   = rb_src.last_parcel;
   end
 
+  // Capture of target packets from the fetch stream: the main scan of a normally predicted
+  // packet that starts at its fetch address (no straddle in) and has no fetch fault.
+  elm_rb_data_t cap_f3_data;
+
+  always_comb begin
+    cap_f3_data               = '0;
+    cap_f3_data.pkt           = scan.pkt;
+    cap_f3_data.taken_is_ret  = scan.taken_is_ret;
+    cap_f3_data.next_pc       = scan.next_pc;
+    cap_f3_data.n_br          = scan.n_br;
+    cap_f3_data.taken_is_br   = scan.taken_is_br;
+    cap_f3_data.ras_op        = scan.ras_op;
+    cap_f3_data.ras_push_addr = scan.ras_push_addr;
+    cap_f3_data.straddle      = scan.straddle;
+    cap_f3_data.last_parcel   = scan.last_parcel;
+  end
+
+  elm_rb_capture u_rb_capture (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i.valid),
+      .look_pc_i  (pf_pc),
+      .look_hit_o (cap_hit),
+      .look_data_o(cap_data),
+      .watch_i    (cap_watch),
+      .watch_pc_i (pf_pc),
+      .f3_valid_i (f3_predict && !straddle_q && !f3_rsp_q.fault),
+      .f3_pc_i    (f3_meta_q.pc),
+      .f3_data_i  (cap_f3_data)
+  );
+
   // Packet of a resume-buffer hit: front-end state after the restore
   elm_fe_packet_t rb_pkt;
 
@@ -738,6 +777,9 @@ module elm_frontend
       .fill_i     ((f3_go && f3_bubble) || f3_tail),
       .fill_idx_i (f3_meta_q.rb_idx),
       .fill_data_i(rb_fill_data),
+      .cap_fill_i (cap_fill),
+      .cap_idx_i  (pf_idx),
+      .cap_data_i (cap_data),
       .pass_i     (f3_predict && (f3_rb_keep || f3_nt_keep)),
       .pass_idx_i (f3_meta_q.rb_idx),
       .fe_kill_i  (f3_redir_q),

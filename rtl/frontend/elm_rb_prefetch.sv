@@ -4,9 +4,12 @@
 // (and no taken-branch entry allocated in the same cycle) the entry is allocated as a target
 // entry for the BTB target and the prefetch waits in a one-entry register. The fetch unit
 // requests it in a cycle without another request (pf_valid_o, fire_pf_i); its packet is
-// scanned in F3 and fills the entry like a fall-through bubble.
-// Latency: allocation in F1; request in the first idle F0 cycle after it. One prefetch waits
-// and one is in flight at most. Everything pending is dropped with the requests in flight
+// scanned in F3 and fills the entry like a fall-through bubble. In the cycle after the
+// allocation the target is looked up in the capture slots (elm_rb_capture): on a hit the entry
+// is filled from the slot (cap_fill_o) and nothing is requested; on a miss the target becomes
+// the capture watch address (watch_o) and the prefetch waits as before.
+// Latency: allocation in F1; capture fill one cycle later; else request in the first idle F0
+// cycle after that. One prefetch waits and one is in flight at most. Everything pending is dropped with the requests in flight
 // (kill_i, which comes with an I-cache flush that also releases the entry's fill wait).
 module elm_rb_prefetch
   import elm_pkg::*;
@@ -42,6 +45,10 @@ module elm_rb_prefetch
     input  logic                              fire_pf_i,
     input  logic                              pf_done_i,         // its packet left F3
     output logic                              pf_inflight_o,
+    // Capture lookup of pf_pc_o (the cycle after the allocation)
+    input  logic                              cap_hit_i,
+    output logic                              cap_fill_o,        // fill pf_idx_o from it
+    output logic                              watch_o,           // capture pf_pc_o next
     // Requests in flight dropped
     input  logic                              kill_i
 );
@@ -71,10 +78,13 @@ module elm_rb_prefetch
 
   logic    wait_q;      // a prefetch waits for an idle request cycle
   logic    inflight_q;  // a prefetch was requested and its packet has not left F3
+  logic    fresh_q;     // allocated in the previous cycle: capture lookup now
   elm_pc_t pc_q;
   logic [RbIdxW-1:0] idx_q;
 
   assign nt_alloc_o  = f1_predict_i && cand && rb_alloc_ok_i && !rb_alloc_taken_i && !wait_q;
+  assign cap_fill_o  = wait_q && fresh_q && cap_hit_i && !kill_i;
+  assign watch_o     = wait_q && fresh_q && !cap_hit_i && !kill_i;
   assign nt_end_o    = cand_end;
   assign nt_target_o = cand_target;
 
@@ -82,13 +92,16 @@ module elm_rb_prefetch
     if (!rst_ni) begin
       wait_q     <= 1'b0;
       inflight_q <= 1'b0;
+      fresh_q    <= 1'b0;
     end else if (kill_i) begin
       wait_q     <= 1'b0;
       inflight_q <= 1'b0;
+      fresh_q    <= 1'b0;
     end else begin
+      fresh_q <= nt_alloc_o;
       if (nt_alloc_o) begin
         wait_q <= 1'b1;
-      end else if (fire_pf_i) begin
+      end else if (fire_pf_i || cap_fill_o) begin
         wait_q <= 1'b0;
       end
       if (fire_pf_i) begin
@@ -106,7 +119,7 @@ module elm_rb_prefetch
     end
   end
 
-  assign pf_valid_o    = wait_q && !inflight_q;
+  assign pf_valid_o    = wait_q && !inflight_q && !fresh_q;
   assign pf_pc_o       = pc_q;
   assign pf_idx_o      = idx_q;
   assign pf_inflight_o = inflight_q;
@@ -115,6 +128,10 @@ module elm_rb_prefetch
   a_fire_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire_pf_i |-> pf_valid_o)
   else $error("elm_rb_prefetch: prefetch request without a waiting prefetch");
+
+  a_fresh_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_q |-> wait_q)
+  else $error("elm_rb_prefetch: capture lookup without a waiting target entry");
 
   a_done_inflight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_done_i && !kill_i |-> inflight_q)

@@ -2,7 +2,8 @@
 // already scanned by F3: the fall-through of a predicted-taken conditional branch (the rest of
 // the branch's own packet, or the packet fetched in the bubble cycle when the branch ends its
 // packet), or the target packet of a weakly not-taken conditional branch, fetched in an idle
-// fetch cycle (target entry, alloc_tgt_i, with the target address).
+// fetch cycle or copied from a packet captured from the fetch stream (target entry,
+// alloc_tgt_i, with the target address; cap_fill_i is the second fill port).
 // Life of an entry: allocated in F1 (with the redirect, or with the not-taken branch's
 // packet), filled in F3 (from the branch's packet or the bubble or target packet), marked when
 // its branch leaves F3, bound to the branch's checkpoint by ckpt_take. When that checkpoint
@@ -33,6 +34,10 @@ module elm_resume_buf
     input  logic                  fill_i,
     input  logic [RbIdxW-1:0]     fill_idx_i,
     input  elm_rb_data_t          fill_data_i,
+    // Fill of a target entry from a captured packet (never the entry of fill_i)
+    input  logic                  cap_fill_i,
+    input  logic [RbIdxW-1:0]     cap_idx_i,
+    input  elm_rb_data_t          cap_data_i,
     // The branch owning an entry left F3
     input  logic                  pass_i,
     input  logic [RbIdxW-1:0]     pass_idx_i,
@@ -177,6 +182,17 @@ module elm_resume_buf
   assign hit_o    = |hit_vec;
   assign rs_hit_o = |(br_match & filled_q & dir_ok);
 
+  // Fill of each entry by either port
+  logic [Entries-1:0] fill_vec;
+  logic [Entries-1:0] cap_vec;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      fill_vec[e] = fill_i && (fill_idx_i == RbIdxW'(e));
+      cap_vec[e]  = cap_fill_i && (cap_idx_i == RbIdxW'(e));
+    end
+  end
+
   // Entries freed this cycle
   logic [Entries-1:0] free;
 
@@ -198,7 +214,7 @@ module elm_resume_buf
       bound_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        if (ic_flush_i || (fill_i && (fill_idx_i == RbIdxW'(e)))) begin
+        if (ic_flush_i || fill_vec[e] || cap_vec[e]) begin
           pending_q[e] <= 1'b0;
         end
         if (free[e]) begin
@@ -207,7 +223,7 @@ module elm_resume_buf
           passed_q[e] <= 1'b0;
           bound_q[e]  <= 1'b0;
         end else begin
-          if (fill_i && (fill_idx_i == RbIdxW'(e)) && alloc_q[e]) begin
+          if ((fill_vec[e] || cap_vec[e]) && alloc_q[e]) begin
             filled_q[e] <= 1'b1;
           end
           if (pass_i && (pass_idx_i == RbIdxW'(e))) begin
@@ -246,8 +262,10 @@ module elm_resume_buf
     elm_rb_data_t data_e_q;
 
     always_ff @(posedge clk_i) begin
-      if (fill_i && (fill_idx_i == RbIdxW'(e))) begin
+      if (fill_vec[e]) begin
         data_e_q <= fill_data_i;
+      end else if (cap_vec[e]) begin
+        data_e_q <= cap_data_i;
       end
     end
 
@@ -287,6 +305,15 @@ module elm_resume_buf
       take && ckpt_take_i.rb_valid |-> alloc_q[ckpt_take_i.rb_idx[EntIdxW-1:0]] &&
       !bound_q[ckpt_take_i.rb_idx[EntIdxW-1:0]])
   else $error("elm_resume_buf: binding of an entry that is not owned or already bound");
+
+  a_fill_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_vec & cap_vec) == '0)
+  else $error("elm_resume_buf: both fill ports write one entry");
+
+  a_cap_fill_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_fill_i |-> tgt_q[cap_idx_i[EntIdxW-1:0]])
+  else $error("elm_resume_buf: capture fill of a fall-through entry");
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ok_o)
