@@ -4,8 +4,9 @@
 // hit rate). They read the core's nets and, by hierarchical reference, the D2 register and
 // room check of u_rename, the I-cache miss hold of u_icache, the MSHR valid bits of
 // u_dcache, the refetch decision of u_commit (also counted as ordering refetches), the front
-// end's resume-buffer hit and allocation, the rename D2 register, the branch unit's E1
-// resolution and the two issue queues' entry state. Testbench only.
+// end's resume-buffer hit and allocation, its capture fills and chased restart packets, the
+// rename D2 register, the branch unit's E1 resolution and the two issue queues' entry state.
+// Testbench only.
 module elm_perf_probe_bind;
   bind elm_core elm_perf_probe #(
       .W(Cfg.DecodeWidth)
@@ -76,6 +77,8 @@ module elm_perf_probe_bind;
       .rb_nt_alloc_i  (u_frontend.nt_alloc),
       .rb_pf_fire_i   (u_frontend.fire_pf),
       .fetch_idle_i   (!u_frontend.ic_req_valid_o),
+      .rb_cap_fill_i  (u_frontend.cap_fill),
+      .chase_go_i     (u_frontend.chase_go),
       .fe_valid_i     (fe_valid),
       .fe_instr_i     (fe_instr),
       .fe_ready_i     (fe_ready),

@@ -10,6 +10,7 @@
 // dispatch, issue and wakeup of the load the next mispredicting branch depends on, that
 // branch's issue, its resolution in E1 and the redirect), with the cycles the load and the
 // branch waited in their queues split by cause, and classes of the mispredicts:
+//   PERF restart_capture: target_fills <n> chased_packets <n> chased_restarts <n>
 //   PERF misp_loop: n <n> <segment> <avg> ... total <avg>
 //   PERF misp_loop_hist <segment>: 0:<n> ... 15:<n> (15: fifteen or more cycles)
 //   PERF misp_load_wait: ... PERF misp_branch_wait: ... PERF misp_class: ...
@@ -45,6 +46,9 @@ module elm_perf_probe_misp #(
     input logic                                   rb_nt_alloc_i,  // target entry allocated
     input logic                                   rb_pf_fire_i,   // its prefetch requested
     input logic                                   fetch_idle_i,   // no I-cache request
+    input logic                                   rb_cap_fill_i,  // target entry filled from a
+                                                                  // captured packet
+    input logic                                   chase_go_i,     // restart packet chased
     // front end: D0 output, F1 fall-through allocation, the resumed entry
     input logic                   [W-1:0]         fe_valid_i,
     input elm_pkg::elm_fetch_instr_t [W-1:0]      fe_instr_i,
@@ -123,6 +127,10 @@ module elm_perf_probe_misp #(
   longint unsigned n_rb_nt_alloc;
   longint unsigned n_rb_pf;
   longint unsigned n_idle;
+  longint unsigned n_cap_fill;
+  longint unsigned n_chase;
+  longint unsigned n_chased_restart;
+  bit chase_seen;  // the current restart has queued a chased packet
   bit in_window;
   int unsigned mcycle_reads;
   // the mispredict being followed
@@ -145,6 +153,10 @@ module elm_perf_probe_misp #(
     n_rb_nt_alloc = 0;
     n_rb_pf = 0;
     n_idle = 0;
+    n_cap_fill = 0;
+    n_chase = 0;
+    n_chased_restart = 0;
+    chase_seen = 1'b0;
     in_window = 1'b1;
     mcycle_reads = 0;
     stage = 0;
@@ -181,6 +193,9 @@ module elm_perf_probe_misp #(
           n_rb_nt_alloc = 0;
           n_rb_pf = 0;
           n_idle = 0;
+          n_cap_fill = 0;
+          n_chase = 0;
+          n_chased_restart = 0;
         end else if (mcycle_reads == 2) begin
           in_window = 1'b0;
         end
@@ -239,6 +254,13 @@ module elm_perf_probe_misp #(
       if (in_window && rb_nt_alloc_i) n_rb_nt_alloc++;
       if (in_window && rb_pf_fire_i) n_rb_pf++;
       if (in_window && fetch_idle_i) n_idle++;
+      if (in_window && rb_cap_fill_i) n_cap_fill++;
+      if (in_window && chase_go_i) begin
+        n_chase++;
+        if (!chase_seen) n_chased_restart++;
+        chase_seen = 1'b1;
+      end
+      if (br_update_i.valid && br_update_i.mispredict) chase_seen = 1'b0;
       // A new mispredict replaces the one followed; a flush drops it.
       if (flush_i.valid) begin
         stage = 0;
@@ -604,6 +626,8 @@ module elm_perf_probe_misp #(
     );
     $display("%s fall_through_entries %0d target_entries %0d target_prefetches %0d idle_fetch %0d",
              line, n_rb_alloc, n_rb_nt_alloc, n_rb_pf, n_idle);
+    $display("PERF restart_capture: target_fills %0d chased_packets %0d chased_restarts %0d",
+             n_cap_fill, n_chase, n_chased_restart);
     line = $sformatf("PERF misp_loop: n %0d", n_loop);
     for (int k = 0; k < NumLoop; k++) begin
       line = {

@@ -66,9 +66,12 @@ module elm_frontend
   elm_pc_t f3_redir_pc_q;
   logic    kill_fe;        // F1 to F3 and the requests in flight are dropped
 
+  logic    chase_go;       // a captured packet of the restart path is queued (see below)
+  elm_pc_t chase_pc;       // ... fetch restarts behind it
+
   assign br_mispredict = br_update_i.valid && br_update_i.mispredict && !flush_i.valid;
   assign kill_all      = flush_i.valid || br_mispredict;
-  assign kill_fe       = kill_all || f3_redir_q;
+  assign kill_fe       = kill_all || f3_redir_q || chase_go;
 
   // ---------------------------------------------------------------------------------------------
   // Checkpointed front-end state and restore
@@ -116,6 +119,7 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   logic [GhistW-1:0]  ghist_q;        // after every packet that has left F1
   logic [GhistW-1:0]  lookup_ghist;
+  logic [GhistW-1:0]  ghist_chased;   // after a chased packet
   logic               straddle_q;     // the last queued packet ends with a split 32-bit instr
   logic [ParcelW-1:0] last_parcel_q;
   logic               halt_q;         // a faulting packet was queued: fetch waits for a flush
@@ -146,7 +150,9 @@ module elm_frontend
   // Room: after an F3 correction nothing is in flight any more; after a flush or mispredict
   // only the resumed packet can be queued (elm_fetch_pc adds that case).
   always_comb begin
-    if (f3_redir_q) begin
+    if (chase_go) begin
+      room = 1'b1;  // the chase step checked room for its packet and the request
+    end else if (f3_redir_q) begin
       room = (fq_count < FqCntW'(FqEntries));
     end else begin
       room = ((fq_count + inflight_q) < FqCntW'(FqEntries));
@@ -163,8 +169,8 @@ module elm_frontend
       .br_pc_i       (br_update_i.target),
       .rs_hit_i      (rs_hit),
       .rs_pc_i       (rs_pc),
-      .f3_i          (f3_redir_q),
-      .f3_pc_i       (f3_redir_pc_q),
+      .f3_i          (f3_redir_q || chase_go),
+      .f3_pc_i       (({PcW{f3_redir_q}} & f3_redir_pc_q) | ({PcW{chase_go}} & chase_pc)),
       .f1_i          (f1_redirect),
       .f1_pc_i       (f1_target),
       .room_i        (room),
@@ -350,6 +356,8 @@ module elm_frontend
       lookup_ghist = '0;
     end else if (br_mispredict) begin
       lookup_ghist = ghist_resumed;
+    end else if (chase_go) begin
+      lookup_ghist = ghist_chased;
     end else if (f1_predict) begin
       lookup_ghist = ghist_q << f1_n_nt;
     end else begin
@@ -601,19 +609,55 @@ module elm_frontend
     cap_f3_data.last_parcel   = scan.last_parcel;
   end
 
-  elm_rb_capture u_rb_capture (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i.valid),
-      .look_pc_i  (pf_pc),
-      .look_hit_o (cap_hit),
-      .look_data_o(cap_data),
-      .watch_i    (cap_watch),
-      .watch_pc_i (pf_pc),
-      .f3_valid_i (f3_predict && !straddle_q && !f3_rsp_q.fault),
-      .f3_pc_i    (f3_meta_q.pc),
-      .f3_data_i  (cap_f3_data)
+  // Restart chase (gshare only: the TAGE history is not told of a chased packet). A step needs
+  // room for its packet and the request behind it, no instruction straddling in and fetch
+  // running; the restart of a mispredict whose F0 guess is corrected is not chased.
+  localparam bit ChaseEn = (Cfg.BranchPredictor == BpGshare);
+
+  elm_rb_data_t chase_data;
+  logic         chase_ok;
+
+  assign chase_ok = !straddle_q && !halt_q && !f3_redir_q && !fetch_stop_i && !bp_busy &&
+      (32'(fq_count) + 2 <= FqEntries);
+
+  elm_rb_capture #(
+      .Slots  (Cfg.ResumeBufEntries),
+      .ChaseEn(ChaseEn)
+  ) u_rb_capture (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i.valid),
+      .look_pc_i       (pf_pc),
+      .look_hit_o      (cap_hit),
+      .look_data_o     (cap_data),
+      .watch_i         (cap_watch),
+      .watch_pc_i      (pf_pc),
+      .f3_valid_i      (f3_predict && !straddle_q && !f3_rsp_q.fault),
+      .f3_pc_i         (f3_meta_q.pc),
+      .f3_data_i       (cap_f3_data),
+      .chase_start_i   (br_mispredict && !br_fix),
+      .chase_start_pc_i(rs_hit ? rs_pc : br_update_i.target),
+      .chase_stop_i    (kill_all),
+      .chase_ok_i      (chase_ok),
+      .chase_go_o      (chase_go),
+      .chase_data_o    (chase_data),
+      .chase_pc_o      (chase_pc)
   );
+
+  // Chased packet: front-end state of this cycle; the history after it
+  elm_fe_packet_t chase_pkt;
+
+  always_comb begin
+    chase_pkt                  = chase_data.pkt;
+    chase_pkt.rb_valid         = 1'b0;
+    chase_pkt.rb_nt_valid      = 1'b0;
+    chase_pkt.rb_idx           = '0;
+    chase_pkt.fe_state.ghist   = ghist_q;
+    chase_pkt.fe_state.ras_ptr = ras_ptr;
+    chase_pkt.fe_state.ras_top = ras_top;
+  end
+
+  assign ghist_chased = (ghist_q << chase_data.n_br) | GhistW'(chase_data.taken_is_br);
 
   // Packet of a resume-buffer hit: front-end state after the restore
   elm_fe_packet_t rb_pkt;
@@ -642,6 +686,8 @@ module elm_frontend
       ghist_q <= ghist_resumed;
     end else if (f3_predict && scan.redirect) begin
       ghist_q <= f3_ghist_fix;
+    end else if (chase_go) begin
+      ghist_q <= ghist_chased;
     end else if (f1_predict) begin
       ghist_q <= (ghist_q << f1_n) | GhistW'(f1_t_br);
     end
@@ -706,6 +752,8 @@ module elm_frontend
       end else if (br_mispredict) begin
         straddle_q <= rb_hit && rb_hit_data.straddle;
         halt_q     <= rb_hit && rb_hit_data.pkt.fault;
+      end else if (chase_go) begin
+        straddle_q <= chase_data.straddle;
       end else if (f3_predict) begin
         straddle_q <= scan.straddle;
         halt_q     <= scan.pkt.fault;
@@ -721,6 +769,8 @@ module elm_frontend
     end
     if (br_mispredict && rb_hit) begin
       last_parcel_q <= rb_hit_data.last_parcel;
+    end else if (chase_go) begin
+      last_parcel_q <= chase_data.last_parcel;
     end else if (f3_predict) begin
       last_parcel_q <= scan.last_parcel;
     end
@@ -782,7 +832,7 @@ module elm_frontend
       .cap_data_i (cap_data),
       .pass_i     (f3_predict && (f3_rb_keep || f3_nt_keep)),
       .pass_idx_i (f3_meta_q.rb_idx),
-      .fe_kill_i  (f3_redir_q),
+      .fe_kill_i  (f3_redir_q || chase_go),
       .ic_flush_i (ic_flush_o),
       .ckpt_take_i(ckpt_take_i),
       .br_update_i(br_update_i),
@@ -802,8 +852,8 @@ module elm_frontend
   elm_fe_packet_t [1:0] fq_head_pkt;
   logic [1:0]           fq_pop_cnt;
 
-  assign fq_push     = (br_mispredict && rb_hit) || f3_predict;
-  assign fq_push_pkt = (br_mispredict && rb_hit) ? rb_pkt : f3_pkt;
+  assign fq_push     = (br_mispredict && rb_hit) || f3_predict || chase_go;
+  assign fq_push_pkt = (br_mispredict && rb_hit) ? rb_pkt : (chase_go ? chase_pkt : f3_pkt);
 
   elm_fetch_queue #(
       .Cfg(Cfg)
@@ -840,7 +890,7 @@ module elm_frontend
   logic unused_bits;
 
   assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^
-      ^inflight_count ^ ^tail_scan ^ ^rb_src ^ ^saved.br_before;
+      ^inflight_count ^ ^tail_scan ^ ^rb_src ^ ^saved.br_before ^ ^chase_data;
 
 `ifndef SYNTHESIS
   a_rsp_expected :

@@ -1,19 +1,23 @@
-// elm_rb_capture: target packets captured from the fetch stream for the resume buffer. A target
-// entry (elm_rb_prefetch) whose address is not held here sets the watch address; the next
-// normally predicted packet that F3 scans at exactly that address (no instruction straddling
-// in, no fetch fault) is written into a capture slot (round robin, or the slot already holding
-// that address) with its F3 scan. A later target entry for that address is filled from the
-// slot in the cycle after its allocation, without an I-cache request. The loop head of a
-// backward branch passes F3 in every taken iteration, so a branch that F1 predicts not taken
-// and that resolves taken resumes from its target packet.
-// Latency: lookup combinational on the registered address of the waiting target entry; a
-// capture is written at the end of the F3 cycle. Every slot and the watch are cleared by a
-// commit flush (instruction memory may have changed: fence.i, address-space change).
+// elm_rb_capture: packets captured from the fetch stream, and the restart chase that serves a
+// mispredict's restart from them. A lookup that misses (a target entry of elm_rb_prefetch, or
+// a chase step) sets the watch address; the next normally predicted packet that F3 scans at
+// exactly that address (no instruction straddling in, no fetch fault) is written into a slot
+// (round robin, or the slot already holding that address) with its F3 scan. A target entry
+// for a captured address is filled from its slot in the cycle after its allocation.
+// Chase (ChaseEn): a mispredict registers its restart address (the target, or the address
+// behind the resumed packet) and its slot match; in each following cycle in which the match
+// holds a packet without a return-stack operation and the caller allows it (chase_ok_i), the
+// slot's packet is given to the fetch queue (chase_go_o) and fetch restarts behind it
+// (chase_pc_o), the requests in flight being dropped; the match of that address is
+// registered for the next cycle. The chase ends at the first address without a usable slot.
+// Latency: a packet of the restart path is queued one cycle after the mispredict instead of
+// four; one packet per cycle. Every slot, the watch and the chase are cleared by a commit flush.
 module elm_rb_capture
   import elm_pkg::*;
   import elm_fe_pkg::*;
 #(
-    parameter int unsigned Slots = 2
+    parameter int unsigned Slots   = 2,
+    parameter bit          ChaseEn = 1'b1
 ) (
     // Clock and reset
     input  logic         clk_i,
@@ -29,7 +33,15 @@ module elm_rb_capture
     // F3 packet: a normally predicted packet with its scan as resume-buffer content
     input  logic         f3_valid_i,    // predicted packet, no straddle in, no fault
     input  elm_pc_t      f3_pc_i,       // its fetch address ([3:1] first parcel)
-    input  elm_rb_data_t f3_data_i
+    input  elm_rb_data_t f3_data_i,
+    // Restart chase
+    input  logic         chase_start_i,    // mispredict restart without an F0 correction
+    input  elm_pc_t      chase_start_pc_i, // its restart address
+    input  logic         chase_stop_i,     // flush, mispredict or F3 correction this cycle
+    input  logic         chase_ok_i,       // fetch-queue room, no straddle in, fetch running
+    output logic         chase_go_o,       // queue chase_data_o, restart fetch at chase_pc_o
+    output elm_rb_data_t chase_data_o,
+    output elm_pc_t      chase_pc_o
 );
 
   if ((Slots < 1) || (Slots > 8)) begin : gen_chk_slots
@@ -92,14 +104,17 @@ module elm_rb_capture
           rr_q <= (32'(rr_q) == Slots - 1) ? '0 : rr_q + SlotW'(1);
         end
       end
-      if (watch_i) begin
+      if (watch_i || chase_miss) begin
         watch_q <= 1'b1;
       end
     end
   end
 
+  // A chase that ends at an address no slot holds watches it (that address is being fetched).
   always_ff @(posedge clk_i) begin
-    if (watch_i) begin
+    if (chase_miss) begin
+      watch_pc_q <= chase_pc_q;
+    end else if (watch_i) begin
       watch_pc_q <= watch_pc_i;
     end
   end
@@ -118,7 +133,94 @@ module elm_rb_capture
     assign slot_data[s] = data_s_q;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Restart chase
+  // ---------------------------------------------------------------------------------------------
+  // Slots that can be queued at address pc: valid, holding pc, no return-stack operation.
+  function automatic logic [Slots-1:0] usable(
+      elm_pc_t pc, logic [Slots-1:0] v, elm_pc_t [Slots-1:0] tags, elm_rb_data_t [Slots-1:0] d);
+    logic [Slots-1:0] m;
+    for (int unsigned k = 0; k < Slots; k++) begin
+      m[k] = v[k] && (tags[k] == pc) && (d[k].ras_op == RasNone) && !d[k].taken_is_ret;
+    end
+    return m;
+  endfunction
+
+  logic             chase_q;     // a restart is being chased
+  logic [Slots-1:0] chase_vec_q; // usable slots of chase_pc_q (registered match)
+  elm_pc_t          chase_pc_q;  // address of the next packet of the restart path
+  logic             chase_miss;  // the chase ends at an address no slot holds
+
+  if (ChaseEn) begin : gen_chase
+    elm_pc_t next_pc;
+
+    always_comb begin
+      chase_data_o = '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        chase_data_o = chase_data_o | ({$bits(elm_rb_data_t) {chase_vec_q[s]}} & slot_data[s]);
+      end
+    end
+
+    assign next_pc    = chase_data_o.next_pc;
+    assign chase_go_o = chase_q && (chase_vec_q != '0) && chase_ok_i && !chase_stop_i;
+    assign chase_pc_o = next_pc;
+    assign chase_miss = chase_q && (chase_vec_q == '0) && !chase_stop_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chase_q <= 1'b0;
+      end else if (flush_i) begin
+        chase_q <= 1'b0;
+      end else begin
+        chase_q <= chase_start_i || chase_go_o;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (chase_start_i) begin
+        chase_vec_q <= usable(chase_start_pc_i, valid_q, pc_q, slot_data);
+        chase_pc_q  <= chase_start_pc_i;
+      end else if (chase_go_o) begin
+        chase_vec_q <= usable(next_pc, valid_q, pc_q, slot_data);
+        chase_pc_q  <= next_pc;
+      end
+    end
+  end else begin : gen_no_chase
+    assign chase_data_o = '0;
+    assign chase_go_o   = 1'b0;
+    assign chase_pc_o   = '0;
+    assign chase_miss   = 1'b0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chase_q <= 1'b0;
+      end else begin
+        chase_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      chase_vec_q <= '0;
+      chase_pc_q  <= '0;
+    end
+
+    logic unused_chase;
+
+    assign unused_chase = chase_start_i ^ ^chase_start_pc_i ^ chase_stop_i ^ chase_ok_i ^
+        chase_q ^ ^chase_vec_q ^ ^chase_pc_q;
+  end
+
 `ifndef SYNTHESIS
+  // No capture is written while a chase step is possible: a capture needs an F3 packet, which
+  // a mispredict or a chase step drops.
+  a_chase_no_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chase_go_o |-> !$past(cap))
+  else $error("elm_rb_capture: chase step on a match registered in a capture cycle");
+
+  a_chase_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chase_q |-> $onehot0(chase_vec_q))
+  else $error("elm_rb_capture: several slots match the chase address");
+
   for (genvar a = 0; a < Slots; a++) begin : gen_sva_a
     for (genvar b = a + 1; b < Slots; b++) begin : gen_sva_b
       a_distinct :
