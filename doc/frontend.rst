@@ -34,7 +34,8 @@ elm_ras            speculative return stack with one-cycle restore
 elm_predecode_f3   F3 scan, target check, history and stack updates, RVC expansion per parcel
 elm_rvc_expand     expansion of one RV64C instruction
 elm_resume_buf     resume-buffer entries, their binding to checkpoints and checkpoint order
-elm_rb_prefetch    F1 pick of a weakly not-taken branch and its target prefetch request
+elm_rb_prefetch    F1 pick of a weakly not-taken branch, its capture lookup and target prefetch
+elm_rb_capture     packets captured from the fetch stream; the restart chase behind a mispredict
 elm_fetch_queue    packet queue read by D0
 elm_realign        D0 realigner
 elm_fe_pkg         local types (packet, request bookkeeping, scan result, resume entry)
@@ -57,6 +58,7 @@ BTB valid bits                 512 flops                        128 flops
 Return stack                   16 x 40 b flops                  8 x 40 b flops
 Checkpoint state               8 x ``elm_fe_state_t``           4 x ``elm_fe_state_t``
 Resume buffer                  4 entries (one packet each)      2 entries
+Capture slots                  4 packets (flops)                2 packets (flops)
 Fetch queue                    8 packets (flops)                4 packets (flops)
 Request bookkeeping FIFO       8 entries                        4 entries
 ============================== ================================ ================================
@@ -203,14 +205,17 @@ it resumes a branch that resolves not taken. A target entry holds the target pac
 branch; it resumes a branch that resolves taken to that target (the entry keeps the BTB target
 and compares it with ``br_update_i.target``).
 
-Target entries (``elm_rb_prefetch``): in F1 the first BTB-known conditional branch of a
+Target entries (``elm_rb_prefetch``, ``elm_rb_capture``): in F1 the first BTB-known conditional branch of a
 normally predicted packet before its predicted-taken instruction whose gshare counter is 01
 (weakly not taken) allocates a free entry as a target entry, when no fall-through entry is
 allocated in the same cycle and no prefetch waits. The packet's bookkeeping carries the entry
 with ``rb_nt`` and the branch's last parcel; F3 keeps the entry when it does not correct the
 packet and finds a conditional branch ending at that parcel, and D0 gives the entry to that
 instruction (``rb_valid``/``rb_idx``), so rename binds it to the branch's checkpoint as for a
-taken branch. The prefetch request (kind ``KindTarget``) waits in a one-entry register and is
+taken branch. In the cycle after the allocation the target address (registered) is looked up
+in the capture slots (below): on a hit the entry is filled from the slot through the resume
+buffer's second fill port and nothing is requested; on a miss the address becomes the capture
+watch address and the prefetch waits. The prefetch request (kind ``KindTarget``) waits in a one-entry register and is
 sent by ``elm_fetch_pc`` only in a cycle without a sequential or redirect request (no fetch-queue
 room or fetch stopped) and without a held request; once sent it is held until accepted like any
 request. One prefetch is in flight at most; it needs a bookkeeping entry but no fetch-queue slot.
@@ -239,12 +244,45 @@ order from ``ckpt_take_i``: per checkpoint the checkpoints live at its take), on
 the cycle after an F3 correction when its branch had not left F3. An entry whose bubble is
 still in flight is reused only after the response or an ``ic_flush_o``.
 
+Capture slots and the restart chase
+-----------------------------------
+
+``elm_rb_capture`` holds ``Cfg.ResumeBufEntries`` packets taken from the fetch stream, each with
+its fetch address and its F3 scan in the resume-buffer entry format (the main scan of a
+normally predicted packet: its conditional branches as the gshare row of that fetch
+predicted them, its next fetch address, history bits, straddle state). A lookup that misses
+sets the single watch address: the registered target of a new target entry, or the address at
+which a restart chase ends. The next normally predicted packet that F3 scans at exactly that
+fetch address, with no instruction straddling in and no fetch fault, is written into the slot
+that already holds the address or the round-robin slot (an F3 correction of that packet does
+not stop the capture: the scan is the corrected one). A commit flush clears every slot, the
+watch and the chase (fence.i, an address-space or privilege change all flush).
+
+Restart chase (gshare configurations; the TAGE history is not told of a chased packet, so
+``elm_core_app_tage`` has none): a mispredict whose F0 restart is not corrected in the next
+cycle registers its restart address (the resolved target on a refetch, the address behind the
+resumed packet on a buffer hit) and its slot match. In each following cycle in which the match
+holds a packet without a return-stack operation, no instruction straddles in, fetch is not
+stopped and the fetch queue has room for two more packets, the slot's packet is written into
+the fetch queue with the front-end state of that cycle, the history advances by its branches,
+its straddle state is taken, F0 restarts at its next address through the F3-correction input
+(the requests in flight and F1 to F3 are dropped, as after an F3 correction) and the match of
+that next address is registered. The chase ends at the first address without such a slot; a
+miss sets the watch, so the packet being fetched there is captured for the next restart.
+Every compare of the chase is between registers (the match of the next address is computed
+from the selected slot's registered ``next_pc`` and registered for the next cycle); the F0
+address input is an AND-OR of the registered slots. In Shell sort's inner loop the chase
+queues the loop head (``0x180``) one cycle after a resolved-taken mispredict instead of four,
+and after a resumed exit tail the outer-loop packet (``0x174``) and the loop entry (``0x186``)
+in the two cycles after the hit.
+
 Latency
 -------
 
 Measured in the smoke test, from the cycle ``br_update_i`` is valid with a mispredict to the
 cycle the first correct-path instruction is at ``dec_valid_o`` (I-cache hit, decode ready):
-4 cycles without a resume-buffer hit (F0 +0, F1 +1, F2 +2, F3 +3, D0 +4), 1 cycle with a hit.
+4 cycles without a resume-buffer hit (F0 +0, F1 +1, F2 +2, F3 +3, D0 +4), 1 cycle with a hit,
+2 cycles when the restart address is held in a capture slot (chase step at +1, D0 +2).
 Relative to branch resolution at the end of E1 this is D0 at +5 and +2, so rename at +6 and +3.
 An F1 taken prediction costs one bubble, an F3 correction three cycles. A resume-buffer hit
 whose packet ends in a return requests the packet behind the entry first and the restored
@@ -286,7 +324,10 @@ requests; a response only with an outstanding request and in request order; pack
 plus queued never above the fetch-queue size; fetch-queue no overflow and no underflow;
 one-hot F1 way select (``elm_f1_predict``) and D0 slot selects; D0 slots contiguous and stable while waiting;
 resume-buffer: at most one entry per checkpoint, binding only of an owned and unbound entry,
-allocation only of a free entry, one match per resolving checkpoint; checkpoint tags of
+allocation only of a free entry, one match per resolving checkpoint, the two fill ports never on
+one entry and the capture port only on target entries; capture slots with distinct addresses,
+one-hot lookup and chase matches, no chase step on a match registered in a capture cycle; the
+capture lookup of a target entry only while it waits; checkpoint tags of
 ``ckpt_take`` and ``br_update`` below ``Checkpoints`` (``elm_fe_restore`` and
 ``elm_resume_buf`` index their checkpoint state with the low tag bits); one BTB entry per
 instruction; no F1 redirect while another waits; no gshare training during the reset sweep;
@@ -349,9 +390,33 @@ named:
    machine's memory limit and the second had not finished when this chapter was written, so
    it has no measured figure, and it is not kept.
 
-IPC 1.6 is missed: the best figure is 59,685 cycles, IPC 1.156 (``app.perf_sort_hash``), with
-the segments of the next section; the 9.8 cycles per loop the budget asks for are spread over
-the front end's fetch of the loop body, the address chain, LSU replays and the restart.
+6. Target entries filled from packets captured from the fetch stream (kept; the first of the
+   two attempts at the loop budget of the next section, its row "redirect to the first D0
+   instruction"): ``elm_rb_capture`` with two slots and the watch address of a target entry
+   that missed; the entry is filled in the cycle after its allocation, without an I-cache
+   request. Application: 59,671 cycles, IPC 1.157 (from 59,685); 17 resolved-taken mispredicts
+   served by target entries (from none), 132 target entries allocated (from 125), the loop
+   26.79 cycles as before (``app.perf_sort_hash``). The gain is small because the entry is
+   only allocated for a BTB-known branch whose counter is weakly not taken (01) in F1 with a
+   free entry: for almost all of the 1,033 resolved-taken mispredicts the counter is strongly
+   not taken and no entry is allocated. ``app.perf_mispredict`` 48,884 cycles,
+   ``app.perf_load_use`` 6191, ``app.perf_daxpy`` 1866 (from 1865), all PASS. The Management
+   configuration was not built with this attempt alone (its figures below are of attempt 7,
+   which contains it).
+7. Restart chase (kept; the second attempt): a mispredict's restart is served from the capture
+   slots (now ``Cfg.ResumeBufEntries`` of them: 4 Application, 2 Management), one packet per
+   cycle from the cycle after the mispredict, with fetch restarted behind each (see Capture
+   slots and the restart chase). Application: 57,905 cycles, 69,010 instructions, IPC 1.192
+   (from 1.157); 1,845 restarts chased, 2,801 packets queued by the chase; branch resolution to
+   correct-path rename on a refetch 4 to 7 cycles, mean 4.30 (from 6.00; 1,161 mispredicts), 3
+   on a buffer hit (996); loops starting with a refetch 26.55 cycles (from 28.90)
+   (``app.perf_sort_hash``). Management: 76,491 cycles, IPC 0.902 (from 78,103 and 0.884),
+   1,083 restarts chased, refetch to rename mean 4.96 (from 6) (``mgmt.perf_sort_hash``).
+   ``app.perf_mispredict``, ``app.perf_load_use``, ``app.perf_daxpy`` and the other programs
+   run are listed with their figures in the next section.
+
+IPC 1.6 is missed after the two attempts: the best figure is 57,905 cycles, IPC 1.192
+(``app.perf_sort_hash``, attempt 7), with the segments of the next section.
 
 Mispredict loop: timeline and budget
 ------------------------------------
@@ -429,6 +494,40 @@ The first two rows are the front end's (about 5 cycles), the fourth the LSU's; n
 alone closes the gap. The figures of the table are measured (``app.perf_sort_hash``, ``PERF
 misp_*`` lines); the aims are estimates, none measured.
 
+After the two attempts (6 and 7 above, both kept), ``app.perf_sort_hash``: 57,905 cycles,
+IPC 1.192, 2,255 mispredicts (1,201 predicted taken and resolved not taken, 1,057 of them
+served by fall-through entries; 1,054 the reverse, 7 served by target entries); ``PERF
+restart_capture``: 45 target entries filled from slots, 2,801 chased packets in 1,845
+restarts. 1,777 loops have a branch that waited for a load (the other 374 average 30.71):
+
+=====================================  =======  =======  ======================================
+Segment                                Before   After    Histogram after, remarks
+=====================================  =======  =======  ======================================
+redirect to the first D0 instruction      2.63     1.69  1: 806 (buffer hits), 2: 848 (chased),
+                                                         4: 122 (refetch)
+to its rename                             1.00     1.00
+to the rename of the critical load        9.54    10.02  3: 401, 5: 354, 9: 225, 15 or more:
+                                                         384 (the first instruction comes
+                                                         earlier; the load's packet mostly not)
+load rename to dispatch                   1.01     1.01
+load dispatch to issue (I1)               6.31     5.51  operand wait 3.51 (from 4.31): the
+                                                         address chain starts in the chased
+                                                         packet
+load issue to wakeup                      2.29     2.45  1: 1494; 7: 152, 13: 117 (replays)
+wakeup to branch issue                    2.01     2.04  select wait 0.05
+branch issue to resolution (E1)           1.00     1.00
+resolution to redirect                    1.00     1.00
+total                                    26.79    25.70  aim 17
+=====================================  =======  =======  ======================================
+
+What remains of the budget: 8.7 cycles per loop. The chase stops at a packet into which an
+instruction straddles (the loop head ``0x180`` ends in the first half of ``srli``, so the
+packet of the critical load, ``0x190``, is still fetched: 4 cycles after the chase step); a
+slot keyed by address and straddle state would let the chase queue it too (estimated 2 to 3
+cycles on the resolved-taken loops; not built). The outer-loop path of a resumed exit tail
+(``0x174``, ``0x186``, then ``0x190``) has the same stop. The LSU replays (7 and 13 cycles in
+283 loops, 0.6 cycles per loop) and the address chain (3.51 cycles) are outside the front end.
+
 Post-synthesis timing of the Application ``elm_frontend`` (``make -f syn/syn.mk synth
 TOP=elm_frontend CFG=app``, slow corner, 2.5 ns, worst slack after ``repair_design``): with
 attempt 1, +386.5 ps (reg2reg +508.1 ps), 83,424 cells; with attempts 1 and 3 (this
@@ -450,6 +549,10 @@ Not yet built / known limits
 
 * An indirect jump without a BTB entry is predicted to the last resolved indirect target; a
   wrong guess costs the F3 redirect and then the execute mispredict, as before.
+* Capture slots keep the scan of the fetch that captured them: a chased or target packet's
+  conditional branches are predicted as the gshare row of that earlier fetch predicted them,
+  not with the restored history (as for tail entries). A packet with a return-stack operation
+  is not chased, and the chase stops at a packet into which an instruction straddles.
 * The target prefetch only uses idle fetch cycles. On the integer sort-and-hash kernel the
   front end requests in almost every cycle (the fetch queue holds 0 to 2 packets), so of 154
   target entries none was prefetched and the resume buffer served 30 of 2217 mispredicts
