@@ -55,6 +55,11 @@ module elm_rb_capture
   logic    [SlotW-1:0] rr_q;         // next slot to replace
   logic                watch_q;
   elm_pc_t             watch_pc_q;
+  // Restart chase state (below)
+  logic             chase_q;     // a restart is being chased
+  logic [Slots-1:0] chase_vec_q; // usable slots of chase_pc_q (registered match)
+  elm_pc_t          chase_pc_q;  // address of the next packet of the restart path
+  logic             chase_miss;  // the chase ends at an address no slot holds
 
   // Lookup: slots hold distinct addresses (SVA below), so the select is AND-OR.
   logic         [Slots-1:0] look_vec;
@@ -146,10 +151,6 @@ module elm_rb_capture
     return m;
   endfunction
 
-  logic             chase_q;     // a restart is being chased
-  logic [Slots-1:0] chase_vec_q; // usable slots of chase_pc_q (registered match)
-  elm_pc_t          chase_pc_q;  // address of the next packet of the restart path
-  logic             chase_miss;  // the chase ends at an address no slot holds
 
   if (ChaseEn) begin : gen_chase
     elm_pc_t next_pc;
