@@ -299,6 +299,9 @@ Hazards and kill rules
   ignored (its branch is killed).
 * F3 correction: the cycle after, F1 to F3 and the requests in flight are dropped, the fetch
   queue is kept.
+* Chase step: as an F3 correction (F1 to F3 and the requests in flight dropped, resume-buffer
+  entries of branches still in F1 to F3 freed, the fetch queue kept), in the cycle of the step;
+  the chased packet is written into the fetch queue in that cycle.
 * The request is held stable until accepted. An F1 redirect that meets an unaccepted request
   waits; the request, once accepted, is discarded.
 * F3 never stalls: every accepted request has a fetch-queue slot reserved until it leaves F3.
@@ -412,8 +415,24 @@ named:
    on a buffer hit (996); loops starting with a refetch 26.55 cycles (from 28.90)
    (``app.perf_sort_hash``). Management: 76,491 cycles, IPC 0.902 (from 78,103 and 0.884),
    1,083 restarts chased, refetch to rename mean 4.96 (from 6) (``mgmt.perf_sort_hash``).
-   ``app.perf_mispredict``, ``app.perf_load_use``, ``app.perf_daxpy`` and the other programs
-   run are listed with their figures in the next section.
+   ``app.perf_mispredict`` 46,337 cycles, IPC 0.928 (from 48,884 and 0.880), refetch to rename
+   4 to 6, mean 4.01 (1,058), 3 on a hit (958), 2,010 restarts chased; ``app.perf_load_use``
+   6191 (unchanged); ``app.perf_daxpy`` 1866 (1866 with attempt 6, 1865 before). Management:
+   ``mgmt.perf_mispredict`` 57,231 cycles, IPC 0.751 (from 58,748), refetch to rename mean
+   4.63; ``mgmt.perf_load_use`` 6174, ``mgmt.perf_daxpy`` 5710 (no Management figure of these
+   two before the change was measured here). Tests run with attempt 7, all PASS:
+   ``frontend.app``; Application ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``isa_muldiv``,
+   ``isa_rvc``, ``isa_fencei``, ``isa_fencei_snoop``, ``isa_misaligned_row``,
+   ``isa_misaligned_cross``, ``isa_misaligned_fault``, ``isa_fp``, ``isa_fp_state``,
+   ``isa_amo``, ``rand_1`` to ``rand_6``, ``rand_7`` to ``rand_12`` (``_bp50`` and ``_lat40``),
+   ``rand_su_1`` to ``rand_su_4``, ``rand_vm_1`` to ``rand_vm_3``, ``rand_3_snoop``,
+   ``irq_timer``, ``vm_sfence_fetch``, ``fe_resume_ret`` and the four ``perf_*`` kernels;
+   Management ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``isa_rvc``, ``isa_fencei``,
+   ``rand_1`` to ``rand_6``, ``rand_7_bp50``, ``rand_su_1``, ``rand_vm_1``, ``irq_timer``,
+   ``vm_sfence_fetch``, ``fe_resume_ret`` and the four ``perf_*`` kernels. In
+   ``mgmt.fe_resume_ret`` one of 348 mispredicts took 59 cycles to rename and in
+   ``mgmt.perf_daxpy`` one of 10 took 45 (``PERF branch_to_rename``); whether these are
+   I-cache misses, and their figures before the change, were not looked into.
 
 IPC 1.6 is missed after the two attempts: the best figure is 57,905 cycles, IPC 1.192
 (``app.perf_sort_hash``, attempt 7), with the segments of the next section.

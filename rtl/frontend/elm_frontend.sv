@@ -7,9 +7,11 @@
 // F2 receives the I-cache response (in order). F3 scans
 // the packet, updates the global history and the return stack, checks direct targets
 // (redirecting F0 on a miss or a wrong target) and writes the fetch queue. D0 presents up to
-// Cfg.DecodeWidth realigned instructions.
+// Cfg.DecodeWidth realigned instructions. Packets captured from the fetch stream
+// (elm_rb_capture) fill target entries and serve a mispredict's restart (the chase).
 // Latency: a mispredict on br_update_i restarts F0 in the same cycle; its first instruction is
-// at dec_valid_o 4 cycles later on an I-cache hit, 1 cycle later on a resume-buffer hit.
+// at dec_valid_o 4 cycles later on an I-cache hit, 1 cycle later on a resume-buffer hit, 2
+// cycles later when the restart address is in a capture slot.
 // Handshakes: ic_req valid/ready (request held until accepted unless ic_flush_o); responses
 // in order, two or more cycles after the request, dropped in an ic_flush_o cycle; the decode
 // group is taken whole when dec_ready_i is high. Requests are issued only with room in the
