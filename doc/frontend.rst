@@ -563,6 +563,16 @@ select without the target compare; same command, the front-end sources of this c
 slack of +417.9 ps left 1,082 ps for it (20 levels as synthesized). The stitched figure of
 that cross-unit path (-175.2 ps after repair with the previous netlists) was not rerun.
 
+With the capture slots and the restart chase (attempts 6 and 7; same command): 99,615 cells,
+19,063.3 um2 (from 83,330 and 16,698.6: the four slots of about 660 bits and their selects);
++294.9 ps as synthesized and after ``repair_design``, 0 failing end points. The worst path is
+now register to output, ``u_fetch_queue.head_q`` to ``dec_instr_o`` (32 levels); reg2reg
++466.5 ps (``last_parcel_q`` through the F3 scan and its correction to the gshare lookup RAM
+address, 34 levels: the F3 path, which before started at ``f3_rsp_q``), input to register
++542.6 ps, input to
+output +780.4 ps (``flush_i`` to ``dec_valid_o``). The cross-unit path from ``br_update_o``
+was not re-stitched, and the Application ``elm_exu`` is not changed here.
+
 Not yet built / known limits
 ----------------------------
 

@@ -663,7 +663,7 @@ repair with its logic levels:
 ==============  =======  ==========  ========  ========  =======  =============================================
 Unit            Cells    Area (um2)  WNS raw   WNS rep   r2r rep  Worst path (levels)
 ==============  =======  ==========  ========  ========  =======  =============================================
-elm_frontend     83,992    16,689.7     -63.2     307.9    424.7  ``br_update_i`` to ``u_fetch_pc.pc_q`` (32)
+elm_frontend     99,615    19,063.3     294.9     294.9    466.5  ``u_fetch_queue.head_q`` to ``dec_instr_o`` (32)
 elm_icache       67,035    24,081.4     617.9     617.9    617.9  ``u_miss.st_q`` to a data macro address (24)
 elm_issue       152,587    21,308.1     117.8     117.8    924.4  ``rob_head_i`` to ``cancel_o`` (30, in2out)
 elm_exu         293,863    32,232.5      86.0      86.0    492.0  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (48)
@@ -675,7 +675,14 @@ elm_biu          22,287     2,846.3   1,153.5   1,153.5  1,711.8  ``safety_i`` t
 elm_safety       30,038     4,102.6   1,183.5   1,183.5  1,424.1  ``csr_off_i`` to ``csr_rdata_o`` (7)
 ==============  =======  ==========  ========  ========  =======  =============================================
 
-Every unit in the table meets 2500 ps after ``repair_design``. The raw misses are of
+The ``elm_frontend`` row is of the front end with the capture slots and the restart chase
+(front-end chapter, attempts 6 and 7; ``make -f syn/syn.mk synth TOP=elm_frontend CFG=app
+NUM_CORES=1``, on a copy of those sources that differs from the committed ones only in
+whitespace and in the order of four declarations): 0 failing end points as synthesized and
+after repair; reg2reg ``last_parcel_q`` to the gshare lookup RAM address (34 levels), input to
+register +542.6 ps, input to output +780.4 ps (``flush_i`` to ``dec_valid_o``). Before that
+change: 83,992 cells, -63.2 ps as synthesized, +307.9 ps after repair (``br_update_i`` to
+``u_fetch_pc.pc_q``, 32 levels). Every unit in the table meets 2500 ps after ``repair_design``. The raw misses are of
 the netlist as synthesized, before the repair sizes and buffers its nets: ``elm_frontend``
 ``br_update_i`` to ``ic_req_o`` (-63.2 ps, 20 levels; an earlier run of the resume-buffer
 change showed an unbuffered net of fanout 42 from the resume-buffer match on this path) and

@@ -49,4 +49,19 @@ resolution 1, redirect 1.
 - Chased and captured target packets keep the predictions of the fetch that captured them
   (gshare row of that fetch, not the restored history); a packet with a return-stack
   operation is not chased.
-SYNTH_LINE
+- `app_tage.perf_sort_hash` IPC 1.057 (65301 cycles, 2284 mispredicts) against 1.064 (2194
+  mispredicts) before the capture fill of target entries: with TAGE 519 target entries are
+  allocated, 424 filled from captured packets and 81 hit, and the mispredicts rose by 90 (the
+  captured packets carry the directions of the fetch that captured them). Not looked into
+  further; gating the capture fill off for TAGE was not built or measured.
+  `app_tage.perf_mispredict` is unchanged (53554 cycles, IPC 0.803). Both PASS.
+- `elm_frontend.sv` is 923 lines (829 before), over the 600-line guideline; the capture and
+  chase logic is in `elm_rb_capture`, its wiring and the chased-packet state updates in the top.
+
+## Physical (doc/physical.rst, front-end line)
+
+`make -f syn/syn.mk synth TOP=elm_frontend CFG=app NUM_CORES=1`: 99615 cells, 19063.3 um2;
+WNS +294.9 ps as synthesized and after repair_design (0 failing end points), worst path
+`u_fetch_queue.head_q` to `dec_instr_o` (32 levels, reg2out); reg2reg +466.5 ps
+(`last_parcel_q` to the gshare lookup RAM address, 34 levels); in2reg +542.6 ps, in2out
++780.4 ps. Before this change: 83992 cells, +307.9 ps after repair.
