@@ -269,9 +269,11 @@ its straddle state is taken, F0 restarts at its next address through the F3-corr
 (the requests in flight and F1 to F3 are dropped, as after an F3 correction) and the match of
 that next address is registered. The chase ends at the first address without such a slot; a
 miss sets the watch, so the packet being fetched there is captured for the next restart.
-Every compare of the chase is between registers (the match of the next address is computed
-from the selected slot's registered ``next_pc`` and registered for the next cycle); the F0
-address input is an AND-OR of the registered slots. In Shell sort's inner loop the chase
+The match of the restart address is computed in the mispredict cycle and registered (a path
+from ``br_update_i`` to registers only); each later match is computed from the selected slot's
+registered ``next_pc`` and registered for the next cycle; the F0 address input is an AND-OR of
+the registered slots by the registered match. By design (derived from the program's layout,
+not traced: the probe counts chased packets, not which), in Shell sort's inner loop the chase
 queues the loop head (``0x180``) one cycle after a resolved-taken mispredict instead of four,
 and after a resumed exit tail the outer-loop packet (``0x174``) and the loop entry (``0x186``)
 in the two cycles after the hit.
