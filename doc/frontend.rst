@@ -429,9 +429,14 @@ named:
    ``isa_amo``, ``rand_1`` to ``rand_6``, ``rand_7`` to ``rand_12`` (``_bp50`` and ``_lat40``),
    ``rand_su_1`` to ``rand_su_4``, ``rand_vm_1`` to ``rand_vm_3``, ``rand_3_snoop``,
    ``irq_timer``, ``vm_sfence_fetch``, ``fe_resume_ret`` and the four ``perf_*`` kernels;
-   Management ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``isa_rvc``, ``isa_fencei``,
-   ``rand_1`` to ``rand_6``, ``rand_7_bp50``, ``rand_su_1``, ``rand_vm_1``, ``irq_timer``,
-   ``vm_sfence_fetch``, ``fe_resume_ret`` and the four ``perf_*`` kernels. In
+   Management ``isa_alu``, ``isa_branch``, ``isa_ldst``, ``isa_muldiv``, ``isa_rvc``,
+   ``isa_fencei``, ``isa_fencei_snoop``, ``isa_fp``, ``isa_amo``, ``isa_misaligned_row``,
+   ``rand_1`` to ``rand_6``, ``rand_7_bp50``, ``rand_8_lat40``, ``rand_su_1``, ``rand_su_2``,
+   ``rand_vm_1``, ``rand_vm_2``, ``rand_fp_1``, ``irq_timer``, ``vm_sfence_fetch``,
+   ``fe_resume_ret`` and the four ``perf_*`` kernels; ``app_tage.perf_sort_hash`` (65,301
+   cycles, IPC 1.057 against 1.064 before: see the known limits) and
+   ``app_tage.perf_mispredict`` (53,554, IPC 0.803, unchanged). Not run: the lockstep tops,
+   the other TAGE programs and the rest of the suite. In
    ``mgmt.fe_resume_ret`` one of 348 mispredicts took 59 cycles to rename and in
    ``mgmt.perf_daxpy`` one of 10 took 45 (``PERF branch_to_rename``); whether these are
    I-cache misses, and their figures before the change, were not looked into.
@@ -584,6 +589,10 @@ Not yet built / known limits
   conditional branches are predicted as the gshare row of that earlier fetch predicted them,
   not with the restored history (as for tail entries). A packet with a return-stack operation
   is not chased, and the chase stops at a packet into which an instruction straddles.
+* With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
+  the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
+  entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194). Gating the fill off
+  for TAGE was not built.
 * The target prefetch only uses idle fetch cycles. On the integer sort-and-hash kernel the
   front end requests in almost every cycle (the fetch queue holds 0 to 2 packets), so of 154
   target entries none was prefetched and the resume buffer served 30 of 2217 mispredicts
