@@ -591,8 +591,8 @@ Not yet built / known limits
   is not chased, and the chase stops at a packet into which an instruction straddles.
 * With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
   the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
-  entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194). Gating the fill off
-  for TAGE was not built.
+  entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194; the figures before
+  are the TAGE chapter's, not rerun here). Gating the fill off for TAGE was not built.
 * The target prefetch only uses idle fetch cycles. On the integer sort-and-hash kernel the
   front end requests in almost every cycle (the fetch queue holds 0 to 2 packets), so of 154
   target entries none was prefetched and the resume buffer served 30 of 2217 mispredicts

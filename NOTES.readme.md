@@ -50,7 +50,8 @@ resolution 1, redirect 1.
   (gshare row of that fetch, not the restored history); a packet with a return-stack
   operation is not chased.
 - `app_tage.perf_sort_hash` IPC 1.057 (65301 cycles, 2284 mispredicts) against 1.064 (2194
-  mispredicts) before the capture fill of target entries: with TAGE 519 target entries are
+  mispredicts, the TAGE chapter's figures, not rerun here) before the capture fill of target
+  entries: with TAGE 519 target entries are
   allocated, 424 filled from captured packets and 81 hit, and the mispredicts rose by 90 (the
   captured packets carry the directions of the fetch that captured them). Not looked into
   further; gating the capture fill off for TAGE was not built or measured.
