@@ -205,8 +205,9 @@ it resumes a branch that resolves not taken. A target entry holds the target pac
 branch; it resumes a branch that resolves taken to that target (the entry keeps the BTB target
 and compares it with ``br_update_i.target``).
 
-Target entries (``elm_rb_prefetch``, ``elm_rb_capture``): in F1 the first BTB-known conditional branch of a
-normally predicted packet before its predicted-taken instruction whose gshare counter is 01
+Target entries (``elm_rb_prefetch``, ``elm_rb_capture``): in F1 the first BTB-known
+conditional branch of a normally predicted packet before its predicted-taken instruction whose
+gshare counter is 01
 (weakly not taken) allocates a free entry as a target entry, when no fall-through entry is
 allocated in the same cycle and no prefetch waits. The packet's bookkeeping carries the entry
 with ``rb_nt`` and the branch's last parcel; F3 keeps the entry when it does not correct the
@@ -215,8 +216,8 @@ instruction (``rb_valid``/``rb_idx``), so rename binds it to the branch's checkp
 taken branch. In the cycle after the allocation the target address (registered) is looked up
 in the capture slots (below): on a hit the entry is filled from the slot through the resume
 buffer's second fill port and nothing is requested; on a miss the address becomes the capture
-watch address and the prefetch waits. The prefetch request (kind ``KindTarget``) waits in a one-entry register and is
-sent by ``elm_fetch_pc`` only in a cycle without a sequential or redirect request (no fetch-queue
+watch address and the prefetch waits. The prefetch request (kind ``KindTarget``) waits in a
+one-entry register and is sent by ``elm_fetch_pc`` only in a cycle without a sequential or redirect request (no fetch-queue
 room or fetch stopped) and without a held request; once sent it is held until accepted like any
 request. One prefetch is in flight at most; it needs a bookkeeping entry but no fetch-queue slot.
 Its packet is scanned in F3 in bubble mode from the target's parcel and fills the entry. A
