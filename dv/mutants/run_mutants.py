@@ -149,6 +149,14 @@ def run_mutant(mut, args, tests, build_slots, sim_slots):
         # Command-line make variables reach the make that Verilator starts: the C++ of the
         # model is compiled at this level (build time over simulation speed).
         env["MAKEFLAGS"] = f"OPT_FAST={args.cxx_opt} OPT_GLOBAL={args.cxx_opt}"
+    if args.ccache:
+        # A mutant changes one module: the C++ of every other module is the same as in the
+        # other copies, so a compiler cache shared by the copies (paths made relative to
+        # the build folder) compiles only what changed.
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = str(pathlib.Path(args.build).resolve() / "ccache")
+        env["CCACHE_BASEDIR"] = str(pathlib.Path(args.build).resolve())
+        env["CCACHE_NOHASHDIR"] = "1"
     built = set()
     result, why, steps = "survived", "test passed", []
     if args.stages:
@@ -206,7 +214,12 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the builds of kills")
     parser.add_argument("--cxx-opt", default="-O0",
                         help="C++ optimization of the Verilator models ('' for its default)")
+    parser.add_argument("--no-ccache", dest="ccache", action="store_false",
+                        help="compile without ccache (used when it is installed)")
     args = parser.parse_args()
+    if args.ccache and shutil.which("ccache") is None:
+        print("mutants: ccache not found, every model compiled in full")
+        args.ccache = False
 
     if shutil.which(args.verilator.split()[0]) is None:
         print(f"FAIL mutants: {args.verilator} not found")
@@ -216,6 +229,30 @@ def main():
         print("FAIL mutants: no mutant selected")
         return 1
     tests = read_tests(TESTS)
+    # Every selected mutant must apply to this tree before anything is built: a line that
+    # moved or changed (the RTL edited since the table was written) fails the run at once,
+    # with every such row named.
+    stale = []
+    for mut in muts:
+        path = ROOT / mut["file"]
+        if not path.is_file():
+            stale.append(f"{mut['id']}: {mut['file']} does not exist")
+            continue
+        lines = path.read_text().split("\n")
+        num = int(mut["line"])
+        count = lines[num - 1].count(mut["old"]) if 1 <= num <= len(lines) else 0
+        if count != 1:
+            where = [str(i + 1) for i, text in enumerate(lines) if mut["old"] in text]
+            stale.append(f"{mut['id']}: old text found {count} times on {mut['file']}:{num}"
+                         f" (on lines {', '.join(where) or 'none'} of the file)")
+        for test in mut["test"].split(">"):
+            if test not in tests:
+                stale.append(f"{mut['id']}: test {test} not in tests.txt")
+    if stale:
+        for why in stale:
+            print(f"DOES NOT APPLY {why}")
+        print(f"FAIL mutants: {len(stale)} rows of mutants.tsv do not apply to this tree")
+        return 1
     build_slots = threading.Semaphore(args.builds)
     sim_slots = threading.Semaphore(args.sims)
     start = time.monotonic()

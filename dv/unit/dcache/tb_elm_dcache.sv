@@ -186,6 +186,10 @@ module tb_elm_dcache #(
   longint last_st [NumLines];  // cycle of the last store taken to the line
   longint last_idle;  // last cycle st_idle_o was seen high
   bit     no_fill [NumLines];  // refilled with a bus error, not refilled since
+  // Refilled without an error and not reported to the LSU since (lsu_snoop_valid_o): a line
+  // leaves the cache only by an eviction or an invalidation, and each must be reported, so a
+  // second refill request of such a line is an error (the LSU's load-order marks need it)
+  bit     unreported[NumLines];
   bit     known_absent[NumLines];  // certainly not in the cache (quiescent knowledge)
   bit     known_clean [NumLines];  // certainly present and clean (within one quiet phase)
   longint blk_store[NumLines];  // no stores to the line before this cycle (error refill)
@@ -586,10 +590,18 @@ module tb_elm_dcache #(
         known_absent[st_row/4] = 1'b0;
         known_clean[st_row/4] = 1'b0;
       end
+      // ---- evictions and invalidations reported to the LSU ----
+      if (lsu_sn_valid && line_idx({lsu_sn_line, {LineOffW{1'b0}}}) >= 0) begin
+        unreported[line_idx({lsu_sn_line, {LineOffW{1'b0}}})] = 1'b0;
+      end
       // ---- refill requests ----
       if (rf_valid && rf_ready) begin
         li = line_idx(rf_req.addr);
         tg = int'(rf_req.tag);
+        if (li >= 0 && unreported[li]) begin
+          fail($sformatf(
+               "refill of line %0d again, its eviction or invalidation never reached the LSU", li));
+        end
         if (rf_req.op != BiuRdLine || li < 0 || rf_req.addr[3:0] != 4'd0) begin
           fail($sformatf("refill request op %0d addr %h", rf_req.op, rf_req.addr));
         end else if (tg >= int'(NMshr) || rf_ent[tg].busy) begin
@@ -622,6 +634,7 @@ module tb_elm_dcache #(
           // failed refill are dropped by design and reported)
           rf_ent[tg].err = ($urandom_range(99, 0) < rf_err_pct) &&
               (last_st[li] < last_idle) && !(st_valid && line_idx(st_addr) == li);
+          unreported[li] = !rf_ent[tg].err;
           if (rf_ent[tg].err) begin
             blk_store[li] = longint'(64'h7fff_ffff_ffff_ffff);
             n_refill_err++;
@@ -922,6 +935,7 @@ module tb_elm_dcache #(
     for (int l = 0; l < NumLines; l++) begin
       last_st[l] = -2;
       no_fill[l] = 1'b0;
+      unreported[l] = 1'b0;
       known_absent[l] = 1'b1;  // the tags reset to Invalid
       known_clean[l] = 1'b0;
       blk_store[l] = 0;
