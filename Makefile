@@ -124,6 +124,7 @@ coverage:
 FORMAL_JOBS ?= 2
 MUTANT_JOBS ?= 4
 MUTANT_BUILDS ?= 2
+MUTANT_SIMS ?= 2
 
 # Every task must end PROVED (mode prove) or BOUNDED (mode bmc, to its depth), or be a listed
 # known failure that still fails; an undecided, failed or missing result fails the target.
@@ -135,7 +136,7 @@ formal:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  --builds $(MUTANT_BUILDS) --verilator $(VERILATOR) --python $(PYTHON)
+	  --builds $(MUTANT_BUILDS) --sims $(MUTANT_SIMS) --verilator $(VERILATOR) --python $(PYTHON)
 
 # ---------------------------------------------------------------------------------------------
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst

@@ -312,6 +312,11 @@ class Exclusions:
                     rule["match"] = re.compile(parts[1])
                 elif kind == "file" and len(parts) == 2:
                     rule["glob"] = parts[0].split(None, 1)[1]
+                elif kind == "bin" and len(parts) == 2:
+                    # a covergroup bin that cannot occur: group.item.bin, a full match
+                    rule["glob"] = parts[0].split(None, 1)[1]
+                    rule["bin"] = re.compile(rule["glob"])
+                    rule["bins"] = []
                 else:
                     self.errors.append(f"exclusions.txt line {num}: cannot parse: {text}")
                     continue
@@ -333,7 +338,7 @@ class Exclusions:
         if key in self.cache:
             return self.cache[key]
         lines = set()
-        if fnmatch.fnmatch(path, rule["glob"]):
+        if rule["kind"] != "bin" and fnmatch.fnmatch(path, rule["glob"]):
             src = self.source(path)
             if rule["kind"] == "file":
                 lines = set(range(1, len(src) + 1))
@@ -376,7 +381,14 @@ class Exclusions:
         """The first rule that removes this point, or None."""
         own = span_lines(fields) | {int(fields.get("l", "0"))}
         for rule in self.rules:
-            if own & self.excluded_lines(rule, path):
+            if rule["kind"] != "bin" and own & self.excluded_lines(rule, path):
+                return rule
+        return None
+
+    def match_bin(self, name):
+        """The first bin rule that removes covergroup bin group.item.bin, or None."""
+        for rule in self.rules:
+            if rule["kind"] == "bin" and rule["bin"].fullmatch(name):
                 return rule
         return None
 
@@ -509,9 +521,12 @@ def build_report(done, excl, pragmas, points, target, sel, regex, jobs, wall):
     lines.append("")
 
     lines.append("== Exclusions")
+    # bin rules: the bins they remove (filled in below, listed after the figures)
     for rule in excl.rules:
-        lines.append(f"  {rule['kind']} {rule['glob']}: {len(rule['lines'])} lines, "
-                     f"{rule['points']} points removed. Reason: {rule['reason']}")
+        if rule["kind"] != "bin":
+            lines.append(f"  {rule['kind']} {rule['glob']}: {len(rule['lines'])} lines, "
+                         f"{rule['points']} points removed. Reason: {rule['reason']}")
+    bin_rules_at = len(lines)
     for p in pragmas:
         lines.append(f"  coverage_off {p}")
     if not excl.rules and not pragmas:
@@ -571,14 +586,34 @@ def build_report(done, excl, pragmas, points, target, sel, regex, jobs, wall):
     if not groups:
         fails.append("no covergroup points in the merged coverage")
     for g, items in groups.items():
-        nbins = sum(len(b) for b in items.values())
-        nhit = sum(1 for b in items.values() for c in b.values() if c > 0)
-        lines.append(f"  covergroup {g}: {nhit}/{nbins} bins hit")
+        nbins = 0
+        nhit = 0
+        nexcl = 0
+        body = []
         for item, bins in items.items():
             for b, c in bins.items():
-                lines.append(f"    {g}.{item}.{b} {c}{'  ZERO' if c == 0 else ''}")
+                name = f"{g}.{item}.{b}"
+                rule = excl.match_bin(name)
+                if rule is not None:
+                    rule["bins"].append(name)
+                    nexcl += 1
+                    if c > 0:
+                        # the rule says the bin cannot occur: a hit proves its argument wrong
+                        body.append(f"    {name} {c}  EXCLUDED BUT HIT")
+                        fails.append(f"excluded bin {name} was hit {c} times (exclusions.txt "
+                                     f"line {rule['num']}: its argument is wrong)")
+                    else:
+                        body.append(f"    {name} {c}  excluded (exclusions.txt line "
+                                    f"{rule['num']})")
+                    continue
+                nbins += 1
+                nhit += c > 0
+                body.append(f"    {name} {c}{'  ZERO' if c == 0 else ''}")
                 if c == 0:
-                    zero.append(f"{g}.{item}.{b}")
+                    zero.append(name)
+        lines.append(f"  covergroup {g}: {nhit}/{nbins} bins hit"
+                     + (f" ({nexcl} bins excluded)" if nexcl else ""))
+        lines += body
     for (path, ln), c in sorted(covers.items()):
         label = cover_label(excl, path, ln)
         lines.append(f"  cover property {label} ({path}:{ln}) {c}{'  ZERO' if c == 0 else ''}")
@@ -588,6 +623,15 @@ def build_report(done, excl, pragmas, points, target, sel, regex, jobs, wall):
         fails.append(f"{len(zero)} test plan cover points with zero hits (marked ZERO in the "
                      f"section Test plan cover points)")
     lines.append("")
+
+    bin_lines = []
+    for rule in excl.rules:
+        if rule["kind"] == "bin":
+            bin_lines.append(f"  bin {rule['glob']}: {len(rule['bins'])} bins removed. "
+                             f"Reason: {rule['reason']}")
+            if not rule["bins"]:
+                fails.append(f"exclusions.txt line {rule['num']}: bin rule matches no bin")
+    lines[bin_rules_at:bin_rules_at] = bin_lines
 
     lines.append("== Largest uncovered line ranges")
     for length, path, lo, hi in uncovered_ranges(line_hits)[:UNCOVERED_LIST]:

@@ -63,7 +63,17 @@ def build_command(test_cmd, tests):
     """The build step of a test: its unit testbench target, or the core of its config."""
     match = re.search(r"\brun-(\S+)", test_cmd)
     if match:
-        return test_cmd.replace(match.group(0), "build-" + match.group(1), 1)
+        # A run target with a run kind (run-tb_x_mgmt_amo) runs the binary of its testbench
+        # (build-tb_x_mgmt): the longest build target that make knows
+        target = match.group(1)
+        while True:
+            probe = subprocess.run(["make", "-n", "--no-print-directory", "build-" + target,
+                                    "BUILD=build"], cwd=ROOT, stdout=subprocess.DEVNULL,
+                                   stderr=subprocess.DEVNULL, check=False)
+            if probe.returncode == 0 or "_" not in target:
+                break
+            target = target.rsplit("_", 1)[0]
+        return test_cmd.replace(match.group(0), "build-" + target, 1)
     match = re.search(r"--cfg (app|mgmt)\b", test_cmd)
     if match:
         return tests["@build." + match.group(1)]

@@ -14,9 +14,10 @@
 // request; one BiuRdLine per line at a time; no refill of a line whose write-back is not yet
 // answered; write-back and CD rows are values the row has had; a line refilled with an error
 // is not filled; snoop CR and CD against the model (exact while the cache is quiescent); one
-// ic_inv per invalidating snoop before its CR; st_idle_o after draining; final image equal to
-// the model after a clean-and-invalidate of every line. Ends with "PASS tb_elm_dcache" or
-// "FAIL tb_elm_dcache: reason"; a watchdog fails a hang.
+// ic_inv per invalidating snoop before its CR; st_idle_o after draining; a line refilled
+// without an error is requested again only after lsu_snoop_valid_o named it (its eviction or
+// invalidation reached the LSU); final image equal to the model after a clean-and-invalidate
+// of every line. Ends with "PASS tb_elm_dcache" or "FAIL tb_elm_dcache: reason" (watchdog).
 module tb_elm_dcache #(
     parameter int unsigned CfgSel = 0
 );
