@@ -669,6 +669,10 @@ module tb_elm_mmu #(
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+    // Out of reset both TLBs are empty: no entry is valid before its first fill
+    if ((u_itlb.ent_valid_q != '0) || (u_dtlb.ent_valid_q != '0)) begin
+      fail("a TLB entry is valid out of reset");
+    end
     for (int unsigned c = 0; c < SimCycles; c++) begin
       @(posedge clk);
       #1;
