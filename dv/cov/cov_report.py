@@ -14,7 +14,8 @@ selection dv/cov/selection.txt):
                       writes coverage.dat in its folder
 Every selected run must pass and write its coverage file. verilator_coverage --write merges
 the files into <build>/merged.dat. The report, <build>/report.txt, has these sections: runs,
-exclusions (each with its reason, from dv/cov/exclusions.txt), line and branch coverage per
+exclusions (each with its reason, from dv/cov/exclusions.txt: RTL source lines and covergroup
+bins that cannot occur; a removed bin that is hit fails the target), line and branch coverage per
 RTL file, per unit (rtl/<unit>/) and in total, the test plan's cover points (every covergroup
 bin of dv/cov and every cover property of the RTL, with its hit count), the largest uncovered
 line ranges, and the result. Points of the same source file, line, column and kind merge
