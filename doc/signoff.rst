@@ -1,9 +1,60 @@
-Formal proofs and mutation testing
-==================================
+Sign-off
+========
 
-Two sign-off targets complement the simulation suite: ``make formal`` proves the common
-control cells and checks five units with SymbiYosys, and ``make mutants`` measures whether
-the suite catches one-line faults drawn at random from the units' RTL.
+The sign-off of a release is the set of checks below, each one make target that passes or
+fails on its own and prints its result; the requirements' verification and sign-off
+paragraph sets their targets. This chapter lists every check with its result as run on
+this revision, then describes the formal proofs and the mutation testing; the coverage
+measurement is in the test plan (section Coverage). A check that was not run on this
+revision says so; a check that cannot run (a missing tool, file or report section, an
+unparsed line, a time-out, an undecided proof) fails.
+
+Sign-off checks
+---------------
+
+=============== ==================== =======================================
+Check           Target               Passes when
+=============== ==================== =======================================
+lint            ``make lint``        Verilator ``-Wall`` and slang on both
+                                     configurations, the TAGE top and the
+                                     two split-lock tops, and the Verible
+                                     format check of every ``.sv`` file,
+                                     all clean
+elab            ``make elab``        Yosys elaboration of both
+                                     configurations: no latch other than the
+                                     clock gate's, no combinational loop, no
+                                     undriven or multiply driven net
+test            ``make test``        every line of ``dv/suite/tests.txt``
+                                     passes (unit tests, Spike and BFM
+                                     self-checks, top-level programs of
+                                     both configurations, the TAGE top, the
+                                     split-lock tops); ``N passed, N failed``
+formal          ``make formal``      every task PROVED (complete) or
+                                     BOUNDED to its depth, or a listed known
+                                     failure that still fails (below)
+coverage        ``make coverage``    every run passes; lines and branches
+                                     at least 90 %; every test plan cover
+                                     point hit or removed with its argument
+                                     (test plan, section Coverage)
+mutants         ``make mutants``     every mutant of the mutation table
+                                     killed by its test or waived (at most
+                                     two), none in error
+synth           ``make synth``       ASAP7 synthesis at the slow corner
+                                     meets 2.5 ns (physical chapter)
+pnr             ``make pnr``         layout with no DRC violation, setup
+                                     and hold met (physical chapter)
+=============== ==================== =======================================
+
+Results as run on this revision:
+
+* lint: @@LINT@@
+* elab: @@ELAB@@
+* test: @@TEST@@
+* formal: @@FORMAL@@
+* coverage: @@COV@@
+* mutants: @@MUT@@
+* synth: @@SYNTH@@
+* pnr: @@PNR@@
 
 Formal proofs (``make formal``)
 -------------------------------
@@ -216,9 +267,17 @@ default 2), unit-testbench mutants first: a core build with ``--vjobs`` threads
 (default ``DV_VJOBS`` from the environment or the make line, else 2), a unit-testbench build
 with the two of its make file. The models of mutant builds are compiled with ``-O0``
 (``--cxx-opt``): a whole-core build is dominated by the C++ compile, and the mutants' tests are
-short. Where the RTL moved after the draw, a row's file and line follow its statement (the
-same text, found again by the lines around it); a row whose line no longer holds its old text
-is an error, so a stale table cannot pass.
+short. The copies share one compiler cache (``ccache``, used when it is installed; the
+paths are made relative to the mutants' build folder): a mutant changes one module, so the
+C++ of the other modules is found in the cache and only the changed module is compiled
+again. A test line that runs a testbench binary with a run kind (``run-tb_elm_lsu_mgmt_amo``)
+is built by its testbench's build target (``build-tb_elm_lsu_mgmt``). Where the RTL moved
+after the draw, a row's file and line follow its statement (the same text, found again by
+the lines around it). Before it copies or builds anything, the runner checks every selected
+row against the tree: the old text must be found exactly once on the recorded line and every
+test of its chain must be a suite line; otherwise it prints ``DOES NOT APPLY`` with the row,
+the count and the lines of the file that hold the text, and fails at once, so a stale table
+(for instance after other changes to the RTL are merged) cannot pass or waste the builds.
 
 A surviving mutant gets a new or stronger test in the suite, or a proof of equivalence with
 ``eqy``; at most two may be waived, each with its reason in the table.

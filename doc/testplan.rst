@@ -166,6 +166,50 @@ Cover points left out, each with its reason (``dv/cov``, in the model's header c
   holds while it sleeps), so the flush-reason coverpoint has no WFI bin; the WFI
   retirement has its own covergroup (slept, or an interrupt pending; M or S).
 
+Bins that cannot occur, removed in the report (``bin`` rules of ``dv/cov/exclusions.txt``, the
+same argument in each rule's reason; a removed bin that is hit fails ``make coverage``, so a
+wrong argument cannot pass):
+
+* FP pairs closer than the producer's latency (``cg_fp_hazard``; the distance is the
+  consumer's issue packet minus the producer's, both registered in I1, and a consumer is
+  selected at the earliest in the cycle after its wakeup, then registered):
+  FMA at 1 to 3 (wakeup ``FpFmaLatency - 1`` = 3 cycles after select: distance 4 at the
+  earliest); FP misc at 1 and 2 (wakeup 2 cycles after select: 3); divide/square root at 1 to
+  4 (the unit starts in the request cycle after I1, a special result takes Unpack and Done,
+  the write slot is granted in Done and the grant is the wakeup: 5); FP load at 1 to 5 (M0
+  follows the I1 packet, the wakeup is the load pipe's result bus in M0 + 3: 6); the
+  distance coverpoint at 1 and 2 (the shortest producer is FP misc). The memory queue's FP
+  store data wakes the same way (its ready bit is registered from the FP wakeup). An FP
+  divide reading an FP divide at 5 and 6: the dependent divide also needs the unit idle,
+  which it is two cycles after the producer's grant (Done returns to Idle with ``gnt_q[1]``):
+  7 at the earliest. 60 bins in all.
+* Interrupts that cannot be delegated entering S (``cg_trap``, the crosses of the S and U
+  interrupt causes with the privilege entered): ``mideleg`` keeps only bits 1, 5 and 9 (the
+  S-level software, timer and external interrupts), so the machine software, timer and
+  external interrupts and the platform bus-error interrupt (16) always enter M. 8 bins.
+
+The six integer hazard bins that earlier runs left unhit were analysed against the issue
+rules (``elm_issue``: multiplies and divides share the last integer port; a multiply is not
+selected while a divide result requests its write slot; a divide only while the divider is
+idle and not in the two cycles after a divide select; the port selects one uop a cycle, the
+oldest ready first). None is excluded: each can occur, and each is held back by an older
+uop that wins the select, which no earlier test arranged because each consumer there was
+alone. ``cov_hazard_multi`` (both configurations, compared with Spike) dispatches several
+consumers of one result before it is ready:
+
+* divide to load at distances 1 to 3: eight loads of one divide result; the address pipes
+  take the oldest one (Management) or two (Application) ready loads a cycle, so the younger
+  loads issue 1, 2 and 3 cycles after the earliest;
+* divide to multiply at 2: the third of four multiplies of one divide result (one multiply a
+  cycle on the port);
+* divide to divide at 3: three multiplies of the result take the port in the cycles after the
+  wakeup, so the dependent divide, allowed from distance 2, is selected at 3;
+* multiply to divide at 2: two multiplies of a multiply result take the port at distances 0
+  and 1, the dependent divide follows at 2. The multiply producer reads the previous divide's
+  result, so that the divider is idle when this block's divide becomes ready (with the
+  divider still busy from the previous block the divide waited far beyond distance 3, which
+  is why these bins stayed unhit).
+
 Coverage
 --------
 
@@ -239,7 +283,15 @@ instructions before each consumer class; Spike), ``cov_irq_m`` (the machine soft
 and external lines taken from M with ``mstatus.MIE`` set; self-checking), ``cov_buserr_su``
 (the bus-error interrupt of a write-back error taken from S and from U; self-checking),
 ``cov_hwerr_su`` (a double-bit register-file error taken as cause 19 from S and from U;
-self-checking).
+self-checking). Sign-off closure (both configurations, compared with Spike):
+``cov_hazard_multi`` (above), ``cov_fp_hazard_dist`` (each FP producer class with each FP
+consumer class 0 to 40 integer instructions apart, in three sweeps: producers that read the
+previous pair's result, producers without that link, and an FP load with FP fillers before
+the store of its value; divides with special operands so that the divide unit answers in
+two cycles; then twenty adds of one full-length divide, which fill the FP issue queue) and
+``cov_wb_full`` (for 8 sets, 8 dirty lines of the set and then 8 independent load misses to
+other lines of the set, with write and read responses 30 to 40 cycles late: the MSHRs fill
+and the victims fill the write-back buffer).
 
 Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
 selection of 68 of the 197 suite lines that run a model: 50 top-level programs (the
