@@ -107,14 +107,17 @@ test:
 # programs on the models, unit testbenches rebuilt with the coverage options), merges the
 # coverage with verilator_coverage and writes $(BUILD)/coverage/report.txt. Fails when a run
 # fails, a report section is missing, lines or branches are below 90 % or a test plan cover
-# point has no hit. COV_JOBS runs (and build threads) at a time.
+# point has no hit. COV_JOBS runs at a time; COV_BUILD_JOBS Verilator build threads (apart
+# from COV_JOBS: the threads are on the Verilator command line, so a change rebuilds the
+# models, while models already built from the same sources and options are reused).
 COV_JOBS ?= 4
+COV_BUILD_JOBS ?= 2
 COV_SELECT ?= .
 
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	@$(MAKE) --no-print-directory -f dv/cov/cov.mk BUILD=$(BUILD)/coverage \
-	  VERILATOR=$(VERILATOR) COV_BUILD_JOBS=$(COV_JOBS) dv-build-cov-app dv-build-cov-mgmt
+	  VERILATOR=$(VERILATOR) COV_BUILD_JOBS=$(COV_BUILD_JOBS) dv-build-cov-app dv-build-cov-mgmt
 	@$(PYTHON) dv/cov/cov_report.py --build $(BUILD)/coverage --verilator $(VERILATOR) \
 	  --python $(PYTHON) --jobs $(COV_JOBS) --select '$(COV_SELECT)'
 
