@@ -47,14 +47,24 @@ pnr             ``make pnr``         layout with no DRC violation, setup
 
 Results as run on this revision:
 
-* lint: @@LINT@@
-* elab: @@ELAB@@
-* test: @@TEST@@
-* formal: @@FORMAL@@
-* coverage: @@COV@@
-* mutants: @@MUT@@
-* synth: @@SYNTH@@
-* pnr: @@PNR@@
+* lint: passed (``make lint``, 1285 s wall and 227 s of user CPU time on the shared machine at a
+  load average of about 45; every Verilator log clean, Verible format check clean).
+* elab: passed (``make elab``, both configurations ``ELAB PASS``, 2502 s wall and 312 s of user
+  CPU time on the loaded machine).
+* test: not run as a whole on this revision by the measurements of this chapter; the suite lines
+  added or changed here were run on their own (section Mutation testing and the test plan,
+  section Coverage). The release's figure is the test command of the README.
+* formal: not run again on this revision; the last run is described below (20 proved, 2 bounded,
+  1 known failure since fixed; 778 s with two jobs on the loaded machine).
+* coverage: not passed as one run: the runs of the coverage selection did not finish on the
+  loaded machine within the time of this revision; the measured part is in the test plan,
+  section Coverage.
+* mutants: not passed as one run: 59 of 62 mutants run in one ``make mutants`` before the
+  deadline of this revision, 52 killed, 2 waived, 5 survived (M47 and M58 killed since by their
+  new chains; M51, M53, M54 survive); see Results below.
+* synth: not run on this revision; the unit syntheses and the stitched core timing are in the
+  physical chapter (whole-core flat synthesis not completed: README, known issues).
+* pnr: not run on this revision; only ``elm_decode`` has been laid out (physical chapter).
 
 Formal proofs (``make formal``)
 -------------------------------
@@ -62,7 +72,8 @@ Formal proofs (``make formal``)
 ``dv/formal/`` holds, per block, a property checker (``<block>_props.sv``), a harness
 (``<block>_fv.sv``: the block, its checker, free inputs, reset asserted in the first cycle
 and free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiYosys file
-(``<block>.sby``) whose tasks are the parameter sets. Yosys reads the sources with ``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
+(``<block>.sby``) whose tasks are the parameter sets. Yosys reads the sources with
+``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
 the checkers' immediate assertions over registered history are proved, the blocks' own
 concurrent assertions (which Yosys does not read) are left out. A task of ``mode prove`` uses
 ``abc pdr`` (property-directed reachability), a complete method: a pass (PROVED) is a proof
@@ -244,7 +255,8 @@ applied to copies only): id, file, line, kind, configuration, the test or tests 
 catch it, old text, new text and a note. M01 to M30 (15 control, 15 datapath) are the first
 draw; M31 to M62 extend it over every unit (at least three mutants each in the front end,
 I-cache, decode, rename, ROB, commit and CSRs, issue, integer execution, FPU, LSU, D-cache,
-MMU, BIU and safety) by continuing the same draw, as the table's header records. Its header records the draw: ``dv/mutants/line_pool.awk`` lists every line of the unit
+MMU, BIU and safety) by continuing the same draw, as the table's header records. Its header
+records the draw: ``dv/mutants/line_pool.awk`` lists every line of the unit
 folders that can carry a one-line fault (assignments, conditions, case selectors and
 conditional operators, outside comments, declarations and assertion blocks), ``shuf`` with a
 fixed random source shuffles the list once, and the drawn lines were taken in order, each
@@ -285,72 +297,89 @@ A surviving mutant gets a new or stronger test in the suite, or a proof of equiv
 Results
 ~~~~~~~
 
-Every mutant was run once on the current RTL and table, in pieces with ``run_mutants.py
---select`` (one runner with ``--jobs 2 --vjobs 2`` and one with ``--jobs 1 --vjobs 1`` beside
-it, three build threads in all), not as one ``make mutants``: on the shared machine (load
-average 30 to 60 on 8 cores) a core mutant took 2 to 37 minutes from copy to verdict, most of
-it the wait for the build slot, the model build, or the simulation up to the cycle watchdog;
-the pieces took from 09:10 to 11:08 UTC with restarts. Result: 29 killed, 1 waived, none
-survived, no error.
+Two passes of the whole table were started on this revision, on the shared 8-core machine
+at a load average of 30 to 55.
 
-* killed (29): M01 (``mgmt.rand_fp_1``, an FP register write differs from
-  Spike), M02 (``mgmt.isa_branch``, check 1), M03 (``mgmt.isa_fp``, watchdog), M04
-  (``mgmt.rand_fp_1``, watchdog), M05 (``frontend.app``, loop branch mispredicted), M06
-  (``mgmt.isa_alu``, watchdog), M07 (``mgmt.rand_1``, I-cache assertion ``a_f2_is_head``; the
-  log is kept now), M08 (``mgmt.counters_write``, check 1), M10 (``mgmt.isa_fp``, an FP
-  register write differs), M11 (``app.isa_alu``, check 2), M12 (``app.isa_ldst``,
-  memory-queue assertion ``a_pipes_disjoint``), M14 (``app.isa_alu``, register-file assertion
-  ``a_one_writer``), M15 (``mgmt.isa_ldst``, watchdog), M16 (``mgmt.counters_write``, check
-  3), M17 (``mgmt.isa_fp``, a register write differs), M18 (``mgmt.rand_1``, I-cache
-  assertion ``a_f2_is_head``), M19 (``biu.mgmt``, assertion ``a_alloc_free``), M20
-  (``mgmt.vm_basic``, watchdog), M21 (``mgmt.isa_muldiv``, watchdog), M22 (``app.isa_fp``, a
-  register write differs), M23 (``mgmt.priv_su``, check 15), M24 (``mgmt.csr_trap``, a
-  register write differs), M26 (``mgmt.isa_branch``, branch-unit assertion
-  ``a_jal_predicted``), M27 (``mgmt.isa_ldst``, check 1), M28 (``mgmt.csr_sstatus``, check 1),
-  M29 (``mgmt.isa_muldiv``, check 20), M30 (``mgmt.isa_ldst``, store-queue assertion
-  ``a_std_live``), and M25 and M09 below;
-* survived, then killed by a new test: M25 survived ``mgmt.isa_branch`` (its JALR sum is
-  even). With bit 0 kept, an odd JALR target still lands on the even address (the new
-  Spike-compared ``mut_jalr_lsb`` passes on the mutant's model), but it never equals the
-  predicted target, so every such return is a mispredict: ``mgmt.mut_jalr_pred`` bounds the
-  mispredict event over 64 returns through an address with bit 0 set (at most 16; a probe of
-  the same loop counted 1 on the unmutated Management core and 66 with the mutant) and kills
-  it. M09 survived ``mgmt.perf_load_use``
-  (its load consumers are loads); ``mgmt.mut_load_miss_use`` has integer consumers issued
-  right behind the wakeup of a missing load, and with the mutant they leave the queue before
-  the cancel, so the core stops retiring and the cycle watchdog (50,000 cycles; the unmutated
-  Management core needs about 2,500) kills it;
-* waived (1): M13 (run: its test passes, as its note expects); at most one more waiver is
-  allowed;
-* corrected: M10's new text named no encoding (``FuFmul``) and was a build error, now the
-  FMA unit (``FuFma``).
+First pass (``run_mutants.py --jobs 3 --builds 1 --sims 1``, stopped after 28 of the 62
+mutants to correct the table): M03 was a build error (its new text named ``e1_uop_q``,
+which the write-back unit calls ``e1_uop_i``: corrected), M43 an error (the runner looked for
+a ``build-tb_elm_lsu_mgmt_amo`` target: it now builds the testbench of a run kind), and six
+survived:
 
-Runs of the extended table (M31 to M62), pieces only, to check the chain and the parallel
-builds, not a result of the table: ``run_mutants.py --jobs 2 --builds 1 --sims 1 --select
-'^M(31|56)$'``: both killed in their unit test (M31 by ``rename.app`` in 166 s, M56 by
-``biu.mgmt``, assertion ``a_r_id_busy``, in 96 s), 167 s wall; ``--stages 1 --select
-'^M(38|46|50|59)$'`` (first test of each chain only): M38 killed by ``fpu.app`` (163 s), M46
-(``dcache.app``), M50 (``mmu.app``) and M59 (``frontend.app``) survived their unit tests,
-318 s wall; M59's whole chain: it survived ``frontend.app`` and ``mgmt.isa_rvc`` (296 s, the
-core built in the mutant's copy at ``-O0``), and the new Spike-compared test
-``mut_rvc_far`` (C.J offsets of +256, +512, +1024 and two backward ones, over C.EBREAK
-filler) kills it in the core (``mgmt.mut_rvc_far``, branch-unit assertion
-``a_jal_predicted``, 337 s) after it survives the unit test. M50 (PMP W bit taken from the R bit) survived
-``mmu.app`` and ``mgmt.priv_su`` (479 s; its PMP entries are all RWX); the new test
-``mut_pmp_ro`` (a read-only NAPOT region stored to from S-mode: store access fault, mcause,
-mtval and mepc checked, compared with Spike) kills it in the core (``mgmt.mut_pmp_ro``,
-watchdog: the store does not fault and the program never reaches tohost, 507 s). M46 (the
-victim-valid output of the line controller tied to 0, so the LSU is never told of an
-eviction) survived ``dcache.app`` and ``mgmt.isa_ldst`` (695 s): it needs a test in which a
-victim eviction must reach the load-store unit; none is written yet. Not run: M32 to M37,
-M39 to M45, M47 to M49, M51 to M58 and M60 to M62; M01 to M30 were not run again on this
-revision. ``make mutants`` has not passed as one run.
+* M41 (the M2 store-set wait reads another load-queue entry's prediction): waived, see its
+  note. The memory queue's store-set hold (``elm_mem_iq_ssdep``) already keeps a predicted
+  load from its address pipe until the store's address issues; the M2 check only covers the
+  race in which a predicted load reaches M2 before its store's address is written. With the
+  wrong entry the load either waits for another store's address and replays, or executes
+  and is caught by the store's ordering check and refetched: the same values, other
+  cycles. A test of a trained store set (64 iterations of a store whose address comes from a
+  divide and a load of its bytes) saw one ordering refetch with and without the mutant.
+* M42 (a load's store-queue forward flag dropped): killed by the new ``mut_fwd_miss``, loads
+  that merge an older store's bytes with a line that misses (the refill beat alone is then
+  taken as the result).
+* M46 (the line controller's victim-valid tied to 0): killed by ``dcache.app``, whose new
+  check requires that a line refilled without an error is requested again only after the
+  cache named it on ``lsu_snoop_valid_o`` (its eviction or invalidation reached the LSU).
+* M47 (a corrected-error event for every line read in V2 without an error): killed by
+  ``dcache.app``, which fails every error event without an injected fault (the chain now
+  starts there).
+* M52 (the TLB entries valid out of reset): killed by ``mmu.app``, which now checks that no
+  TLB entry is valid out of reset.
+* M58 (every resume-buffer allocation resets every entry): the resume buffer loses its
+  entries, a performance effect only; killed by the new ``mgmt.mut_resume_hits``, the
+  mispredict kernel with a lower bound on the resume-buffer hits (803 of 2014 mispredicts on
+  the unmutated Management core, at least 600 required; 341 with the mutant).
+* M51 (the MMU's round-robin priority held at the ITLB slot): survives ``mmu.app`` and
+  ``mgmt.kernel_sv39``. Each slot has one miss at a time and leaves the walker request state
+  when granted, so the held priority changes only which of two waiting slots is served
+  first: a performance difference. A check in the MMU unit test that a slot waiting for a
+  walker sees at most one walk per other slot start first passed on the mutant too (the
+  random traffic does not keep two slots requesting walks while a third waits), and was not
+  kept. No test kills it; it is not waived (M13 and M41 are the two waivers).
+
+Second pass, ``make mutants MUTANT_BUILDS=2 MUTANT_SIMS=1 MUTANT_JOBS=4`` as one run, started
+at 18:27 UTC with the table as corrected above except for M47 and M58 (their chains were
+changed while it ran):
+
+59 of the 62 mutants had a verdict when this chapter was written (19:38 UTC, 71 minutes
+after the start; M60, M61 and M62 were still building or running): 52 killed, 2 waived (M13,
+M41), 5 survived (M47 and M58 with the chains replaced above, M51, M53, M54), none in error.
+Killed, by the test that failed: ``biu.mgmt`` M19, M56, M57; ``dcache.app`` M46, M48;
+``dcache.atomic_app`` M49; ``fpu.app`` M38, M39, M40; ``frontend.app`` M05; ``lsu.mgmt`` M44;
+``lsu.mgmt_amo`` M43; ``mmu.app`` M52; ``rename.app`` M31, M32, M33; ``app.dc_dbl_spike``
+M45; ``app.isa_alu`` M11, M14; ``app.isa_fp`` M22; ``app.isa_ldst`` M12;
+``mgmt.counters_write`` M08, M16; ``mgmt.csr_sstatus`` M28; ``mgmt.csr_trap`` M24;
+``mgmt.isa_alu`` M06, M36, M37; ``mgmt.isa_branch`` M02, M26; ``mgmt.isa_fp`` M03, M10, M17,
+M35; ``mgmt.isa_ldst`` M15, M27, M30; ``mgmt.isa_muldiv`` M21, M29; ``mgmt.mut_fwd_miss``
+M42; ``mgmt.mut_jalr_pred`` M25; ``mgmt.mut_load_miss_use`` M09; ``mgmt.mut_pmp_ro`` M50;
+``mgmt.mut_rvc_far`` M59; ``mgmt.priv_su`` M23; ``mgmt.rand_1`` M07, M18, M34;
+``mgmt.rand_fp_1`` M01, M04; ``mgmt.vm_basic`` M20; ``safety.mgmt.rf_ecc`` M55. New
+survivors, never run before this revision, without a kill yet:
+
+* M53 (``elm_safety``: a write of the injection control arms every injection target instead
+  of the selected one) survives ``safety.mgmt.rf_inj_spike``, whose injection goes to the
+  register file as selected; a test that arms one target and checks that the others see no
+  injection is needed.
+* M54 (``elm_safety_records``: the table-overflow flag is not sticky) survives
+  ``safety.app.unc_b2b``; a test that overflows the record table and reads the flag again
+  after further events is needed.
+
+So ``make mutants`` has not passed as one run: it would fail on M51, M53 and M54 (and on
+M47 and M58 as this pass ran them), and its wall time as one run was not measured to the
+end (more than 71 minutes for 59 mutants at ``MUTANT_BUILDS=2 MUTANT_SIMS=1`` on the loaded
+machine).
+
+M47 and M58 with their new chains, ``run_mutants.py --select '^M(47|58)$' --builds 1 --sims 1``:
+both killed (M47 by ``dcache.app`` in 39 s, M58 by ``mgmt.mut_resume_hits`` in 165 s), 169 s
+wall.
 
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
-``mut_load_miss_use``), never the wall-clock limits of the runner.
+``mut_load_miss_use``), never the wall-clock limits of the runner. The compiler cache made a
+unit-testbench mutant take 10 to 40 s and a Management core mutant 1 to 4 minutes of build
+on the loaded machine (the first pass, with a cold cache, 1 to 8 minutes).
 
-The new tests pass on the unmutated cores: ``app.`` and ``mgmt.mut_jalr_lsb``,
-``mut_jalr_pred`` and ``mut_load_miss_use``, six passes in ``run_suite.py --select
-'^(app|mgmt)\.mut_'`` with its own model builds. ``make mutants`` is listed as a known issue
-until it has passed as one run; its wall time with ``MUTANT_JOBS=2`` and two build threads has
-not been measured.
+The new tests pass on the unmutated RTL (the same sources as the coverage models, on which
+they were run): ``app.`` and ``mgmt.mut_fwd_miss``, ``mgmt.mut_resume_hits`` (the
+perf_mispredict kernel on the Management coverage model: 803 hits), and the changed unit
+tests ``dcache.app``, ``dcache.mgmt``, ``dcache.app_s2``, ``mmu.app``, ``mmu.mgmt`` and
+``mmu.app_s2``.

@@ -293,66 +293,43 @@ two cycles; then twenty adds of one full-length divide, which fill the FP issue 
 other lines of the set, with write and read responses 30 to 40 cycles late: the MSHRs fill
 and the victims fill the write-back buffer).
 
-Measured (``dv/cov/cov_report.py`` with the ``make coverage`` models and options, on a
-selection of 68 of the 197 suite lines that run a model: 50 top-level programs (the
-Application configuration's directed, bus-error, interrupt, privilege, MMU, FP, atomic and
-safety programs and the first random stream of each kind; the coverage tests on both
-configurations) and 18 unit testbenches (common cells, BIU, D-cache, MMU, FPU); the report
-lists them; ``make coverage`` as a whole, with every suite line, was not run): lines
-8098/8295 = 97.6 %, branches 3146/3266 = 96.3 % (target 90 %). Test plan cover points: 241 of
-265 covergroup bins hit (occupancy and store-to-load forwarding all, hazard 99/109, MSHR
-35/37, trap 58/70), cover property ``c_ecc_mispredict`` 6 hits. Unhit: hazard pairs with a
-divide producer at distances 0 to 3 towards divide, load and multiply consumers, multiply to
-divide at 2 and multiply to load at 1; the MSHR refill held by the write-back buffer (and
-sent after it); instruction, load and store page faults from U and load and store page
-faults from M (MPRV); hardware error (cause 19) from S and U; the bus-error interrupt from S
-and U; the machine software interrupt from M; the WFI flush (``safety.app.wfi_gate`` ran and
-did not hit it: the WFI path or the bin's decode needs a look); the instruction page fault
-bin of M, since removed (M-mode fetches are not translated). With these holes
-``make coverage`` fails.
+Earlier measurements (previous revisions, not ``make coverage`` as one run): a selection of
+68 suite lines reached lines 97.6 % and branches 96.3 % with 241 of 265 bins; the closure
+lines of section Coverage closure of the suite list then hit the MSHR refill held by the
+write-back buffer, the page faults from U and through MPRV, cause 19 and the bus-error
+interrupt from S and U and the machine software interrupt from M; the 102-line selection,
+merged from several invocations, gave lines 8432/8559 = 98.5 %, branches 3274/3356 = 97.6 %
+and 262 of 268 bins (the six hazard bins above unhit); the new covergroups ran only on the
+FP unit's lines (``cg_fp_hazard`` 51 of 161 bins, ``cg_occupancy_fp_mem`` 5 of 9,
+``cg_mshr_snoop`` 3 of 19).
 
-Closure of those holes (``dv/cov/cov_report.py`` on the ``make coverage`` models, 2 jobs, the
-closure lines of both configurations and the lines named; not the whole suite):
+The coverage selection (``dv/cov/selection.txt``, 108 suite lines: 88 top-level programs and
+20 unit testbenches) is the previous 102 lines plus ``cov_hazard_multi``,
+``cov_fp_hazard_dist`` and ``cov_wb_full`` on both configurations. Before the measured run,
+each of those programs ran alone on the coverage models of this revision, compared with
+Spike: ``cov_hazard_multi`` hit the six integer hazard bins on both configurations;
+``cov_fp_hazard_dist`` every ``cg_fp_hazard`` bin that the rules above do not remove (101)
+and none of the 60 removed ones; ``cov_wb_full`` the MSHR and write-back buffer full bins on
+both configurations.
 
-* The WFI flush bin was sampled wrong: a WFI never flushes. The bin is gone; the WFI
-  covergroup's four bins are hit by ``safety.app.wfi_gate`` (sleep, M) and ``app.priv_su``
-  (an interrupt pending, S).
-* Divide to divide at distances 0 and 1 cannot occur (above): removed.
-* Hit by the closure lines: the MSHR refill held by the write-back buffer and sent after it
-  (``cov_mshr_wb``, both configurations); instruction, load and store page faults from U and
-  load and store page faults from M (``cov_vm_faults``, both); cause 19 from S and U
-  (``cov_hwerr_su``, both); the bus-error interrupt from S and U (``cov_buserr_su``, both);
-  the machine software interrupt from M (``cov_irq_m``, both); most hazard pairs of
-  multiply and divide producers (``cov_hazard_dist``, both).
-
-Measured on the coverage selection (``COV_SELECT=@dv/cov/selection.txt``, 102 lines: 82
-top-level programs and 20 unit testbenches; ``dv/cov/cov_report.py`` with ``--jobs 2`` on the
-``make coverage`` models, in several invocations on the same models, merged by
-``cov_report.py --report-only --select @dv/cov/selection.txt``; every line passed): lines
-8432/8559 = 98.5 %, branches 3274/3356 = 97.6 % (target 90 %); covergroup bins 262 of 268
-(hazard 104/110, MSHR 37/37, occupancy 29/29, store-to-load forwarding 20/20, trap 68/68,
-WFI 4/4), cover property ``c_ecc_mispredict`` 2 and 1 hits. CPU time of the runs 2779 s,
-23.2 minutes on 2 idle cores, plus the two model builds (about 6.5 CPU minutes each); the
-runs' wall time on the shared, loaded machine was about 59 minutes with 2 jobs (the sum of
-the runs' times over the jobs), the longest run ``app.cov_irq_m`` 1083 s during a
-memory-bound spell (42 s for ``mgmt.cov_irq_m`` later). ``make coverage`` therefore fails on
-6 hazard bins: a divide producer towards load consumers at 1, 2 and 3, towards a multiply
-consumer at 2 and towards a divide consumer at 3, and a multiply producer towards a divide
-consumer at 2. Earlier versions of ``cov_hazard_dist`` (other fillers, no ALU chains) hit
-divide to load at 1 and 2, so those depend on the program's exact timing; the three bins of
-multiply and divide towards each other stayed unhit in every version, also with the
-consumer's other source from a chain of 0 to 14 ALU instructions (multiply and divide share
-the last integer port; whether these distances can occur was not analysed). The whole suite
-(272 lines that run a model or a unit testbench) was not run.
-
-Run of the new covergroups (this revision, not ``make coverage``): the Application coverage
-model (``dv-build-cov-app``, with the unit checkers of ``dv/formal`` bound in) and
-``cov_report.py --select '^(fpu\.app|app\.(isa_fp|isa_fp_state|rand_fp_1|perf_daxpy))$'``,
-the FP unit's lines only, 7 min 43 s wall with 2 jobs: 5 runs passed, no checker assertion
-fired; ``rtl/fpu`` lines 749/787 = 95.2 %, branches 316/331 = 95.5 %; ``cg_fp_hazard`` 51 of
-161 bins (no pair at distance 1 or 2), ``cg_occupancy_fp_mem`` 5/9, ``cg_mshr_snoop`` 3/19.
-The six hazard bins above are neither closed nor argued away in this revision; the bins of
-the new covergroups have not been run on the coverage selection.
+Measured on this revision (``make coverage`` has not passed as one run). The coverage models
+of both configurations were built by ``make -f dv/cov/cov.mk ... dv-build-cov-app
+dv-build-cov-mgmt`` with two build threads each, side by side: 8 min 17 s wall, 406 s of user
+CPU time. A first ``make coverage COV_JOBS=2 COV_SELECT=@dv/cov/selection.txt`` (18:13 UTC,
+the shared machine at a load average of 40 to 55) reused those models (its build step found
+them up to date) and had run only 12 of the 20 unit testbenches, rebuilt with the coverage
+options, after 35 minutes; at that pace the selection would not have finished within the
+time of this revision, so it was stopped. A second ``make coverage COV_JOBS=4`` rebuilt the
+models, because ``COV_JOBS`` then also set the build threads on the Verilator command line
+(``COV_BUILD_JOBS`` is now apart), and was stopped in that build; its report step,
+``dv/cov/cov_report.py --jobs 4 --select @dv/cov/selection.txt``, then ran by itself on the
+first models (same sources and options) from 18:56 UTC. When this section was written
+(19:38 UTC) 47 of the 108 runs had finished, every one passing: the 20 unit testbenches and
+27 top-level programs. The report of those 47 (``cov_report.py --report-only``, the other 61
+counted as failed runs): lines 8983/9539 = 94.2 %, branches 3342/3742 = 89.3 % (target 90 %;
+the FP, MMU, safety, coherence and closure programs had not run), covergroup bins 259 of 465
+hit with 68 removed by the rules above. These figures are of part of the selection only and
+are not a result of ``make coverage``; the wall time of the whole selection was not measured.
 
 Verification races
 ------------------
