@@ -59,9 +59,10 @@ Results as run on this revision:
 * coverage: not passed as one run: the runs of the coverage selection did not finish on the
   loaded machine within the time of this revision; the measured part is in the test plan,
   section Coverage.
-* mutants: not passed as one run: 59 of 62 mutants run in one ``make mutants`` before the
-  deadline of this revision, 52 killed, 2 waived, 5 survived (M47 and M58 killed since by their
-  new chains; M51, M53, M54 survive); see Results below.
+* mutants: not passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
+  MUTANT_SIMS=1``) took 72 min 34 s and ended with 54 killed, 2 waived, 6 survived; M47, M53,
+  M54 and M58 have since been killed by their new or changed tests, M51 and M60 survive (see
+  Results below).
 * synth: not run on this revision; the unit syntheses and the stitched core timing are in the
   physical chapter (whole-core flat synthesis not completed: README, known issues).
 * pnr: not run on this revision; only ``elm_decode`` has been laid out (physical chapter).
@@ -341,37 +342,46 @@ Second pass, ``make mutants MUTANT_BUILDS=2 MUTANT_SIMS=1 MUTANT_JOBS=4`` as one
 at 18:27 UTC with the table as corrected above except for M47 and M58 (their chains were
 changed while it ran):
 
-59 of the 62 mutants had a verdict when this chapter was written (19:38 UTC, 71 minutes
-after the start; M60, M61 and M62 were still building or running): 52 killed, 2 waived (M13,
-M41), 5 survived (M47 and M58 with the chains replaced above, M51, M53, M54), none in error.
-Killed, by the test that failed: ``biu.mgmt`` M19, M56, M57; ``dcache.app`` M46, M48;
-``dcache.atomic_app`` M49; ``fpu.app`` M38, M39, M40; ``frontend.app`` M05; ``lsu.mgmt`` M44;
-``lsu.mgmt_amo`` M43; ``mmu.app`` M52; ``rename.app`` M31, M32, M33; ``app.dc_dbl_spike``
-M45; ``app.isa_alu`` M11, M14; ``app.isa_fp`` M22; ``app.isa_ldst`` M12;
-``mgmt.counters_write`` M08, M16; ``mgmt.csr_sstatus`` M28; ``mgmt.csr_trap`` M24;
-``mgmt.isa_alu`` M06, M36, M37; ``mgmt.isa_branch`` M02, M26; ``mgmt.isa_fp`` M03, M10, M17,
-M35; ``mgmt.isa_ldst`` M15, M27, M30; ``mgmt.isa_muldiv`` M21, M29; ``mgmt.mut_fwd_miss``
-M42; ``mgmt.mut_jalr_pred`` M25; ``mgmt.mut_load_miss_use`` M09; ``mgmt.mut_pmp_ro`` M50;
+It ended after 72 min 34 s wall (6007 s of user CPU time; the runner's own count 4352 s):
+54 killed, 2 waived (M13, M41), 6 survived (M47 and M58 with the chains replaced above,
+M51, M53, M54, M60), none in error; ``FAIL mutants``. Killed, by the test that failed:
+``biu.mgmt`` M19, M56, M57; ``dcache.app`` M46, M48; ``dcache.atomic_app`` M49; ``fpu.app``
+M38, M39, M40; ``frontend.app`` M05; ``lsu.mgmt`` M44; ``lsu.mgmt_amo`` M43; ``mmu.app``
+M52; ``rename.app`` M31, M32, M33; ``app.dc_dbl_spike`` M45; ``app.isa_alu`` M11, M14;
+``app.isa_fp`` M22; ``app.isa_ldst`` M12; ``mgmt.counters_write`` M08, M16;
+``mgmt.csr_sstatus`` M28, M61; ``mgmt.csr_trap`` M24; ``mgmt.isa_alu`` M06, M36, M37;
+``mgmt.isa_branch`` M02, M26; ``mgmt.isa_fp`` M03, M10, M17, M35, M62; ``mgmt.isa_ldst``
+M15, M27, M30; ``mgmt.isa_muldiv`` M21, M29; ``mgmt.mut_fwd_miss`` M42;
+``mgmt.mut_jalr_pred`` M25; ``mgmt.mut_load_miss_use`` M09; ``mgmt.mut_pmp_ro`` M50;
 ``mgmt.mut_rvc_far`` M59; ``mgmt.priv_su`` M23; ``mgmt.rand_1`` M07, M18, M34;
-``mgmt.rand_fp_1`` M01, M04; ``mgmt.vm_basic`` M20; ``safety.mgmt.rf_ecc`` M55. New
-survivors, never run before this revision, without a kill yet:
+``mgmt.rand_fp_1`` M01, M04; ``mgmt.vm_basic`` M20; ``safety.mgmt.rf_ecc`` M55. The
+survivors that had never run before this revision:
 
 * M53 (``elm_safety``: a write of the injection control arms every injection target instead
-  of the selected one) survives ``safety.mgmt.rf_inj_spike``, whose injection goes to the
-  register file as selected; a test that arms one target and checks that the others see no
-  injection is needed.
-* M54 (``elm_safety_records``: the table-overflow flag is not sticky) survives
-  ``safety.app.unc_b2b``; a test that overflows the record table and reads the flag again
-  after further events is needed.
-
-So ``make mutants`` has not passed as one run: it would fail on M51, M53 and M54 (and on
-M47 and M58 as this pass ran them), and its wall time as one run was not measured to the
-end (more than 71 minutes for 59 mutants at ``MUTANT_BUILDS=2 MUTANT_SIMS=1`` on the loaded
-machine).
+  of the selected one) survived ``safety.mgmt.rf_inj_spike``, whose injections the
+  testbench's probe makes without the injection CSRs. ``safety_rf``, which arms its
+  injections through the CSRs, fails on the mutant's model with its check 13 (run by hand on
+  the mutant's copy, once with the suite line's plusargs): the row now names
+  ``safety.mgmt.rf_ecc``.
+* M54 (``elm_safety_records``: the table-overflow flag is not sticky) survived
+  ``safety.app.unc_b2b``. The new ``safety.app.mut_rec_ovf`` (twelve bus-error events of
+  distinct addresses for the eight records; the overflow bit read at once, after 200 cycles,
+  and after a clear-all) fails on the mutant's model with check 2 and passes on the
+  unmutated Application coverage model: the row now names it.
+* M60 (``elm_icache_lookup``: the way-predictor update enabled in every cycle) survives
+  ``mgmt.rand_1``: the way prediction is checked against the tags, so a wrong prediction
+  costs a replay, not a wrong instruction; a performance difference that no test bounds yet.
+  Not waived (two waivers already).
 
 M47 and M58 with their new chains, ``run_mutants.py --select '^M(47|58)$' --builds 1 --sims 1``:
 both killed (M47 by ``dcache.app`` in 39 s, M58 by ``mgmt.mut_resume_hits`` in 165 s), 169 s
-wall.
+wall. @@MUTY@@
+
+So ``make mutants`` has not passed as one run. With the table as it now stands, 58 mutants
+have a killing test shown on this revision and two are waived; M51 and M60 survive, both
+performance-only faults (the order in which the MMU serves waiting slots; the I-cache way
+predictor's update), and need tests that bound the performance they change. The wall time
+of one whole run on the loaded machine was 72 min 34 s.
 
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
 ``mut_load_miss_use``), never the wall-clock limits of the runner. The compiler cache made a
@@ -380,6 +390,7 @@ on the loaded machine (the first pass, with a cold cache, 1 to 8 minutes).
 
 The new tests pass on the unmutated RTL (the same sources as the coverage models, on which
 they were run): ``app.`` and ``mgmt.mut_fwd_miss``, ``mgmt.mut_resume_hits`` (the
-perf_mispredict kernel on the Management coverage model: 803 hits), and the changed unit
+perf_mispredict kernel on the Management coverage model: 803 hits), ``safety.app.mut_rec_ovf``
+(on the Application coverage model), and the changed unit
 tests ``dcache.app``, ``dcache.mgmt``, ``dcache.app_s2``, ``mmu.app``, ``mmu.mgmt`` and
 ``mmu.app_s2``.

@@ -23,8 +23,9 @@ come from the runs named; a check that is not met or was not run is in the known
   again for this statement).
 - `make coverage`: not passed as one run (known issues); the part of its 108-line selection that ran (47 runs, all passing) gave lines 94.2 %,
   branches 89.3 %, 259 of 465 bins; not a result of the target.
-- `make mutants`: not passed as one run (known issues); 59 of the 62 mutants of one run: 52 killed, 2 waived (M13, M41), 5 survived
-  (M47 and M58 killed since by their new chains; M51, M53, M54 survive).
+- `make mutants`: not passed as one run (known issues); one whole run (72 min 34 s wall,
+  `MUTANT_BUILDS=2 MUTANT_SIMS=1`): 54 killed, 2 waived (M13, M41), 6 survived; M47, M53, M54
+  and M58 are killed since by their new or changed tests, M51 and M60 survive.
 - `make synth`, `make pnr`: unit syntheses and the stitched core timing of the physical
   chapter; whole-core flat synthesis and the layout of more than `elm_decode` not done
   (known issues).
@@ -55,10 +56,11 @@ and 8 trap bins of undelegable interrupts entering S are removed with their argu
 (`bin` rules of `dv/cov/exclusions.txt`: a removed bin that is hit fails the target), and
 `cov_fp_hazard_dist` and `cov_wb_full` hit every other FP hazard bin and the MSHR and
 write-back buffer full bins (each run alone on the coverage models of both configurations).
-Mutants: one `make mutants` (`MUTANT_BUILDS=2 MUTANT_SIMS=1`, a shared compiler cache) gave
-52 killed, 2 waived and 5 survivors of 59 mutants in 71 minutes; the new `mut_fwd_miss`
-(M42), `mut_resume_hits` (M58) and the new checks of `dcache.app` (M46, M47) and `mmu.app`
-(M52) kill their mutants.
+Mutants: one whole `make mutants` (`MUTANT_BUILDS=2 MUTANT_SIMS=1`, a shared compiler
+cache) took 72 min 34 s wall and ended with 54 killed, 2 waived and 6 survivors of the 62;
+the new `mut_fwd_miss` (M42), `mut_resume_hits` (M58), `safety.app.mut_rec_ovf` (M54), the
+existing `safety.mgmt.rf_ecc` (M53) and the new checks of `dcache.app` (M46, M47) and
+`mmu.app` (M52) kill their mutants.
 
 ## Known-issues lines (replace the two lines on `make coverage` and `make mutants`)
 
@@ -74,15 +76,14 @@ Mutants: one `make mutants` (`MUTANT_BUILDS=2 MUTANT_SIMS=1`, a shared compiler 
   state by snoop type, 19 bins) was never closed: the selection's coherence lines use
   `+snoop_no_inv` outside the agent's lines and no test times a snoop against each MSHR
   state. The wall time of the whole selection is not measured. Not in CI.
-- `make mutants` has not passed as one run: in one run on this release 59 of the 62 mutants
-  had a verdict after 71 minutes (M60 to M62 still running): 52 killed, 2 waived (M13, M41),
-  5 survived. M47 and M58 survived their old chains and are killed by their new ones
-  (`dcache.app`; `mgmt.mut_resume_hits`) in a separate run; M51 (the MMU's round-robin
-  priority held: a performance difference only, no test bounds it), M53 (an injection-control
-  write arms every target: no test checks that unselected targets see no injection) and M54
-  (the record table's overflow flag not sticky: no test reads it again after more events)
-  survive. Its wall time as one run is not measured. Not in CI.
+- `make mutants` has not passed as one run: its one whole run on this release (72 min 34 s
+  wall on the shared machine) ended with 54 killed, 2 waived (M13, M41) and 6 survivors.
+  M47, M53, M54 and M58 survived their old tests and are killed by their new or changed ones
+  (`dcache.app`, `safety.mgmt.rf_ecc`, `safety.app.mut_rec_ovf`, `mgmt.mut_resume_hits`),
+  shown in separate runs; M51 (the MMU's round-robin priority held: which waiting slot is
+  served first) and M60 (the I-cache way predictor updated in every cycle: wrong predictions
+  cost replays) change performance only and no test bounds them. Not in CI.
 - Mutant M41 is waived as performance only (the M2 store-set wait behind the memory queue's
-  store-set hold); it is the second waiver the requirements allow (M13 the first), so M51,
-  also performance only, cannot be waived and needs a test that bounds the MMU's service
-  order.
+  store-set hold); it is the second waiver the requirements allow (M13 the first), so M51
+  and M60, also performance only, cannot be waived and need tests that bound the MMU's
+  service order and the I-cache's way prediction.
