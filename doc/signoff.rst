@@ -375,7 +375,9 @@ survivors that had never run before this revision:
 
 M47 and M58 with their new chains, ``run_mutants.py --select '^M(47|58)$' --builds 1 --sims 1``:
 both killed (M47 by ``dcache.app`` in 39 s, M58 by ``mgmt.mut_resume_hits`` in 165 s), 169 s
-wall.
+wall. M53 and M54 with their changed tests, ``run_mutants.py --select '^M(53|54)$' --builds 2
+--sims 1``: both killed (M53 by ``safety.mgmt.rf_ecc`` in 46 s, M54 by
+``safety.app.mut_rec_ovf`` in 77 s), 78 s wall.
 
 So ``make mutants`` has not passed as one run. With the table as it now stands, 58 mutants
 have a killing test shown on this revision and two are waived; M51 and M60 survive, both
