@@ -312,24 +312,27 @@ Spike: ``cov_hazard_multi`` hit the six integer hazard bins on both configuratio
 and none of the 60 removed ones; ``cov_wb_full`` the MSHR and write-back buffer full bins on
 both configurations.
 
-Measured on this revision (``make coverage`` has not passed as one run). The coverage models
-of both configurations were built by ``make -f dv/cov/cov.mk ... dv-build-cov-app
+Measured on this revision (``make coverage`` has not passed as one run). The coverage models of
+both configurations were built by ``make -f dv/cov/cov.mk ... dv-build-cov-app
 dv-build-cov-mgmt`` with two build threads each, side by side: 8 min 17 s wall, 406 s of user
-CPU time. A first ``make coverage COV_JOBS=2 COV_SELECT=@dv/cov/selection.txt`` (18:13 UTC,
-the shared machine at a load average of 40 to 55) reused those models (its build step found
-them up to date) and had run only 12 of the 20 unit testbenches, rebuilt with the coverage
-options, after 35 minutes; at that pace the selection would not have finished within the
-time of this revision, so it was stopped. A second ``make coverage COV_JOBS=4`` rebuilt the
-models, because ``COV_JOBS`` then also set the build threads on the Verilator command line
-(``COV_BUILD_JOBS`` is now apart), and was stopped in that build; its report step,
-``dv/cov/cov_report.py --jobs 4 --select @dv/cov/selection.txt``, then ran by itself on the
-first models (same sources and options) from 18:56 UTC. When this section was written
-(19:38 UTC) 47 of the 108 runs had finished, every one passing: the 20 unit testbenches and
-27 top-level programs. The report of those 47 (``cov_report.py --report-only``, the other 61
-counted as failed runs): lines 8983/9539 = 94.2 %, branches 3342/3742 = 89.3 % (target 90 %;
-the FP, MMU, safety, coherence and closure programs had not run), covergroup bins 259 of 465
-hit with 68 removed by the rules above. These figures are of part of the selection only and
-are not a result of ``make coverage``; the wall time of the whole selection was not measured.
+CPU time. A first ``make coverage COV_JOBS=2 COV_SELECT=@dv/cov/selection.txt`` (18:13 UTC, the
+shared machine at a load average of 40 to 55) reused those models (its build step found them up
+to date) and had run only 12 of the 20 unit testbenches, rebuilt with the coverage options,
+after 35 minutes; at that pace the selection would not have finished within the time of this
+revision, so it was stopped. A second ``make coverage COV_JOBS=4`` rebuilt the models, because
+``COV_JOBS`` then also set the build threads on the Verilator command line (``COV_BUILD_JOBS``
+is now apart), and was stopped in that build; its report step, ``dv/cov/cov_report.py --jobs 4
+--select @dv/cov/selection.txt``, then ran by itself on the first models (same sources and
+options) from 18:56 UTC. When this section was written (19:46 UTC) 59 of the 108 runs had
+finished, every one passing: the 20 unit testbenches and 39 top-level programs. The report of
+those 59 (``cov_report.py --report-only``, the other 49 counted as failed runs): lines 9053/9539
+= 94.9 %, branches 3388/3742 = 90.5 % (target 90 %; the directed, bus-error, interrupt, MMU, FP,
+atomic and random programs had run; the safety, coherence, trap, interrupt-line and
+coverage-closure programs had not), covergroup bins 326 of 465 hit with 68 removed by the rules
+above (``cg_hazard`` 96/110, ``cg_fp_hazard`` 48/101, ``cg_trap`` 81/136, ``cg_mshr_snoop``
+5/19, ``cg_occupancy_fp_mem`` 8/9, the others all). These figures are of part of the selection
+only and are not a result of ``make coverage``; the wall time of the whole selection was not
+measured.
 
 Verification races
 ------------------

@@ -21,8 +21,9 @@ come from the runs named; a check that is not met or was not run is in the known
   command; the whole `.ci/run` took 1312 s on the 8-core machine in the previous figures).
 - `make formal`: 20 complete proofs, 2 bounded checks (depths 12 and 8) (last run; not run
   again for this statement).
-- `make coverage`: not passed as one run (known issues); the part of its 108-line selection that ran (47 runs, all passing) gave lines 94.2 %,
-  branches 89.3 %, 259 of 465 bins; not a result of the target.
+- `make coverage`: not passed as one run (known issues); the part of its 108-line
+  selection that ran (59 runs, all passing) gave lines 94.9 %, branches 90.5 %, 326 of 465
+  bins; not a result of the target.
 - `make mutants`: not passed as one run (known issues); one whole run (72 min 34 s wall,
   `MUTANT_BUILDS=2 MUTANT_SIMS=1`): 54 killed, 2 waived (M13, M41), 6 survived; M47, M53, M54
   and M58 are killed since by their new or changed tests, M51 and M60 survive.
@@ -67,9 +68,9 @@ existing `safety.mgmt.rf_ecc` (M53) and the new checks of `dcache.app` (M46, M47
 - `make coverage` has not passed as one run: on the shared machine (load average 40 to 55)
   the 108-line selection (`COV_SELECT=@dv/cov/selection.txt`) did not finish within the
   release's time: a run with `COV_JOBS=2` had done 12 of its 20 unit testbenches after 35
-  minutes; the report step with 4 jobs on the same models had finished 47 runs (all passing)
-  when the figures were taken, and those give lines 94.2 %, branches 89.3 %, 259 of 465 bins
-  (68 removed as impossible), which is part of the selection only. Not measured on the
+  minutes; the report step with 4 jobs on the same models had finished 59 runs (all passing)
+  after 50 minutes, and those give lines 94.9 %, branches 90.5 %, 326 of 465 bins (68
+  removed as impossible), which is part of the selection only. Not measured on the
   selection: the new covergroups' bins (`cg_fp_hazard`, `cg_occupancy_fp_mem`,
   `cg_mshr_snoop`, the trap crosses from S and U), except that `cov_hazard_multi`,
   `cov_fp_hazard_dist` and `cov_wb_full` hit their bins when run alone; `cg_mshr_snoop` (MSHR
