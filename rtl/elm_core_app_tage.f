@@ -102,6 +102,7 @@ rtl/lsu/elm_lsu_amo.sv
 rtl/lsu/elm_lsu_ssp.sv
 rtl/lsu/elm_lsu_forward.sv
 rtl/lsu/elm_lsu_pipe.sv
+rtl/lsu/elm_lsu_trig.sv
 rtl/lsu/elm_lsu_replay.sv
 rtl/lsu/elm_stq.sv
 rtl/dcache/elm_dcache.sv

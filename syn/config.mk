@@ -42,8 +42,10 @@ else
   ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
   ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))
   ELM_UNIT_MMU  := $(if $(filter $(TOP),$(ELM_TLB_UNITS)),$(ELM_ROOT)/rtl/mmu/elm_tlb.sv)
+  # The load-store unit's address triggers use the commit unit's trigger match.
+  ELM_UNIT_EXTRA_elm_lsu := $(ELM_ROOT)/rtl/commit/elm_trig_match.sv
   export VERILOG_FILES = $(ELM_PKG_FILES) $(ELM_COMMON) $(ELM_UNIT_MMU) \
-    $(ELM_UNIT_PKGS) $(ELM_UNIT_SV)
+    $(ELM_UNIT_EXTRA_$(TOP)) $(ELM_UNIT_PKGS) $(ELM_UNIT_SV)
   ifeq ($(CFG),mgmt)
     ELM_CFG_PARAM := elm_pkg::ElmCfgManagement
   else ifeq ($(CFG),app)

@@ -64,6 +64,18 @@ and without aq/rl, a few ALU instructions between them), lone SCs (which fail), 
 of both widths with every aq/rl combination, and FENCEs with assorted predecessor and
 successor sets and FENCE.TSO, all naturally aligned in the data window. The instruction
 stream of rand_<seed> does not depend on this: its random draws are unchanged.
+
+A test named rand_trig_<seed> is the stream of rand_<seed> (the same draws) with Sdtrig
+triggers 0 and 1 armed before it, action 0 (breakpoint exception), in M-mode with
+mstatus.MIE set and no interrupt enabled: execute triggers on instructions of the top-level
+straight-line code (a label is placed before some of them, from a second random generator),
+load, store and load-or-store triggers on the data window; equal and NAPOT matches, or
+trigger 0 GE chained with trigger 1 LT over a range (chain only from trigger 0: trigger 1 is
+the last one of the Management configuration). The handler skips each triggered instruction
+like the other traps; as the number of breakpoints depends on the loops and addresses, the
+final check only asks for at least the generated traps, and the comparison with Spike on
+every retired instruction decides (the handler's own load of the parcel at mepc cannot fire:
+action-0 triggers do not match in M-mode with MIE clear).
 """
 import argparse
 import random
@@ -123,8 +135,11 @@ def s64(val):
 class Gen:
     """Instruction stream generator state."""
 
-    def __init__(self, seed, fp=False, atomics=False):
+    def __init__(self, seed, fp=False, atomics=False, trig=False):
         self.fp = fp
+        self.trig = trig
+        self.trnd = random.Random(seed ^ 0x7A1)  # trigger draws (rand_trig_<seed>)
+        self.trig_labels = []
         self.rnd = random.Random(seed)
         self.atomics = atomics
         self.lines = []
@@ -484,7 +499,67 @@ class Gen:
         funcs = [f for f, _ in choices]
         weights = [w for _, w in choices]
         for _ in range(count):
-            self.rnd.choices(funcs, weights)[0]()
+            func = self.rnd.choices(funcs, weights)[0]
+            if self.trig and func == self.simple and self.trnd.random() < 0.08:
+                lab = f".Ltrg{len(self.trig_labels)}"
+                self.trig_labels.append(lab)
+                self.lines.append(f"{lab}:")
+            func()
+
+    # ---- triggers (rand_trig_<seed> only) ---------------------------------------
+    def trig_setup(self):
+        """Lines that arm triggers 0 and 1 (x3 and x4 as scratch, before the stream)."""
+        r = self.trnd
+        mc_m, mc_s, mc_u = 1 << 6, 1 << 4, 1 << 3
+        kinds = {"exec": 1 << 2, "load": 1, "store": 2, "ldst": 3}
+        lines = ["  li    x3, 8", "  csrs  mstatus, x3", "  csrw  mie, zero"]
+
+        def arm(n, kind, match, tdata2_lines, chain=False):
+            val = (6 << 60) | kinds[kind] | (match << 7) | (mc_s if r.random() < 0.5 else 0)
+            val |= mc_u if r.random() < 0.5 else 0
+            val |= mc_m if r.random() < 0.9 else 0
+            val |= (1 << 11) if chain else 0
+            lines.extend([f"  li    x3, {n}", "  csrw  tselect, x3"] + tdata2_lines +
+                         ["  csrw  tdata2, x3", f"  li    x3, 0x{val:016x}", "  csrw  tdata1, x3"])
+
+        def data_addr(align):
+            off = r.randrange(0, WINDOW, align)
+            return ["  la    x3, rand_data", f"  addi  x3, x3, {off}"]
+
+        def exec_addr(idx):
+            return [f"  la    x3, {self.trig_labels[idx]}"]
+
+        chained = r.random() < 0.3
+        if chained:
+            kind = r.choice(["exec", "load", "store", "ldst"])
+            if kind == "exec" and len(self.trig_labels) >= 2:
+                i, j = sorted(r.sample(range(len(self.trig_labels)), 2))
+                lo, hi = exec_addr(i), exec_addr(j)
+            else:
+                kind = "load" if kind == "exec" else kind
+                a = r.randrange(0, WINDOW - 8, 8)
+                b = r.randrange(a + 8, WINDOW + 1, 8)
+                lo = ["  la    x3, rand_data", f"  addi  x3, x3, {a}"]
+                hi = ["  la    x3, rand_data", f"  addi  x3, x3, {b}"]
+            arm(0, kind, 2, lo, chain=True)
+            arm(1, kind, 3, hi)
+            return lines
+        for n in range(2):
+            kind = r.choice(["exec", "load", "store", "ldst"])
+            if kind == "exec" and not self.trig_labels:
+                kind = "load"
+            if r.random() < 0.6:
+                match = 0
+                addr = (exec_addr(r.randrange(len(self.trig_labels))) if kind == "exec"
+                        else data_addr(r.choice([1, 2, 4, 8])))
+            else:
+                match = 1
+                size = r.choice([4, 8, 16, 32, 64])
+                addr = (exec_addr(r.randrange(len(self.trig_labels))) if kind == "exec"
+                        else data_addr(size))
+                addr += [f"  andi  x3, x3, {-size}", f"  ori   x3, x3, {size // 2 - 1}"]
+            arm(n, kind, match, addr)
+        return lines
 
 
 HEADER = """/* Generated by dv/scripts/gen_random_test.py for {name} (seed {seed}); do not edit. */
@@ -806,12 +881,14 @@ def generate(name):
             return generate_priv(name, seed, vm)
     fp = name.startswith("rand_fp_")
     atomics = name.startswith("rand_amo_")
+    trig = name.startswith("rand_trig_")
     try:
-        seed = int(name.split("_", 2 if (fp or atomics) else 1)[-1])
+        seed = int(name.split("_", 2 if (fp or atomics or trig) else 1)[-1])
     except (IndexError, ValueError) as exc:
         raise SystemExit(f"gen_random_test: bad test name {name!r} "
-                         "(want rand_<int>, rand_fp_<int> or rand_amo_<int>)") from exc
-    gen = Gen(seed, fp, atomics)
+                         "(want rand_<int>, rand_fp_<int>, rand_amo_<int> or "
+                         "rand_trig_<int>)") from exc
+    gen = Gen(seed, fp, atomics, trig)
     out = [HEADER.format(name=name, seed=seed)]
     for reg in POOL:
         gen.emit(f"li x{reg}, {gen.value()}")
@@ -819,9 +896,12 @@ def generate(name):
         for _ in range(32):
             gen.fp_load_corner()
     gen.body(700)
+    if trig:
+        out += gen.trig_setup()
     out += gen.lines
     out.append(f"  li    x3, {gen.traps}")
-    out.append("  beq   x31, x3, 2f")
+    # With triggers the breakpoints add to the generated traps (Spike decides the count).
+    out.append(f"  {'bgeu  x31, x3, 2f' if trig else 'beq   x31, x3, 2f'}")
     out.append("  li    t5, 2")
     out.append("  j     elm_fail")
     out.append("2:")

@@ -65,7 +65,10 @@ module elm_commit
     input  elm_dbg_req_t              dbg_req_i,
     output elm_dbg_rsp_t              dbg_rsp_o,
     input  logic           [1:0][63:0]             dm_data_i,
-    output elm_dbg_data_wr_t          dm_data_wr_o
+    output elm_dbg_data_wr_t          dm_data_wr_o,
+    // Load and store address triggers: state toward the LSU, its oldest fire record
+    output elm_lsu_trig_cfg_t                      lsu_trig_cfg_o,
+    input  elm_lsu_trig_rec_t                      lsu_trig_rec_i
 );
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
@@ -77,8 +80,13 @@ module elm_commit
   elm_commit_events_t events;
 
   // The head index is not needed: retirement works on the head slots in order.
-  logic unused_head_idx;
-  assign unused_head_idx = ^rob_head_idx_i;
+  always_comb begin
+    lsu_trig_cfg_o       = '0;
+    lsu_trig_cfg_o.trig  = trap_csr.trig;
+    lsu_trig_cfg_o.priv  = trap_csr.priv;
+    lsu_trig_cfg_o.mie   = trap_csr.mie;
+    lsu_trig_cfg_o.dmode = trap_csr.dbg.dmode;
+  end
 
   // A refetch at the head is the memory-ordering replay of the load-store unit.
   assign refetch_o = events.refetch;
@@ -98,6 +106,8 @@ module elm_commit
       .csr_req_valid_i (csr_req_i.valid),
       .sb_empty_i      (sb_empty_i),
       .dev_ld_pending_i(dev_ld_pending_i),
+      .rob_head_idx_i  (rob_head_idx_i),
+      .lsu_trig_i      (lsu_trig_rec_i),
       .dbg_req_i       (dbg_req_i),
       .dbg_rsp_o       (dbg_rsp_o),
       .fencei_req_o    (fencei_req_o),

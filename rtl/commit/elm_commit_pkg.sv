@@ -27,7 +27,10 @@ package elm_commit_pkg;
     logic        dbg_enter; // enter debug mode: dpc = epc, dcsr.cause, dcsr.prv = priv
     elm_dbg_cause_e dbg_cause;
     logic        dret;      // a DRET retires: leave debug mode, priv = dcsr.prv
-    logic [MaxTriggers-1:0] trig_hit;  // set hit0 of these triggers
+    logic [MaxTriggers-1:0] trig_hit;  // set hit0 of these triggers (icount: hit, and
+                                       // pending cleared: it fired)
+    logic        icount_step;  // an instruction retires, traps or enters debug mode itself
+    logic [MaxTriggers-1:0] icount_en;  // with icount_step: these icount triggers count it
   } elm_commit_cmd_t;
 
   // Debug mode state and dcsr control bits (elm_dbg_csrs).

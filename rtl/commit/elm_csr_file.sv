@@ -564,7 +564,9 @@ module elm_csr_file
       .wdata_i  (wval),
       .dmode_i  (dbg.dmode),
       .cfg_o    (trig_cfg),
-      .hit_set_i(cmd_i.trig_hit[Cfg.DebugTriggers-1:0])
+      .hit_set_i(cmd_i.trig_hit[Cfg.DebugTriggers-1:0]),
+      .ic_step_i(cmd_i.icount_step),
+      .ic_en_i  (cmd_i.icount_en[Cfg.DebugTriggers-1:0])
   );
 
   elm_counters #(

@@ -153,7 +153,7 @@ module elm_dbg_csrs
   logic unused_cmd;
   assign unused_cmd = ^{cmd_i.epc[63:PcW], cmd_i.epc[0], cmd_i.trap, cmd_i.irq, cmd_i.to_s,
                         cmd_i.cause, cmd_i.tval, cmd_i.mret, cmd_i.sret, cmd_i.fp_dirty,
-                        cmd_i.fflags, cmd_i.trig_hit};
+                        cmd_i.fflags, cmd_i.trig_hit, cmd_i.icount_step, cmd_i.icount_en};
 
 `ifndef SYNTHESIS
   a_enter_not_in_dmode :

@@ -25,6 +25,14 @@
 // and registered; while a trigger is armed for the current mode, instructions retire one per
 // cycle and only with the registered result of their own pc, so that a match is taken before
 // the instruction: a breakpoint exception (cause 3, tval = pc) or debug entry (cause 2).
+// Load and store address triggers fire in the LSU, which completes the uop with a breakpoint
+// exception (tval = the address) and records the oldest such uop (lsu_trig_i): at the head,
+// its action selects the trap or debug entry (cause 2, dpc = its pc) and its hit bits are set.
+// icount triggers: an instruction of a mode the trigger is enabled for counts when it retires,
+// traps or enters debug mode itself (as the reference model counts an instruction before it
+// executes; interrupts and halts do not count); while one can count or is pending,
+// retirement is one instruction per cycle; a pending one fires like an interrupt before the
+// head instruction, before the execute triggers: breakpoint (cause 3, tval 0) or debug entry.
 module elm_trap_ctrl
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -52,6 +60,9 @@ module elm_trap_ctrl
     // Load-store unit state
     input  logic                                   sb_empty_i,
     input  logic                                   dev_ld_pending_i,
+    // ROB index of slot 0 and the LSU's record of the oldest load/store trigger fire
+    input  elm_rob_idx_t                           rob_head_idx_i,
+    input  elm_lsu_trig_rec_t                      lsu_trig_i,
     // Debug Module: halt requests, debug mode and fed-instruction completion
     input  elm_dbg_req_t              dbg_req_i,
     output elm_dbg_rsp_t              dbg_rsp_o,
@@ -174,6 +185,15 @@ module elm_trap_ctrl
   logic            trig_take;      // a trigger fires before slot 0
   logic            trig_exc;       // with a breakpoint exception (action 0)
   logic            trig_dbg;       // with debug entry (action 1)
+  logic            mem_trig;       // slot 0's exception is a load/store trigger's breakpoint
+  logic            mem_trig_dbg;   // with debug entry (action 1)
+  logic [MaxTriggers-1:0] ic_en;   // icount triggers enabled in the current mode
+  logic            ic_armed;       // one of them can count or is pending
+  logic [MaxTriggers-1:0] ic_fire; // pending ones
+  logic            ic_take;        // an icount trigger fires before slot 0
+  logic            ic_exc;         // with a breakpoint exception (action 0)
+  logic            ic_dbg;         // with debug entry (action 1)
+  logic            head_hold;      // slot 0 is not handled: interrupt, halt, trigger first
   logic            jalr_tgt_fault;  // JALR whose target is beyond PcW bits (exu's mark)
   logic            tgt_take;        // StTgt: take the fetch fault at tgt_q
   logic            tgt_irq;         // StTgt: an interrupt comes first, epc = tgt_q
@@ -230,6 +250,7 @@ module elm_trap_ctrl
         .priv_i(csr_i.priv),
         .mie_i (csr_i.mie),
         .addr_i(elm_pc_sext(rob_head_i[k].pc)),
+        .addr_last_i(elm_pc_sext(rob_head_i[k].pc)),
         .res_o (trig_res[k])
     );
   end
@@ -262,9 +283,41 @@ module elm_trap_ctrl
   // A CSR request of slot 0 in this cycle is blocked (the CSR file ignores a write in the cycle
   // of a trap or debug entry); one of an earlier cycle has written: the trigger is too late.
   assign trig_take = active && trig_armed && trig_ok && trig_sel.fire && rob_head_valid_i[0] &&
-      !irq_take && !dbg_halt_take && !dev_ld_pending_i && !csr_block_q;
+      !irq_take && !dbg_halt_take && !ic_take && !dev_ld_pending_i && !csr_block_q;
   assign trig_exc = trig_take && !trig_sel.action;
   assign trig_dbg = trig_take && trig_sel.action;
+
+  // icount: the mode enables with the M-mode rule of action 0, as for the other triggers.
+  always_comb begin
+    ic_en    = '0;
+    ic_fire  = '0;
+    ic_armed = 1'b0;
+    for (int i = 0; i < NumTrig; i++) begin
+      unique case (csr_i.priv)
+        PrivM:   ic_en[i] = csr_i.trig[i].m && (csr_i.trig[i].action || csr_i.mie);
+        PrivS:   ic_en[i] = csr_i.trig[i].s;
+        default: ic_en[i] = csr_i.trig[i].u;
+      endcase
+      ic_en[i]   = ic_en[i] && csr_i.trig[i].icount && !dmode;
+      ic_fire[i] = ic_en[i] && csr_i.trig[i].ic_pending;
+      ic_armed   = ic_armed ||
+          (ic_en[i] && (csr_i.trig[i].ic_count || csr_i.trig[i].ic_pending));
+    end
+  end
+
+  // Like an interrupt, before slot 0 and before its execute triggers; action 1 wins when
+  // two fire (as on the reference model).
+  assign ic_take = active && (ic_fire != '0) && rob_head_valid_i[0] && !irq_take &&
+      !dbg_halt_take && !dev_ld_pending_i && !csr_block_q;
+  always_comb begin
+    logic act;
+    act = 1'b0;
+    for (int i = 0; i < NumTrig; i++) begin
+      act = act || (ic_fire[i] && csr_i.trig[i].action);
+    end
+    ic_dbg = ic_take && act;
+    ic_exc = ic_take && !act;
+  end
 
   // Privilege checks of the system instructions (decode checks them too; priv cannot change
   // between decode and commit without a flush).
@@ -283,7 +336,8 @@ module elm_trap_ctrl
   // tval, which always fits.
   assign jalr_tgt_fault = head0_ok && head0.exc_valid && (head0.exc_cause == ExcInstrAccess) &&
       !elm_pc_fits(head0.tval);
-  assign exc_take_raw = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+  assign head_hold = irq_take || dbg_halt_take || ic_take || trig_wait || trig_take;
+  assign exc_take_raw = active && !head_hold &&
       head0_ok && !jalr_tgt_fault &&
       (head0.exc_valid || sys_illegal || (head0.sys == SysEcall) || (head0.sys == SysEbreak));
   always_comb begin
@@ -296,13 +350,20 @@ module elm_trap_ctrl
   // Decode keeps sys = SysEbreak only for an EBREAK without a fetch fault.
   assign dbg_ebreak = exc_take_raw && !dmode && (head0.sys == SysEbreak) && ebreak_dbg_en;
   assign dbg_exc = exc_take_raw && dmode;
-  assign exc_take = (exc_take_raw && !dbg_ebreak && !dbg_exc) || trig_exc;
+  // A load/store trigger's breakpoint: the LSU's record names slot 0 (no trigger matches in
+  // debug mode, so a fed access never has one).
+  assign mem_trig = head0.exc_valid && (head0.exc_cause == ExcBreakpoint) &&
+      (head0.is_load || head0.is_store) && lsu_trig_i.valid &&
+      (lsu_trig_i.rob_idx == rob_head_idx_i);
+  assign mem_trig_dbg = exc_take_raw && !dmode && mem_trig && lsu_trig_i.action;
+  assign exc_take = (exc_take_raw && !dbg_ebreak && !dbg_exc && !mem_trig_dbg) || trig_exc ||
+      ic_exc;
   // An interrupt pending when the far target would be fetched is taken before the fetch,
   // with epc = the target (the fault comes when the handler returns there).
   assign tgt_irq = (state_q == StTgt) && !flush_q.valid && irq_cand_q.valid && !dev_ld_pending_i &&
       !step_irq_mask;
   assign tgt_take = (state_q == StTgt) && !flush_q.valid && !tgt_irq;
-  assign refetch_take = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+  assign refetch_take = active && !head_hold &&
       head0_ok && !exc_take_raw && head0.refetch;
   assign special = (head0.sys != SysNone) || head0.serialize || head0.flush_after ||
       jalr_tgt_fault;
@@ -310,7 +371,10 @@ module elm_trap_ctrl
   // ECALL's cause follows the privilege (8 + priv: U 8, S 9, M 11). An execute trigger comes
   // before every exception of the instruction.
   always_comb begin
-    if (trig_exc) begin
+    if (ic_exc) begin
+      exc_cause = 5'(ExcBreakpoint);
+      exc_tval  = '0;
+    end else if (trig_exc) begin
       exc_cause = 5'(ExcBreakpoint);
       exc_tval  = elm_pc_sext(head0.pc);
     end else if (head0.sys == SysEcall) begin
@@ -370,8 +434,7 @@ module elm_trap_ctrl
   // flush_after instructions.
   state_e state_s0;  // next state of the slot-0 handling, before the target checks
 
-  assign slot0_go = active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
-      head0_ok && !exc_take_raw && !refetch_take;
+  assign slot0_go = active && !head_hold && head0_ok && !exc_take_raw && !refetch_take;
 
   always_comb begin
     slot0_retire = 1'b0;
@@ -441,10 +504,11 @@ module elm_trap_ctrl
     retire_cnt = '0;
     if (slot0_retire) begin
       retire_cnt = 3'd1;
-    end else if (active && !irq_take && !dbg_halt_take && !trig_wait && !trig_take &&
+    end else if (active && !head_hold &&
                  !exc_take_raw && !refetch_take && !(head0_ok && special)) begin
       // A single step, or an armed execute trigger, retires one instruction.
-      retire_cnt = ((step_armed_q || trig_armed) && (group_cnt != '0)) ? 3'd1 : group_cnt;
+      retire_cnt = ((step_armed_q || trig_armed || ic_armed) && (group_cnt != '0)) ? 3'd1 :
+          group_cnt;
     end
   end
 
@@ -477,7 +541,7 @@ module elm_trap_ctrl
       ((csr_i.priv != PrivM) && csr_i.medeleg[sync_cause]);
   assign ret_mret   = slot0_retire && (head0.sys == SysMret) && !is_dret;
   assign ret_dret   = slot0_retire && is_dret;
-  assign dbg_enter  = dbg_halt_take || dbg_ebreak || trig_dbg;
+  assign dbg_enter  = dbg_halt_take || dbg_ebreak || trig_dbg || mem_trig_dbg || ic_dbg;
   assign ret_sret   = slot0_retire && (head0.sys == SysSret);
 
   // Vectored mode adds 4 * cause for interrupts only. Full width: a vector beyond PcW bits
@@ -575,7 +639,7 @@ module elm_trap_ctrl
     cmd_o.dret     = ret_dret;
     cmd_o.dbg_enter = dbg_enter;
     // Cause priorities: trigger, EBREAK, halt on reset, halt request, step
-    if (trig_dbg) begin
+    if (trig_dbg || mem_trig_dbg || ic_dbg) begin
       cmd_o.dbg_cause = DbgCauseTrigger;
     end else if (dbg_ebreak) begin
       cmd_o.dbg_cause = DbgCauseEbreak;
@@ -590,6 +654,17 @@ module elm_trap_ctrl
     if (trig_armed && trig_ok && (trig_take || (retire_cnt != '0))) begin
       cmd_o.trig_hit = trig_sel.hit;
     end
+    if (exc_take_raw && !dmode && mem_trig) begin
+      cmd_o.trig_hit = cmd_o.trig_hit | lsu_trig_i.hit;
+    end
+    if (ic_take) begin
+      cmd_o.trig_hit = cmd_o.trig_hit | ic_fire;
+    end
+    // icount: the instruction of this cycle counts when it retires, traps (not an interrupt)
+    // or enters debug mode itself; a fed instruction only ends the write skip.
+    cmd_o.icount_step = (retire_cnt != '0) || (trap_take && !trap_irq) || dbg_ebreak ||
+        trig_dbg || mem_trig_dbg || dbg_exc;
+    cmd_o.icount_en = ic_en;
     for (int k = 0; k < CommitW; k++) begin
       if (3'(k) < retire_cnt) begin
         cmd_o.fflags   = cmd_o.fflags | rob_head_i[k].fflags;
@@ -787,6 +862,13 @@ module elm_trap_ctrl
   a_dbg_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> (retire_cnt <= 3'd1))
   else $error("elm_trap_ctrl: more than one fed instruction retired in a cycle");
+
+  // A load/store breakpoint at the head comes with the LSU's record of it.
+  a_mem_trig_rec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (exc_take_raw && !dmode && head0.exc_valid && (head0.exc_cause == ExcBreakpoint) &&
+       (head0.is_load || head0.is_store)) |-> mem_trig)
+  else $error("elm_trap_ctrl: load/store breakpoint at the head without the LSU's record");
 
   a_dbg_no_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> !trap_take)

@@ -1,11 +1,16 @@
 // elm_trig_csrs: the Sdtrig trigger CSRs (RISC-V Debug Specification, Sdtrig): tselect,
 // tdata1, tdata2, tdata3 (reads 0, writes ignored) and tinfo, for NumTrig triggers.
-// tdata1 types: 6 (mcontrol6) and 3 (icount, stored as written: the count is not built);
-// any other type written becomes 15 (no trigger), dmode kept. mcontrol6 keeps dmode (written
+// tdata1 types: 6 (mcontrol6) and 3 (icount); any other type written becomes 15 (no
+// trigger), dmode kept. icount keeps hit, count, m, pending, s, u and action (1 only with
+// dmode): ic_step_i with ic_en_i[i] (an instruction of an enabled mode retired, trapped or
+// entered debug mode itself) decrements a non-zero count and sets pending as it reaches 0;
+// hit_set_i (the trigger fired) sets hit and clears pending. The count of the instruction
+// that wrote tdata1 is skipped (its write is performed before it retires), as the
+// reference model counts an instruction before it executes. mcontrol6 keeps dmode (written
 // in debug mode only), hit1, hit0, select, action (1 only with dmode, else 0), chain (0 on
 // the last trigger), match (equal, NAPOT, GE, LT; other values become equal), m, s, u,
-// execute, store and load; size reads 0. Only execute matches are built (load and store
-// are kept but never match). A trigger with dmode 1 ignores writes outside debug mode.
+// execute, store and load; size reads 0 (address matches only: select 1, a data match, never
+// matches). A trigger with dmode 1 ignores writes outside debug mode.
 // cfg_o is the configuration of every trigger for elm_trig_match; hit_set_i sets hit0.
 // Latency: rdata_o combinational from addr_i; writes and hit updates at the next edge.
 module elm_trig_csrs
@@ -25,7 +30,10 @@ module elm_trig_csrs
     input  logic                        dmode_i,    // debug mode: dmode writable
     // Configuration toward the match logic, hits from it
     output elm_trig_cfg_t [NumTrig-1:0] cfg_o,
-    input  logic          [NumTrig-1:0] hit_set_i
+    input  logic          [NumTrig-1:0] hit_set_i,
+    // icount: an instruction counts (retired, trapped, entered debug mode) and for which
+    input  logic                        ic_step_i,
+    input  logic          [NumTrig-1:0] ic_en_i
 );
 
   if ((NumTrig < 1) || (NumTrig > MaxTriggers)) begin : gen_chk_num
@@ -42,6 +50,12 @@ module elm_trig_csrs
   localparam logic [58:0] IcountKeep = 59'h000_0000_01FF_FFC0;
   localparam int unsigned Hit0 = 22;
   localparam int unsigned IcountHit = 24;
+  localparam int unsigned IcountCountLo = 10;
+  localparam int unsigned IcountCountW = 14;
+  localparam int unsigned IcountM = 9;
+  localparam int unsigned IcountPending = 8;
+  localparam int unsigned IcountS = 7;
+  localparam int unsigned IcountU = 6;
 
   logic [SelW-1:0]  tsel_q;
   logic [3:0]       type_q [NumTrig];
@@ -99,8 +113,21 @@ module elm_trig_csrs
   for (genvar i = 0; i < NumTrig; i++) begin : gen_trig
     logic        sel_wr;
     logic [63:0] wval;
+    logic        ic_skip_q;  // tdata1 written: the writing instruction does not count
+    logic [IcountCountW-1:0] ic_cnt;
     assign sel_wr = (tsel_q == SelW'(i)) && (!dmode_q[i] || dmode_i);
     assign wval   = legal_tdata1(wdata_i, dmode_i, i == NumTrig - 1);
+    assign ic_cnt = data_q[i][IcountCountLo+:IcountCountW];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ic_skip_q <= 1'b0;
+      end else if (we_i && (addr_i == CsrTdata1) && sel_wr) begin
+        ic_skip_q <= 1'b1;
+      end else if (ic_step_i) begin
+        ic_skip_q <= 1'b0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -114,8 +141,17 @@ module elm_trig_csrs
           data_q[i]  <= wval[58:0];
         end else if (hit_set_i[i] && (type_q[i] == TrigTypeMc6)) begin
           data_q[i][Hit0] <= 1'b1;
-        end else if (hit_set_i[i] && (type_q[i] == TrigTypeIcount)) begin
-          data_q[i][IcountHit] <= 1'b1;
+        end else if (type_q[i] == TrigTypeIcount) begin
+          if (hit_set_i[i]) begin
+            data_q[i][IcountHit]     <= 1'b1;
+            data_q[i][IcountPending] <= 1'b0;
+          end
+          if (ic_step_i && ic_en_i[i] && !ic_skip_q && (ic_cnt != '0)) begin
+            data_q[i][IcountCountLo+:IcountCountW] <= ic_cnt - IcountCountW'(1);
+            if (ic_cnt == IcountCountW'(1)) begin
+              data_q[i][IcountPending] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -139,8 +175,19 @@ module elm_trig_csrs
       cfg_o[i].m      = data_q[i][6];
       cfg_o[i].s      = data_q[i][4];
       cfg_o[i].u      = data_q[i][3];
+      cfg_o[i].icount = (type_q[i] == TrigTypeIcount);
+      if (type_q[i] == TrigTypeIcount) begin
+        cfg_o[i].action = (data_q[i][5:0] == 6'd1);
+        cfg_o[i].m      = data_q[i][IcountM];
+        cfg_o[i].s      = data_q[i][IcountS];
+        cfg_o[i].u      = data_q[i][IcountU];
+      end
+      cfg_o[i].ic_pending = (type_q[i] == TrigTypeIcount) && data_q[i][IcountPending];
+      cfg_o[i].ic_count   = (type_q[i] == TrigTypeIcount) && (ic_cnt != '0);
       cfg_o[i].tdata2 = tdata2_q[i];
       cfg_o[i].care   = ~napot_low;
+      cfg_o[i].load   = (type_q[i] == TrigTypeMc6) && data_q[i][0] && !data_q[i][21];
+      cfg_o[i].store  = (type_q[i] == TrigTypeMc6) && data_q[i][1] && !data_q[i][21];
     end
   end
 

@@ -2,6 +2,10 @@
 // Specification, Sdtrig, mcontrol6): equal, NAPOT, greater-or-equal and less-than compares
 // of the whole 64-bit address with tdata2, the mode enables of the current privilege, the
 // M-mode re-entry rule and chaining. Combinational (the user registers the result).
+// Range 0 (execute): addr_i alone is compared. Range 1 (loads and stores): the access covers
+// the bytes addr_i to addr_last_i and matches when any of them does (as the reference model
+// checks every byte of an access): equal and NAPOT when the ranges overlap, GE when the last
+// byte is at or above tdata2, LT when the first one is below it.
 // M-mode rule: a trigger with action 0 (breakpoint exception) does not match in M-mode while
 // mstatus.MIE is 0, so that a breakpoint cannot fire again inside its own M-mode handler
 // (the specification's alternative to tcontrol, as on the reference model).
@@ -12,12 +16,14 @@ module elm_trig_match
   import elm_isa_pkg::*;
   import elm_pkg::*;
 #(
-    parameter int unsigned NumTrig = 4
+    parameter int unsigned NumTrig = 4,
+    parameter bit          Range   = 1'b0
 ) (
     input  elm_trig_cfg_t [NumTrig-1:0] cfg_i,
     input  priv_e                       priv_i,
     input  logic                        mie_i,     // mstatus.MIE
     input  logic          [63:0]        addr_i,
+    input  logic          [63:0]        addr_last_i,  // Range 1: last byte of the access
     output elm_trig_res_t               res_o
 );
 
@@ -26,6 +32,10 @@ module elm_trig_match
   end
 
   logic [NumTrig-1:0] match;
+
+  // Range 0 compares addr_i alone.
+  logic unused_last;
+  assign unused_last = ^addr_last_i;
 
   for (genvar i = 0; i < NumTrig; i++) begin : gen_trig
     logic mode_ok;
@@ -36,12 +46,24 @@ module elm_trig_match
         PrivS:   mode_ok = cfg_i[i].s;
         default: mode_ok = cfg_i[i].u;
       endcase
-      unique case (cfg_i[i].match)
-        TrigMatchEq:    cmp = (addr_i == cfg_i[i].tdata2);
-        TrigMatchNapot: cmp = ((addr_i ^ cfg_i[i].tdata2) & cfg_i[i].care) == '0;
-        TrigMatchGe:    cmp = (addr_i >= cfg_i[i].tdata2);
-        default:        cmp = (addr_i < cfg_i[i].tdata2);
-      endcase
+      if (Range) begin
+        unique case (cfg_i[i].match)
+          TrigMatchEq:
+          cmp = (addr_i <= cfg_i[i].tdata2) && (addr_last_i >= cfg_i[i].tdata2);
+          TrigMatchNapot:
+          cmp = (addr_i <= (cfg_i[i].tdata2 | ~cfg_i[i].care)) &&
+              (addr_last_i >= (cfg_i[i].tdata2 & cfg_i[i].care));
+          TrigMatchGe: cmp = (addr_last_i >= cfg_i[i].tdata2);
+          default:     cmp = (addr_i < cfg_i[i].tdata2);
+        endcase
+      end else begin
+        unique case (cfg_i[i].match)
+          TrigMatchEq:    cmp = (addr_i == cfg_i[i].tdata2);
+          TrigMatchNapot: cmp = ((addr_i ^ cfg_i[i].tdata2) & cfg_i[i].care) == '0;
+          TrigMatchGe:    cmp = (addr_i >= cfg_i[i].tdata2);
+          default:        cmp = (addr_i < cfg_i[i].tdata2);
+        endcase
+      end
     end
     assign match[i] = cfg_i[i].exec && mode_ok && cmp;
   end

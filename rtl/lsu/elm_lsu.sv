@@ -87,6 +87,9 @@ module elm_lsu
     input  elm_rob_idx_t                             rob_head_i,
     output logic                                     sb_empty_o,
     output logic                                     dev_ld_pending_o,
+    // Load and store address triggers: trigger state in, oldest fire record out
+    input  elm_lsu_trig_cfg_t                        trig_cfg_i,
+    output elm_lsu_trig_rec_t                        trig_rec_o,
     // Branch resolution and commit flush
     input  elm_br_update_t                           br_update_i,
     input  elm_flush_t                               flush_i
@@ -430,10 +433,55 @@ module elm_lsu
         .lq_upd_o    (lq_upd[p]),
         .sq_upd_o    (sq_upd[p]),
         .st_chk_o    (st_chk[p]),
+        .trig_m1_valid_o(trig_m1_valid[p]),
+        .trig_m1_vaddr_o(trig_m1_vaddr[p]),
+        .trig_m1_size_o (trig_m1_size[p]),
+        .trig_m1_load_o (trig_m1_load[p]),
+        .trig_m1_store_o(trig_m1_store[p]),
+        .trig_m1_res_i  (trig_m1_res[p]),
+        .trig_evt_valid_o(trig_evt_valid[p]),
+        .trig_evt_rob_idx_o(trig_evt_rob_idx[p]),
+        .trig_evt_br_mask_o(trig_evt_br_mask[p]),
+        .trig_evt_res_o (trig_evt_res[p]),
         .br_i        (br),
         .flush_i     (flush)
     );
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Load and store address triggers
+  // ---------------------------------------------------------------------------------------------
+  logic [NP-1:0] trig_m1_valid;
+  logic [NP-1:0][XLEN-1:0] trig_m1_vaddr;
+  logic [NP-1:0][1:0] trig_m1_size;
+  logic [NP-1:0] trig_m1_load;
+  logic [NP-1:0] trig_m1_store;
+  elm_trig_res_t [NP-1:0] trig_m1_res;
+  logic [NP-1:0] trig_evt_valid;
+  elm_rob_idx_t [NP-1:0] trig_evt_rob_idx;
+  elm_br_mask_t [NP-1:0] trig_evt_br_mask;
+  elm_trig_res_t [NP-1:0] trig_evt_res;
+
+  elm_lsu_trig #(
+      .Cfg(Cfg)
+  ) u_trig (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (trig_cfg_i),
+      .m1_valid_i   (trig_m1_valid),
+      .m1_vaddr_i   (trig_m1_vaddr),
+      .m1_size_i    (trig_m1_size),
+      .m1_load_i    (trig_m1_load),
+      .m1_store_i   (trig_m1_store),
+      .res_o        (trig_m1_res),
+      .evt_valid_i  (trig_evt_valid),
+      .evt_rob_idx_i(trig_evt_rob_idx),
+      .evt_br_mask_i(trig_evt_br_mask),
+      .evt_res_i    (trig_evt_res),
+      .rec_o        (trig_rec_o),
+      .br_i         (br),
+      .flush_i      (flush)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Device accesses

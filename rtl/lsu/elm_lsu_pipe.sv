@@ -13,6 +13,9 @@
 //     address into the store queue (and bypasses it to the M1 searches of all pipes).
 // M3: registered ld_wb_o (valid in M0 + 3) and complete_o; store ordering check to the
 //     load queue.
+// Triggers: M1 sends the access (not a second pass) to elm_lsu_trig and registers the answer;
+//     a load or store address trigger firing in M2 is a breakpoint exception (tval = the
+//     address) before translation: no DTLB lookup (M1), no tag, no queue wait, no bus access.
 // Kill: br_i and flush_i kill the op in every stage, outputs included.
 module elm_lsu_pipe
   import elm_isa_pkg::*;
@@ -58,6 +61,17 @@ module elm_lsu_pipe
     output lsu_lq_upd_t                            lq_upd_o,
     output lsu_sq_upd_t                            sq_upd_o,
     output lsu_st_chk_t                            st_chk_o,
+    // Load and store address triggers (elm_lsu_trig): M1 access and its result, M2 fire
+    output logic                                   trig_m1_valid_o,
+    output logic           [XLEN-1:0]              trig_m1_vaddr_o,
+    output logic           [1:0]                   trig_m1_size_o,   // log2 bytes
+    output logic                                   trig_m1_load_o,
+    output logic                                   trig_m1_store_o,
+    input  elm_trig_res_t                          trig_m1_res_i,
+    output logic                                   trig_evt_valid_o,
+    output elm_rob_idx_t                           trig_evt_rob_idx_o,
+    output elm_br_mask_t                           trig_evt_br_mask_o,
+    output elm_trig_res_t                          trig_evt_res_o,
     // Branch resolution and commit flush (valid)
     input  lsu_br_t                                br_i,
     input  logic                                   flush_i
@@ -225,7 +239,20 @@ module elm_lsu_pipe
   end
 
   assign m1_live = m1_valid_q && !flush_i && !lsu_killed(m1_q.br_mask, br_i);
-  assign tlb_req_o.valid = m1_live && (m1_q.kind != PkResult);
+
+  // Address triggers look at the access once: not at the second pass of a crossing access,
+  // nor at a load-queue result write-back. LR looks for load triggers, SC for store triggers,
+  // the other AMOs for both.
+  assign trig_m1_valid_o = m1_valid_q && (m1_q.kind != PkResult) && !m1_q.second;
+  assign trig_m1_vaddr_o = m1_q.vaddr;
+  assign trig_m1_size_o  = m1_q.size;
+  assign trig_m1_load_o  = (m1_q.kind == PkLoad) ||
+      ((m1_q.kind == PkAmo) && (m1_q.amo_op != F5Sc));
+  assign trig_m1_store_o = (m1_q.kind == PkStore) ||
+      ((m1_q.kind == PkAmo) && (m1_q.amo_op != F5Lr));
+
+  // A triggered access is not translated (no DTLB refill or walk for it).
+  assign tlb_req_o.valid = m1_live && (m1_q.kind != PkResult) && !trig_m1_res_i.fire;
   assign tlb_req_o.vaddr = m1_q.avaddr;
   // SC and AMOs need write permission (their faults are store/AMO faults), LR read.
   assign tlb_req_o.access = ((m1_q.kind == PkStore) ||
@@ -254,6 +281,7 @@ module elm_lsu_pipe
   lsu_pipe_t m2_q;
   lsu_pipe_t m2_d;
   lsu_fwd_t m2_fwd_q;
+  elm_trig_res_t m2_trig_q;
   logic m2_valid_q;
   logic m2_live;
 
@@ -274,6 +302,7 @@ module elm_lsu_pipe
     if (m1_live) begin
       m2_q <= m2_d;
       m2_fwd_q <= (m1_q.kind == PkLoad) ? m1_fwd : '0;
+      m2_trig_q <= trig_m1_res_i;
     end
   end
 
@@ -308,10 +337,22 @@ module elm_lsu_pipe
   // LR takes load causes, SC and AMOs store/AMO causes. A misaligned LR/SC/AMO raises the
   // misaligned exception before translation; one to a region without AMO support (device
   // regions included) an access fault.
+  // An address trigger comes before every other exception of the access.
+  logic trig_fire;
+
+  assign trig_fire = m2_trig_q.fire;
+  assign trig_evt_valid_o = m2_live && trig_fire;
+  assign trig_evt_rob_idx_o = m2_q.rob_idx;
+  assign trig_evt_br_mask_o = lsu_mask_clear(m2_q.br_mask, br_i);
+  assign trig_evt_res_o = m2_trig_q;
+
   always_comb begin
     fault = 1'b0;
     fault_cause = st_like ? ExcStoreAccess : ExcLoadAccess;
-    if (is_amo && unaligned) begin
+    if (trig_fire) begin
+      fault = 1'b1;
+      fault_cause = ExcBreakpoint;
+    end else if (is_amo && unaligned) begin
       fault = 1'b1;
       fault_cause = st_like ? ExcStoreMisaligned : ExcLoadMisaligned;
     end else if (tlb_ok && tlb_rsp_i.page_fault) begin
@@ -562,7 +603,7 @@ module elm_lsu_pipe
     sq_upd_o.valid = m2_live && is_st;
     sq_upd_o.idx = m2_q.stq_idx[StqIdxW-1:0];
     sq_upd_o.rob_idx = m2_q.rob_idx;
-    sq_upd_o.tlb_miss = !tlb_ok;
+    sq_upd_o.tlb_miss = !tlb_ok && !trig_fire;
     sq_upd_o.pass2 = m2_q.second;
     sq_upd_o.page2 = st_page2;
     sq_upd_o.vaddr = m2_q.vaddr;
@@ -571,7 +612,7 @@ module elm_lsu_pipe
     sq_upd_o.mask2 = m2_q.mask2;
     sq_upd_o.split = m2_q.split;
     sq_upd_o.paddr_hi2 = paddr_hi;
-    sq_upd_o.device = tlb_rsp_i.pma.device;
+    sq_upd_o.device = tlb_rsp_i.pma.device && !trig_fire;
     sq_upd_o.exc_valid = fault;
     sq_upd_o.exc_cause = fault_cause;
   end
@@ -680,8 +721,14 @@ module elm_lsu_pipe
 
   a_tlb_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (m2_live && (is_ld || is_st || is_amo)) |-> tlb_rsp_i.valid)
+      (m2_live && (is_ld || is_st || is_amo) && !trig_fire) |-> tlb_rsp_i.valid)
   else $error("elm_lsu_pipe: no DTLB response for the request of the previous cycle");
+
+  // A fired trigger belongs to the first pass of a load, store or AMO.
+  a_trig_first_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m2_live && trig_fire) |-> ((m2_q.kind != PkResult) && !m2_q.second))
+  else $error("elm_lsu_pipe: address trigger on a second pass or a result write-back");
 `endif
 
 endmodule

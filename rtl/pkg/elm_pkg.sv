@@ -1586,6 +1586,11 @@ package elm_pkg;
     logic            u;
     logic [63:0]     tdata2;
     logic [63:0]     care;    // NAPOT: the address bits compared
+    logic            load;    // type mcontrol6 with load set (address match, select 0)
+    logic            store;   // type mcontrol6 with store set (address match, select 0)
+    logic            icount;      // type icount (m, s, u and action are its fields)
+    logic            ic_pending;  // icount.pending: fires before the next instruction
+    logic            ic_count;    // icount.count is not zero
   } elm_trig_cfg_t;
 
   // Result of matching one address against every trigger.
@@ -1594,6 +1599,24 @@ package elm_pkg;
     logic                   action;  // of the last trigger of the firing chain
     logic [MaxTriggers-1:0] hit;     // triggers that matched (hit0 is set)
   } elm_trig_res_t;
+
+  // Load and store address triggers: the trigger state the load-store unit's address pipes
+  // match against (commit -> LSU, registered in the LSU), and the LSU's record of the oldest
+  // memory uop that a trigger fired on (LSU -> commit): the commit unit takes its action and
+  // hit bits when that uop reaches the ROB head with its breakpoint exception.
+  typedef struct packed {
+    elm_trig_cfg_t [MaxTriggers-1:0] trig;
+    priv_e                           priv;
+    logic                            mie;    // mstatus.MIE (M-mode re-entry rule)
+    logic                            dmode;  // debug mode: no trigger matches
+  } elm_lsu_trig_cfg_t;
+
+  typedef struct packed {
+    logic                   valid;
+    elm_rob_idx_t           rob_idx;
+    logic                   action;  // 1: enter debug mode (dcsr.cause 2)
+    logic [MaxTriggers-1:0] hit;
+  } elm_lsu_trig_rec_t;
 
   // (end of commit section)
 

@@ -417,6 +417,8 @@ module elm_core
   logic             [1:0][63:0]  dm_data;
   elm_dbg_data_wr_t dm_data_wr;
 
+  elm_lsu_trig_cfg_t             lsu_trig_cfg;  // load/store address triggers: state
+  elm_lsu_trig_rec_t             lsu_trig_rec;  // and the LSU's oldest fire
   // (end of Debug Module interconnect)
 
   // Interconnect of the front end and issue
@@ -596,6 +598,8 @@ module elm_core
       .safety_csr_rdata_i(safety_csr_rdata),
       .dbg_req_i         (dbg_req),
       .dbg_rsp_o         (dbg_rsp),
+      .lsu_trig_cfg_o    (lsu_trig_cfg),
+      .lsu_trig_rec_i    (lsu_trig_rec),
       .dm_data_i         (dm_data),
       .dm_data_wr_o      (dm_data_wr)
   );
@@ -780,6 +784,8 @@ module elm_core
       .rob_head_i       (rob_head_idx),
       .sb_empty_o       (sb_empty),
       .dev_ld_pending_o (dev_ld_pending),
+      .trig_cfg_i       (lsu_trig_cfg),
+      .trig_rec_o       (lsu_trig_rec),
       .br_update_i      (br_update),
       .flush_i          (flush)
   );
