@@ -29,8 +29,12 @@ Module                 Function
                        debug mode state (``rtl/commit/``, inside ``elm_csr_file``).
 ``elm_trap_ctrl``      Debug entry and exit at the ROB head (with the traps).
 ``elm_trig_csrs``      Trigger CSRs (``rtl/commit/``, inside ``elm_csr_file``).
-``elm_trig_match``     Match of one address against the triggers (``rtl/commit/``, one per
-                       head slot in ``elm_trap_ctrl``).
+``elm_trig_match``     Match of one address (or the byte range of an access) against the
+                       triggers (``rtl/commit/``, one per head slot in ``elm_trap_ctrl``,
+                       two per address pipe in ``elm_lsu_trig``).
+``elm_lsu_trig``       Load and store address triggers of the LSU's address pipes: the
+                       registered trigger state, the M1 match of each pipe, the record of
+                       the oldest fire for the commit unit (``rtl/lsu/``).
 ``elm_decode``         Instruction feed input: in debug mode the DM's instruction replaces
                        the fetch queue's output.
 =====================  ===================================================================
@@ -214,6 +218,7 @@ that the watchdog is paused while the hart is halted. ``elm_core`` gives the saf
 progress input the halted state too, so the count restarts from zero when the hart resumes.
 Error records are unchanged: an array error taken in debug mode (a register-file error of a
 fed instruction, a D-cache error of a fed access) is recorded as at any other time.
+``dbg_wdog`` and ``dbg_ecc`` (Tests) check both.
 
 Access Memory
 -------------
@@ -254,8 +259,8 @@ all M-mode CSRs (``elm_trig_csrs``, in the CSR file). ``tdata1`` types (Sdtrig, 
   (equal), 1 (NAPOT), 2 (greater or equal), 3 (less than); other values become 0, ``m``,
   ``s``, ``u``, ``execute``, ``store``, ``load``; ``size`` reads 0, ``vs``, ``vu`` and
   ``uncertain`` read 0. A match compares the whole 64-bit address with ``tdata2``.
-* type 3 (icount): stored as written (``hit``, ``count``, ``m``, ``pending``, ``s``, ``u``,
-  ``action`` 0 or 1); the count is not built (see below).
+* type 3 (icount): ``hit``, ``count`` (14 bits), ``m``, ``pending``, ``s``, ``u``,
+  ``action`` (0, or 1 with ``dmode`` 1); ``vs`` and ``vu`` read 0 (below).
 * any other type written reads back as 15 (no trigger), ``dmode`` kept.
 
 Execute matches are taken at the ROB head rather than in the front end (the
@@ -282,7 +287,72 @@ the specification's alternative is built instead: a trigger with action 0 does n
 M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M-mode trap
 handler (Sdtrig, Native M-Mode Triggers).
 
-Triggers do not match in debug mode.
+Load and store address triggers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An mcontrol6 trigger with ``load`` or ``store`` set (``select`` 0) is matched in the address
+pipes of the load-store unit, not at the ROB head (the head has no load or store address):
+
+* the commit unit sends the trigger state (the configuration of every trigger, the privilege,
+  ``mstatus.MIE`` and debug mode; ``elm_lsu_trig_cfg_t``) to a new port of ``elm_lsu``, where
+  ``elm_lsu_trig`` registers it. A change of any of them (a CSR write, a trap, an xRET, debug
+  entry or exit) is followed by a flush, and the refetched instructions reach the address
+  pipes many cycles after the register has taken the new state;
+* in M1 of each pipe (``elm_lsu_pipe``) the virtual address of the access and its kind are
+  matched (``elm_lsu_trig``, two ``elm_trig_match`` instances per pipe, a load view and a
+  store view): a load or LR looks for load triggers, a store or SC for store triggers, an AMO
+  for both (its load check first, as the reference model orders them). The access covers the
+  bytes from its address to address + size - 1 and matches when any of them does, as the
+  reference model checks every byte: equal and NAPOT when the byte range overlaps the
+  trigger's, greater-or-equal when the last byte is at or above ``tdata2``, less-than when the
+  first is below it. Chaining, mode enables (the current privilege, not the MPRV one) and the
+  M-mode rule are those of the execute triggers;
+* the result is registered into M2, where a firing trigger is the access's first exception,
+  before misalignment, translation and access faults: the uop completes with a breakpoint
+  exception (cause 3, ``tval`` = the virtual address of the access) and nothing else
+  happens: the DTLB is not looked up in M1 (no refill, no walk, no A/D update), no D-cache
+  tag or miss, no store-queue wait, no device access (a device load or store never reaches
+  the bus) and a store's entry holds the exception, so it is never drained;
+* the match is made once per access: not at the second pass of an access split across two
+  rows or pages (the first pass matched the whole byte range), not at a load-queue result
+  write-back; a replay after a DTLB miss matches again with the same result. A misaligned
+  split access, an AMO and a store therefore fire once;
+* ``elm_lsu_trig`` keeps a record (``elm_lsu_trig_rec_t``) of the oldest uop a trigger fired
+  on (its ROB index, the action and the hit bits), cleared by a flush and killed with the
+  uop by a mispredicted branch. When that uop reaches the ROB head with its breakpoint
+  exception, ``elm_trap_ctrl`` takes the record's action: 0, the breakpoint trap (delegated by
+  ``medeleg`` like any other), or 1, debug entry with ``dcsr.cause`` 2 and ``dpc`` = the pc
+  of the load or store, no trap CSR written; the record's hit bits set ``hit0``.
+
+``hit0`` of a load or store trigger is set only when its chain fires; the reference model
+also sets it on a trigger that matched while a later member of its chain did not (the
+specification requires the bit only when the trigger fires). ``SC`` looks for store triggers
+whether or not it holds a reservation (the reference model only when the store is
+performed).
+
+icount triggers
+~~~~~~~~~~~~~~~
+
+An icount trigger counts the instructions of the modes it is enabled for (``m``, ``s``,
+``u``; an action-0 trigger does not count in M-mode while ``mstatus.MIE`` is 0, the M-mode
+rule of the other triggers), as the reference model counts them: an instruction counts when
+it retires, when it traps with an exception (an execute, load or store trigger's
+breakpoint and an icount breakpoint included) and when it enters debug mode itself (EBREAK,
+an execute, load or store trigger with action 1); an interrupt, a halt request, the halt
+after a step and an icount debug entry do not count. ``elm_trap_ctrl`` reports the count
+(``cmd_o.icount_step`` and the enabled triggers) and ``elm_trig_csrs`` decrements a non-zero
+``count``; as it reaches 0 ``pending`` is set. While an icount trigger can count or is
+pending in the current mode, retirement is one instruction per cycle, so ``pending`` is
+visible before the next instruction. A pending trigger fires like an interrupt before the
+instruction at the head (interrupts first, then the icount triggers, then the execute
+triggers): action 0 is a breakpoint exception (cause 3, ``tval`` 0, ``epc`` the pc),
+action 1 debug entry with cause 2; ``hit`` is set and ``pending`` cleared. The write of
+``tdata1`` is performed before its instruction retires, so the writing instruction's count
+is skipped (the reference model counts an instruction before it executes); a read of
+``tdata1`` gives the count before the reading instruction's own count. An instruction that
+writes ``mstatus.MIE`` counts with the new value (the reference model uses the old one).
+
+Triggers do not match or count in debug mode.
 
 Timing
 ------
@@ -291,26 +361,41 @@ Timing
 ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 ELM_UNIT_FOLDER_elm_dm=debug``
 (the unit lives in ``rtl/debug``; ``syn/config.mk`` has no folder entry for it yet, hence the
 variable): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
-the sequencer's start), register to register +1895 ps, no failing endpoint. The commit unit
-with the debug additions (``elm_trap_ctrl``: the trigger match of every head slot, the debug
-entry terms in the decision) has not been synthesized again.
+the sequencer's start), register to register +1895 ps, no failing endpoint.
+
+The units changed for the load/store and icount triggers, Management configuration, slow
+corner, 2.5 ns, after ``repair_design`` (``sta_wc_rep_levels.rpt``), on the tree of this
+chapter's load/store and icount changes:
+
+* ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``: 88,618
+  cells, 11,147.8 um2, worst slack +296.4 ps (``br_update_i`` to ``complete_o``, 34 levels,
+  through the 500 ps input delay), register to register +696.5 ps (``u_ldq.head_o`` to
+  ``complete_o``), no failing endpoint; the trigger match is not among the five worst
+  paths. OpenSTA ``report_checks`` on the same netlist as synthesized (before repair),
+  ending at the trigger paths: the M1 address through the match to the M2 fire register
+  +1243.3 ps (arrival 1237.5 ps), the registered trigger state through the match and the
+  DTLB request gating to the DTLB's miss register +1187.2 ps. 416 s user time, 30 min wall
+  on the loaded machine;
+* ``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``:
+  25,226 cells, 3,249.5 um2, worst slack +682.7 ps (``csr_req_i`` to ``dm_data_wr_o``,
+  18 levels, input to output), register to register +1398.2 ps (``cnt_stop_q`` to
+  ``mcycle_q``; the next ones start at the trigger CSRs' ``type_q``), no failing endpoint.
+  205 s user time.
 
 Not built
 ---------
 
 Listed in the known-issues list of the README:
 
-* load and store address triggers (``load`` and ``store`` are kept in ``tdata1`` but never
-  match): the match belongs in the address pipes (``elm_lsu_pipe``, with the trigger
-  configuration on a new port of ``elm_lsu``); the ROB head has no load or store address;
-* the icount count (type 3 is stored, never counts or fires), data-value matches
-  (``select`` 1 never matches), ``size``, the mask matches 4 and 5, types 2, 4 and 5;
+* data-value matches (``select`` 1 never matches), ``size``, the mask matches 4 and 5,
+  types 2, 4 and 5, ``tcontrol`` (the M-mode rule is the ``mstatus.MIE`` one);
+* an execute trigger compares the instruction's pc only (not every byte of the
+  instruction);
 * the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
   supported), quick access, the system bus access, ``aamvirtual`` 1;
 * ``dcsr.stoptime`` (read-only 0);
-* the trigger test in the random generator; top-level tests of a halt during a page walk and
-  with a device load outstanding (the entry waits for both by design; no test forces them),
-  and of an array error taken in debug mode.
+* a test that observes a halt request meeting a page walk in flight (``dbg_halt_vm`` halts a
+  program under translation; no probe shows the overlap);
 
 Tests
 -----
@@ -330,3 +415,40 @@ the debugger wrote), ``dbg_wfi`` (halt out of WFI sleep), ``dbg_memory`` (Access
 32 and 64 bits with post-increment), ``dbg_trigger`` (execute trigger with action 1, cause 2,
 ``hit0``) and ``dbg_trig`` (triggers with action 0 in M, S and U, equal, NAPOT, chained GE
 and LT, the MIE rule, compared with Spike on every retired instruction).
+
+Load and store triggers, icount, the random generator and halts in hard places (both
+configurations; every program compared with Spike on every retired instruction):
+
+* ``dbg_trig_ls``: load and store triggers with action 0: equal in M-mode (``mtval`` = the
+  address, the destination and memory unchanged, ``hit0``), accesses that match by a byte
+  other than the first, NAPOT over 16 bytes, trigger 0 GE chained with trigger 1 LT on
+  stores, a misaligned load crossing a row and a misaligned store crossing a page (one
+  breakpoint each), ``amoadd.d`` with a load and with a store trigger, ``lr.d``, ``lr.w``
+  (no store trigger) and ``sc.w``, a load and a store to the device region, the MIE rule,
+  S-mode (``s`` fires, ``m`` only does not) and U-mode;
+* ``dbg_icount``: icount with action 0 in M-mode (count 3; reads of ``tdata1`` while it
+  counts), U-mode (count 5, M-mode instructions not counted), S-mode (count 1), an ECALL
+  counted with ``pending`` carried through M-mode to the next U-mode entry, the MIE rule;
+* ``rand_trig_<seed>`` (seeds 2, 3, 4, 8 and 10; ``dv/scripts/gen_random_test.py``): the
+  stream of ``rand_<seed>`` with triggers 0 and 1 armed before it (execute on instructions
+  of the straight-line code, load, store and load-or-store on the data window; equal, NAPOT
+  of 4 to 64 bytes, or GE chained with LT; random ``m``, ``s``, ``u`` bits), action 0;
+* ``dbg_trigger_ls`` (``+dbg_seq=trigger_ls`` on ``rand_2``): a load trigger, then a store
+  trigger with action 1 on every address (GE 0): each ends in debug mode at the next load or
+  store (cause 2, ``hit0``), the registers read there compared with Spike's state before it;
+* ``dbg_devld`` (``+dbg_seq=halt_regs`` on ``dbg_devld.S`` with 200-cycle memory latency):
+  three halts of a loop of device loads and stores; the log must show a halt latency of at
+  least 100 cycles (the entry waited for the outstanding device load); registers compared
+  with Spike;
+* ``dbg_halt_vm`` (``+dbg_seq=halt_regs`` on ``rand_vm_1``): halts of a random S- and U-mode
+  program under Sv39 with hardware A/D updates, resumed into S or U with the translation on.
+  Whether a halt request meets a page walk in flight is not observed by the test (no probe
+  reports it); the design waits for the walk by construction (Run control in the core);
+* ``dbg_wdog`` (``+dbg_seq=wdog`` on ``dbg_regs``): the debugger sets the watchdog limit to
+  500 reference cycles, resumes, halts again and stays halted for 40000 cycles: no fault
+  (the testbench fails on an unexpected one), the program ends normally;
+* ``dbg_ecc`` (``+dbg_seq=ecc`` on ``dbg_regs``): in debug mode the debugger arms a
+  single-bit integer register-file injection by abstract CSR writes; the restore of ``s0``
+  after the command takes it and the next abstract read of ``s0`` sees the error: the value
+  read is the corrected one (compared with Spike), and a record (source 6, corrected) is
+  found through ``errsel`` and ``errinfo``.

@@ -962,8 +962,14 @@ In this release:
   out. The comparator alone (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``) meets
   2500 ps: +1786.7 ps, register to register +2133.6 ps, 2,665 cells.
 * The Debug Module alone (``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt``): +1514 ps, 2,185
-  cells; the commit unit with the trigger and debug CSRs and the TAGE front end were not
-  synthesized.
+  cells; the TAGE front end was not synthesized. The units changed for the load/store and
+  icount triggers were synthesized alone (Management, after ``repair_design``, no failing
+  endpoint): ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1``: 88,618 cells,
+  11,147.8 um2, +296.4 ps (``br_update_i`` to ``complete_o``, 34 levels), register to
+  register +696.5 ps; ``synth TOP=elm_commit CFG=mgmt NUM_CORES=1``: 25,226 cells,
+  3,249.5 um2, +682.7 ps (``csr_req_i`` to ``dm_data_wr_o``, 18 levels), register to
+  register +1398.2 ps (doc/debug.rst, Timing). Their Application versions and a stitched
+  core with them were not run.
 * The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
   two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
   directions, and the hold check across is dropped).

@@ -17,6 +17,15 @@
 //               aampostincrement, in a region no program uses (0x8020_0000)
 //   trigger     halt; an execute trigger with action 1 (dmode) on dpc; resume: the hart
 //               halts again before that instruction with cause 2 and hit0 set
+//   trigger_ls  halt; a load, then a store address trigger with action 1 on every address:
+//               each halts before the next load or store (cause 2, hit0), registers read
+//   wdog        halt; watchdog limit 500 reference cycles; resume, halt again and stay
+//               halted for 40000 cycles (the watchdog is paused); resume
+//   ecc         halt; arm a single-bit integer register-file injection by abstract CSR
+//               writes, write and read s1 by abstract commands until a write has taken it
+//               (each value read back must be the one written: corrected), restore s1,
+//               read the registers, find the record (source 6, corrected); resume
+// Every halt prints the cycles from the halt request to allhalted ("DBG halt latency").
 module elm_dmi_bfm #(
     parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
     parameter type dmi_rsp_t = elm_pkg::elm_dmi_rsp_t
@@ -146,8 +155,11 @@ module elm_dmi_bfm #(
   endtask
 
   task automatic halt();
+    longint t0;
+    t0 = cycle;
     wr(DmControl, 32'h8000_0001);
     wait_status(9, "allhalted");
+    $display("DBG halt latency %0d cycles", cycle - t0);
     wr(DmControl, 32'h0000_0001);
   endtask
 
@@ -444,6 +456,103 @@ module elm_dmi_bfm #(
     resume();
   endtask
 
+  // Load, then store address trigger with action 1 (greater or equal to 0: every address):
+  // each ends in debug mode at the next load or store, which has not been performed (the
+  // registers read there are compared with Spike's state before it).
+  task automatic seq_trigger_ls(input int at);
+    logic [63:0] dpc, v;
+    logic [63:0] kind[2];
+    kind[0] = 64'h1;  // load
+    kind[1] = 64'h2;  // store
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    dump_regs();
+    for (int k = 0; k < 2; k++) begin
+      write_reg(16'(CsrTselect), 64'd0);
+      write_reg(16'(CsrTdata2), 64'd0);
+      // mcontrol6: dmode, action 1, match GE, m, s, u, load or store
+      write_reg(16'(CsrTdata1),
+                (64'd6 << 60) | (64'd1 << 59) | (64'd1 << 12) | (64'd2 << 7) | 64'h58 | kind[k]);
+      resume();
+      wait_status(9, "allhalted on the load/store trigger");
+      report_halt(3'(DbgCauseTrigger), dpc);
+      dump_regs();
+      read_reg(16'(CsrTdata1), v);
+      if (!v[22]) fail("tdata1.hit0 not set by the load/store trigger");
+      write_reg(16'(CsrTdata1), 64'd0);
+    end
+    resume();
+  endtask
+
+  // Safety unit CSRs (the safety chapter)
+  localparam logic [15:0] CsrErrsel = 16'h7C0;
+  localparam logic [15:0] CsrErrinfo = 16'h7C1;
+  localparam logic [15:0] CsrErrstatus = 16'h7C4;
+  localparam logic [15:0] CsrInjsel = 16'h7C6;
+  localparam logic [15:0] CsrWdoglimit = 16'h7C8;
+  localparam logic [15:0] CsrInjctl = 16'h7CA;
+
+  // The commit watchdog does not count while the hart is halted: a halt far longer than its
+  // limit raises no fault (the testbench fails on an unexpected one).
+  task automatic seq_wdog(input int at, input int gap);
+    logic [63:0] dpc, v;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    write_reg(CsrWdoglimit, 64'd500);
+    read_reg(CsrWdoglimit, v);
+    if (v != 64'd500) fail($sformatf("wdoglimit reads 0x%016h", v));
+    resume();
+    wait_cycles(gap);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    dump_regs();
+    wait_cycles(40000);
+    read_reg(CsrErrstatus, v);
+    $display("DBG errstatus 0x%016h after 40000 halted cycles", v);
+    resume();
+  endtask
+
+  // An array error taken in debug mode writes its record.
+  task automatic seq_ecc(input int at);
+    logic [63:0] dpc, v, x9, rd;
+    bit found, used;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    read_reg(RegnoGprFirst + 16'd9, x9);
+    write_reg(CsrErrstatus, 64'h1_0000);  // clear all records
+    write_reg(CsrInjsel, 64'd6);  // integer register file
+    // arm, any index, single-bit error in data bit 5 (the write reaches the safety unit a few
+    // cycles later); then write and read s1 until a write has taken the injection
+    write_reg(CsrInjctl, 64'h505);
+    used = 1'b0;
+    for (int k = 0; k < 8 && !used; k++) begin
+      write_reg(RegnoGprFirst + 16'd9, 64'h0123_4567_89ab_cdef + 64'(k));
+      read_reg(RegnoGprFirst + 16'd9, rd);
+      if (rd != 64'h0123_4567_89ab_cdef + 64'(k))
+        fail($sformatf("s1 read 0x%016h after the injection, not the value written", rd));
+      read_reg(CsrInjsel, v);
+      used = (v[63:8] == '0);
+    end
+    if (!used) fail("the register-file injection was never taken");
+    write_reg(RegnoGprFirst + 16'd9, x9);
+    dump_regs();
+    found = 1'b0;
+    for (int i = 0; i < 8 && !found; i++) begin
+      write_reg(CsrErrsel, 64'(i));
+      read_reg(CsrErrinfo, v);
+      if (v[0] && (v[11:8] == 4'd6)) begin
+        found = 1'b1;
+        $display("DBG error record %0d errinfo 0x%016h", i, v);
+        if (v[3:2] != 2'd0) fail($sformatf("record severity %0d, expected corrected", v[3:2]));
+      end
+    end
+    if (!found) fail("no integer register-file error record after the injection");
+    resume();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
@@ -467,6 +576,9 @@ module elm_dmi_bfm #(
         "reset_halt": seq_reset_halt();
         "cmderr": seq_cmderr(at);
         "trigger": seq_trigger(at);
+        "trigger_ls": seq_trigger_ls(at);
+        "wdog": seq_wdog(at, gap);
+        "ecc": seq_ecc(at);
         "memory": seq_memory(at);
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase

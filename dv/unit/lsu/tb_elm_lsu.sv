@@ -213,6 +213,8 @@ module tb_elm_lsu #(
       .rob_head_i       (rob_head),
       .sb_empty_o       (sb_empty),
       .dev_ld_pending_o (dev_ld_pending),
+      .trig_cfg_i       ('0),  // no trigger armed
+      .trig_rec_o       (),
       .br_update_i      ('0),
       .flush_i          (flush)
   );

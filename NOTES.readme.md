@@ -1,0 +1,54 @@
+# README changes from the debug branch (load/store and icount triggers)
+
+## Feature lines (replace the "Sdtrig execute triggers" line)
+
+- Sdtrig triggers (Application 4, Management 2; doc/debug.rst): tselect, tdata1 (mcontrol6
+  and icount), tdata2, tdata3, tinfo. mcontrol6 execute, load and store address triggers:
+  equal, NAPOT, greater-or-equal and less-than, chaining, M/S/U enables, hit bit, action 0
+  (breakpoint, cause 3, tval the pc or the access's address) and action 1 (debug entry,
+  cause 2); execute triggers matched on the pc at the ROB head, load and store triggers in
+  M1 of the LSU's address pipes (`elm_lsu_trig`, the trigger state on a new registered LSU
+  port): an access matches when any of its bytes does, before translation (no DTLB lookup,
+  cache, queue or bus access), once per access (misaligned split accesses, AMOs, device
+  accesses); icount triggers count retired, trapping and debug-entering instructions of the
+  enabled modes and fire before the next one (breakpoint with tval 0 or debug entry); an
+  action-0 trigger does not match or count in M-mode with mstatus.MIE clear. Tests, both
+  configurations, compared with Spike on every retired instruction: `dbg_trig` (execute),
+  `dbg_trig_ls` (loads, stores, NAPOT, chained GE/LT, any-byte matches, split accesses,
+  AMOs, LR/SC, device region, the MIE rule, S and U mode), `dbg_icount` (M, S, U, an ECALL
+  counted, pending across a mode change, the MIE rule), `rand_trig_<seed>` (random programs
+  from `gen_random_test.py` with execute, load, store and chained triggers armed, action 0),
+  `dbg_trigger_ls` (load and store triggers with action 1 through the Debug Module, the
+  registers read at each halt compared with Spike's state).
+- Debug halts: `dbg_devld` (halts with a device load outstanding: debug entry waits for it,
+  halt latencies of hundreds of cycles checked in the log), `dbg_halt_vm` (halts of a random
+  S/U-mode program under Sv39), `dbg_wdog` (40000 cycles halted with a watchdog limit of
+  500 reference cycles: no fault), `dbg_ecc` (an integer register-file error injected and
+  taken by fed instructions in debug mode: corrected value read, error record written).
+
+## Known-issues lines (replace the two "Debug" lines)
+
+- Debug (doc/debug.rst): data-value, size and mask matches, trigger types 2, 4 and 5 and
+  tcontrol are not built (the M-mode re-entry rule is the mstatus.MIE one, as on Spike); an
+  execute trigger compares the pc only, not every byte of the instruction (load and store
+  triggers match any byte of the access, as Spike does); no program buffer (postexec and
+  autoexecprogbuf not supported), no quick access, no system bus access, Access Memory with
+  aamvirtual 1 not supported; dcsr.stoptime reads 0 (time comes from outside the block); no
+  test observes a halt request meeting a page walk in flight (`dbg_halt_vm` halts a program
+  under Sv39, but no probe shows that a walk was in flight; the entry waits for the walk by
+  design).
+- Debug differences from Spike, by reasoning (no test shows them): hit0 of a load or store
+  trigger is set only when its chain fires (Spike also sets it on a member whose later chain
+  members did not match); SC looks for store triggers whether or not it holds a reservation
+  (Spike only when it stores); an instruction that writes mstatus.MIE is counted by an
+  action-0 icount trigger in M-mode with the new MIE value (Spike uses the old one); with two
+  icount triggers firing at once, or pending with a non-zero count, the order of count and
+  fire follows the specification's text, not checked against Spike.
+- Debug weaknesses: execute triggers are matched on the pc at the ROB head and abstract
+  commands run as instructions fed in front of decode (the chapter gives the reasons); while
+  an execute trigger or an icount trigger is armed for the current mode, retirement is one
+  instruction per cycle; a halt request waits for an instruction at the ROB head, so with
+  fetch stalled forever (a bus that never answers) the hart never halts; a load or store
+  trigger keeps the DTLB lookup of its access off through a combinational M1 term (the
+  match result gates the lookup request in the same cycle; the LSU meets 2.5 ns with it,
+  Timing below).
