@@ -285,7 +285,9 @@ chain predecessors matched, when the instruction retires or traps on it.
 M-mode re-entry rule: ``tcontrol`` is not implemented (illegal, as on the reference model);
 the specification's alternative is built instead: a trigger with action 0 does not match in
 M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M-mode trap
-handler (Sdtrig, Native M-Mode Triggers).
+handler (Sdtrig, Native M-Mode Triggers). The same holds in S-mode while ``sstatus.SIE`` is
+0 and ``medeleg`` delegates breakpoints to S-mode, as on the reference model (checked by
+``dbg_trig_ls``, case 10). Both rules apply to execute, load, store and icount triggers.
 
 Load and store address triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,7 +427,8 @@ configurations; every program compared with Spike on every retired instruction):
   stores, a misaligned load crossing a row and a misaligned store crossing a page (one
   breakpoint each), ``amoadd.d`` with a load and with a store trigger, ``lr.d``, ``lr.w``
   (no store trigger) and ``sc.w``, a load and a store to the device region, the MIE rule,
-  S-mode (``s`` fires, ``m`` only does not) and U-mode;
+  S-mode (``s`` fires, ``m`` only does not), U-mode, and S-mode with breakpoints delegated
+  (no breakpoint while ``sstatus.SIE`` is 0, the S-mode handler takes it with SIE 1);
 * ``dbg_icount``: icount with action 0 in M-mode (count 3; reads of ``tdata1`` while it
   counts), U-mode (count 5, M-mode instructions not counted), S-mode (count 1), an ECALL
   counted with ``pending`` carried through M-mode to the next U-mode entry, the MIE rule;

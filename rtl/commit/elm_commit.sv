@@ -86,6 +86,8 @@ module elm_commit
     lsu_trig_cfg_o.priv  = trap_csr.priv;
     lsu_trig_cfg_o.mie   = trap_csr.mie;
     lsu_trig_cfg_o.dmode = trap_csr.dbg.dmode;
+    lsu_trig_cfg_o.sie   = trap_csr.sie;
+    lsu_trig_cfg_o.bp_deleg = trap_csr.medeleg[elm_isa_pkg::ExcBreakpoint];
   end
 
   // A refetch at the head is the memory-ordering replay of the load-store unit.

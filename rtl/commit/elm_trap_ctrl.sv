@@ -249,6 +249,8 @@ module elm_trap_ctrl
         .cfg_i (csr_i.trig[NumTrig-1:0]),
         .priv_i(csr_i.priv),
         .mie_i (csr_i.mie),
+        .sie_i (csr_i.sie),
+        .bp_deleg_i(csr_i.medeleg[ExcBreakpoint]),
         .addr_i(elm_pc_sext(rob_head_i[k].pc)),
         .addr_last_i(elm_pc_sext(rob_head_i[k].pc)),
         .res_o (trig_res[k])
@@ -295,7 +297,9 @@ module elm_trap_ctrl
     for (int i = 0; i < NumTrig; i++) begin
       unique case (csr_i.priv)
         PrivM:   ic_en[i] = csr_i.trig[i].m && (csr_i.trig[i].action || csr_i.mie);
-        PrivS:   ic_en[i] = csr_i.trig[i].s;
+        PrivS:
+        ic_en[i] = csr_i.trig[i].s &&
+            (csr_i.trig[i].action || csr_i.sie || !csr_i.medeleg[ExcBreakpoint]);
         default: ic_en[i] = csr_i.trig[i].u;
       endcase
       ic_en[i]   = ic_en[i] && csr_i.trig[i].icount && !dmode;

@@ -8,7 +8,8 @@
 // byte is at or above tdata2, LT when the first one is below it.
 // M-mode rule: a trigger with action 0 (breakpoint exception) does not match in M-mode while
 // mstatus.MIE is 0, so that a breakpoint cannot fire again inside its own M-mode handler
-// (the specification's alternative to tcontrol, as on the reference model).
+// (the specification's alternative to tcontrol, as on the reference model); likewise in
+// S-mode while sstatus.SIE is 0 and medeleg delegates breakpoints to S-mode.
 // Chaining: triggers i..j with chain set on i..j-1 fire together when each of them matches;
 // the action is that of trigger j. hit lists the triggers that matched with their chain
 // prefix matched too (as the reference model sets hit).
@@ -22,6 +23,8 @@ module elm_trig_match
     input  elm_trig_cfg_t [NumTrig-1:0] cfg_i,
     input  priv_e                       priv_i,
     input  logic                        mie_i,     // mstatus.MIE
+    input  logic                        sie_i,     // sstatus.SIE
+    input  logic                        bp_deleg_i,  // medeleg delegates breakpoints
     input  logic          [63:0]        addr_i,
     input  logic          [63:0]        addr_last_i,  // Range 1: last byte of the access
     output elm_trig_res_t               res_o
@@ -43,7 +46,7 @@ module elm_trig_match
     always_comb begin
       unique case (priv_i)
         PrivM:   mode_ok = cfg_i[i].m && (cfg_i[i].action || mie_i);
-        PrivS:   mode_ok = cfg_i[i].s;
+        PrivS:   mode_ok = cfg_i[i].s && (cfg_i[i].action || sie_i || !bp_deleg_i);
         default: mode_ok = cfg_i[i].u;
       endcase
       if (Range) begin

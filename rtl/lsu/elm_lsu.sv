@@ -402,6 +402,18 @@ module elm_lsu
     end
   end
 
+  // Load and store address triggers: each pipe's M1 access, its match and M2 fire
+  logic [NP-1:0] trig_m1_valid;
+  logic [NP-1:0][XLEN-1:0] trig_m1_vaddr;
+  logic [NP-1:0][1:0] trig_m1_size;
+  logic [NP-1:0] trig_m1_load;
+  logic [NP-1:0] trig_m1_store;
+  elm_trig_res_t [NP-1:0] trig_m1_res;
+  logic [NP-1:0] trig_evt_valid;
+  elm_rob_idx_t [NP-1:0] trig_evt_rob_idx;
+  elm_br_mask_t [NP-1:0] trig_evt_br_mask;
+  elm_trig_res_t [NP-1:0] trig_evt_res;
+
   for (genvar p = 0; p < NP; p++) begin : gen_pipe
     elm_lsu_pipe #(
         .Cfg(Cfg)
@@ -451,16 +463,6 @@ module elm_lsu
   // ---------------------------------------------------------------------------------------------
   // Load and store address triggers
   // ---------------------------------------------------------------------------------------------
-  logic [NP-1:0] trig_m1_valid;
-  logic [NP-1:0][XLEN-1:0] trig_m1_vaddr;
-  logic [NP-1:0][1:0] trig_m1_size;
-  logic [NP-1:0] trig_m1_load;
-  logic [NP-1:0] trig_m1_store;
-  elm_trig_res_t [NP-1:0] trig_m1_res;
-  logic [NP-1:0] trig_evt_valid;
-  elm_rob_idx_t [NP-1:0] trig_evt_rob_idx;
-  elm_br_mask_t [NP-1:0] trig_evt_br_mask;
-  elm_trig_res_t [NP-1:0] trig_evt_res;
 
   elm_lsu_trig #(
       .Cfg(Cfg)

@@ -112,6 +112,8 @@ module elm_lsu_trig
         .cfg_i      (cfg_ld),
         .priv_i     (cfg_q.priv),
         .mie_i      (cfg_q.mie),
+        .sie_i      (cfg_q.sie),
+        .bp_deleg_i (cfg_q.bp_deleg),
         .addr_i     (m1_vaddr_i[p]),
         .addr_last_i(last),
         .res_o      (res_ld)
@@ -124,6 +126,8 @@ module elm_lsu_trig
         .cfg_i      (cfg_st),
         .priv_i     (cfg_q.priv),
         .mie_i      (cfg_q.mie),
+        .sie_i      (cfg_q.sie),
+        .bp_deleg_i (cfg_q.bp_deleg),
         .addr_i     (m1_vaddr_i[p]),
         .addr_last_i(last),
         .res_o      (res_st)

@@ -1609,6 +1609,8 @@ package elm_pkg;
     priv_e                           priv;
     logic                            mie;    // mstatus.MIE (M-mode re-entry rule)
     logic                            dmode;  // debug mode: no trigger matches
+    logic                            sie;       // sstatus.SIE (S-mode rule)
+    logic                            bp_deleg;  // medeleg delegates breakpoints
   } elm_lsu_trig_cfg_t;
 
   typedef struct packed {

@@ -19,6 +19,9 @@
  *   8. M-mode with mstatus.MIE clear: no breakpoint (the re-entry rule of action 0).
  *   9. S-mode: a load trigger with s set fires, one with m only does not; U-mode: a store
  *      trigger with u set fires.
+ *  10. S-mode with breakpoints delegated (medeleg bit 3): no breakpoint while sstatus.SIE is
+ *      clear (the S-mode counterpart of the MIE rule, as on the reference model); with SIE
+ *      set the breakpoint is taken by the S-mode handler (s_trap).
  * The trap handler counts breakpoints in s0, keeps mtval in s2 and mepc in s3, and returns
  * after the instruction (4 bytes: no RVC); an ECALL from S or U returns to M-mode at s1.
  */
@@ -219,6 +222,25 @@ main:
   TRIG_OFF(0)
   CHECK(s0, 20, 21)
 
+  /* 10: S-mode, breakpoints delegated: SIE clear, no breakpoint; SIE set, S handler */
+  la    t0, s_trap
+  csrw  stvec, t0
+  li    t0, 8
+  csrw  medeleg, t0
+  TRIG_R(0, s4, 32, TYPE6 | MC_S | MC_LOAD | MATCH_EQ)
+  la    s1, 7f
+  li    t0, MSTATUS_MPP
+  csrc  mstatus, t0
+  li    t0, MSTATUS_MPP_S
+  csrs  mstatus, t0
+  la    t0, s_deleg
+  csrw  mepc, t0
+  mret
+7:
+  TRIG_OFF(0)
+  csrw  medeleg, zero
+  CHECK(s0, 21, 23)
+
   ld    ra, 0(sp)
   addi  sp, sp, 16
   li    a0, 0
@@ -229,6 +251,23 @@ s_code:
   ld    a1, 8(s4)
   sd    a1, 0(s4)
   ecall
+
+s_deleg:
+  csrci sstatus, 2
+  ld    a0, 32(s4)             /* SIE clear: no breakpoint */
+  csrsi sstatus, 2
+  ld    a0, 32(s4)             /* SIE set: breakpoint in S-mode */
+  csrci sstatus, 2
+  ecall
+
+  .balign 4
+s_trap:
+  addi  s0, s0, 1
+  csrr  s2, stval
+  csrr  t4, sepc
+  addi  t4, t4, 4
+  csrw  sepc, t4
+  sret
 
 u_code:
   sd    a0, 16(s4)

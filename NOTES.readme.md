@@ -12,10 +12,11 @@
   cache, queue or bus access), once per access (misaligned split accesses, AMOs, device
   accesses); icount triggers count retired, trapping and debug-entering instructions of the
   enabled modes and fire before the next one (breakpoint with tval 0 or debug entry); an
-  action-0 trigger does not match or count in M-mode with mstatus.MIE clear. Tests, both
+  action-0 trigger does not match or count in M-mode with mstatus.MIE clear, nor in S-mode
+  with sstatus.SIE clear while medeleg delegates breakpoints (as on Spike). Tests, both
   configurations, compared with Spike on every retired instruction: `dbg_trig` (execute),
   `dbg_trig_ls` (loads, stores, NAPOT, chained GE/LT, any-byte matches, split accesses,
-  AMOs, LR/SC, device region, the MIE rule, S and U mode), `dbg_icount` (M, S, U, an ECALL
+  AMOs, LR/SC, device region, the MIE rule, S and U mode, the S-mode rule with delegation), `dbg_icount` (M, S, U, an ECALL
   counted, pending across a mode change, the MIE rule), `rand_trig_<seed>` (random programs
   from `gen_random_test.py` with execute, load, store and chained triggers armed, action 0),
   `dbg_trigger_ls` (load and store triggers with action 1 through the Debug Module, the
