@@ -366,8 +366,10 @@ variable): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI
 the sequencer's start), register to register +1895 ps, no failing endpoint.
 
 The units changed for the load/store and icount triggers, Management configuration, slow
-corner, 2.5 ns, after ``repair_design`` (``sta_wc_rep_levels.rpt``), on the tree of this
-chapter's load/store and icount changes:
+corner, 2.5 ns, after ``repair_design`` (``sta_wc_rep_levels.rpt``). The ``elm_lsu`` figure
+was taken on the load/store trigger RTL before the S-mode rule of action 0 was added (two
+more inputs to each trigger's mode check in ``elm_trig_match``; the unit was not synthesized
+again); the ``elm_commit`` figure is on the final RTL of this chapter:
 
 * ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``: 88,618
   cells, 11,147.8 um2, worst slack +296.4 ps (``br_update_i`` to ``complete_o``, 34 levels,
@@ -379,10 +381,10 @@ chapter's load/store and icount changes:
   DTLB request gating to the DTLB's miss register +1187.2 ps. 416 s user time, 30 min wall
   on the loaded machine;
 * ``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``:
-  25,226 cells, 3,249.5 um2, worst slack +682.7 ps (``csr_req_i`` to ``dm_data_wr_o``,
-  18 levels, input to output), register to register +1398.2 ps (``cnt_stop_q`` to
-  ``mcycle_q``; the next ones start at the trigger CSRs' ``type_q``), no failing endpoint.
-  205 s user time.
+  24,741 cells, 3,216.8 um2, worst slack +660.0 ps (``rob_head_i`` to ``dm_data_wr_o``,
+  16 levels, input to output), register to register +1333.9 ps (``u_trap_ctrl.trig_shift_q``
+  to ``minstret_q``: the execute-trigger result select into the retirement count), no
+  failing endpoint. 217 s user time, 32 min wall.
 
 Not built
 ---------

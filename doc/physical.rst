@@ -966,9 +966,10 @@ In this release:
   icount triggers were synthesized alone (Management, after ``repair_design``, no failing
   endpoint): ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1``: 88,618 cells,
   11,147.8 um2, +296.4 ps (``br_update_i`` to ``complete_o``, 34 levels), register to
-  register +696.5 ps; ``synth TOP=elm_commit CFG=mgmt NUM_CORES=1``: 25,226 cells,
-  3,249.5 um2, +682.7 ps (``csr_req_i`` to ``dm_data_wr_o``, 18 levels), register to
-  register +1398.2 ps (doc/debug.rst, Timing). Their Application versions and a stitched
+  register +696.5 ps; ``synth TOP=elm_commit CFG=mgmt NUM_CORES=1``: 24,741 cells,
+  3,216.8 um2, +660.0 ps (``rob_head_i`` to ``dm_data_wr_o``, 16 levels), register to
+  register +1333.9 ps (doc/debug.rst, Timing; the ``elm_lsu`` figure predates the S-mode
+  rule of action 0). Their Application versions and a stitched
   core with them were not run.
 * The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
   two-clock test netlist with OpenSTA: the bound replaces the setup relation in both

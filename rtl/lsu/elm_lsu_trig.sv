@@ -1,15 +1,15 @@
 // elm_lsu_trig: load and store address triggers (RISC-V Debug Specification, Sdtrig,
 // mcontrol6 with load or store set) for the address pipes of the load-store unit.
-// cfg_i (the trigger CSRs, the privilege, mstatus.MIE and debug mode from the commit unit) is
-// registered here. Each pipe sends the virtual address of its M1 access with its kind (a load
-// or LR looks for load triggers, a store or SC for store triggers, an AMO for both, its load
-// check first, as the reference model orders them); res_o answers in the same cycle
-// (combinational: equal, NAPOT, GE and LT on the whole address, any byte of the access
-// matching, chaining, mode enables and the M-mode re-entry rule in elm_trig_match) and the
-// pipe registers it into M2, where a
-// firing trigger replaces the access by a breakpoint exception (no translation, no cache or
-// bus access). evt_i reports each such fire in M2; rec_o keeps the oldest live one (rob index,
-// action, hit bits), killed by branch kills and cleared by a flush, for the commit unit.
+// cfg_i (trigger CSRs, privilege, MIE, SIE, breakpoint delegation and debug mode from the
+// commit unit) is registered here. Each pipe sends its M1 access (virtual address, size and
+// kind: a load or LR looks for load triggers, a store or SC for store triggers, an AMO for
+// both, its load check first, as the reference model orders them); res_o answers in the same
+// cycle (combinational, elm_trig_match: equal, NAPOT, GE and LT on the whole address, any
+// byte of the access matching, chaining, mode enables, the M- and S-mode rules of action 0)
+// and the pipe registers it into M2, where a firing trigger replaces the access by a
+// breakpoint exception (no translation, no cache or bus access). evt_i reports each fire in
+// M2; rec_o keeps the oldest live one (rob index, action, hit bits), killed by branch kills
+// and cleared by a flush, for the commit unit.
 // Latency: cfg_i to res_o 1 cycle; evt_i to rec_o 1 cycle.
 module elm_lsu_trig
   import elm_isa_pkg::*;

@@ -53,3 +53,13 @@
   trigger keeps the DTLB lookup of its access off through a combinational M1 term (the
   match result gates the lookup request in the same cycle; the LSU meets 2.5 ns with it,
   Timing below).
+
+## Figures (physical results; doc/debug.rst, Timing)
+
+- `make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1`: 88,618 cells, 11,147.8 um2,
+  worst slack +296.4 ps, register to register +696.5 ps after repair_design, no failing
+  endpoint (taken before the S-mode rule of action 0 was added to the trigger match).
+- `make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1`: 24,741 cells, 3,216.8 um2,
+  worst slack +660.0 ps, register to register +1333.9 ps after repair_design, no failing
+  endpoint.
+- Application versions of both and a stitched core with them were not run.
