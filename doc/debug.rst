@@ -218,7 +218,9 @@ that the watchdog is paused while the hart is halted. ``elm_core`` gives the saf
 progress input the halted state too, so the count restarts from zero when the hart resumes.
 Error records are unchanged: an array error taken in debug mode (a register-file error of a
 fed instruction, a D-cache error of a fed access) is recorded as at any other time.
-``dbg_wdog`` and ``dbg_ecc`` (Tests) check both.
+``dbg_wdog`` (Tests) checks the watchdog; ``dbg_ecc`` shows that an array error of a fed
+instruction hangs its abstract command (a refetch of a fed instruction is not fed again), so
+the record of an error taken in debug mode is not checked by a passing test.
 
 Access Memory
 -------------
@@ -453,7 +455,11 @@ configurations; every program compared with Spike on every retired instruction):
   500 reference cycles, resumes, halts again and stays halted for 40000 cycles: no fault
   (the testbench fails on an unexpected one), the program ends normally;
 * ``dbg_ecc`` (``+dbg_seq=ecc`` on ``dbg_regs``): in debug mode the debugger arms a
-  single-bit integer register-file injection by abstract CSR writes; the restore of ``s0``
-  after the command takes it and the next abstract read of ``s0`` sees the error: the value
-  read is the corrected one (compared with Spike), and a record (source 6, corrected) is
-  found through ``errsel`` and ``errinfo``.
+  single-bit integer register-file injection by abstract CSR writes, then writes and reads
+  ``s1`` by abstract commands until a write has taken it (each value read must be the one
+  written), and looks for the record (source 6, corrected) through ``errsel`` and
+  ``errinfo``. It fails, listed in the README's known issues: the corrected error refetches
+  the fed instruction that read the register, fetch is held in debug mode and the Debug
+  Module waits for that instruction, which it never feeds again, so the abstract command
+  does not end. The fix (the commit unit reports the refetch of a fed instruction, the
+  Debug Module feeds it again) is not built.

@@ -25,7 +25,7 @@
   halt latencies of hundreds of cycles checked in the log), `dbg_halt_vm` (halts of a random
   S/U-mode program under Sv39), `dbg_wdog` (40000 cycles halted with a watchdog limit of
   500 reference cycles: no fault), `dbg_ecc` (an integer register-file error injected and
-  taken by fed instructions in debug mode: corrected value read, error record written).
+  taken by fed instructions in debug mode; fails, known issue below).
 
 ## Known-issues lines (replace the two "Debug" lines)
 
@@ -38,6 +38,14 @@
   test observes a halt request meeting a page walk in flight (`dbg_halt_vm` halts a program
   under Sv39, but no probe shows that a walk was in flight; the entry waits for the walk by
   design).
+- Debug, `test:app.dbg_ecc` and `test:mgmt.dbg_ecc`: an integer register-file error taken
+  by an instruction the Debug Module feeds hangs the abstract command ("abstract command did
+  not end"): the corrected single-bit error refetches its reader, but in debug mode fetch is
+  held and the Debug Module waits for the retirement of the instruction it fed, which is
+  never fed again (read from elm_trap_ctrl: a refetch at the head in debug mode neither
+  retires nor reports done or an exception to the Debug Module). The fix (the commit unit reports the refetch of a fed instruction and the
+  Debug Module feeds it again) is not built, so the error record of an array error taken in
+  debug mode is not checked by a passing test.
 - Debug differences from Spike, by reasoning (no test shows them): hit0 of a load or store
   trigger is set only when its chain fires (Spike also sets it on a member whose later chain
   members did not match); SC looks for store triggers whether or not it holds a reservation
