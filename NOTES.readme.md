@@ -16,13 +16,14 @@
   with sstatus.SIE clear while medeleg delegates breakpoints (as on Spike). Tests, both
   configurations, compared with Spike on every retired instruction: `dbg_trig` (execute),
   `dbg_trig_ls` (loads, stores, NAPOT, chained GE/LT, any-byte matches, split accesses,
-  AMOs, LR/SC, device region, the MIE rule, S and U mode, the S-mode rule with delegation), `dbg_icount` (M, S, U, an ECALL
-  counted, pending across a mode change, the MIE rule), `rand_trig_<seed>` (random programs
+  AMOs, LR/SC, device region, the MIE rule, S and U mode, the S-mode rule with
+  delegation), `dbg_icount` (M, S, U, an ECALL counted, pending across a mode change, the
+  MIE rule), `rand_trig_<seed>` (random programs
   from `gen_random_test.py` with execute, load, store and chained triggers armed, action 0),
   `dbg_trigger_ls` (load and store triggers with action 1 through the Debug Module, the
   registers read at each halt compared with Spike's state).
 - Debug halts: `dbg_devld` (halts with a device load outstanding: debug entry waits for it,
-  halt latencies of hundreds of cycles checked in the log), `dbg_halt_vm` (halts of a random
+  a halt latency of at least 100 cycles checked in the log), `dbg_halt_vm` (halts of a random
   S/U-mode program under Sv39), `dbg_wdog` (40000 cycles halted with a watchdog limit of
   500 reference cycles: no fault), `dbg_ecc` (an integer register-file error injected and
   taken by fed instructions in debug mode; fails, known issue below).
