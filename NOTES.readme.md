@@ -72,3 +72,12 @@
   worst slack +660.0 ps, register to register +1333.9 ps after repair_design, no failing
   endpoint.
 - Application versions of both and a stitched core with them were not run.
+
+## Checks run on the final tree of the branch
+
+- `make lint` and `make elab` (both configurations: ELAB PASS) passed.
+- `run_suite.py --select` of every debug and trigger test of this branch and the existing
+  `dbg_*` lines, `rand_1`-`rand_3`, `isa_ldst`, `isa_amo`, `isa_misaligned_cross`,
+  `vm_basic`, `csr_trap`, `trap_priv`, Application and Management: all pass but
+  `app.dbg_ecc` and `mgmt.dbg_ecc` (known issue above). `lsu.mgmt` (the LSU unit testbench,
+  the new trigger port tied off) passed on the tree before the S-mode rule.
