@@ -79,5 +79,6 @@
 - `run_suite.py --select` of every debug and trigger test of this branch and the existing
   `dbg_*` lines, `rand_1`-`rand_3`, `isa_ldst`, `isa_amo`, `isa_misaligned_cross`,
   `vm_basic`, `csr_trap`, `trap_priv`, Application and Management: all pass but
-  `app.dbg_ecc` and `mgmt.dbg_ecc` (known issue above). `lsu.mgmt` (the LSU unit testbench,
-  the new trigger port tied off) passed on the tree before the S-mode rule.
+  `app.dbg_ecc` and `mgmt.dbg_ecc` (known issue above). The LSU unit testbench (the new
+  trigger port tied off): `lsu.app` passed on the final tree, `lsu.mgmt` on the tree before
+  the S-mode rule.
