@@ -154,9 +154,17 @@ illegal), and ``elm_commit`` keeps the operands in a register until the fence re
 when ``sfence_o`` (``elm_sfence_t``: by_addr, by_asid, vaddr, asid) is valid for the cycle
 of ``tlb_flush_o``. ``tlb_flush_o`` stays a full flush for its existing users.
 
-A CSR uop issues only at the ROB head; ALU0 sends ``csr_req_i`` in E1 and ``csr_rsp_o``
-(read data, ``illegal``) answers combinationally in the same cycle. A legal write takes
-effect at the end of the request cycle; a request in a commit flush cycle does not write.
+A CSR uop issues only at the ROB head. ALU0 sends the read request ``csr_rd_req_i`` in I1;
+the CSR file checks it and registers the read data and ``illegal`` (``csr_rsp_o``, seen by
+the uop in E1). The write request ``csr_req_i`` comes registered from E1, two cycles after
+the read, with the write operand; while it is there ``csr_rd_req_i`` (not valid) carries its
+address, so that a set or clear reads the current value through the read port, and the
+write's legality is the registered flag of its read (the privilege and the CSR state that
+legality depends on change only by a CSR write or a trap, neither of which falls between).
+A legal write takes effect at the end of the write request's cycle; a write in a commit
+flush cycle, or with a trap or debug entry decided in that cycle, is not performed. A read
+has no side effect (the read of a uop that a flush kills before its write is harmless);
+counters read in I1 show the value of that cycle.
 Because the uop is the head and no interrupt can be taken until it retires, the write is
 never undone. A CSR write and a trap never fall in the same cycle (the head is not complete
 while it accesses the file): SVA.

@@ -66,10 +66,15 @@ Pipeline
     the correct next pc as target, taken, pc, is_rvc and cf. JAL has no checkpoint and sends
     none; an assertion checks that it was predicted taken to pc + imm. JAL and JALR write the
     link.
-  - CSR (port 0): ``csr_req_o`` with op, addr = imm[11:0], wdata = rs1 or zimm, write for
-    CSRRW or a nonzero rs1 field, read for CSRRS/CSRRC or a nonzero rd; the result is
-    ``csr_rsp_i.rdata``, and ``illegal`` completes with an illegal-instruction exception whose
-    tval is the raw instruction.
+  - CSR (port 0, ``elm_exu_csr``): in I1 ``csr_rd_req_o`` with op, addr = imm[11:0], write
+    for CSRRW or a nonzero rs1 field, read for CSRRS/CSRRC or a nonzero rd; the CSR file
+    registers the read data and ``illegal``, which arrive in E1 (``csr_rsp_i``): the result
+    is ``csr_rsp_i.rdata``, and ``illegal`` completes with an illegal-instruction exception
+    whose tval is the raw instruction. In E1 the request with wdata = rs1 or zimm (write
+    cleared when the rs1 operand is ECC-flagged) is registered into ``csr_req_o``, which the
+    CSR file performs in the next cycle; in that cycle ``csr_rd_req_o`` (not valid) carries
+    the write's address for the read of a set or clear. No path runs from E1 through the CSR
+    file back into the write-back register: each direction starts or ends at a register.
   - Multiply (last port): E1 sixteen 16x16 partial products and the sign corrections; E2 a
     carry-save reduction without carry propagation: the products packed into seven 128-bit
     rows (products whose diagonals differ by two do not overlap), the two inverted

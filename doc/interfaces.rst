@@ -105,9 +105,10 @@ Completion and commit
   the ROB update). Rename frees each ``old_pdst`` and updates the committed map table; the LSU
   retires loads and marks stores committed (at most one store per cycle).
 * Traps, interrupts, MRET/SRET, FENCE.I, refetch and CSR writes are taken at the ROB head and
-  end with ``flush_o``. A CSR uop issues only as the ROB head; ALU0 sends ``elm_csr_req_t`` in
-  its E1 and the CSR file answers in the same cycle. From that request until the CSR uop
-  retires, the commit unit takes no interrupt.
+  end with ``flush_o``. A CSR uop issues only as the ROB head; ALU0 sends an
+  ``elm_csr_req_t`` read request in its I1, the CSR file answers from a register in E1, and
+  the write request follows registered from E1 (performed two cycles after the read). From
+  the write request until the CSR uop retires, the commit unit takes no interrupt.
 
 Memory
 ------

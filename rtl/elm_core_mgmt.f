@@ -90,6 +90,9 @@ rtl/exu/elm_div.sv
 rtl/exu/elm_exu.sv
 rtl/exu/elm_exu_wb.sv
 rtl/exu/elm_exu_branch.sv
+rtl/exu/elm_exu_bypass.sv
+rtl/exu/elm_exu_csr.sv
+rtl/exu/elm_exu_mem.sv
 rtl/exu/elm_exu_ecc.sv
 rtl/exu/elm_int_regfile.sv
 rtl/exu/elm_mul.sv

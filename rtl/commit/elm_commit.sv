@@ -5,8 +5,8 @@
 // Timing: rob_retire_cnt_o is combinational from the ROB head in cycle t; retire_o describes
 // the same instructions in cycle t + 1 (registered); flush_o is registered (t + 1) and the ROB
 // is empty in t + 2. CSR state changes of a decision (trap entry, return, FP flags) are
-// visible from t + 1. csr_rsp_o is combinational from csr_req_i; a legal write takes effect
-// at the end of the request cycle.
+// visible from t + 1. CSR access: csr_rsp_o is registered from csr_rd_req_i (the next cycle);
+// a legal write of csr_req_i (registered by ALU0) takes effect at the end of its cycle.
 // Interrupts are blocked while dev_ld_pending_i is high and from the cycle csr_req_i.valid is
 // seen until that CSR uop retires (or a flush). fencei_req_o is held until fencei_done_i;
 // tlb_flush_o is a one-cycle pulse with the flush of its SFENCE.VMA, and sfence_o is valid in
@@ -34,9 +34,10 @@ module elm_commit
     // Retirement and flush
     output elm_retire_t    [Cfg.CommitWidth-1:0]   retire_o,
     output elm_flush_t                             flush_o,
-    // CSR access from ALU0 and CSR state broadcast
-    input  elm_csr_req_t                           csr_req_i,
+    // CSR access from ALU0 (read request, registered response, write request) and CSR state
+    input  elm_csr_req_t                           csr_rd_req_i,
     output elm_csr_rsp_t                           csr_rsp_o,
+    input  elm_csr_req_t                           csr_req_i,
     output elm_csr_ctrl_t                          csr_ctrl_o,
     // Load-store unit state
     input  logic                                   sb_empty_i,       // store buffer drained
@@ -114,8 +115,9 @@ module elm_commit
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .hart_id_i    (hart_id_i),
-      .csr_req_i    (csr_req_i),
+      .csr_rd_req_i (csr_rd_req_i),
       .csr_rsp_o    (csr_rsp_o),
+      .csr_req_i    (csr_req_i),
       // A trap or debug entry in the cycle of a CSR request (an execute trigger on the CSR
       // uop) blocks its write, like the flush cycle.
       .block_wr_i   (flush_o.valid || cmd.trap || cmd.dbg_enter),

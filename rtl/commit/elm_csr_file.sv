@@ -1,7 +1,10 @@
 // elm_csr_file: machine- and supervisor-level CSRs, privilege mode and interrupt pending state.
-// Access: csr_req_i comes from ALU0 in E1 for the uop at the ROB head; csr_rsp_o (read data
-// and illegal) is combinational in the same cycle; a legal write takes effect at the end of
-// that cycle unless block_wr_i (commit flush cycle: the request belongs to a killed uop).
+// Access from ALU0 for the uop at the ROB head, registered both ways: csr_rd_req_i (I1) is
+// checked and read, and its read data and illegal flag are registered (csr_rsp_o, the next
+// cycle); csr_req_i (registered by ALU0, two cycles after its read) performs a legal write at
+// the end of its cycle unless block_wr_i (flush, trap or debug entry: the uop is killed).
+// While a write is pending csr_rd_req_i carries its address (not valid), so a set or clear
+// reads the current value; the write's legality is the registered flag of its read.
 // Illegal: no such CSR, addr[9:8] above the current privilege, a write to a read-only CSR
 // (addr[11:10] == 3), FP CSRs with mstatus.FS off, user counters without counteren, satp in
 // S-mode with TVM.
@@ -25,9 +28,10 @@ module elm_csr_file
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic [63:0]        hart_id_i,
-    // CSR access from ALU0
-    input  elm_csr_req_t       csr_req_i,
+    // CSR access from ALU0: read request, registered response, write request
+    input  elm_csr_req_t       csr_rd_req_i,
     output elm_csr_rsp_t       csr_rsp_o,
+    input  elm_csr_req_t       csr_req_i,
     input  logic               block_wr_i,   // commit flush cycle: ignore the request's write
     // Commit side effects and events
     input  elm_commit_cmd_t    cmd_i,
@@ -176,7 +180,8 @@ module elm_csr_file
   // ---------------------------------------------------------------------------------------
   // Read and access check
   // ---------------------------------------------------------------------------------------
-  logic [CsrAddrW-1:0] addr;
+  logic [CsrAddrW-1:0] addr;        // read address (the write's while a write is pending)
+  logic [CsrAddrW-1:0] waddr;
   logic [63:0]         rdata;
   logic [63:0]         rmw_old;     // old value for set and clear (software bits of mip/sip)
   logic                exists;
@@ -195,7 +200,8 @@ module elm_csr_file
   logic [63:0]         dbg_rdata;
   elm_dbg_state_t      dbg;
 
-  assign addr = csr_req_i.addr;
+  assign addr  = csr_rd_req_i.addr;
+  assign waddr = csr_req_i.addr;
 
   always_comb begin
     exists = 1'b1;
@@ -260,7 +266,7 @@ module elm_csr_file
     if (addr[9:8] > priv_q) begin
       illegal = 1'b1;
     end
-    if ((addr[11:10] == 2'b11) && csr_req_i.write) begin
+    if ((addr[11:10] == 2'b11) && csr_rd_req_i.write) begin
       illegal = 1'b1;
     end
     // Without an FP unit the FP CSRs do not exist; with one they need mstatus.FS on.
@@ -283,9 +289,18 @@ module elm_csr_file
   end
 
   // An SFENCE.VMA request accesses no CSR: it reads zero and is never illegal here (decode
-  // has checked its privilege).
-  assign csr_rsp_o.rdata   = csr_req_i.sfence ? '0 : rdata;
-  assign csr_rsp_o.illegal = illegal && !csr_req_i.sfence;
+  // has checked its privilege). The response register holds until the next read request, so
+  // it still gives the legality of the uop's write two cycles after the read.
+  elm_csr_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (csr_rd_req_i.valid) begin
+      rsp_q.rdata   <= csr_rd_req_i.sfence ? '0 : rdata;
+      rsp_q.illegal <= illegal && !csr_rd_req_i.sfence;
+    end
+  end
+
+  assign csr_rsp_o = rsp_q;
 
   // ---------------------------------------------------------------------------------------
   // Write value
@@ -310,15 +325,15 @@ module elm_csr_file
     endcase
   end
 
-  assign we = csr_req_i.valid && csr_req_i.write && !illegal && !block_wr_i;
+  assign we = csr_req_i.valid && csr_req_i.write && !rsp_q.illegal && !block_wr_i;
 
   assign safety_wr_o.valid = we &&
-      (addr[CsrAddrW-1:SafetyCsrOffW] == SafetyCsrBase[11:SafetyCsrOffW]);
-  assign safety_wr_o.off   = addr[SafetyCsrOffW-1:0];
+      (waddr[CsrAddrW-1:SafetyCsrOffW] == SafetyCsrBase[11:SafetyCsrOffW]);
+  assign safety_wr_o.off   = waddr[SafetyCsrOffW-1:0];
   assign safety_wr_o.wdata = wval;
 
   function automatic logic wr(csr_addr_e a);
-    return we && (addr == a);
+    return we && (waddr == a);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -493,8 +508,10 @@ module elm_csr_file
   // (a CSR request always belongs to the head uop); read has no side effect here.
   logic unused_bits;
   assign unused_bits = ^{epc_sext[0], csr_req_i.rob_idx, csr_req_i.read, cmd_i.trig_hit,
-                        csr_req_i.sfence_by_addr, csr_req_i.sfence_by_asid,
-                        csr_req_i.sfence_asid};
+                        csr_req_i.sfence, csr_req_i.sfence_by_addr, csr_req_i.sfence_by_asid,
+                        csr_req_i.sfence_asid, csr_rd_req_i.op, csr_rd_req_i.wdata,
+                        csr_rd_req_i.read, csr_rd_req_i.rob_idx, csr_rd_req_i.sfence_by_addr,
+                        csr_rd_req_i.sfence_by_asid, csr_rd_req_i.sfence_asid};
 
   always_ff @(posedge clk_i) begin
     if (wr(CsrMscratch)) mscratch_q <= wval;
@@ -580,7 +597,7 @@ module elm_csr_file
       .hit_o   (cnt_hit),
       .rdata_o (cnt_rdata),
       .we_i    (we),
-      .waddr_i (addr),
+      .waddr_i (waddr),
       .wdata_i (wval)
   );
 
@@ -594,7 +611,7 @@ module elm_csr_file
       .hit_o  (pmp_hit),
       .rdata_o(pmp_rdata),
       .we_i   (we),
-      .waddr_i(addr),
+      .waddr_i(waddr),
       .wdata_i(wval),
       .pmp_o  (pmp_o)
   );
@@ -642,6 +659,13 @@ module elm_csr_file
   end
 
 `ifndef SYNTHESIS
+  // The debug and trigger CSRs decode one address for read and write, and the read-modify-
+  // write reads through the read port: a write comes with its own address on it.
+  a_write_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_req_i.valid |-> !csr_rd_req_i.valid && (addr == waddr))
+  else $error("elm_csr_file: CSR write without its address on the read port");
+
   a_no_write_with_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       we |-> !(cmd_i.trap || cmd_i.mret || cmd_i.sret || cmd_i.dbg_enter || cmd_i.dret))

@@ -1,22 +1,21 @@
 // elm_exu: integer execution: register read (I1), bypass and execute (E1), write-back.
-// I1: the issue packets read elm_int_regfile (u_int_rf; writes of the cycle are forwarded).
-// E1: operands are bypassed from every result bus of the cycle (the write-back register of
-// each ALU port by tag; ld_wb_i of each load pipe by a select registered in I1), then ALU0
-// (ALU, branches, JAL/JALR, CSR access), ALU1 (ALU), the three-stage multiplier and the
+// I1: the issue packets read elm_int_regfile (writes of the cycle are forwarded). E1: the
+// operands are bypassed from every result bus of the cycle (elm_exu_bypass: the ports'
+// write-back registers by tag, the load pipes' ld_wb_i by a select registered in I1), then
+// ALU0 (ALU, branches, JAL/JALR, CSR access), ALU1 (ALU), the three-stage multiplier and the
 // radix-4 divider on the last port (port 0 with one ALU) execute. The port's write-back
 // register (elm_exu_wb) is the result bus of the next cycle: it writes the register file,
 // bypasses to E1 and completes the uop in the ROB. Branches resolve in E1 (elm_exu_branch);
-// br_update_o is registered and sent in the next cycle. Register-file ECC flags count in the
-// consumer stage (elm_exu_ecc). Address pipes and store data leave after I1 (M0:
-// mem_issue_o, std_issue_o, bases bypassed). A uop is dropped in any stage when br_update_o
-// kills it, on flush_i, or when its load speculation is cancelled (registered ld_cancel_i
-// against the mask of age three). FP side: FP-to-integer results (elm_fp_exu) share the
-// divider's write slot (elm_exu_wb: one request toward the issue unit, the divider first,
-// never in the cycle after a grant); the FP side reads the integer file through one more
-// read port and sees the result buses (int_bus_o); FP store data (fp_std_data_i, M0)
-// replaces the integer data of an FP store. Latency: I1 one cycle, ALU result on the bus one
-// cycle after E1, multiply three after E1, divide after the granted slot. Handshake: divider
-// slot via div_wb_req_o/div_wb_gnt_i.
+// br_update_o is registered and sent in the next cycle. CSR access (elm_exu_csr): read request
+// in I1, its registered response in E1, the write request registered in E1 (E2 in the CSR
+// file). Register-file ECC flags count in the consumer stage (elm_exu_ecc). Address pipes and
+// store data leave after I1 (elm_exu_mem, M0, bases bypassed). A uop is dropped in any stage
+// when br_update_o kills it, on flush_i, or when its load speculation is cancelled (registered
+// ld_cancel_i against the mask of age three). FP side: FP-to-integer results share the
+// divider's write slot (elm_exu_wb); the FP side reads the integer file through one more read
+// port and sees the result buses (int_bus_o); fp_std_data_i replaces the data of an FP store.
+// Latency: I1 one cycle, ALU and CSR result on the bus one cycle after E1, multiply three
+// after E1, divide after the granted slot. Handshake: divider slot via div_wb_req_o/gnt_i.
 module elm_exu
   import elm_pkg::*;
 #(
@@ -40,9 +39,11 @@ module elm_exu
     // ROB completion and branch resolution
     output elm_complete_t   [Cfg.NumAlu-1:0]        complete_o,
     output elm_br_update_t                          br_update_o,
-    // CSR access (ALU0, uop at the ROB head)
-    output elm_csr_req_t                            csr_req_o,
+    // CSR access (ALU0, uop at the ROB head): read request (I1), response (E1, registered in
+    // the CSR file), write request (registered in E1)
+    output elm_csr_req_t                            csr_rd_req_o,
     input  elm_csr_rsp_t                            csr_rsp_i,
+    output elm_csr_req_t                            csr_req_o,
     // Commit flush
     input  elm_flush_t                              flush_i,
     // Error events (register-file ECC), ECC completion (refetch or cause 19) and injection
@@ -122,40 +123,9 @@ module elm_exu
   elm_wb_t [NumWb-1:0]     bus;
   elm_wb_t [P-1:0]         port_bus;  // write-back registers of the ports (elm_exu_wb)
 
-  function automatic logic [63:0] bypass(input elm_preg_t preg, input logic [63:0] rf_val,
-                                         input elm_wb_t [NumWb-1:0] b);
-    bypass = rf_val;
-    for (int unsigned w = 0; w < NumWb; w++) begin
-      if (b[w].valid && (b[w].pdst == preg) && (preg != '0)) begin
-        bypass = b[w].data;
-      end
-    end
-  endfunction
-
   function automatic logic killed(input elm_br_mask_t m, input logic kill, input elm_ckpt_t c,
                                   input logic flush);
     return flush || (kill && m[c]);
-  endfunction
-
-  // ALU operand bypass of E1: the port write-back buses by tag compare, the load buses by the
-  // select of I1 (ldsel, one bit per load pipe), so that neither the valid nor the tag of
-  // ld_wb_i is on the path into the ALUs and the multiplier's first stage.
-  function automatic logic [63:0] bypass_e1(input logic [A-1:0] ldsel, input elm_preg_t preg,
-                                            input logic [63:0] rf_val,
-                                            input elm_wb_t [NumWb-1:0] b);
-    logic [63:0] v;
-    logic [63:0] ld;
-    v  = rf_val;
-    ld = '0;
-    for (int unsigned w = 0; w < P; w++) begin
-      if (b[w].valid && (b[w].pdst == preg) && (preg != '0)) begin
-        v = b[w].data;
-      end
-    end
-    for (int unsigned p = 0; p < A; p++) begin
-      ld |= {64{ldsel[p]}} & b[P+p].data;
-    end
-    return (ldsel != '0) ? ld : v;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,9 +219,6 @@ module elm_exu
   logic     [P-1:0][SpecW-1:0] e1_spec_q;
   logic     [P-1:0][63:0]      e1_rs1_q;
   logic     [P-1:0][63:0]      e1_rs2_q;
-  logic     [P-1:0][1:0][A-1:0] e1_ldsel_q;  // rs1, rs2 from load pipe p (see below)
-  logic     [P-1:0][1:0][A-1:0] i1_ldsel;
-  elm_wakeup_t [1:0][A-1:0]     lwk_q;        // load wakeups of the two cycles before
   // Branch values of port 0 prepared in I1 (they do not depend on registers)
   elm_pc_t                     e1_tgt_q;      // pc + imm
   logic                        e1_tgt_sign_q; // bit PcW of the exact pc + imm (far target)
@@ -271,32 +238,6 @@ module elm_exu
     end
   end
 
-  // Load bypass select. A load that wakes its consumers in M0 (cycle m, ld_wakeup_i) writes
-  // back on ld_wb_i in m + 3 (the LSU's M3 register), when a consumer selected on that wakeup
-  // is in E1; that consumer is in I1 in m + 2 and meets the wakeup there, two cycles delayed.
-  // A wakeup withdrawn in M2 (ld_cancel_i in m + 2) kills that consumer in E1 (spec_hit), so a
-  // select whose load does not write back picks data only for a dead uop; a killed load's
-  // register has no live reader before it is allocated again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lwk_q <= '0;
-    end else begin
-      lwk_q[0] <= ld_wakeup_i;
-      lwk_q[1] <= lwk_q[0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < P; k++) begin
-      for (int unsigned p = 0; p < A; p++) begin
-        i1_ldsel[k][0][p] = lwk_q[1][p].valid && !lwk_q[1][p].fp &&
-            (lwk_q[1][p].pdst == iss_int_uop_i[k].prs1) && (iss_int_uop_i[k].prs1 != '0);
-        i1_ldsel[k][1][p] = lwk_q[1][p].valid && !lwk_q[1][p].fp &&
-            (lwk_q[1][p].pdst == iss_int_uop_i[k].prs2) && (iss_int_uop_i[k].prs2 != '0);
-      end
-    end
-  end
-
   // The exact direct target: a sign-extended pc plus the offset cannot leave PcW + 1 bits.
   assign i1_tgt = {iss_int_uop_i[0].pc[PcW-1], iss_int_uop_i[0].pc} + (PcW + 1)'($signed(
       iss_int_uop_i[0].imm
@@ -310,7 +251,6 @@ module elm_exu
         e1_spec_q[k]        <= spec_age(iss_int_spec_i[k]);
         e1_rs1_q[k]         <= rf_rdata[2*k];
         e1_rs2_q[k]         <= rf_rdata[2*k+1];
-        e1_ldsel_q[k]       <= i1_ldsel[k];
       end
     end
     if (iss_int_valid_i[0]) begin
@@ -333,12 +273,29 @@ module elm_exu
   logic [P-1:0][63:0] alu_b;
   logic [P-1:0][63:0] alu_res;
 
+  elm_exu_bypass #(
+      .Cfg(Cfg)
+  ) u_bypass (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ld_wakeup_i(ld_wakeup_i),
+      .i1_valid_i (iss_int_valid_i),
+      .i1_uop_i   (iss_int_uop_i),
+      .e1_live_i  (e1_live),
+      .e1_uop_i   (e1_uop_q),
+      .e1_rs1_i   (e1_rs1_q),
+      .e1_rs2_i   (e1_rs2_q),
+      .bus_i      (bus),
+      .op1_o      (op1),
+      .op2_o      (op2)
+  );
+
   for (genvar k = 0; k < P; k++) begin : gen_port
-    assign e1_live[k] = e1_valid_q[k] &&
-        !killed(e1_uop_q[k].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
-        !spec_hit(e1_spec_q[k], ldc_q);
-    assign op1[k] = bypass_e1(e1_ldsel_q[k][0], e1_uop_q[k].prs1, e1_rs1_q[k], bus);
-    assign op2[k] = bypass_e1(e1_ldsel_q[k][1], e1_uop_q[k].prs2, e1_rs2_q[k], bus);
+    assign e1_live[k] = e1_valid_q[k] && !killed(
+        e1_uop_q[k].br_mask, br_kill, br_update_q.ckpt, flush_i.valid
+    ) && !spec_hit(
+        e1_spec_q[k], ldc_q
+    );
 
     always_comb begin
       unique case (e1_uop_q[k].src1)
@@ -387,28 +344,20 @@ module elm_exu
 
   assign br_update_o = br_update_q;
 
-  // CSR access (port 0, E1): the CSR file answers in the same cycle.
-  always_comb begin
-    csr_req_o         = '0;
-    csr_req_o.valid   = e1_live[0] && (u0.fu == FuCsr);
-    csr_req_o.op      = elm_csr_op_e'(u0.op);
-    csr_req_o.addr    = u0.imm[11:0];
-    csr_req_o.wdata   = (u0.src1 == Src1Zimm) ? {59'b0, u0.rs1} : op1[0];
-    // A CSR write with an ECC-flagged operand is not performed: the uop is refetched (or
-    // takes cause 19) and must find the CSR unchanged.
-    csr_req_o.write   = ((elm_csr_op_e'(u0.op) == CsrRw) || (u0.rs1 != '0)) && !ecc_flag[0];
-    csr_req_o.read    = (elm_csr_op_e'(u0.op) != CsrRw) || (u0.rd != '0);
-    csr_req_o.rob_idx = u0.rob_idx;
-    // SFENCE.VMA travels the same path: rs1 in wdata, rs2 bits 15:0 as the ASID
-    if (u0.sys == SysSfence) begin
-      csr_req_o.write          = 1'b0;
-      csr_req_o.read           = 1'b0;
-      csr_req_o.sfence         = 1'b1;
-      csr_req_o.sfence_by_addr = (u0.rs1 != '0);
-      csr_req_o.sfence_by_asid = (u0.rs2 != '0);
-      csr_req_o.sfence_asid    = op2[0][15:0];
-    end
-  end
+  // CSR access (port 0): read request in I1, response in E1, write request registered in E1
+  elm_exu_csr u_csr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .i1_valid_i  (iss_int_valid_i[0]),
+      .i1_uop_i    (iss_int_uop_i[0]),
+      .e1_live_i   (e1_live[0]),
+      .e1_uop_i    (u0),
+      .op1_i       (op1[0]),
+      .op2_i       (op2[0]),
+      .op1_flag_i  (ecc_flag[0]),
+      .csr_rd_req_o(csr_rd_req_o),
+      .csr_req_o   (csr_req_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Multiplier and divider (port MdPort)
@@ -522,70 +471,41 @@ module elm_exu
   );
 
   // ---------------------------------------------------------------------------------------
-  // Address pipes and store data: I1 read, M0 output with bypass
+  // Address pipes and store data: I1 read, M0 output with bypass (elm_exu_mem)
   // ---------------------------------------------------------------------------------------
-  logic     [A-1:0]            m0_valid_q;
-  elm_uop_t [A-1:0]            m0_uop_q;
-  logic     [A-1:0][SpecW-1:0] m0_spec_q;
-  logic     [A-1:0][63:0]      m0_base_q;
-  logic                        sd_valid_q;
-  elm_uop_t                    sd_uop_q;
-  logic     [SpecW-1:0]        sd_spec_q;
-  logic     [63:0]             sd_data_q;
+  elm_uop_t [A-1:0]       m0_uop;
+  elm_uop_t               sd_uop;
+  logic     [A-1:0][63:0] mem_base;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m0_valid_q <= '0;
-      sd_valid_q <= 1'b0;
-    end else begin
-      for (int unsigned p = 0; p < A; p++) begin
-        m0_valid_q[p] <= iss_mem_valid_i[p] &&
-            !killed(iss_mem_uop_i[p].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
-            !spec_hit(iss_mem_spec_i[p], ldc_q);
-      end
-      sd_valid_q <= iss_std_valid_i && !killed(
-          iss_std_uop_i.br_mask, br_kill, br_update_q.ckpt, flush_i.valid
-      ) && !spec_hit(
-          iss_std_spec_i, ldc_q
-      );
-    end
+  for (genvar p = 0; p < A; p++) begin : gen_mem_base
+    assign mem_base[p] = rf_rdata[RdMem+p];
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < A; p++) begin
-      if (iss_mem_valid_i[p]) begin
-        m0_uop_q[p]         <= iss_mem_uop_i[p];
-        m0_uop_q[p].br_mask <= iss_mem_uop_i[p].br_mask & ~br_clear_mask;
-        m0_spec_q[p]        <= spec_age(iss_mem_spec_i[p]);
-        m0_base_q[p]        <= rf_rdata[RdMem+p];
-      end
-    end
-    if (iss_std_valid_i) begin
-      sd_uop_q         <= iss_std_uop_i;
-      sd_uop_q.br_mask <= iss_std_uop_i.br_mask & ~br_clear_mask;
-      sd_spec_q        <= spec_age(iss_std_spec_i);
-      sd_data_q        <= rf_rdata[RdStd];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < A; p++) begin
-      mem_issue_o[p].valid = m0_valid_q[p] &&
-          !killed(m0_uop_q[p].br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
-          !spec_hit(m0_spec_q[p], ldc_q);
-      mem_issue_o[p].uop = m0_uop_q[p];
-      mem_issue_o[p].uop.br_mask = m0_uop_q[p].br_mask & ~br_clear_mask;
-      mem_issue_o[p].base = bypass(m0_uop_q[p].prs1, m0_base_q[p], bus);
-    end
-    std_issue_o.valid = sd_valid_q &&
-        !killed(sd_uop_q.br_mask, br_kill, br_update_q.ckpt, flush_i.valid) &&
-        !spec_hit(sd_spec_q, ldc_q);
-    std_issue_o.stq_idx = sd_uop_q.stq_idx;
-    std_issue_o.rob_idx = sd_uop_q.rob_idx;
-    std_issue_o.br_mask = sd_uop_q.br_mask & ~br_clear_mask;
-    std_issue_o.data = (sd_uop_q.rs2_type == RtFp) ? fp_std_data_i :
-        bypass(sd_uop_q.prs2, sd_data_q, bus);
-  end
+  elm_exu_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .iss_mem_valid_i(iss_mem_valid_i),
+      .iss_mem_uop_i  (iss_mem_uop_i),
+      .iss_mem_spec_i (iss_mem_spec_i),
+      .base_i         (mem_base),
+      .iss_std_valid_i(iss_std_valid_i),
+      .iss_std_uop_i  (iss_std_uop_i),
+      .iss_std_spec_i (iss_std_spec_i),
+      .std_i          (rf_rdata[RdStd]),
+      .bus_i          (bus),
+      .fp_std_data_i  (fp_std_data_i),
+      .br_kill_i      (br_kill),
+      .br_ckpt_i      (br_update_q.ckpt),
+      .br_clear_mask_i(br_clear_mask),
+      .flush_i        (flush_i.valid),
+      .ldc_i          (ldc_q),
+      .mem_issue_o    (mem_issue_o),
+      .std_issue_o    (std_issue_o),
+      .m0_uop_o       (m0_uop),
+      .sd_uop_o       (sd_uop)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Register-file ECC recovery (elm_exu_ecc): the flags of the I1 read travel with the uop;
@@ -609,18 +529,18 @@ module elm_exu
       ecc_brm[2*k+1]  = e1_uop_q[k].br_mask & ~br_clear_mask;
     end
     for (int unsigned p = 0; p < A; p++) begin
-      ecc_preg[RdMem+p] = m0_uop_q[p].prs1;
+      ecc_preg[RdMem+p] = m0_uop[p].prs1;
       ecc_live[RdMem+p] = mem_issue_o[p].valid;
-      ecc_rob[RdMem+p]  = m0_uop_q[p].rob_idx;
+      ecc_rob[RdMem+p]  = m0_uop[p].rob_idx;
       ecc_brm[RdMem+p]  = mem_issue_o[p].uop.br_mask;
     end
-    ecc_preg[RdStd] = sd_uop_q.prs2;
-    ecc_live[RdStd] = std_issue_o.valid && (sd_uop_q.rs2_type != RtFp);
+    ecc_preg[RdStd] = sd_uop.prs2;
+    ecc_live[RdStd] = std_issue_o.valid && (sd_uop.rs2_type != RtFp);
     // The FP side's integer operand (RdFp) is consumed in the FP execution stages: its flag
     // is counted there, with the FP uop (fp_int_check_o).
     ecc_preg[RdFp]  = '0;
     ecc_live[RdFp]  = 1'b0;
-    ecc_rob[RdStd]  = sd_uop_q.rob_idx;
+    ecc_rob[RdStd]  = sd_uop.rob_idx;
     ecc_brm[RdStd]  = std_issue_o.br_mask;
     ecc_rob[RdFp]   = '0;
     ecc_brm[RdFp]   = '0;
@@ -653,7 +573,7 @@ module elm_exu
   logic unused_inputs;
   always_comb begin
     // Of the ECC flags only port 0's (the CSR write operand) is used here.
-    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop_q) ^ (^ecc_flag[NumRd-1:1]);
+    unused_inputs = flush_i.pc[0] ^ (^u0) ^ (^umd) ^ (^sd_uop) ^ (^ecc_flag[NumRd-1:1]);
     for (int unsigned p = 0; p < A; p++) begin
       unused_inputs ^= ld_cancel_i[p].pdst[0];
     end
@@ -664,21 +584,6 @@ module elm_exu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (e1_live[MdPort] && (umd.fu == FuDiv)) |-> !div_busy_o)
   else $error("elm_exu: divide started while the divider is busy");
-  // The load select of I1 picks exactly the load bus that carries a used source of a live uop.
-  for (genvar k = 0; k < P; k++) begin : gen_sva_ldsel
-    for (genvar p = 0; p < A; p++) begin : gen_pipe
-      a_ldsel_rs1 :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (e1_live[k] && (e1_uop_q[k].rs1_type == RtInt) && (e1_uop_q[k].prs1 != '0)) |->
-          (e1_ldsel_q[k][0][p] == (bus[P+p].valid && (bus[P+p].pdst == e1_uop_q[k].prs1))))
-      else $error("elm_exu: load bypass select of rs1 (port %0d, pipe %0d) wrong", k, p);
-      a_ldsel_rs2 :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (e1_live[k] && (e1_uop_q[k].rs2_type == RtInt) && (e1_uop_q[k].prs2 != '0)) |->
-          (e1_ldsel_q[k][1][p] == (bus[P+p].valid && (bus[P+p].pdst == e1_uop_q[k].prs2))))
-      else $error("elm_exu: load bypass select of rs2 (port %0d, pipe %0d) wrong", k, p);
-    end
-  end
   for (genvar k = 1; k < P; k++) begin : gen_sva_p0_only
     a_p0_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -741,8 +741,9 @@ package elm_pkg;
     logic [63:0]  data;
   } elm_std_issue_t;
 
-  // CSR access from ALU0 (E1, uop at the ROB head) to the CSR file in the commit unit. The
-  // response comes in the same cycle; the CSR file performs the write only when legal.
+  // CSR access from ALU0 (uop at the ROB head) to the CSR file in the commit unit: a read
+  // request in I1 (response registered, in E1) and the write request registered from E1; the
+  // CSR file performs the write only when legal.
   typedef struct packed {
     logic         valid;
     elm_csr_op_e  op;

@@ -218,9 +218,11 @@ module elm_core
   logic [2:0] rob_retire_cnt;
   elm_retire_t [CW-1:0] retire;
 
-  // CSR access and maintenance
-  elm_csr_req_t csr_req;
+  // CSR access (read request in I1, registered response, registered write request) and
+  // maintenance
+  elm_csr_req_t csr_rd_req;
   elm_csr_rsp_t csr_rsp;
+  elm_csr_req_t csr_req;
   logic sb_empty;
   logic dev_ld_pending;
   logic fencei_req;
@@ -575,8 +577,9 @@ module elm_core
       .rob_retire_cnt_o(rob_retire_cnt),
       .retire_o        (retire),
       .flush_o         (flush),
-      .csr_req_i       (csr_req),
+      .csr_rd_req_i    (csr_rd_req),
       .csr_rsp_o       (csr_rsp),
+      .csr_req_i       (csr_req),
       .csr_ctrl_o      (csr_ctrl),
       .sb_empty_i      (sb_empty),
       .dev_ld_pending_i(dev_ld_pending),
@@ -688,8 +691,9 @@ module elm_core
       .std_issue_o(std_issue),
       .complete_o (complete[NumAlu-1:0]),
       .br_update_o(br_update),
-      .csr_req_o  (csr_req),
+      .csr_rd_req_o(csr_rd_req),
       .csr_rsp_i  (csr_rsp),
+      .csr_req_o  (csr_req),
       .flush_i    (flush),
       .err_o      (exu_err),
       .ecc_complete_o(ecc_complete),
@@ -875,7 +879,8 @@ module elm_core
   // MMU: L2 TLB, walk cache and walkers
   // -----------------------------------------------------------------------------------------
   // SFENCE.VMA (sfence.valid with tlb_flush) flushes what it orders; a PMP CSR write flushes
-  // every TLB level in the next cycle, when the new PMP state is visible.
+  // every TLB level in the next cycle, when the new PMP state is visible. The write request
+  // comes two cycles after its read, whose registered response (csr_rsp) still holds.
   always_ff @(posedge clk_i or negedge rst_core_n) begin
     if (!rst_core_n) begin
       pmp_flush_q <= 1'b0;
@@ -1089,7 +1094,7 @@ module elm_core
       .clk_ref_i              (clk_ref_i),
       .rst_ref_ni             (rst_ref_n),
       .err_i                  (safety_err),
-      .csr_off_i              (csr_req.addr[SafetyCsrOffW-1:0]),
+      .csr_off_i              (csr_rd_req.addr[SafetyCsrOffW-1:0]),
       .csr_rdata_o            (safety_csr_rdata),
       .csr_wr_i               (safety_csr_wr),
       .inj_o                  (safety_inj),
