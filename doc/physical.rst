@@ -68,12 +68,21 @@ ignored, no hold check        ``elm_sync`` first stage or is the data of an
                               so the reference domain samples a code the count has held. OpenSTA
                               has no bus-skew constraint, so the per-bit bound stands for it.
                               Clock groups are not used: they would cut these paths entirely.
-Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop and
-outputs: 500 ps               ``time_i`` ports of the core face an interconnect that registers
-                              them (clock-to-output and wire on the far side); on a unit top the
-                              same 500 ps stands for the neighbour's logic, so a unit's
-                              input-to-output path has 1500 ps and the stitched run checks the
-                              real neighbour
+Synchronizer first stages:    every synchronizer of the design is an ``elm_sync`` chain
+``sync_q[0]`` to ``[1]``      (``elm_sync_pulse``, ``elm_sync_handshake`` and the crossings of
+``set_max_delay`` 500 ps      ``elm_safety`` use it): the first stage may go metastable, and the
+                              bound keeps the two flops together so that the second stage gets
+                              the rest of the destination period (at least 2000 ps of a core
+                              period, 9500 ps of a reference period) as resolution time. The
+                              SDC prints how many first stages it found, so a run shows whether
+                              the constraint applied (none in a unit without synchronizers)
+Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop,
+outputs: 500 ps               ``time_i`` and DMI (``dmi_req_i``, ``dmi_rsp_o``, on ``clk_i``,
+                              debug chapter) ports of the core face an interconnect or debug
+                              transport that registers them (clock-to-output and wire on the far
+                              side); on a unit top the same 500 ps stands for the neighbour's
+                              logic, so a unit's input-to-output path has 1500 ps and the
+                              stitched run checks the real neighbour
 Reference-domain ports:       a fifth of the reference period: the fault outputs and their
 2000 ps                       acknowledges and the safe-state request and grant are handshakes
                               of the SoC's safety controller on that clock
@@ -572,11 +581,13 @@ show:
   ROB's and MMU's own: the paths the target was written for (the load pipe's M2 across
   ``elm_lsu`` and ``elm_dcache``, the load write-back into ``elm_exu``'s bypass and
   multiplier, the CSR round trip between ``elm_exu`` and ``elm_commit``) have no figure.
+
 I-cache and BIU (Application). ``make -f syn/syn.mk synth TOP=elm_icache CFG=app
 NUM_CORES=1`` (and ``TOP=elm_biu``), each on a snapshot of the sources after the split of
 ``elm_icache`` (F2 stage into ``elm_icache_lookup``) and of ``elm_biu`` (``elm_biu_arb``,
 ``elm_biu_req_chan``); columns as in the table above, slack in ps:
 
+==============================  ========  ==========  =========  =========  ============  =========
 Unit                            Cells     Area (um2)  WNS raw    WNS rep    TNS rep       r2r rep
 ==============================  ========  ==========  =========  =========  ============  =========
 elm_icache, shared RAM address    65,062    23,771.1  -70,248.2  -19,577.3  -6,224,180.7  -19,577.3
@@ -775,14 +786,28 @@ RTL changes for the failing cross-unit paths of the stitched run above (FP side 
   so the LSU's valid (masked there with the kill of its cycle) and tag no longer gate the
   operand into the ALUs and the multiplier.
 * CSR round trip between ``elm_exu`` and ``elm_commit`` (``csr_req_o`` from the bypassed E1
-  operand, the CSR file's read and legality check, ``csr_rsp_i`` into the write-back select):
-  not changed. The fix within ``elm_exu`` alone would be to register the CSR request at the end
-  of E1 and take the response one cycle later into the port-0 write-back (CSR uops execute at
-  the ROB head, so the extra cycle costs nothing), which needs the issue unit to keep port 0's
-  write slot of the next cycle free for it; in ``elm_commit`` the read data could instead be
-  selected from a registered address decode. Neither was made here (the commit unit is not
-  part of this change); its stitched figure needs the ``elm_exu`` and ``elm_commit`` netlists of
-  one commit.
+  operand through the CSR file's read, legality check and write into ``csr_rsp_i`` and the
+  port-0 write-back select, one cycle). Changed: the access is registered in both
+  directions (``elm_exu_csr``, ``elm_csr_file``). The CSR uop sends a read request
+  (``csr_rd_req_o``: op, address, write intent) from its I1 packet, a register of the issue
+  unit; the CSR file reads and checks it and registers the read data and the illegal flag,
+  which the uop takes in E1 into its write-back register, as before. The write request is
+  registered at the end of E1 (with the bypassed rs1) and performed by the CSR file in the
+  next cycle; meanwhile the read port carries the write's address for the read-modify-write
+  of a set or clear, and the write's legality is the registered flag of its read. No
+  latency changes: the uop completes in the same cycle as before, and its write takes effect
+  one cycle before the ROB shows it complete. It is correct because a CSR uop issues only as
+  the ROB head (no older instruction changes a CSR between read and write; the counters read
+  one cycle earlier), a read has no side effect, and a flush or trap between read and write
+  kills the uop before the write (the write is blocked in a flush, trap or debug-entry cycle,
+  and the interrupt block starts with the write request). Every path of the CSR access now
+  starts or ends at a register of ``elm_exu`` or ``elm_commit``.
+* Load write-back into the address pipes and store data (M0): the base and store-data bypass
+  of ``elm_exu_mem`` compared ``ld_wb_i``'s valid and tag in M0, so that the LSU's kill of
+  the load result (the branch kill and flush of its M3 stage) and its tag drove the base into
+  the LSU's address add (``elm_exu`` > ``elm_lsu`` > ``elm_exu`` > ``elm_lsu`` in the failing
+  ``elm_exu`` > ``elm_issue`` pair below). Changed: as for E1, the load select is registered
+  in I1 from the load wakeups of two cycles before (exact: assertions in ``elm_exu_mem``).
 
 These changes were simulated (the FPU unit tests, the FP, branch, random and safety
 programs of both configurations) but not synthesized: the three synthesis jobs of this

@@ -94,6 +94,25 @@ if {$has_ref_clock} {
   }
 }
 
+# Synchronizer chains (elm_sync, the only synchronizer of the design: elm_sync_pulse,
+# elm_sync_handshake and the crossings of elm_safety use it): the path from a first stage
+# (sync_q[0]) to its second stage is bounded to a fifth of the core period, so that placement
+# keeps the two flops together and the second stage gets the rest of the destination period
+# as resolution time for a metastable first stage (four fifths of a core period, nearly all
+# of a reference period). The crossing into the first stage is bounded above (cdc_max_delay)
+# or, for an asynchronous port, a false path below. Flat netlists (a unit) name a flop by its
+# full path; a stitched core keeps the unit instances, hence both searches. The number of
+# chains found is printed, so that a run shows whether the constraint applied.
+set sync_link_max [expr {$clk_period * $io_fraction}]
+set sync_first [concat [get_cells -quiet {*sync_q\[0\]*}] \
+    [get_cells -quiet -hierarchical {*sync_q\[0\]*}]]
+set sync_second [concat [get_cells -quiet {*sync_q\[1\]*}] \
+    [get_cells -quiet -hierarchical {*sync_q\[1\]*}]]
+puts "elm_core.sdc: [llength $sync_first] synchronizer first stages"
+if {[llength $sync_first] > 0 && [llength $sync_second] > 0} {
+  set_max_delay $sync_link_max -from $sync_first -to $sync_second
+}
+
 # The asynchronous reset is synchronized inside the core (elm_rst_sync) and is not buffered
 # before placement: its paths are false paths. The interrupt levels of a core top go through
 # elm_sync. hart_id_i and boot_addr_i are straps: the SoC holds them for as long as the core

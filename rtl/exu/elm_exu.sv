@@ -269,6 +269,7 @@ module elm_exu
   logic [NumRd-1:0]   ecc_flag;  // register-file ECC flag that counts (see ECC recovery)
   logic [P-1:0][63:0] op1;
   logic [P-1:0][63:0] op2;
+  elm_wakeup_t [A-1:0] ld_wakeup_d2;  // load wakeups of two cycles before (M0 load selects)
   logic [P-1:0][63:0] alu_a;
   logic [P-1:0][63:0] alu_b;
   logic [P-1:0][63:0] alu_res;
@@ -287,7 +288,8 @@ module elm_exu
       .e1_rs2_i   (e1_rs2_q),
       .bus_i      (bus),
       .op1_o      (op1),
-      .op2_o      (op2)
+      .op2_o      (op2),
+      .ld_wakeup_d2_o(ld_wakeup_d2)
   );
 
   for (genvar k = 0; k < P; k++) begin : gen_port
@@ -494,6 +496,7 @@ module elm_exu
       .iss_std_uop_i  (iss_std_uop_i),
       .iss_std_spec_i (iss_std_spec_i),
       .std_i          (rf_rdata[RdStd]),
+      .ld_wakeup_d2_i (ld_wakeup_d2),
       .bus_i          (bus),
       .fp_std_data_i  (fp_std_data_i),
       .br_kill_i      (br_kill),

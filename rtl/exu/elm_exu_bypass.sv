@@ -9,6 +9,8 @@
 // withdrawn in M2 (the load's cancel in m + 2) kills that consumer in E1, so a select whose
 // load does not write back picks data only for a dead uop; a killed load's register has no
 // live reader before it is allocated again.
+// The address pipes and the store data (M0, the same distance from I1) select the load buses
+// the same way from ld_wakeup_d2_o (elm_exu_mem).
 // Latency: the select registers in I1 (enabled by the port's issue valid); E1 combinational.
 module elm_exu_bypass
   import elm_pkg::*;
@@ -34,9 +36,11 @@ module elm_exu_bypass
     input  logic            [Cfg.NumAlu-1:0][63:0] e1_rs2_i,
     // Result buses of the cycle: port write-back registers, then the load pipes
     input  elm_wb_t         [NumWb-1:0]            bus_i,
-    // Bypassed operands
+    // Bypassed operands; the load wakeups of two cycles before (the load selects of the
+    // address pipes and the store data, elm_exu_mem)
     output logic            [Cfg.NumAlu-1:0][63:0] op1_o,
-    output logic            [Cfg.NumAlu-1:0][63:0] op2_o
+    output logic            [Cfg.NumAlu-1:0][63:0] op2_o,
+    output elm_wakeup_t     [Cfg.NumAddrPipes-1:0] ld_wakeup_d2_o
 );
 
   localparam int unsigned P = Cfg.NumAlu;
@@ -90,6 +94,8 @@ module elm_exu_bypass
       end
     end
   end
+
+  assign ld_wakeup_d2_o = lwk_q[1];
 
   for (genvar k = 0; k < P; k++) begin : gen_port
     assign op1_o[k] = bypass_e1(e1_ldsel_q[k][0], e1_uop_i[k].prs1, e1_rs1_i[k]);

@@ -1,11 +1,14 @@
 // elm_exu_mem: M0 stage of the address pipes and the store-data port of elm_exu.
 // I1 -> M0: each address-pipe packet registers its uop and the base register read in I1, the
 // store-data packet its uop and the rs2 read. M0 (mem_issue_o, std_issue_o, to the LSU): the
-// base and the store data are bypassed from every result bus of the cycle by tag (the port
-// write-back registers and the load pipes); an FP store takes fp_std_data_i from the FP side
-// instead. A uop is dropped in I1 and in M0 when the registered branch resolution kills it
-// (br_kill_i, br_ckpt_i), on flush_i, or when its load speculation is cancelled (ldc_i against
-// the mask of age three); the checkpoint cleared by a correct branch leaves its masks.
+// base and the store data are bypassed from every result bus of the cycle: the port
+// write-back registers by tag, the load pipes by a select registered in I1 from the load
+// wakeups of two cycles before (ld_wakeup_d2_i; as for E1 in elm_exu_bypass, a consumer in M0
+// meets its load on ld_wb_i), so that the valid and tag of ld_wb_i do not gate the base into
+// the LSU's address add; an FP store takes fp_std_data_i from the FP side instead. A uop is
+// dropped in I1 and in M0 when the registered branch resolution kills it (br_kill_i,
+// br_ckpt_i), on flush_i, or when its load speculation is cancelled (ldc_i against the mask of
+// age three); the checkpoint cleared by a correct branch leaves its masks.
 // Latency: one cycle from I1 to M0. No handshake: the LSU takes every M0 uop.
 module elm_exu_mem
   import elm_pkg::*;
@@ -16,7 +19,10 @@ module elm_exu_mem
 ) (
     // Clock and reset
     input  logic                                             clk_i,
+    // The SVA disable iff samples this asynchronous reset (simulation only).
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     // I1: address-pipe packets and their base register values
     input  logic            [Cfg.NumAddrPipes-1:0]           iss_mem_valid_i,
     input  elm_uop_t        [Cfg.NumAddrPipes-1:0]           iss_mem_uop_i,
@@ -27,7 +33,8 @@ module elm_exu_mem
     input  elm_uop_t                                         iss_std_uop_i,
     input  logic            [SpecW-1:0]                      iss_std_spec_i,
     input  logic            [63:0]                           std_i,
-    // M0: result buses of the cycle and the FP store data
+    // I1: load wakeups of two cycles before; M0: result buses of the cycle, FP store data
+    input  elm_wakeup_t     [Cfg.NumAddrPipes-1:0]           ld_wakeup_d2_i,
     input  elm_wb_t         [NumWb-1:0]                      bus_i,
     input  logic            [63:0]                           fp_std_data_i,
     // Registered branch resolution (kill, checkpoint, correct-branch clear), flush, cancels
@@ -65,12 +72,29 @@ module elm_exu_mem
     return flush_i || (br_kill_i && m[br_ckpt_i]);
   endfunction
 
-  function automatic logic [63:0] bypass(input elm_preg_t preg, input logic [63:0] rf_val);
-    bypass = rf_val;
-    for (int unsigned w = 0; w < NumWb; w++) begin
+  // Port write-back buses by tag, load buses by the select of I1 (one bit per load pipe)
+  function automatic logic [63:0] bypass(input logic [A-1:0] ldsel, input elm_preg_t preg,
+                                         input logic [63:0] rf_val);
+    logic [63:0] v;
+    logic [63:0] ld;
+    v  = rf_val;
+    ld = '0;
+    for (int unsigned w = 0; w < Cfg.NumAlu; w++) begin
       if (bus_i[w].valid && (bus_i[w].pdst == preg) && (preg != '0)) begin
-        bypass = bus_i[w].data;
+        v = bus_i[w].data;
       end
+    end
+    for (int unsigned p = 0; p < A; p++) begin
+      ld |= {64{ldsel[p]}} & bus_i[Cfg.NumAlu+p].data;
+    end
+    return (ldsel != '0) ? ld : v;
+  endfunction
+
+  // The load pipe q carries preg in the M0 cycle of a uop that reads preg in I1 now.
+  function automatic logic [A-1:0] ld_select(input elm_preg_t preg);
+    for (int unsigned q = 0; q < A; q++) begin
+      ld_select[q] = ld_wakeup_d2_i[q].valid && !ld_wakeup_d2_i[q].fp &&
+          (ld_wakeup_d2_i[q].pdst == preg) && (preg != '0);
     end
   endfunction
 
@@ -78,10 +102,12 @@ module elm_exu_mem
   elm_uop_t [A-1:0]            m0_uop_q;
   logic     [A-1:0][SpecW-1:0] m0_spec_q;
   logic     [A-1:0][63:0]      m0_base_q;
+  logic     [A-1:0][A-1:0]     m0_ldsel_q;  // base from load pipe q
   logic                        sd_valid_q;
   elm_uop_t                    sd_uop_q;
   logic     [SpecW-1:0]        sd_spec_q;
   logic     [63:0]             sd_data_q;
+  logic     [A-1:0]            sd_ldsel_q;  // store data from load pipe q
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +133,7 @@ module elm_exu_mem
         m0_uop_q[p].br_mask <= iss_mem_uop_i[p].br_mask & ~br_clear_mask_i;
         m0_spec_q[p]        <= spec_age(iss_mem_spec_i[p]);
         m0_base_q[p]        <= base_i[p];
+        m0_ldsel_q[p]       <= ld_select(iss_mem_uop_i[p].prs1);
       end
     end
     if (iss_std_valid_i) begin
@@ -114,6 +141,7 @@ module elm_exu_mem
       sd_uop_q.br_mask <= iss_std_uop_i.br_mask & ~br_clear_mask_i;
       sd_spec_q        <= spec_age(iss_std_spec_i);
       sd_data_q        <= std_i;
+      sd_ldsel_q       <= ld_select(iss_std_uop_i.prs2);
     end
   end
 
@@ -123,17 +151,41 @@ module elm_exu_mem
           !spec_hit(m0_spec_q[p], ldc_i);
       mem_issue_o[p].uop = m0_uop_q[p];
       mem_issue_o[p].uop.br_mask = m0_uop_q[p].br_mask & ~br_clear_mask_i;
-      mem_issue_o[p].base = bypass(m0_uop_q[p].prs1, m0_base_q[p]);
+      mem_issue_o[p].base = bypass(m0_ldsel_q[p], m0_uop_q[p].prs1, m0_base_q[p]);
     end
     std_issue_o.valid = sd_valid_q && !killed(sd_uop_q.br_mask) && !spec_hit(sd_spec_q, ldc_i);
     std_issue_o.stq_idx = sd_uop_q.stq_idx;
     std_issue_o.rob_idx = sd_uop_q.rob_idx;
     std_issue_o.br_mask = sd_uop_q.br_mask & ~br_clear_mask_i;
     std_issue_o.data = (sd_uop_q.rs2_type == RtFp) ? fp_std_data_i :
-        bypass(sd_uop_q.prs2, sd_data_q);
+        bypass(sd_ldsel_q, sd_uop_q.prs2, sd_data_q);
   end
 
   assign m0_uop_o = m0_uop_q;
   assign sd_uop_o = sd_uop_q;
+
+`ifndef SYNTHESIS
+  // The load select of I1 picks exactly the load bus that carries the base or the integer
+  // store data of a uop that leaves M0.
+  for (genvar p = 0; p < A; p++) begin : gen_sva_pipe
+    for (genvar q = 0; q < A; q++) begin : gen_ld
+      a_base_ldsel :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (mem_issue_o[p].valid && (m0_uop_q[p].rs1_type == RtInt) &&
+           (m0_uop_q[p].prs1 != '0)) |->
+          (m0_ldsel_q[p][q] == (bus_i[Cfg.NumAlu+q].valid &&
+                                (bus_i[Cfg.NumAlu+q].pdst == m0_uop_q[p].prs1))))
+      else $error("elm_exu_mem: load select of the base (pipe %0d, load pipe %0d) wrong", p, q);
+    end
+  end
+  for (genvar q = 0; q < A; q++) begin : gen_sva_std
+    a_std_ldsel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (std_issue_o.valid && (sd_uop_q.rs2_type == RtInt) && (sd_uop_q.prs2 != '0)) |->
+        (sd_ldsel_q[q] == (bus_i[Cfg.NumAlu+q].valid &&
+                           (bus_i[Cfg.NumAlu+q].pdst == sd_uop_q.prs2))))
+    else $error("elm_exu_mem: load select of the store data (load pipe %0d) wrong", q);
+  end
+`endif
 
 endmodule
