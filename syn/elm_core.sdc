@@ -100,14 +100,27 @@ if {$has_ref_clock} {
 # keeps the two flops together and the second stage gets the rest of the destination period
 # as resolution time for a metastable first stage (four fifths of a core period, nearly all
 # of a reference period). The crossing into the first stage is bounded above (cdc_max_delay)
-# or, for an asynchronous port, a false path below. Flat netlists (a unit) name a flop by its
-# full path; a stitched core keeps the unit instances, hence both searches. The number of
-# chains found is printed, so that a run shows whether the constraint applied.
+# or, for an asynchronous port, a false path below. The flops are found by name: a flat
+# netlist (a unit) names a flop by its full path, a stitched core keeps the unit instances,
+# and the two tools escape the brackets differently, so the names are matched by regexp. The
+# number found is printed, so that a run shows whether the constraint applied.
 set sync_link_max [expr {$clk_period * $io_fraction}]
-set sync_first [concat [get_cells -quiet {*sync_q\[0\]*}] \
-    [get_cells -quiet -hierarchical {*sync_q\[0\]*}]]
-set sync_second [concat [get_cells -quiet {*sync_q\[1\]*}] \
-    [get_cells -quiet -hierarchical {*sync_q\[1\]*}]]
+
+# Flops of stage <stage> of every elm_sync chain.
+proc elm_sync_stage {stage} {
+  set re [string map [list N $stage] {sync_q\\?\[N\\?\][^./\[\]]*$}]
+  set found [dict create]
+  foreach cell [concat [get_cells -quiet *sync_q*] [get_cells -quiet -hierarchical *sync_q*]] {
+    set name [get_full_name $cell]
+    if {[regexp $re $name]} {
+      dict set found $name $cell
+    }
+  }
+  return [dict values $found]
+}
+
+set sync_first [elm_sync_stage 0]
+set sync_second [elm_sync_stage 1]
 puts "elm_core.sdc: [llength $sync_first] synchronizer first stages"
 if {[llength $sync_first] > 0 && [llength $sync_second] > 0} {
   set_max_delay $sync_link_max -from $sync_first -to $sync_second
