@@ -72,9 +72,12 @@ PYTHON      ?= python3
 SYN_ENV = TMPDIR=/tmp TERM=xterm
 
 # ORFS make for one top and configuration: $(call syn_orfs,<top>,<cfg>) <targets>
-# (checked when used, so that including this file needs no flow installation)
+# (checked when used, so that including this file needs no flow installation). The flow's
+# make runs serially (-j1): its rule for 1_2_yosys.v and 1_2_yosys.sdc names two targets
+# with one recipe, which a parallel make (synth-units with SYN_JOBS > 1 passes its job
+# server down) runs once per target, that is Yosys twice per unit.
 syn_orfs = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }; \
-  $(SYN_ENV) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  $(SYN_ENV) $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk TOP=$(1) CFG=$(2) \
   WORK_HOME=$(SYN_BUILD)/$(1)/$(2) NUM_CORES=$(NUM_CORES)
 
