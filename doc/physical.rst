@@ -809,13 +809,122 @@ RTL changes for the failing cross-unit paths of the stitched run above (FP side 
   ``elm_exu`` > ``elm_issue`` pair below). Changed: as for E1, the load select is registered
   in I1 from the load wakeups of two cycles before (exact: assertions in ``elm_exu_mem``).
 
-These changes were simulated (the FPU unit tests, the FP, branch, random and safety
-programs of both configurations) but not synthesized: the three synthesis jobs of this
-release ran ``synth-units`` of both configurations on the release's first commit
-(``c425f43``), which the stitched figures below use.
+The first three changes were simulated (the FPU unit tests, the FP, branch, random and
+safety programs of both configurations) and are in commit ``b788015``, whose units and
+stitched timing follow. The CSR and M0 changes came after ``b788015``: they were simulated
+with the CSR, counter, privilege, interrupt, trap, virtual-memory, debug, FP-state, PMP,
+register-file ECC, safety and perf lines of both configurations (CSR change) and the load,
+store, misaligned, AMO, random, FP, hazard, coherence, kernel and perf lines (M0 change),
+all passing, the kernels' cycle counts unchanged (``app.perf_load_use`` 6191,
+``app.perf_daxpy`` 1866, ``app.perf_sort_hash`` 59685, the same as on ``b788015``). Of
+the changed units only ``elm_commit`` (Management) was synthesized, on the CSR change
+(``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1``): 24,077 cells,
+3,171.2 um2, WNS +635.8 ps as synthesized and after repair, no failing end point; worst path
+``csr_rd_req_i`` (the read address, which is the write's address while a write is pending)
+through the read-modify-write to ``safety_csr_wr_o`` (20 levels, input to output, with the
+500 ps budgets on both sides), register to register +1432.3 ps; ``csr_rsp_o`` leaves a
+register (arrival 100 ps). The stitched figures below are of ``b788015``, before these two
+changes; the M0 change removes the path of its worst crossing pair (see there).
 
-Units and stitched timing of this release
------------------------------------------
+Units and stitched timing of commit ``b788015``
+-----------------------------------------------
+
+Run. ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1`` and, at the same
+time, ``CFG=app SYN_JOBS=2``, each in its own build folder of a clone at ``b788015``,
+started together with a layout job (below) on the shared machine (8 cores, load average 40
+to 50 throughout, the memory nearly full). Order of the Management units: ``elm_exu``,
+``elm_dcache``, ``elm_lsu``, ``elm_fp_exu``, ``elm_mmu``, ``elm_frontend``, ``elm_icache``,
+``elm_fpu``, ``elm_safety``, ``elm_issue``, ``elm_rename``, ``elm_rob``, ``elm_commit``,
+``elm_fp_issue``, ``elm_biu``, ``elm_decode``; Application: ``elm_lsu``, ``elm_dcache``, then
+the rest.
+
+Synthesis time. None of the runs was slow because of the design's structure. Each unit's
+Yosys log ends with the time per pass: ABC's mapping takes 84 to 90 % of it (``elm_lsu``
+300 s of 354 s of CPU, ``elm_exu`` 473 s of 522 s, ``elm_dcache`` 127 s of 145 s), the
+coarse passes a few per cent; the wall time was set by the machine: the Yosys processes got
+11 to 24 % of a core (``elm_exu``: 57 minutes of wall time for 522 s of CPU). The flow also
+ran every unit's Yosys twice: the OpenROAD flow makes ``1_2_yosys.v`` and ``1_2_yosys.sdc``
+by one rule with two targets, and the flow's make, given the job server of ``synth-units``
+(``SYN_JOBS`` above one), ran the recipe once for each (``elm_lsu``: 20 and 50 minutes;
+``elm_exu`` and ``elm_dcache`` were in their second run when their first netlists were
+used). ``syn/syn.mk`` now runs the flow's make with ``-j1``; ``synth-units SYN_JOBS=2`` of
+``elm_decode`` then runs Yosys once. The runs of ``b788015`` were not restarted.
+
+Units. Cells, area (macros included) and flops (every DFF cell) from the Yosys statistics;
+WNS raw on the netlist as synthesized, rep after ``repair_design``; slack in ps; levels as in
+``sta_wc_rep_levels.rpt``. ``elm_lsu`` from its ``synth-units`` reports; ``elm_exu`` and
+``elm_dcache`` from the netlists of their first Yosys run, timed by ``syn/sta_synth.tcl``
+with the commit's SDC (OpenSTA, the netlist as synthesized; their repaired figures did not
+exist when this was written).
+
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+Unit            Cfg     Cells   Flops  Area um2  WNS raw  WNS rep  r2r      Worst path (levels)
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+elm_lsu         mgmt   85,864   9,479  10,794.7    336.4    336.4    741.0  ``br_update_i`` to
+                                                                            ``complete_o`` (34)
+elm_exu         mgmt  109,163   6,268  12,687.2     20.8        -    507.3  ``fp_int_raddr_i`` to
+                                                                            ``fp_int_check_o`` (31,
+                                                                            in2out)
+elm_dcache      mgmt  114,610  15,215  18,258.0    181.1        -    461.6  ``resv_clear_i`` to
+                                                                            ``inj_done_o`` (29, in2out)
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+
+``elm_exu``: the worst path is the FP side's read port of the integer register file,
+``fp_int_raddr_i`` through the 48-entry read select and the SECDED check of the read to the
+check flags (``fp_int_check_o``), an input-to-output path inside the unit's 1500 ps; in the
+core it runs from ``elm_fp_exu`` through ``elm_exu`` back into ``elm_fp_exu``. Next
+``flush_i`` to the multiplier's partial-product registers (38 levels, in to register
++173.6 ps) and register to register ``u_wb.wb_pdst_q`` and ``br_update_o`` to
+``u_mul.e2_pp_q`` (38 to 40 levels, +507.3 ps): the write-back buses' valid includes the
+kill by the flush and the branch resolution, and it selects the bypass into the multiplier's
+first stage. ``elm_dcache``: the reservation clear through the atomic unit to the injection
+and snoop outputs (input to output), register to register in the prefetcher (40 levels).
+
+Stitched timing, Management, partial. When the Management stitch was due, three of the 16
+units had netlists (``elm_exu``, ``elm_dcache``, ``elm_lsu``; the others were queued or in
+synthesis), so it ran with the other 13 as register stubs: ``make -f syn/syn.mk stitch-core
+CFG=mgmt STITCH_UNITS_DIR=<synth-units folder> STITCH_BUILD=<folder>/stitch_mgmt_partial
+NUM_CORES=1 STITCH_STUB_UNITS="elm_decode elm_rename elm_rob elm_commit elm_frontend
+elm_icache elm_biu elm_issue elm_fp_issue elm_fp_exu elm_fpu elm_mmu elm_safety"`` on
+``b788015``. Glue synthesis and the port check passed (16 of 16 port lists). As synthesized:
+WNS -39,149.5 ps, TNS -228,228.4 ps, 6 failing end points, all six in the glue: the core
+reset synchronizer's output, unbuffered before placement (one net to every reset pin of the
+core), reaches the data pins of six registers of the Debug Module (``u_dm``, synthesized
+with the glue, which reads the core reset as the hart's unavailable status,
+``core_unavail_i``), an electrical violation that buffering removes. No path between units
+fails. The worst crossing pairs:
+
+=======================================  ========  ======  ===============================================
+Start -> end (regions passed)            Slack ps  Levels  Boundary nets
+=======================================  ========  ======  ===============================================
+elm_exu > elm_lsu > elm_exu > elm_lsu      +196.7      47  ``br_update_o`` -> ``ld_wb_o`` -> ``ld_wb_i``
+                                                           (base bypass) -> ``mem_issue_o`` -> M1
+elm_commit:stub > elm_exu > elm_lsu        +347.2      43  ``flush_o`` -> ``mem_issue_o`` -> M1
+elm_dcache > elm_lsu                       +374.6      49  ``st_ready_o`` -> a load-queue entry
+elm_lsu > elm_dcache > elm_lsu             +569.9      40  ``dc_st_req_o`` -> ``st_ready_o``
+elm_commit:stub > elm_lsu > elm_dcache     +606.7      40  ``flush_o`` -> ``dca_resv_clear_o``
+elm_exu > elm_lsu > elm_exu                +615.0      44  ``br_update_o`` -> ``ld_wb_o`` -> E1 bypass
+elm_fp_exu:stub > elm_exu                  +626.2      36  ``int_raddr_o`` -> ``fp_int_raddr_i``
+elm_exu > elm_lsu > elm_dcache >           +943.6      33  ``dc_ld_tag_o`` -> ``ld_rsp_o`` ->
+elm_lsu > elm_issue:stub                                   ``ld_cancel_o`` (the load pipe's M2)
+elm_exu > elm_commit:stub                 +1125.4      27  ``csr_req_o`` (the CSR request of E1)
+=======================================  ========  ======  ===============================================
+
+Worst paths inside the three units: ``elm_exu`` +505.3 ps (``u_wb.wb_pdst_q`` to
+``u_mul.e2_pp_q``, 38 levels), ``elm_dcache`` +461.6 ps (prefetcher, 40 levels), ``elm_lsu``
++740.6 ps (``u_ldq.head_o`` to ``complete_o``, 34 levels). What it shows: the load write-back
+into ``elm_exu``'s E1 bypass (-142.8 ps in the stitch of ``c425f43``) now meets (+615.0 ps)
+with the E1 load select registered in I1; the worst crossing is the same load write-back
+into the address pipes' base in M0 (+196.7 ps at 47 levels), which the M0 change after
+``b788015`` takes off the path (the base's load select is a register). The load pipe's M2
+across ``elm_lsu`` and ``elm_dcache`` has +943.6 ps into the (stubbed) issue unit. Paths into
+or out of the 13 stubs have none of those units' logic: the FP loop, the front end and
+I-cache redirect, the MMU inputs and the CSR round trip have no figure here.
+The same run after ``repair_design`` on the stitched design (``stitch_rep_*``) had not
+finished when this was written.
+
+Units and stitched timing of commit ``c425f43``
+-----------------------------------------------
 
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1``, then the same for
 ``CFG=app``, on a clone at commit ``c425f43`` (the release's first commit, before
