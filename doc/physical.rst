@@ -94,6 +94,19 @@ Reference-domain ports:       a fifth of the reference period: the fault outputs
                               request after reset is taken), so no edge samples a change
 ============================  ===================================================================
 
+Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
+TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
+``elm_core.sdc: 17 synchronizer first stages``), with OpenSTA on its netlist and this SDC
+(``report_checks`` from and to the stages and clocks named): every first-to-second stage
+path 93.5 ps (an inverter between the two flops) against the 500 ps bound, +370.8 ps; the
+nine Gray-coded fault-class count bits reach their first stages (reference domain) at 97 to
+116 ps after the core clock edge, against the 2500 ps bound (+2344.2 ps at worst), so their
+skew before placement is 19 ps; the worst crossing into the reference domain is
+``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
+into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
+The whole core with this SDC was not timed (the stitched runs of this release used the SDC
+of ``b788015``, without the first-stage bound).
+
 How to run
 ----------
 
@@ -869,6 +882,12 @@ elm_dcache      mgmt  114,610  15,215  18,258.0    181.1        -    461.6  ``re
                                                                             ``inj_done_o`` (29, in2out)
 ==============  ====  =======  ======  ========  =======  =======  =======  ===============================
 
+No Application unit of ``b788015`` finished (its first two, ``elm_lsu`` and ``elm_dcache``,
+were still in ABC's mapping when this was written), so neither configuration has an area
+total of this commit; the three Management units above add up to 309,637 cells and
+41,739.9 um2 (30,962 flops). The previous totals (Management, ``c425f43``: 804,412 cells,
+110,419 um2) are below.
+
 ``elm_exu``: the worst path is the FP side's read port of the integer register file,
 ``fp_int_raddr_i`` through the 48-entry read select and the SECDED check of the read to the
 check flags (``fp_int_check_o``), an input-to-output path inside the unit's 1500 ps; in the
@@ -922,6 +941,18 @@ or out of the 13 stubs have none of those units' logic: the FP loop, the front e
 I-cache redirect, the MMU inputs and the CSR round trip have no figure here.
 The same run after ``repair_design`` on the stitched design (``stitch_rep_*``) had not
 finished when this was written.
+
+Stitched timing, Application, partial. At 19:40 UTC, the time set for it, no Application
+unit of ``b788015`` had a netlist (``elm_lsu`` and ``elm_dcache`` were in ABC's mapping of
+their first Yosys run, the other 14 queued), so ``make -f syn/syn.mk stitch-core CFG=app
+STITCH_UNITS_DIR=<synth-units folder> STITCH_BUILD=<folder>/stitch_app NUM_CORES=1
+STITCH_REPAIR=0 STITCH_STUB_UNITS="<all 16 units>"`` ran with every unit a register stub:
+glue synthesis (2,461 cells) and the port check (16 of 16) passed; WNS +440.6 ps, TNS 0, no
+failing end point. Only the glue and the core's ports are timed in it (the worst: a stub
+register of ``elm_safety`` to ``fault_corrected_o``, a crossing bounded by the 2500 ps
+``set_max_delay`` with the 2000 ps output budget of the reference domain; in the design those
+outputs leave registers of the reference domain). It is not a timing figure of the
+Application core.
 
 Units and stitched timing of commit ``c425f43``
 -----------------------------------------------
@@ -1082,13 +1113,18 @@ Not run
 
 In this release:
 
-* The stitched timing of the Application configuration: its ``synth-units`` run had finished
-  four units when it was stopped to free the machine for the release's test run. The
-  Management stitch with all 16 units ran (above). The layouts of the Management units after
-  ``elm_decode`` did not start.
-* Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
-  the FP result loop, the FP kill or the load bypass after the change.
-* Layouts of the Management units other than ``elm_decode``.
+* Stitched timing with all 16 unit netlists of one commit, for either configuration: of the
+  ``synth-units`` runs of ``b788015``, started at the session's start, three Management units
+  and no Application unit had netlists when the stitches were due, so the Management stitch
+  ran with 13 units as stubs and the Application one with all 16 as stubs (the glue alone);
+  the full Management stitch of ``c425f43`` is above. The fast corner (hold) of a stitched
+  core was not timed.
+* Unit timing of the other 13 Management and of all 16 Application units of ``b788015``
+  (queued or in synthesis; see Synthesis time under Units and stitched timing of commit
+  ``b788015``), with them the FP side's changes of ``b788015`` (``elm_fp_exu``, ``elm_fpu``).
+* Synthesis of ``elm_exu`` with the CSR and M0 changes (only ``elm_commit`` was synthesized
+  with the CSR change).
+* Layouts: see Layout.
 * The split-lock tops (doc/lockstep.rst): the two ``elm_core`` instances (``u_core_a``,
   ``u_core_b``) and the comparator (``u_compare``, ``u_record``, ``u_ref``) are separate blocks,
   to be placed apart against common-cause faults (separate power and clock-tree branches where
@@ -1096,11 +1132,11 @@ In this release:
   out. The comparator alone (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``) meets
   2500 ps: +1786.7 ps, register to register +2133.6 ps, 2,665 cells.
 * The Debug Module alone (``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt``): +1514 ps, 2,185
-  cells; the commit unit with the trigger and debug CSRs and the TAGE front end were not
-  synthesized.
-* The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
-  two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
-  directions, and the hold check across is dropped).
+  cells; the commit unit with the trigger and debug CSRs was synthesized with the CSR change
+  (Management, above), the TAGE front end was not.
+* The SDC's crossing and first-stage bounds on a synthesized core (checked on a synthesized
+  ``elm_safety``, see Constraints; the hold side only on a two-clock test netlist: the hold
+  check across is dropped).
 
 Earlier releases:
 

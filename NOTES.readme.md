@@ -44,7 +44,9 @@
   load average 40 to 50, where every unit's Yosys ran twice, see the next line), three
   Management units (`elm_exu`, `elm_dcache`, `elm_lsu`) and no Application unit had netlists
   when the stitches were due. Management stitch with the other 13 as register stubs:
-  figures above (doc/physical.rst); Application: APP_STITCH_NOTE. Paths not timed across
+  figures above (doc/physical.rst); Application: no unit had a netlist at 19:40 UTC, so its stitch ran
+  with all 16 units as stubs (`STITCH_STUB_UNITS`, `STITCH_REPAIR=0`): WNS +440.6 ps, only
+  the glue and the ports timed, no figure of the core. Paths not timed across
   real units: the FP result loop and the FP kill (`elm_fpu`, `elm_fp_exu`), the mispredict
   redirect and commit flush into the I-cache RAM addresses (`elm_frontend`, `elm_icache`),
   the commit and PMP flush into the MMU, the CSR round trip (`elm_commit` a stub), and every
