@@ -939,8 +939,15 @@ into the address pipes' base in M0 (+196.7 ps at 47 levels), which the M0 change
 across ``elm_lsu`` and ``elm_dcache`` has +943.6 ps into the (stubbed) issue unit. Paths into
 or out of the 13 stubs have none of those units' logic: the FP loop, the front end and
 I-cache redirect, the MMU inputs and the CSR round trip have no figure here.
-The same run after ``repair_design`` on the stitched design (``stitch_rep_*``) had not
-finished when this was written.
+After ``repair_design`` on the stitched design (``stitch_rep_*``; 38 slew and 5 capacitance
+violations found, 2 cells resized, no buffer inserted): WNS -8,173.1 ps, TNS -47,623.6 ps,
+the same 6 failing end points in the glue; every crossing pair and every path inside the
+units as before repair. The glue's failure stays until the reset net is buffered (after
+placement): the Debug Module's ``core_unavail_i`` is the core reset itself
+(``!rst_core_n`` in ``elm_core``), so the reset synchronizer's output net, which reaches
+every reset pin of the core, is also a data path into the Debug Module's registers. A
+register of its own for that status (one more cycle for the Debug Module to see the hart
+leave or enter reset) would take it off the reset net; it was not made.
 
 Stitched timing, Application, partial. At 19:40 UTC, the time set for it, no Application
 unit of ``b788015`` had a netlist (``elm_lsu`` and ``elm_dcache`` were in ABC's mapping of

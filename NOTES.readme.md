@@ -35,7 +35,9 @@
   worst crossing `elm_exu` > `elm_lsu` > `elm_exu` > `elm_lsu` +196.7 ps at 47 levels (the
   load write-back into the M0 base bypass, removed by the M0 change), the load write-back
   into the E1 bypass +615.0 ps (it failed by 142.8 ps in the previous stitch), the load
-  pipe's M2 across `elm_lsu` and `elm_dcache` +943.6 ps. The repaired run (`stitch_rep`) had not finished.
+  pipe's M2 across `elm_lsu` and `elm_dcache` +943.6 ps. After `repair_design`: WNS -8,173.1 ps, TNS -47,623.6 ps,
+  the same 6 end points in the glue (before placement the repair only resizes), every
+  crossing pair unchanged.
 
 ## Known-issues lines (replace the README's timing lines that describe the previous runs)
 
@@ -70,6 +72,12 @@
   `u_mul.e2_pp_q` +507.3 ps register to register, 40 levels). The bypass needs no kill (a
   killed producer's consumer is killed by the same resolution or flush); taking it off needs
   an unkilled valid out of `elm_exu_wb`, which was not changed.
+- The Debug Module's `core_unavail_i` is the core reset (`!rst_core_n` in `elm_core`), so the
+  reset synchronizer's output net, unbuffered before placement and loaded by every reset pin
+  of the core, is a data path into six Debug Module registers: the only failing end points of
+  the partial Management stitch (-8,173.1 ps after `repair_design`). A register of its own
+  for the status would take it off the reset net; not made (untested cycle change for the
+  debug tests).
 - Hold (the fast corner) is not timed by `stitch-core`; the stitched figures are setup at the
   slow corner only.
 - LAYOUT_NOTE
