@@ -851,11 +851,13 @@ to 50 throughout, the memory nearly full). Order of the Management units: ``elm_
 ``elm_fp_issue``, ``elm_biu``, ``elm_decode``; Application: ``elm_lsu``, ``elm_dcache``, then
 the rest.
 
-Synthesis time. None of the runs was slow because of the design's structure. Each unit's
-Yosys log ends with the time per pass: ABC's mapping takes 84 to 90 % of it (``elm_lsu``
-300 s of 354 s of CPU, ``elm_exu`` 473 s of 522 s, ``elm_dcache`` 127 s of 145 s), the
-coarse passes a few per cent; the wall time was set by the machine: the Yosys processes got
-11 to 24 % of a core (``elm_exu``: 57 minutes of wall time for 522 s of CPU). The flow also
+Synthesis time. No run was slow because of the design's structure. Each unit's Yosys log
+ends with its time per pass, where ABC's technology mapping comes first with 84 to 90 %
+(``elm_lsu``, ``elm_exu``, ``elm_dcache``) and the coarse passes (``opt_expr`` first) have a
+few per cent; the flow's time line of the whole Yosys run gives 354 s of CPU for
+``elm_lsu`` (50 minutes of wall time), 522 s for ``elm_exu`` (57 minutes) and 848 s for
+``elm_dcache`` (94 minutes): the Yosys processes got 11 to 24 % of a core on the loaded
+machine. The flow also
 ran every unit's Yosys twice: the OpenROAD flow makes ``1_2_yosys.v`` and ``1_2_yosys.sdc``
 by one rule with two targets, and the flow's make, given the job server of ``synth-units``
 (``SYN_JOBS`` above one), ran the recipe once for each (``elm_lsu``: 20 and 50 minutes;
@@ -1086,11 +1088,11 @@ of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
 Layout
 ------
 
-Layouts of this release (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` on the
-``synth-units`` netlists of ``c425f43``, smallest first, one at a time), read by ``make -f
-syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final database re-timed per corner with
-its extracted parasitics; DRC from ``5_route_drc.rpt``; utilization and total power from the
-finish stage's metrics). Slack in ps, power in mW:
+Layouts, read by ``make -f syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final
+database re-timed per corner with its extracted parasitics; DRC from ``5_route_drc.rpt``;
+utilization and total power from the finish stage's metrics). Slack in ps, power in mW. The
+one finished layout is the previous release's ``elm_decode`` (``make -f syn/syn.mk
+pnr-unit-elm_decode NUM_CORES=2`` on the ``synth-units`` netlist of ``c425f43``):
 
 ==========  ========  =======  ========  =======  =====  ======  =====
 Unit        WC setup  WC hold  BC setup  BC hold  DRC    Util %  Power
@@ -1101,9 +1103,28 @@ elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
 ``elm_decode``: the first attempt was stopped by the machine's out-of-memory killer in
 detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
 the whole flow (about 95 minutes on the shared machine), every net routed with an empty
-router DRC report. The other fifteen Management units were not laid out in this release:
-their layouts follow the end of the Management synthesis one at a time (two attempts each),
-and had not started.
+router DRC report.
+
+Layouts of commit ``b788015``: ``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` (each
+unit synthesized by its own flow run), one after the other in a clone at ``b788015``, from
+the session's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
+``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``. ``make -f syn/syn.mk
+pnr-report PNR_REPORT_UNITS="elm_biu elm_fp_issue elm_commit elm_safety elm_rob
+elm_rename"`` at 20:00 UTC:
+
+* ``elm_biu``: not run; its flow ended by a termination signal right after synthesis
+  (``1_synth``, a minute into the run), before the floorplan; a second attempt was not
+  started in the session.
+* ``elm_fp_issue``: not run to the end; PNR_FP_ISSUE_STAGE (placement finished 35 minutes
+  into the run, clock tree synthesis after 2 hours 6 minutes: 90 minutes of wall time for
+  its 109 s of CPU on the loaded machine), no routed figure.
+* ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``: not run (queued behind
+  ``elm_fp_issue``).
+
+The other Management units (``elm_decode`` of this commit, ``elm_frontend``, ``elm_icache``,
+``elm_lsu``, ``elm_issue``, ``elm_exu``, ``elm_fp_exu``, ``elm_fpu``, ``elm_dcache``,
+``elm_mmu``) were not laid out: at about 30,000 cells an hour on this machine the six above
+filled the session.
 
 Earlier layout attempts:
 

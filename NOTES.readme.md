@@ -11,7 +11,7 @@
   registered in I1 from the load wakeups, as for E1, so that `ld_wb_i`'s valid and tag no
   longer gate the base into the LSU's address add. `elm_exu` is split into `elm_exu_bypass`
   (E1 operand bypass), `elm_exu_csr` (CSR access) and `elm_exu_mem` (M0 of the address pipes
-  and store data); `elm_exu.sv` is 594 lines.
+  and store data); `elm_exu.sv` is 598 lines.
 - SDC: every synchronizer's first-to-second stage path is bounded to 500 ps (resolution time);
   the DMI ports are core-domain ports with the 500 ps budget (reason in doc/physical.rst).
 
@@ -87,3 +87,25 @@
   (M03, M06, M11, M14, M17, M21, M22, M23, M24, M27, M28, M30, M61) and `rtl/mmu/elm_mmu.sv`
   (M51) name lines that no longer hold their old text (already so before this work; the EXU
   split moves more lines); the run refuses such a mutant.
+
+## README paragraph "Post-synthesis timing" (replace its last sentences)
+
+Management units of commit `b788015` (`make -f syn/syn.mk synth-units CFG=mgmt`; three of 16
+finished in this session, doc/physical.rst): `elm_lsu` +336.4 ps after `repair_design`,
+`elm_exu` +20.8 ps and `elm_dcache` +181.1 ps as synthesized. The Application figures above
+are of earlier commits (no Application unit of `b788015` finished). Timing across units:
+`make -f syn/syn.mk stitch-core CFG=<cfg>`, partial runs only (known issues).
+
+## Replace the README's known-issues line on the Gray-coded counts with
+
+- The fault-class counts cross bit by bit in Gray code: `syn/elm_core.sdc` bounds every
+  crossing path by `set_max_delay -ignore_clock_latency 2500` (one core period; OpenSTA has
+  no bus-skew constraint). Checked on a synthesized `elm_safety` (Management, `make -f
+  syn/syn.mk synth TOP=elm_safety CFG=mgmt`): the nine bits reach their first stages 97 to
+  116 ps after the core edge (19 ps of skew, +2344.2 ps against the bound), every
+  synchronizer's first-to-second stage path 93.5 ps against its 500 ps bound; not checked on
+  a stitched core or after placement.
+
+## Replace the README's timing known-issues lines (the Management stitch of the previous
+## release's first commit, "Timing closure of this release is not measured", the Application
+## `elm_dcache` line and the previous release's Application stitch) with the lines above.
