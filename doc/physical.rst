@@ -1115,7 +1115,7 @@ elm_rename"`` at 20:00 UTC:
 * ``elm_biu``: not run; its flow ended by a termination signal right after synthesis
   (``1_synth``, a minute into the run), before the floorplan; a second attempt was not
   started in the session.
-* ``elm_fp_issue``: not run to the end; PNR_FP_ISSUE_STAGE (placement finished 35 minutes
+* ``elm_fp_issue``: not run to the end; in global routing (``5_1_grt``) at 20:00 UTC (placement finished 35 minutes
   into the run, clock tree synthesis after 2 hours 6 minutes: 90 minutes of wall time for
   its 109 s of CPU on the loaded machine), no routed figure.
 * ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``: not run (queued behind

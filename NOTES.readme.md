@@ -80,7 +80,12 @@
   debug tests).
 - Hold (the fast corner) is not timed by `stitch-core`; the stitched figures are setup at the
   slow corner only.
-- LAYOUT_NOTE
+- Layouts of commit `b788015` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, smallest
+  Management units first, read by `make -f syn/syn.mk pnr-report`): none finished. `elm_biu`
+  ended by a termination signal right after synthesis (not retried); `elm_fp_issue` was in
+  global routing at 20:00 UTC (clock tree synthesis took 90 minutes of wall time for 109 s of
+  CPU); `elm_commit`, `elm_safety`, `elm_rob`, `elm_rename` not started. The only layout
+  figure is the previous release's `elm_decode` (doc/physical.rst).
 - The README's DAXPY figure (1863 cycles) is older than `b788015`: `app.perf_daxpy` gives
   1866 cycles (1.82 cycles per element) on `b788015` and on this branch.
 - `dv/mutants/mutants.tsv`: the rows for `rtl/exu/elm_exu.sv` and `rtl/commit/elm_csr_file.sv`
