@@ -951,6 +951,16 @@ every reset pin of the core, is also a data path into the Debug Module's registe
 register of its own for that status (one more cycle for the Debug Module to see the hart
 leave or enter reset) would take it off the reset net; it was not made.
 
+A second partial run, when ``elm_fp_exu`` (Management) had its netlist as well (the same
+target with the other 12 as stubs, ``STITCH_REPAIR=0``, ``STITCH_BUILD=<folder>/
+stitch_mgmt_partial4``): as synthesized WNS -42,858.9 ps, the same 6 glue end points (the
+reset net, now with a fourth unit's reset pins on it); no path between units fails. New
+pairs with ``elm_fp_exu``: ``elm_exu`` > ``elm_lsu`` > ``elm_fp_exu`` +532.3 ps at 40 levels
+(the branch kill on ``ld_wb_o`` into the FP side), the FP side's read of the integer file
+``elm_fp_issue:stub`` > ``elm_fp_exu`` > ``elm_exu`` > ``elm_fp_exu`` +720.4 ps at 37 levels
+(``int_raddr_o`` to ``fp_int_check_o`` and back); inside ``elm_fp_exu`` +1103.6 ps (the FP
+register file's scrub read, 28 levels). The other pairs as above within 8 ps.
+
 Stitched timing, Application, partial. At 19:40 UTC, the time set for it, no Application
 unit of ``b788015`` had a netlist (``elm_lsu`` and ``elm_dcache`` were in ABC's mapping of
 their first Yosys run, the other 14 queued), so ``make -f syn/syn.mk stitch-core CFG=app
@@ -1110,12 +1120,12 @@ unit synthesized by its own flow run), one after the other in a clone at ``b7880
 the session's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
 ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``. ``make -f syn/syn.mk
 pnr-report PNR_REPORT_UNITS="elm_biu elm_fp_issue elm_commit elm_safety elm_rob
-elm_rename"`` at 20:00 UTC:
+elm_rename"`` at 19:55 UTC:
 
 * ``elm_biu``: not run; its flow ended by a termination signal right after synthesis
   (``1_synth``, a minute into the run), before the floorplan; a second attempt was not
   started in the session.
-* ``elm_fp_issue``: not run to the end; in global routing (``5_1_grt``) at 20:00 UTC (placement finished 35 minutes
+* ``elm_fp_issue``: not run to the end; in global routing (``5_1_grt``) at 19:55 UTC (placement finished 35 minutes
   into the run, clock tree synthesis after 2 hours 6 minutes: 90 minutes of wall time for
   its 109 s of CPU on the loaded machine), no routed figure.
 * ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``: not run (queued behind

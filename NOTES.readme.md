@@ -37,7 +37,9 @@
   into the E1 bypass +615.0 ps (it failed by 142.8 ps in the previous stitch), the load
   pipe's M2 across `elm_lsu` and `elm_dcache` +943.6 ps. After `repair_design`: WNS -8,173.1 ps, TNS -47,623.6 ps,
   the same 6 end points in the glue (before placement the repair only resizes), every
-  crossing pair unchanged.
+  crossing pair unchanged. A second run with `elm_fp_exu` real as well: no path between
+  units fails; the FP side's read of the integer file (`elm_fp_exu` > `elm_exu` >
+  `elm_fp_exu`) +720.4 ps at 37 levels, the load result into the FP side +532.3 ps.
 
 ## Known-issues lines (replace the README's timing lines that describe the previous runs)
 
@@ -83,7 +85,7 @@
 - Layouts of commit `b788015` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, smallest
   Management units first, read by `make -f syn/syn.mk pnr-report`): none finished. `elm_biu`
   ended by a termination signal right after synthesis (not retried); `elm_fp_issue` was in
-  global routing at 20:00 UTC (clock tree synthesis took 90 minutes of wall time for 109 s of
+  global routing at 19:55 UTC (clock tree synthesis took 90 minutes of wall time for 109 s of
   CPU); `elm_commit`, `elm_safety`, `elm_rob`, `elm_rename` not started. The only layout
   figure is the previous release's `elm_decode` (doc/physical.rst).
 - The README's DAXPY figure (1863 cycles) is older than `b788015`: `app.perf_daxpy` gives
