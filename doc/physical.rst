@@ -829,14 +829,23 @@ with the CSR, counter, privilege, interrupt, trap, virtual-memory, debug, FP-sta
 register-file ECC, safety and perf lines of both configurations (CSR change) and the load,
 store, misaligned, AMO, random, FP, hazard, coherence, kernel and perf lines (M0 change),
 all passing, the kernels' cycle counts unchanged (``app.perf_load_use`` 6191,
-``app.perf_daxpy`` 1866, ``app.perf_sort_hash`` 59685, the same as on ``b788015``). Of
-the changed units only ``elm_commit`` (Management) was synthesized, on the CSR change
-(``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1``): 24,077 cells,
+``app.perf_daxpy`` 1866, ``app.perf_sort_hash`` 59685, the same as on ``b788015``). The
+changed units were synthesized (Management): ``elm_commit`` on the CSR change (``make -f
+syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1``): 24,077 cells,
 3,171.2 um2, WNS +635.8 ps as synthesized and after repair, no failing end point; worst path
 ``csr_rd_req_i`` (the read address, which is the write's address while a write is pending)
 through the read-modify-write to ``safety_csr_wr_o`` (20 levels, input to output, with the
 500 ps budgets on both sides), register to register +1432.3 ps; ``csr_rsp_o`` leaves a
-register (arrival 100 ps). The stitched figures below are of ``b788015``, before these two
+register (arrival 100 ps). ``elm_exu`` (Management) with both changes and the split
+(``make -f syn/syn.mk synth TOP=elm_exu CFG=mgmt NUM_CORES=1``, 22 minutes): 110,217 cells,
+6,381 flops, 12,796.5 um2, WNS +154.5 ps as synthesized and after repair, no failing end
+point; worst path ``fp_int_raddr_i`` to ``fp_int_check_o`` (31 levels, input to output, the
+FP side's read of the integer file, as on ``b788015``), then ``flush_i`` to
+``u_mul.e2_pp_q`` (+205.1 ps, 38 levels), register to register +466.5 ps (the divider's
+result, 34 levels); from ``ld_wb_i`` to ``mem_issue_o`` (reported with OpenSTA on that
+netlist) +1342.0 ps, arrival 658 ps including the 500 ps input delay: only the AND-OR of the
+load data is left between the load result and the base. The stitched figures below are of
+``b788015``, before these two
 changes; the M0 change removes the path of its worst crossing pair (see there).
 
 Units and stitched timing of commit ``b788015``
@@ -1160,8 +1169,8 @@ In this release:
 * Unit timing of the other 13 Management and of all 16 Application units of ``b788015``
   (queued or in synthesis; see Synthesis time under Units and stitched timing of commit
   ``b788015``), with them the FP side's changes of ``b788015`` (``elm_fp_exu``, ``elm_fpu``).
-* Synthesis of ``elm_exu`` with the CSR and M0 changes (only ``elm_commit`` was synthesized
-  with the CSR change).
+* The Application units and the stitched cores with the CSR and M0 changes (only
+  ``elm_commit`` and ``elm_exu``, Management, were synthesized with them).
 * Layouts: see Layout.
 * The split-lock tops (doc/lockstep.rst): the two ``elm_core`` instances (``u_core_a``,
   ``u_core_b``) and the comparator (``u_compare``, ``u_record``, ``u_ref``) are separate blocks,

@@ -25,7 +25,9 @@
   units that finished: `elm_lsu` +336.4 ps after `repair_design` (85,864 cells, `br_update_i`
   to `complete_o`, 34 levels); as synthesized `elm_exu` +20.8 ps (109,163 cells,
   `fp_int_raddr_i` to `fp_int_check_o`, 31 levels, input to output) and `elm_dcache`
-  +181.1 ps (114,610 cells). `elm_commit` (Management) after the CSR change
+  +181.1 ps (114,610 cells). This branch's `elm_exu` (Management, CSR and M0 changes, `make -f
+  syn/syn.mk synth TOP=elm_exu CFG=mgmt`): +154.5 ps after `repair_design` (110,217 cells,
+  the same worst path). `elm_commit` (Management) after the CSR change
   (`make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt`): +635.8 ps, `csr_rsp_o` from a
   register.
 - Stitched timing, Management, partial (`make -f syn/syn.mk stitch-core CFG=mgmt
@@ -60,8 +62,8 @@
   make ran once per target); `syn/syn.mk` now runs the flow's make with `-j1` (checked on
   `elm_decode`: one run). The runs of `b788015` were made before this fix.
 - The CSR and M0 bypass changes were made after `b788015`: simulated (suite lines of both
-  configurations, kernels' cycles unchanged), but only `elm_commit` (Management) was
-  synthesized with them; `elm_exu` with them has no unit or stitched figure.
+  configurations, kernels' cycles unchanged) and synthesized as units (`elm_commit` and
+  `elm_exu`, Management, both meet 2.5 ns); they have no stitched figure.
 - `elm_exu`'s read port of the integer register file for the FP side (`fp_int_raddr_i` to
   `fp_int_check_o`: the 48-entry read select and the SECDED check of the read) is the unit's
   worst path, +20.8 ps as synthesized (Management, input to output, 31 levels); in the core
