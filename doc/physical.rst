@@ -68,12 +68,21 @@ ignored, no hold check        ``elm_sync`` first stage or is the data of an
                               so the reference domain samples a code the count has held. OpenSTA
                               has no bus-skew constraint, so the per-bit bound stands for it.
                               Clock groups are not used: they would cut these paths entirely.
-Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop and
-outputs: 500 ps               ``time_i`` ports of the core face an interconnect that registers
-                              them (clock-to-output and wire on the far side); on a unit top the
-                              same 500 ps stands for the neighbour's logic, so a unit's
-                              input-to-output path has 1500 ps and the stitched run checks the
-                              real neighbour
+Synchronizer first stages:    every synchronizer of the design is an ``elm_sync`` chain
+``sync_q[0]`` to ``[1]``      (``elm_sync_pulse``, ``elm_sync_handshake`` and the crossings of
+``set_max_delay`` 500 ps      ``elm_safety`` use it): the first stage may go metastable, and the
+                              bound keeps the two flops together so that the second stage gets
+                              the rest of the destination period (at least 2000 ps of a core
+                              period, 9500 ps of a reference period) as resolution time. The
+                              SDC prints how many first stages it found, so a run shows whether
+                              the constraint applied (none in a unit without synchronizers)
+Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop,
+outputs: 500 ps               ``time_i`` and DMI (``dmi_req_i``, ``dmi_rsp_o``, on ``clk_i``,
+                              debug chapter) ports of the core face an interconnect or debug
+                              transport that registers them (clock-to-output and wire on the far
+                              side); on a unit top the same 500 ps stands for the neighbour's
+                              logic, so a unit's input-to-output path has 1500 ps and the
+                              stitched run checks the real neighbour
 Reference-domain ports:       a fifth of the reference period: the fault outputs and their
 2000 ps                       acknowledges and the safe-state request and grant are handshakes
                               of the SoC's safety controller on that clock
@@ -84,6 +93,19 @@ Reference-domain ports:       a fifth of the reference period: the fault outputs
 ``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
                               request after reset is taken), so no edge samples a change
 ============================  ===================================================================
+
+Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
+TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
+``elm_core.sdc: 17 synchronizer first stages``), with OpenSTA on its netlist and this SDC
+(``report_checks`` from and to the stages and clocks named): every first-to-second stage
+path 93.5 ps (an inverter between the two flops) against the 500 ps bound, +370.8 ps; the
+nine Gray-coded fault-class count bits reach their first stages (reference domain) at 97 to
+116 ps after the core clock edge, against the 2500 ps bound (+2344.2 ps at worst), so their
+skew before placement is 19 ps; the worst crossing into the reference domain is
+``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
+into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
+The whole core with this SDC was not timed (the stitched runs of this release used the SDC
+of ``b788015``, without the first-stage bound).
 
 How to run
 ----------
@@ -572,11 +594,13 @@ show:
   ROB's and MMU's own: the paths the target was written for (the load pipe's M2 across
   ``elm_lsu`` and ``elm_dcache``, the load write-back into ``elm_exu``'s bypass and
   multiplier, the CSR round trip between ``elm_exu`` and ``elm_commit``) have no figure.
+
 I-cache and BIU (Application). ``make -f syn/syn.mk synth TOP=elm_icache CFG=app
 NUM_CORES=1`` (and ``TOP=elm_biu``), each on a snapshot of the sources after the split of
 ``elm_icache`` (F2 stage into ``elm_icache_lookup``) and of ``elm_biu`` (``elm_biu_arb``,
 ``elm_biu_req_chan``); columns as in the table above, slack in ps:
 
+==============================  ========  ==========  =========  =========  ============  =========
 Unit                            Cells     Area (um2)  WNS raw    WNS rep    TNS rep       r2r rep
 ==============================  ========  ==========  =========  =========  ============  =========
 elm_icache, shared RAM address    65,062    23,771.1  -70,248.2  -19,577.3  -6,224,180.7  -19,577.3
@@ -782,22 +806,191 @@ RTL changes for the failing cross-unit paths of the stitched run above (FP side 
   so the LSU's valid (masked there with the kill of its cycle) and tag no longer gate the
   operand into the ALUs and the multiplier.
 * CSR round trip between ``elm_exu`` and ``elm_commit`` (``csr_req_o`` from the bypassed E1
-  operand, the CSR file's read and legality check, ``csr_rsp_i`` into the write-back select):
-  not changed. The fix within ``elm_exu`` alone would be to register the CSR request at the end
-  of E1 and take the response one cycle later into the port-0 write-back (CSR uops execute at
-  the ROB head, so the extra cycle costs nothing), which needs the issue unit to keep port 0's
-  write slot of the next cycle free for it; in ``elm_commit`` the read data could instead be
-  selected from a registered address decode. Neither was made here (the commit unit is not
-  part of this change); its stitched figure needs the ``elm_exu`` and ``elm_commit`` netlists of
-  one commit.
+  operand through the CSR file's read, legality check and write into ``csr_rsp_i`` and the
+  port-0 write-back select, one cycle). Changed: the access is registered in both
+  directions (``elm_exu_csr``, ``elm_csr_file``). The CSR uop sends a read request
+  (``csr_rd_req_o``: op, address, write intent) from its I1 packet, a register of the issue
+  unit; the CSR file reads and checks it and registers the read data and the illegal flag,
+  which the uop takes in E1 into its write-back register, as before. The write request is
+  registered at the end of E1 (with the bypassed rs1) and performed by the CSR file in the
+  next cycle; meanwhile the read port carries the write's address for the read-modify-write
+  of a set or clear, and the write's legality is the registered flag of its read. No
+  latency changes: the uop completes in the same cycle as before, and its write takes effect
+  one cycle before the ROB shows it complete. It is correct because a CSR uop issues only as
+  the ROB head (no older instruction changes a CSR between read and write; the counters read
+  one cycle earlier), a read has no side effect, and a flush or trap between read and write
+  kills the uop before the write (the write is blocked in a flush, trap or debug-entry cycle,
+  and the interrupt block starts with the write request). Every path of the CSR access now
+  starts or ends at a register of ``elm_exu`` or ``elm_commit``.
+* Load write-back into the address pipes and store data (M0): the base and store-data bypass
+  of ``elm_exu_mem`` compared ``ld_wb_i``'s valid and tag in M0, so that the LSU's kill of
+  the load result (the branch kill and flush of its M3 stage) and its tag drove the base into
+  the LSU's address add (``elm_exu`` > ``elm_lsu`` > ``elm_exu`` > ``elm_lsu`` in the failing
+  ``elm_exu`` > ``elm_issue`` pair below). Changed: as for E1, the load select is registered
+  in I1 from the load wakeups of two cycles before (exact: assertions in ``elm_exu_mem``).
 
-These changes were simulated (the FPU unit tests, the FP, branch, random and safety
-programs of both configurations) but not synthesized: the three synthesis jobs of this
-release ran ``synth-units`` of both configurations on the release's first commit
-(``c425f43``), which the stitched figures below use.
+The first three changes were simulated (the FPU unit tests, the FP, branch, random and
+safety programs of both configurations) and are in commit ``b788015``, whose units and
+stitched timing follow. The CSR and M0 changes came after ``b788015``: they were simulated
+with the CSR, counter, privilege, interrupt, trap, virtual-memory, debug, FP-state, PMP,
+register-file ECC, safety and perf lines of both configurations (CSR change) and the load,
+store, misaligned, AMO, random, FP, hazard, coherence, kernel and perf lines (M0 change),
+all passing, the kernels' cycle counts unchanged (``app.perf_load_use`` 6191,
+``app.perf_daxpy`` 1866, ``app.perf_sort_hash`` 59685, the same as on ``b788015``). The
+changed units were synthesized (Management): ``elm_commit`` on the CSR change (``make -f
+syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1``): 24,077 cells,
+3,171.2 um2, WNS +635.8 ps as synthesized and after repair, no failing end point; worst path
+``csr_rd_req_i`` (the read address, which is the write's address while a write is pending)
+through the read-modify-write to ``safety_csr_wr_o`` (20 levels, input to output, with the
+500 ps budgets on both sides), register to register +1432.3 ps; ``csr_rsp_o`` leaves a
+register (arrival 100 ps). ``elm_exu`` (Management) with both changes and the split
+(``make -f syn/syn.mk synth TOP=elm_exu CFG=mgmt NUM_CORES=1``, 22 minutes): 110,217 cells,
+6,381 flops, 12,796.5 um2, WNS +154.5 ps as synthesized and after repair, no failing end
+point; worst path ``fp_int_raddr_i`` to ``fp_int_check_o`` (31 levels, input to output, the
+FP side's read of the integer file, as on ``b788015``), then ``flush_i`` to
+``u_mul.e2_pp_q`` (+205.1 ps, 38 levels), register to register +466.5 ps (the divider's
+result, 34 levels); from ``ld_wb_i`` to ``mem_issue_o`` (reported with OpenSTA on that
+netlist) +1342.0 ps, arrival 658 ps including the 500 ps input delay: only the AND-OR of the
+load data is left between the load result and the base. The stitched figures below are of
+``b788015``, before these two
+changes; the M0 change removes the path of its worst crossing pair (see there).
 
-Units and stitched timing of this release
------------------------------------------
+Units and stitched timing of commit ``b788015``
+-----------------------------------------------
+
+Run. ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1`` and, at the same
+time, ``CFG=app SYN_JOBS=2``, each in its own build folder of a clone at ``b788015``,
+started together with a layout job (below) on the shared machine (8 cores, load average 40
+to 50 throughout, the memory nearly full). Order of the Management units: ``elm_exu``,
+``elm_dcache``, ``elm_lsu``, ``elm_fp_exu``, ``elm_mmu``, ``elm_frontend``, ``elm_icache``,
+``elm_fpu``, ``elm_safety``, ``elm_issue``, ``elm_rename``, ``elm_rob``, ``elm_commit``,
+``elm_fp_issue``, ``elm_biu``, ``elm_decode``; Application: ``elm_lsu``, ``elm_dcache``, then
+the rest.
+
+Synthesis time. No run was slow because of the design's structure. Each unit's Yosys log
+ends with its time per pass, where ABC's technology mapping comes first with 84 to 90 %
+(``elm_lsu``, ``elm_exu``, ``elm_dcache``) and the coarse passes (``opt_expr`` first) have a
+few per cent; the flow's time line of the whole Yosys run gives 354 s of CPU for
+``elm_lsu`` (50 minutes of wall time), 522 s for ``elm_exu`` (57 minutes) and 848 s for
+``elm_dcache`` (94 minutes): the Yosys processes got 11 to 24 % of a core on the loaded
+machine. The flow also
+ran every unit's Yosys twice: the OpenROAD flow makes ``1_2_yosys.v`` and ``1_2_yosys.sdc``
+by one rule with two targets, and the flow's make, given the job server of ``synth-units``
+(``SYN_JOBS`` above one), ran the recipe once for each (``elm_lsu``: 20 and 50 minutes;
+``elm_exu`` and ``elm_dcache`` were in their second run when their first netlists were
+used). ``syn/syn.mk`` now runs the flow's make with ``-j1``; ``synth-units SYN_JOBS=2`` of
+``elm_decode`` then runs Yosys once. The runs of ``b788015`` were not restarted.
+
+Units. Cells, area (macros included) and flops (every DFF cell) from the Yosys statistics;
+WNS raw on the netlist as synthesized, rep after ``repair_design``; slack in ps; levels as in
+``sta_wc_rep_levels.rpt``. ``elm_lsu`` from its ``synth-units`` reports; ``elm_exu`` and
+``elm_dcache`` from the netlists of their first Yosys run, timed by ``syn/sta_synth.tcl``
+with the commit's SDC (OpenSTA, the netlist as synthesized; their repaired figures did not
+exist when this was written).
+
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+Unit            Cfg     Cells   Flops  Area um2  WNS raw  WNS rep  r2r      Worst path (levels)
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+elm_lsu         mgmt   85,864   9,479  10,794.7    336.4    336.4    741.0  ``br_update_i`` to
+                                                                            ``complete_o`` (34)
+elm_exu         mgmt  109,163   6,268  12,687.2     20.8        -    507.3  ``fp_int_raddr_i`` to
+                                                                            ``fp_int_check_o`` (31,
+                                                                            in2out)
+elm_dcache      mgmt  114,610  15,215  18,258.0    181.1        -    461.6  ``resv_clear_i`` to
+                                                                            ``inj_done_o`` (29, in2out)
+==============  ====  =======  ======  ========  =======  =======  =======  ===============================
+
+No Application unit of ``b788015`` finished (its first two, ``elm_lsu`` and ``elm_dcache``,
+were still in ABC's mapping when this was written), so neither configuration has an area
+total of this commit; the three Management units above add up to 309,637 cells and
+41,739.9 um2 (30,962 flops). The previous totals (Management, ``c425f43``: 804,412 cells,
+110,419 um2) are below.
+
+``elm_exu``: the worst path is the FP side's read port of the integer register file,
+``fp_int_raddr_i`` through the 48-entry read select and the SECDED check of the read to the
+check flags (``fp_int_check_o``), an input-to-output path inside the unit's 1500 ps; in the
+core it runs from ``elm_fp_exu`` through ``elm_exu`` back into ``elm_fp_exu``. Next
+``flush_i`` to the multiplier's partial-product registers (38 levels, in to register
++173.6 ps) and register to register ``u_wb.wb_pdst_q`` and ``br_update_o`` to
+``u_mul.e2_pp_q`` (38 to 40 levels, +507.3 ps): the write-back buses' valid includes the
+kill by the flush and the branch resolution, and it selects the bypass into the multiplier's
+first stage. ``elm_dcache``: the reservation clear through the atomic unit to the injection
+and snoop outputs (input to output), register to register in the prefetcher (40 levels).
+
+Stitched timing, Management, partial. When the Management stitch was due, three of the 16
+units had netlists (``elm_exu``, ``elm_dcache``, ``elm_lsu``; the others were queued or in
+synthesis), so it ran with the other 13 as register stubs: ``make -f syn/syn.mk stitch-core
+CFG=mgmt STITCH_UNITS_DIR=<synth-units folder> STITCH_BUILD=<folder>/stitch_mgmt_partial
+NUM_CORES=1 STITCH_STUB_UNITS="elm_decode elm_rename elm_rob elm_commit elm_frontend
+elm_icache elm_biu elm_issue elm_fp_issue elm_fp_exu elm_fpu elm_mmu elm_safety"`` on
+``b788015``. Glue synthesis and the port check passed (16 of 16 port lists). As synthesized:
+WNS -39,149.5 ps, TNS -228,228.4 ps, 6 failing end points, all six in the glue: the core
+reset synchronizer's output, unbuffered before placement (one net to every reset pin of the
+core), reaches the data pins of six registers of the Debug Module (``u_dm``, synthesized
+with the glue, which reads the core reset as the hart's unavailable status,
+``core_unavail_i``), an electrical violation that buffering removes. No path between units
+fails. The worst crossing pairs:
+
+=======================================  ========  ======  ===============================================
+Start -> end (regions passed)            Slack ps  Levels  Boundary nets
+=======================================  ========  ======  ===============================================
+elm_exu > elm_lsu > elm_exu > elm_lsu      +196.7      47  ``br_update_o`` -> ``ld_wb_o`` -> ``ld_wb_i``
+                                                           (base bypass) -> ``mem_issue_o`` -> M1
+elm_commit:stub > elm_exu > elm_lsu        +347.2      43  ``flush_o`` -> ``mem_issue_o`` -> M1
+elm_dcache > elm_lsu                       +374.6      49  ``st_ready_o`` -> a load-queue entry
+elm_lsu > elm_dcache > elm_lsu             +569.9      40  ``dc_st_req_o`` -> ``st_ready_o``
+elm_commit:stub > elm_lsu > elm_dcache     +606.7      40  ``flush_o`` -> ``dca_resv_clear_o``
+elm_exu > elm_lsu > elm_exu                +615.0      44  ``br_update_o`` -> ``ld_wb_o`` -> E1 bypass
+elm_fp_exu:stub > elm_exu                  +626.2      36  ``int_raddr_o`` -> ``fp_int_raddr_i``
+elm_exu > elm_lsu > elm_dcache >           +943.6      33  ``dc_ld_tag_o`` -> ``ld_rsp_o`` ->
+elm_lsu > elm_issue:stub                                   ``ld_cancel_o`` (the load pipe's M2)
+elm_exu > elm_commit:stub                 +1125.4      27  ``csr_req_o`` (the CSR request of E1)
+=======================================  ========  ======  ===============================================
+
+Worst paths inside the three units: ``elm_exu`` +505.3 ps (``u_wb.wb_pdst_q`` to
+``u_mul.e2_pp_q``, 38 levels), ``elm_dcache`` +461.6 ps (prefetcher, 40 levels), ``elm_lsu``
++740.6 ps (``u_ldq.head_o`` to ``complete_o``, 34 levels). What it shows: the load write-back
+into ``elm_exu``'s E1 bypass (-142.8 ps in the stitch of ``c425f43``) now meets (+615.0 ps)
+with the E1 load select registered in I1; the worst crossing is the same load write-back
+into the address pipes' base in M0 (+196.7 ps at 47 levels), which the M0 change after
+``b788015`` takes off the path (the base's load select is a register). The load pipe's M2
+across ``elm_lsu`` and ``elm_dcache`` has +943.6 ps into the (stubbed) issue unit. Paths into
+or out of the 13 stubs have none of those units' logic: the FP loop, the front end and
+I-cache redirect, the MMU inputs and the CSR round trip have no figure here.
+After ``repair_design`` on the stitched design (``stitch_rep_*``; 38 slew and 5 capacitance
+violations found, 2 cells resized, no buffer inserted): WNS -8,173.1 ps, TNS -47,623.6 ps,
+the same 6 failing end points in the glue; every crossing pair and every path inside the
+units as before repair. The glue's failure stays until the reset net is buffered (after
+placement): the Debug Module's ``core_unavail_i`` is the core reset itself
+(``!rst_core_n`` in ``elm_core``), so the reset synchronizer's output net, which reaches
+every reset pin of the core, is also a data path into the Debug Module's registers. A
+register of its own for that status (one more cycle for the Debug Module to see the hart
+leave or enter reset) would take it off the reset net; it was not made.
+
+A second partial run, when ``elm_fp_exu`` (Management) had its netlist as well (the same
+target with the other 12 as stubs, ``STITCH_REPAIR=0``, ``STITCH_BUILD=<folder>/
+stitch_mgmt_partial4``): as synthesized WNS -42,858.9 ps, the same 6 glue end points (the
+reset net, now with a fourth unit's reset pins on it); no path between units fails. New
+pairs with ``elm_fp_exu``: ``elm_exu`` > ``elm_lsu`` > ``elm_fp_exu`` +532.3 ps at 40 levels
+(the branch kill on ``ld_wb_o`` into the FP side), the FP side's read of the integer file
+``elm_fp_issue:stub`` > ``elm_fp_exu`` > ``elm_exu`` > ``elm_fp_exu`` +720.4 ps at 37 levels
+(``int_raddr_o`` to ``fp_int_check_o`` and back); inside ``elm_fp_exu`` +1103.6 ps (the FP
+register file's scrub read, 28 levels). The other pairs as above within 8 ps.
+
+Stitched timing, Application, partial. At 19:40 UTC, the time set for it, no Application
+unit of ``b788015`` had a netlist (``elm_lsu`` and ``elm_dcache`` were in ABC's mapping of
+their first Yosys run, the other 14 queued), so ``make -f syn/syn.mk stitch-core CFG=app
+STITCH_UNITS_DIR=<synth-units folder> STITCH_BUILD=<folder>/stitch_app NUM_CORES=1
+STITCH_REPAIR=0 STITCH_STUB_UNITS="<all 16 units>"`` ran with every unit a register stub:
+glue synthesis (2,461 cells) and the port check (16 of 16) passed; WNS +440.6 ps, TNS 0, no
+failing end point. Only the glue and the core's ports are timed in it (the worst: a stub
+register of ``elm_safety`` to ``fault_corrected_o``, a crossing bounded by the 2500 ps
+``set_max_delay`` with the 2000 ps output budget of the reference domain; in the design those
+outputs leave registers of the reference domain). It is not a timing figure of the
+Application core.
+
+Units and stitched timing of commit ``c425f43``
+-----------------------------------------------
 
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1``, then the same for
 ``CFG=app``, on a clone at commit ``c425f43`` (the release's first commit, before
@@ -921,11 +1114,11 @@ of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
 Layout
 ------
 
-Layouts of this release (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` on the
-``synth-units`` netlists of ``c425f43``, smallest first, one at a time), read by ``make -f
-syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final database re-timed per corner with
-its extracted parasitics; DRC from ``5_route_drc.rpt``; utilization and total power from the
-finish stage's metrics). Slack in ps, power in mW:
+Layouts, read by ``make -f syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final
+database re-timed per corner with its extracted parasitics; DRC from ``5_route_drc.rpt``;
+utilization and total power from the finish stage's metrics). Slack in ps, power in mW. The
+one finished layout is the previous release's ``elm_decode`` (``make -f syn/syn.mk
+pnr-unit-elm_decode NUM_CORES=2`` on the ``synth-units`` netlist of ``c425f43``):
 
 ==========  ========  =======  ========  =======  =====  ======  =====
 Unit        WC setup  WC hold  BC setup  BC hold  DRC    Util %  Power
@@ -936,9 +1129,28 @@ elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
 ``elm_decode``: the first attempt was stopped by the machine's out-of-memory killer in
 detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
 the whole flow (about 95 minutes on the shared machine), every net routed with an empty
-router DRC report. The other fifteen Management units were not laid out in this release:
-their layouts follow the end of the Management synthesis one at a time (two attempts each),
-and had not started.
+router DRC report.
+
+Layouts of commit ``b788015``: ``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` (each
+unit synthesized by its own flow run), one after the other in a clone at ``b788015``, from
+the session's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
+``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``. ``make -f syn/syn.mk
+pnr-report PNR_REPORT_UNITS="elm_biu elm_fp_issue elm_commit elm_safety elm_rob
+elm_rename"`` at 19:55 UTC:
+
+* ``elm_biu``: not run; its flow ended by a termination signal right after synthesis
+  (``1_synth``, a minute into the run), before the floorplan; a second attempt was not
+  started in the session.
+* ``elm_fp_issue``: not run to the end; in global routing (``5_1_grt``) at 19:55 UTC (placement finished 35 minutes
+  into the run, clock tree synthesis after 2 hours 6 minutes: 90 minutes of wall time for
+  its 109 s of CPU on the loaded machine), no routed figure.
+* ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``: not run (queued behind
+  ``elm_fp_issue``).
+
+The other Management units (``elm_decode`` of this commit, ``elm_frontend``, ``elm_icache``,
+``elm_lsu``, ``elm_issue``, ``elm_exu``, ``elm_fp_exu``, ``elm_fpu``, ``elm_dcache``,
+``elm_mmu``) were not laid out: at about 30,000 cells an hour on this machine the six above
+filled the session.
 
 Earlier layout attempts:
 
@@ -955,13 +1167,18 @@ Not run
 
 In this release:
 
-* The stitched timing of the Application configuration: its ``synth-units`` run had finished
-  four units when it was stopped to free the machine for the release's test run. The
-  Management stitch with all 16 units ran (above). The layouts of the Management units after
-  ``elm_decode`` did not start.
-* Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
-  the FP result loop, the FP kill or the load bypass after the change.
-* Layouts of the Management units other than ``elm_decode``.
+* Stitched timing with all 16 unit netlists of one commit, for either configuration: of the
+  ``synth-units`` runs of ``b788015``, started at the session's start, three Management units
+  and no Application unit had netlists when the stitches were due, so the Management stitch
+  ran with 13 units as stubs and the Application one with all 16 as stubs (the glue alone);
+  the full Management stitch of ``c425f43`` is above. The fast corner (hold) of a stitched
+  core was not timed.
+* Unit timing of the other 13 Management and of all 16 Application units of ``b788015``
+  (queued or in synthesis; see Synthesis time under Units and stitched timing of commit
+  ``b788015``), with them the FP side's changes of ``b788015`` (``elm_fp_exu``, ``elm_fpu``).
+* The Application units and the stitched cores with the CSR and M0 changes (only
+  ``elm_commit`` and ``elm_exu``, Management, were synthesized with them).
+* Layouts: see Layout.
 * The split-lock tops (doc/lockstep.rst): the two ``elm_core`` instances (``u_core_a``,
   ``u_core_b``) and the comparator (``u_compare``, ``u_record``, ``u_ref``) are separate blocks,
   to be placed apart against common-cause faults (separate power and clock-tree branches where
@@ -978,9 +1195,9 @@ In this release:
   register +1333.9 ps (doc/debug.rst, Timing; the ``elm_lsu`` figure predates the S-mode
   rule of action 0). Their Application versions and a stitched
   core with them were not run.
-* The SDC's crossing bounds on a synthesized ``elm_safety`` or core (checked only on a
-  two-clock test netlist with OpenSTA: the bound replaces the setup relation in both
-  directions, and the hold check across is dropped).
+* The SDC's crossing and first-stage bounds on a synthesized core (checked on a synthesized
+  ``elm_safety``, see Constraints; the hold side only on a two-clock test netlist: the hold
+  check across is dropped).
 
 Earlier releases:
 
