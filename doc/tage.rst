@@ -22,11 +22,12 @@ Module             Function
 ================== ============================================================================
 elm_tage_pkg       sizes, history lengths, the index, tag and fold functions, the choice of
                    provider and alternate, the counter arithmetic
-elm_tage           top: reset sweep, F0 index and tag, tables, F1 base and final predictions
+elm_tage           top: reset sweep, F0 index and tag, tables banked by parcel, F1 base and
+                   final predictions, prediction records and their checkpoint copies
 elm_tage_hist      speculative global and path history, history ring, checkpoint copies,
                    restore on a flush, a mispredict and an F3 correction
-elm_tage_update    update queue, update read and read-modify-write of the tables, useful
-                   bits, alternate-use counter, allocation, periodic useful-bit reset
+elm_tage_update    update from the prediction record without a table read: entry writes,
+                   useful bits, alternate-use counter, allocation, periodic useful-bit reset
 ================== ============================================================================
 
 Sizes and storage
@@ -43,13 +44,16 @@ history lengths T1 to T4         5, 12, 27, 64 conditional branches (ratio about
 path history                     16 bits (one per history bit), used up to the length of each
                                  component
 total predictor storage          61,440 bits (60 Kbit); beside it 512 bits of history ring,
-                                 8 x 80 bits of checkpoint copies and the 4-bit alternate
-                                 counter
+                                 8 x 80 bits of history checkpoint copies, the record table
+                                 (32 x 68 bits = 2,176 bits), 8 x 65 bits of record
+                                 checkpoint copies and the 4-bit alternate counter
 ================================ ==============================================================
 
 The tables hold one entry per parcel in a row, as the gshare rows do: a row is indexed by the
 16-byte packet, and the entry of parcel ``p`` predicts the conditional branch whose last parcel
-is ``p``. One read of each table gives the predictions of every branch of the packet.
+is ``p``. Each table is banked by parcel (eight ``elm_ram_1r1w`` of one entry each: 256 x 2
+bits for the base table, 128 x 12 bits per tagged component), so that an update writes one
+entry alone. One read of every bank gives the predictions of every branch of the packet.
 
 Histories
 ---------
@@ -84,7 +88,8 @@ direction.
 Pipelining:
 
 * F0: the row and tag of each component and the base row from the fetch address and the lookup
-  history; one read of each table (``elm_ram_1r1w``).
+  history; one read of every bank (the read ports serve only the lookup). The MSB of
+  ``use_alt`` is registered with the tags.
 * F1: the base direction of each parcel goes to the F1 prediction (the next-fetch address path
   sees only the base table's read data, as with gshare). The final direction of each parcel (tag
   compares, provider, alternate) goes into the request bookkeeping only, not into the
@@ -122,42 +127,76 @@ and rename (fetch-queue entries and the stages around them), 96 history bits, pl
 bits below the oldest, fewer than 256. A branch in the back end keeps its checkpoint copy and
 needs no ring entry.
 
+Prediction record
+-----------------
+
+The lookup's provider and alternate travel with the branch to its update, so that the update
+reads no table. The record of parcel ``q`` of a packet, formed in F1 from the rows read: ``hit``
+(some component hits), ``prov`` (the provider, 2 bits), ``ctr`` (the provider's counter, else
+the base counter), ``alt`` (the alternate prediction) and ``final`` (the final direction): 8
+bits, 64 per packet.
+
+* F1 predicted packet: its record is written into the record table (32 entries,
+  ``elm_ram_1r1w``) at index ``pos[4:0]`` of its history position ``pos``, with ``pos[7:5]``
+  and a valid bit.
+* The entry at a position is invalidated (valid bit 0) on a mispredict with a resume-buffer
+  hit, at the resumed packet's position (the resumed packet was not looked up with its
+  history), and on an F3 correction of a packet to which F1 gave no history bit (no
+  conditional branch the BTB knows up to its F1 taken instruction), at its position: a younger
+  packet at the same position may already have written its own record there. An invalidation
+  takes the write port before an F1 write in the same cycle (that F1 packet is dropped by the
+  correction).
+* Checkpoint take: the entry of the branch's packet (its history field) is read; the next cycle
+  the checkpoint's copy holds the packet's 64 record bits and is valid when the entry is valid
+  and its ``pos[7:5]`` equal the packet's (an entry replaced by a packet 32 positions younger
+  is not taken). A branch does not resolve in the cycle after its checkpoint take.
+* The resolving branch reads the record of its last parcel from its checkpoint's copy.
+
+A packet's record is written before any of its branches reaches rename and stays until a
+packet at the same position replaces it: at most 12 packets are between F1 and rename, and
+positions advance by one per history bit, so a replacement before the take needs more than
+32 history bits in those packets; it is detected by the position check.
+
 Update
 ------
 
 Every resolved conditional branch (``br_update_i`` with ``cf == CfBranch``, not in a flush
-cycle) updates the predictor with its resolved direction ``taken``, the address of its last
-parcel and the lookup history of its packet (its checkpoint copy). Its base row, component rows
-and tags are computed in the resolution cycle and queued (update queue, 4 entries). An update
-reads the tables in a cycle without a lookup (U0), then (U1) recomputes the provider, the
-alternate and the final direction from the rows read (the tables may have changed since the
-lookup by older updates: the update sees them as they are) and writes:
+cycle) with a valid record updates the predictor with its resolved direction ``taken``, the
+address of its last parcel, the lookup history of its packet (its checkpoint copy) and its
+record; a branch without a valid record does not update (and is not counted for the
+useful-bit reset). U0 (the resolution cycle): its base row, component rows and tags are
+computed and registered with the record. U1: from the record (``pd`` the MSB of ``ctr``, weak
+when ``ctr`` is 3 or 4) and the useful bits as they are in U1, it writes:
 
-1. With a provider: its counter moves toward ``taken`` (saturating at 0 and 7). When the
-   provider is weak and its direction differs from the alternate prediction, ``use_alt`` moves
-   up when the alternate prediction equals ``taken``, else down (saturating at 0 and 15).
-   When the provider's direction differs from the alternate prediction, its useful bits move up
-   when the provider's direction equals ``taken``, else down (saturating at 0 and 3).
-2. Without a provider: the base counter moves toward ``taken`` (saturating at 0 and 3).
-3. Allocation when the final direction differs from ``taken`` and the provider (none counts as
-   0) is below T4: among the components above the provider, the lowest one whose entry has
-   useful bits 0 gets the entry: tag of the packet, counter 4 when ``taken`` else 3, useful
-   bits 0. When none has useful bits 0, the useful bits of all of them are decremented.
+1. With a provider: the provider's entry gets the packet's tag and ``ctr`` moved toward
+   ``taken`` (saturating at 0 and 7). When the provider is weak and ``pd`` differs from
+   ``alt``, ``use_alt`` moves up when ``alt`` equals ``taken``, else down (saturating at 0
+   and 15). When ``pd`` differs from ``alt``, the provider's useful bits move up when ``pd``
+   equals ``taken``, else down (saturating at 0 and 3).
+2. Without a provider: the base counter becomes ``ctr`` moved toward ``taken`` (saturating at 0
+   and 3).
+3. Allocation when ``final`` differs from ``taken`` and the provider (none counts as 0) is
+   below T4: among the components above the provider, the lowest one whose entry has useful
+   bits 0 gets the entry: tag of the packet, counter 4 when ``taken`` else 3, useful bits 0.
+   When none has useful bits 0, the useful bits of all of them are decremented.
 4. Useful-bit reset: the updates are counted (13 bits); at every 8,192nd update, after its own
    writes, the most significant useful bit of every tagged entry is cleared, at the next
    8,192nd the least significant one, alternately.
 
-The update queue is drained in cycles without a fetch request. When three entries are
-occupied the front end requests no fetch until one leaves (``busy_o``); a held request may
-still be accepted in that cycle, so the queue never overflows. A row written by an update in
-the cycle of the next update's read is forwarded to that update.
+The writes take effect at the end of U1: a lookup in U0 or U1 reads the entries before the
+update. The counters written are those read at the lookup moved by one: an update that
+follows another to the same entry before the first one was seen by a lookup of the branch
+writes over it (the usual behaviour of an update from carried prediction data). One branch
+resolves per cycle at most, so one update per cycle needs no queue, and the tables' read
+ports serve only the lookups: an update never takes a fetch cycle.
 
 Reset
 -----
 
 After reset the tables are written one row per cycle (256 cycles, fetch stopped): base
-counters 2 (weakly taken), tagged entries tag 0 and counter 4; the useful bits are cleared,
-``use_alt`` is 8 and the update count 0.
+counters 2 (weakly taken), tagged entries tag 0 and counter 4; the record-table entries are
+invalidated and the checkpoint copies marked invalid; the useful bits are cleared, ``use_alt``
+is 8 and the update count 0.
 
 Verification
 ------------
@@ -165,8 +204,11 @@ Verification
 ``dv/unit/tage`` drives ``elm_tage`` with random branch streams and with streams recorded from
 Spike logs of top-level programs, and compares, against a reference model written from this
 chapter, the predictions of every parcel of every packet looked up and every table entry,
-useful bit and the alternate counter after every update; mispredicts, flushes and F3
-corrections are driven so that the history repair is checked through the predictions. At the
+useful bit and the alternate counter after every update; the model forms the record of each
+lookup from its own tables and updates from it, with the record rules above (no record for a
+packet that F3 corrects after F1 gave it no history bit). Mispredicts, flushes and F3
+corrections are driven so that the history repair is checked through the predictions;
+resolutions in back-to-back cycles run next to lookups. At the
 top level the ``app_tage.*`` lines of the suite run programs on ``elm_core_app_tage`` compared
 with Spike.
 

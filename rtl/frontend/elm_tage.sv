@@ -1,16 +1,17 @@
 // elm_tage: TAGE direction predictor of the front end (configurations with BranchPredictor ==
 // BpTage), a drop-in alternative to elm_gshare: a base table of two-bit counters and four
-// tagged components, rows of one entry per parcel (sizes in elm_tage_pkg).
+// tagged components, rows of one entry per parcel, each table banked by parcel (sizes in
+// elm_tage_pkg).
 // Lookup: F0 computes the rows and tags from the request address and the speculative history
-// (elm_tage_hist) and reads every table; F1 gives the base direction per parcel (the only
-// table data in the next-fetch address path, as gshare's) and the final TAGE direction per
-// parcel (tag compares, provider, alternate), which the front end checks in F3.
+// (elm_tage_hist) and reads every bank; F1 gives the base direction per parcel (the only table
+// data in the next-fetch address path, as gshare's) and the final TAGE direction per parcel
+// (tag compares, provider, alternate), which the front end checks in F3.
 // The front end carries the packet's history position (f1_pos_o) in its history field; the
 // history follows the front end's flush, mispredict, F3-correction and F1 updates.
-// Training: resolved conditional branches enter the update queue of elm_tage_update, which
-// reads the tables in cycles without a lookup and writes them two cycles later.
-// After reset every row is written, one per cycle (busy_o); busy_o is also raised while the
-// update queue is nearly full: the front end requests no fetch then.
+// Training: the F1 prediction record of the packet (elm_tage_rec) travels with its branches
+// to their checkpoints; a resolved conditional branch updates the tables from it without a
+// table read (elm_tage_update), one entry write per bank, beside the lookups.
+// After reset every row is written, one per cycle (busy_o: the front end requests no fetch).
 module elm_tage
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -21,7 +22,7 @@ module elm_tage
     // Clock and reset
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    output logic                    busy_o,          // no fetch request: sweep or queue
+    output logic                    busy_o,          // no fetch request: reset sweep
     // Lookup (F0 index, F1 result)
     input  logic                    lookup_valid_i,
     input  elm_pc_t                 lookup_pc_i,
@@ -45,6 +46,9 @@ module elm_tage
     input  elm_pc_t                 f3_pc_i,
     input  logic [NbrW-1:0]         f3_n_br_i,
     input  logic                    f3_t_br_i,
+    input  logic [FetchParcels-1:0] f3_btb_br_i,     // its F1 prediction: BTB branches,
+    input  logic                    f3_pred_taken_i, // ... taken instruction
+    input  elm_parcel_idx_t         f3_pred_end_i,
     // F1 predicted packet
     input  logic                    f1_predict_i,
     input  elm_pc_t                 f1_pc_i,
@@ -62,19 +66,21 @@ module elm_tage
   if (Cfg.BranchPredictor != BpTage) begin : gen_chk_kind
     $fatal(1, "elm_tage: the configuration does not select the TAGE predictor");
   end
+  if ((TageRecKeyW < 1) || (TageRecKeyW >= TagePosW)) begin : gen_chk_rec
+    $fatal(1, "elm_tage: the record index must be narrower than the history position");
+  end
   if ((TageStorageBits < 32 * 1024) || (TageStorageBits > 64 * 1024)) begin : gen_chk_budget
     $fatal(1, "elm_tage: table storage outside the specification's budget");
   end
 
-  localparam int unsigned BaseRowBits = FetchParcels * 2;
-  localparam int unsigned RowBits = $bits(tage_row_t);
+  localparam int unsigned EntryBits = $bits(tage_entry_t);
+  localparam int unsigned CkptIdxW = $clog2(Cfg.Checkpoints);
 
   // ---------------------------------------------------------------------------------------------
-  // Reset sweep: every base row (the tagged rows at the low index bits)
+  // Reset sweep: every base row (the tagged rows and the record table at the low index bits)
   // ---------------------------------------------------------------------------------------------
   logic           init_q;
   tage_base_idx_t init_idx_q;
-  logic           uq_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +94,7 @@ module elm_tage
     end
   end
 
-  assign busy_o = init_q || uq_busy;
+  assign busy_o = init_q;
 
   // ---------------------------------------------------------------------------------------------
   // History
@@ -133,13 +139,15 @@ module elm_tage
   );
 
   // ---------------------------------------------------------------------------------------------
-  // F0: rows and tags of the request; F1 registers
+  // F0: rows and tags of the request; F1 registers (tags, position, alternate-use MSB)
   // ---------------------------------------------------------------------------------------------
   tage_base_idx_t                  f0_base_idx;
   tage_row_idx_t  [TageTables-1:0] f0_idx;
   tage_tag_t      [TageTables-1:0] f0_tag;
   tage_tag_t      [TageTables-1:0] f1_tag_q;
   tage_pos_t                       f1_pos_q;
+  logic                            f1_use_alt_q;
+  logic                            use_alt;
 
   always_comb begin
     f0_base_idx = tage_base_index(lookup_pc_i[11:4]);
@@ -151,71 +159,74 @@ module elm_tage
 
   always_ff @(posedge clk_i) begin
     if (lookup_valid_i) begin
-      f1_tag_q <= f0_tag;
-      f1_pos_q <= lookup_pos;
+      f1_tag_q     <= f0_tag;
+      f1_pos_q     <= lookup_pos;
+      f1_use_alt_q <= use_alt;
     end
   end
 
   assign f1_pos_o = GhistW'(f1_pos_q);
 
   // ---------------------------------------------------------------------------------------------
-  // Tables: one read port shared by the F0 lookup and the update read (U0), one write port
-  // for the update write (U1) and the reset sweep
+  // Tables, banked by parcel: the read port serves the F0 lookup only, the write port the
+  // update (one entry per table) and the reset sweep
   // ---------------------------------------------------------------------------------------------
-  logic                            upd_rd;
-  tage_base_idx_t                  upd_base_idx;
-  tage_row_idx_t  [TageTables-1:0] upd_idx;
-  logic                            upd_base_we;
-  tage_base_idx_t                  upd_base_waddr;
-  tage_base_row_t                  upd_base_wdata;
-  logic           [TageTables-1:0] upd_we;
-  tage_row_idx_t  [TageTables-1:0] upd_waddr;
-  tage_row_t      [TageTables-1:0] upd_wdata;
-  tage_base_row_t                  base_rdata;
-  tage_row_t      [TageTables-1:0] rdata;
-  tage_base_row_t                  base_init_row;
-  tage_row_t                       init_row;
-  logic                            use_alt;
+  elm_parcel_idx_t                                    upd_slot;
+  logic                                               upd_base_we;
+  tage_base_idx_t                                     upd_base_waddr;
+  logic           [1:0]                               upd_base_wdata;
+  logic           [TageTables-1:0]                    upd_we;
+  tage_row_idx_t  [TageTables-1:0]                    upd_waddr;
+  tage_entry_t    [TageTables-1:0]                    upd_wdata;
+  tage_base_row_t                                     base_rdata;
+  tage_row_t      [TageTables-1:0]                    rdata;
+  tage_entry_t                                        init_entry;
 
-  always_comb begin
-    for (int unsigned q = 0; q < FetchParcels; q++) begin
-      base_init_row[q] = TageBaseInit;
-      init_row[q]      = '{tag: '0, ctr: TageCtrInit};
+  assign init_entry = '{tag: '0, ctr: TageCtrInit};
+
+  for (genvar q = 0; q < FetchParcels; q++) begin : gen_bank
+    logic base_we;
+
+    assign base_we = upd_base_we && (upd_slot == elm_parcel_idx_t'(q));
+
+    elm_ram_1r1w #(
+        .Depth(TageBaseRows),
+        .Width(2)
+    ) u_base_ram (
+        .clk_i  (clk_i),
+        .we_i   (init_q || base_we),
+        .waddr_i(init_q ? init_idx_q : upd_base_waddr),
+        .wdata_i(init_q ? TageBaseInit : upd_base_wdata),
+        .re_i   (lookup_valid_i),
+        .raddr_i(f0_base_idx),
+        .rdata_o(base_rdata[q])
+    );
+
+    for (genvar t = 0; t < TageTables; t++) begin : gen_table
+      logic we;
+
+      assign we = upd_we[t] && (upd_slot == elm_parcel_idx_t'(q));
+
+      elm_ram_1r1w #(
+          .Depth(TageRows),
+          .Width(EntryBits)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .we_i   (init_q || we),
+          .waddr_i(init_q ? init_idx_q[TageRowW-1:0] : upd_waddr[t]),
+          .wdata_i(init_q ? init_entry : upd_wdata[t]),
+          .re_i   (lookup_valid_i),
+          .raddr_i(f0_idx[t]),
+          .rdata_o(rdata[t][q])
+      );
     end
   end
 
-  elm_ram_1r1w #(
-      .Depth(TageBaseRows),
-      .Width(BaseRowBits)
-  ) u_base_ram (
-      .clk_i  (clk_i),
-      .we_i   (init_q || upd_base_we),
-      .waddr_i(init_q ? init_idx_q : upd_base_waddr),
-      .wdata_i(init_q ? base_init_row : upd_base_wdata),
-      .re_i   (lookup_valid_i || upd_rd),
-      .raddr_i(lookup_valid_i ? f0_base_idx : upd_base_idx),
-      .rdata_o(base_rdata)
-  );
-
-  for (genvar t = 0; t < TageTables; t++) begin : gen_table
-    elm_ram_1r1w #(
-        .Depth(TageRows),
-        .Width(RowBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (init_q || upd_we[t]),
-        .waddr_i(init_q ? init_idx_q[TageRowW-1:0] : upd_waddr[t]),
-        .wdata_i(init_q ? init_row : upd_wdata[t]),
-        .re_i   (lookup_valid_i || upd_rd),
-        .raddr_i(lookup_valid_i ? f0_idx[t] : upd_idx[t]),
-        .rdata_o(rdata[t])
-    );
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // F1: base and final directions per parcel
+  // F1: base and final directions and the prediction record per parcel
   // ---------------------------------------------------------------------------------------------
-  logic [FetchParcels-1:0] unused_ch;  // only the final direction of the choice is used here
+  tage_pkt_rec_t           f1_rec;
+  logic [FetchParcels-1:0] unused_ch;  // direction and weakness of the provider: in the record
 
   always_comb begin
     for (int unsigned q = 0; q < FetchParcels; q++) begin
@@ -226,13 +237,109 @@ module elm_tage
         hit[t] = (rdata[t][q].tag == f1_tag_q[t]);
         ctr[t] = rdata[t][q].ctr;
       end
-      ch                = tage_choose(hit, ctr, base_rdata[q][1], use_alt);
-      base_taken_o[q]   = base_rdata[q][1];
-      base_weak_nt_o[q] = (base_rdata[q] == 2'd1);
-      pred_taken_o[q]   = ch.final_dir;
-      unused_ch[q]      = ^ch;
+      ch                  = tage_choose(hit, ctr, base_rdata[q][1], f1_use_alt_q);
+      base_taken_o[q]     = base_rdata[q][1];
+      base_weak_nt_o[q]   = (base_rdata[q] == 2'd1);
+      pred_taken_o[q]     = ch.final_dir;
+      f1_rec[q].hit       = ch.hit;
+      f1_rec[q].prov      = ch.prov;
+      f1_rec[q].ctr       = ch.hit ? ch.prov_ctr : TageCtrW'(base_rdata[q]);
+      f1_rec[q].alt_dir   = ch.alt_dir;
+      f1_rec[q].final_dir = ch.final_dir;
+      unused_ch[q]        = ch.prov_dir ^ ch.prov_weak;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Prediction records: written at F1, invalidated for a resumed packet and for an F3
+  // correction of a packet that F1 gave no history bit, copied at the checkpoint take
+  // ---------------------------------------------------------------------------------------------
+  logic [FetchParcels-1:0] f3_f1_region;  // parcels up to the F1 packet's taken instruction
+  logic                    f3_f1_nobits;  // F1 gave the F3 packet no history bit
+  logic                    rec_inval;
+  logic [TageRecKeyW-1:0]  rec_inval_key;
+  logic                    take;
+  logic                    train_rec_valid;
+  tage_rec_t               train_rec;
+
+  assign f3_f1_region = f3_pred_taken_i ?
+      (elm_fe_below(f3_pred_end_i) | (FetchParcels'(1) << f3_pred_end_i)) : '1;
+  assign f3_f1_nobits = ((f3_btb_br_i & f3_f1_region) == '0);
+  assign rec_inval     = (mispredict_i && rb_hit_i) || (f3_fix_i && f3_f1_nobits);
+  assign rec_inval_key = mispredict_i ? restored_pos[TageRecKeyW-1:0] :
+      f3_pos_i[TageRecKeyW-1:0];
+  assign take          = ckpt_take_i.valid && !flush_i && !mispredict_i;
+
+  // Record table: one write (sweep, invalidation before the F1 write), one read (take); an
+  // entry holds the position bits above its index, so that a record replaced by a packet
+  // TageRecEntries positions younger is not taken for the branch's.
+  typedef logic [TageRecKeyW-1:0] rec_key_t;
+
+  logic            rec_we;
+  rec_key_t        rec_waddr;
+  tage_rec_entry_t rec_wdata;
+  tage_rec_entry_t rec_rdata;
+  tage_pos_t       take_pos;
+
+  assign take_pos = ckpt_take_i.fe_state.ghist[TagePosW-1:0];
+
+  always_comb begin
+    rec_we    = init_q || rec_inval || f1_predict_i;
+    rec_waddr = f1_pos_q[TageRecKeyW-1:0];
+    rec_wdata = '{valid: 1'b1, pos_hi: f1_pos_q[TagePosW-1:TageRecKeyW], rec: f1_rec};
+    if (init_q) begin
+      rec_waddr = init_idx_q[TageRecKeyW-1:0];
+      rec_wdata = '0;
+    end else if (rec_inval) begin
+      rec_waddr = rec_inval_key;
+      rec_wdata = '0;
+    end
+  end
+
+  elm_ram_1r1w #(
+      .Depth(TageRecEntries),
+      .Width($bits(tage_rec_entry_t))
+  ) u_rec_ram (
+      .clk_i  (clk_i),
+      .we_i   (rec_we),
+      .waddr_i(rec_waddr),
+      .wdata_i(rec_wdata),
+      .re_i   (take),
+      .raddr_i(take_pos[TageRecKeyW-1:0]),
+      .rdata_o(rec_rdata)
+  );
+
+  // Checkpoint copies, written the cycle after the take
+  logic                                       take_q;
+  logic          [CkptIdxW-1:0]               take_ckpt_q;
+  logic          [TagePosW-TageRecKeyW-1:0]   take_hi_q;
+  logic          [Cfg.Checkpoints-1:0]        ck_valid_q;
+  tage_pkt_rec_t [Cfg.Checkpoints-1:0]        ck_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q     <= 1'b0;
+      ck_valid_q <= '0;
+    end else begin
+      take_q <= take;
+      if (take_q) begin
+        ck_valid_q[take_ckpt_q] <= rec_rdata.valid && (rec_rdata.pos_hi == take_hi_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      take_ckpt_q <= ckpt_take_i.ckpt[CkptIdxW-1:0];
+      take_hi_q   <= take_pos[TagePosW-1:TageRecKeyW];
+    end
+    if (take_q) begin
+      ck_rec_q[take_ckpt_q] <= rec_rdata.rec;
+    end
+  end
+
+  assign train_rec_valid = ck_valid_q[br_update_i.ckpt[CkptIdxW-1:0]];
+  assign train_rec       = ck_rec_q[br_update_i.ckpt[CkptIdxW-1:0]][train_pc_i[3:1]];
 
   // ---------------------------------------------------------------------------------------------
   // Update
@@ -241,18 +348,14 @@ module elm_tage
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .init_i       (init_q),
-      .busy_o       (uq_busy),
       .train_valid_i(train_valid_i),
       .train_pc_i   (train_pc_i),
       .train_taken_i(train_taken_i),
       .train_hist_i (train_hist),
       .train_path_i (train_path),
-      .lookup_i     (lookup_valid_i),
-      .rd_valid_o   (upd_rd),
-      .rd_base_idx_o(upd_base_idx),
-      .rd_idx_o     (upd_idx),
-      .base_row_i   (base_rdata),
-      .row_i        (rdata),
+      .rec_valid_i  (train_rec_valid),
+      .rec_i        (train_rec),
+      .slot_o       (upd_slot),
       .base_we_o    (upd_base_we),
       .base_waddr_o (upd_base_waddr),
       .base_wdata_o (upd_base_wdata),
@@ -268,7 +371,7 @@ module elm_tage
   // ring position (its upper bits are zero).
   logic unused_bits;
 
-  assign unused_bits = ^unused_ch ^ ^lookup_pc_i ^ ^f3_pos_i;
+  assign unused_bits = ^lookup_pc_i ^ ^f3_pos_i ^ ^unused_ch;
 
 `ifndef SYNTHESIS
   a_no_train_during_init :
@@ -278,6 +381,23 @@ module elm_tage
   a_no_lookup_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !lookup_valid_i)
   else $error("elm_tage: lookup during the reset sweep");
+
+  // The checkpoint copy of a record is written the cycle after the take: the branch cannot
+  // resolve in that cycle.
+  a_no_train_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (take_q && train_valid_i) |-> (br_update_i.ckpt[CkptIdxW-1:0] != take_ckpt_q))
+  else $error("elm_tage: branch resolved in the cycle after its checkpoint take");
+
+  a_rec_write_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !f1_predict_i)
+  else $error("elm_tage: F1 prediction during the reset sweep");
+
+  // The training branch's checkpoint belongs to the resolving instruction.
+  a_train_is_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_valid_i |-> (br_update_i.valid && (br_update_i.cf == CfBranch)))
+  else $error("elm_tage: training without a conditional-branch resolution");
 `endif
 
 endmodule

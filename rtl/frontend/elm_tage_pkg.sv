@@ -1,8 +1,8 @@
 // elm_tage_pkg: sizes, history lengths and hash functions of the TAGE direction predictor
 // (elm_tage), as the TAGE chapter of the specification gives them: a base table of two-bit
 // counters and four tagged components, rows of one entry per parcel, geometric global-history
-// lengths and a path history. Also the provider and alternate choice shared by the F1
-// prediction and the update.
+// lengths and a path history. Also the provider and alternate choice of the F1 prediction and
+// the prediction record that carries it to the update.
 package elm_tage_pkg;
 
   import elm_pkg::*;
@@ -21,7 +21,8 @@ package elm_tage_pkg;
   localparam int unsigned TageRingEntries = 1 << TagePosW;
   localparam int unsigned TageUseAltW = 4;
   localparam int unsigned TageTickW = 13;  // updates between useful-bit resets: 2**TageTickW
-  localparam int unsigned TageUqDepth = 4;  // update-queue entries
+  localparam int unsigned TageRecKeyW = 5;  // record table: indexed by the low position bits
+  localparam int unsigned TageRecEntries = 1 << TageRecKeyW;
 
   // Storage of the tables (bits), as written in the specification
   localparam int unsigned TageBaseBits = TageBaseRows * FetchParcels * 2;
@@ -105,13 +106,34 @@ package elm_tage_pkg;
 
   // Provider and alternate of one parcel.
   typedef struct packed {
-    logic                          hit;       // some component hits
-    logic [$clog2(TageTables)-1:0] prov;      // the one with the longest history
+    logic                          hit;        // some component hits
+    logic [$clog2(TageTables)-1:0] prov;       // the one with the longest history
+    logic [TageCtrW-1:0]           prov_ctr;
     logic                          prov_dir;
-    logic                          prov_weak;    // provider counter 3 or 4
-    logic                          alt_dir;   // next hit below, else the base
+    logic                          prov_weak;  // provider counter 3 or 4
+    logic                          alt_dir;    // next hit below, else the base
     logic                          final_dir;
   } tage_choice_t;
+
+  // Prediction record of one parcel, carried from the F1 lookup to the update: provider (if
+  // any), the counter the lookup read (the provider's, else the base counter), the alternate
+  // prediction and the final direction.
+  typedef struct packed {
+    logic                          hit;
+    logic [$clog2(TageTables)-1:0] prov;
+    logic [TageCtrW-1:0]           ctr;        // provider counter, else {0, base counter}
+    logic                          alt_dir;
+    logic                          final_dir;
+  } tage_rec_t;
+
+  typedef tage_rec_t [FetchParcels-1:0] tage_pkt_rec_t;
+
+  // Record-table entry of one packet: written at F1 at the packet's history position.
+  typedef struct packed {
+    logic                              valid;
+    logic [TagePosW-TageRecKeyW-1:0]   pos_hi;  // position bits above the table index
+    tage_pkt_rec_t                     rec;
+  } tage_rec_entry_t;
 
   function automatic tage_choice_t tage_choose(logic [TageTables-1:0] hit,
                                                logic [TageTables-1:0][TageCtrW-1:0] ctr,
@@ -124,9 +146,10 @@ package elm_tage_pkg;
       if (hit[t]) begin
         c.alt_dir  = c.hit ? c.prov_dir : base_dir;
         c.hit      = 1'b1;
-        c.prov     = ($clog2(TageTables))'(t);
-        c.prov_dir = ctr[t][TageCtrW-1];
-        c.prov_weak     = (ctr[t] == 3'd3) || (ctr[t] == 3'd4);
+        c.prov      = ($clog2(TageTables))'(t);
+        c.prov_ctr  = ctr[t];
+        c.prov_dir  = ctr[t][TageCtrW-1];
+        c.prov_weak = (ctr[t] == 3'd3) || (ctr[t] == 3'd4);
       end
     end
     if (!c.hit) begin

@@ -4,9 +4,10 @@
 // they differ, every branch of the predicted region takes a checkpoint and resolves with its
 // actual direction (a mispredict restores the history, with a resumed packet's bits at
 // random; the next lookup may be in the mispredict cycle), and flushes clear the history.
-// Checked: the base and final directions of all 8 parcels of every lookup made with the
-// update queue empty, and every table entry, useful bit and the alternate counter after every
-// update. Bursts of resolutions next to back-to-back lookups fill the update queue.
+// Checked: the base and final directions of all 8 parcels of every lookup (each made with no
+// update in flight), and every table entry, useful bit and the alternate counter after every
+// update; the model updates from the record of its own lookup. Bursts of resolutions in
+// back-to-back cycles run next to lookups (not compared) that share the tables' cycles.
 // Streams: +stream=<file> (lines "<hex pc> <0|1>" of conditional branches in program order,
 // each one looked up as its own packet), else a random program of +packets=N packets
 // (default 30000) with biased, loop, correlated and fixed branches. Final line:
@@ -45,6 +46,9 @@ module tb_elm_tage;
   elm_pc_t                 f3_pc;
   logic [NbrW-1:0]         f3_n_br;
   logic                    f3_t_br;
+  logic [FetchParcels-1:0] f3_btb_br;
+  logic                    f3_pred_taken;
+  elm_parcel_idx_t         f3_pred_end;
   logic                    f1_predict;
   elm_pc_t                 f1_pc;
   logic [NbrW-1:0]         f1_n_nt;
@@ -81,6 +85,9 @@ module tb_elm_tage;
       .f3_pc_i       (f3_pc),
       .f3_n_br_i     (f3_n_br),
       .f3_t_br_i     (f3_t_br),
+      .f3_btb_br_i   (f3_btb_br),
+      .f3_pred_taken_i(f3_pred_taken),
+      .f3_pred_end_i (f3_pred_end),
       .f1_predict_i  (f1_predict),
       .f1_pc_i       (f1_pc),
       .f1_n_nt_i     (f1_n_nt),
@@ -103,6 +110,7 @@ module tb_elm_tage;
   int unsigned      n_flush = 0;
   int unsigned      n_final_differs = 0;
   int unsigned      n_busy = 0;
+  int unsigned      n_norec = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -129,6 +137,9 @@ module tb_elm_tage;
     f3_pc        = '0;
     f3_n_br      = '0;
     f3_t_br      = 1'b0;
+    f3_btb_br    = '0;
+    f3_pred_taken = 1'b0;
+    f3_pred_end  = '0;
     f1_predict   = 1'b0;
     f1_pc        = '0;
     f1_n_nt      = '0;
@@ -147,7 +158,7 @@ module tb_elm_tage;
   endtask
 
   function automatic bit dut_idle();
-    return !u_dut.u_update.head_valid && !u_dut.u_update.u1_valid_q;
+    return !u_dut.u_update.u1_valid_q;
   endfunction
 
   task automatic wait_idle();
@@ -165,28 +176,77 @@ module tb_elm_tage;
   // ---------------------------------------------------------------------------------------------
   // Table comparison
   // ---------------------------------------------------------------------------------------------
-  function automatic tage_row_t dut_row(int c, int r);
-    case (c)
-      0: return u_dut.gen_table[0].u_ram.gen_flop.mem_q[r];
-      1: return u_dut.gen_table[1].u_ram.gen_flop.mem_q[r];
-      2: return u_dut.gen_table[2].u_ram.gen_flop.mem_q[r];
-      default: return u_dut.gen_table[3].u_ram.gen_flop.mem_q[r];
+  // Entry of parcel q of row r of component c (the tables are banked by parcel).
+  function automatic tage_entry_t dut_entry(int c, int r, int q);
+    tage_entry_t e;
+    case (c * 8 + q)
+      0: e = u_dut.gen_bank[0].gen_table[0].u_ram.gen_flop.mem_q[r];
+      1: e = u_dut.gen_bank[1].gen_table[0].u_ram.gen_flop.mem_q[r];
+      2: e = u_dut.gen_bank[2].gen_table[0].u_ram.gen_flop.mem_q[r];
+      3: e = u_dut.gen_bank[3].gen_table[0].u_ram.gen_flop.mem_q[r];
+      4: e = u_dut.gen_bank[4].gen_table[0].u_ram.gen_flop.mem_q[r];
+      5: e = u_dut.gen_bank[5].gen_table[0].u_ram.gen_flop.mem_q[r];
+      6: e = u_dut.gen_bank[6].gen_table[0].u_ram.gen_flop.mem_q[r];
+      7: e = u_dut.gen_bank[7].gen_table[0].u_ram.gen_flop.mem_q[r];
+      8: e = u_dut.gen_bank[0].gen_table[1].u_ram.gen_flop.mem_q[r];
+      9: e = u_dut.gen_bank[1].gen_table[1].u_ram.gen_flop.mem_q[r];
+      10: e = u_dut.gen_bank[2].gen_table[1].u_ram.gen_flop.mem_q[r];
+      11: e = u_dut.gen_bank[3].gen_table[1].u_ram.gen_flop.mem_q[r];
+      12: e = u_dut.gen_bank[4].gen_table[1].u_ram.gen_flop.mem_q[r];
+      13: e = u_dut.gen_bank[5].gen_table[1].u_ram.gen_flop.mem_q[r];
+      14: e = u_dut.gen_bank[6].gen_table[1].u_ram.gen_flop.mem_q[r];
+      15: e = u_dut.gen_bank[7].gen_table[1].u_ram.gen_flop.mem_q[r];
+      16: e = u_dut.gen_bank[0].gen_table[2].u_ram.gen_flop.mem_q[r];
+      17: e = u_dut.gen_bank[1].gen_table[2].u_ram.gen_flop.mem_q[r];
+      18: e = u_dut.gen_bank[2].gen_table[2].u_ram.gen_flop.mem_q[r];
+      19: e = u_dut.gen_bank[3].gen_table[2].u_ram.gen_flop.mem_q[r];
+      20: e = u_dut.gen_bank[4].gen_table[2].u_ram.gen_flop.mem_q[r];
+      21: e = u_dut.gen_bank[5].gen_table[2].u_ram.gen_flop.mem_q[r];
+      22: e = u_dut.gen_bank[6].gen_table[2].u_ram.gen_flop.mem_q[r];
+      23: e = u_dut.gen_bank[7].gen_table[2].u_ram.gen_flop.mem_q[r];
+      24: e = u_dut.gen_bank[0].gen_table[3].u_ram.gen_flop.mem_q[r];
+      25: e = u_dut.gen_bank[1].gen_table[3].u_ram.gen_flop.mem_q[r];
+      26: e = u_dut.gen_bank[2].gen_table[3].u_ram.gen_flop.mem_q[r];
+      27: e = u_dut.gen_bank[3].gen_table[3].u_ram.gen_flop.mem_q[r];
+      28: e = u_dut.gen_bank[4].gen_table[3].u_ram.gen_flop.mem_q[r];
+      29: e = u_dut.gen_bank[5].gen_table[3].u_ram.gen_flop.mem_q[r];
+      30: e = u_dut.gen_bank[6].gen_table[3].u_ram.gen_flop.mem_q[r];
+      31: e = u_dut.gen_bank[7].gen_table[3].u_ram.gen_flop.mem_q[r];
+      default: e = '0;
     endcase
+    return e;
+  endfunction
+
+  function automatic logic [1:0] dut_base(int r, int q);
+    logic [1:0] b;
+    case (q)
+      0: b = u_dut.gen_bank[0].u_base_ram.gen_flop.mem_q[r];
+      1: b = u_dut.gen_bank[1].u_base_ram.gen_flop.mem_q[r];
+      2: b = u_dut.gen_bank[2].u_base_ram.gen_flop.mem_q[r];
+      3: b = u_dut.gen_bank[3].u_base_ram.gen_flop.mem_q[r];
+      4: b = u_dut.gen_bank[4].u_base_ram.gen_flop.mem_q[r];
+      5: b = u_dut.gen_bank[5].u_base_ram.gen_flop.mem_q[r];
+      6: b = u_dut.gen_bank[6].u_base_ram.gen_flop.mem_q[r];
+      7: b = u_dut.gen_bank[7].u_base_ram.gen_flop.mem_q[r];
+      default: b = '0;
+    endcase
+    return b;
   endfunction
 
   task automatic compare_tables(string when);
     int bad = 0;
     for (int r = 0; r < m.BaseRows; r++) begin
-      tage_base_row_t row = u_dut.u_base_ram.gen_flop.mem_q[r];
       for (int q = 0; q < FetchParcels; q++) begin
-        if ((int'(row[q]) != m.base[r][q]) && (bad++ < 4)) begin
-          fail($sformatf("%s: base[%0d][%0d] = %0d, model %0d", when, r, q, row[q], m.base[r][q]));
+        logic [1:0] b = dut_base(r, q);
+        if ((int'(b) != m.base[r][q]) && (bad++ < 4)) begin
+          fail($sformatf("%s: base[%0d][%0d] = %0d, model %0d", when, r, q, b, m.base[r][q]));
         end
       end
     end
     for (int c = 0; c < m.Comps; c++) begin
       for (int r = 0; r < m.Rows; r++) begin
-        tage_row_t row = dut_row(c, r);
+        tage_row_t row;
+        for (int q = 0; q < FetchParcels; q++) row[q] = dut_entry(c, r, q);
         for (int q = 0; q < FetchParcels; q++) begin
           int du = int'(u_dut.u_update.u_q[c][r][q]);
           if (((int'(row[q].tag) != m.tag[c][r][q]) || (int'(row[q].ctr) != m.ctr[c][r][q]) ||
@@ -291,14 +351,16 @@ module tb_elm_tage;
   // A lookup left pending in a mispredict cycle (made there, finished by the next packet).
   bit lookup_pending = 1'b0;
   bit [7:0] pend_fin, pend_bas;  // model
+  tb_elm_tage_model::rec_t pend_rec[8];
   bit [7:0] pend_dut_fin, pend_dut_bas;  // design, read in the F1 cycle
   logic [GhistW-1:0] pend_pos;
   bit pend_check;
 
   // Drives the F0 lookup of addr in the current cycle and returns the model's directions.
   function automatic void model_lookup(longint unsigned addr, output bit [7:0] fin,
-                                       output bit [7:0] bas);
-    m.predict(addr, m.hist_vec(), m.path_vec(), fin, bas);
+                                       output bit [7:0] bas,
+                                       output tb_elm_tage_model::rec_t rec[8]);
+    m.predict(addr, m.hist_vec(), m.path_vec(), fin, bas, rec);
   endfunction
 
   // Branches of a packet: slots (ascending) and actual directions (computed when reached).
@@ -307,6 +369,7 @@ module tb_elm_tage;
                             bit actual_fixed[8], bit use_fixed, int pi, output int next_pi);
     bit [7:0] fin, bas;
     bit check;
+    tb_elm_tage_model::rec_t rec[8];
     longint unsigned h_pkt;
     int p_pkt;
     int n1, n3;
@@ -323,10 +386,11 @@ module tb_elm_tage;
     if (lookup_pending) begin
       fin = pend_fin;
       bas = pend_bas;
+      rec = pend_rec;
       check = pend_check;
     end else begin
       check = dut_idle() && !busy;
-      model_lookup(addr, fin, bas);
+      model_lookup(addr, fin, bas, rec);
       lookup_valid = 1'b1;
       lookup_pc = elm_pc_t'(addr) | elm_pc_t'(first * 2);
       cycle();
@@ -351,6 +415,7 @@ module tb_elm_tage;
           fail($sformatf("lookup %0d at %h: base %b, model %b", n_lookups, addr, dbas, bas));
         end
       end else begin
+        fail($sformatf("lookup %0d at %h made with an update in flight", n_lookups, addr));
         fin = dfin;
         bas = dbas;
       end
@@ -394,8 +459,21 @@ module tb_elm_tage;
       f3_pc   = elm_pc_t'(addr);
       f3_n_br = NbrW'(n3);
       f3_t_br = t3;
+      // the F1 prediction as F3 sees it: the BTB-known branches and the taken one
+      f3_btb_br = '0;
+      for (int j = 0; j < n1; j++) f3_btb_br[slots[j]] = 1'b1;
+      f3_pred_taken = t1;
+      f3_pred_end = t1 ? elm_parcel_idx_t'(slots[n1-1]) : '0;
+      // F1 gave the packet no history bit: its record may have been replaced, none is kept
+      if (n1 == 0) begin
+        n_norec++;
+        foreach (rec[q]) rec[q].valid = 1'b0;
+      end
       cycle();
       f3_fix = 1'b0;
+      f3_btb_br = '0;
+      f3_pred_taken = 1'b0;
+      f3_pred_end = '0;
     end
 
     // Checkpoints of the region's branches (tags 0 ...), then resolution in order
@@ -408,6 +486,7 @@ module tb_elm_tage;
       cycle();
       ckpt_take = '0;
     end
+    cycle();  // a branch resolves at the earliest two cycles after its checkpoint take
     misp_j = -1;
     burst_pkt = ($urandom_range(0, 2) == 0);
     for (int j = 0; j < region; j++) begin
@@ -453,18 +532,18 @@ module tb_elm_tage;
           m.push_run(rn, rt, ra);
         end
         // the next packet's lookup in the mispredict cycle, at random
-        if (!use_fixed && ($urandom_range(0, 1) == 0)) begin
+        if (!use_fixed && dut_idle() && ($urandom_range(0, 1) == 0)) begin
           int nxt = act[j] ? prog[pi].tgt[j] : prog[pi].ft;
           lookup_pending = 1'b1;
           pend_check = dut_idle() && !busy;
-          model_lookup(pkt_addr(nxt), pend_fin, pend_bas);
+          model_lookup(pkt_addr(nxt), pend_fin, pend_bas, pend_rec);
           lookup_valid = 1'b1;
           lookup_pc = elm_pc_t'(pkt_addr(nxt));
           next_pi = nxt;
         end
       end
       // the design reads the tables for a lookup of this cycle before this update
-      m.update(baddr, act[j], h_pkt, p_pkt);
+      m.update(baddr, act[j], h_pkt, p_pkt, rec[slots[j]]);
       cycle();
       if (lookup_pending) begin
         pend_dut_fin = pred_taken;
@@ -560,7 +639,8 @@ module tb_elm_tage;
              n_lookups, n_checked, n_updates, m.resets, n_misp);
     $display("INFO F3 corrections %0d (final differs from base: %0d), resumed packets %0d, %s%0d",
              n_f3, n_final_differs, n_rb, "flushes ", n_flush);
-    $display("INFO busy cycles after a resolution %0d", n_busy);
+    $display("INFO busy cycles after a resolution %0d, branches without a record %0d", n_busy,
+             n_norec);
     if (errors == 0 && n_checked > 0 && n_updates > 0) $display("PASS tb_elm_tage");
     else $display("FAIL tb_elm_tage: %0d errors", errors);
     $finish;

@@ -2,8 +2,19 @@
 // chapter of the specification (sizes, hashes, prediction, update and useful-bit reset), in
 // integer arithmetic. It holds the tables and the architectural history (directions and path
 // bits, most recent first); the testbench gives it each lookup and each update in the order
-// the design sees them.
+// the design sees them. A lookup returns the prediction record of every parcel; the update of a
+// branch works from its record (the state read at the lookup), as the specification says,
+// and from the useful bits as they are at the update.
 class tb_elm_tage_model;
+
+  // Prediction record of one parcel (valid: the branch has one and updates)
+  typedef struct {
+    bit valid;
+    int prov;      // -1: no component hits
+    int ctr;       // the provider's counter, else the base counter
+    bit alt_dir;
+    bit final_dir;
+  } rec_t;
 
   localparam int Comps = 4;
   localparam int Rows = 128;
@@ -129,26 +140,38 @@ class tb_elm_tage_model;
 
   // Final and base directions of every parcel of the packet at a with history (h, p).
   function void predict(longint unsigned a, longint unsigned h, int p, output bit [7:0] fin,
-                        output bit [7:0] bas);
+                        output bit [7:0] bas, output rec_t rec[8]);
     for (int q = 0; q < Parcels; q++) begin
       int prov;
       bit pd, ad, wk, fd;
       choose(a, h, p, q, prov, pd, ad, wk, fd);
       fin[q] = fd;
       bas[q] = (base[bits(a, 11, 4)][q] >= 2);
+      rec[q].valid     = 1'b1;
+      rec[q].prov      = prov;
+      rec[q].ctr       = (prov >= 0) ? ctr[prov][row_of(prov, a, h, p)][q] :
+          base[bits(a, 11, 4)][q];
+      rec[q].alt_dir   = ad;
+      rec[q].final_dir = fd;
     end
   endfunction
 
-  // Update by a resolved branch whose last parcel is at address a (its packet's history h, p).
-  function void update(longint unsigned a, bit taken, longint unsigned h, int p);
-    int prov;
-    bit pd, ad, wk, fd;
+  // Update by a resolved branch whose last parcel is at address a (its packet's history h, p)
+  // with the record r of its parcel; a branch without a record does not update.
+  function void update(longint unsigned a, bit taken, longint unsigned h, int p, rec_t r);
     int q = bits(a, 3, 1);
-    choose(a, h, p, q, prov, pd, ad, wk, fd);
+    int prov = r.prov;
+    bit pd = (r.ctr >= 4);
+    bit wk = (r.ctr == 3) || (r.ctr == 4);
+    bit ad = r.alt_dir;
+    if (!r.valid) return;
     if (prov >= 0) begin
-      int r = row_of(prov, a, h, p);
-      if (taken && ctr[prov][r][q] < 7) ctr[prov][r][q]++;
-      if (!taken && ctr[prov][r][q] > 0) ctr[prov][r][q]--;
+      int row = row_of(prov, a, h, p);
+      int v = r.ctr;
+      if (taken && v < 7) v++;
+      if (!taken && v > 0) v--;
+      tag[prov][row][q] = tag_of(prov, a, h);
+      ctr[prov][row][q] = v;
       if (wk && (pd != ad)) begin
         if (ad == taken) begin
           if (use_alt < 15) use_alt++;
@@ -156,31 +179,32 @@ class tb_elm_tage_model;
       end
       if (pd != ad) begin
         if (pd == taken) begin
-          if (u[prov][r][q] < 3) u[prov][r][q]++;
-        end else if (u[prov][r][q] > 0) u[prov][r][q]--;
+          if (u[prov][row][q] < 3) u[prov][row][q]++;
+        end else if (u[prov][row][q] > 0) u[prov][row][q]--;
       end
     end else begin
-      int r = bits(a, 11, 4);
-      if (taken && base[r][q] < 3) base[r][q]++;
-      if (!taken && base[r][q] > 0) base[r][q]--;
+      int v = r.ctr;
+      if (taken && v < 3) v++;
+      if (!taken && v > 0) v--;
+      base[bits(a, 11, 4)][q] = v;
     end
-    if ((fd != taken) && (prov < Comps - 1)) begin
+    if ((r.final_dir != taken) && (prov < Comps - 1)) begin
       int first = -1;
       for (int c = prov + 1; c < Comps; c++) begin
         if ((first < 0) && (u[c][row_of(c, a, h, p)][q] == 0)) first = c;
       end
       if (first >= 0) begin
-        int r = row_of(first, a, h, p);
-        tag[first][r][q] = tag_of(first, a, h);
-        ctr[first][r][q] = taken ? 4 : 3;
-        u[first][r][q] = 0;
+        int row = row_of(first, a, h, p);
+        tag[first][row][q] = tag_of(first, a, h);
+        ctr[first][row][q] = taken ? 4 : 3;
+        u[first][row][q] = 0;
       end else begin
         for (int c = prov + 1; c < Comps; c++) u[c][row_of(c, a, h, p)][q]--;
       end
     end
     updates++;
     if (updates % Period == 0) begin
-      foreach (u[c, r, qq]) u[c][r][qq] &= (resets % 2 == 0) ? 1 : 2;
+      foreach (u[c, rr, qq]) u[c][rr][qq] &= (resets % 2 == 0) ? 1 : 2;
       resets++;
     end
   endfunction
