@@ -93,7 +93,10 @@ Pipelining:
 * F1: the base direction of each parcel goes to the F1 prediction (the next-fetch address path
   sees only the base table's read data, as with gshare). The final direction of each parcel (tag
   compares, provider, alternate) goes into the request bookkeeping only, not into the
-  next-fetch address.
+  next-fetch address; so does the prediction record (next section). ``elm_tage`` also gives,
+  per parcel, the base counter weakly not taken (1), used for the target prefetch of the
+  front-end chapter, and the final direction weakly not taken (not taken, from a provider
+  counter of 3 or 4, or from a base counter of 1 without a provider).
 * F3: the F3 scan uses the final directions; where they differ from the F1 prediction of a
   branch that decides the packet's path, F3 redirects fetch (the F3 correction of the front-end
   chapter). The override therefore costs the F3 correction's bubble (two cycles more than an F1

@@ -610,6 +610,8 @@ module elm_frontend
 
   // TAGE: its own history follows the updates of ghist_q above (see the TAGE chapter).
   if (Cfg.BranchPredictor == BpTage) begin : gen_tage
+    logic [FetchParcels-1:0] tage_weak_nt;  // final direction weakly not taken (not used)
+
     elm_tage #(
         .Cfg(Cfg)
     ) u_tage (
@@ -621,6 +623,7 @@ module elm_frontend
         .base_taken_o  (f1_ctr_taken),
         .base_weak_nt_o(f1_ctr_weak_nt),
         .pred_taken_o  (f1_ctr_final),
+        .pred_weak_nt_o(tage_weak_nt),
         .f1_pos_o      (tage_f1_hist),
         .flush_i       (flush_i.valid),
         .mispredict_i  (br_mispredict),
@@ -653,7 +656,7 @@ module elm_frontend
     // TAGE trains with its own checkpoint copy of the history, not the saved history field.
     logic unused_saved;
 
-    assign unused_saved = ^saved.ghist;
+    assign unused_saved = ^saved.ghist ^ ^tage_weak_nt;
   end
 
   // F3 state registers

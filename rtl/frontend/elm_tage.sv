@@ -29,6 +29,7 @@ module elm_tage
     output logic [FetchParcels-1:0] base_taken_o,    // F1: base counter MSB per parcel
     output logic [FetchParcels-1:0] base_weak_nt_o,  // F1: base counter weakly not taken
     output logic [FetchParcels-1:0] pred_taken_o,    // F1: final direction per parcel
+    output logic [FetchParcels-1:0] pred_weak_nt_o,  // F1: ... not taken, from a weak counter
     output logic [GhistW-1:0]       f1_pos_o,        // F1: history position of the packet
     // History updates of the front end (flush, mispredict with the resumed packet)
     input  logic                    flush_i,
@@ -241,12 +242,13 @@ module elm_tage
       base_taken_o[q]     = base_rdata[q][1];
       base_weak_nt_o[q]   = (base_rdata[q] == 2'd1);
       pred_taken_o[q]     = ch.final_dir;
+      pred_weak_nt_o[q]   = !ch.final_dir && (ch.hit ? ch.prov_weak : (base_rdata[q] == 2'd1));
       f1_rec[q].hit       = ch.hit;
       f1_rec[q].prov      = ch.prov;
       f1_rec[q].ctr       = ch.hit ? ch.prov_ctr : TageCtrW'(base_rdata[q]);
       f1_rec[q].alt_dir   = ch.alt_dir;
       f1_rec[q].final_dir = ch.final_dir;
-      unused_ch[q]        = ch.prov_dir ^ ch.prov_weak;
+      unused_ch[q]        = ch.prov_dir;
     end
   end
 

@@ -7,6 +7,8 @@ module elm_tage_probe_bind;
       .f1_base_i      (f1_ctr_taken),
       .f1_final_i     (f1_ctr_final),
       .f1_br_mask_i   (f1_br_mask),
-      .f3_correction_i(f3_predict && scan.redirect)
+      .f3_correction_i(f3_predict && scan.redirect),
+      .train_i        (gs_train),
+      .train_rec_i    (gen_tage.u_tage.train_rec_valid)
   );
 endmodule

@@ -30,6 +30,7 @@ module tb_elm_tage;
   elm_pc_t                 lookup_pc;
   logic [FetchParcels-1:0] base_taken;
   logic [FetchParcels-1:0] base_weak_nt;
+  logic [FetchParcels-1:0] pred_weak_nt;
   logic [FetchParcels-1:0] pred_taken;
   logic [GhistW-1:0]       f1_pos;
   logic                    flush;
@@ -70,6 +71,7 @@ module tb_elm_tage;
       .base_taken_o  (base_taken),
       .base_weak_nt_o(base_weak_nt),
       .pred_taken_o  (pred_taken),
+      .pred_weak_nt_o(pred_weak_nt),
       .f1_pos_o      (f1_pos),
       .flush_i       (flush),
       .mispredict_i  (mispredict),
@@ -404,8 +406,25 @@ module tb_elm_tage;
     begin
       bit [7:0] dfin = lookup_pending ? pend_dut_fin : pred_taken;
       bit [7:0] dbas = lookup_pending ? pend_dut_bas : base_taken;
+      bit [7:0] mwk, mbwk;  // model: final and base weakly not taken
+      bit pend = lookup_pending;
       pos = lookup_pending ? pend_pos : f1_pos;
       lookup_pending = 1'b0;
+      for (int q = 0; q < FetchParcels; q++) begin
+        mwk[q] = !rec[q].final_dir && ((rec[q].prov >= 0) ? ((rec[q].ctr == 3) ||
+            (rec[q].ctr == 4)) : (rec[q].ctr == 1));
+        mbwk[q] = (m.base[m.bits(addr, 11, 4)][q] == 1);
+      end
+      if (check && !pend) begin
+        if (pred_weak_nt !== mwk) begin
+          fail($sformatf("lookup %0d at %h: weak not taken %b, model %b", n_lookups, addr,
+                         pred_weak_nt, mwk));
+        end
+        if (base_weak_nt !== mbwk) begin
+          fail($sformatf("lookup %0d at %h: base weak not taken %b, model %b", n_lookups, addr,
+                         base_weak_nt, mbwk));
+        end
+      end
       if (check) begin
         n_checked++;
         if (dfin !== fin) begin
