@@ -687,6 +687,14 @@ whole-core section above found one cell of fanout 65 on it).
 figure of this release; the Management ``elm_dcache`` and the earlier Application figures of
 ``elm_rename`` (+626 ps) and ``elm_fp_issue`` (+1183 ps) are above.
 
+Front end with TAGE
+-------------------
+
+``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` on the TAGE design
+of doc/tage.rst (its tables banked by parcel, flip-flops in the ASAP7 view) was started and
+had not finished (Yosys' ABC mapping, on the loaded machine) when this release was made: the
+front end's unit timing with TAGE is not measured (no WNS, no worst path).
+
 Stitched timing of this release
 -------------------------------
 

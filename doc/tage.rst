@@ -222,31 +222,52 @@ Mispredicts per 1,000 instructions (all mispredicts of the window, ``PERF resume
 IPC, gshare (``app.*`` lines) against TAGE (``app_tage.*`` lines) of ``make test``. Window:
 the kernel between the two reads of ``mcycle`` for the perf programs (``PERF <test>``), the
 whole run for the random programs (cycles of ``PERF cpi_stack``, instructions retired by
-Spike).
+Spike). The gshare columns are those of the previous measurement of the ``app.*`` lines (the
+Application model of this design was not rebuilt for them); the TAGE columns were measured
+on this design (``app_tage.*`` lines, model built from the RTL of this chapter before the
+weakly-not-taken output and the record counts of the probe were added).
 
 ================= ============ ============ ========== ==========
 Program           MPKI gshare  MPKI TAGE    IPC gshare IPC TAGE
 ================= ============ ============ ========== ==========
-perf_sort_hash    32.23        31.79        1.156      1.064
-perf_mispredict   46.83        47.90        0.880      0.803
-rand_1            71.33        70.33        0.331      0.336
-rand_2            71.26        73.90        0.316      0.323
-rand_3            65.44        65.78        0.315      0.324
-rand_4            69.14        66.31        0.295      0.300
-rand_5            61.29        59.31        0.313      0.317
-rand_6            71.59        72.32        0.291      0.295
+perf_sort_hash    32.23        32.29        1.156      1.122
+perf_mispredict   46.83        47.87        0.880      0.811
+rand_1            71.33        72.00        0.331      0.337
+rand_2            71.26        72.91        0.316      0.325
+rand_3            65.44        72.40        0.315      0.320
+rand_4            69.14        69.49        0.295      0.302
+rand_5            61.29        63.92        0.313      0.317
+rand_6            71.59        72.32        0.291      0.299
 ================= ============ ============ ========== ==========
 
 The directions of these programs are mostly data-dependent (hashed and random values), so
-TAGE removes few mispredicts (2194 against 2224 on perf_sort_hash). Its IPC is lower on the
-perf kernels, for two measured reasons:
+TAGE removes few mispredicts. With the update from the carried record no update takes a
+fetch cycle: the cycles without a fetch request in the kernel window (``idle_fetch`` of
+``PERF resume_buffer``) are 5 on perf_mispredict (8,191 with the update read of the previous
+design, 8 with gshare) and 2,335 on perf_sort_hash (16,668 before, 2,456 with gshare). TAGE's
+IPC stays below gshare's on the kernels because resume-buffer hits fall (perf_sort_hash: 583
+of 2,228 mispredicts against 1,073 of 2,224; perf_mispredict: 4 of 2,059 against 948 of
+2,014): entries are allocated by the F1 prediction (the base table here), an F3 override
+drops the entry of its packet, and a branch that only TAGE predicts taken gets none.
 
-* The update read costs a fetch cycle when fetch is otherwise busy: the cycles without a
-  fetch request in the kernel window (``idle_fetch`` of ``PERF resume_buffer``) rise from 8
-  to 8,191 on perf_mispredict (about one per conditional branch of the kernel) and from
-  2,456 to 16,668 on perf_sort_hash. Banked tables or a second read copy (as gshare has)
-  would remove this; the update queue with a read in idle fetch cycles is what is built.
-* Resume-buffer hits fall (perf_sort_hash: 669 of 2194 mispredicts against 1073 of 2224;
-  perf_mispredict: 6 of 2060 against 948 of 2014): entries are allocated by the F1
-  prediction (the base table here), an F3 override drops the entry of its packet, and a
-  branch that only TAGE predicts taken gets none.
+The alternative of using the final direction in F1 (``pred_taken_o`` and ``pred_weak_nt_o``
+as the F1 prediction's directions, so that the tag compares and the provider choice lie in
+the next-fetch address path and there is no override) was run on a copy of this design with
+that connection changed in the front end's ``elm_tage`` instance: perf_sort_hash MPKI 31.82,
+IPC 1.167, 992 resume-buffer hits of 2,196 mispredicts, 22 F3 corrections (3,069 with the
+base direction in F1); perf_mispredict MPKI 47.87, IPC 0.870, 960 hits of 2,059, 11 F3
+corrections; rand_1 to rand_6 IPC 0.337, 0.327, 0.319, 0.303, 0.320, 0.299. It is not the
+design because its unit timing is not measured (below).
+
+Timing
+------
+
+``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` (slow corner,
+2500 ps) was started on the sources of this design (commit ``a8e8302``, the base direction in
+F1) and, separately, on the copy with the final direction in F1; neither had finished (both
+were in Yosys' ABC mapping, on a machine loaded about seven times over) when this chapter was
+written: the unit timing of the front end with TAGE is not measured. The path to watch is the
+F1 loop: bank read register, (in the alternative) tag compares and provider choice, F1
+prediction, next-fetch address, F0 row hash, bank read select. The tables are banked by
+parcel in banks of at most 1,536 bits, below the RAM wrapper's macro threshold: their 53,248
+bits are flip-flops with a 128- or 256-way read select in the ASAP7 view.
