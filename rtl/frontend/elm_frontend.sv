@@ -129,7 +129,7 @@ module elm_frontend
   logic            f1_redirect;
   elm_pc_t         f1_target;
   logic            room;
-  logic            bp_busy;       // direction predictor: reset sweep (TAGE: update queue)
+  logic            bp_busy;       // direction predictor: reset sweep
   logic            fire;
   elm_pc_t         fire_pc;
   logic            fire_bubble;

@@ -417,12 +417,18 @@ module tb_elm_tage;
       end
       if (check && !pend) begin
         if (pred_weak_nt !== mwk) begin
-          fail($sformatf("lookup %0d at %h: weak not taken %b, model %b", n_lookups, addr,
-                         pred_weak_nt, mwk));
+          fail($sformatf(
+               "lookup %0d at %h: weak not taken %b, model %b", n_lookups, addr, pred_weak_nt, mwk
+               ));
         end
         if (base_weak_nt !== mbwk) begin
-          fail($sformatf("lookup %0d at %h: base weak not taken %b, model %b", n_lookups, addr,
-                         base_weak_nt, mbwk));
+          fail($sformatf(
+               "lookup %0d at %h: base weak not taken %b, model %b",
+               n_lookups,
+               addr,
+               base_weak_nt,
+               mbwk
+               ));
         end
       end
       if (check) begin
