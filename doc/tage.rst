@@ -222,10 +222,9 @@ Mispredicts per 1,000 instructions (all mispredicts of the window, ``PERF resume
 IPC, gshare (``app.*`` lines) against TAGE (``app_tage.*`` lines) of ``make test``. Window:
 the kernel between the two reads of ``mcycle`` for the perf programs (``PERF <test>``), the
 whole run for the random programs (cycles of ``PERF cpi_stack``, instructions retired by
-Spike). The gshare columns are those of the previous measurement of the ``app.*`` lines (the
-Application model of this design was not rebuilt for them); the TAGE columns were measured
-on this design (``app_tage.*`` lines, model built from the RTL of this chapter before the
-weakly-not-taken output and the record counts of the probe were added).
+Spike). Both columns were measured on this design (the TAGE model was built from the RTL of
+this chapter before the weakly-not-taken output and the record counts of the probe were
+added).
 
 ================= ============ ============ ========== ==========
 Program           MPKI gshare  MPKI TAGE    IPC gshare IPC TAGE

@@ -16,9 +16,8 @@
 
 ## Measured results (replaces the TAGE paragraph)
 
-TAGE against gshare (Application sizes). TAGE: `app_tage.*` lines on this design; gshare:
-the previous measurement of the `app.*` lines (not re-run: the Application model of this
-branch was still being built). Mispredicts per thousand instructions (`PERF resume_buffer`
+TAGE against gshare (Application sizes; `app_tage.*` and `app.*` lines, both re-run on this
+design; the gshare figures are unchanged from the previous measurement). Mispredicts per thousand instructions (`PERF resume_buffer`
 mispredicts; kernel window of `PERF <test>` for the perf programs, Spike's retired count for
 the random ones) and IPC (kernel `mcycle`, or `PERF cpi_stack` cycles):
 
@@ -63,7 +62,8 @@ that way; not the design, its timing is not measured): `perf_sort_hash` MPKI 31.
   mask); each bank (256 x 2 or 128 x 12 bits) is below the wrapper's macro threshold, so the
   53,248 table bits are flip-flops in the ASAP7 view (the row-wide tagged tables were fakeram
   macros before).
-- `elm_core_app_tage` is in `make lint` but not in `make elab`. Programs of the suite still
+- `elm_core_app_tage` is in `make lint` but not in `make elab` (`make elab` passes for the
+  Application and Management tops). Programs of the suite still
   not run on the TAGE top: the perf kernels other than `perf_sort_hash`, `perf_mispredict`,
   `perf_load_use`, `perf_stream` and `perf_daxpy`; `rand_su_3..4`, `rand_vm_2..3`,
   `rand_vmp_2..4`, `rand_amo_*`, the bus-error, reset, back-pressure and latency variants,
