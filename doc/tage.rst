@@ -22,11 +22,12 @@ Module             Function
 ================== ============================================================================
 elm_tage_pkg       sizes, history lengths, the index, tag and fold functions, the choice of
                    provider and alternate, the counter arithmetic
-elm_tage           top: reset sweep, F0 index and tag, tables, F1 base and final predictions
+elm_tage           top: reset sweep, F0 index and tag, tables banked by parcel, F1 base and
+                   final predictions, prediction records and their checkpoint copies
 elm_tage_hist      speculative global and path history, history ring, checkpoint copies,
                    restore on a flush, a mispredict and an F3 correction
-elm_tage_update    update queue, update read and read-modify-write of the tables, useful
-                   bits, alternate-use counter, allocation, periodic useful-bit reset
+elm_tage_update    update from the prediction record without a table read: entry writes,
+                   useful bits, alternate-use counter, allocation, periodic useful-bit reset
 ================== ============================================================================
 
 Sizes and storage
@@ -43,13 +44,16 @@ history lengths T1 to T4         5, 12, 27, 64 conditional branches (ratio about
 path history                     16 bits (one per history bit), used up to the length of each
                                  component
 total predictor storage          61,440 bits (60 Kbit); beside it 512 bits of history ring,
-                                 8 x 80 bits of checkpoint copies and the 4-bit alternate
-                                 counter
+                                 8 x 80 bits of history checkpoint copies, the record table
+                                 (32 x 68 bits = 2,176 bits), 8 x 65 bits of record
+                                 checkpoint copies and the 4-bit alternate counter
 ================================ ==============================================================
 
 The tables hold one entry per parcel in a row, as the gshare rows do: a row is indexed by the
 16-byte packet, and the entry of parcel ``p`` predicts the conditional branch whose last parcel
-is ``p``. One read of each table gives the predictions of every branch of the packet.
+is ``p``. Each table is banked by parcel (eight ``elm_ram_1r1w`` of one entry each: 256 x 2
+bits for the base table, 128 x 12 bits per tagged component), so that an update writes one
+entry alone. One read of every bank gives the predictions of every branch of the packet.
 
 Histories
 ---------
@@ -84,11 +88,15 @@ direction.
 Pipelining:
 
 * F0: the row and tag of each component and the base row from the fetch address and the lookup
-  history; one read of each table (``elm_ram_1r1w``).
+  history; one read of every bank (the read ports serve only the lookup). The MSB of
+  ``use_alt`` is registered with the tags.
 * F1: the base direction of each parcel goes to the F1 prediction (the next-fetch address path
   sees only the base table's read data, as with gshare). The final direction of each parcel (tag
   compares, provider, alternate) goes into the request bookkeeping only, not into the
-  next-fetch address.
+  next-fetch address; so does the prediction record (next section). ``elm_tage`` also gives,
+  per parcel, the base counter weakly not taken (1), used for the target prefetch of the
+  front-end chapter, and the final direction weakly not taken (not taken, from a provider
+  counter of 3 or 4, or from a base counter of 1 without a provider).
 * F3: the F3 scan uses the final directions; where they differ from the F1 prediction of a
   branch that decides the packet's path, F3 redirects fetch (the F3 correction of the front-end
   chapter). The override therefore costs the F3 correction's bubble (two cycles more than an F1
@@ -122,42 +130,76 @@ and rename (fetch-queue entries and the stages around them), 96 history bits, pl
 bits below the oldest, fewer than 256. A branch in the back end keeps its checkpoint copy and
 needs no ring entry.
 
+Prediction record
+-----------------
+
+The lookup's provider and alternate travel with the branch to its update, so that the update
+reads no table. The record of parcel ``q`` of a packet, formed in F1 from the rows read: ``hit``
+(some component hits), ``prov`` (the provider, 2 bits), ``ctr`` (the provider's counter, else
+the base counter), ``alt`` (the alternate prediction) and ``final`` (the final direction): 8
+bits, 64 per packet.
+
+* F1 predicted packet: its record is written into the record table (32 entries,
+  ``elm_ram_1r1w``) at index ``pos[4:0]`` of its history position ``pos``, with ``pos[7:5]``
+  and a valid bit.
+* The entry at a position is invalidated (valid bit 0) on a mispredict with a resume-buffer
+  hit, at the resumed packet's position (the resumed packet was not looked up with its
+  history), and on an F3 correction of a packet to which F1 gave no history bit (no
+  conditional branch the BTB knows up to its F1 taken instruction), at its position: a younger
+  packet at the same position may already have written its own record there. An invalidation
+  takes the write port before an F1 write in the same cycle (that F1 packet is dropped by the
+  correction).
+* Checkpoint take: the entry of the branch's packet (its history field) is read; the next cycle
+  the checkpoint's copy holds the packet's 64 record bits and is valid when the entry is valid
+  and its ``pos[7:5]`` equal the packet's (an entry replaced by a packet 32 positions younger
+  is not taken). A branch does not resolve in the cycle after its checkpoint take.
+* The resolving branch reads the record of its last parcel from its checkpoint's copy.
+
+A packet's record is written before any of its branches reaches rename and stays until a
+packet at the same position replaces it: at most 12 packets are between F1 and rename, and
+positions advance by one per history bit, so a replacement before the take needs more than
+32 history bits in those packets; it is detected by the position check.
+
 Update
 ------
 
 Every resolved conditional branch (``br_update_i`` with ``cf == CfBranch``, not in a flush
-cycle) updates the predictor with its resolved direction ``taken``, the address of its last
-parcel and the lookup history of its packet (its checkpoint copy). Its base row, component rows
-and tags are computed in the resolution cycle and queued (update queue, 4 entries). An update
-reads the tables in a cycle without a lookup (U0), then (U1) recomputes the provider, the
-alternate and the final direction from the rows read (the tables may have changed since the
-lookup by older updates: the update sees them as they are) and writes:
+cycle) with a valid record updates the predictor with its resolved direction ``taken``, the
+address of its last parcel, the lookup history of its packet (its checkpoint copy) and its
+record; a branch without a valid record does not update (and is not counted for the
+useful-bit reset). U0 (the resolution cycle): its base row, component rows and tags are
+computed and registered with the record. U1: from the record (``pd`` the MSB of ``ctr``, weak
+when ``ctr`` is 3 or 4) and the useful bits as they are in U1, it writes:
 
-1. With a provider: its counter moves toward ``taken`` (saturating at 0 and 7). When the
-   provider is weak and its direction differs from the alternate prediction, ``use_alt`` moves
-   up when the alternate prediction equals ``taken``, else down (saturating at 0 and 15).
-   When the provider's direction differs from the alternate prediction, its useful bits move up
-   when the provider's direction equals ``taken``, else down (saturating at 0 and 3).
-2. Without a provider: the base counter moves toward ``taken`` (saturating at 0 and 3).
-3. Allocation when the final direction differs from ``taken`` and the provider (none counts as
-   0) is below T4: among the components above the provider, the lowest one whose entry has
-   useful bits 0 gets the entry: tag of the packet, counter 4 when ``taken`` else 3, useful
-   bits 0. When none has useful bits 0, the useful bits of all of them are decremented.
+1. With a provider: the provider's entry gets the packet's tag and ``ctr`` moved toward
+   ``taken`` (saturating at 0 and 7). When the provider is weak and ``pd`` differs from
+   ``alt``, ``use_alt`` moves up when ``alt`` equals ``taken``, else down (saturating at 0
+   and 15). When ``pd`` differs from ``alt``, the provider's useful bits move up when ``pd``
+   equals ``taken``, else down (saturating at 0 and 3).
+2. Without a provider: the base counter becomes ``ctr`` moved toward ``taken`` (saturating at 0
+   and 3).
+3. Allocation when ``final`` differs from ``taken`` and the provider (none counts as 0) is
+   below T4: among the components above the provider, the lowest one whose entry has useful
+   bits 0 gets the entry: tag of the packet, counter 4 when ``taken`` else 3, useful bits 0.
+   When none has useful bits 0, the useful bits of all of them are decremented.
 4. Useful-bit reset: the updates are counted (13 bits); at every 8,192nd update, after its own
    writes, the most significant useful bit of every tagged entry is cleared, at the next
    8,192nd the least significant one, alternately.
 
-The update queue is drained in cycles without a fetch request. When three entries are
-occupied the front end requests no fetch until one leaves (``busy_o``); a held request may
-still be accepted in that cycle, so the queue never overflows. A row written by an update in
-the cycle of the next update's read is forwarded to that update.
+The writes take effect at the end of U1: a lookup in U0 or U1 reads the entries before the
+update. The counters written are those read at the lookup moved by one: an update that
+follows another to the same entry before the first one was seen by a lookup of the branch
+writes over it (the usual behaviour of an update from carried prediction data). One branch
+resolves per cycle at most, so one update per cycle needs no queue, and the tables' read
+ports serve only the lookups: an update never takes a fetch cycle.
 
 Reset
 -----
 
 After reset the tables are written one row per cycle (256 cycles, fetch stopped): base
-counters 2 (weakly taken), tagged entries tag 0 and counter 4; the useful bits are cleared,
-``use_alt`` is 8 and the update count 0.
+counters 2 (weakly taken), tagged entries tag 0 and counter 4; the record-table entries are
+invalidated and the checkpoint copies marked invalid; the useful bits are cleared, ``use_alt``
+is 8 and the update count 0.
 
 Verification
 ------------
@@ -165,8 +207,11 @@ Verification
 ``dv/unit/tage`` drives ``elm_tage`` with random branch streams and with streams recorded from
 Spike logs of top-level programs, and compares, against a reference model written from this
 chapter, the predictions of every parcel of every packet looked up and every table entry,
-useful bit and the alternate counter after every update; mispredicts, flushes and F3
-corrections are driven so that the history repair is checked through the predictions. At the
+useful bit and the alternate counter after every update; the model forms the record of each
+lookup from its own tables and updates from it, with the record rules above (no record for a
+packet that F3 corrects after F1 gave it no history bit). Mispredicts, flushes and F3
+corrections are driven so that the history repair is checked through the predictions;
+resolutions in back-to-back cycles run next to lookups. At the
 top level the ``app_tage.*`` lines of the suite run programs on ``elm_core_app_tage`` compared
 with Spike.
 
@@ -177,31 +222,51 @@ Mispredicts per 1,000 instructions (all mispredicts of the window, ``PERF resume
 IPC, gshare (``app.*`` lines) against TAGE (``app_tage.*`` lines) of ``make test``. Window:
 the kernel between the two reads of ``mcycle`` for the perf programs (``PERF <test>``), the
 whole run for the random programs (cycles of ``PERF cpi_stack``, instructions retired by
-Spike).
+Spike). Both columns were measured on this design (the TAGE model was built from the RTL of
+this chapter before the weakly-not-taken output and the record counts of the probe were
+added).
 
 ================= ============ ============ ========== ==========
 Program           MPKI gshare  MPKI TAGE    IPC gshare IPC TAGE
 ================= ============ ============ ========== ==========
-perf_sort_hash    32.23        31.79        1.156      1.064
-perf_mispredict   46.83        47.90        0.880      0.803
-rand_1            71.33        70.33        0.331      0.336
-rand_2            71.26        73.90        0.316      0.323
-rand_3            65.44        65.78        0.315      0.324
-rand_4            69.14        66.31        0.295      0.300
-rand_5            61.29        59.31        0.313      0.317
-rand_6            71.59        72.32        0.291      0.295
+perf_sort_hash    32.23        32.29        1.156      1.122
+perf_mispredict   46.83        47.87        0.880      0.811
+rand_1            71.33        72.00        0.331      0.337
+rand_2            71.26        72.91        0.316      0.325
+rand_3            65.44        72.40        0.315      0.320
+rand_4            69.14        69.49        0.295      0.302
+rand_5            61.29        63.92        0.313      0.317
+rand_6            71.59        72.32        0.291      0.299
 ================= ============ ============ ========== ==========
 
 The directions of these programs are mostly data-dependent (hashed and random values), so
-TAGE removes few mispredicts (2194 against 2224 on perf_sort_hash). Its IPC is lower on the
-perf kernels, for two measured reasons:
+TAGE removes few mispredicts. With the update from the carried record no update takes a
+fetch cycle: the cycles without a fetch request in the kernel window (``idle_fetch`` of
+``PERF resume_buffer``) are 5 on perf_mispredict (8,191 with the update read of the previous
+design, 8 with gshare) and 2,335 on perf_sort_hash (16,668 before, 2,456 with gshare). TAGE's
+IPC stays below gshare's on the kernels because resume-buffer hits fall (perf_sort_hash: 583
+of 2,228 mispredicts against 1,073 of 2,224; perf_mispredict: 4 of 2,059 against 948 of
+2,014): entries are allocated by the F1 prediction (the base table here), an F3 override
+drops the entry of its packet, and a branch that only TAGE predicts taken gets none.
 
-* The update read costs a fetch cycle when fetch is otherwise busy: the cycles without a
-  fetch request in the kernel window (``idle_fetch`` of ``PERF resume_buffer``) rise from 8
-  to 8,191 on perf_mispredict (about one per conditional branch of the kernel) and from
-  2,456 to 16,668 on perf_sort_hash. Banked tables or a second read copy (as gshare has)
-  would remove this; the update queue with a read in idle fetch cycles is what is built.
-* Resume-buffer hits fall (perf_sort_hash: 669 of 2194 mispredicts against 1073 of 2224;
-  perf_mispredict: 6 of 2060 against 948 of 2014): entries are allocated by the F1
-  prediction (the base table here), an F3 override drops the entry of its packet, and a
-  branch that only TAGE predicts taken gets none.
+The alternative of using the final direction in F1 (``pred_taken_o`` and ``pred_weak_nt_o``
+as the F1 prediction's directions, so that the tag compares and the provider choice lie in
+the next-fetch address path and there is no override) was run on a copy of this design with
+that connection changed in the front end's ``elm_tage`` instance: perf_sort_hash MPKI 31.82,
+IPC 1.167, 992 resume-buffer hits of 2,196 mispredicts, 22 F3 corrections (3,069 with the
+base direction in F1); perf_mispredict MPKI 47.87, IPC 0.870, 960 hits of 2,059, 11 F3
+corrections; rand_1 to rand_6 IPC 0.337, 0.327, 0.319, 0.303, 0.320, 0.299. It is not the
+design because its unit timing is not measured (below).
+
+Timing
+------
+
+``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` (slow corner,
+2500 ps) was started on the sources of this design (commit ``a8e8302``, the base direction in
+F1) and, separately, on the copy with the final direction in F1; neither had finished (both
+were in Yosys' ABC mapping, on a machine loaded about seven times over) when this chapter was
+written: the unit timing of the front end with TAGE is not measured. The path to watch is the
+F1 loop: bank read register, (in the alternative) tag compares and provider choice, F1
+prediction, next-fetch address, F0 row hash, bank read select. The tables are banked by
+parcel in banks of at most 1,536 bits, below the RAM wrapper's macro threshold: their 53,248
+bits are flip-flops with a 128- or 256-way read select in the ASAP7 view.

@@ -135,7 +135,7 @@ module elm_frontend
   logic            f1_redirect;
   elm_pc_t         f1_target;
   logic            room;
-  logic            bp_busy;       // direction predictor: reset sweep (TAGE: update queue)
+  logic            bp_busy;       // direction predictor: reset sweep
   logic            fire;
   elm_pc_t         fire_pc;
   logic            fire_bubble;
@@ -697,6 +697,8 @@ module elm_frontend
 
   // TAGE: its own history follows the updates of ghist_q above (see the TAGE chapter).
   if (Cfg.BranchPredictor == BpTage) begin : gen_tage
+    logic [FetchParcels-1:0] tage_weak_nt;  // final direction weakly not taken (not used)
+
     elm_tage #(
         .Cfg(Cfg)
     ) u_tage (
@@ -708,6 +710,7 @@ module elm_frontend
         .base_taken_o  (f1_ctr_taken),
         .base_weak_nt_o(f1_ctr_weak_nt),
         .pred_taken_o  (f1_ctr_final),
+        .pred_weak_nt_o(tage_weak_nt),
         .f1_pos_o      (tage_f1_hist),
         .flush_i       (flush_i.valid),
         .mispredict_i  (br_mispredict),
@@ -723,6 +726,9 @@ module elm_frontend
         .f3_pc_i       (f3_meta_q.pc),
         .f3_n_br_i     (scan.n_br),
         .f3_t_br_i     (scan.taken_is_br),
+        .f3_btb_br_i   (f3_meta_q.btb_br),
+        .f3_pred_taken_i(f3_meta_q.pred_taken),
+        .f3_pred_end_i (f3_meta_q.pred_end),
         .f1_predict_i  (f1_predict),
         .f1_pc_i       (f1_pc_q),
         .f1_n_nt_i     (f1_n_nt),
@@ -737,7 +743,7 @@ module elm_frontend
     // TAGE trains with its own checkpoint copy of the history, not the saved history field.
     logic unused_saved;
 
-    assign unused_saved = ^saved.ghist;
+    assign unused_saved = ^saved.ghist ^ ^tage_weak_nt;
   end
 
   // F3 state registers
