@@ -12,7 +12,7 @@
 // kills it, on flush_i, or when its load speculation is cancelled (registered ld_cancel_i
 // against the mask of age three). FP side: FP-to-integer results (elm_fp_exu) share the
 // divider's write slot (elm_exu_wb: one request toward the issue unit, the divider first,
-// never in the cycle after a grant); the FP side reads the integer file through one more
+// grants in consecutive cycles allowed); the FP side reads the integer file through one more
 // read port and sees the result buses (int_bus_o); FP store data (fp_std_data_i, M0)
 // replaces the integer data of an FP store. Latency: I1 one cycle, ALU result on the bus one
 // cycle after E1, multiply three after E1, divide after the granted slot. Handshake: divider
@@ -163,7 +163,7 @@ module elm_exu
       ldc_q <= '0;
     end else begin
       for (int unsigned p = 0; p < A; p++) begin
-        ldc_q[p] <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+        ldc_q[p] <= ld_cancel_i[p].valid;  // either class: FP store data carries FP masks
       end
     end
   end

@@ -8,8 +8,10 @@
 // (br_kill_i, br_ckpt_i) or by flush_i; the checkpoint cleared by a correct branch leaves the
 // masks on the way in (br_clear_mask_i).
 // Write slot: one request toward the issue unit, the divider's first, else the FP side's
-// (div_wb_req_o); none in the cycle after a grant, as the issue unit never grants twice in a
-// row. The grant (div_wb_gnt_i) goes to the FP side when the divider did not request.
+// (div_wb_req_o). The issue unit may grant in consecutive cycles (a granted divider drops its
+// request in the next cycle, the FP side's buffer moves to its next entry), so FP-to-integer
+// results are written one per cycle. The grant (div_wb_gnt_i) goes to the FP side when the
+// divider did not request.
 // Latency: one cycle from E1 to the bus. Handshake: div_wb_req_o/div_wb_gnt_i, f2i_gnt_o.
 module elm_exu_wb
   import elm_pkg::*;
@@ -79,20 +81,8 @@ module elm_exu_wb
   // ---------------------------------------------------------------------------------------
   // Write slot of the multiplier/divider port
   // ---------------------------------------------------------------------------------------
-  logic md_gnt_q;
-  logic md_req_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      md_gnt_q <= 1'b0;
-    end else begin
-      md_gnt_q <= div_wb_gnt_i;
-    end
-  end
-
-  assign md_req_ok = !md_gnt_q;
-  assign div_wb_req_o = div_req_i ? '{valid: md_req_ok, pdst: div_req_pdst_i, fp: 1'b0} :
-      '{valid: md_req_ok && f2i_req_i.valid, pdst: f2i_req_i.pdst, fp: 1'b0};
+  assign div_wb_req_o = div_req_i ? '{valid: 1'b1, pdst: div_req_pdst_i, fp: 1'b0} :
+      '{valid: f2i_req_i.valid, pdst: f2i_req_i.pdst, fp: 1'b0};
   assign f2i_gnt_o = div_wb_gnt_i && !div_req_i;
 
   // ---------------------------------------------------------------------------------------
@@ -241,6 +231,10 @@ module elm_exu_wb
       {div_valid_i, mul_valid_i, f2i_res_i.valid, e1_live_i[MdPort] && one_cycle[MdPort]}
   ))
   else $error("elm_exu_wb: two results for one write-back register");
+  a_div_gnt_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (div_wb_gnt_i && div_req_i) |=> !div_req_i)
+  else $error("elm_exu_wb: divider still requesting after its grant");
   a_slot_gnt_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f2i_gnt_o |-> f2i_req_i.valid)
   else $error("elm_exu_wb: FP-to-integer grant without a request");

@@ -1,21 +1,21 @@
 // elm_fp_exu: FP register read, bypass and write-back around elm_fpu.
 // I1: the FP issue packets read elm_fp_regfile (port P0 three sources, port P1 two) and, for
 // an integer rs1 of P1 (FCVT.*.X, FMV.*.X), the integer file through int_raddr_o; the store-
-// data packet of the memory queue reads its FP rs2. EX (request cycle): FP operands are
-// bypassed from every FP result bus of the cycle (FMA and misc by a select registered in I1
-// from the FPU's next-cycle tags, divide/square root and loads by tag compare), DYN rounding
-// is replaced by frm, and the requests go to elm_fpu; the FP store data leaves in M0.
-// Write-back: FPU responses with an FP destination and FP load data write the FP file,
-// bypass to EX and complete in the ROB with their flags. Responses with an integer
-// destination enter a four-entry buffer (elm_fp_exu_f2i) whose oldest entry requests the
-// integer write slot of the multiplier/divider port (f2i_req_o/f2i_gnt_i); the result follows
-// two cycles after the grant (f2i_res_o) and completes there. f2i_allow_o admits a new such
-// uop only when every uop in flight has a buffer entry.
-// Register-file ECC: the flags of the I1 reads (FP file, the integer operand's read of the
-// integer file, the store data) travel with the uop; in EX (M0 for the store data) a flag
-// counts when the operand was not bypassed and the uop is live. The oldest flagged uop gets a
-// completion (ecc_complete_o) in the next cycle: refetch for a single-bit error (the file
-// has scrubbed the register), cause 19 for a double. err_o reports the lowest counted flag.
+// data packet reads its FP rs2. EX (request cycle): FP operands are bypassed from every FP
+// result bus (FMA, misc and loads by a select registered in I1 from the FPU's next-cycle tags
+// and the load wakeups of two cycles before, divide by tag compare), DYN rounding takes frm,
+// the requests go to elm_fpu; the FP store data leaves in M0. A uop whose load speculation
+// (iss_spec_i) the registered load cancel hits is dropped in I1 or EX, before its request.
+// Write-back: FP results and FP load data write the FP file, bypass to EX and complete in the
+// ROB with their flags. Results with an integer destination enter an eight-entry buffer
+// (elm_fp_exu_f2i) whose oldest entry requests the integer write slot of the multiplier/
+// divider port (f2i_req_o/f2i_gnt_i, a grant possible in every cycle); the result follows two
+// cycles after the grant (f2i_res_o). f2i_allow_o admits such a uop only when every one in
+// flight has a buffer entry.
+// Register-file ECC: the flags of the I1 reads travel with the uop; in EX (M0 for the store
+// data) a flag counts when the operand was not bypassed and the uop is live. The oldest
+// flagged uop gets a completion (ecc_complete_o) in the next cycle: refetch for a single-bit
+// error (the file has scrubbed the register), cause 19 for a double; err_o the lowest flag.
 // Kill: by branch mask in every stage, all on flush, from the registered kill of the previous
 // cycle (f2i_res_o this cycle's too). Latency: I1 1, then FMA 4, misc 3. Handshake: f2i_req/gnt.
 module elm_fp_exu
@@ -23,7 +23,8 @@ module elm_fp_exu
 #(
     parameter elm_cfg_t     Cfg     = ElmCfgApplication,
     localparam int unsigned NumFpWb = elm_fp_wb_ports(Cfg),
-    localparam int unsigned A       = Cfg.NumAddrPipes
+    localparam int unsigned A       = Cfg.NumAddrPipes,
+    localparam int unsigned SpecW   = LdShadow * Cfg.NumAddrPipes
 ) (
     // Clock and reset
     input  logic                               clk_i,
@@ -34,6 +35,7 @@ module elm_fp_exu
     // Issue packets (I1) from elm_fp_issue: port 0 FMA, port 1 misc and divide
     input  logic           [1:0]               iss_valid_i,
     input  elm_uop_t       [1:0]               iss_uop_i,
+    input  logic           [1:0][SpecW-1:0]    iss_spec_i,
     // Integer file read for the integer operand of port 1 (I1) and its ECC check
     output elm_preg_t                          int_raddr_o,
     input  logic           [63:0]              int_rdata_i,
@@ -48,8 +50,10 @@ module elm_fp_exu
     input  elm_fpu_rsp_t                       misc_rsp_i,
     input  elm_wakeup_t                        misc_tag_i,
     input  elm_fpu_rsp_t                       div_rsp_i,
-    // FP load data from the load pipes
+    // FP load data from the load pipes, load wakeups (M0) and cancels (M2)
     input  elm_wb_t        [A-1:0]             ld_wb_i,
+    input  elm_wakeup_t    [A-1:0]             ld_wakeup_i,
+    input  elm_wakeup_t    [A-1:0]             ld_cancel_i,
     // Store data: packet of the memory queue (I1) and its FP data (M0)
     input  logic                               iss_std_valid_i,
     input  elm_uop_t                           iss_std_uop_i,
@@ -83,6 +87,7 @@ module elm_fp_exu
   localparam int unsigned RdStd = 5;
   localparam int unsigned NumChk = NumRd + 1;  // FP reads and the integer operand
   localparam int unsigned ChkInt = NumRd;  // the integer operand of port 1
+  localparam int unsigned NumEarly = 2 + A;  // early bypass selects: FMA, misc, load pipes
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_fp_exu: configuration does not fit the shared struct widths");
@@ -122,6 +127,40 @@ module elm_fp_exu
     return ka || ((m & km) != '0);
   endfunction
 
+  function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
+    spec_age = '0;
+    for (int unsigned p = 0; p < A; p++) begin
+      for (int unsigned a = 1; a < LdShadow; a++) begin
+        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
+      end
+    end
+  endfunction
+
+  function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
+    spec_hit = 1'b0;
+    for (int unsigned p = 0; p < A; p++) begin
+      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
+    end
+  endfunction
+
+  // Registered load cancels (either class: the mask bit names the pipe's load) and the load
+  // wakeups of the two cycles before (early load bypass select of I1).
+  logic        [A-1:0]      ldc_q;
+  elm_wakeup_t [1:0][A-1:0] lwk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldc_q <= '0;
+      lwk_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < A; p++) begin
+        ldc_q[p] <= ld_cancel_i[p].valid;
+      end
+      lwk_q[0] <= ld_wakeup_i;
+      lwk_q[1] <= lwk_q[0];
+    end
+  end
+
   function automatic logic is_f2i(input elm_fu_e fu, input elm_rtype_e rd_type);
     return (fu == FuFmisc) && (rd_type != RtFp);
   endfunction
@@ -155,23 +194,26 @@ module elm_fp_exu
     end
   endfunction
 
-  // Operand bypass of EX. The FMA and misc results are selected by a one-hot select
-  // registered in I1 (early: FMA, misc), so that only an AND-OR stands between the FPU's
-  // response registers and its next request; the divide/square root and load buses are
-  // compared by tag here (at most one bus carries a register in a cycle). An early select
-  // whose response is killed picks a dead value only for a consumer killed with it.
-  function automatic logic [63:0] bypass_ex(input logic [1:0] early, input elm_preg_t preg,
+  // Operand bypass of EX. The FMA, misc and load results are selected by a one-hot select
+  // registered in I1 (early: FMA, misc, then one bit per load pipe), so that only an AND-OR
+  // stands between the FPU's response registers or the load pipes' write-back registers and
+  // the next request; the divide/square-root bus is compared by tag here. An early select
+  // whose result is killed or whose load is cancelled picks a dead value only for a consumer
+  // killed or cancelled with it.
+  function automatic logic [63:0] bypass_ex(input logic [NumEarly-1:0] early, input elm_preg_t preg,
                                             input logic [63:0] rf_val,
                                             input elm_wb_t [NumFpWb-1:0] b);
     logic [63:0] late;
+    logic [63:0] sel;
     late = rf_val;
-    for (int unsigned w = BusDiv; w < NumFpWb; w++) begin
-      if (b[w].valid && (b[w].pdst == preg)) begin
-        late = b[w].data;
-      end
+    if (b[BusDiv].valid && (b[BusDiv].pdst == preg)) begin
+      late = b[BusDiv].data;
     end
-    return ({64{early[0]}} & b[BusFma].data) | ({64{early[1]}} & b[BusMisc].data) |
-        ({64{early == 2'b00}} & late);
+    sel = ({64{early[0]}} & b[BusFma].data) | ({64{early[1]}} & b[BusMisc].data);
+    for (int unsigned p = 0; p < A; p++) begin
+      sel |= {64{early[2+p]}} & b[BusLd+p].data;
+    end
+    return sel | ({64{early == '0}} & late);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -235,27 +277,33 @@ module elm_fp_exu
   // ---------------------------------------------------------------------------------------
   logic     [1:0]       ex_valid_q;
   elm_uop_t [1:0]       ex_uop_q;
+  logic     [1:0][SpecW-1:0] ex_spec_q;
   logic     [1:0][63:0] ex_a_q;
   logic     [1:0][63:0] ex_b_q;
   logic     [63:0]      ex_c_q;
-  logic     [4:0][1:0]  ex_sel_q;  // early bypass select of the five FP reads: {misc, FMA}
-  logic     [4:0][1:0]  i1_sel;
+  logic     [4:0][NumEarly-1:0] ex_sel_q;  // early select of the five FP reads: {ld, misc, FMA}
+  logic     [4:0][NumEarly-1:0] i1_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= '0;
     end else begin
       for (int unsigned k = 0; k < 2; k++) begin
-        ex_valid_q[k] <= iss_valid_i[k] && !dead(iss_uop_i[k].br_mask, kill_mask_q, kill_all_q);
+        ex_valid_q[k] <= iss_valid_i[k] && !dead(iss_uop_i[k].br_mask, kill_mask_q, kill_all_q) &&
+            !spec_hit(iss_spec_i[k], ldc_q);
       end
     end
   end
 
-  // I1: which read finds its register on the FMA or misc bus of the next cycle
+  // I1: which read finds its register on the FMA, misc or a load bus of the next cycle (a load
+  // that woke its consumers two cycles before writes back in the next cycle)
   always_comb begin
     for (int unsigned r = 0; r < 5; r++) begin
       i1_sel[r][0] = fma_tag_i.valid && (fma_tag_i.pdst == rf_raddr[r]);
       i1_sel[r][1] = misc_tag_i.valid && (misc_tag_i.pdst == rf_raddr[r]);
+      for (int unsigned p = 0; p < A; p++) begin
+        i1_sel[r][2+p] = lwk_q[1][p].valid && lwk_q[1][p].fp && (lwk_q[1][p].pdst == rf_raddr[r]);
+      end
     end
   end
 
@@ -264,6 +312,7 @@ module elm_fp_exu
       if (iss_valid_i[k]) begin
         ex_uop_q[k]         <= iss_uop_i[k];
         ex_uop_q[k].br_mask <= iss_uop_i[k].br_mask & ~clear_bit;
+        ex_spec_q[k]        <= spec_age(iss_spec_i[k]);
       end
     end
     if (iss_valid_i[PortFma]) begin
@@ -296,7 +345,8 @@ module elm_fp_exu
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      ex_live[k] = ex_valid_q[k] && !dead(ex_uop_q[k].br_mask, kill_mask_q, kill_all_q);
+      ex_live[k] = ex_valid_q[k] && !dead(ex_uop_q[k].br_mask, kill_mask_q, kill_all_q) &&
+          !spec_hit(ex_spec_q[k], ldc_q);
     end
     fma_a = bypass_ex(ex_sel_q[0], ex_uop_q[PortFma].prs1, ex_a_q[PortFma], bus);
     fma_b = bypass_ex(ex_sel_q[1], ex_uop_q[PortFma].prs2, ex_b_q[PortFma], bus);
@@ -567,11 +617,18 @@ module elm_fp_exu
   logic unused_inputs;
   // (the FMA and divide masks: their kill is applied inside elm_fpu)
   assign unused_inputs = ^{flush_i.pc, iss_std_uop_i, br_update_i, fma_rsp_i.br_mask,
-                           div_rsp_i.br_mask, fma_tag_i.fp, misc_tag_i.fp};
+                           div_rsp_i.br_mask, fma_tag_i.fp, misc_tag_i.fp, ld_cancel_i};
 
 `ifndef SYNTHESIS
-  // The early select of I1 picks exactly the FMA or misc bus that carries a used FP source
-  // of a live uop in EX.
+  // The early select of I1 picks exactly the FMA, misc or load bus that carries a used FP
+  // source of a live uop in EX. A uop killed by this cycle's resolution or flush is left out:
+  // the load pipes drop a killed load's write-back in that cycle already, the uop one later.
+  logic [1:0] sva_kill_now;
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      sva_kill_now[k] = flush_i.valid || (br_kill && ex_uop_q[k].br_mask[br_update_i.ckpt]);
+    end
+  end
   for (genvar r = 0; r < 5; r++) begin : gen_sva_sel
     localparam int unsigned K = (r < 3) ? PortFma : PortMisc;
     elm_preg_t  preg;
@@ -588,11 +645,17 @@ module elm_fp_exu
         default: rtype = ex_uop_q[K].rs3_type;
       endcase
     end
+    logic [NumEarly-1:0] expect_sel;
+    always_comb begin
+      expect_sel[0] = bus[BusFma].valid && (bus[BusFma].pdst == preg);
+      expect_sel[1] = bus[BusMisc].valid && (bus[BusMisc].pdst == preg);
+      for (int unsigned p = 0; p < A; p++) begin
+        expect_sel[2+p] = bus[BusLd+p].valid && (bus[BusLd+p].pdst == preg);
+      end
+    end
     a_early_sel :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (ex_live[K] && (rtype == RtFp)) |->
-        (ex_sel_q[r] == {bus[BusMisc].valid && (bus[BusMisc].pdst == preg),
-                         bus[BusFma].valid && (bus[BusFma].pdst == preg)}))
+        (ex_live[K] && (rtype == RtFp) && !sva_kill_now[K]) |-> (ex_sel_q[r] == expect_sel))
     else $error("elm_fp_exu: early bypass select of read %0d wrong", r);
   end
   a_fma_fp_dst :

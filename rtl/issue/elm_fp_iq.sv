@@ -4,8 +4,11 @@
 // min/max, sign injection, classify, moves) and divide/square root. Each port picks its oldest
 // ready entry through the age matrix (I0). An entry has up to three sources, each in the FP or
 // the integer file (integer rs1 of FCVT.*.X and FMV.*.X); a source waits for a wakeup of its
-// own class. FP wakeups are scheduled by the producer's latency, integer ones come from the
-// integer result buses, so every wakeup here is final: an entry leaves the queue at select.
+// own class (elm_iq_src). Integer wakeups come from the integer result buses and are final;
+// FP wakeups carry a load-speculation mask: an FP load wakes its consumers speculatively in
+// M0, the other FP wakeups are final. An entry selected on a speculative source stays
+// allocated until the mask ages out (freed) or a registered load cancel (ldc_i) hits it: the
+// entry and its source return to waiting and the uop issues again on the load's next wakeup.
 // allow_div_i holds divides off while the divide/square-root unit is busy; allow_f2i_i holds
 // off uops with an integer destination while their result buffer has no room.
 // A mispredict kills entries by branch mask, a flush kills all.
@@ -18,21 +21,27 @@ module elm_fp_iq
     parameter int unsigned NumFpWk = elm_fp_wb_ports(Cfg),
     parameter int unsigned NumIntWk = elm_int_wb_ports(Cfg),
     localparam int unsigned N      = Cfg.FpIqEntries,
-    localparam int unsigned W      = Cfg.DecodeWidth
+    localparam int unsigned W      = Cfg.DecodeWidth,
+    localparam int unsigned A      = Cfg.NumAddrPipes,
+    localparam int unsigned SpecW  = LdShadow * Cfg.NumAddrPipes
 ) (
     // Clock and reset
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // Dispatch: uops, valid mask and per-source readiness at dispatch
+    // Dispatch: uops, valid mask, per-source readiness and load-speculation mask at dispatch
     input  elm_uop_t     [W-1:0]          dis_uop_i,
     input  logic         [W-1:0]          dis_valid_i,
     input  logic         [W-1:0][2:0]     dis_rdy_i,
+    input  logic         [W-1:0][2:0][SpecW-1:0] dis_spec_i,
     output logic         [IqCntW-1:0]     free_o,
-    // Wakeups of this cycle: FP (latency-scheduled) and integer (result buses)
+    // Wakeups of this cycle: FP (with the consumer's next-cycle mask) and integer (result buses)
     input  logic         [NumFpWk-1:0]    fp_wk_valid_i,
     input  elm_preg_t    [NumFpWk-1:0]    fp_wk_pdst_i,
+    input  logic         [NumFpWk-1:0][SpecW-1:0] fp_wk_spec_i,
     input  logic         [NumIntWk-1:0]   int_wk_valid_i,
     input  elm_preg_t    [NumIntWk-1:0]   int_wk_pdst_i,
+    // Registered load cancels, one per address pipe
+    input  logic         [A-1:0]          ldc_i,
     // Select conditions of port P1
     input  logic                          allow_div_i,
     input  logic                          allow_f2i_i,
@@ -41,7 +50,8 @@ module elm_fp_iq
     input  elm_flush_t                    flush_i,
     // Select (I0), combinational: port 0 FMA, port 1 misc and divide
     output logic         [1:0]            sel_valid_o,
-    output elm_uop_t     [1:0]            sel_uop_o
+    output elm_uop_t     [1:0]            sel_uop_o,
+    output logic         [1:0][SpecW-1:0] sel_spec_o  // union of the source masks
 );
 
   localparam int unsigned CntW = $clog2(N + 1);
@@ -49,6 +59,7 @@ module elm_fp_iq
   localparam int unsigned NumSrc = 3;
   localparam int unsigned PortFma = 0;
   localparam int unsigned PortMisc = 1;
+  localparam int unsigned NumWk = NumFpWk + NumIntWk;  // wakeups seen by one source
 
   if (N < 2 || N >= (1 << IqCntW)) begin : gen_chk_n
     $fatal(1, "elm_fp_iq: FpIqEntries must be 2 to 63");
@@ -59,8 +70,11 @@ module elm_fp_iq
   // ---------------------------------------------------------------------------------------
   elm_uop_t                     uop_q [N];  // payload, written at allocation
   logic         [N-1:0]         valid_q;
+  logic         [N-1:0]         issued_q;   // selected, load speculation not yet resolved
+  logic         [SpecW-1:0]     iss_spec_q [N];
   elm_br_mask_t                 brm_q [N];
-  logic         [N-1:0][2:0]    rdy_q;      // per source: value available
+  logic         [N-1:0][2:0]    rdy;        // per source: value available in this cycle
+  logic         [SpecW-1:0]     src_spec [N][NumSrc];
   logic         [N-1:0][2:0]    src_fp_q;   // per source: FP file (else integer file)
   elm_preg_t    [N-1:0][2:0]    src_preg_q;
 
@@ -110,41 +124,73 @@ module elm_fp_iq
   end
 
   // Per-entry view of the allocating slot (one-hot mux)
-  elm_uop_t           ent_new_uop [N];
-  logic     [N-1:0][2:0] ent_new_rdy;
+  elm_uop_t                ent_new_uop [N];
+  logic     [N-1:0][2:0]   ent_new_rdy;
+  logic     [SpecW-1:0]    ent_new_spec [N][NumSrc];
+  logic     [N-1:0][2:0]   ent_new_fp;
+  elm_preg_t [N-1:0][2:0]  ent_new_preg;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       ent_new_uop[e] = '0;
       ent_new_rdy[e] = '0;
+      for (int unsigned k = 0; k < NumSrc; k++) begin
+        ent_new_spec[e][k] = '0;
+      end
       for (int unsigned s = 0; s < W; s++) begin
         if (alloc_slot[e][s]) begin
           ent_new_uop[e] |= dis_uop_i[s];
           ent_new_rdy[e] |= dis_rdy_i[s];
+          for (int unsigned k = 0; k < NumSrc; k++) begin
+            ent_new_spec[e][k] |= dis_spec_i[s][k];
+          end
         end
       end
+      ent_new_fp[e]   = {ent_new_uop[e].rs3_type == RtFp, ent_new_uop[e].rs2_type == RtFp,
+                         ent_new_uop[e].rs1_type == RtFp};
+      ent_new_preg[e] = {ent_new_uop[e].prs3, ent_new_uop[e].prs2, ent_new_uop[e].prs1};
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Wakeup: one tag compare per source and wakeup of its class
+  // Sources: each compares its tag with the wakeups of its own class
   // ---------------------------------------------------------------------------------------
-  logic [N-1:0][2:0] woken;
+  for (genvar e = 0; e < N; e++) begin : gen_ent_src
+    for (genvar k = 0; k < NumSrc; k++) begin : gen_src
+      logic      [NumWk-1:0]            wk_valid;
+      elm_preg_t [NumWk-1:0]            wk_pdst;
+      logic      [NumWk-1:0][SpecW-1:0] wk_spec;
 
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      for (int unsigned k = 0; k < NumSrc; k++) begin
-        woken[e][k] = 1'b0;
-        if (src_fp_q[e][k]) begin
-          for (int unsigned w = 0; w < NumFpWk; w++) begin
-            woken[e][k] |= fp_wk_valid_i[w] && (fp_wk_pdst_i[w] == src_preg_q[e][k]);
-          end
-        end else begin
-          for (int unsigned w = 0; w < NumIntWk; w++) begin
-            woken[e][k] |= int_wk_valid_i[w] && (int_wk_pdst_i[w] == src_preg_q[e][k]);
-          end
+      always_comb begin
+        for (int unsigned w = 0; w < NumFpWk; w++) begin
+          wk_valid[w] = fp_wk_valid_i[w] && src_fp_q[e][k];
+          wk_pdst[w]  = fp_wk_pdst_i[w];
+          wk_spec[w]  = fp_wk_spec_i[w];
+        end
+        for (int unsigned w = 0; w < NumIntWk; w++) begin
+          wk_valid[NumFpWk+w] = int_wk_valid_i[w] && !src_fp_q[e][k];
+          wk_pdst[NumFpWk+w]  = int_wk_pdst_i[w];
+          wk_spec[NumFpWk+w]  = '0;
         end
       end
+
+      elm_iq_src #(
+          .NumWb   (NumWk),
+          .NumPipes(A)
+      ) u_src (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .preg_i      (src_preg_q[e][k]),
+          .alloc_i     (alloc_any[e]),
+          .alloc_rdy_i (ent_new_rdy[e][k]),
+          .alloc_spec_i(ent_new_spec[e][k]),
+          .wk_valid_i  (wk_valid),
+          .wk_pdst_i   (wk_pdst),
+          .wk_spec_i   (wk_spec),
+          .ldc_i       (ldc_i),
+          .rdy_o       (rdy[e][k]),
+          .spec_o      (src_spec[e][k])
+      );
     end
   end
 
@@ -160,7 +206,7 @@ module elm_fp_iq
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       logic ready;
-      ready = valid_q[e] && (rdy_q[e] == 3'b111);
+      ready = valid_q[e] && !issued_q[e] && (rdy[e] == 3'b111);
       req[PortFma][e] = ready && (uop_q[e].fu == FuFma);
       req[PortMisc][e] = ready && (((uop_q[e].fu == FuFmisc) &&
           ((uop_q[e].rd_type == RtFp) || allow_f2i_i)) ||
@@ -191,9 +237,11 @@ module elm_fp_iq
       gnt_any |= gnt[k];
       sel_valid_o[k] = |gnt[k];
       sel_uop_o[k]   = '0;
+      sel_spec_o[k]  = '0;
       for (int unsigned e = 0; e < N; e++) begin
         if (gnt[k][e]) begin
           sel_uop_o[k] |= uop_q[e];
+          sel_spec_o[k] |= src_spec[e][0] | src_spec[e][1] | src_spec[e][2];
         end
       end
       sel_uop_o[k].br_mask = '0;
@@ -208,7 +256,24 @@ module elm_fp_iq
   // ---------------------------------------------------------------------------------------
   // Entry next state
   // ---------------------------------------------------------------------------------------
+  function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
+    spec_age = '0;
+    for (int unsigned p = 0; p < A; p++) begin
+      for (int unsigned a = 1; a < LdShadow; a++) begin
+        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
+      end
+    end
+  endfunction
+
+  function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
+    spec_hit = 1'b0;
+    for (int unsigned p = 0; p < A; p++) begin
+      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
+    end
+  endfunction
+
   logic         [N-1:0] killed;
+  logic         [SpecW-1:0] ent_spec [N];  // union of the source masks of each entry
   logic                 br_kill;
   logic                 br_clear;
   elm_br_mask_t         clear_bit;
@@ -224,27 +289,43 @@ module elm_fp_iq
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       killed[e] = flush_i.valid || (br_kill && brm_q[e][br_update_i.ckpt]);
+      ent_spec[e] = src_spec[e][0] | src_spec[e][1] | src_spec[e][2];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      rdy_q   <= '0;
+      valid_q  <= '0;
+      issued_q <= '0;
       for (int unsigned e = 0; e < N; e++) begin
-        brm_q[e] <= '0;
+        brm_q[e]      <= '0;
+        iss_spec_q[e] <= '0;
       end
     end else begin
       for (int unsigned e = 0; e < N; e++) begin
         if (alloc_any[e]) begin
-          valid_q[e] <= 1'b1;
-          rdy_q[e]   <= ent_new_rdy[e];
-          brm_q[e]   <= ent_new_uop[e].br_mask & ~clear_bit;
+          valid_q[e]    <= 1'b1;
+          issued_q[e]   <= 1'b0;
+          iss_spec_q[e] <= '0;
+          brm_q[e]      <= ent_new_uop[e].br_mask & ~clear_bit;
         end else if (valid_q[e]) begin
           brm_q[e] <= brm_q[e] & ~clear_bit;
-          rdy_q[e] <= rdy_q[e] | woken[e];
-          if (killed[e] || gnt_any[e]) begin
-            valid_q[e] <= 1'b0;
+          if (killed[e]) begin
+            valid_q[e]  <= 1'b0;
+            issued_q[e] <= 1'b0;
+          end else if (gnt_any[e]) begin
+            // Leaves at once when no source is speculative, else waits for resolution.
+            iss_spec_q[e] <= spec_age(ent_spec[e]);
+            issued_q[e]   <= 1'b1;
+            valid_q[e]    <= (spec_age(ent_spec[e]) != '0);
+          end else if (issued_q[e]) begin
+            if (spec_hit(iss_spec_q[e], ldc_i)) begin
+              issued_q[e]   <= 1'b0;
+              iss_spec_q[e] <= '0;
+            end else begin
+              iss_spec_q[e] <= spec_age(iss_spec_q[e]);
+              valid_q[e]    <= (spec_age(iss_spec_q[e]) != '0);
+            end
           end
         end
       end
@@ -255,10 +336,9 @@ module elm_fp_iq
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < N; e++) begin
       if (alloc_any[e]) begin
-        uop_q[e] <= ent_new_uop[e];
-        src_fp_q[e]   <= {ent_new_uop[e].rs3_type == RtFp, ent_new_uop[e].rs2_type == RtFp,
-                          ent_new_uop[e].rs1_type == RtFp};
-        src_preg_q[e] <= {ent_new_uop[e].prs3, ent_new_uop[e].prs2, ent_new_uop[e].prs1};
+        uop_q[e]      <= ent_new_uop[e];
+        src_fp_q[e]   <= ent_new_fp[e];
+        src_preg_q[e] <= ent_new_preg[e];
       end
     end
   end
@@ -311,12 +391,27 @@ module elm_fp_iq
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt[k]))
     else $error("elm_fp_iq: select not one-hot");
     a_gnt_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt[k] & ~valid_q) == '0)
-    else $error("elm_fp_iq: select of an empty entry");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt[k] & ~(valid_q & ~issued_q)) == '0)
+    else $error("elm_fp_iq: select of an empty or issued entry");
   end
   a_gnt_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt[0] & gnt[1]) == '0)
   else $error("elm_fp_iq: two grants of one entry");
+  // An entry selected on a speculative FP load wakeup returns to waiting on the load's cancel.
+  logic [N-1:0] sva_replay;
+  logic [N-1:0] sva_has_spec;
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      sva_replay[e] = valid_q[e] && issued_q[e] && !killed[e] && spec_hit(iss_spec_q[e], ldc_i);
+      sva_has_spec[e] = (iss_spec_q[e] != '0);
+    end
+  end
+  c_spec_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sva_replay != '0);
+  a_issued_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q & issued_q & ~sva_has_spec) == '0)
+  else $error("elm_fp_iq: issued entry without pending load speculation");
 `endif
 
 endmodule

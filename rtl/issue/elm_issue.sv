@@ -5,10 +5,12 @@
 // cycle (back-to-back issue), a multiply two cycles after select (three-stage multiplier), a
 // divide when its write slot is granted (div_wb_gnt_o, three cycles before its write-back),
 // a load in M0 from the LSU (ld_wakeup_i). Load wakeups are speculative: every value carries a
-// mask of (address pipe, age) bits; the LSU cancel of M2 is registered (ldc_q) and resolves
-// the bits of age three. Cancelled uops are dropped by elm_exu before E1 and return to
-// waiting here; cancel_o withdraws the load's wakeup (in its resolve cycle) and each port's
-// speculative wakeup two cycles after it was sent. Port P0 alone takes branches and CSR
+// mask of (address pipe, age) bits; the LSU cancel of M2 is registered (ldc_q, for loads of
+// either class: a pipe has one load per cycle, so the bit names it) and resolves the bits of
+// age three; FP store data takes the FP wakeups with their masks (an FP load's is speculative).
+// Cancelled uops are dropped by elm_exu before E1 and return to waiting here; cancel_o
+// withdraws the load's wakeup (in its resolve cycle) and each port's speculative wakeup two
+// cycles after it was sent. Port P0 alone takes branches and CSR
 // uops; the last port takes multiplies and divides and keeps its write slot free for them.
 // Latency: ALU->ALU 1 cycle select to select, mul->ALU 3, load (M0 wakeup)->consumer select
 // 1 (3 from the load's select). Handshake: dispatch obeys int_free_o and mem_free_o.
@@ -37,8 +39,9 @@ module elm_issue
     input  logic           [Cfg.NumAddrPipes-1:0]  mem_block_i,
     // Store-set prediction of the previous cycle's dispatch slots (memory queue wait)
     input  elm_ssp_iq_pred_t [Cfg.DecodeWidth-1:0] ssp_pred_i,
-    // FP wakeups (final) for FP store data in the memory queue
+    // FP wakeups and their load-speculation masks (next-cycle form) for FP store data
     input  elm_wakeup_t    [elm_fp_wb_ports(Cfg)-1:0] fp_wakeup_i,
+    input  logic           [elm_fp_wb_ports(Cfg)-1:0][SpecW-1:0] fp_wk_spec_i,
     // All integer wakeups and cancels of this cycle, for the rename busy table
     output elm_wakeup_t    [NumWb-1:0]             wakeup_o,
     output elm_wakeup_t    [NumWb-1:0]             cancel_o,
@@ -69,6 +72,8 @@ module elm_issue
   localparam int unsigned A = Cfg.NumAddrPipes;
   localparam int unsigned MdPort = P - 1;
   localparam int unsigned NumRc = P + 2 * A;
+  localparam int unsigned NumFpWk = elm_fp_wb_ports(Cfg);
+  localparam int unsigned NumFpRc = 2 * A;  // FP load wakeups of the last two cycles
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_issue: configuration does not fit the shared struct widths");
@@ -110,8 +115,14 @@ module elm_issue
   // Load wakeups and registered cancels
   // ---------------------------------------------------------------------------------------
   logic      [A-1:0] ldwk_valid;
-  logic      [A-1:0] ldc_q;
+  logic      [A-1:0] ldwk_fp;      // FP load wakeups (their values go to the FP side)
+  logic      [A-1:0] ldc_q;        // cancel of either class
+  logic      [A-1:0] ldc_int_q;    // cancel of an integer load (busy-table withdrawal)
   elm_preg_t [A-1:0] ldc_pdst_q;
+  logic      [A-1:0] ldf1_valid_q;  // FP load wakeups of the last cycle
+  elm_preg_t [A-1:0] ldf1_pdst_q;
+  logic      [A-1:0] ldf2_valid_q;  // FP load wakeups of two cycles ago
+  elm_preg_t [A-1:0] ldf2_pdst_q;
   logic      [A-1:0] ld1_valid_q;  // load wakeups of the last cycle
   elm_preg_t [A-1:0] ld1_pdst_q;
   logic      [A-1:0] ld2_valid_q;  // load wakeups of two cycles ago
@@ -120,20 +131,27 @@ module elm_issue
   always_comb begin
     for (int unsigned p = 0; p < A; p++) begin
       ldwk_valid[p] = ld_wakeup_i[p].valid && !ld_wakeup_i[p].fp && (ld_wakeup_i[p].pdst != '0);
+      ldwk_fp[p]    = ld_wakeup_i[p].valid && ld_wakeup_i[p].fp;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ldc_q       <= '0;
+      ldc_int_q   <= '0;
       ldc_pdst_q  <= '0;
+      ldf1_valid_q <= '0;
+      ldf1_pdst_q  <= '0;
+      ldf2_valid_q <= '0;
+      ldf2_pdst_q  <= '0;
       ld1_valid_q <= '0;
       ld1_pdst_q  <= '0;
       ld2_valid_q <= '0;
       ld2_pdst_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < A; p++) begin
-        ldc_q[p]      <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+        ldc_q[p]      <= ld_cancel_i[p].valid;
+        ldc_int_q[p]  <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
         ldc_pdst_q[p] <= ld_cancel_i[p].pdst;
       end
       ld1_valid_q <= ldwk_valid;
@@ -142,6 +160,12 @@ module elm_issue
         ld1_pdst_q[p] <= ld_wakeup_i[p].pdst;
       end
       ld2_pdst_q <= ld1_pdst_q;
+      ldf1_valid_q <= ldwk_fp;
+      ldf2_valid_q <= ldf1_valid_q;
+      for (int unsigned p = 0; p < A; p++) begin
+        ldf1_pdst_q[p] <= ld_wakeup_i[p].pdst;
+      end
+      ldf2_pdst_q <= ldf1_pdst_q;
     end
   end
 
@@ -209,13 +233,26 @@ module elm_issue
       .sel_div_o  (int_sel_div)
   );
 
-  logic      [elm_fp_wb_ports(Cfg)-1:0] fp_wk_valid;
-  elm_preg_t [elm_fp_wb_ports(Cfg)-1:0] fp_wk_pdst;
+  logic      [NumFpWk-1:0] fp_wk_valid;
+  elm_preg_t [NumFpWk-1:0] fp_wk_pdst;
+  logic      [NumFpRc-1:0]            fp_rc_valid;  // recent FP load wakeups
+  elm_preg_t [NumFpRc-1:0]            fp_rc_pdst;
+  logic      [NumFpRc-1:0][SpecW-1:0] fp_rc_spec;   // their mask in next-cycle form
 
   always_comb begin
-    for (int unsigned w = 0; w < elm_fp_wb_ports(Cfg); w++) begin
+    for (int unsigned w = 0; w < NumFpWk; w++) begin
       fp_wk_valid[w] = fp_wakeup_i[w].valid && fp_wakeup_i[w].fp;
       fp_wk_pdst[w]  = fp_wakeup_i[w].pdst;
+    end
+    for (int unsigned p = 0; p < A; p++) begin
+      fp_rc_valid[p]   = ldf1_valid_q[p];
+      fp_rc_pdst[p]    = ldf1_pdst_q[p];
+      fp_rc_spec[p]    = '0;
+      fp_rc_spec[p][p*LdShadow+1] = 1'b1;
+      fp_rc_valid[A+p] = ldf2_valid_q[p];
+      fp_rc_pdst[A+p]  = ldf2_pdst_q[p];
+      fp_rc_spec[A+p]  = '0;
+      fp_rc_spec[A+p][p*LdShadow+2] = 1'b1;
     end
   end
 
@@ -238,6 +275,10 @@ module elm_issue
       .rc_dead_i   (rc_dead),
       .fp_wk_valid_i(fp_wk_valid),
       .fp_wk_pdst_i (fp_wk_pdst),
+      .fp_wk_spec_i (fp_wk_spec_i),
+      .fp_rc_valid_i(fp_rc_valid),
+      .fp_rc_pdst_i (fp_rc_pdst),
+      .fp_rc_spec_i (fp_rc_spec),
       .ldc_i       (ldc_q),
       .rob_head_i  (rob_head_i),
       .mem_block_i (mem_block_i),
@@ -429,7 +470,7 @@ module elm_issue
       for (int unsigned q = 0; q < A; q++) begin
         rewake |= ldwk_valid[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
       end
-      cancel_o[P+p].valid = ldc_q[p] && (ldc_pdst_q[p] != '0) && !rewake;
+      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !rewake;
       cancel_o[P+p].pdst  = ldc_pdst_q[p];
       cancel_o[P+p].fp    = 1'b0;
     end
@@ -484,9 +525,6 @@ module elm_issue
   a_div_gnt_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_wb_gnt_o |-> div_wb_req_i.valid)
   else $error("elm_issue: divider grant without request");
-  a_div_gnt_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_wb_gnt_o |=> !div_wb_gnt_o)
-  else $error("elm_issue: divider granted twice in a row");
   a_div_issue_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (int_sel_valid[MdPort] && int_sel_div[MdPort]) |-> !div_busy_i && !div_sel_q1 && !div_sel_q2)

@@ -8,8 +8,9 @@
 // pipe then takes the oldest.
 // Serializing uops request only at the ROB head; a load or store predicted dependent on a
 // store of its store set requests only after that store's address select (elm_mem_iq_ssdep). Kill by branch mask and flush as in the
-// integer queue. FP store data (rs2 in the FP file) waits for an FP wakeup of prs2; FP
-// wakeups are final (never cancelled), so the FP data part carries no load speculation.
+// integer queue. FP store data (rs2 in the FP file) waits for an FP wakeup of prs2; an FP
+// load's wakeup is speculative like an integer load's, so the FP data source carries a load-
+// speculation mask too (recent FP load wakeups at dispatch, fp_rc_*) and replays on a cancel.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
 // Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
 module elm_mem_iq
@@ -19,6 +20,7 @@ module elm_mem_iq
     parameter int unsigned NumWb    = elm_int_wb_ports(Cfg),
     parameter int unsigned NumRc    = Cfg.NumAlu + 2 * Cfg.NumAddrPipes,
     parameter int unsigned NumFpWk  = elm_fp_wb_ports(Cfg),
+    parameter int unsigned NumFpRc  = 2 * Cfg.NumAddrPipes,
     localparam int unsigned SpecW = LdShadow * Cfg.NumAddrPipes,
     localparam int unsigned N     = Cfg.MemIqEntries,
     localparam int unsigned W     = Cfg.DecodeWidth,
@@ -39,9 +41,13 @@ module elm_mem_iq
     input  elm_preg_t      [NumRc-1:0]            rc_pdst_i,
     input  logic           [NumRc-1:0][SpecW-1:0] rc_spec_i,
     input  logic           [NumRc-1:0]            rc_dead_i,
-    // FP wakeups of this cycle (FP store data)
+    // FP wakeups of this cycle and recent FP load wakeups (FP store data)
     input  logic           [NumFpWk-1:0]          fp_wk_valid_i,
     input  elm_preg_t      [NumFpWk-1:0]          fp_wk_pdst_i,
+    input  logic           [NumFpWk-1:0][SpecW-1:0] fp_wk_spec_i,
+    input  logic           [NumFpRc-1:0]          fp_rc_valid_i,
+    input  elm_preg_t      [NumFpRc-1:0]          fp_rc_pdst_i,
+    input  logic           [NumFpRc-1:0][SpecW-1:0] fp_rc_spec_i,
     // Registered load cancels
     input  logic           [A-1:0]                ldc_i,
     // Select conditions
@@ -272,41 +278,69 @@ module elm_mem_iq
   end
 
   // ---------------------------------------------------------------------------------------
-  // FP store data: ready at dispatch when not busy (this cycle's FP wakeups applied), else on
-  // an FP wakeup of prs2. Integer data parts are always FP-ready.
+  // FP store data: prs2 in the FP file, woken by the FP wakeups (an FP load's speculatively);
+  // at dispatch the busy bit and the recent FP load wakeups give its state. Integer data parts
+  // are always FP-ready.
   // ---------------------------------------------------------------------------------------
-  logic [N-1:0] fpd_rdy_q;
-  logic [N-1:0] ent_new_fpd_rdy;
-  logic [N-1:0] fpd_woken;
+  logic [N-1:0]            fpd_rdy;
+  logic [SpecW-1:0]        fpd_spec [N];
+  logic [W-1:0]            slot_fpd_rdy;
+  logic [W-1:0][SpecW-1:0] slot_fpd_spec;
+  logic [N-1:0]            ent_new_fpd_rdy;
+  logic [SpecW-1:0]        ent_new_fpd_spec [N];
+
+  for (genvar s = 0; s < W; s++) begin : gen_alloc_fpd
+    elm_iq_alloc_src #(
+        .NumWb(NumFpWk),
+        .NumRc(NumFpRc),
+        .SpecW(SpecW)
+    ) u_fpd (
+        .needed_i  (has_fp_data(dis_uop_i[s].rs2_type, dis_uop_i[s].fu)),
+        .preg_i    (dis_uop_i[s].prs2),
+        .busy_i    (dis_uop_i[s].prs2_busy),
+        .wk_valid_i(fp_wk_valid_i),
+        .wk_pdst_i (fp_wk_pdst_i),
+        .wk_spec_i (fp_wk_spec_i),
+        .rc_valid_i(fp_rc_valid_i),
+        .rc_pdst_i (fp_rc_pdst_i),
+        .rc_spec_i (fp_rc_spec_i),
+        .rc_dead_i ('0),
+        .rdy_o     (slot_fpd_rdy[s]),
+        .spec_o    (slot_fpd_spec[s])
+    );
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
-      ent_new_fpd_rdy[e] = 1'b0;
+      ent_new_fpd_rdy[e]  = 1'b0;
+      ent_new_fpd_spec[e] = '0;
       for (int unsigned s = 0; s < W; s++) begin
         if (alloc_slot[e][s]) begin
-          ent_new_fpd_rdy[e] |= !has_fp_data(dis_uop_i[s].rs2_type, dis_uop_i[s].fu) ||
-              !dis_uop_i[s].prs2_busy;
+          ent_new_fpd_rdy[e] |= slot_fpd_rdy[s];
+          ent_new_fpd_spec[e] |= slot_fpd_spec[s];
         end
-      end
-      fpd_woken[e] = 1'b0;
-      for (int unsigned w = 0; w < NumFpWk; w++) begin
-        fpd_woken[e] |= fp_wk_valid_i[w] && (fp_wk_pdst_i[w] == uop_q[e].prs2);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fpd_rdy_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < N; e++) begin
-        if (alloc_any[e]) begin
-          fpd_rdy_q[e] <= ent_new_fpd_rdy[e];
-        end else if (fpd_woken[e]) begin
-          fpd_rdy_q[e] <= 1'b1;
-        end
-      end
-    end
+  for (genvar e = 0; e < N; e++) begin : gen_ent_fpd
+    elm_iq_src #(
+        .NumWb   (NumFpWk),
+        .NumPipes(A)
+    ) u_fpd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .preg_i      (uop_q[e].prs2),
+        .alloc_i     (alloc_any[e]),
+        .alloc_rdy_i (ent_new_fpd_rdy[e]),
+        .alloc_spec_i(ent_new_fpd_spec[e]),
+        .wk_valid_i  (fp_wk_valid_i),
+        .wk_pdst_i   (fp_wk_pdst_i),
+        .wk_spec_i   (fp_wk_spec_i),
+        .ldc_i       (ldc_i),
+        .rdy_o       (fpd_rdy[e]),
+        .spec_o      (fpd_spec[e])
+    );
   end
 
   // ---------------------------------------------------------------------------------------
@@ -352,7 +386,7 @@ module elm_mem_iq
     for (int unsigned e = 0; e < N; e++) begin
       req[ReqAddr][e] = valid_q[e] && !a_iss_q[e] && !a_done_q[e] && s1_rdy[e] &&
           !ss_block[e] && (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
-      req[ReqData][e] = valid_q[e] && !d_iss_q[e] && !d_done_q[e] && s2_rdy[e] && fpd_rdy_q[e];
+      req[ReqData][e] = valid_q[e] && !d_iss_q[e] && !d_done_q[e] && s2_rdy[e] && fpd_rdy[e];
     end
   end
 
@@ -434,7 +468,7 @@ module elm_mem_iq
     for (int unsigned e = 0; e < N; e++) begin
       if (d_gnt[e]) begin
         std_uop_o |= uop_q[e];
-        std_spec_o |= s2_spec[e];
+        std_spec_o |= s2_spec[e] | fpd_spec[e];
       end
     end
     std_uop_o.br_mask = '0;
@@ -501,7 +535,7 @@ module elm_mem_iq
       d_done_d[e] = d_done_q[e];
       d_spec_d[e] = d_spec_q[e];
       if (d_gnt[e]) begin
-        d_spec_d[e] = spec_age(s2_spec[e]);
+        d_spec_d[e] = spec_age(s2_spec[e] | fpd_spec[e]);
         d_iss_d[e]  = (d_spec_d[e] != '0);
         d_done_d[e] = (d_spec_d[e] == '0);
       end else if (d_iss_q[e]) begin
@@ -636,7 +670,7 @@ module elm_mem_iq
   else $error("elm_mem_iq: store-data select not one-hot");
   a_std_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (d_gnt & ~(valid_q & ~d_iss_q & ~d_done_q & s2_rdy)) == '0)
+      (d_gnt & ~(valid_q & ~d_iss_q & ~d_done_q & s2_rdy & fpd_rdy)) == '0)
   else $error("elm_mem_iq: store-data select without ready data");
 `endif
 

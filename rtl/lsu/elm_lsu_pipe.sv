@@ -2,7 +2,7 @@
 // M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry
 //     (read from the queue one cycle ahead, at inject_next_i, into a register), byte mask and
 //     row-crossing check, D-cache index request (vidx = address[11:0]) and the speculative
-//     wakeup of a load with an integer destination.
+//     wakeup of a load with an integer or FP destination (ld_wakeup_o.fp gives the class).
 // M1: DTLB lookup request (registered response in M2), store-queue search on bits [11:0]
 //     for the youngest older overlapping store (elm_lsu_forward).
 // M2: DTLB response and fault checks, physical tag to the D-cache (dc_ld_tag_o) with its
@@ -185,7 +185,7 @@ module elm_lsu_pipe
 
   // The first pass of a crossing load does not write back (the second pass does).
   assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
-  assign m0_wake = m0_live && (m0.rd_type == RtInt) &&
+  assign m0_wake = m0_live && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
       (((m0.kind == PkLoad) && (!m0.split || m0.second)) ||
        ((m0.kind == PkResult) && !m0.exc_valid));
 
@@ -193,7 +193,7 @@ module elm_lsu_pipe
   assign dc_ld_req_o.vidx = m0.avaddr[PageOffW-1:0];
   assign ld_wakeup_o.valid = m0_wake;
   assign ld_wakeup_o.pdst = m0.pdst;
-  assign ld_wakeup_o.fp = 1'b0;
+  assign ld_wakeup_o.fp = (m0.rd_type == RtFp);
 
   // ---------------------------------------------------------------------------------------------
   // M1
@@ -554,7 +554,7 @@ module elm_lsu_pipe
 
   assign ld_cancel_o.valid = m2_live && m2_q.woke && !wb_now;
   assign ld_cancel_o.pdst = m2_q.pdst;
-  assign ld_cancel_o.fp = 1'b0;
+  assign ld_cancel_o.fp = (m2_q.rd_type == RtFp);
 
   // Store outcome. The second pass of a page-crossing store writes the second page only.
   always_comb begin

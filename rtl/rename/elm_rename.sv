@@ -54,8 +54,9 @@ module elm_rename
     // Busy table: integer wakeups and cancels of this cycle
     input  elm_wakeup_t   [NumWb-1:0]             wakeup_i,
     input  elm_wakeup_t   [NumWb-1:0]             cancel_i,
-    // Busy table: FP wakeups of this cycle (scheduled by latency, never cancelled)
+    // Busy table: FP wakeups of this cycle and withdrawn FP load wakeups
     input  elm_wakeup_t   [NumFpWb-1:0]           fp_wakeup_i,
+    input  elm_wakeup_t   [NumFpWb-1:0]           fp_cancel_i,
     // Branch resolution, retirement and commit flush
     // Only the checkpoint fields of a branch update, the register fields of a retirement and
     // the valid bit of a flush are used by rename.
@@ -544,7 +545,7 @@ module elm_rename
       .alloc_en_i  (fp_alloc_en),
       .alloc_preg_i(pdst),
       .wakeup_i    (fp_wakeup_i),
-      .cancel_i    ('0),
+      .cancel_i    (fp_cancel_i),
       .flush_i     (flush),
       .rd_preg_i   (busy_rd_preg),
       .rd_busy_o   (fp_busy)

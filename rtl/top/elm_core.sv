@@ -344,9 +344,12 @@ module elm_core
   // Interconnect of the FP rename, issue, register file and FPU
   logic [IqCntW-1:0] fp_iq_free;
   elm_wakeup_t [NumFpWb-1:0] fp_wakeup;
+  logic [NumFpWb-1:0][LdShadow*NumAp-1:0] fp_wk_spec;  // load speculation of the FP wakeups
+  elm_wakeup_t [NumFpWb-1:0] fp_cancel;  // withdrawn FP load wakeups
   elm_wb_t [NumWb-1:0] int_bus;
   logic [1:0] iss_fp_valid;
   elm_uop_t [1:0] iss_fp_uop;
+  logic [1:0][LdShadow*NumAp-1:0] iss_fp_spec;
   elm_preg_t fp_int_raddr;
   logic [63:0] fp_int_rdata;
   elm_fpu_req_t fma_req;
@@ -536,6 +539,7 @@ module elm_core
       .wakeup_i       (wakeup),
       .cancel_i       (cancel),
       .fp_wakeup_i    (fp_wakeup),
+      .fp_cancel_i    (fp_cancel),
       .br_update_i    (br_update),
       .retire_i       (retire),
       .flush_i        (flush)
@@ -657,6 +661,7 @@ module elm_core
       .mem_block_i    (mem_block),
       .ssp_pred_i     (ssp_iq_pred),
       .fp_wakeup_i    (fp_wakeup),
+      .fp_wk_spec_i   (fp_wk_spec),
       .wakeup_o       (wakeup),
       .cancel_o       (cancel),
       .rob_head_i     (rob_head_idx),
@@ -933,16 +938,20 @@ module elm_core
       .dis_fp_valid_i (dis_fp_valid),
       .fp_free_o      (fp_iq_free),
       .int_bus_i      (int_bus),
-      .ld_wb_i        (ld_wb),
+      .ld_wakeup_i    (ld_wakeup),
+      .ld_cancel_i    (ld_cancel),
       .div_busy_i     (fdiv_busy),
       .div_wb_req_i   (fdiv_wb_req),
       .div_wb_gnt_o   (fdiv_wb_gnt),
       .f2i_allow_i    (f2i_allow),
       .fp_wakeup_o    (fp_wakeup),
+      .fp_wk_spec_o   (fp_wk_spec),
+      .fp_cancel_o    (fp_cancel),
       .br_update_i    (br_update),
       .flush_i        (flush),
       .iss_valid_o    (iss_fp_valid),
-      .iss_uop_o      (iss_fp_uop)
+      .iss_uop_o      (iss_fp_uop),
+      .iss_spec_o     (iss_fp_spec)
   );
 
   elm_fp_exu #(
@@ -952,6 +961,7 @@ module elm_core
       .rst_ni         (rst_core_n),
       .iss_valid_i    (iss_fp_valid),
       .iss_uop_i      (iss_fp_uop),
+      .iss_spec_i     (iss_fp_spec),
       .int_raddr_o    (fp_int_raddr),
       .int_rdata_i    (fp_int_rdata),
       .int_check_i    (fp_int_check),
@@ -964,6 +974,8 @@ module elm_core
       .misc_tag_i     (misc_tag),
       .div_rsp_i      (fdiv_rsp),
       .ld_wb_i        (ld_wb),
+      .ld_wakeup_i    (ld_wakeup),
+      .ld_cancel_i    (ld_cancel),
       .iss_std_valid_i(iss_std_valid),
       .iss_std_uop_i  (iss_std_uop),
       .fp_std_data_o  (fp_std_data),

@@ -99,6 +99,7 @@ module tb_elm_rename #(
       .wakeup_i       (wakeup),
       .cancel_i       (cancel),
       .fp_wakeup_i    ('0),  // the generated uops have no FP registers
+      .fp_cancel_i    ('0),
       .br_update_i    (br_update),
       .retire_i       (retire),
       .flush_i        (flush)
