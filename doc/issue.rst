@@ -99,10 +99,14 @@ both configurations.
 Write-back slot of the multiply/divide port: a multiply selected in t writes back in t+5,
 which is the slot of a single-cycle uop selected in t+2 and of a divide granted in t+2, so
 both are held off while ``mul_sel_q2`` is set. The divider raises ``div_wb_req_i`` when its
-result is ready; the grant ``div_wb_gnt_o`` is given when no multiply holds the slot, blocks
-the port's single-cycle select of that cycle and wakes the divide's destination. While a
-divide request waits, new multiplies on the port are held off, so the grant comes within two
-cycles. A divide is selected only when the divider is free and no divide is in I1 or E1.
+result is ready; the FP side's FP-to-integer results use the same request (``elm_exu_wb``
+forwards the divider's request first, else the FP side's). The grant ``div_wb_gnt_o`` is
+given when no multiply holds the slot, blocks the port's single-cycle select of that cycle
+and wakes the destination. Grants may come in consecutive cycles (the divider drops its
+request in the cycle after its grant, the FP-to-integer buffer moves to its next entry), so
+FP-to-integer results are written one per cycle (``app.perf_fp_to_int``). While a request
+waits, new multiplies on the port are held off, so the grant comes within two cycles. A
+divide is selected only when the divider is free and no divide is in I1 or E1.
 
 Load speculation and replay
 ---------------------------
@@ -110,7 +114,10 @@ Load speculation and replay
 Every ready value carries a mask of (address pipe, age) bits, age 1 to 3 cycles after the
 pipe's load wakeup. Wakeups pass their mask (aged by one) to the consumers, so a uop woken by
 an ALU uop that itself issued speculatively inherits the load's bit. The LSU cancel of M2 is
-registered (``ldc_q``, the cycle after M2); it resolves the bits of age three:
+registered (``ldc_q``, the cycle after M2); it resolves the bits of age three. A pipe has one
+load per cycle, so a bit names one load whatever its class: ``ldc_q`` takes the cancels of
+integer and FP loads (an FP load's bit reaches this unit through FP store data), the busy-table
+withdrawal only the integer ones:
 
 * Sources with a cancelled bit become not ready (they wait for the producer's next wakeup);
   requests are blocked in that cycle.
@@ -134,11 +141,16 @@ wakeup may already have been sent; its consumers are younger and killed too.
 FP store data
 -------------
 
-The data part of an FP store (rs2 in the FP file) is ready at allocation when the rename FP
-busy bit is clear, else on an FP wakeup of its rs2 (``fp_wakeup_i``, the FP side's final
-wakeups), and carries no load speculation; its store-data issue reads the FP file on the FP
-side. The FP queue itself is described in the chapter on FP issue, register file and
-execution.
+The data part of an FP store (rs2 in the FP file) has a source of its own (``elm_iq_src`` on
+the FP wakeups ``fp_wakeup_i`` with their masks ``fp_wk_spec_i``). An FP load wakes it
+speculatively in M0 like an integer load: the mask is the load's (pipe, age) bit, the
+store-data packet carries it, ``elm_exu`` drops the packet at M0 on the load's cancel and the
+data part returns to waiting. At allocation the source is ready when the rename FP busy bit
+is clear (FP load cancels set it again) and takes its mask from a matching FP wakeup of the
+cycle or from the FP load wakeups of the last two cycles (``elm_iq_alloc_src``). The other FP
+wakeups are final. Its store-data issue reads the FP file on the FP side. The FP queue itself,
+with its speculative FP load wakeup and replay, is described in the chapter on FP issue,
+register file and execution.
 
 Free entries
 ------------
@@ -153,7 +165,8 @@ Assertions
 No dispatch beyond the free entries; every dispatched uop finds an entry; one-hot selects per
 port and per address pipe; no entry granted to two ports; every grant has ready (or
 speculatively ready) operands; no select on a blocked address pipe; divider grant only with a
-request, never twice in a row; divide issue only to a free divider; at most one result per
+request (consecutive grants allowed; ``elm_exu_wb`` checks that the divider drops its request
+after its grant); divide issue only to a free divider; at most one result per
 write-back slot of the multiply/divide port; a load cancel only two cycles after a wakeup of
 the same pipe; one-hot allocation vectors into free entries (age matrix). The free counts are
 ``IqCntW`` (6) bits wide; the queue sizes are checked to fit at elaboration.
@@ -161,6 +174,7 @@ the same pipe; one-hot allocation vectors into free entries (age matrix). The fr
 Not yet built
 -------------
 
-* A long run of multiplies on the last port holds off its single-cycle uops (one result bus).
+* A long run of multiplies on the last port holds off its single-cycle uops (one result bus);
+  so does a run of FP-to-integer results, one grant per cycle.
 * The select path (age-matrix pick, P1's compare with the P0 grant, 24:1 tag mux, tag
   compare) has not been through synthesis timing yet.
