@@ -419,6 +419,21 @@ issue-queue entries); worst register-to-register ``u_fp_iq.valid_q[1]`` to
 ``u_fp_iq.u_age.older_q[31]`` (18 levels, arrival 978 ps, 1482 ps slack). Its 16 x 285
 payload array (4,560 bits, 96 read ports) is registers, as intended.
 
+``elm_fp_issue`` with the speculative FP load wakeup (per-source load-speculation masks and
+replay in the FP queue, the FP load cancels): ``make -f syn/syn.mk synth TOP=elm_fp_issue
+CFG=app NUM_CORES=1`` on the loaded machine (35 minutes wall, 321 s user CPU): 50,117 cells,
+7,193.5 um2 (48,340 and 6,833.2 before), WNS +1025.4 ps as synthesized and after
+``repair_design`` (TNS 0, no failing end point), worst register-to-register +1512.3 ps.
+Worst path ``ld_wakeup_i[11]`` to ``fp_cancel_o[35]`` (10 levels, input to output: the
+FP load's withdrawal loses against a new wakeup of the same register in the same cycle);
+worst input-to-register ``int_bus_i[140]`` to the ready bit of an FP queue source (17
+levels, +1182.6 ps); worst register-to-register ``u_fp_iq.valid_q[2]`` to ``u_fp_iq.brm_q``
+(19 levels, arrival 954 ps). ``elm_issue`` (memory queue with the FP store
+data's load-speculation masks, the registered cancels of both load classes, the write slot
+granted in consecutive cycles): ``make -f syn/syn.mk synth TOP=elm_issue CFG=app
+NUM_CORES=1`` was started after it and had not finished when these figures were written (it
+was in the flow's ABC mapping after about an hour on the loaded machine): no figure.
+
 ``elm_safety``: worst path ``csr_off_i[1]`` to ``csr_rdata_o[16]`` (8 levels, 1138 ps
 slack, input to output: the CSR read of the safety registers); worst register-to-register
 ``u_records.ev_q[48]`` to ``u_records.rec_cnt_q[39]`` (20 levels, arrival 1045 ps, 1419 ps

@@ -29,7 +29,8 @@
 - Physical figures: `elm_fp_issue` (Application, `make -f syn/syn.mk synth TOP=elm_fp_issue
   CFG=app NUM_CORES=1`): 50,117 cells, 7,193.5 um2, WNS +1025.4 ps after `repair_design`
   (TNS 0), worst path `ld_wakeup_i` to `fp_cancel_o` (10 levels, input to output).
-  ELM_ISSUE_NOTE
+  `make -f syn/syn.mk synth TOP=elm_issue CFG=app NUM_CORES=1` was started after it and had
+  not finished by the end of this work: no figure for `elm_issue`.
 
 ## Known issues
 
@@ -42,8 +43,9 @@
   cycle, holding off that port's single-cycle uops and new multiplies meanwhile (in
   Management, with one integer port, every single-cycle uop): `mgmt.perf_fp_to_int` reaches
   1.46 cycles per result, not 1."
-- Add: "`elm_fp_exu` with the FP load bypass select and the load-cancel drop has no synthesis
-  figure (only `elm_fp_issue` was synthesized on this change)."
+- Add: "`elm_fp_exu` with the FP load bypass select and the load-cancel drop, and `elm_issue`
+  with the FP store data's masks, have no synthesis figure of this change (only
+  `elm_fp_issue` finished; the `elm_issue` run had not)."
 
 ## Tests added (dv/suite/tests.txt block "Speculative FP load wakeup and FP-to-integer write rate")
 
