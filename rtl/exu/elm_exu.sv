@@ -12,8 +12,9 @@
 // store data leave after I1 (elm_exu_mem, M0, bases bypassed). A uop is dropped in any stage
 // when br_update_o kills it, on flush_i, or when its load speculation is cancelled (registered
 // ld_cancel_i against the mask of age three). FP side: FP-to-integer results share the
-// divider's write slot (elm_exu_wb); the FP side reads the integer file through one more read
-// port and sees the result buses (int_bus_o); fp_std_data_i replaces the data of an FP store.
+// divider's write slot (elm_exu_wb, grants in consecutive cycles allowed); the FP side reads
+// the integer file through one more read port and sees the result buses (int_bus_o);
+// fp_std_data_i replaces the data of an FP store.
 // Latency: I1 one cycle, ALU and CSR result on the bus one cycle after E1, multiply three
 // after E1, divide after the granted slot. Handshake: divider slot via div_wb_req_o/gnt_i.
 module elm_exu
@@ -133,7 +134,7 @@ module elm_exu
       ldc_q <= '0;
     end else begin
       for (int unsigned p = 0; p < A; p++) begin
-        ldc_q[p] <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+        ldc_q[p] <= ld_cancel_i[p].valid;  // either class: FP store data carries FP masks
       end
     end
   end
