@@ -4,9 +4,11 @@
 // data). There a flag counts when the uop is live and the operand was not bypassed from a
 // result bus of the cycle (a bypassed operand never used the array word).
 // The oldest flagged uop of the cycle gets a completion in the next cycle: refetch for a
-// single-bit error (the register file has scrubbed the register), cause 19 for a double-bit
-// error; a younger flagged uop of the same cycle is flushed by the older one. err_o reports
-// the lowest read port whose flag counts, in the consumer cycle.
+// single-bit error in a data bit (the register file has scrubbed the register), cause 19 for
+// a double-bit error; a younger flagged uop of the same cycle is flushed by the older one. A
+// single-bit error in a check bit (syndrome of weight one) left the data as read correct: it
+// is reported and scrubbed, with no completion (no refetch, the uop's timing unchanged).
+// err_o reports the lowest read port whose flag counts, in the consumer cycle.
 // Latency: flag_o and err_o one cycle after the read (combinational from the consumer stage);
 // complete_o one cycle after that. Handshake: none; complete_o is dropped when its uop is
 // killed by a mispredict or a flush.
@@ -51,6 +53,9 @@ module elm_exu_ecc
 
   logic         [NumRd-1:0]      ecc_s_q;
   logic         [NumRd-1:0]      ecc_d_q;
+  logic         [NumRd-1:0]      ecc_chk_q;  // single-bit error in a check bit
+  logic         [NumRd-1:0]      chk_only;
+  logic         [NumRd-1:0]      flag_cpl;   // flags that ask for a completion
   logic         [NumRd-1:0][7:0] ecc_syn_q;
   logic                          ecc_sel_v;
   elm_rob_idx_t                  ecc_sel_rob;
@@ -61,14 +66,24 @@ module elm_exu_ecc
   elm_br_mask_t                  ecc_cpl_brm_q;
   logic                          ecc_cpl_dbl_q;
 
+  // A check-bit column of the code has weight one: a single error with a one-hot syndrome
+  // flipped a check bit, and the data bits as read are the stored data.
+  always_comb begin
+    for (int unsigned r = 0; r < NumRd; r++) begin
+      chk_only[r] = (rd_syndrome_i[r] & (rd_syndrome_i[r] - 8'd1)) == 8'd0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_s_q <= '0;
-      ecc_d_q <= '0;
+      ecc_s_q   <= '0;
+      ecc_d_q   <= '0;
+      ecc_chk_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NumRd; r++) begin
-        ecc_s_q[r] <= rd_used_i[r] && rd_checked_i[r] && rd_single_i[r];
-        ecc_d_q[r] <= rd_used_i[r] && rd_checked_i[r] && rd_double_i[r];
+        ecc_s_q[r]   <= rd_used_i[r] && rd_checked_i[r] && rd_single_i[r];
+        ecc_d_q[r]   <= rd_used_i[r] && rd_checked_i[r] && rd_double_i[r];
+        ecc_chk_q[r] <= rd_used_i[r] && rd_checked_i[r] && rd_single_i[r] && chk_only[r];
       end
     end
   end
@@ -110,14 +125,17 @@ module elm_exu_ecc
     end
   end
 
-  // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop)
+  // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop); a
+  // check-bit error asks for no completion
+  assign flag_cpl = flag_o & ~ecc_chk_q;
+
   always_comb begin
     ecc_sel_v   = 1'b0;
     ecc_sel_rob = '0;
     ecc_sel_brm = '0;
     ecc_sel_dbl = 1'b0;
     for (int unsigned r = 0; r < NumRd; r++) begin
-      if (flag_o[r]) begin
+      if (flag_cpl[r]) begin
         if (!ecc_sel_v || elm_rob_older(use_rob_i[r], ecc_sel_rob)) begin
           ecc_sel_v   = 1'b1;
           ecc_sel_rob = use_rob_i[r];
@@ -162,8 +180,12 @@ module elm_exu_ecc
   cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q && br_kill_i);
   // A completion is only ever raised for a flag of the previous cycle.
   a_cpl_from_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q |-> $past(|flag_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q |-> $past(|flag_cpl))
   else $error("elm_exu_ecc: ECC completion without a flag");
+  // A check-bit error is a single-bit error.
+  a_chk_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ecc_chk_q & ~ecc_s_q) == '0)
+  else $error("elm_exu_ecc: check-bit error without a single-bit flag");
 `endif
 
 endmodule
