@@ -149,12 +149,22 @@ module elm_lockstep
 
   assign rst_b_n = rst_dly_q[Delay-1];
 
-  // The mode strap is loaded on every edge in reset and held afterwards (the strap is static
-  // around the reset, the clock runs during reset).
-  logic lock_q;
+  // The mode strap is loaded on every edge in reset and on the first edge after it, and held
+  // afterwards (the strap is static around the reset, the clock runs during reset). The load
+  // enable is a flop of its own (set by the reset, cleared at the first edge after it), not
+  // the synchronized reset net, whose fanout is every reset flop of the top.
+  logic lock_q, lock_ld_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_ld_q <= 1'b1;
+    end else begin
+      lock_ld_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
+    if (lock_ld_q) begin
       lock_q <= lock_mode_i;
     end
   end
@@ -417,6 +427,7 @@ module elm_lockstep
   );
 
   logic ls_err, flt_mis_ref;
+  logic corr_port, corr_a, corr_b, corr_both;
 
   elm_ls_record u_record (
       .clk_i        (clk_i),
@@ -426,6 +437,7 @@ module elm_lockstep
       .flt_mis_ref_i(flt_mis_ref),
       .mode_chg_i   (mode_chg),
       .inject_i     (inject),
+      .corr_ref_i   ({corr_both, corr_b, corr_a}),
       .err_o        (ls_err),
       .status_o     (ls_status_o)
   );
@@ -444,7 +456,12 @@ module elm_lockstep
       .sig_a_i    (flt_a),
       .sig_b_i    (flt_b),
       .fatal_ack_i(fault_fatal_ack_a_i),
+      .corr_ack_i (fault_corrected_ack_a_i),
       .flt_mis_o  (flt_mis_ref),
+      .corr_o     (corr_port),
+      .corr_a_o   (corr_a),
+      .corr_b_o   (corr_b),
+      .corr_both_o(corr_both),
       .fatal_o    (ls_fatal),
       .req_o      (ls_req)
   );
@@ -483,7 +500,8 @@ module elm_lockstep
 
   // The Debug Module's port stays open after a lockstep error, for diagnosis.
   assign dmi_rsp_a_o           = dmi_rsp_a;
-  assign fault_corrected_a_o   = flt_a[0];
+  // lock mode: one corrected event of either copy (elm_ls_ref); split mode: core A's output
+  assign fault_corrected_a_o   = corr_port;
   assign fault_uncorrected_a_o = flt_a[1];
   assign fault_fatal_a_o       = flt_a[2] || ls_fatal;
   assign safe_state_req_a_o    = flt_a[3] || ls_req;
@@ -500,7 +518,7 @@ module elm_lockstep
 `ifndef SYNTHESIS
   // the mode holds from reset to reset
   a_mode_static :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $stable(lock_q))
+  assert property (@(posedge clk_i) disable iff (!rst_n || lock_ld_q) $stable(lock_q))
   else $error("elm_lockstep: the mode register changed outside reset");
   // in lock mode port set B is silent
   a_b_silent :

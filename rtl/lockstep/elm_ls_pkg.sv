@@ -29,6 +29,9 @@ package elm_ls_pkg;
     logic                   mode_chg;  // lock_mode_i changed outside reset
     logic [LsNumGroups-1:0] first;     // groups that differed when err was set
     logic [LsNumGroups-1:0] seen;      // groups that differed since reset
+    logic                   corr_a;    // a corrected fault of the main core alone
+    logic                   corr_b;    // a corrected fault of the checker alone
+    logic                   corr_both; // a corrected fault of both copies
   } elm_ls_status_t;
 
 endpackage

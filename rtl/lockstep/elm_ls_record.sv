@@ -4,6 +4,8 @@
 // synchronized fault-group mismatch or the mode change arrives; sticky until reset.
 // The error is held in two flops, OR-ed (an upset of one sets it, a stuck-at-0 of one is
 // masked by the other). status_o.first holds the groups of the cycle the error was set.
+// The corrected-fault bits (which copy corrected) are sticky reference-domain levels,
+// synchronized here; they are no error.
 // Handshakes: none.
 module elm_ls_record
   import elm_ls_pkg::*;
@@ -15,6 +17,7 @@ module elm_ls_record
     input  logic                       flt_mis_ref_i, // fault-group mismatch (clk_ref_i flop)
     input  logic                       mode_chg_i,    // mode input changed (synchronized)
     input  logic                       inject_i,      // self-test injection applied
+    input  logic [2:0]                 corr_ref_i,    // {both, checker, main} (clk_ref_i)
     output logic                       err_o,         // lockstep error
     output elm_ls_status_t             status_o       // error record
 );
@@ -28,6 +31,17 @@ module elm_ls_record
       .d_i   (flt_mis_ref_i),
       .q_o   (flt_mis)
   );
+
+  logic [2:0] corr;
+
+  for (genvar i = 0; i < 3; i++) begin : gen_sync_corr
+    elm_sync u_sync_corr (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (corr_ref_i[i]),
+        .q_o   (corr[i])
+    );
+  end
 
   logic [LsNumGroups-1:0] grp_now;
   logic                   err_now;
@@ -67,6 +81,9 @@ module elm_ls_record
     status_o.mode_chg = mode_chg_q;
     status_o.first    = first_q;
     status_o.seen     = seen_q;
+    status_o.corr_a    = corr[0];
+    status_o.corr_b    = corr[1];
+    status_o.corr_both = corr[2];
   end
 
 `ifndef SYNTHESIS
