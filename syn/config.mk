@@ -21,6 +21,8 @@ export FLOW_VARIANT     = $(CFG)
 # Sources
 # ---------------------------------------------------------------------------------------------
 ELM_CORE_TOPS := elm_core_mgmt elm_core_app
+# The split-lock tops (syn/syn.mk synth-lockstep) are read from their file lists as core tops.
+ELM_CORE_TOPS += elm_lockstep_mgmt elm_lockstep_app
 ELM_PKG_FILES := $(ELM_ROOT)/rtl/pkg/elm_isa_pkg.sv $(ELM_ROOT)/rtl/pkg/elm_pkg.sv
 ELM_COMMON    := $(sort $(wildcard $(ELM_ROOT)/rtl/common/*.sv))
 # Units that translate addresses hold a TLB from the MMU folder.

@@ -29,6 +29,17 @@
 #     (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt (port check).
 #     STITCH_STUB_UNITS=<units>: those units are register stubs, for a partial timing of the
 #     others (named in every report); a missing netlist of any other unit still fails.
+# make synth-lockstep CFG=<mgmt|app>
+#     Timing of the split-lock top elm_lockstep_<cfg> with both cores as register stubs: the
+#     flow synthesizes the top with the elm_core module a black box (syn/ls_glue.tcl), so that
+#     only the delay lines, compare trees, record, reference-domain part and mode logic are
+#     mapped; syn/stitch_ports.py --stub writes the core's stub (a flip-flop on every port
+#     bit); OpenSTA (as synthesized, lockstep_*) and OpenROAD (after repair_design,
+#     lockstep_rep_*) time the two with syn/elm_lockstep.sdc (syn/sta_lockstep.tcl). Every path
+#     from a core output through the compare to the record and the fatal output starts at a
+#     stub flip-flop. Reports in build/syn/lockstep/<cfg>/: *_summary.rpt (WNS, TNS, failing
+#     end points, WNS from the cores, to the record port, to the fault outputs, per clock),
+#     *_paths.rpt (worst paths), *_drv.rpt, glue_stat.txt (cells of the top without cores).
 # make pnr
 #     Full flow (floorplan to final report) of the Management configuration. The core is laid
 #     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
@@ -105,7 +116,8 @@ define syn_one
 
 endef
 
-.PHONY: synth synth-units synth-core-units stitch-core pnr pnr-core pnr-units pnr-report
+.PHONY: synth synth-units synth-core-units stitch-core synth-lockstep pnr pnr-core pnr-units \
+  pnr-report
 
 synth:
 	$(call syn_one,$(TOP),$(CFG))
@@ -194,6 +206,44 @@ ifneq ($(STITCH_REPAIR),0)
 	  $$($(call stitch_print,SC_LEF)) $$($(call stitch_print,ADDITIONAL_LEFS)))
 	@cat $(STITCH_BUILD)/stitch_rep_summary.rpt
 endif
+
+# ---- Split-lock top with register stubs for its cores (see the header: synth-lockstep) ----
+LS_TOP   = elm_lockstep_$(CFG)
+LS_BUILD = $(SYN_BUILD)/lockstep/$(CFG)
+LS_GLUE  = $(LS_BUILD)/glue/results/asap7/$(LS_TOP)/$(CFG)
+# A flow variable of the lockstep top (shell command substitution)
+ls_print = $(call syn_orfs,$(LS_TOP),$(CFG)) print-$(1) | sed -n 's/^$(1): //p'
+# Timing of the stubbed top: $(call ls_sta,<report tag>,<tool>,<LEF files: empty for OpenSTA>)
+define ls_sta
+libs="$$($(call ls_print,WC_LIB_FILES))"; \
+[ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
+ELM_STA_LIBS="$$libs" ELM_LS_LEFS="$(3)" \
+  ELM_LS_NETLISTS="$(LS_BUILD)/stubs/elm_core.v $(LS_GLUE)/1_2_yosys.v" \
+  ELM_STA_TOP=$(LS_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_lockstep.sdc ELM_STA_OUT=$(LS_BUILD) \
+  ELM_STA_TAG=$(1) $(2) -no_init -no_splash -exit $(SYN_DIR)/sta_lockstep.tcl \
+  > $(LS_BUILD)/$(1).log 2>&1 || { tail -20 $(LS_BUILD)/$(1).log; exit 1; }; \
+grep -q '^sta_lockstep: WNS' $(LS_BUILD)/$(1).log || \
+  { echo "FAIL $(1): timing did not finish"; tail -20 $(LS_BUILD)/$(1).log; exit 1; }
+endef
+
+synth-lockstep:
+	@rm -rf $(LS_BUILD)/glue $(LS_BUILD)/stubs
+	@mkdir -p $(LS_BUILD)
+	@echo "== synthesis of $(LS_TOP), cores as black boxes, log in $(LS_BUILD)/glue.log"
+	@$(call syn_orfs,$(LS_TOP),$(CFG)) WORK_HOME=$(LS_BUILD)/glue \
+	  SYNTH_CANONICALIZE_TCL=$(SYN_DIR)/ls_glue.tcl $(LS_GLUE)/1_2_yosys.v \
+	  > $(LS_BUILD)/glue.log 2>&1 || { tail -20 $(LS_BUILD)/glue.log; exit 1; }
+	cp $(LS_BUILD)/glue/reports/asap7/$(LS_TOP)/$(CFG)/synth_stat.txt $(LS_BUILD)/glue_stat.txt
+	@$(PYTHON) $(SYN_DIR)/stitch_ports.py --stub $(LS_GLUE)/stitch_unit_ports.v \
+	  $(LS_BUILD)/stubs elm_core
+	@echo "== sta of $(LS_TOP) with core stubs (slow corner), as synthesized"
+	@$(call ls_sta,lockstep,$(STA),)
+	@cat $(LS_BUILD)/lockstep_summary.rpt
+	@echo "== sta of $(LS_TOP) with core stubs after repair_design"
+	@$(call ls_sta,lockstep_rep,$(OPENROAD) -threads 1,$$($(call ls_print,TECH_LEF)) \
+	  $$($(call ls_print,SC_LEF)) $$($(call ls_print,ADDITIONAL_LEFS)))
+	@cat $(LS_BUILD)/lockstep_rep_summary.rpt
+# ---- (end of the split-lock block) ----
 
 # Layout of the Management configuration: whole core or unit by unit, by cell count. The
 # count is the sum of the unit netlists (synth-units), so the whole core is synthesized only
