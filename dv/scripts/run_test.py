@@ -378,7 +378,12 @@ def run_lockstep(name, src, elf, wdir, args, skip_pcs, agent):
         if args.prog_b:
             spike_b = run_spike(args.prog_b, elf_b, os.path.dirname(elf_b),
                                 source_spike_isa(src_b))
-        dut_log, _ = run_dut(name, elf, wdir, args)
+        dut_log, sim_lines = run_dut(name, elf, wdir, args)
+        if args.dbg_check:
+            # the Debug Module on port set A; in lock mode the checker takes the same requests
+            dut_log = drop_fed(dut_log)
+            if not args.prog_b:
+                clog_b = drop_fed(clog_b)
         # The lockstep bench's commit logger records register writes, not the CSR state lines
         # of the single-core commit monitor: the CSR and trap comparison runs on the
         # single-core bench only.
@@ -388,6 +393,8 @@ def run_lockstep(name, src, elf, wdir, args, skip_pcs, agent):
             print(f"core {core}: {msg}")
             if not ok:
                 raise TestError(f"commit log of core {core} differs from Spike")
+        if args.dbg_check:
+            dbg_check(spike_log, elf, sim_lines)
     print(f"PASS {name}")
     return 0
 

@@ -1,17 +1,15 @@
 // tb_elm_lockstep: top-level testbench of elm_lockstep (CfgSel 0: Application, 1: Management;
 // default Delay and FaultTol). Clocks, reset, memory, tohost and BFMs as tb_elm_core, once per
-// port set (AXI model, snoop and safety BFM); the interrupt BFM on port set A (B's lines low).
+// port set (AXI model, snoop and safety BFM); the interrupt BFM and the debug transport model
+// (elm_dmi_bfm, +dbg_seq) on port set A (B's lines low, B's DMI port idle).
 // Lock mode unless +ls_split (core B runs +elf_image_b on its own AXI model; both must pass).
 // Commit logs: core A +commit_log, core B +commit_log_b (elm_ls_commit_log).
 // Lock mode, independent of the design's comparator: core B's outputs against core A's of Delay
-// cycles before (payload only with its valid), the two copies' fault levels on clk_ref, and the
-// valid retire slots. A lockstep error fails unless +ls_expect_fatal: then the test ends at the
-// fatal output and safe-state request, within the lockstep chapter's bound after the first
-// difference. Stimulus: +ls_flip_at=N [+ls_flip_bits=2] flips 1 (2) bits of the checker's
-// register of the next retired integer write after cycle N; +ls_flip_rob_at=N the exception
-// flag of the checker's oldest ROB entry of bank 0; +ls_selftest_at=N raises ls_selftest_i;
-// +ls_mode_change_at=N inverts lock_mode_i. +ls_expect_faults_both: corrected and uncorrected
-// outputs in both copies. +reset_at=N: reset under traffic as tb_elm_core.
+// cycles before (payload only with its valid; AXI, snoop and DMI), the two copies' uncorrected,
+// fatal and safe-state levels on clk_ref (the corrected levels are not compared: one copy may
+// correct alone), and the valid retire slots. A lockstep error fails unless +ls_expect_fatal:
+// then the test ends at the fatal output and safe-state request, within the lockstep chapter's
+// bound after the first difference. Stimulus and checks: the plusargs at "Test control".
 // Final line: "PASS <test>" or "FAIL <test>: reason".
 module tb_elm_lockstep #(
     parameter int unsigned CfgSel = 1
@@ -66,9 +64,11 @@ module tb_elm_lockstep #(
   elm_axi_rsp_t axi_rsp[2];
   elm_snoop_req_t snoop_req[2];
   elm_snoop_rsp_t snoop_rsp[2];
-  // The Debug Module Interface of both port sets is idle (no debugger in this bench).
+  // The Debug Module Interface: the transport model on port set A, port set B idle.
   elm_dmi_req_t dmi_idle;
+  elm_dmi_req_t dmi_req_a;
   elm_dmi_rsp_t dmi_rsp[2];
+  logic dmi_error;
   assign dmi_idle = '{req_valid: 1'b0, addr: '0, data: '0, op: DmiOpNop, rsp_ready: 1'b1};
   logic [2:0] fault[2];  // corrected, uncorrected, fatal
   logic [2:0] fault_ack[2];
@@ -99,7 +99,7 @@ module tb_elm_lockstep #(
       .axi_rsp_a_i              (axi_rsp[0]),
       .snoop_req_a_i            (snoop_req[0]),
       .snoop_rsp_a_o            (snoop_rsp[0]),
-      .dmi_req_a_i              (dmi_idle),
+      .dmi_req_a_i              (dmi_req_a),
       .dmi_rsp_a_o              (dmi_rsp[0]),
       .irq_m_ext_a_i            (irq_m_ext),
       .irq_s_ext_a_i            (irq_s_ext),
@@ -223,6 +223,18 @@ module tb_elm_lockstep #(
     );
   end
 
+  // The transport model starts two cycles after its reset rises; the top's reset synchronizer
+  // adds a stage in front of core A's, so the model takes the top's synchronized reset (its
+  // first request would otherwise reach the Debug Module still in reset, whose req_ready is
+  // high there, and be lost).
+  elm_dmi_bfm u_dmi (
+      .clk_i  (clk),
+      .rst_ni (u_dut.rst_n),
+      .req_o  (dmi_req_a),
+      .rsp_i  (dmi_rsp[0]),
+      .error_o(dmi_error)
+  );
+
   elm_irq_bfm u_irq (
       .clk_i        (clk_ref),
       .rst_ni       (rst_ref_n),
@@ -269,6 +281,7 @@ module tb_elm_lockstep #(
   typedef struct packed {
     elm_axi_req_t   axi;
     elm_snoop_rsp_t snoop;
+    elm_dmi_rsp_t   dmi;
   } outs_t;
 
   typedef elm_retire_t [Cfg.CommitWidth-1:0] retire_vec_t;
@@ -284,10 +297,16 @@ module tb_elm_lockstep #(
   endfunction
 
   // payload of a channel counts only with its valid
-  function automatic outs_t qualify(input elm_axi_req_t a, input elm_snoop_rsp_t s);
+  function automatic outs_t qualify(input elm_axi_req_t a, input elm_snoop_rsp_t s,
+                                    input elm_dmi_rsp_t d);
     outs_t o;
     o.axi = a;
     o.snoop = s;
+    o.dmi = d;
+    if (!d.rsp_valid) begin
+      o.dmi.data = '0;
+      o.dmi.resp = DmiRespSuccess;
+    end
     if (!a.aw_valid) o.axi.aw = '0;
     if (!a.w_valid) o.axi.w = '0;
     if (!a.ar_valid) o.axi.ar = '0;
@@ -303,7 +322,9 @@ module tb_elm_lockstep #(
     if (a.axi.b_ready != b.axi.b_ready || a.axi.r_ready != b.axi.r_ready) return "LsGrpAxiRdy";
     if (a.snoop.cr_valid != b.snoop.cr_valid || a.snoop.cr != b.snoop.cr) return "LsGrpSnpCr";
     if (a.snoop.cd_valid != b.snoop.cd_valid || a.snoop.cd != b.snoop.cd) return "LsGrpSnpCd";
-    return "LsGrpSnpRdy";
+    if (a.snoop.ac_ready != b.snoop.ac_ready) return "LsGrpSnpRdy";
+    if (a.dmi.req_ready != b.dmi.req_ready) return "LsGrpDmiRdy";
+    return "LsGrpDmiRsp";
   endfunction
 
   outs_t out_a_hist[Delay];
@@ -316,8 +337,8 @@ module tb_elm_lockstep #(
   longint retire_cmp_cycles, retire_diff_cycles;
 
   always @(posedge clk) begin
-    automatic outs_t a_now = qualify(u_dut.axi_req_a, u_dut.snoop_rsp_a);
-    automatic outs_t b_now = qualify(u_dut.axi_req_b, u_dut.snoop_rsp_b);
+    automatic outs_t a_now = qualify(u_dut.axi_req_a, u_dut.snoop_rsp_a, u_dut.dmi_rsp_a);
+    automatic outs_t b_now = qualify(u_dut.axi_req_b, u_dut.snoop_rsp_b, u_dut.dmi_rsp_b);
     automatic retire_vec_t ra = qualify_retire(u_dut.u_core_a.u_commit.retire_o);
     automatic retire_vec_t rb = qualify_retire(u_dut.u_core_b.u_commit.retire_o);
     if (!rst_n) begin
@@ -347,13 +368,14 @@ module tb_elm_lockstep #(
     end
   end
 
-  // fault levels of the two copies (corrected, uncorrected, fatal, safe-state request)
+  // fault levels of the two copies (uncorrected, fatal, safe-state request; the corrected
+  // level of one copy alone is no difference)
   int unsigned flt_run;
   longint flt_run_start;
 
   always @(posedge clk_ref) begin
-    automatic logic [3:0] fa = {u_dut.flt_a};
-    automatic logic [3:0] fb = {u_dut.flt_b};
+    automatic logic [2:0] fa = u_dut.flt_a[3:1];
+    automatic logic [2:0] fb = u_dut.flt_b[3:1];
     if (!rst_ref_n || !u_dut.lock_q || !u_dut.rst_b_n) begin
       flt_run = 0;
     end else if (fa != fb) begin
@@ -370,27 +392,51 @@ module tb_elm_lockstep #(
     end
   end
 
-  // fault outputs seen in each copy (lock mode: the checker's are internal)
-  logic [2:0] seen_a, seen_b;
+  // fault outputs seen in each copy (lock mode: the checker's are internal) and at port set A
+  logic [2:0] seen_a, seen_b, seen_port;
 
   always @(posedge clk_ref) begin
     if (!rst_ref_n) begin
       seen_a <= '0;
       seen_b <= '0;
+      seen_port <= '0;
     end else begin
       seen_a <= seen_a | u_dut.flt_a[2:0];
       seen_b <= seen_b | u_dut.flt_b[2:0];
+      seen_port <= seen_port | fault[0];
+    end
+  end
+
+  // DMI handshakes on port set A (requests taken, responses), reported at the end
+  longint dmi_req_n, dmi_rsp_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dmi_req_n <= 0;
+      dmi_rsp_n <= 0;
+    end else begin
+      if (dmi_req_a.req_valid && dmi_rsp[0].req_ready) dmi_req_n <= dmi_req_n + 1;
+      if (dmi_rsp[0].rsp_valid && dmi_req_a.rsp_ready) dmi_rsp_n <= dmi_rsp_n + 1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Test control
+  // Test control. Plusargs: +ls_flip_at=N [+ls_flip_bits=2] [+ls_flip_pos=P] flips bit P (5
+  // unless given; 2 bits: P and P+1) of the code word of the checker's register of the next
+  // retired integer write after cycle N; +ls_expect_masked: that flip is corrected by the
+  // checker alone (a check bit): no lockstep error, the record names the checker's correction;
+  // +ls_check_iso: after the fatal, port set A's valids stay low from the grant on;
+  // +ls_flip_rob_at=N flips the exception flag of the checker's oldest ROB entry of bank 0;
+  // +ls_selftest_at=N raises ls_selftest_i; +ls_mode_change_at=N inverts lock_mode_i;
+  // +ls_expect_faults_both: corrected and uncorrected outputs in both copies; +reset_at=N:
+  // reset under traffic as tb_elm_core.
   // ---------------------------------------------------------------------------
   string test_name, image, image_b;
   longint expect_end = -1;
   longint max_cycles, reset_at, flip_at, flip_rob_at, selftest_at, mode_change_at, trigger_cycle;
-  int flip_bits;
+  int flip_bits, flip_pos;
   bit split, allow_faults, expect_fatal, expect_both, reset_done, flip_done;
+  bit expect_masked, check_iso;
   bit done_a, done_b;
 
   // After a deliberate flip in the checker, its first differing output ends its agreement with
@@ -419,20 +465,23 @@ module tb_elm_lockstep #(
 
   function automatic string status_str(input elm_ls_status_t s);
     return $sformatf(
-        "err %0b lock %0b selftest %0b mode_chg %0b first 0x%02h seen 0x%02h",
+        "err %0b lock %0b selftest %0b mode_chg %0b first 0x%03h seen 0x%03h corr %0b%0b%0b",
         s.err,
         s.lock,
         s.selftest,
         s.mode_chg,
         s.first,
-        s.seen
+        s.seen,
+        s.corr_both,
+        s.corr_b,
+        s.corr_a
     );
   endfunction
 
   // flip bits of the checker's copy of the register written by its next retired integer write
   task automatic flip_checker_reg();
     automatic int p = -1;
-    automatic int b0 = 5;
+    automatic int b0 = flip_pos;
     while (p < 0) begin
       @(negedge clk);
       for (int s = 0; s < int'(Cfg.CommitWidth); s++) begin
@@ -493,7 +542,42 @@ module tb_elm_lockstep #(
     end
     if (mode_change_at >= 0 && !ls_status.mode_chg) fail("mode change not in the record");
     if ((flip_at >= 0 || flip_rob_at >= 0) && ls_status.first == '0) fail("no group in the record");
+    if (check_iso) check_isolation();
     pass();
+  endtask
+
+  // After the lockstep error and the grant, port set A's AXI and snoop response valids stay low
+  // (the chapter: the grant crosses one synchronizer, the hold register follows): checked for
+  // IsoCycles core cycles from IsoStart cycles after the grant; core A's own valids held back
+  // in that time are counted (the isolation must have stopped something). A valid dropped
+  // before its handshake is an AXI protocol violation at the memory model: its error flag is
+  // not checked after the grant.
+  localparam int unsigned IsoStart = 4;
+  localparam int unsigned IsoCycles = 4000;
+
+  task automatic check_isolation();
+    automatic int unsigned held = 0;
+    automatic int unsigned wait_n = 0;
+    while (!safe_gnt[0]) begin
+      @(posedge clk);
+      wait_n++;
+      if (wait_n > 100000) fail("isolation: no safe-state grant");
+    end
+    repeat (IsoStart) @(posedge clk);
+    for (int unsigned c = 0; c < IsoCycles; c++) begin
+      @(posedge clk);
+      if (axi_req[0].aw_valid || axi_req[0].w_valid || axi_req[0].ar_valid ||
+          snoop_rsp[0].cr_valid || snoop_rsp[0].cd_valid)
+        fail($sformatf(
+             "isolation: a valid of port set A high %0d cycles after the grant", c + IsoStart));
+      if (u_dut.axi_req_a.aw_valid || u_dut.axi_req_a.w_valid || u_dut.axi_req_a.ar_valid ||
+          u_dut.snoop_rsp_a.cr_valid || u_dut.snoop_rsp_a.cd_valid)
+        held++;
+    end
+    $display(
+        "LOCKSTEP isolation: port A valids low %0d cycles after the grant, core A's held in %0d",
+        IsoCycles, held);
+    if (held == 0) fail("isolation: core A raised no valid after the grant (nothing was isolated)");
   endtask
 
   task automatic apply_reset();
@@ -509,6 +593,9 @@ module tb_elm_lockstep #(
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("ls_flip_at=%d", flip_at)) flip_at = -1;
     if (!$value$plusargs("ls_flip_bits=%d", flip_bits)) flip_bits = 1;
+    if (!$value$plusargs("ls_flip_pos=%d", flip_pos)) flip_pos = 5;
+    expect_masked = $test$plusargs("ls_expect_masked");
+    check_iso = $test$plusargs("ls_check_iso");
     if (!$value$plusargs("ls_flip_rob_at=%d", flip_rob_at)) flip_rob_at = -1;
     if (!$value$plusargs("ls_selftest_at=%d", selftest_at)) selftest_at = -1;
     if (!$value$plusargs("ls_mode_change_at=%d", mode_change_at)) mode_change_at = -1;
@@ -553,6 +640,7 @@ module tb_elm_lockstep #(
           else done_b = 1'b1;
         end
         if (axi_error[p]) fail("AXI protocol error (see ERROR lines above)");
+        if (p == 0 && dmi_error) fail("debug transport model error (see ERROR lines above)");
         if (snoop_error[p]) fail("snoop protocol error (see ERROR lines above)");
         if (safety_error[p]) fail("safety handshake error (see ERROR lines above)");
         if (safety_fault[p] && !allow_faults && !expect_fatal) begin
@@ -568,6 +656,8 @@ module tb_elm_lockstep #(
         repeat (DrainCycles) @(posedge clk);
         if (ls_status.err) fail($sformatf("lockstep error: %s", status_str(ls_status)));
         if (ls_status.lock != !split) fail("status port reports the wrong mode");
+        $display("LOCKSTEP DMI requests on port set A: %0d taken, %0d responses", dmi_req_n,
+                 dmi_rsp_n);
         if (!split) begin
           $display(
               "LOCKSTEP retire slots compared in %0d cycles, %0d differ; first differing output: %0d",
@@ -585,6 +675,17 @@ module tb_elm_lockstep #(
         end
         if (expect_both) begin
           $display("LOCKSTEP fault outputs seen: main %03b checker %03b", seen_a, seen_b);
+          if (!ls_status.corr_both) fail("corrected in both copies: not in the record");
+        end
+        if (expect_masked) begin
+          $display("LOCKSTEP fault outputs seen: main %03b checker %03b port %03b; record: %s",
+                   seen_a, seen_b, seen_port, status_str(ls_status));
+          if (!flip_done) fail("masked flip: the flip was not applied");
+          if (seen_b[0] != 1'b1 || seen_a[0] != 1'b0)
+            fail("masked flip: expected a corrected output of the checker alone");
+          if (!seen_port[0]) fail("masked flip: no corrected output at port set A");
+          if (!ls_status.corr_b || ls_status.corr_a)
+            fail("masked flip: the record does not name the checker's correction alone");
         end
         pass();
       end
