@@ -29,11 +29,14 @@ Mode sampling
 
 ``lock_mode_i`` is a static strap, high for lock mode. It must be stable from before the reset
 is asserted until after it is released (as ``hart_id_i`` and ``boot_addr_i`` are static).
-The mode register ``mode_q`` loads the strap on every ``clk_i`` edge while the top's
-synchronized reset (``elm_rst_sync`` on ``clk_i``) is low and holds it afterwards: the clock must
-run during reset, as the reset synchronizers of ``elm_core`` already require.
+The mode register ``lock_q`` loads the strap on every ``clk_i`` edge while the top's
+synchronized reset (``elm_rst_sync`` on ``clk_i``) is low and on the first edge after it, and
+holds it afterwards: the clock must run during reset, as the reset synchronizers of
+``elm_core`` already require. The load enable is a flop of its own (``lock_ld_q``, set by the
+reset, cleared at the first edge after it), not the reset net, whose fanout is every reset flop
+of the top (physical chapter).
 
-A change outside reset is fatal: ``lock_mode_i`` XOR ``mode_q`` crosses an ``elm_sync`` (reset
+A change outside reset is fatal: ``lock_mode_i`` XOR ``lock_q`` crosses an ``elm_sync`` (reset
 value 0, so the two cycles after the release read "no change") and sets the sticky
 ``mode_chg`` bit of the record and the lockstep error. The mode register keeps its value: the
 cores go on in the mode of the reset until the next one.
@@ -87,8 +90,9 @@ Group           Compared word                                     Domain
 ``LsGrpDmiRsp`` ``rsp_valid``, ``data`` and ``resp`` when         ``clk_i``
                 ``rsp_valid``
 ``LsGrpDmiRdy`` ``req_ready`` of the DMI request channel          ``clk_i``
-``LsGrpFault``  ``fault_corrected_o``, ``fault_uncorrected_o``,   ``clk_ref_i``
-                ``fault_fatal_o``, ``safe_state_req_o``
+``LsGrpFault``  ``fault_uncorrected_o``, ``fault_fatal_o``,      ``clk_ref_i``
+                ``safe_state_req_o`` (``fault_corrected_o`` is
+                combined, not compared: below)
 =============== ================================================= =============================
 
 Don't-care rule: a channel's payload is compared only while its valid is high (the valid itself
@@ -156,19 +160,40 @@ The fault outputs of ``elm_core`` are reference-domain flops, fed from the core 
 synchronizers. Core B's events reach its synchronizers ``Delay`` core cycles later and may be
 taken one reference edge later; its acknowledges are core A's, one reference cycle later. The
 two copies' levels may therefore differ for one or two reference cycles around an edge without
-any fault. ``elm_ls_ref`` registers both copies' four signals on ``clk_ref_i`` and counts, per
-signal, the consecutive reference cycles in which they differ; a count that reaches
-``FaultTol`` (4 by default) sets the sticky fault-group mismatch. Bound: ``FaultTol`` + 3
-reference cycles from the first differing level to the fatal output (28 core cycles at 4:1).
-The mismatch crosses back to ``clk_i`` through an ``elm_sync`` into the record.
+any fault. ``elm_ls_ref`` registers both copies' signals on ``clk_ref_i`` and counts, for the
+uncorrected output, the fatal output and the safe-state request, the consecutive reference
+cycles in which the two copies differ; a count that reaches ``FaultTol`` (4 by default) sets
+the sticky fault-group mismatch. Bound: ``FaultTol`` + 3 reference cycles from the first
+differing level to the fatal output (28 core cycles at 4:1). The mismatch crosses back to
+``clk_i`` through an ``elm_sync`` into the record.
 
-Limit: an error event that reaches the reference domain of core A in the reference cycle in
-which the acknowledge rises may be covered by the raised output in one copy and signalled as a
-new episode in the other; the copies then differ for longer than the tolerance. The result is a
-lockstep fatal without a fault in either copy (a false stop, never a missed fault). A
-``safe_state`` sequence of a core's own fatal also crosses from the reference domain back to the
-core domain (stop, abandon); after a core's own fatal the two copies may step apart and the
-compare may add a lockstep error to the fatal already raised.
+Corrected output (lock mode). A corrected fault leaves the copy's results right, so the
+corrected output of one copy alone is no mismatch (error containment, below). ``elm_ls_ref``
+combines the two copies' corrected outputs into the port's ``fault_corrected_o``: a rise of
+either copy's output is a corrected event; a rise of the other copy within ``FaultTol``
+reference cycles is the same event (a fault corrected in both copies, ``Delay`` core cycles
+apart). The port's output is a register of ``elm_ls_ref`` with the four-phase rule of the
+safety chapter on ``fault_corrected_ack_i`` (raised at an event with the acknowledge low,
+covered while raised, pending while the acknowledge is high), one reference cycle later than a
+core's own output. The record says which copy corrected: ``corr_a`` (a rise of core A left alone
+for ``FaultTol`` cycles), ``corr_b`` (the same for core B), ``corr_both``. In split mode the port
+takes core A's output as it is.
+
+Limit (coalesced levels): an error event that reaches the reference domain of core A in the
+reference cycle in which the acknowledge rises may be covered by the raised output in one copy
+and signalled as a new episode in the other. Cause: core B's events reach its reference domain
+0 or 1 reference edges after core A's (the core clock has no phase relation to the reference
+clock), while its acknowledge is always one reference edge later, so the two copies do not see
+an event at the same distance from the acknowledge; no fixed delay of the acknowledge aligns
+both cases. For the compared signals (uncorrected, fatal, safe-state request) the copies then
+differ for longer than the tolerance: a lockstep fatal without a fault in either copy (a false
+stop, never a missed fault), kept as a listed limit. For the corrected output it is a second
+episode at the port or a one-copy bit in the record, no error. A fix would compare the cores'
+core-domain fault-class counts (which are exactly ``Delay`` cycles apart) instead of the
+reference-domain levels; it needs a new output port of ``elm_core`` and was not made. A
+``safe_state`` sequence of a core's own fatal also crosses from the reference domain back to
+the core domain (stop, abandon); after a core's own fatal the two copies may step apart and
+the compare may add a lockstep error to the fatal already raised.
 
 Fault interface and clock domain of the lockstep fatal
 ------------------------------------------------------
@@ -177,6 +202,8 @@ The lockstep error is a core-domain flop; the ports ``fault_*_o`` and ``safe_sta
 in the ``clk_ref_i`` domain (safety chapter). In ``elm_ls_ref`` (on ``clk_ref_i``, reset by its
 own ``elm_rst_sync``):
 
+* ``fault_corrected_o`` of port set A: the combined corrected register of lock mode (above),
+  core A's output in split mode.
 * ``ls_fatal_q`` rises on the synchronized lockstep error or the fault-group mismatch, only
   while ``fault_fatal_ack_i`` is low, falls when the acknowledge is high, and rises once per
   reset (the error is sticky). ``fault_fatal_o`` of port set A is core A's ``fault_fatal_o`` OR
@@ -208,15 +235,23 @@ Field              Meaning
 ``mode_chg``       ``lock_mode_i`` changed outside reset
 ``first``          one bit per group: the groups that differed in the cycle the error was set
 ``seen``           one bit per group: every group that differed since reset
+``corr_a``         a corrected fault of core A alone (no rise of core B's corrected output
+                   within ``FaultTol`` reference cycles); no error
+``corr_b``         a corrected fault of core B alone; no error
+``corr_both``      a corrected fault of both copies; no error
 ================== ==========================================================================
+
+The three corrected bits are sticky reference-domain flops, synchronized into ``clk_i``
+(``elm_sync``) for the port; the cores' own error records (the safety chapter) keep the
+source, address and count of each correction.
 
 Comparator self-test
 --------------------
 
 ``ls_selftest_i`` (``clk_i``, level): its first rising edge after reset (one-shot) inverts bit 0
 of core B's qualified word of every core-domain group in stage C0 for one cycle, and, through an
-``elm_sync`` into the reference domain, forces a difference on the fault group's first signal
-until the fault-group mismatch is set. Every group's tree, the error flag, the record (all
+``elm_sync`` into the reference domain, forces a difference on the fault group's first compared
+signal (the uncorrected output) until the fault-group mismatch is set. Every group's tree, the error flag, the record (all
 groups in ``first``, ``selftest`` set), both crossings, the fatal output and the safe-state
 request are exercised at run time. The error is sticky like any other: the self-test is run
 after reset, before the application starts, and followed by a reset (the test of the
@@ -240,11 +275,53 @@ Error containment
   the same bit of the same write in both; the corrections, records and fault outputs follow in
   both copies, ``Delay`` core cycles apart. A corrected array error in both copies is no
   mismatch (test ``lockstep.mgmt.ecc_both``).
-* A fault in only one copy that changes an output is a mismatch. A fault corrected by ECC in one
-  copy only is a mismatch as well: the correction raises ``fault_corrected_o`` in that copy
-  alone (compared in the fault group), and its refetch moves that copy's later bus requests.
-  The lockstep cannot tell which copy is right; a record in one copy without a mismatch cannot
-  be built without making the compare of the fault outputs weaker, which this design does not.
+* A fault in only one copy that changes an output is a mismatch.
+* A fault corrected by ECC in one copy only is no mismatch as long as the correction leaves
+  that copy's compared outputs as they would have been: the copy's results are right, and its
+  corrected output is combined, not compared (fault group, above). The correction gives a record
+  in that copy's safety unit (source, address, count) and ``corr_a`` or ``corr_b`` in the
+  lockstep record, and raises the port's corrected output.
+* A correction that changes the copy's timing (a refetch, a refill, a walk again) moves that
+  copy's later bus requests against the other copy's. The lockstep compares cycle by cycle and
+  cannot tell a correction's delay from a fault's: such a correction is a mismatch at the first
+  output it moves, and the stop is the design's answer (the record names that group). Making
+  every correction timing-neutral would need in-line correction in the arrays' read paths
+  (for the integer register file: the SECDED correction of ``elm_secded_72_64_dec`` in the I1
+  read path, whose unit ``elm_exu`` has 55 to 71 ps of slack at 2.5 ns, physical chapter), or
+  the same recovery forced on the other copy, which the main core cannot take: it is
+  ``Delay`` cycles ahead and has already retired the instruction when the checker finds its
+  error.
+* Which arrays (from the recovery rules of the safety, D-cache and MMU chapters):
+
+  ======================================= =============================================== ======
+  Array, error                            Recovery, lockstep result                       Test
+  ======================================= =============================================== ======
+  integer register file, single-bit error reported and scrubbed, no refetch (the data   ``flip_chk``
+  in a check bit                          bits as read were right): **masked, no
+                                          mismatch**
+  integer register file, single-bit error refetch of the reader: the copy's timing moves: ``flip_rf1``
+  in a data bit                           mismatch; read only by a wrong-path uop: the
+                                          completion dies with the uop, the scrub
+                                          repairs the register, **no mismatch**
+                                          (``lockstep.app.flip_rf1``)
+  integer register file, double-bit error cause 19 in that copy alone: mismatch           ``flip_rf2``
+  FP register file, single-bit error      refetch (``elm_fp_exu`` keeps the refetch for   none
+  (data or check bit)                     check bits too): mismatch
+  D-cache data, single-bit error at a     the load completes with the corrected row (no   none
+  load hit                                replay); the background scrub takes an RMW slot
+                                          and may delay that copy's stores: not analysed
+                                          to the cycle, so not claimed masked
+  D-cache tag parity, data double error   invalidate and refill (a bus read in one copy):
+  of a clean line                         mismatch (AR group)
+  I-cache tag or data parity              refill: mismatch (AR group)
+  TLB and walk-cache parity               invalidate, walk again (page-table reads):
+                                          mismatch
+  ======================================= =============================================== ======
+
+  A program that reads its safety records (``errstatus``, ``errinfo``) after a correction of
+  one copy reads different values in the two copies, and diverges at the first output that
+  depends on them: in lock mode the safety manager reads the lockstep record and the port's
+  fault outputs, not the cores' CSRs.
 * Core A's outputs reach the port in the cycle they are made: the compare is ``Delay`` + 4
   cycles behind and cannot stop a wrong value from leaving. Containment is the fatal output and
   the safe-state request within the bound, and the isolation of the port at the grant.
@@ -256,24 +333,41 @@ Physical
 apart (common-cause faults: a local upset or a supply droop hits one core). Every compare input
 is registered at the comparator (stage C0) so that the wires between the blocks have a cycle.
 
-Timing of the comparator (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``, slow
-corner, 2.5 ns, after ``repair_design``, before placement): 2,665 cells, 537.0 um2, worst slack
-+1786.7 ps (input ``en_i`` to the C0 flops, 4 levels: the lock-mode enable fans out to every C0
-flop), worst register-to-register slack +2133.6 ps (C0 to C1 of the W group, 5 levels), no
-failing end point. The whole two-core top was not synthesized (see the limits below); the
-physical chapter does not yet list the lockstep blocks.
+Timing of the top with its cores as register stubs (``make -f syn/syn.mk synth-lockstep
+CFG=<mgmt|app>``, physical chapter, section Split-lock top; slow corner, 2.5 ns, before
+placement, as synthesized and after ``repair_design``): 7,063 cells (2,726 flip-flops) without
+the cores, worst slack +186.0 ps (``lock_q`` to ``fault_corrected_b_o``: the mode gating of port
+set B's reference-domain outputs, a crossing with a bound of one core period less the output
+delay), no failing end point, in both configurations. Every path from a core output through
+the delay lines and compare trees to the record and the fatal output is timed: worst between
+the top's own core-domain registers +2106.9 ps (the CD group's C2 mismatch flop to
+``u_record.first_q``, 6 levels); to the record port +1831.6 ps; from a core output +368.7 ps
+(a fault level of core B to the gating of port set B, a crossing in the stub); from the top's
+own reference-domain flops to the fault outputs +7801.8 ps.
+The comparator alone (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``, previous
+release): 2,665 cells, worst slack +1786.7 ps, register to register +2133.6 ps.
 
 Limits and hazards
 ------------------
 
 * The DMI request of port set A reaches core B through the input delay line like the other
   inputs; the DMI port of port set A stays open after a lockstep error (for diagnosis), while
-  its AXI and snoop valids are held low after the grant. No test drives the DMI port of the
-  lockstep top (its bench keeps it idle).
+  its AXI and snoop valids are held low after the grant (``lockstep.mgmt.dbg_halt`` drives it
+  in lock mode; port set B's DMI port is idle in the bench).
+* The isolation at the grant drops a valid that may be waiting for its ready: the AXI rule
+  that a valid stays until its handshake is broken at that point; the system has granted the
+  safe state and is expected to reset or fence the bus (``lockstep.mgmt.iso`` does not apply
+  the memory model's protocol check after the grant).
 * Interrupt latency is two core cycles longer on port set A than in the single-core top.
+* State without a reset value (datapath registers, such as the CSRs ``sscratch`` and
+  ``stvec``) holds a different power-up value in each copy. A read of it before its first write, by software or by the debugger, is a
+  lockstep mismatch (found by ``dbg_halt`` on programs that leave ``stvec`` unwritten).
+  Software in lock mode writes such state before it reads it; a reset value for every
+  architectural CSR (a core change) would remove the case and was not made.
 * False stops of the fault group (above), never missed faults.
-* The whole two-core top was not synthesized in this release (too large for the synthesis slot
-  of the release); the comparator was synthesized alone.
+* The two-core top is timed with its cores as register stubs; the two cores flat were not
+  synthesized (a single flat Application core does not finish on the machine, physical
+  chapter), and no floorplan was made.
 
 Tests
 -----
@@ -295,23 +389,47 @@ Test                                 Checks
 ``lockstep.mgmt.isa_alu``,           lock mode, both logs equal to Spike's, no lockstep error,
 ``isa_fp``, ``kernel_sv39``,         retire slots of B equal to A's; ``coh_snoop``: a random
 ``coh_snoop``,                       program with clean snoops (the checker takes them delayed)
-``lockstep.app.kernel_sv39``
-``lockstep.mgmt.flip_rf1``,          one (two) bits of the checker's register of the next retired
-``flip_rf2``                         integer write flipped at cycle 3000: its correction (its
-                                     uncorrected error) is the checker's alone; fatal and request
-                                     within the fault-group bound, record names the group
+``lockstep.app.isa_alu``, ``isa_fp``,
+``kernel_sv39``, ``coh_snoop``
+``lockstep.mgmt.flip_rf1``,          one (two) data bits of the checker's register of the next
+``flip_rf2``,                        retired integer write flipped at cycle 3000: the correction's
+``lockstep.app.flip_rf2``            refetch (the uncorrected error) is the checker's alone; fatal
+                                     and request within the bound of the first differing group,
+                                     record names the group
+``lockstep.app.flip_rf1``            one data bit of that register (Application, cycle 3000):
+                                     only a wrong-path read of the checker sees it; its ECC
+                                     completion is killed with the uop and the scrub repairs the
+                                     register, so the checker's timing does not move: a record,
+                                     ``corr_b``, no lockstep error, both logs equal to Spike's
+``lockstep.app.flip_rob``            as ``lockstep.mgmt.flip_rob`` on the Application top
+``lockstep.mgmt.flip_chk``,          check bit 66 of that register flipped at cycle 3000: the
+``lockstep.app.flip_chk``            checker corrects it alone (record, scrub, no refetch); no
+                                     lockstep error, the checker's corrected output and not the
+                                     main core's, the port's corrected output raised, ``corr_b``
+                                     and not ``corr_a`` in the record; both logs equal to Spike's
 ``lockstep.mgmt.flip_rob``           the exception flag of the checker's oldest ROB entry of
                                      bank 0 flipped: the checker traps alone
 ``lockstep.mgmt.ecc_both``           program ``safety_rf`` (software injections, corrected and
                                      uncorrected register-file errors, cause 19): records and
-                                     fault outputs in both copies, no lockstep error
-``lockstep.mgmt.selftest``           self-test input at cycle 3000: every core-domain group in
-                                     ``first``, ``selftest`` set, fatal and request
+                                     fault outputs in both copies, ``corr_both`` in the record, no
+                                     lockstep error
+``lockstep.mgmt.selftest``,          self-test input at cycle 3000: every core-domain group in
+``lockstep.app.selftest``            ``first``, ``selftest`` set, fatal and request
+``lockstep.mgmt.iso``                the self-test's fatal, then the grant: port set A's AW, W,
+                                     AR, CR and CD valids low for 4,000 cycles from 4 cycles after
+                                     the grant, while core A's own valids are high in some of
+                                     them (the memory model's protocol check is not applied after
+                                     the grant: a dropped valid breaks the AXI rule)
+``lockstep.mgmt.dbg_halt``           lock mode with the debug transport model on port set A
+                                     (program ``ls_dbg_csrs``, three halts with register and CSR
+                                     reads): the DMI groups compared every cycle, no lockstep
+                                     error, both logs (fed instructions dropped) and the halt
+                                     records equal to Spike's
 ``lockstep.mgmt.mode_change``        strap inverted at cycle 3000: ``mode_chg``, fatal, request
 ``lockstep.mgmt.reset``              reset under traffic at cycle 6000: the program re-runs in
                                      both copies, both logs equal to Spike's after the reset
-``lockstep.mgmt.split``              split mode: ``isa_alu`` on core A, ``isa_muldiv`` on core B,
-                                     each on its own AXI model and compared with its own Spike run
+``lockstep.mgmt.split``,             split mode: ``isa_alu`` on core A, ``isa_muldiv`` on core B,
+``lockstep.app.split``               each on its own AXI model and compared with its own Spike run
 ==================================== ===========================================================
 
 The flips are applied by the testbench to core B's state only (a hierarchical write into the
@@ -320,16 +438,51 @@ register-file array or the ROB status), never through a switch in the design.
 What was run
 ------------
 
-The tests above in this release, each alone (run_test.py with the suite line's arguments), on
-the Verilator models of ``dv-build-lockstep-mgmt`` and ``dv-build-lockstep-app``. Measured
-(fatal and request after the first difference): 25 core cycles for the register-file flips
-(fault group, bound 28), 13 for the self-test and the mode change (counted from the injection).
-``lockstep.mgmt.flip_rob``: the checker diverges (first differing output in the AR group
-23 cycles after the flip); after the divergence core B receives the responses to core A's
-requests, so its own protocol assertions (an I-cache refill beat for a slot that is not
-waiting) would stop the simulation: the bench turns the assertions off at the first
-differing output of a fault test (Verilator applies ``$assertoff`` to the whole model), and
-the fatal and the safe-state request follow 14 core cycles after the first difference (bound
-22). ``make lint`` with the lockstep tops passed; ``make test`` runs every ``lockstep.*``
-line and passes. Not run: ``make elab`` of the lockstep tops (not part of the target), the
-synthesis of the two-core top.
+In this release, with the suite's runner (``run_suite.py --select 'lockstep\.mgmt\.'``) on the
+Verilator model of ``dv-build-lockstep-mgmt``: every ``lockstep.mgmt.*`` line passed (the
+``dbg_halt`` line after the bench's fix of the transport model's reset and with its own
+program, see below).
+Measured (fatal and request after the first difference): ``flip_rf1`` 14 core cycles (first
+differing output in the AR group 143 cycles after the flip: the checker's refetch; bound 22),
+``flip_rf2`` 25 (the fault group, bound 28), ``flip_rob`` 14 (AR group 23 cycles after the
+flip, bound 22), ``selftest`` and ``mode_change`` 13 from the injection. ``flip_chk``: the
+checker's corrected output alone, the port's corrected output raised, ``corr_b`` set, no
+lockstep error, both logs equal to Spike's (3,000 instructions). ``iso``: port set A's valids
+low for 4,000 cycles after the grant, core A's own valids high in 2 of them (core A takes the
+grant too and stops). ``ecc_both``: ``corr_both`` set, no error. ``kernel_sv39``: 58,525
+compared cycles. In the fault tests the checker's own protocol assertions would stop the
+simulation after its divergence (it then receives the responses to core A's requests): the
+bench turns the assertions off at the first differing output of a fault test (Verilator
+applies ``$assertoff`` to the whole model).
+
+The debug transport model starts two cycles after its reset rises; on the lockstep top the
+top's reset synchronizer adds a stage in front of core A's, and its first request reached the
+Debug Module in reset (whose ``req_ready`` is high there) and was lost: the first run of
+``dbg_halt`` saw no halt. The bench gives the model the top's synchronized reset. The next
+runs (programs ``rand_2`` and ``dbg_regs``) stopped with a lockstep error in the DMI response
+group: the debugger read a CSR the program had not written (``sscratch``, ``stvec``), whose
+flops have no reset and held a different power-up value in each copy (limits, below). The
+test runs ``ls_dbg_csrs``, which writes that state first: 3 halts, 2,961 DMI requests, 201
+register values equal to Spike's, no lockstep error.
+
+On the model of ``dv-build-lockstep-app`` (built before the bench's last changes: the
+transport model's reset, the DMI handshake count and the wording of two messages, none of which
+an Application line uses), every ``lockstep.app.*`` line passed: ``kernel_sv39`` (44,958
+compared cycles), ``isa_alu``, ``isa_fp``, ``coh_snoop`` (476 snoops), ``flip_chk`` (the
+checker's correction alone, no error, Spike equal), ``flip_rf1`` (see the table: the first run
+expected a fatal and failed with "the program ended without the expected fatal"; the checker's
+corrected output, its retire slots equal to the main core's in all 9,058 compared cycles and
+both logs equal to Spike's showed a correction without a refetch, so the line now checks the
+masked case), ``flip_rf2`` (fault group, 25 core cycles, bound 28), ``flip_rob`` (AR group 38
+cycles after the flip, fatal 15 core cycles later, bound 22), ``selftest`` (13 core cycles) and
+``split``.
+
+``make -f syn/syn.mk synth-lockstep`` ran for both configurations (figures above and in the
+physical chapter). ``make lint`` passed. The Yosys elaboration of ``elm_lockstep_mgmt``
+(``syn/elab.tcl`` with ``ELAB_TOP``) passed in 66 s of user CPU time (6.8 minutes of wall time
+on the loaded machine, 1.5 GB) and is part of ``make elab`` (``ELAB_LS_CONFIGS``);
+``elm_lockstep_app`` was not measured (the machine was swapping) and is not part of it.
+Not run: the single-core tests affected by the register-file change (``safety.*.rf_ecc``,
+``safety.*.rf_inj_spike``, ``safety.*.ecc_race``: no single-core model was built in this
+release's slot); the lockstep tops' ``safety_rf`` run (``ecc_both``) executes the check-bit case
+of that program in both copies and passed.

@@ -943,6 +943,64 @@ placement and clock tree synthesis: worst setup slack 1287 ps after detailed pla
 was stopped during global routing for time; there are no routed figures. Unit tops with
 wide interfaces are pin-limited in general.
 
+Split-lock top
+--------------
+
+The split-lock tops ``elm_lockstep_mgmt`` and ``elm_lockstep_app`` (lockstep chapter) hold two
+``elm_core`` instances (``u_core_a``, ``u_core_b``) and the comparator (``u_compare``,
+``u_record``, ``u_ref``, the delay lines ``u_dly_in`` and ``u_dly_out``), separate blocks to be
+placed apart against common-cause faults (separate power and clock-tree branches where the
+floorplan allows). No floorplan was made. A flat synthesis of two cores does not fit the
+machine (a single Application core did not finish, above), so the top is timed with its cores
+as register stubs: ``make -f syn/syn.mk synth-lockstep CFG=<mgmt|app>``. The flow synthesizes
+the top with ``elm_core`` a black box (``syn/ls_glue.tcl``), ``syn/stitch_ports.py --stub``
+writes a stub with a flip-flop on every port bit of the core (941 per core), and OpenSTA (as
+synthesized) and OpenROAD (after ``repair_design``) time the two with ``syn/elm_lockstep.sdc``
+(``syn/elm_core.sdc`` with the port names of the two port sets) in ``syn/sta_lockstep.tcl``.
+Every path from a core output through the delay lines, the compare trees (stages C0 to C2),
+the record and the crossing into the reference domain to the fatal output, and every path into
+a core, starts or ends at a stub flip-flop and is timed; the logic inside the cores is not
+(their own figures are above).
+
+Results (this release, both configurations give the same netlist: the core ports have the
+same widths; slow corner, 2500 ps, before placement, equal as synthesized and after repair):
+
+================================================  ===========================================
+Figure                                            ``elm_lockstep_mgmt`` and ``_app``
+================================================  ===========================================
+cells of the top without the cores                7,063 (2,726 flip-flops), 1,416.0 um2
+WNS, TNS, failing end points                      +186.0 ps, 0, 0
+worst path                                        ``u_ls.lock_q`` to ``fault_corrected_b_o``:
+                                                  the mode gating of port set B's reference-
+                                                  domain outputs, a crossing bounded by one
+                                                  core period less the reference output delay
+                                                  (500 ps), 6 levels
+worst from a core output (stub flip-flop)         +368.7 ps to ``fault_corrected_b_o`` (the
+                                                  same crossing bound); in the core domain
+                                                  +1882.6 ps (to port set B's AXI outputs)
+worst into a core                                 +447.3 ps (fault acknowledges of port set B,
+                                                  crossing bound); core domain +1947.1 ps
+worst between the top's core-domain registers     +2106.9 ps: group mismatch (C2) of the CD
+                                                  group to ``u_record.first_q``, 6 levels
+worst to the record port ``ls_status_o``          +1831.6 ps (``err_q`` to the port, 2 levels)
+worst to ``fault_fatal_a_o``,                     +372.2 ps: core A's corrected output
+``safe_state_req_a_o``, ``fault_corrected_a_o``   through the split-mode select to
+                                                  ``fault_corrected_a_o`` (a reference-domain
+                                                  path in the design, a crossing here: the
+                                                  stub launches it on ``clk_i``); from the
+                                                  top's own reference-domain flops +7801.8 ps
+================================================  ===========================================
+
+The first run had one failing end point, -1322.1 ps after repair: the mode register's load
+enable was the synchronized reset net (fanout 2,670, unbuffered before placement); the enable
+is now a flip-flop of its own (``lock_ld_q``) and the figures above are after that change.
+The slew violations of ``*_drv.rpt`` are on the reset nets (unbuffered before placement, as in
+every unit). The stub's reference-domain outputs (the cores' fault levels) are launched by
+``clk_i`` flip-flops, so the wire from a core's fault output flop to ``elm_ls_ref``'s sampling
+flop is timed as a crossing (one core period), not against the reference period.
+Run time: about six minutes of wall time per configuration on the loaded machine (the glue
+synthesis 14 to 33 s of it, peak memory 0.2 GB).
+
 Not run
 -------
 
@@ -955,12 +1013,8 @@ In this release:
 * Synthesis of the RTL changes of this release (Timing closure of this release): no figure of
   the FP result loop, the FP kill or the load bypass after the change.
 * Layouts of the Management units other than ``elm_decode``.
-* The split-lock tops (doc/lockstep.rst): the two ``elm_core`` instances (``u_core_a``,
-  ``u_core_b``) and the comparator (``u_compare``, ``u_record``, ``u_ref``) are separate blocks,
-  to be placed apart against common-cause faults (separate power and clock-tree branches where
-  the floorplan allows); neither the two-core top nor its floorplan was synthesized or laid
-  out. The comparator alone (``make -f syn/syn.mk synth TOP=elm_ls_compare CFG=mgmt``) meets
-  2500 ps: +1786.7 ps, register to register +2133.6 ps, 2,665 cells.
+* The split-lock tops as a whole (two flat cores) and their floorplan: see Split-lock top;
+  only the top with its cores as register stubs was synthesized and timed.
 * The Debug Module alone (``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt``): +1514 ps, 2,185
   cells; the commit unit with the trigger and debug CSRs and the TAGE front end were not
   synthesized.

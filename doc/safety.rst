@@ -190,10 +190,14 @@ uop; in E1, M0 or the store-data stage a flag counts when the operand was not by
 the uop is live (not killed, not cancelled by load speculation). The oldest flagged uop of the
 cycle gets an extra ROB completion (``ecc_complete_o``) in the next cycle:
 
-* single-bit error: refetch. The register file has already written the corrected word back
-  (scrub) in the cycle after the read, unless a write port wrote the register then (the newer
-  value wins). At the ROB head the uop is flushed and fetched again; it reads the scrubbed
-  register. Corrected record.
+* single-bit error in a data bit: refetch. The register file has already written the
+  corrected word back (scrub) in the cycle after the read, unless a write port wrote the
+  register then (the newer value wins). At the ROB head the uop is flushed and fetched again;
+  it reads the scrubbed register. Corrected record.
+* single-bit error in a check bit (a syndrome of weight one): the data bits as read are the
+  stored data, so the uop completes as it is, without an ECC completion (no refetch, its
+  timing unchanged: the lockstep chapter's masked case); scrub and corrected record as above.
+  The FP register file keeps the refetch for check bits.
 * double-bit error: exception cause 19 (hardware error) at the ROB head, precise; uncorrected
   record and output (raised at detection).
 
