@@ -90,7 +90,7 @@ Group           Compared word                                     Domain
 ``LsGrpDmiRsp`` ``rsp_valid``, ``data`` and ``resp`` when         ``clk_i``
                 ``rsp_valid``
 ``LsGrpDmiRdy`` ``req_ready`` of the DMI request channel          ``clk_i``
-``LsGrpFault``  ``fault_uncorrected_o``, ``fault_fatal_o``,      ``clk_ref_i``
+``LsGrpFault``  ``fault_uncorrected_o``, ``fault_fatal_o``,       ``clk_ref_i``
                 ``safe_state_req_o`` (``fault_corrected_o`` is
                 combined, not compared: below)
 =============== ================================================= =============================
@@ -248,13 +248,13 @@ source, address and count of each correction.
 Comparator self-test
 --------------------
 
-``ls_selftest_i`` (``clk_i``, level): its first rising edge after reset (one-shot) inverts bit 0
-of core B's qualified word of every core-domain group in stage C0 for one cycle, and, through an
+``ls_selftest_i`` (``clk_i``, level): its first rising edge after reset (one-shot) inverts bit 0 of
+core B's qualified word of every core-domain group in stage C0 for one cycle, and, through an
 ``elm_sync`` into the reference domain, forces a difference on the fault group's first compared
-signal (the uncorrected output) until the fault-group mismatch is set. Every group's tree, the error flag, the record (all
-groups in ``first``, ``selftest`` set), both crossings, the fatal output and the safe-state
-request are exercised at run time. The error is sticky like any other: the self-test is run
-after reset, before the application starts, and followed by a reset (the test of the
+signal (the uncorrected output) until the fault-group mismatch is set. Every group's tree, the error
+flag, the record (all groups in ``first``, ``selftest`` set), both crossings, the fatal output and
+the safe-state request are exercised at run time. The error is sticky like any other: the self-test
+is run after reset, before the application starts, and followed by a reset (the test of the
 comparator, not of the cores).
 
 Protection of the comparator's own state
@@ -293,30 +293,33 @@ Error containment
   error.
 * Which arrays (from the recovery rules of the safety, D-cache and MMU chapters):
 
-  ======================================= =============================================== ======
-  Array, error                            Recovery, lockstep result                       Test
-  ======================================= =============================================== ======
-  integer register file, single-bit error reported and scrubbed, no refetch (the data   ``flip_chk``
-  in a check bit                          bits as read were right): **masked, no
-                                          mismatch**
-  integer register file, single-bit error refetch of the reader: the copy's timing moves: ``flip_rf1``
-  in a data bit                           mismatch; read only by a wrong-path uop: the
-                                          completion dies with the uop, the scrub
-                                          repairs the register, **no mismatch**
-                                          (``lockstep.app.flip_rf1``)
-  integer register file, double-bit error cause 19 in that copy alone: mismatch           ``flip_rf2``
-  FP register file, single-bit error      refetch (``elm_fp_exu`` keeps the refetch for   none
-  (data or check bit)                     check bits too): mismatch
-  D-cache data, single-bit error at a     the load completes with the corrected row (no   none
-  load hit                                replay); the background scrub takes an RMW slot
-                                          and may delay that copy's stores: not analysed
-                                          to the cycle, so not claimed masked
-  D-cache tag parity, data double error   invalidate and refill (a bus read in one copy):
-  of a clean line                         mismatch (AR group)
-  I-cache tag or data parity              refill: mismatch (AR group)
-  TLB and walk-cache parity               invalidate, walk again (page-table reads):
-                                          mismatch
-  ======================================= =============================================== ======
+  ============================== =========================================== ============
+  Array, error                   Recovery, lockstep result                   Test
+  ============================== =========================================== ============
+  integer register file,         reported and scrubbed, no refetch (the data ``flip_chk``
+  single-bit error in a check    bits as read were right): masked, no
+  bit                            mismatch
+  integer register file,         refetch of the reader: the copy's timing    ``flip_rf1``
+  single-bit error in a data bit moves: mismatch; read only by a wrong-path
+                                 uop: the completion dies with the uop, the
+                                 scrub repairs the register, no mismatch
+                                 (``lockstep.app.flip_rf1``)
+  integer register file,         uncorrected output (and cause 19 when the   ``flip_rf2``
+  double-bit error               reader retires) in that copy alone:
+                                 mismatch
+  FP register file, single-bit   refetch (``elm_fp_exu`` keeps the refetch   none
+  error (data or check bit)      for check bits too): mismatch
+  D-cache data, single-bit error the load completes with the corrected row   none
+  at a load hit                  (no replay); the background scrub takes an
+                                 RMW slot and may delay that copy's stores:
+                                 not analysed to the cycle, so not claimed
+                                 masked
+  D-cache tag parity, data       invalidate and refill (a bus read in one    none
+  double error of a clean line   copy): mismatch (AR group)
+  I-cache tag or data parity     refill: mismatch (AR group)                 none
+  TLB and walk-cache parity      invalidate, walk again (page-table reads):  none
+                                 mismatch
+  ============================== =========================================== ============
 
   A program that reads its safety records (``errstatus``, ``errinfo``) after a correction of
   one copy reads different values in the two copies, and diverges at the first output that
@@ -350,24 +353,22 @@ release): 2,665 cells, worst slack +1786.7 ps, register to register +2133.6 ps.
 Limits and hazards
 ------------------
 
-* The DMI request of port set A reaches core B through the input delay line like the other
-  inputs; the DMI port of port set A stays open after a lockstep error (for diagnosis), while
-  its AXI and snoop valids are held low after the grant (``lockstep.mgmt.dbg_halt`` drives it
-  in lock mode; port set B's DMI port is idle in the bench).
-* The isolation at the grant drops a valid that may be waiting for its ready: the AXI rule
-  that a valid stays until its handshake is broken at that point; the system has granted the
-  safe state and is expected to reset or fence the bus (``lockstep.mgmt.iso`` does not apply
-  the memory model's protocol check after the grant).
-* Interrupt latency is two core cycles longer on port set A than in the single-core top.
-* State without a reset value (datapath registers, such as the CSRs ``sscratch`` and
-  ``stvec``) holds a different power-up value in each copy. A read of it before its first write, by software or by the debugger, is a
-  lockstep mismatch (found by ``dbg_halt`` on programs that leave ``stvec`` unwritten).
-  Software in lock mode writes such state before it reads it; a reset value for every
-  architectural CSR (a core change) would remove the case and was not made.
-* False stops of the fault group (above), never missed faults.
-* The two-core top is timed with its cores as register stubs; the two cores flat were not
-  synthesized (a single flat Application core does not finish on the machine, physical
-  chapter), and no floorplan was made.
+* The DMI request of port set A reaches core B through the input delay line like the other inputs;
+  the DMI port of port set A stays open after a lockstep error (for diagnosis), while its AXI and
+  snoop valids are held low after the grant (``lockstep.mgmt.dbg_halt`` drives it in lock mode; port
+  set B's DMI port is idle in the bench). * The isolation at the grant drops a valid that may be
+  waiting for its ready: the AXI rule that a valid stays until its handshake is broken at that
+  point; the system has granted the safe state and is expected to reset or fence the bus
+  (``lockstep.mgmt.iso`` does not apply the memory model's protocol check after the grant). *
+  Interrupt latency is two core cycles longer on port set A than in the single-core top. * State
+  without a reset value (datapath registers, such as the CSRs ``sscratch`` and ``stvec``) holds a
+  different power-up value in each copy. A read of it before its first write, by software or by the
+  debugger, is a lockstep mismatch (found by ``dbg_halt`` on programs that leave ``stvec``
+  unwritten). Software in lock mode writes such state before it reads it; a reset value for every
+  architectural CSR (a core change) would remove the case and was not made. * False stops of the
+  fault group (above), never missed faults. * The two-core top is timed with its cores as register
+  stubs; the two cores flat were not synthesized (a single flat Application core does not finish on
+  the machine, physical chapter), and no floorplan was made.
 
 Tests
 -----
@@ -389,8 +390,9 @@ Test                                 Checks
 ``lockstep.mgmt.isa_alu``,           lock mode, both logs equal to Spike's, no lockstep error,
 ``isa_fp``, ``kernel_sv39``,         retire slots of B equal to A's; ``coh_snoop``: a random
 ``coh_snoop``,                       program with clean snoops (the checker takes them delayed)
-``lockstep.app.isa_alu``, ``isa_fp``,
-``kernel_sv39``, ``coh_snoop``
+``lockstep.app.isa_alu``,
+``isa_fp``, ``kernel_sv39``,
+``coh_snoop``
 ``lockstep.mgmt.flip_rf1``,          one (two) data bits of the checker's register of the next
 ``flip_rf2``,                        retired integer write flipped at cycle 3000: the correction's
 ``lockstep.app.flip_rf2``            refetch (the uncorrected error) is the checker's alone; fatal

@@ -2,7 +2,8 @@
 // comparators (lockstep chapter). Split mode: core A on port set A, core B on port set B.
 // Lock mode (lock_mode_i high at reset): core A drives port set A; core B, the checker, runs
 // port set A's inputs Delay core cycles later, its outputs are compared with core A's delayed
-// ones (elm_ls_compare, elm_ls_ref) and never reach a port; port set B outputs zero.
+// ones (elm_ls_compare, elm_ls_ref) and never reach a port; port set B outputs zero. The two
+// copies' corrected outputs are combined into fault_corrected_a_o, not compared (elm_ls_ref).
 // Latency: a differing output sets ls_status_o.err Delay + 4 core cycles later and raises
 // fault_fatal_a_o and safe_state_req_a_o at most Delay + 4 + 4 reference cycles later.
 // Handshakes: those of elm_core on each port set; the fatal output is four-phase with
