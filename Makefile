@@ -1,6 +1,7 @@
 # Elmwood core: lint, elaboration and test targets. Run from the repository root.
 # make lint  - Verilator -Wall and slang on each configuration, Verible format check
-# make elab  - Yosys (read_slang) elaboration of each configuration with structural checks
+# make elab  - Yosys (read_slang) elaboration of each configuration and of the split-lock tops
+#              of ELAB_LS_CONFIGS, with structural checks
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
 # make coverage - line, branch and functional coverage of both configurations (report in
 #               $(BUILD)/coverage/report.txt), see doc/testplan.rst
@@ -15,6 +16,9 @@ PYTHON    ?= python3
 CONFIGS   := app mgmt
 # Lint also covers the TAGE configuration's top (next release)
 LINT_CONFIGS := $(CONFIGS) app_tage
+# Split-lock tops elaborated by make elab (elm_lockstep_<cfg>); the Application one is not
+# measured yet (doc/lockstep.rst)
+ELAB_LS_CONFIGS := mgmt
 VERIBLE_FLAGS := --flagfile=lint/verible.flags
 
 RTL_SV := $(shell find rtl -name '*.sv' | sort)
@@ -73,7 +77,8 @@ lint-format:
 # ---------------------------------------------------------------------------------------------
 # elab
 # ---------------------------------------------------------------------------------------------
-# Both configurations at once; a failure of either fails (its log tail is printed).
+# Both configurations at once; a failure of either fails (its log tail is printed). Then the
+# split-lock tops of ELAB_LS_CONFIGS (two cores each), at once.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for c in $(CONFIGS); do \
@@ -85,6 +90,17 @@ elab:
 	  if test "$$(cat $(BUILD)/elab/elm_core_$$c.rc)" = 0; then \
 	    grep '^ELAB PASS' $(BUILD)/elab/elm_core_$$c.out || { echo "no PASS line"; fail=1; }; \
 	  else tail -20 $(BUILD)/elab/elm_core_$$c.out; fail=1; fi; \
+	done; \
+	for c in $(ELAB_LS_CONFIGS); do \
+	  t=elm_lockstep_$$c; \
+	  ( TMPDIR=/tmp CONFIG=$$c ELAB_TOP=$$t ELAB_DIR=$(BUILD)/elab yosys -q \
+	    -l $(BUILD)/elab/$$t.log -c syn/elab.tcl > $(BUILD)/elab/$$t.out 2>&1; \
+	    echo $$? > $(BUILD)/elab/$$t.rc ) & \
+	done; wait; for c in $(ELAB_LS_CONFIGS); do \
+	  t=elm_lockstep_$$c; echo "== yosys elaboration $$t"; \
+	  if test "$$(cat $(BUILD)/elab/$$t.rc)" = 0; then \
+	    grep '^ELAB PASS' $(BUILD)/elab/$$t.out || { echo "no PASS line"; fail=1; }; \
+	  else tail -20 $(BUILD)/elab/$$t.out; fail=1; fi; \
 	done; exit $$fail
 
 # ---------------------------------------------------------------------------------------------

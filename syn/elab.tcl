@@ -1,12 +1,14 @@
-# Yosys elaboration check of one configuration (CONFIG = app or mgmt).
+# Yosys elaboration check of one configuration (CONFIG = app or mgmt), or of ELAB_TOP.
 # Reads the whole design with read_slang, elaborates it, and fails on any latch other than
 # the clock gate's, any combinational loop, any undriven or multiply driven net.
 set cfg $::env(CONFIG)
 set top elm_core_$cfg
+# Another top with a file list rtl/<top>.f (the split-lock tops: ELAB_TOP=elm_lockstep_<cfg>)
+if {[info exists ::env(ELAB_TOP)]} { set top $::env(ELAB_TOP) }
 # Output folder (the Makefile passes its BUILD folder)
 set out build/elab
 if {[info exists ::env(ELAB_DIR)]} { set out $::env(ELAB_DIR) }
-set fh [open rtl/elm_core_$cfg.f r]
+set fh [open rtl/$top.f r]
 set files {}
 foreach line [split [read $fh] "\n"] {
   set line [string trim $line]
