@@ -16,8 +16,8 @@ PYTHON    ?= python3
 CONFIGS   := app mgmt
 # Lint also covers the TAGE configuration's top (next release)
 LINT_CONFIGS := $(CONFIGS) app_tage
-# Split-lock tops elaborated by make elab (elm_lockstep_<cfg>); the Application one takes more
-# than 20 minutes (doc/lockstep.rst) and is left out
+# Split-lock tops elaborated by make elab (elm_lockstep_<cfg>); the Application one did not end
+# within 26 minutes (doc/lockstep.rst) and is left out
 ELAB_LS_CONFIGS := mgmt
 VERIBLE_FLAGS := --flagfile=lint/verible.flags
 

@@ -483,8 +483,9 @@ cycles after the flip, fatal 15 core cycles later, bound 22), ``selftest`` (13 c
 physical chapter). ``make lint`` passed. The Yosys elaboration of ``elm_lockstep_mgmt``
 (``syn/elab.tcl`` with ``ELAB_TOP``) passed in 66 s of user CPU time (6.8 minutes of wall time
 on the loaded machine, 1.5 GB) and is part of ``make elab`` (``ELAB_LS_CONFIGS``);
-``elm_lockstep_app`` is not part of it: its elaboration ran for more than 20 minutes of wall
-time on the loaded machine (it was still in its check pass), not a few minutes.
+``elm_lockstep_app`` is not part of it: its elaboration was stopped after 26 minutes of wall
+time on the loaded machine, 8.3 minutes of CPU time and 3.0 GB, still in its check pass (not a
+few minutes).
 Not run: the single-core tests affected by the register-file change (``safety.*.rf_ecc``,
 ``safety.*.rf_inj_spike``, ``safety.*.ecc_race``: no single-core model was built in this
 release's slot); the lockstep tops' ``safety_rf`` run (``ecc_both``) executes the check-bit case

@@ -54,9 +54,9 @@ record) +2106.9 ps; to the record port +1831.6 ps.
 - Lockstep (doc/lockstep.rst): the two-core tops are timed with their cores as register stubs
   (`make -f syn/syn.mk synth-lockstep`); two flat cores were not synthesized and no floorplan
   was made.
-  `elm_lockstep_app` is not in `make elab`: its Yosys elaboration ran for more than 20 minutes
-  of wall time on the loaded machine (still in its check pass when measured), not a few
-  minutes (`ELAB_LS_CONFIGS` in the Makefile).
+  `elm_lockstep_app` is not in `make elab`: its Yosys elaboration was stopped after 26 minutes
+  of wall time on the loaded machine (8.3 minutes of CPU time, 3.0 GB, still in its check
+  pass), not a few minutes (`ELAB_LS_CONFIGS` in the Makefile).
 - Lockstep, corrected faults of one copy: only a correction that leaves the copy's timing
   alone is masked (integer register file: a check-bit error, or any single-bit error seen only
   by a squashed uop; tests `lockstep.*.flip_chk`, `lockstep.app.flip_rf1`). A correction that
