@@ -201,8 +201,9 @@ cycle gets an extra ROB completion (``ecc_complete_o``) in the next cycle:
 * double-bit error: exception cause 19 (hardware error) at the ROB head, precise; uncorrected
   record and output (raised at detection).
 
-A CSR uop whose operand is flagged does not write its CSR (the write executes in E1 at the ROB
-head, before the refetch could undo it). A younger flagged uop of the same cycle is flushed by
+A CSR uop whose operand is flagged for a refetch or an exception does not write its CSR (the
+write executes in E1 at the ROB head, before the refetch could undo it); a check-bit error,
+which asks for no completion, leaves the write as it is (its data is right). A younger flagged uop of the same cycle is flushed by
 the older one. The completion is
 killed with its uop by a mispredict or a flush; a mispredict in the cycle of the completion is
 the race the test plan names (cover ``c_ecc_mispredict`` in ``elm_exu``, counted by the

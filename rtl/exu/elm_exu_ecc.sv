@@ -42,7 +42,7 @@ module elm_exu_ecc
     input  elm_ckpt_t                      br_ckpt_i,
     input  logic                           flush_i,
     // Flags that count, error report and ECC completion
-    output logic         [NumRd-1:0]       flag_o,
+    output logic         [NumRd-1:0]       flag_o,         // flags that ask for a completion
     output elm_err_event_t                 err_o,
     output elm_complete_t                  complete_o
 );
@@ -55,6 +55,7 @@ module elm_exu_ecc
   logic         [NumRd-1:0]      ecc_d_q;
   logic         [NumRd-1:0]      ecc_chk_q;  // single-bit error in a check bit
   logic         [NumRd-1:0]      chk_only;
+  logic         [NumRd-1:0]      flag;       // flags that count (error report)
   logic         [NumRd-1:0]      flag_cpl;   // flags that ask for a completion
   logic         [NumRd-1:0][7:0] ecc_syn_q;
   logic                          ecc_sel_v;
@@ -99,10 +100,10 @@ module elm_exu_ecc
   // A flag counts for a live uop whose operand no result bus of the cycle replaced.
   always_comb begin
     for (int unsigned r = 0; r < NumRd; r++) begin
-      flag_o[r] = (ecc_s_q[r] || ecc_d_q[r]) && use_live_i[r];
+      flag[r] = (ecc_s_q[r] || ecc_d_q[r]) && use_live_i[r];
       for (int unsigned w = 0; w < NumWb; w++) begin
         if (bus_i[w].valid && (bus_i[w].pdst == use_preg_i[r])) begin
-          flag_o[r] = 1'b0;
+          flag[r] = 1'b0;
         end
       end
     end
@@ -115,7 +116,7 @@ module elm_exu_ecc
   always_comb begin
     err_o = '0;
     for (int r = NumRd - 1; r >= 0; r--) begin
-      if (flag_o[r]) begin
+      if (flag[r]) begin
         err_o.valid    = 1'b1;
         err_o.src      = ErrSrcIntRf;
         err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
@@ -126,8 +127,10 @@ module elm_exu_ecc
   end
 
   // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop); a
-  // check-bit error asks for no completion
-  assign flag_cpl = flag_o & ~ecc_chk_q;
+  // check-bit error asks for no completion. flag_o is flag_cpl: a consumer that holds back its
+  // uop's effect for the refetch (the CSR write) must not do so for a check-bit error.
+  assign flag_cpl = flag & ~ecc_chk_q;
+  assign flag_o   = flag_cpl;
 
   always_comb begin
     ecc_sel_v   = 1'b0;
