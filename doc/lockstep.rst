@@ -486,7 +486,11 @@ on the loaded machine, 1.5 GB) and is part of ``make elab`` (``ELAB_LS_CONFIGS``
 ``elm_lockstep_app`` is not part of it: its elaboration was stopped after 26 minutes of wall
 time on the loaded machine, 8.3 minutes of CPU time and 3.0 GB, still in its check pass (not a
 few minutes).
-Not run: the single-core tests affected by the register-file change (``safety.*.rf_ecc``,
-``safety.*.rf_inj_spike``, ``safety.*.ecc_race``: no single-core model was built in this
-release's slot); the lockstep tops' ``safety_rf`` run (``ecc_both``) executes the check-bit case
-of that program in both copies and passed.
+The single-core Management tests of the register-file change: ``safety.mgmt.rf_ecc`` and
+``safety.mgmt.rf_inj_spike`` passed; ``safety.mgmt.ecc_race`` failed with the first version of
+the change (program failure code 2: a CSR write whose operand had a check-bit error was still
+held back for a refetch that no longer came, so an ``mepc`` update was lost). The fix (the
+flags that hold back the CSR write are those that ask for a completion) came after the
+lockstep models above were built: the ``lockstep.*`` results are those of the RTL before it,
+whose only difference is that CSR write. The three tests were not rerun on the fixed RTL.
+The Application single-core safety tests were not run.

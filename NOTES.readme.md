@@ -53,10 +53,9 @@ record) +2106.9 ps; to the record port +1831.6 ps.
 
 - Lockstep (doc/lockstep.rst): the two-core tops are timed with their cores as register stubs
   (`make -f syn/syn.mk synth-lockstep`); two flat cores were not synthesized and no floorplan
-  was made.
-  `elm_lockstep_app` is not in `make elab`: its Yosys elaboration was stopped after 26 minutes
-  of wall time on the loaded machine (8.3 minutes of CPU time, 3.0 GB, still in its check
-  pass), not a few minutes (`ELAB_LS_CONFIGS` in the Makefile).
+  was made. `elm_lockstep_app` is not in `make elab`: its Yosys elaboration was stopped after
+  26 minutes of wall time on the loaded machine (8.3 minutes of CPU time, 3.0 GB, still in its
+  check pass), not a few minutes (`ELAB_LS_CONFIGS` in the Makefile).
 - Lockstep, corrected faults of one copy: only a correction that leaves the copy's timing
   alone is masked (integer register file: a check-bit error, or any single-bit error seen only
   by a squashed uop; tests `lockstep.*.flip_chk`, `lockstep.app.flip_rf1`). A correction that
@@ -82,12 +81,15 @@ record) +2106.9 ps; to the record port +1831.6 ps.
   safe-state sequence (not tested). Port set A's interrupt lines pass two more flops than in the
   single-core top. In the fault tests the bench turns the assertions off at the first differing
   output (Verilator applies `$assertoff` to the whole model).
-- Lockstep: the single-core tests touched by the register-file check-bit change
-  (`safety.*.rf_ecc`, `safety.*.rf_inj_spike`, `safety.*.ecc_race`) were not run (no
-  single-core model was built in this work; the lockstep `ecc_both` runs `safety_rf`, check-bit
-  case included, in both copies and passed). The Application lockstep model the
-  `lockstep.app.*` lines ran on was built before the bench's last changes (the transport
-  model's reset, the DMI handshake count, two message texts), none of which those lines use.
+- Lockstep and register-file ECC: the `lockstep.*` lines ran on models built before the last
+  register-file fix (a check-bit error no longer holds back a CSR write; found by
+  `safety.mgmt.ecc_race`, which failed with the first version: an `mepc` write was lost) and
+  were not rerun on the final RTL (a lockstep model takes 40 to 60 minutes to build on the
+  loaded machine). `safety.mgmt.ecc_race` was not rerun on the fixed RTL (test:safety.mgmt.ecc_race until it is). The Application single-core safety tests (`safety.app.rf_ecc`,
+  `safety.app.rf_inj_spike`, `safety.app.ecc_race`) were not run on the change. The
+  Application lockstep model was built before the bench's last changes (the transport model's
+  reset, the DMI handshake count, two message texts), none of which the `lockstep.app.*`
+  lines use.
 - Debug Module: `req_ready` of the DMI is high while the Debug Module is in reset, so a
   request taken then is lost (the lockstep bench starts the transport model on the top's
   synchronized reset to avoid it); not changed.
