@@ -492,5 +492,6 @@ the change (program failure code 2: a CSR write whose operand had a check-bit er
 held back for a refetch that no longer came, so an ``mepc`` update was lost). The fix (the
 flags that hold back the CSR write are those that ask for a completion) came after the
 lockstep models above were built: the ``lockstep.*`` results are those of the RTL before it,
-whose only difference is that CSR write. The three tests were not rerun on the fixed RTL.
+whose only difference is that CSR write. On the fixed RTL (single-core model rebuilt) ``safety.mgmt.rf_ecc``, ``rf_inj_spike``,
+``ecc_race`` (248 injections, 6 ECC completions in a mispredict cycle) and ``fprf_ecc`` passed.
 The Application single-core safety tests were not run.
