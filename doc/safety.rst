@@ -201,24 +201,23 @@ cycle gets an extra ROB completion (``ecc_complete_o``) in the next cycle:
 * double-bit error: exception cause 19 (hardware error) at the ROB head, precise; uncorrected
   record and output (raised at detection).
 
-A CSR uop whose operand is flagged for a refetch or an exception does not write its CSR (the
-write executes in E1 at the ROB head, before the refetch could undo it); a check-bit error,
-which asks for no completion, leaves the write as it is (its data is right). A younger flagged uop of the same cycle is flushed by
-the older one. The completion is
-killed with its uop by a mispredict or a flush; a mispredict in the cycle of the completion is
-the race the test plan names (cover ``c_ecc_mispredict`` in ``elm_exu``, counted by the
-testbench). The FP register file follows the same convention in ``elm_fp_exu``: it keeps a (72,64) word
-per register, checks the reads in I1 (registers not written since reset are not checked),
-scrubs a single-bit error in the next cycle and takes the injection. Flags count in EX (M0
-for the FP store data, qualified by the store-data packet's own live bit) when the operand was
-not bypassed and the uop is live; the FP side's integer operand (FCVT.*.X, FMV.*.X: the
-integer file's read port of the FP side, its check exported by ``elm_exu``) is flagged the
-same way and reported as an integer-file event. The oldest flagged FP uop gets an ECC
-completion in the next cycle. The integer and the FP ECC completions share the ROB's ECC
-port: the older one wins, the younger uop is flushed by the winner's refetch or exception and
-is flagged again when it executes again (cover ``c_ecc_mispredict`` in ``elm_fp_exu`` for the
-race on the FP side). The FP side's events enter the records through ``ErrPortFpRf`` (source
-7, or 6 for the integer operand).
+A CSR uop whose operand is flagged for a refetch or an exception does not write its CSR (the write
+executes in E1 at the ROB head, before the refetch could undo it); a check-bit error, which asks for
+no completion, leaves the write as it is (its data is right). A younger flagged uop of the same
+cycle is flushed by the older one. The completion is killed with its uop by a mispredict or a flush;
+a mispredict in the cycle of the completion is the race the test plan names (cover
+``c_ecc_mispredict`` in ``elm_exu``, counted by the testbench). The FP register file follows the
+same convention in ``elm_fp_exu``: it keeps a (72,64) word per register, checks the reads in I1
+(registers not written since reset are not checked), scrubs a single-bit error in the next cycle and
+takes the injection. Flags count in EX (M0 for the FP store data, qualified by the store-data
+packet's own live bit) when the operand was not bypassed and the uop is live; the FP side's integer
+operand (FCVT.*.X, FMV.*.X: the integer file's read port of the FP side, its check exported by
+``elm_exu``) is flagged the same way and reported as an integer-file event. The oldest flagged FP
+uop gets an ECC completion in the next cycle. The integer and the FP ECC completions share the ROB's
+ECC port: the older one wins, the younger uop is flushed by the winner's refetch or exception and is
+flagged again when it executes again (cover ``c_ecc_mispredict`` in ``elm_fp_exu`` for the race on
+the FP side). The FP side's events enter the records through ``ErrPortFpRf`` (source 7, or 6 for the
+integer operand).
 
 CSR access
 ----------
