@@ -490,8 +490,10 @@ the register-file change: ``safety.mgmt.rf_ecc`` and ``safety.mgmt.rf_inj_spike`
 ``safety.mgmt.ecc_race`` failed with the first version of the change (program failure code 2: a CSR
 write whose operand had a check-bit error was still held back for a refetch that no longer came, so
 an ``mepc`` update was lost). The fix (the flags that hold back the CSR write are those that ask for
-a completion) came after the lockstep models above were built: the ``lockstep.*`` results are those
-of the RTL before it, whose only difference is that CSR write. On the fixed RTL (single-core model
+a completion) came after the lockstep models above were built: the ``lockstep.app.*`` results are
+those of the RTL before it, whose only difference is that CSR write; the Management lockstep model
+was rebuilt on the final RTL and bench and every ``lockstep.mgmt.*`` line passed again (the figures
+above unchanged). On the fixed RTL (single-core model
 rebuilt) ``safety.mgmt.rf_ecc``, ``rf_inj_spike``, ``ecc_race`` (248 injections, 6 ECC completions
 in a mispredict cycle) and ``fprf_ecc`` passed. The Application single-core safety tests were not
 run.

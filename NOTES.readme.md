@@ -81,11 +81,10 @@ record) +2106.9 ps; to the record port +1831.6 ps.
   safe-state sequence (not tested). Port set A's interrupt lines pass two more flops than in the
   single-core top. In the fault tests the bench turns the assertions off at the first differing
   output (Verilator applies `$assertoff` to the whole model).
-- Lockstep and register-file ECC: the `lockstep.*` lines ran on models built before the last
-  register-file fix (a check-bit error no longer holds back a CSR write; found by
+- Lockstep and register-file ECC: the `lockstep.app.*` lines ran on a model built before the
+  last register-file fix (a check-bit error no longer holds back a CSR write; found by
   `safety.mgmt.ecc_race`, which failed with the first version: an `mepc` write was lost) and
-  were not rerun on the final RTL (a lockstep model takes 40 to 60 minutes to build on the
-  loaded machine). On the fixed RTL `safety.mgmt.rf_ecc`, `rf_inj_spike`, `ecc_race` and `fprf_ecc` passed. The Application single-core safety tests (`safety.app.rf_ecc`,
+  were not rerun on the final RTL; every `lockstep.mgmt.*` line passed on the final RTL. On the fixed RTL `safety.mgmt.rf_ecc`, `rf_inj_spike`, `ecc_race` and `fprf_ecc` passed. The Application single-core safety tests (`safety.app.rf_ecc`,
   `safety.app.rf_inj_spike`, `safety.app.ecc_race`) were not run on the change. The
   Application lockstep model was built before the bench's last changes (the transport model's
   reset, the DMI handshake count, two message texts), none of which the `lockstep.app.*`
