@@ -481,19 +481,19 @@ cycles after the flip, fatal 15 core cycles later, bound 22), ``selftest`` (13 c
 
 ``make -f syn/syn.mk synth-lockstep`` ran for both configurations (figures above and in the physical
 chapter). ``make lint`` and ``make elab`` passed before the last register-file fix (after it:
-Verilator ``-Wall`` of ``elm_core_mgmt`` and the format check of the changed file). The Yosys elaboration of ``elm_lockstep_mgmt`` (``syn/elab.tcl``
-with ``ELAB_TOP``) passed in 66 s of user CPU time (6.8 minutes of wall time on the loaded machine,
-1.5 GB) and is part of ``make elab`` (``ELAB_LS_CONFIGS``); ``elm_lockstep_app`` is not part of it:
-its elaboration was stopped after 26 minutes of wall time on the loaded machine, 8.3 minutes of CPU
-time and 3.0 GB, still in its check pass (not a few minutes). The single-core Management tests of
-the register-file change: ``safety.mgmt.rf_ecc`` and ``safety.mgmt.rf_inj_spike`` passed;
-``safety.mgmt.ecc_race`` failed with the first version of the change (program failure code 2: a CSR
-write whose operand had a check-bit error was still held back for a refetch that no longer came, so
-an ``mepc`` update was lost). The fix (the flags that hold back the CSR write are those that ask for
-a completion) came after the lockstep models above were built: the ``lockstep.app.*`` results are
-those of the RTL before it, whose only difference is that CSR write; the Management lockstep model
-was rebuilt on the final RTL and bench and every ``lockstep.mgmt.*`` line passed again (the figures
-above unchanged). On the fixed RTL (single-core model
-rebuilt) ``safety.mgmt.rf_ecc``, ``rf_inj_spike``, ``ecc_race`` (248 injections, 6 ECC completions
-in a mispredict cycle) and ``fprf_ecc`` passed. The Application single-core safety tests were not
-run.
+Verilator ``-Wall`` of ``elm_core_mgmt`` and the format check of the changed file). The Yosys
+elaboration of ``elm_lockstep_mgmt`` (``syn/elab.tcl`` with ``ELAB_TOP``) passed in 66 s of user CPU
+time (6.8 minutes of wall time on the loaded machine, 1.5 GB) and is part of ``make elab``
+(``ELAB_LS_CONFIGS``); ``elm_lockstep_app`` is not part of it: its elaboration was stopped after 26
+minutes of wall time on the loaded machine, 8.3 minutes of CPU time and 3.0 GB, still in its check
+pass (not a few minutes). The single-core Management tests of the register-file change:
+``safety.mgmt.rf_ecc`` and ``safety.mgmt.rf_inj_spike`` passed; ``safety.mgmt.ecc_race`` failed with
+the first version of the change (program failure code 2: a CSR write whose operand had a check-bit
+error was still held back for a refetch that no longer came, so an ``mepc`` update was lost). The
+fix (the flags that hold back the CSR write are those that ask for a completion) came after the
+lockstep models above were built: the ``lockstep.app.*`` results are those of the RTL before it,
+whose only difference is that CSR write; the Management lockstep model was rebuilt on the final RTL
+and bench and every ``lockstep.mgmt.*`` line passed again (the figures above unchanged). On the
+fixed RTL (single-core model rebuilt) ``safety.mgmt.rf_ecc``, ``rf_inj_spike``, ``ecc_race`` (248
+injections, 6 ECC completions in a mispredict cycle) and ``fprf_ecc`` passed. The Application
+single-core safety tests were not run.
