@@ -1156,14 +1156,14 @@ router DRC report.
 
 Layouts of commit ``b788015``: ``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` (each
 unit synthesized by its own flow run), one after the other in a clone at ``b788015``, from
-the session's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
+the release's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
 ``elm_commit``, ``elm_safety``, ``elm_rob``, ``elm_rename``. ``make -f syn/syn.mk
 pnr-report PNR_REPORT_UNITS="elm_biu elm_fp_issue elm_commit elm_safety elm_rob
 elm_rename"`` at 19:55 UTC:
 
 * ``elm_biu``: not run; its flow ended by a termination signal right after synthesis
   (``1_synth``, a minute into the run), before the floorplan; a second attempt was not
-  started in the session.
+  started in the release's time.
 * ``elm_fp_issue``: not run to the end; in global routing (``5_1_grt``) at 19:55 UTC (placement finished 35 minutes
   into the run, clock tree synthesis after 2 hours 6 minutes: 90 minutes of wall time for
   its 109 s of CPU on the loaded machine), no routed figure.
@@ -1173,7 +1173,7 @@ elm_rename"`` at 19:55 UTC:
 The other Management units (``elm_decode`` of this commit, ``elm_frontend``, ``elm_icache``,
 ``elm_lsu``, ``elm_issue``, ``elm_exu``, ``elm_fp_exu``, ``elm_fpu``, ``elm_dcache``,
 ``elm_mmu``) were not laid out: at about 30,000 cells an hour on this machine the six above
-filled the session.
+filled the release's time.
 
 Earlier layout attempts:
 
@@ -1249,7 +1249,7 @@ Not run
 In this release:
 
 * Stitched timing with all 16 unit netlists of one commit, for either configuration: of the
-  ``synth-units`` runs of ``b788015``, started at the session's start, three Management units
+  ``synth-units`` runs of ``b788015``, started at the release's start, three Management units
   and no Application unit had netlists when the stitches were due, so the Management stitch
   ran with 13 units as stubs and the Application one with all 16 as stubs (the glue alone);
   the full Management stitch of ``c425f43`` is above. The fast corner (hold) of a stitched

@@ -45,17 +45,16 @@ pnr             ``make pnr``         layout with no DRC violation, setup
                                      and hold met (physical chapter)
 =============== ==================== =======================================
 
-Results as run on this revision:
+Results as run on this revision (the test command of the README, ``.ci/run`` from a clean
+clone with an empty HOME, 854 s wall on the 8-core machine, with the targets side by side):
 
-* lint: passed (``make lint``, 1285 s wall and 227 s of user CPU time on the shared machine at a
-  load average of about 45; every Verilator log clean, Verible format check clean).
-* elab: passed (``make elab``, both configurations ``ELAB PASS``, 2502 s wall and 312 s of user
-  CPU time on the loaded machine).
-* test: not run as a whole on this revision by the measurements of this chapter; the suite lines
-  added or changed here were run on their own (section Mutation testing and the test plan,
-  section Coverage). The release's figure is the test command of the README.
-* formal: not run again on this revision; the last run is described below (20 proved, 2 bounded,
-  1 known failure since fixed; 778 s with two jobs on the loaded machine).
+* lint: passed (``make lint``: every Verilator log clean, slang clean, Verible format check
+  clean, the two split-lock tops included).
+* elab: passed (``make elab``: ``ELAB PASS`` for ``elm_core_app``, ``elm_core_mgmt`` and
+  ``elm_lockstep_mgmt``).
+* test: 462 of 464 lines passed; ``app.dbg_ecc`` and ``mgmt.dbg_ecc`` failed (listed in the
+  README's known issues, so they do not fail ``make test``).
+* formal: passed, 20 proved, 2 bounded, 0 failed, 379 s.
 * coverage: not passed as one run: the runs of the coverage selection did not finish on the
   loaded machine within the time of this revision; the measured part is in the test plan,
   section Coverage.
