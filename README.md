@@ -580,7 +580,11 @@ Not built or not run
   (`dcache.app`, `safety.mgmt.rf_ecc`, `safety.app.mut_rec_ovf`, `mgmt.mut_resume_hits`),
   shown in separate runs; M51 (the MMU's round-robin priority held: which waiting slot is
   served first) and M60 (the I-cache way predictor updated in every cycle: wrong predictions
-  cost replays) change performance only and no test bounds them. Not in CI.
+  cost replays) change performance only and no test bounds them. The run was made before the
+  speculative FP load wakeup and the EXU split were merged: 24 rows were moved to their lines'
+  new places afterwards, and M01 and M04 (the memory queue's FP store-data readiness, rewritten
+  with load-speculation masks) and M27 (the store-data read, now a port of `elm_exu_mem`)
+  were rewritten for the new code; none of these was run again. Not in CI.
 - Mutant M41 is waived as performance only (the M2 store-set wait behind the memory queue's
   store-set hold); it is the second waiver the requirements allow (M13 the first), so M51
   and M60, also performance only, cannot be waived and need tests that bound the MMU's
