@@ -454,7 +454,14 @@ levels, +1182.6 ps); worst register-to-register ``u_fp_iq.valid_q[2]`` to ``u_fp
 data's load-speculation masks, the registered cancels of both load classes, the write slot
 granted in consecutive cycles): ``make -f syn/syn.mk synth TOP=elm_issue CFG=app
 NUM_CORES=1`` was started after it and had not finished when these figures were written (it
-was in the flow's ABC mapping after about an hour on the loaded machine): no figure.
+was in the flow's ABC mapping after about an hour on the loaded machine): no Application
+figure. The Management ``elm_issue`` and ``elm_fp_exu`` of the merged tree (speculative FP
+wakeup, the FP load bypass select and the load-cancel drop; ``make -f syn/syn.mk synth
+TOP=<unit> CFG=mgmt NUM_CORES=1``, each about 7 minutes on the quiet machine): ``elm_issue``
+29,863 cells, 4,739.3 um2, WNS +617.8 ps after ``repair_design`` (TNS 0; ``div_wb_req_i`` to
+``cancel_o``, 20 levels, input to output), register to register +1450.1 ps; ``elm_fp_exu``
+84,261 cells, 9,193.3 um2, WNS +671.4 ps (``iss_uop_i`` to the FP register file's scrub data,
+29 levels), register to register +1096.8 ps.
 
 ``elm_safety``: worst path ``csr_off_i[1]`` to ``csr_rdata_o[16]`` (8 levels, 1138 ps
 slack, input to output: the CSR read of the safety registers); worst register-to-register

@@ -447,7 +447,8 @@ TOP=<unit> CFG=<cfg> NUM_CORES=1`, after `repair_design`, no failing end point):
 `elm_frontend` (Application, restart chase) +294.9 ps (99,615 cells; register to register
 +466.5 ps), `elm_exu` (Management, registered CSR access and M0 select) +154.5 ps,
 `elm_commit` (Management, CSR change) +635.8 ps, `elm_lsu` (Management, load and store
-triggers) +296.4 ps, `elm_fp_issue` (Application, speculative FP wakeup) +1025.4 ps;
+triggers) +296.4 ps, `elm_fp_issue` (Application, speculative FP wakeup) +1025.4 ps,
+`elm_issue` and `elm_fp_exu` (Management, the same change) +617.8 ps and +671.4 ps;
 `elm_dm` (Management) +1514 ps; the lockstep comparator `elm_ls_compare` +1786.7 ps; the
 split-lock top with its cores as register stubs +186.0 ps (above). Partial stitch, Management
 (`make -f syn/syn.mk stitch-core CFG=mgmt`, `elm_exu`, `elm_dcache` and `elm_lsu` of
@@ -775,8 +776,9 @@ Weaknesses
   one integer port, every single-cycle uop): `mgmt.perf_fp_to_int` reaches 1.46 cycles per
   result, not 1.
 - `elm_fp_exu` with the FP load bypass select and the load-cancel drop, and `elm_issue` with
-  the FP store data's masks, have no synthesis figure of this release's change (only
-  `elm_fp_issue` finished: +1025.4 ps, Application).
+  the FP store data's masks, have no Application synthesis figure of this release's change
+  (Management: `elm_issue` +617.8 ps, `elm_fp_exu` +671.4 ps; Application `elm_fp_issue`
+  +1025.4 ps).
 - Misaligned loads that cross a row use their pipe slot twice; bytes of one half that come
   from two different stores wait for the store buffer to drain; every SC and AMO refetches
   the younger instructions, LR is ordered as an acquire, and the reservation is cleared on
