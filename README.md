@@ -609,14 +609,21 @@ Not built or not run
   test observes a halt request meeting a page walk in flight (`dbg_halt_vm` halts a program
   under Sv39, but no probe shows that a walk was in flight; the entry waits for the walk by
   design).
-- Debug, `test:app.dbg_ecc` and `test:mgmt.dbg_ecc`: an integer register-file error taken
-  by an instruction the Debug Module feeds hangs the abstract command ("abstract command did
-  not end"): the corrected single-bit error refetches its reader, but in debug mode fetch is
-  held and the Debug Module waits for the retirement of the instruction it fed, which is
-  never fed again (read from elm_trap_ctrl: a refetch at the head in debug mode neither
-  retires nor reports done or an exception to the Debug Module). The fix (the commit unit reports the refetch of a fed instruction and the
-  Debug Module feeds it again) is not built, so the error record of an array error taken in
-  debug mode is not checked by a passing test.
+- Debug, `test:mgmt.dbg_ecc`: an integer register-file error taken by an instruction the
+  Debug Module feeds hangs the abstract command ("abstract command did not end"): the
+  corrected single-bit error refetches its reader, but in debug mode fetch is held and a
+  refetch at the ROB head in debug mode neither retires nor reports done or an exception to
+  the Debug Module, which waits for the instruction it fed. A fix (the commit unit flushes
+  such a refetch to the feed address and reports it, and the Debug Module feeds the same
+  instruction again) was written and made `mgmt.dbg_ecc` pass with the other debug tests of
+  both configurations, but was not merged (not run through the whole suite); the error record
+  of an array error taken in debug mode is not checked by a passing test.
+- Safety, `test:app.dbg_ecc`: the integer register file scrubs a single-bit error found by
+  any checked read, also by a read port that no live instruction uses (a held read address),
+  while `elm_exu_ecc` reports an error only for a live instruction that used the read: such
+  an error is corrected with no error record and no refetch (traced in `app.dbg_ecc`, where
+  the injected register is scrubbed by an idle read port before the fed instruction reads
+  it). Scrubbing only on a used read, or reporting every scrub, is not built.
 - Debug differences from Spike, by reasoning (no test shows them): hit0 of a load or store
   trigger is set only when its chain fires (Spike also sets it on a member whose later chain
   members did not match); SC looks for store triggers whether or not it holds a reservation
