@@ -1114,6 +1114,77 @@ changes of this release (registered FP kill, FP bypass select from next-cycle ta
 select registered in I1) address; those changes were not synthesized, so their effect on the
 stitched figure is not measured. The slow corner only; the fast corner (hold) was not timed.
 
+Units and stitched timing of commit ``9fc27a4``
+-----------------------------------------------
+
+``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=3 NUM_CORES=1`` on a clone at ``9fc27a4``
+(the RTL of this release's test-command run), with the flow's make at ``-j1`` (one Yosys run
+per unit), on the machine with little other load: all 16 Management units in about 22
+minutes (Yosys of ``elm_dcache`` 13 minutes, ``elm_lsu`` 5, ``elm_decode`` 12 s). Every unit
+meets 2500 ps alone after ``repair_design`` (no failing end point); in all 839,149 cells,
+99,497 flip-flops and 116,179 um2 (``build/syn/units_mgmt.rpt`` of the run's folder).
+Slack in ps, levels of the worst path after repair:
+
+============  =======  ======  ========  =======  =======  =========================================
+Unit            Cells   Flops  Area um2  WNS rep  r2r rep  Worst path after repair (levels)
+============  =======  ======  ========  =======  =======  =========================================
+elm_dcache    114,610  15,215  18,258.0    181.1    461.6  ``resv_clear_i`` to ``inj_done_o`` (29)
+elm_exu       109,288   6,384  12,692.1    177.6    440.8  ``fp_int_raddr_i`` to ``fp_int_check_o``
+                                                           (27)
+elm_lsu        88,138   9,784  11,126.7    290.3    686.7  ``br_update_i`` to ``complete_o`` (34)
+elm_fp_exu     84,261   4,603   9,193.3    671.4   1096.8  ``iss_uop_i`` to the FP register file's
+                                                           scrub data (29)
+elm_mmu        78,386  13,352  11,433.7    928.5   1300.9  ``pmp_i`` to ``u_fill.dtlb_fill_o`` (23)
+elm_frontend   73,390   9,317  10,358.3    409.4    413.7  ``u_fetch_queue.head_q`` to
+                                                           ``dec_instr_o`` (29)
+elm_icache     57,212  10,168  11,821.3    977.6   1119.9  ``u_lookup.f2_hold_o`` to ``ic_rsp_o``
+                                                           (20)
+elm_fpu        53,692   2,861   6,422.6    175.1    283.7  ``fma_req_i`` to ``u_fma.c1_q`` (43)
+elm_safety     29,798   5,320   4,087.2    370.8    370.8  a synchronizer's first to second stage
+                                                           (1; the 500 ps bound of the SDC)
+elm_issue      29,863   6,011   4,739.3    617.8   1450.1  ``div_wb_req_i`` to ``cancel_o`` (20)
+elm_rename     30,878   3,551   3,841.5    950.8   1685.7  ``dec_uop_i`` to ``dec_ready_o`` (15)
+elm_rob        27,887   3,833   3,612.2    962.0   1298.6  ``complete_i`` to ``tval_q`` (22)
+elm_commit     24,908   3,280   3,225.8    692.5   1314.2  ``csr_rd_req_i`` to ``safety_csr_wr_o``
+                                                           (17)
+elm_fp_issue   19,325   3,319   2,932.5   1152.1   1728.8  ``br_update_i`` to ``fp_wakeup_o`` (8)
+elm_biu        14,409   1,949   2,003.4   1119.0   1733.2  ``wb_req_i`` to ``dev_req_ready_o`` (9)
+elm_decode      3,104     550     431.3   1140.3   2086.6  ``dbg_valid_i`` to ``fe_ready_o`` (8)
+============  =======  ======  ========  =======  =======  =========================================
+
+Stitched timing, Management, all 16 netlists of ``9fc27a4`` (``make -f syn/syn.mk
+stitch-core CFG=mgmt STITCH_UNITS_DIR=<that folder>``, no stub), as synthesized: WNS
+-82,527.0 ps, TNS -733,839.9 ps, 201 failing end points. The nine worst are in the glue: the
+core reset synchronizer's output, unbuffered before placement and loaded by every reset pin of
+the core, is a data input of the Debug Module (``core_unavail_i`` is ``!rst_core_n``), so its
+unbuffered net reaches nine Debug Module registers; the worst path of ``elm_commit`` > glue,
+``dmode_q`` through ``dbg_rsp_o`` into the Debug Module's reset-halt register, -565.2 ps at 6
+levels, is the same load. The failing pairs between units:
+
+* ``elm_exu`` > ``elm_issue`` -148.6 ps at 57 levels (``br_update_o`` > ``elm_lsu`` >
+  ``elm_issue`` > ``elm_rename`` > ``elm_issue``): the branch resolution through the address
+  pipe's M0 (``mem_issue_o``) into the LSU's load wakeup, the issue cancel into rename's
+  dispatch and into the load-speculation mask of a memory queue source (the FP store data's
+  ``spec_o`` of this release's speculative FP wakeup is the worst end point).
+* ``elm_exu`` > ``elm_fp_issue`` -107.7 ps at 56 levels: the same chain into an FP queue
+  source's load-speculation mask.
+
+Paths that failed in the previous stitch now pass: the FP result loop and the FP kill
+(``elm_fpu`` > ``elm_fpu``, -634.6 ps at ``c425f43``) +54.5 ps at 54 levels from the
+registered kill mask; the commit flush into the FMA no longer a failing pair (the worst
+commit path, into the memory queue's masks, +56.5 ps); the load write-back into the bypass
+(``elm_exu`` > ``elm_exu``, -142.8 ps) no longer a failing pair; ``elm_exu`` > ``elm_lsu``
++245.1 ps; the front end into the decoder +366.2 ps; the redirect into the I-cache RAM
+addresses (``elm_exu`` > ``elm_frontend`` > ``elm_icache``) +704.6 ps. Inside the units the
+worst slack is ``elm_fpu``'s +283.7 ps. Reports: ``build/stitch_mgmt/`` (``STITCH_BUILD``) of
+the run's folder. The run after ``repair_design`` (``stitch_rep_*``) had not finished when
+this chapter was written: no figure after repair.
+Not fixed: the Debug Module's status from a register of its own instead of the reset net,
+and the M0 branch-kill term in front of the LSU's load wakeup (the wakeup's valid should not
+wait for this cycle's kill; the issue cancel then carries it). The Application units of
+``9fc27a4`` were not synthesized (the Application run of ``b788015`` did not finish any
+unit on the loaded machine), and the fast corner of the stitch was not timed.
+
 Arrays held in flip-flops
 -------------------------
 

@@ -450,14 +450,13 @@ TOP=<unit> CFG=<cfg> NUM_CORES=1`, after `repair_design`, no failing end point):
 triggers) +296.4 ps, `elm_fp_issue` (Application, speculative FP wakeup) +1025.4 ps,
 `elm_issue` and `elm_fp_exu` (Management, the same change) +617.8 ps and +671.4 ps;
 `elm_dm` (Management) +1514 ps; the lockstep comparator `elm_ls_compare` +1786.7 ps; the
-split-lock top with its cores as register stubs +186.0 ps (above). Partial stitch, Management
-(`make -f syn/syn.mk stitch-core CFG=mgmt`, `elm_exu`, `elm_dcache` and `elm_lsu` of
-`b788015` real, the other 13 register stubs): no path between units fails (worst crossing
-+196.7 ps, `elm_exu` > `elm_lsu` > `elm_exu` > `elm_lsu`, 47 levels; the load write-back into
-the E1 bypass +615.0 ps, -142.8 ps in the previous stitch; the load pipe's M2 across
-`elm_lsu` and `elm_dcache` +943.6 ps); its only failing end points are 6 in the glue (-8,173.1
-ps after `repair_design`: the unbuffered core reset into the Debug Module, known issues).
-Layout of `elm_decode` (Management, previous release, `make -f syn/syn.mk
+split-lock top with its cores as register stubs +186.0 ps (above). Management units of `9fc27a4` (the RTL of the test command's run; `make -f syn/syn.mk
+synth-units CFG=mgmt`): all 16 meet 2.5 ns alone after `repair_design` (the worst: `elm_fpu`
++175.1 ps, `elm_exu` +177.6 ps, `elm_dcache` +181.1 ps), 839,149 cells, 99,497 flip-flops
+and 116,179 um2 in all; stitched (`make -f syn/syn.mk stitch-core CFG=mgmt`): the FP loop and
+kill +54.5 ps (-634.6 ps in the previous release's stitch), the load write-back into the
+bypass and the commit flush into the FMA no longer failing, two failing pairs between units
+left and the reset net into the Debug Module (known issues). Layout of `elm_decode` (Management, previous release, `make -f syn/syn.mk
 pnr-unit-elm_decode`, read by `make -f syn/syn.mk pnr-report`): setup +1284.9 ps (slow) and
 +1447.0 ps (fast), hold +101.6 ps and +50.2 ps, no router DRC violation, 29.8 % utilization,
 0.854 mW.
@@ -517,31 +516,28 @@ Missed targets
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 4 to 7 (3 with a resume-buffer hit).
-- Timing across units has no whole-core figure for either configuration: of the synthesis of
-  commit `b788015` (both `synth-units` runs started at the release's start, on a machine at
-  load average 40 to 50, where every unit's Yosys ran twice, see the next line), three
-  Management units (`elm_exu`, `elm_dcache`, `elm_lsu`) and no Application unit had netlists
-  when the stitches were made. Management stitch with the other 13 as register stubs:
-  figures in Measured results (doc/physical.rst); Application: no unit had a netlist, so its
-  stitch ran with all 16 units as stubs (`STITCH_STUB_UNITS`, `STITCH_REPAIR=0`): WNS +440.6 ps, only
-  the glue and the ports timed, no figure of the core. Paths not timed across
-  real units: the FP result loop and the FP kill (`elm_fpu`, `elm_fp_exu`), the mispredict
-  redirect and commit flush into the I-cache RAM addresses (`elm_frontend`, `elm_icache`),
-  the commit and PMP flush into the MMU, the CSR round trip (`elm_commit` a stub), and every
-  path of the Application configuration.
+- Timing across units, Management, all 16 unit netlists of `9fc27a4` (`make -f syn/syn.mk
+  synth-units CFG=mgmt`, then `stitch-core CFG=mgmt`; doc/physical.rst, Units and stitched
+  timing of commit 9fc27a4): as synthesized WNS -82,527.0 ps, TNS -733,839.9 ps, 201 failing
+  end points. The worst nine are the unbuffered core reset net into the Debug Module (its
+  `core_unavail_i` is `!rst_core_n`; also `elm_commit` > glue -565.2 ps into the same
+  register); between units `elm_exu` > `elm_issue` -148.6 ps and `elm_exu` > `elm_fp_issue`
+  -107.7 ps at 56 to 57 levels (the branch resolution through the address pipe's M0 into the
+  LSU's load wakeup, the issue cancel and rename's dispatch into the queues' load-speculation
+  masks); not fixed. Every unit meets 2.5 ns alone. The Application configuration has no
+  stitched figure: its `synth-units` run of `b788015`, started at the release's start on the
+  machine at load average 40 to 55 with every unit's Yosys run twice, finished no unit, and
+  its units of `9fc27a4` were not synthesized. The earlier partial stitches of `b788015`
+  (3 units real) are in doc/physical.rst. The fast corner of the stitch was not timed.
 - `synth-units` with `SYN_JOBS` above one ran Yosys twice per unit (the OpenROAD flow's rule
   for `1_2_yosys.v` and `1_2_yosys.sdc` has two targets and one recipe, which the parallel
   make ran once per target); `syn/syn.mk` now runs the flow's make with `-j1` (checked on
   `elm_decode`: one run). The runs of `b788015` were made before this fix.
-- The CSR and M0 bypass changes were made after `b788015`: simulated (suite lines of both
-  configurations, kernels' cycles unchanged) and synthesized as units (`elm_commit` and
-  `elm_exu`, Management, both meet 2.5 ns); they have no stitched figure.
 - `elm_exu`'s read port of the integer register file for the FP side (`fp_int_raddr_i` to
   `fp_int_check_o`: the 48-entry read select and the SECDED check of the read) is the unit's
-  worst path, +20.8 ps as synthesized (Management, input to output, 31 levels); in the core
-  it runs from `elm_fp_exu` through `elm_exu` back into `elm_fp_exu` and was timed only with
-  `elm_fp_exu` as a stub (+626.2 ps from the stub's register). Not changed (the FP side's
-  interface timing would change).
+  worst path (Management `9fc27a4`: +177.6 ps after `repair_design`, input to output, 27
+  levels); in the stitched core its paths pass (`elm_fp_exu` > `elm_exu` > ... +187.8 ps).
+  Not changed.
 - The port write-back buses' valid, which includes the kill by the flush and the branch
   resolution, selects the E1 bypass into the multiplier's first stage (`elm_exu`: `flush_i`
   to `u_mul.e2_pp_q` +173.6 ps in the unit with the 500 ps input budget, `br_update_o` to
