@@ -1326,17 +1326,12 @@ Not run
 
 In this release:
 
-* Stitched timing with all 16 unit netlists of one commit, for either configuration: of the
-  ``synth-units`` runs of ``b788015``, started at the release's start, three Management units
-  and no Application unit had netlists when the stitches were due, so the Management stitch
-  ran with 13 units as stubs and the Application one with all 16 as stubs (the glue alone);
-  the full Management stitch of ``c425f43`` is above. The fast corner (hold) of a stitched
-  core was not timed.
-* Unit timing of the other 13 Management and of all 16 Application units of ``b788015``
-  (queued or in synthesis; see Synthesis time under Units and stitched timing of commit
-  ``b788015``), with them the FP side's changes of ``b788015`` (``elm_fp_exu``, ``elm_fpu``).
-* The Application units and the stitched cores with the CSR and M0 changes (only
-  ``elm_commit`` and ``elm_exu``, Management, were synthesized with them).
+* Stitched timing of the Application configuration with all 16 unit netlists of one commit:
+  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, and its units
+  of ``9fc27a4`` were not synthesized (the Management stitch of ``9fc27a4`` with all 16 units
+  is above). The fast corner (hold) of a stitched core was not timed.
+* Unit timing of the Application units with this release's changes, other than
+  ``elm_frontend`` and ``elm_fp_issue`` (above).
 * Layouts: see Layout.
 * The split-lock tops as a whole (two flat cores) and their floorplan: see Split-lock top;
   only the top with its cores as register stubs was synthesized and timed.
