@@ -676,8 +676,10 @@ Not built or not run
   (figures above) but puts the tag compares and the provider choice into the next-fetch
   address path, whose timing is not measured. No loop predictor or statistical corrector.
 - TAGE: the unit timing of `elm_frontend` with TAGE is not measured: `make -f syn/syn.mk
-  synth TOP=elm_frontend CFG=app_tage NUM_CORES=1` had not finished (ABC mapping) when this
-  release was made.
+  synth TOP=elm_frontend CFG=app_tage NUM_CORES=1` had not finished when this release was
+  made: twice on the loaded machine, then over 40 minutes in ABC mapping on the quiet machine
+  (the gshare front end synthesizes in minutes there); the banked tables held in flip-flops
+  (next line) are the likely cause, not measured.
 - TAGE: a branch without a prediction record does not update the predictor: the branches of
   a packet resumed from the resume buffer (960 of 8,197 updates on `perf_mispredict` with the
   final direction in F1), of a packet that F3 corrects after F1 gave it no history bit (a
