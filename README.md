@@ -798,6 +798,11 @@ Weaknesses
   (the capture and chase logic is in `elm_rb_capture`, its wiring and the chased-packet state
   in the top); `elm_csr_file.sv` (681 lines) and `elm_mem_iq.sv` (677 lines, 574 of logic)
   are at or over it; `elm_core` is the top-level interconnect of the units (longer).
+- The load-speculation mask helpers (`spec_age`, `spec_hit`) are written again in each module
+  that ages or cancels a mask (eight copies: `elm_issue`, `elm_int_iq`, `elm_mem_iq`,
+  `elm_fp_iq`, `elm_fp_issue`, `elm_exu`, `elm_exu_mem`, `elm_fp_exu`); one package function
+  over the widest mask would serve them all (not changed: an RTL change after the release's
+  test run).
 - `elm_issue`'s FP load wakeup registers (`ldf1_pdst_q`, `ldf2_pdst_q`) duplicate the integer
   ones (`ld1_pdst_q`, `ld2_pdst_q`); left for synthesis to merge.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
