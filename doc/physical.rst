@@ -1177,8 +1177,11 @@ commit path, into the memory queue's masks, +56.5 ps); the load write-back into 
 +245.1 ps; the front end into the decoder +366.2 ps; the redirect into the I-cache RAM
 addresses (``elm_exu`` > ``elm_frontend`` > ``elm_icache``) +704.6 ps. Inside the units the
 worst slack is ``elm_fpu``'s +283.7 ps. Reports: ``build/stitch_mgmt/`` (``STITCH_BUILD``) of
-the run's folder. The run after ``repair_design`` (``stitch_rep_*``) had not finished when
-this chapter was written: no figure after repair.
+the run's folder. After ``repair_design`` on the stitched design (``stitch_rep_*``, 10 cells
+resized): WNS -19,104.5 ps, TNS -179,955.3 ps, 201 failing end points, the worst still the
+reset net into the Debug Module (before placement the repair only resizes; the net is not
+buffered); between units the same two failing pairs (-148.6 ps and -107.7 ps), the
+``elm_commit`` > glue pair no longer failing.
 Not fixed: the Debug Module's status from a register of its own instead of the reset net,
 and the M0 branch-kill term in front of the LSU's load wakeup (the wakeup's valid should not
 wait for this cycle's kill; the issue cancel then carries it). The Application units of

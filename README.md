@@ -519,7 +519,8 @@ Missed targets
 - Timing across units, Management, all 16 unit netlists of `9fc27a4` (`make -f syn/syn.mk
   synth-units CFG=mgmt`, then `stitch-core CFG=mgmt`; doc/physical.rst, Units and stitched
   timing of commit 9fc27a4): as synthesized WNS -82,527.0 ps, TNS -733,839.9 ps, 201 failing
-  end points. The worst nine are the unbuffered core reset net into the Debug Module (its
+  end points; after `repair_design` WNS -19,104.5 ps, TNS -179,955.3 ps, 201 failing end
+  points. The worst nine are the unbuffered core reset net into the Debug Module (its
   `core_unavail_i` is `!rst_core_n`; also `elm_commit` > glue -565.2 ps into the same
   register); between units `elm_exu` > `elm_issue` -148.6 ps and `elm_exu` > `elm_fp_issue`
   -107.7 ps at 56 to 57 levels (the branch resolution through the address pipe's M0 into the
