@@ -1,6 +1,8 @@
-// elm_ram_1r1w: synchronous RAM with one write port and one read port, no write mask.
-// Write: we_i writes wdata_i at waddr_i at the edge. Read: re_i reads raddr_i; rdata_o holds
-// the word from the cycle after the read until the next read.
+// elm_ram_1r1w: synchronous RAM with one write port and one read port, optional write mask.
+// Write: we_i writes wdata_i at waddr_i at the edge, in those of the MaskW equal fields of the
+// word whose wmask_i bit is set (MaskW = 1, the default, with wmask_i unconnected: the whole
+// word). Read: re_i reads raddr_i; rdata_o holds the word from the cycle after the read until
+// the next read.
 // Read-during-write to the same address in the same cycle returns the OLD data (the word
 // before the write); no bypass of the write data.
 // Latency: read data one cycle after re_i.
@@ -8,10 +10,10 @@
 // plus a read data register.
 // ELM_ASAP7_MACROS view, for Depth * Width > FlopMaxBits: ASAP7 fakeregfile two-port macros
 // (128x64, 32x46, 64x64), tiled by depth and width with the fewest wasted bits (ties: fewer
-// macros); write mask tied to all ones; the read depth tile is registered and selects the
-// read data next cycle; a hold register keeps rdata_o after the read cycle. The macro view
-// returns old data on a same-address collision only if the macro does (assumed, see the
-// microarchitecture chapter).
+// macros); the macros' bit write mask from wmask_i; the read depth tile is registered and
+// selects the read data next cycle; a hold register keeps rdata_o after the read cycle. The
+// macro view returns old data on a same-address collision only if the macro does (assumed,
+// see the microarchitecture chapter).
 // Addresses must be below Depth (checked by SVA when Depth is not a power of two).
 module elm_ram_1r1w #(
     parameter int unsigned Depth = 64,
@@ -20,6 +22,8 @@ module elm_ram_1r1w #(
     parameter int unsigned FlopMaxBits = 4096,
     // Largest number of macros a tiling may use
     parameter int unsigned MaxMacros = 64,
+    // Write-mask fields of a word (each Width / MaskW bits wide)
+    parameter int unsigned MaskW = 1,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,    // clock
@@ -27,6 +31,7 @@ module elm_ram_1r1w #(
     input  logic             we_i,     // write enable
     input  logic [AddrW-1:0] waddr_i,  // write address
     input  logic [Width-1:0] wdata_i,  // write data
+    input  logic [MaskW-1:0] wmask_i = '1,  // fields written (all when unconnected)
     // Read port
     input  logic             re_i,     // read enable
     input  logic [AddrW-1:0] raddr_i,  // read address
@@ -45,6 +50,11 @@ module elm_ram_1r1w #(
   if (Width < 1) begin : gen_chk_width
     $fatal(1, "elm_ram_1r1w: Width must be at least 1");
   end
+  if ((MaskW < 1) || ((Width % MaskW) != 0)) begin : gen_chk_mask
+    $fatal(1, "elm_ram_1r1w: MaskW must divide Width");
+  end
+
+  localparam int unsigned FieldW = Width / MaskW;
 
 `ifdef ELM_ASAP7_MACROS
   localparam bit UseMacro = (Depth * Width > FlopMaxBits);
@@ -56,9 +66,21 @@ module elm_ram_1r1w #(
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+    if (MaskW == 1) begin : gen_word_write
+      always_ff @(posedge clk_i) begin
+        if (we_i && wmask_i[0]) begin
+          mem_q[waddr_i] <= wdata_i;
+        end
+      end
+    end else begin : gen_field_write
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          for (int unsigned f = 0; f < MaskW; f++) begin
+            if (wmask_i[f]) begin
+              mem_q[waddr_i][f*FieldW+:FieldW] <= wdata_i[f*FieldW+:FieldW];
+            end
+          end
+        end
       end
     end
 
@@ -139,6 +161,7 @@ module elm_ram_1r1w #(
     logic [  TileW-1:0]           wtile_sel;
     logic [  TileW-1:0]           rtile_sel;
     logic [   PadW-1:0]           wdata_pad;
+    logic [   PadW-1:0]           wmask_pad;
     logic [ TilesD-1:0][PadW-1:0] tile_rdata;
     logic [   PadW-1:0]           mux_rdata;
     logic [  TileW-1:0]           rd_tile_q;
@@ -157,7 +180,17 @@ module elm_ram_1r1w #(
       assign rtile_sel   = '0;
     end
 
+    // Bit write mask of the macros: every bit of a field takes the field's mask bit.
+    logic [Width-1:0] bit_mask;
+
+    always_comb begin
+      for (int unsigned f = 0; f < MaskW; f++) begin
+        bit_mask[f*FieldW+:FieldW] = {FieldW{wmask_i[f]}};
+      end
+    end
+
     assign wdata_pad = PadW'(wdata_i);
+    assign wmask_pad = PadW'(bit_mask);
 
     always_comb begin
       for (int unsigned d = 0; d < TilesD; d++) begin
@@ -213,7 +246,7 @@ module elm_ram_1r1w #(
             .waddr_in (macro_waddr), \
             .raddr_in (macro_raddr), \
             .wdata_in (wdata_pad[gw*MacroW+:MacroW]), \
-            .wmask_in ({MacroW{1'b1}}), \
+            .wmask_in (wmask_pad[gw*MacroW+:MacroW]), \
             .rdata_out(tile_rdata[gd][gw*MacroW+:MacroW]) \
         ); \
       end \
