@@ -11,8 +11,9 @@ interfaces chapter.
 The direction predictor is chosen by the configuration's ``BranchPredictor`` field. This
 chapter describes gshare (``BpGshare``, the Application and Management configurations). With
 ``BpTage`` (``ElmCfgApplicationTage``) ``elm_tage`` takes gshare's place: its base directions
-serve F1 and the target prefetch, its final TAGE directions go into the request bookkeeping and
-are checked by the F3 scan (a disagreement is an F3 correction), and the front-end state's
+serve F1 and the target prefetch, its final TAGE directions come in F2, wait for the packet's
+response beside the request bookkeeping and are checked by the F3 scan (a disagreement is an
+F3 correction), and the front-end state's
 history field carries the packet's position in the TAGE history ring instead of the 12-bit
 history; the BTB, return stack, resume buffer and fetch-address logic are unchanged. See the
 TAGE direction predictor chapter.
@@ -23,8 +24,14 @@ Modules
 ================== ============================================================================
 Module             Function
 ================== ============================================================================
-elm_frontend       top: kill conditions, request bookkeeping, F2/F3 register, F3 state, the
-                   fall-through (tail) scan for the resume buffer, wiring
+elm_frontend       top: kill conditions, F0 room, F1 stage, history and F3 state registers, the
+                   fetch-queue push, wiring
+elm_fe_inflight    request bookkeeping: the F1 entry, its FIFO popped by the response, the
+                   count of requests in flight
+elm_fe_f3          F2/F3 register, F3 scan, the fall-through (tail) scan for the resume buffer,
+                   the fetch-queue packet, resume-buffer fill and capture data
+elm_fe_dir         the configuration's direction predictor (gshare or TAGE) and, for TAGE, the
+                   FIFO of final directions beside the request bookkeeping
 elm_fe_restore     checkpoint state, the restored history and stack operation, restart address
 elm_fetch_pc       F0 next-PC select and the I-cache request handshake
 elm_f1_predict     F1 prediction select (taken way, target) and the packet's history counts
@@ -259,8 +266,9 @@ that already holds the address or the round-robin slot (an F3 correction of that
 not stop the capture: the scan is the corrected one). A commit flush clears every slot, the
 watch and the chase (fence.i, an address-space or privilege change all flush).
 
-Restart chase (gshare configurations; the TAGE history is not told of a chased packet, so
-``elm_core_app_tage`` has none): a mispredict whose F0 restart is not corrected in the next
+Restart chase (every configuration; with TAGE the chased packet's history bits go into the
+TAGE history at its position and its record entry is invalidated, see the TAGE chapter): a
+mispredict whose F0 restart is not corrected in the next
 cycle registers its restart address (the resolved target on a refetch, the address behind the
 resumed packet on a buffer hit) and its slot match. In each following cycle in which the match
 holds a packet without a return-stack operation, no instruction straddles in, fetch is not
@@ -590,10 +598,11 @@ Not yet built / known limits
   conditional branches are predicted as the gshare row of that earlier fetch predicted them,
   not with the restored history (as for tail entries). A packet with a return-stack operation
   is not chased, and the chase stops at a packet into which an instruction straddles.
-* With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
-  the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
-  entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194; the figures before
-  are the TAGE chapter's, not rerun here). Gating the fill off for TAGE was not built.
+* With TAGE (``elm_core_app_tage``, measured before its restart chase) the capture fill of
+  target entries costs IPC on the sort-and-hash kernel: 1.057 against 1.064
+  (``app_tage.perf_sort_hash``; 519 target entries, 424 filled from slots, 81 hits, 2,284
+  mispredicts against 2,194; the figures before are the TAGE chapter's, not rerun here). Gating
+  the fill off for TAGE was not built.
 * The target prefetch only uses idle fetch cycles. On the integer sort-and-hash kernel the
   front end requests in almost every cycle (the fetch queue holds 0 to 2 packets), so of 154
   target entries none was prefetched and the resume buffer served 30 of 2217 mispredicts

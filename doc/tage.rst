@@ -22,10 +22,11 @@ Module             Function
 ================== ============================================================================
 elm_tage_pkg       sizes, history lengths, the index, tag and fold functions, the choice of
                    provider and alternate, the counter arithmetic
-elm_tage           top: reset sweep, F0 index and tag, tables banked by parcel, F1 base and
-                   final predictions, prediction records and their checkpoint copies
+elm_tage           top: reset sweep, F0 index and tag, the tables (base table banked by
+                   parcel, one RAM per tagged component), F1 base and F2 final predictions,
+                   prediction records and their checkpoint copies
 elm_tage_hist      speculative global and path history, history ring, checkpoint copies,
-                   restore on a flush, a mispredict and an F3 correction
+                   restore on a flush, a mispredict, an F3 correction and a chased packet
 elm_tage_update    update from the prediction record without a table read: entry writes,
                    useful bits, alternate-use counter, allocation, periodic useful-bit reset
 ================== ============================================================================
@@ -38,7 +39,7 @@ Item                             Application with TAGE
 ================================ ==============================================================
 base table                       256 rows x 8 parcels, 2-bit counters (4,096 bits)
 tagged components T1 to T4       128 rows x 8 parcels each; entry: 9-bit tag and 3-bit counter
-                                 (4 x 128 x 96 bits = 49,152 bits)
+                                 (4 x 128 x 96 bits = 49,152 bits), one RAM per component
 useful bits                      2 bits per tagged entry, in flops (4 x 1,024 x 2 = 8,192 bits)
 history lengths T1 to T4         5, 12, 27, 64 conditional branches (ratio about 2.3)
 path history                     16 bits (one per history bit), used up to the length of each
@@ -51,9 +52,29 @@ total predictor storage          61,440 bits (60 Kbit); beside it 512 bits of hi
 
 The tables hold one entry per parcel in a row, as the gshare rows do: a row is indexed by the
 16-byte packet, and the entry of parcel ``p`` predicts the conditional branch whose last parcel
-is ``p``. Each table is banked by parcel (eight ``elm_ram_1r1w`` of one entry each: 256 x 2
-bits for the base table, 128 x 12 bits per tagged component), so that an update writes one
-entry alone. One read of every bank gives the predictions of every branch of the packet.
+is ``p``. One read of a row gives the predictions of every branch of the packet.
+
+Bank and port plan (every table an ``elm_ram_1r1w``, one read and one write port):
+
+* Base table: eight banks, one per parcel, of 256 x 2 bits, in flip-flops (4,096 bits, not
+  above the RAM wrapper's macro threshold). Read port: the F0 lookup, data in F1. Write port:
+  the update (the bank of the branch's parcel) and the reset sweep.
+* T1 to T4: one RAM per component of 128 rows x 96 bits (eight 12-bit entries) with a write
+  mask of one entry (``MaskW`` 8); in the ASAP7 view two ``fakeregfile_128x64`` macros each,
+  eight in all. Read port: the F1 lookup at the row registered in F0, data in F2. Write port:
+  the update (one entry, by the write mask) and the reset sweep (whole rows).
+* Record table: 32 x 68 bits in flip-flops. Read port: the checkpoint take. Write port: the
+  F2 record write, the invalidations and the reset sweep.
+
+Each RAM has one read and one write port, so lookups (read ports only) and updates (write ports
+only) never conflict and no update queue is needed: at most one conditional branch resolves per
+cycle and its update writes at most one entry of each table. The tagged components have one RAM
+each with a row of eight entries, so that the lookup reads one word per component and the update
+writes one entry of it through the write mask: the tagged entries, 49,152 of the 61,440 bits,
+are the eight macros, with no read select in logic beyond the wrapper's hold register. The
+useful bits stay in flip-flops (2,048 per component, half the macro threshold; the update reads
+them in U1 at a registered row), so the periodic useful-bit reset clears them in one cycle and
+needs no background sweep.
 
 Histories
 ---------
@@ -88,15 +109,20 @@ direction.
 Pipelining:
 
 * F0: the row and tag of each component and the base row from the fetch address and the lookup
-  history; one read of every bank (the read ports serve only the lookup). The MSB of
-  ``use_alt`` is registered with the tags.
+  history; one read of every base bank. The component rows and tags and the MSB of
+  ``use_alt`` are registered.
 * F1: the base direction of each parcel goes to the F1 prediction (the next-fetch address path
-  sees only the base table's read data, as with gshare). The final direction of each parcel (tag
-  compares, provider, alternate) goes into the request bookkeeping only, not into the
-  next-fetch address; so does the prediction record (next section). ``elm_tage`` also gives,
-  per parcel, the base counter weakly not taken (1), used for the target prefetch of the
-  front-end chapter, and the final direction weakly not taken (not taken, from a provider
-  counter of 3 or 4, or from a base counter of 1 without a provider).
+  sees only the base table's read data, as with gshare). One read of every tagged component at
+  the registered row: the RAM address comes from a register, not from the next-fetch address
+  path. ``elm_tage`` also gives, per parcel, the base counter weakly not taken (1), used for
+  the target prefetch of the front-end chapter. The base row read is registered for F2.
+* F2: from the components' read data, the registered tags and base row: the final direction of
+  each parcel (tag compares, provider, alternate) and the final direction weakly not taken
+  (not taken, from a provider counter of 3 or 4, or from a base counter of 1 without a
+  provider); the prediction record (next section) is written. The final directions wait for
+  the packet's I-cache response in a FIFO of the front end beside its request bookkeeping
+  (``elm_fe_dir``): pushed in F2, popped by the response, falling through when the response
+  comes in the packet's F2 cycle (the earliest), dropped with the bookkeeping on a kill.
 * F3: the F3 scan uses the final directions; where they differ from the F1 prediction of a
   branch that decides the packet's path, F3 redirects fetch (the F3 correction of the front-end
   chapter). The override therefore costs the F3 correction's bubble (two cycles more than an F1
@@ -118,6 +144,12 @@ exactly:
 * F3 correction: the bits of the F3 packet (``n_br``, ``taken_is_br``) are written at the F3
   packet's position, ``head`` is that position plus ``n_br``; the shift registers are reloaded
   from the ring at the packet's position and shifted.
+* Chased packet (the restart chase of the front-end chapter: a packet queued from a capture
+  slot without a lookup): its ``n_br`` bits (``taken_is_br`` last) are written at ``head``,
+  ``head`` advances by ``n_br`` and the shift registers are shifted; the lookup of the request
+  of that cycle (fetch behind the chased packet) has them. The packet's history field is the
+  ``head`` before them. No F1 prediction or F3 correction is in a chase cycle (the chase drops
+  F1 to F3).
 * Checkpoint taken: the 64 directions and 16 path bits below the branch's packet position are
   copied from the ring into the checkpoint's copy.
 * Mispredict: from the checkpoint copy, ``br_before`` zeros and the branch's resolved
@@ -134,28 +166,29 @@ Prediction record
 -----------------
 
 The lookup's provider and alternate travel with the branch to its update, so that the update
-reads no table. The record of parcel ``q`` of a packet, formed in F1 from the rows read: ``hit``
+reads no table. The record of parcel ``q`` of a packet, formed in F2 from the rows read: ``hit``
 (some component hits), ``prov`` (the provider, 2 bits), ``ctr`` (the provider's counter, else
 the base counter), ``alt`` (the alternate prediction) and ``final`` (the final direction): 8
 bits, 64 per packet.
 
-* F1 predicted packet: its record is written into the record table (32 entries,
-  ``elm_ram_1r1w``) at index ``pos[4:0]`` of its history position ``pos``, with ``pos[7:5]``
-  and a valid bit.
-* The entry at a position is invalidated (valid bit 0) on a mispredict with a resume-buffer
-  hit, at the resumed packet's position (the resumed packet was not looked up with its
-  history), and on an F3 correction of a packet to which F1 gave no history bit (no
-  conditional branch the BTB knows up to its F1 taken instruction), at its position: a younger
-  packet at the same position may already have written its own record there. An invalidation
-  takes the write port before an F1 write in the same cycle (that F1 packet is dropped by the
-  correction).
+* F1 predicted packet: in its F2 cycle its record is written into the record table (32
+  entries, ``elm_ram_1r1w``) at index ``pos[4:0]`` of its history position ``pos``, with
+  ``pos[7:5]`` and a valid bit. A packet with an F3 correction in its F1 cycle writes none (the
+  correction drops it, and may have invalidated the entry of its position in that cycle).
+* The entry at a position is invalidated (valid bit 0) on a mispredict with a resume-buffer hit,
+  at the resumed packet's position (the resumed packet was not looked up with its history), for
+  a chased packet at its position (likewise), and on an F3 correction of a packet to which F1
+  gave no history bit (no conditional branch the BTB knows up to its F1 taken instruction), at
+  its position: a younger packet at the same position may already have written its own record
+  there. An invalidation takes the write port before an F2 write in the same cycle (that F2
+  packet is dropped by the mispredict or the correction).
 * Checkpoint take: the entry of the branch's packet (its history field) is read; the next cycle
   the checkpoint's copy holds the packet's 64 record bits and is valid when the entry is valid
   and its ``pos[7:5]`` equal the packet's (an entry replaced by a packet 32 positions younger
   is not taken). A branch does not resolve in the cycle after its checkpoint take.
 * The resolving branch reads the record of its last parcel from its checkpoint's copy.
 
-A packet's record is written before any of its branches reaches rename and stays until a
+A packet's record is written (F2) before any of its branches reaches rename and stays until a
 packet at the same position replaces it: at most 12 packets are between F1 and rename, and
 positions advance by one per history bit, so a replacement before the take needs more than
 32 history bits in those packets; it is detected by the position check.
@@ -186,18 +219,21 @@ when ``ctr`` is 3 or 4) and the useful bits as they are in U1, it writes:
    writes, the most significant useful bit of every tagged entry is cleared, at the next
    8,192nd the least significant one, alternately.
 
-The writes take effect at the end of U1: a lookup in U0 or U1 reads the entries before the
-update. The counters written are those read at the lookup moved by one: an update that
-follows another to the same entry before the first one was seen by a lookup of the branch
-writes over it (the usual behaviour of an update from carried prediction data). One branch
-resolves per cycle at most, so one update per cycle needs no queue, and the tables' read
-ports serve only the lookups: an update never takes a fetch cycle.
+The writes take effect at the end of U1: a lookup whose F0 is in U0 reads the entries before the
+update; one whose F0 is in U1 reads the base counter before it and the tagged entries (read in
+F1) after it. The counters written are those read at the lookup moved by one: an update that
+follows another to the same entry before the first one was seen by a lookup of the branch writes
+over it (the usual behaviour of an update from carried prediction data). One branch resolves per
+cycle at most, so one update per cycle needs no queue, and the tables' read ports serve only the
+lookups: an update never takes a fetch cycle (the tagged entry is written through the write mask
+of its component's RAM, without a read of the row).
 
 Reset
 -----
 
-After reset the tables are written one row per cycle (256 cycles, fetch stopped): base
-counters 2 (weakly taken), tagged entries tag 0 and counter 4; the record-table entries are
+After reset the tables are written one row per cycle (256 cycles, fetch stopped; a tagged row
+with all eight entries at once): base counters 2 (weakly taken), tagged entries tag 0 and
+counter 4; the record-table entries are
 invalidated and the checkpoint copies marked invalid; the useful bits are cleared, ``use_alt``
 is 8 and the update count 0.
 
@@ -209,11 +245,13 @@ Spike logs of top-level programs, and compares, against a reference model writte
 chapter, the predictions of every parcel of every packet looked up and every table entry,
 useful bit and the alternate counter after every update; the model forms the record of each
 lookup from its own tables and updates from it, with the record rules above (no record for a
-packet that F3 corrects after F1 gave it no history bit). Mispredicts, flushes and F3
-corrections are driven so that the history repair is checked through the predictions;
-resolutions in back-to-back cycles run next to lookups. At the
-top level the ``app_tage.*`` lines of the suite run programs on ``elm_core_app_tage`` compared
-with Spike.
+packet that F3 corrects after F1 gave it no history bit). The testbench plays the front end's
+stages: the base directions are read in F1, the final ones in F2, the F3 correction and the
+checkpoint takes follow from the cycle after F2 (the reference model itself has no timing and
+was not changed when the tagged read moved to F1). Mispredicts, flushes, F3 corrections and
+chased packets are driven so that the history repair is checked through the predictions;
+resolutions in back-to-back cycles run next to lookups. At the top level the ``app_tage.*``
+lines of the suite run programs on ``elm_core_app_tage`` compared with Spike.
 
 Measured
 --------

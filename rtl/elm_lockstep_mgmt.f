@@ -40,6 +40,9 @@ rtl/frontend/elm_fetch_queue.sv
 rtl/frontend/elm_frontend.sv
 rtl/frontend/elm_gshare.sv
 rtl/frontend/elm_predecode_f3.sv
+rtl/frontend/elm_fe_f3.sv
+rtl/frontend/elm_fe_dir.sv
+rtl/frontend/elm_fe_inflight.sv
 rtl/frontend/elm_ras.sv
 rtl/frontend/elm_realign.sv
 rtl/frontend/elm_resume_buf.sv

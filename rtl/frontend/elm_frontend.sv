@@ -147,7 +147,7 @@ module elm_frontend
   logic            pf_inflight;
   elm_pc_t         req_addr;
   logic [FqCntW-1:0] fq_count;
-  logic [FqCntW-1:0] inflight_q;  // accepted requests not yet through F3
+  logic [FqCntW-1:0] inflight_q;  // accepted requests not yet through F3 (elm_fe_inflight)
 
   // Room: after an F3 correction nothing is in flight any more; after a flush or mispredict
   // only the resumed packet can be queued (elm_fetch_pc adds that case).
@@ -232,35 +232,12 @@ module elm_frontend
     end
   end
 
-  // Direction predictor of the configuration. gshare: its directions serve F1 and F3. TAGE
-  // (gen_tage, below the history): base directions in F1, final directions checked in F3, and
-  // the packet's history-ring position in the front-end state's history field.
-  logic [FetchParcels-1:0] f1_ctr_final;  // directions of the F1 packet checked in F3
-  logic [GhistW-1:0]       tage_f1_hist;  // TAGE: history field of the F1 packet
-  logic [GhistW-1:0]       tage_rb_hist;  // TAGE: history field of a resumed packet
-
-  if (Cfg.BranchPredictor == BpGshare) begin : gen_gshare
-    elm_gshare #(
-        .Cfg(Cfg)
-    ) u_gshare (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .init_busy_o   (bp_busy),
-        .lookup_valid_i(fire),
-        .lookup_pc_i   (fire_pc),
-        .lookup_ghist_i(lookup_ghist),
-        .ctr_taken_o   (f1_ctr_taken),
-        .ctr_weak_nt_o (f1_ctr_weak_nt),
-        .train_valid_i (gs_train),
-        .train_pc_i    (br_end_pc),
-        .train_ghist_i (saved.ghist),
-        .train_taken_i (br_update_i.taken)
-    );
-
-    assign f1_ctr_final = f1_ctr_taken;
-    assign tage_f1_hist = '0;
-    assign tage_rb_hist = '0;
-  end
+  // Direction predictor of the configuration (elm_fe_dir, below the history): F1 directions,
+  // the directions F3 checks, and the history field of a packet.
+  logic [FetchParcels-1:0] f2_ctr_final;  // directions of the F2 response's packet for F3
+  logic [GhistW-1:0]       dir_f1_hist;   // history field of the F1 packet
+  logic [GhistW-1:0]       dir_rb_hist;   // history field of a resumed packet
+  logic [GhistW-1:0]       dir_chase_hist;  // history field of a chased packet
 
   elm_btb #(
       .Cfg(Cfg)
@@ -418,203 +395,84 @@ module elm_frontend
   );
 
   // Bookkeeping of requests in flight (pushed in F1, popped by the response in F2)
-  elm_fe_meta_t f1_meta;
   elm_fe_meta_t f2_meta;
-  logic         f2_meta_valid;
   logic         rsp_take;
 
-  always_comb begin
-    f1_meta             = '0;
-    f1_meta.pc          = f1_pc_q;
-    f1_meta.kind        = f1_kind_q;
-    f1_meta.ghist       = (Cfg.BranchPredictor == BpTage) ? tage_f1_hist : f1_ghist_q;
-    f1_meta.ctr_taken   = f1_ctr_final;
-    f1_meta.btb_br      = f1_br_mask;
-    f1_meta.pred_taken  = f1_redirect;
-    f1_meta.pred_end    = f1_end;
-    f1_meta.pred_target = f1_target;
-    f1_meta.rb_nt_end   = nt_end;
-    if ((f1_kind_q == KindBubble) || (f1_kind_q == KindTarget)) begin
-      f1_meta.rb_valid = 1'b1;
-      f1_meta.rb_idx   = f1_rb_idx_q;
-    end else begin
-      f1_meta.rb_valid = rb_alloc || nt_alloc;
-      f1_meta.rb_nt    = nt_alloc;
-      f1_meta.rb_idx   = rb_alloc_idx;
-    end
-  end
-
-  assign rsp_take = ic_rsp_valid_i && !ic_flush_o;
-
-  // The bookkeeping FIFO never fills: it has one entry per packet of fetch-queue room.
-  logic                               inflight_ready;
-  logic [$clog2(FqEntries+1)-1:0]     inflight_count;
-
-  elm_fifo #(
-      .T          (elm_fe_meta_t),
-      .Depth      (FqEntries),
-      .FallThrough(1'b0)
-  ) u_inflight_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (kill_fe),
-      .in_valid_i (f1_valid_q && !kill_fe),
-      .in_ready_o (inflight_ready),
-      .in_data_i  (f1_meta),
-      .out_valid_o(f2_meta_valid),
-      .out_ready_i(rsp_take),
-      .out_data_o (f2_meta),
-      .count_o    (inflight_count)
+  elm_fe_inflight #(
+      .Cfg(Cfg)
+  ) u_fe_inflight (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill_fe),
+      .fire_i        (fire),
+      .f1_valid_i    (f1_valid_q),
+      .f1_pc_i       (f1_pc_q),
+      .f1_kind_i     (f1_kind_q),
+      .f1_hist_i     (dir_f1_hist),
+      .f1_ctr_taken_i(f1_ctr_taken),
+      .f1_br_mask_i  (f1_br_mask),
+      .f1_taken_i    (f1_redirect),
+      .f1_end_i      (f1_end),
+      .f1_target_i   (f1_target),
+      .f1_rb_idx_i   (f1_rb_idx_q),
+      .rb_alloc_i    (rb_alloc),
+      .nt_alloc_i    (nt_alloc),
+      .rb_alloc_idx_i(rb_alloc_idx),
+      .nt_end_i      (nt_end),
+      .rsp_valid_i   (ic_rsp_valid_i),
+      .rsp_vaddr_i   (ic_rsp_i.vaddr[PcW-1:0]),
+      .ic_flush_i    (ic_flush_o),
+      .rsp_take_o    (rsp_take),
+      .f2_meta_o     (f2_meta),
+      .f3_go_i       (f3_go),
+      .inflight_o    (inflight_q)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // F2 -> F3 register
+  // F2 -> F3 register and F3 (elm_fe_f3): scan, fetch-queue packet, resume-buffer fill
   // ---------------------------------------------------------------------------------------------
-  logic         f3_valid_q;
-  elm_ic_rsp_t  f3_rsp_q;
-  elm_fe_meta_t f3_meta_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f3_valid_q <= 1'b0;
-    end else begin
-      f3_valid_q <= rsp_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_take) begin
-      f3_rsp_q  <= ic_rsp_i;
-      f3_meta_q <= f2_meta;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // F3: scan, history and return-stack update, direct-target check, fetch-queue write
-  // ---------------------------------------------------------------------------------------------
-  logic f3_bubble;
-
-  assign f3_go      = f3_valid_q && !kill_fe;
-  assign pf_done    = f3_go && (f3_meta_q.kind == KindTarget);
-  assign f3_bubble  = (f3_meta_q.kind == KindBubble) || (f3_meta_q.kind == KindTarget);
-  assign f3_predict = f3_go && (f3_meta_q.kind == KindPredict) && !halt_q;
-
-  elm_predecode_f3 u_predecode_f3 (
-      .bubble_i     (f3_bubble),
-      .pc_i         ((f3_meta_q.kind == KindBubble) ? {f3_meta_q.pc[PcW-1:4], 4'b0000} :
-                     f3_meta_q.pc),
-      .parcel_i     (f3_rsp_q.data),
-      .pdc_i        (f3_rsp_q.pdc),
-      .fault_i      (f3_rsp_q.fault),
-      .cause_i      (f3_rsp_q.cause),
-      .straddle_i   (straddle_q && !f3_bubble),
-      .last_parcel_i(last_parcel_q),
-      .pred_taken_i (f3_meta_q.pred_taken),
-      .pred_end_i   (f3_meta_q.pred_end),
-      .pred_target_i(f3_meta_q.pred_target),
-      .ctr_taken_i  (f3_meta_q.ctr_taken),
-      .btb_br_i     (f3_meta_q.btb_br),
-      .ras_top_i    (ras_top),
-      .ind_target_i (ind_target_q),
-      .scan_o       (scan)
-  );
-
+  elm_fe_meta_t   f3_meta;
+  logic           f3_fault;
+  logic           f3_bubble;
   elm_fe_packet_t f3_pkt;
-  logic           f3_rb_keep;  // the taken branch keeps its resume-buffer entry
-  logic           f3_nt_keep;  // ... the not-taken branch (it is where F1 saw it)
-
-  assign f3_rb_keep = f3_meta_q.rb_valid && !f3_meta_q.rb_nt && !scan.redirect;
-  assign f3_nt_keep = f3_meta_q.rb_valid && f3_meta_q.rb_nt && !scan.redirect &&
-      scan.br_found[f3_meta_q.rb_nt_end];
-
-  always_comb begin
-    f3_pkt                  = scan.pkt;
-    f3_pkt.rb_valid         = f3_rb_keep;
-    f3_pkt.rb_nt_valid      = f3_nt_keep;
-    f3_pkt.rb_nt_end        = f3_meta_q.rb_nt_end;
-    f3_pkt.rb_idx           = f3_meta_q.rb_idx;
-    f3_pkt.fe_state.ghist   = f3_meta_q.ghist;
-    f3_pkt.fe_state.ras_ptr = ras_ptr;
-    f3_pkt.fe_state.ras_top = ras_top;
-  end
-
-  // History after the F3 packet (taken on an F3 correction)
+  logic           f3_rb_pass;
   logic [GhistW-1:0] f3_ghist_fix;
+  logic           f3_tail;
+  elm_rb_data_t   rb_fill_data;
+  elm_rb_data_t   cap_f3_data;
 
-  assign f3_ghist_fix = (f3_meta_q.ghist << scan.n_br) | GhistW'(scan.taken_is_br);
-
-  // Fall-through of a predicted-taken conditional branch before the last parcel: the rest of
-  // its own packet, from the parcel after the branch, scanned with the packet's gshare
-  // directions (a conditional branch in it may be predicted taken) and no F1 prediction.
-  elm_f3_scan_t    tail_scan;
-  elm_parcel_idx_t tail_first;
-  logic            f3_tail;  // the F3 packet fills its taken branch's entry with its tail
-
-  assign tail_first = f3_meta_q.pred_end + elm_parcel_idx_t'(1);
-  assign f3_tail    = f3_go && (f3_meta_q.kind == KindPredict) && f3_meta_q.rb_valid &&
-      !f3_meta_q.rb_nt && (f3_meta_q.pred_end != LastParcel);
-
-  elm_predecode_f3 u_predecode_tail (
-      .bubble_i     (1'b0),
-      .pc_i         ({f3_meta_q.pc[PcW-1:4], tail_first, 1'b0}),
-      .parcel_i     (f3_rsp_q.data),
-      .pdc_i        (f3_rsp_q.pdc),
-      .fault_i      (f3_rsp_q.fault),
-      .cause_i      (f3_rsp_q.cause),
-      .straddle_i   (1'b0),
-      .last_parcel_i(last_parcel_q),
-      .pred_taken_i (1'b0),
-      .pred_end_i   ('0),
-      .pred_target_i('0),
-      .ctr_taken_i  (f3_meta_q.ctr_taken),
-      .btb_br_i     (f3_meta_q.btb_br & ~elm_fe_below(tail_first)),
-      .ras_top_i    (ras_top),
-      .ind_target_i (ind_target_q),
-      .scan_o       (tail_scan)
+  elm_fe_f3 u_fe_f3 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rsp_take_i    (rsp_take),
+      .rsp_i         (ic_rsp_i),
+      .meta_i        (f2_meta),
+      .ctr_taken_i   (f2_ctr_final),
+      .kill_i        (kill_fe),
+      .halt_i        (halt_q),
+      .straddle_i    (straddle_q),
+      .last_parcel_i (last_parcel_q),
+      .ras_top_i     (ras_top),
+      .ras_ptr_i     (ras_ptr),
+      .ind_target_i  (ind_target_q),
+      .go_o          (f3_go),
+      .predict_o     (f3_predict),
+      .bubble_o      (f3_bubble),
+      .pf_done_o     (pf_done),
+      .meta_o        (f3_meta),
+      .fault_o       (f3_fault),
+      .scan_o        (scan),
+      .pkt_o         (f3_pkt),
+      .rb_pass_o     (f3_rb_pass),
+      .ghist_fix_o   (f3_ghist_fix),
+      .tail_o        (f3_tail),
+      .rb_fill_data_o(rb_fill_data),
+      .cap_data_o    (cap_f3_data)
   );
 
-  // Resume-buffer content: a bubble or target packet, or the tail of the F3 packet. The RVC
-  // expansion is the same for both scans of one packet: the main scan's is taken.
-  elm_f3_scan_t rb_src;
-  elm_rb_data_t rb_fill_data;
-
-  assign rb_src = f3_tail ? tail_scan : scan;
-
-  always_comb begin
-    rb_fill_data               = '0;
-    rb_fill_data.pkt           = rb_src.pkt;
-    rb_fill_data.pkt.exp       = scan.pkt.exp;
-    rb_fill_data.taken_is_ret  = rb_src.taken_is_ret;
-    rb_fill_data.next_pc       = rb_src.next_pc;
-    rb_fill_data.n_br          = rb_src.n_br;
-    rb_fill_data.taken_is_br   = rb_src.taken_is_br;
-    rb_fill_data.ras_op        = rb_src.ras_op;
-    rb_fill_data.ras_push_addr = rb_src.ras_push_addr;
-    rb_fill_data.straddle      = rb_src.straddle;
-    rb_fill_data.last_parcel   = rb_src.last_parcel;
-  end
-
-  // Capture of target packets from the fetch stream: the main scan of a normally predicted
-  // packet that starts at its fetch address (no straddle in) and has no fetch fault.
-  elm_rb_data_t cap_f3_data;
-
-  always_comb begin
-    cap_f3_data               = '0;
-    cap_f3_data.pkt           = scan.pkt;
-    cap_f3_data.taken_is_ret  = scan.taken_is_ret;
-    cap_f3_data.next_pc       = scan.next_pc;
-    cap_f3_data.n_br          = scan.n_br;
-    cap_f3_data.taken_is_br   = scan.taken_is_br;
-    cap_f3_data.ras_op        = scan.ras_op;
-    cap_f3_data.ras_push_addr = scan.ras_push_addr;
-    cap_f3_data.straddle      = scan.straddle;
-    cap_f3_data.last_parcel   = scan.last_parcel;
-  end
-
-  // Restart chase (gshare only: the TAGE history is not told of a chased packet). A step needs
-  // room for its packet and the request behind it, no instruction straddling in and fetch
-  // running; the restart of a mispredict whose F0 guess is corrected is not chased.
-  localparam bit ChaseEn = (Cfg.BranchPredictor == BpGshare);
+  // Restart chase. A step needs room for its packet and the request behind it, no instruction
+  // straddling in and fetch running; the restart of a mispredict whose F0 guess is corrected is
+  // not chased. The direction predictor's history takes the chased packet's bits.
 
   elm_rb_data_t chase_data;
   logic         chase_ok;
@@ -624,7 +482,7 @@ module elm_frontend
 
   elm_rb_capture #(
       .Slots  (Cfg.ResumeBufEntries),
-      .ChaseEn(ChaseEn)
+      .ChaseEn(1'b1)
   ) u_rb_capture (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -634,8 +492,8 @@ module elm_frontend
       .look_data_o     (cap_data),
       .watch_i         (cap_watch),
       .watch_pc_i      (pf_pc),
-      .f3_valid_i      (f3_predict && !straddle_q && !f3_rsp_q.fault),
-      .f3_pc_i         (f3_meta_q.pc),
+      .f3_valid_i      (f3_predict && !straddle_q && !f3_fault),
+      .f3_pc_i         (f3_meta.pc),
       .f3_data_i       (cap_f3_data),
       .chase_start_i   (br_mispredict && !br_fix),
       .chase_start_pc_i(rs_hit ? rs_pc : br_update_i.target),
@@ -654,7 +512,7 @@ module elm_frontend
     chase_pkt.rb_valid         = 1'b0;
     chase_pkt.rb_nt_valid      = 1'b0;
     chase_pkt.rb_idx           = '0;
-    chase_pkt.fe_state.ghist   = ghist_q;
+    chase_pkt.fe_state.ghist   = dir_chase_hist;
     chase_pkt.fe_state.ras_ptr = ras_ptr;
     chase_pkt.fe_state.ras_top = ras_top;
   end
@@ -669,7 +527,7 @@ module elm_frontend
     rb_pkt.rb_valid         = 1'b0;
     rb_pkt.rb_nt_valid      = 1'b0;
     rb_pkt.rb_idx           = '0;
-    rb_pkt.fe_state.ghist   = (Cfg.BranchPredictor == BpTage) ? tage_rb_hist : ghist_restored;
+    rb_pkt.fe_state.ghist   = dir_rb_hist;
     rb_pkt.fe_state.ras_ptr = saved.ras_ptr;
     rb_pkt.fe_state.ras_top = saved.ras_top;
     if (rb_hit_data.taken_is_ret) begin
@@ -695,56 +553,50 @@ module elm_frontend
     end
   end
 
-  // TAGE: its own history follows the updates of ghist_q above (see the TAGE chapter).
-  if (Cfg.BranchPredictor == BpTage) begin : gen_tage
-    logic [FetchParcels-1:0] tage_weak_nt;  // final direction weakly not taken (not used)
-
-    elm_tage #(
-        .Cfg(Cfg)
-    ) u_tage (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .busy_o        (bp_busy),
-        .lookup_valid_i(fire),
-        .lookup_pc_i   (fire_pc),
-        .base_taken_o  (f1_ctr_taken),
-        .base_weak_nt_o(f1_ctr_weak_nt),
-        .pred_taken_o  (f1_ctr_final),
-        .pred_weak_nt_o(tage_weak_nt),
-        .f1_pos_o      (tage_f1_hist),
-        .flush_i       (flush_i.valid),
-        .mispredict_i  (br_mispredict),
-        .br_update_i   (br_update_i),
-        .br_end_pc_i   (br_end_pc),
-        .rb_hit_i      (rb_hit),
-        .rb_pc_i       (rb_hit_data.pkt.pc),
-        .rb_n_br_i     (rb_hit_data.n_br),
-        .rb_t_br_i     (rb_hit_data.taken_is_br),
-        .restored_pos_o(tage_rb_hist),
-        .f3_fix_i      (f3_predict && scan.redirect),
-        .f3_pos_i      (f3_meta_q.ghist),
-        .f3_pc_i       (f3_meta_q.pc),
-        .f3_n_br_i     (scan.n_br),
-        .f3_t_br_i     (scan.taken_is_br),
-        .f3_btb_br_i   (f3_meta_q.btb_br),
-        .f3_pred_taken_i(f3_meta_q.pred_taken),
-        .f3_pred_end_i (f3_meta_q.pred_end),
-        .f1_predict_i  (f1_predict),
-        .f1_pc_i       (f1_pc_q),
-        .f1_n_nt_i     (f1_n_nt),
-        .f1_n_i        (f1_n),
-        .f1_t_br_i     (f1_t_br),
-        .ckpt_take_i   (ckpt_take_i),
-        .train_valid_i (gs_train),
-        .train_pc_i    (br_end_pc),
-        .train_taken_i (br_update_i.taken)
-    );
-
-    // TAGE trains with its own checkpoint copy of the history, not the saved history field.
-    logic unused_saved;
-
-    assign unused_saved = ^saved.ghist ^ ^tage_weak_nt;
-  end
+  // Direction predictor. TAGE's own history follows the updates of ghist_q above (see the
+  // TAGE chapter).
+  elm_fe_dir #(
+      .Cfg(Cfg)
+  ) u_fe_dir (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .busy_o          (bp_busy),
+      .lookup_valid_i  (fire),
+      .lookup_pc_i     (fire_pc),
+      .lookup_ghist_i  (lookup_ghist),
+      .f1_taken_o      (f1_ctr_taken),
+      .f1_weak_nt_o    (f1_ctr_weak_nt),
+      .f1_ghist_i      (f1_ghist_q),
+      .f1_hist_o       (dir_f1_hist),
+      .f1_push_i       (f1_valid_q && !kill_fe),
+      .kill_i          (kill_fe),
+      .rsp_take_i      (rsp_take),
+      .f2_meta_dir_i   (f2_meta.ctr_taken),
+      .f2_dir_o        (f2_ctr_final),
+      .flush_i         (flush_i.valid),
+      .mispredict_i    (br_mispredict),
+      .br_update_i     (br_update_i),
+      .br_end_pc_i     (br_end_pc),
+      .rb_hit_i        (rb_hit),
+      .rb_data_i       (rb_hit_data),
+      .ghist_restored_i(ghist_restored),
+      .rb_hist_o       (dir_rb_hist),
+      .f3_fix_i        (f3_predict && scan.redirect),
+      .f3_meta_i       (f3_meta),
+      .f3_scan_i       (scan),
+      .chase_i         (chase_go),
+      .chase_data_i    (chase_data),
+      .ghist_i         (ghist_q),
+      .chase_hist_o    (dir_chase_hist),
+      .f1_predict_i    (f1_predict),
+      .f1_pc_i         (f1_pc_q),
+      .f1_n_nt_i       (f1_n_nt),
+      .f1_n_i          (f1_n),
+      .f1_t_br_i       (f1_t_br),
+      .ckpt_take_i     (ckpt_take_i),
+      .train_valid_i   (gs_train),
+      .train_ghist_i   (saved.ghist)
+  );
 
   // F3 state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -781,17 +633,6 @@ module elm_frontend
       last_parcel_q <= chase_data.last_parcel;
     end else if (f3_predict) begin
       last_parcel_q <= scan.last_parcel;
-    end
-  end
-
-  // In-flight count: +1 per accepted request, -1 per packet through F3 (any kind)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else if (kill_fe) begin
-      inflight_q <= FqCntW'(fire);
-    end else begin
-      inflight_q <= inflight_q + FqCntW'(fire) - FqCntW'(f3_go);
     end
   end
 
@@ -833,13 +674,13 @@ module elm_frontend
       .alloc_tgt_i(nt_alloc),
       .alloc_tgt_pc_i(nt_target),
       .fill_i     ((f3_go && f3_bubble) || f3_tail),
-      .fill_idx_i (f3_meta_q.rb_idx),
+      .fill_idx_i (f3_meta.rb_idx),
       .fill_data_i(rb_fill_data),
       .cap_fill_i (cap_fill),
       .cap_idx_i  (pf_idx),
       .cap_data_i (cap_data),
-      .pass_i     (f3_predict && (f3_rb_keep || f3_nt_keep)),
-      .pass_idx_i (f3_meta_q.rb_idx),
+      .pass_i     (f3_predict && f3_rb_pass),
+      .pass_idx_i (f3_meta.rb_idx),
       .fe_kill_i  (f3_redir_q || chase_go),
       .ic_flush_i (ic_flush_o),
       .ckpt_take_i(ckpt_take_i),
@@ -891,34 +732,18 @@ module elm_frontend
       .dec_ready_i (dec_ready_i)
   );
 
-  // Upper bits of the boot address beyond the PC width are not used; the response address is
-  // only checked by an assertion; the bookkeeping FIFO status is implied by the room check.
-  // Of the tail scan only the resume-buffer fields are used; the saved br_before only in the
-  // restore.
+  // Upper bits of the boot address beyond the PC width are not used; the saved br_before is
+  // used only in the restore; the F3 scan and the F3 bookkeeping entry are used in part.
   logic unused_bits;
 
-  assign unused_bits = ^boot_addr_i[63:PcW] ^ ^f3_rsp_q.vaddr ^ inflight_ready ^
-      ^inflight_count ^ ^tail_scan ^ ^rb_src ^ ^saved.br_before ^ ^chase_data;
+  assign unused_bits = ^boot_addr_i[63:PcW] ^ ^saved.br_before ^ ^chase_data ^ ^scan ^ ^f3_meta;
 
 `ifndef SYNTHESIS
-  a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> f2_meta_valid)
-  else $error("elm_frontend: I-cache response without an outstanding request");
-
-  a_rsp_vaddr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_take |-> ic_rsp_i.vaddr[PcW-1:4] == f2_meta.pc[PcW-1:4])
-  else $error("elm_frontend: I-cache response out of request order");
-
   // A prefetch in flight needs no fetch-queue slot.
   a_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !kill_fe |-> (32'(fq_count) + 32'(inflight_q)) <= (FqEntries + 32'(pf_inflight)))
   else $error("elm_frontend: more packets in flight than fetch-queue room");
-
-  a_inflight_fifo :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight_q) <= FqEntries)
-  else $error("elm_frontend: more requests in flight than bookkeeping entries");
 
   a_req_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,16 +1,18 @@
 // elm_tage: TAGE direction predictor of the front end (configurations with BranchPredictor ==
 // BpTage), a drop-in alternative to elm_gshare: a base table of two-bit counters and four
-// tagged components, rows of one entry per parcel, each table banked by parcel (sizes in
-// elm_tage_pkg).
+// tagged components, rows of one entry per parcel (sizes in elm_tage_pkg).
 // Lookup: F0 computes the rows and tags from the request address and the speculative history
-// (elm_tage_hist) and reads every bank; F1 gives the base direction per parcel (the only table
-// data in the next-fetch address path, as gshare's) and the final TAGE direction per parcel
-// (tag compares, provider, alternate), which the front end checks in F3.
+// (elm_tage_hist) and reads the base table (banked by parcel, flops); F1 gives the base
+// direction per parcel (the only table data in the next-fetch address path, as gshare's) and
+// reads the tagged components (one RAM each, rows of eight entries, a macro in the ASAP7
+// view); F2 gives the final TAGE direction per parcel (tag compares, provider, alternate),
+// which the front end checks in F3, and writes the packet's prediction record.
 // The front end carries the packet's history position (f1_pos_o) in its history field; the
-// history follows the front end's flush, mispredict, F3-correction and F1 updates.
-// Training: the F1 prediction record of the packet (elm_tage_rec) travels with its branches
-// to their checkpoints; a resolved conditional branch updates the tables from it without a
-// table read (elm_tage_update), one entry write per bank, beside the lookups.
+// history follows the front end's flush, mispredict, F3-correction, chase and F1 updates.
+// Training: the record (elm_tage_rec) travels with the packet's branches to their checkpoints;
+// a resolved conditional branch updates the tables from it without a table read
+// (elm_tage_update): one entry write per table through the write port (write mask of one
+// entry), beside the lookups on the read ports.
 // After reset every row is written, one per cycle (busy_o: the front end requests no fetch).
 module elm_tage
   import elm_pkg::*;
@@ -28,8 +30,8 @@ module elm_tage
     input  elm_pc_t                 lookup_pc_i,
     output logic [FetchParcels-1:0] base_taken_o,    // F1: base counter MSB per parcel
     output logic [FetchParcels-1:0] base_weak_nt_o,  // F1: base counter weakly not taken
-    output logic [FetchParcels-1:0] pred_taken_o,    // F1: final direction per parcel
-    output logic [FetchParcels-1:0] pred_weak_nt_o,  // F1: ... not taken, from a weak counter
+    output logic [FetchParcels-1:0] pred_taken_o,    // F2: final direction per parcel
+    output logic [FetchParcels-1:0] pred_weak_nt_o,  // F2: ... not taken, from a weak counter
     output logic [GhistW-1:0]       f1_pos_o,        // F1: history position of the packet
     // History updates of the front end (flush, mispredict with the resumed packet)
     input  logic                    flush_i,
@@ -50,6 +52,12 @@ module elm_tage
     input  logic [FetchParcels-1:0] f3_btb_br_i,     // its F1 prediction: BTB branches,
     input  logic                    f3_pred_taken_i, // ... taken instruction
     input  elm_parcel_idx_t         f3_pred_end_i,
+    // Chased packet (queued from a capture slot without a lookup)
+    input  logic                    chase_i,
+    input  elm_pc_t                 chase_pc_i,
+    input  logic [NbrW-1:0]         chase_n_br_i,
+    input  logic                    chase_t_br_i,
+    output logic [GhistW-1:0]       chase_pos_o,     // history field of the chased packet
     // F1 predicted packet
     input  logic                    f1_predict_i,
     input  elm_pc_t                 f1_pc_i,
@@ -74,7 +82,6 @@ module elm_tage
     $fatal(1, "elm_tage: table storage outside the specification's budget");
   end
 
-  localparam int unsigned EntryBits = $bits(tage_entry_t);
   localparam int unsigned CkptIdxW = $clog2(Cfg.Checkpoints);
 
   // ---------------------------------------------------------------------------------------------
@@ -104,6 +111,7 @@ module elm_tage
   tage_path_t lookup_path;
   tage_pos_t  restored_pos;
   tage_pos_t  lookup_pos;
+  tage_pos_t  head;
   tage_hist_t train_hist;
   tage_path_t train_path;
 
@@ -125,6 +133,11 @@ module elm_tage
       .f3_pc_i       (f3_pc_i),
       .f3_n_br_i     (f3_n_br_i),
       .f3_t_br_i     (f3_t_br_i),
+      .chase_i       (chase_i),
+      .chase_pc_i    (chase_pc_i),
+      .chase_n_br_i  (chase_n_br_i),
+      .chase_t_br_i  (chase_t_br_i),
+      .head_o        (head),
       .f1_predict_i  (f1_predict_i),
       .f1_pc_i       (f1_pc_i),
       .f1_n_nt_i     (f1_n_nt_i),
@@ -140,15 +153,23 @@ module elm_tage
   );
 
   // ---------------------------------------------------------------------------------------------
-  // F0: rows and tags of the request; F1 registers (tags, position, alternate-use MSB)
+  // F0: rows and tags of the request. F1 registers: rows and tags of the components, history
+  // position, alternate-use MSB; F2 registers: tags, position, alternate-use MSB, base row.
   // ---------------------------------------------------------------------------------------------
   tage_base_idx_t                  f0_base_idx;
   tage_row_idx_t  [TageTables-1:0] f0_idx;
   tage_tag_t      [TageTables-1:0] f0_tag;
+  logic                            f1_rd_q;       // F1: the tagged components are read
+  tage_row_idx_t  [TageTables-1:0] f1_idx_q;
   tage_tag_t      [TageTables-1:0] f1_tag_q;
   tage_pos_t                       f1_pos_q;
   logic                            f1_use_alt_q;
+  tage_tag_t      [TageTables-1:0] f2_tag_q;
+  tage_pos_t                       f2_pos_q;
+  logic                            f2_use_alt_q;
+  tage_base_row_t                  f2_base_q;
   logic                            use_alt;
+  tage_base_row_t                  base_rdata;
 
   always_comb begin
     f0_base_idx = tage_base_index(lookup_pc_i[11:4]);
@@ -158,19 +179,35 @@ module elm_tage
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_rd_q <= 1'b0;
+    end else begin
+      f1_rd_q <= lookup_valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (lookup_valid_i) begin
+      f1_idx_q     <= f0_idx;
       f1_tag_q     <= f0_tag;
       f1_pos_q     <= lookup_pos;
       f1_use_alt_q <= use_alt;
+    end
+    if (f1_rd_q) begin
+      f2_tag_q     <= f1_tag_q;
+      f2_pos_q     <= f1_pos_q;
+      f2_use_alt_q <= f1_use_alt_q;
+      f2_base_q    <= base_rdata;
     end
   end
 
   assign f1_pos_o = GhistW'(f1_pos_q);
 
   // ---------------------------------------------------------------------------------------------
-  // Tables, banked by parcel: the read port serves the F0 lookup only, the write port the
-  // update (one entry per table) and the reset sweep
+  // Tables. Base table banked by parcel (read in F0, flops). Tagged components: one RAM each,
+  // a row of FetchParcels entries, read in F1; the write port serves the update (one entry,
+  // by the write mask) and the reset sweep (whole rows). The read ports serve the lookup only.
   // ---------------------------------------------------------------------------------------------
   elm_parcel_idx_t                                    upd_slot;
   logic                                               upd_base_we;
@@ -179,11 +216,12 @@ module elm_tage
   logic           [TageTables-1:0]                    upd_we;
   tage_row_idx_t  [TageTables-1:0]                    upd_waddr;
   tage_entry_t    [TageTables-1:0]                    upd_wdata;
-  tage_base_row_t                                     base_rdata;
   tage_row_t      [TageTables-1:0]                    rdata;
   tage_entry_t                                        init_entry;
+  logic           [FetchParcels-1:0]                  upd_mask;
 
   assign init_entry = '{tag: '0, ctr: TageCtrInit};
+  assign upd_mask   = FetchParcels'(1) << upd_slot;
 
   for (genvar q = 0; q < FetchParcels; q++) begin : gen_bank
     logic base_we;
@@ -202,32 +240,37 @@ module elm_tage
         .raddr_i(f0_base_idx),
         .rdata_o(base_rdata[q])
     );
+  end
 
-    for (genvar t = 0; t < TageTables; t++) begin : gen_table
-      logic we;
-
-      assign we = upd_we[t] && (upd_slot == elm_parcel_idx_t'(q));
-
-      elm_ram_1r1w #(
-          .Depth(TageRows),
-          .Width(EntryBits)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .we_i   (init_q || we),
-          .waddr_i(init_q ? init_idx_q[TageRowW-1:0] : upd_waddr[t]),
-          .wdata_i(init_q ? init_entry : upd_wdata[t]),
-          .re_i   (lookup_valid_i),
-          .raddr_i(f0_idx[t]),
-          .rdata_o(rdata[t][q])
-      );
-    end
+  for (genvar t = 0; t < TageTables; t++) begin : gen_table
+    elm_ram_1r1w #(
+        .Depth(TageRows),
+        .Width($bits(tage_row_t)),
+        .MaskW(FetchParcels)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (init_q || upd_we[t]),
+        .waddr_i(init_q ? init_idx_q[TageRowW-1:0] : upd_waddr[t]),
+        .wdata_i(init_q ? {FetchParcels{init_entry}} : {FetchParcels{upd_wdata[t]}}),
+        .wmask_i(init_q ? '1 : upd_mask),
+        .re_i   (f1_rd_q),
+        .raddr_i(f1_idx_q[t]),
+        .rdata_o(rdata[t])
+    );
   end
 
   // ---------------------------------------------------------------------------------------------
-  // F1: base and final directions and the prediction record per parcel
+  // F1: base directions. F2: final directions and the prediction record per parcel.
   // ---------------------------------------------------------------------------------------------
-  tage_pkt_rec_t           f1_rec;
+  tage_pkt_rec_t           f2_rec;
   logic [FetchParcels-1:0] unused_ch;  // direction and weakness of the provider: in the record
+
+  always_comb begin
+    for (int unsigned q = 0; q < FetchParcels; q++) begin
+      base_taken_o[q]   = base_rdata[q][1];
+      base_weak_nt_o[q] = (base_rdata[q] == 2'd1);
+    end
+  end
 
   always_comb begin
     for (int unsigned q = 0; q < FetchParcels; q++) begin
@@ -235,31 +278,31 @@ module elm_tage
       logic         [TageTables-1:0][TageCtrW-1:0] ctr;
       tage_choice_t                                ch;
       for (int unsigned t = 0; t < TageTables; t++) begin
-        hit[t] = (rdata[t][q].tag == f1_tag_q[t]);
+        hit[t] = (rdata[t][q].tag == f2_tag_q[t]);
         ctr[t] = rdata[t][q].ctr;
       end
-      ch                  = tage_choose(hit, ctr, base_rdata[q][1], f1_use_alt_q);
-      base_taken_o[q]     = base_rdata[q][1];
-      base_weak_nt_o[q]   = (base_rdata[q] == 2'd1);
+      ch                  = tage_choose(hit, ctr, f2_base_q[q][1], f2_use_alt_q);
       pred_taken_o[q]     = ch.final_dir;
-      pred_weak_nt_o[q]   = !ch.final_dir && (ch.hit ? ch.prov_weak : (base_rdata[q] == 2'd1));
-      f1_rec[q].hit       = ch.hit;
-      f1_rec[q].prov      = ch.prov;
-      f1_rec[q].ctr       = ch.hit ? ch.prov_ctr : TageCtrW'(base_rdata[q]);
-      f1_rec[q].alt_dir   = ch.alt_dir;
-      f1_rec[q].final_dir = ch.final_dir;
+      pred_weak_nt_o[q]   = !ch.final_dir && (ch.hit ? ch.prov_weak : (f2_base_q[q] == 2'd1));
+      f2_rec[q].hit       = ch.hit;
+      f2_rec[q].prov      = ch.prov;
+      f2_rec[q].ctr       = ch.hit ? ch.prov_ctr : TageCtrW'(f2_base_q[q]);
+      f2_rec[q].alt_dir   = ch.alt_dir;
+      f2_rec[q].final_dir = ch.final_dir;
       unused_ch[q]        = ch.prov_dir;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Prediction records: written at F1, invalidated for a resumed packet and for an F3
-  // correction of a packet that F1 gave no history bit, copied at the checkpoint take
+  // Prediction records: written at F2 of an F1 predicted packet, invalidated for a resumed or
+  // a chased packet and for an F3 correction of a packet that F1 gave no history bit, copied
+  // at the checkpoint take
   // ---------------------------------------------------------------------------------------------
   logic [FetchParcels-1:0] f3_f1_region;  // parcels up to the F1 packet's taken instruction
   logic                    f3_f1_nobits;  // F1 gave the F3 packet no history bit
   logic                    rec_inval;
   logic [TageRecKeyW-1:0]  rec_inval_key;
+  logic                    f2_wr_q;       // F2: the record of the F1 predicted packet is written
   logic                    take;
   logic                    train_rec_valid;
   tage_rec_t               train_rec;
@@ -267,12 +310,23 @@ module elm_tage
   assign f3_f1_region = f3_pred_taken_i ?
       (elm_fe_below(f3_pred_end_i) | (FetchParcels'(1) << f3_pred_end_i)) : '1;
   assign f3_f1_nobits = ((f3_btb_br_i & f3_f1_region) == '0);
-  assign rec_inval     = (mispredict_i && rb_hit_i) || (f3_fix_i && f3_f1_nobits);
+  assign rec_inval     = (mispredict_i && rb_hit_i) || (f3_fix_i && f3_f1_nobits) || chase_i;
   assign rec_inval_key = mispredict_i ? restored_pos[TageRecKeyW-1:0] :
-      f3_pos_i[TageRecKeyW-1:0];
+      chase_i ? head[TageRecKeyW-1:0] : f3_pos_i[TageRecKeyW-1:0];
   assign take          = ckpt_take_i.valid && !flush_i && !mispredict_i;
 
-  // Record table: one write (sweep, invalidation before the F1 write), one read (take); an
+  // A packet that an F3 correction drops in its F1 cycle writes no record: the correction may
+  // have invalidated the entry of its position in that cycle. An invalidation in its F2 cycle
+  // takes the write port (the packet is dropped by it).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_wr_q <= 1'b0;
+    end else begin
+      f2_wr_q <= f1_predict_i && !f3_fix_i;
+    end
+  end
+
+  // Record table: one write (sweep, invalidation before the F2 write), one read (take); an
   // entry holds the position bits above its index, so that a record replaced by a packet
   // TageRecEntries positions younger is not taken for the branch's.
   typedef logic [TageRecKeyW-1:0] rec_key_t;
@@ -286,9 +340,9 @@ module elm_tage
   assign take_pos = ckpt_take_i.fe_state.ghist[TagePosW-1:0];
 
   always_comb begin
-    rec_we    = init_q || rec_inval || f1_predict_i;
-    rec_waddr = f1_pos_q[TageRecKeyW-1:0];
-    rec_wdata = '{valid: 1'b1, pos_hi: f1_pos_q[TagePosW-1:TageRecKeyW], rec: f1_rec};
+    rec_we    = init_q || rec_inval || f2_wr_q;
+    rec_waddr = f2_pos_q[TageRecKeyW-1:0];
+    rec_wdata = '{valid: 1'b1, pos_hi: f2_pos_q[TagePosW-1:TageRecKeyW], rec: f2_rec};
     if (init_q) begin
       rec_waddr = init_idx_q[TageRecKeyW-1:0];
       rec_wdata = '0;
@@ -368,6 +422,7 @@ module elm_tage
   );
 
   assign restored_pos_o = GhistW'(restored_pos);
+  assign chase_pos_o    = GhistW'(head);
 
   // Only the packet bits of the request address are used; the F3 history field holds only a
   // ring position (its upper bits are zero).
@@ -394,6 +449,10 @@ module elm_tage
   a_rec_write_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !f1_predict_i)
   else $error("elm_tage: F1 prediction during the reset sweep");
+
+  a_upd_mask_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(upd_mask))
+  else $error("elm_tage: update write mask not one-hot");
 
   // The training branch's checkpoint belongs to the resolving instruction.
   a_train_is_update :

@@ -6,7 +6,7 @@
 // mispredict restores the history from the copy and a resolved branch trains with it. The
 // updates follow the front end's 12-bit history: flush (cleared), mispredict (checkpoint copy,
 // the resolved branch, the resumed packet), F3 correction (reloaded from the ring at the F3
-// packet's position), F1 prediction (shifted).
+// packet's position), a chased packet and the F1 prediction (shifted).
 // Latency: lookup and restore outputs are combinational (F0, mispredict cycle); the state is
 // written at the edge. Handshakes: none; a checkpoint take in a flush or mispredict cycle is
 // ignored.
@@ -35,6 +35,12 @@ module elm_tage_hist
     input  elm_pc_t         f3_pc_i,
     input  logic [NbrW-1:0] f3_n_br_i,
     input  logic            f3_t_br_i,
+    // Chased packet (queued from a capture slot; its bits go in at head_o)
+    input  logic            chase_i,
+    input  elm_pc_t         chase_pc_i,
+    input  logic [NbrW-1:0] chase_n_br_i,
+    input  logic            chase_t_br_i,
+    output tage_pos_t       head_o,         // position of a chased packet
     // F1 predicted packet: not-taken count (lookup), count and taken bit (history)
     input  logic            f1_predict_i,
     input  elm_pc_t         f1_pc_i,
@@ -148,6 +154,7 @@ module elm_tage_hist
   assign pos_s  = rb_hit_i ? (pos_r + TagePosW'(rb_n_br_i)) : pos_r;
 
   assign restored_pos_o = pos_r;
+  assign head_o         = head_q;
   assign train_hist_o   = saved.hist;
   assign train_path_o   = saved.path;
 
@@ -163,6 +170,10 @@ module elm_tage_hist
       lookup_hist_o = hist_s;
       lookup_path_o = path_s;
       lookup_pos_o  = pos_s;
+    end else if (chase_i) begin
+      lookup_hist_o = shift_h(hist_q, chase_n_br_i, chase_t_br_i);
+      lookup_path_o = shift_p(path_q, chase_n_br_i, path_bit(chase_pc_i[4]));
+      lookup_pos_o  = head_q + TagePosW'(chase_n_br_i);
     end else if (f1_predict_i) begin
       lookup_hist_o = shift_h(hist_q, f1_n_nt_i, 1'b0);
       lookup_path_o = shift_p(path_q, f1_n_nt_i, path_bit(f1_pc_i[4]));
@@ -182,7 +193,7 @@ module elm_tage_hist
   tage_hist_t hist_d;
   tage_path_t path_d;
   tage_pos_t  head_d;
-  seg_t       seg_a;   // the branch's packet, the F3 packet or the F1 packet
+  seg_t       seg_a;   // the branch's packet, the F3 packet, a chased or the F1 packet
   seg_t       seg_b;   // the resumed packet
 
   assign f3_hist = ring_hist(dir_q, f3_pos_i);
@@ -208,6 +219,12 @@ module elm_tage_hist
       head_d = f3_pos_i + TagePosW'(f3_n_br_i);
       seg_a  = '{valid: 1'b1, start: f3_pos_i, n: f3_n_br_i, t: f3_t_br_i,
                  pb: path_bit(f3_pc_i[4])};
+    end else if (chase_i) begin
+      hist_d = shift_h(hist_q, chase_n_br_i, chase_t_br_i);
+      path_d = shift_p(path_q, chase_n_br_i, path_bit(chase_pc_i[4]));
+      head_d = head_q + TagePosW'(chase_n_br_i);
+      seg_a  = '{valid: 1'b1, start: head_q, n: chase_n_br_i, t: chase_t_br_i,
+                 pb: path_bit(chase_pc_i[4])};
     end else if (f1_predict_i) begin
       hist_d = shift_h(hist_q, f1_n_i, f1_t_br_i);
       path_d = shift_p(path_q, f1_n_i, path_bit(f1_pc_i[4]));
@@ -281,7 +298,7 @@ module elm_tage_hist
 
   assign unused_bits = br_update_i.valid ^ br_update_i.mispredict ^ ^br_update_i.rob_idx ^
       ^br_update_i.target ^ ^br_update_i.pc ^ br_update_i.is_rvc ^ ^br_end_pc_i ^
-      ^rb_pc_i ^ ^f3_pc_i ^ ^f1_pc_i ^ ^ckpt_take_i.fe_state.ghist ^
+      ^rb_pc_i ^ ^f3_pc_i ^ ^f1_pc_i ^ ^chase_pc_i ^ ^ckpt_take_i.fe_state.ghist ^
       ^ckpt_take_i.fe_state.ras_ptr ^ ^ckpt_take_i.fe_state.ras_top ^ ckpt_take_i.rb_valid ^
       ^ckpt_take_i.rb_idx ^ ^ckpt_take_i.ckpt;
 
@@ -295,6 +312,12 @@ module elm_tage_hist
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (32'(seg_a.n) <= FetchParcels) && (32'(seg_b.n) <= FetchParcels))
   else $error("elm_tage_hist: more history bits than parcels in one packet");
+
+  // A chased packet is queued alone: no F1 prediction or F3 correction in its cycle.
+  a_chase_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chase_i |-> (!f1_predict_i && !f3_fix_i && !mispredict_i && !flush_i))
+  else $error("elm_tage_hist: chased packet next to another history update");
 
   a_take_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -115,7 +115,7 @@ package elm_tage_pkg;
     logic                          final_dir;
   } tage_choice_t;
 
-  // Prediction record of one parcel, carried from the F1 lookup to the update: provider (if
+  // Prediction record of one parcel, carried from the lookup (F2) to the update: provider (if
   // any), the counter the lookup read (the provider's, else the base counter), the alternate
   // prediction and the final direction.
   typedef struct packed {
@@ -128,7 +128,7 @@ package elm_tage_pkg;
 
   typedef tage_rec_t [FetchParcels-1:0] tage_pkt_rec_t;
 
-  // Record-table entry of one packet: written at F1 at the packet's history position.
+  // Record-table entry of one packet: written in F2 at the packet's history position.
   typedef struct packed {
     logic                              valid;
     logic [TagePosW-TageRecKeyW-1:0]   pos_hi;  // position bits above the table index

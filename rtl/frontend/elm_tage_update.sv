@@ -1,14 +1,14 @@
 // elm_tage_update: update of the TAGE tables by resolved conditional branches, without a table
 // read. U0 (the resolution cycle): the base row, the rows and tags of the components from the
-// branch's lookup history (its checkpoint copy) and the prediction record carried from the F1
+// branch's lookup history (its checkpoint copy) and the prediction record carried from the
 // lookup (provider, the counter read, alternate prediction, final direction) are registered.
 // U1: the counter, useful-bit, alternate-counter and allocation updates of the TAGE chapter
 // from the record and the useful bits (flops, read here), and at most one entry write per
-// table (the tables are banked by parcel, so the entry is written alone): the provider's
-// counter, the allocated entry, or the base counter. A branch without a valid record does not
-// update. The useful bits are cleared in one cycle by the periodic reset and during the reset
-// sweep.
-// Latency: the writes take effect at the end of U1 (a lookup in U0 or U1 reads the old
+// table (a base bank per parcel; a tagged RAM row through the write mask of the entry): the
+// provider's counter, the allocated entry, or the base counter. A branch without a valid
+// record does not update. The useful bits are cleared in one cycle by the periodic reset and
+// during the reset sweep.
+// Latency: the writes take effect at the end of U1 (a lookup whose F0 is in U0 reads the old
 // entries). Handshakes: none (one resolution per cycle at most, one update per cycle);
 // requests are dropped during init_i.
 module elm_tage_update

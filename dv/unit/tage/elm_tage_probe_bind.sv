@@ -5,10 +5,10 @@ module elm_tage_probe_bind;
       .rst_ni         (rst_ni),
       .f1_predict_i   (f1_predict),
       .f1_base_i      (f1_ctr_taken),
-      .f1_final_i     (f1_ctr_final),
+      .f2_final_i     (u_fe_dir.gen_tage.u_tage.pred_taken_o),
       .f1_br_mask_i   (f1_br_mask),
       .f3_correction_i(f3_predict && scan.redirect),
       .train_i        (gs_train),
-      .train_rec_i    (gen_tage.u_tage.train_rec_valid)
+      .train_rec_i    (u_fe_dir.gen_tage.u_tage.train_rec_valid)
   );
 endmodule

@@ -3,8 +3,9 @@
 // base directions form the F1 history update, its final directions an F3 correction where
 // they differ, every branch of the predicted region takes a checkpoint and resolves with its
 // actual direction (a mispredict restores the history, with a resumed packet's bits at
-// random; the next lookup may be in the mispredict cycle), and flushes clear the history.
-// Checked: the base and final directions of all 8 parcels of every lookup (each made with no
+// random, then at random chased packets; the next lookup may be in the mispredict or the last
+// chase cycle), and flushes clear the history.
+// Checked: the base (F1) and final (F2) directions of all 8 parcels of every lookup (made with no
 // update in flight), and every table entry, useful bit and the alternate counter after every
 // update; the model updates from the record of its own lookup. Bursts of resolutions in
 // back-to-back cycles run next to lookups (not compared) that share the tables' cycles.
@@ -50,6 +51,11 @@ module tb_elm_tage;
   logic [FetchParcels-1:0] f3_btb_br;
   logic                    f3_pred_taken;
   elm_parcel_idx_t         f3_pred_end;
+  logic                    chase;
+  elm_pc_t                 chase_pc;
+  logic [NbrW-1:0]         chase_n_br;
+  logic                    chase_t_br;
+  logic [GhistW-1:0]       chase_pos;
   logic                    f1_predict;
   elm_pc_t                 f1_pc;
   logic [NbrW-1:0]         f1_n_nt;
@@ -90,6 +96,11 @@ module tb_elm_tage;
       .f3_btb_br_i   (f3_btb_br),
       .f3_pred_taken_i(f3_pred_taken),
       .f3_pred_end_i (f3_pred_end),
+      .chase_i       (chase),
+      .chase_pc_i    (chase_pc),
+      .chase_n_br_i  (chase_n_br),
+      .chase_t_br_i  (chase_t_br),
+      .chase_pos_o   (chase_pos),
       .f1_predict_i  (f1_predict),
       .f1_pc_i       (f1_pc),
       .f1_n_nt_i     (f1_n_nt),
@@ -113,6 +124,7 @@ module tb_elm_tage;
   int unsigned      n_final_differs = 0;
   int unsigned      n_busy = 0;
   int unsigned      n_norec = 0;
+  int unsigned      n_chase = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -142,6 +154,10 @@ module tb_elm_tage;
     f3_btb_br    = '0;
     f3_pred_taken = 1'b0;
     f3_pred_end  = '0;
+    chase        = 1'b0;
+    chase_pc     = '0;
+    chase_n_br   = '0;
+    chase_t_br   = 1'b0;
     f1_predict   = 1'b0;
     f1_pc        = '0;
     f1_n_nt      = '0;
@@ -178,45 +194,18 @@ module tb_elm_tage;
   // ---------------------------------------------------------------------------------------------
   // Table comparison
   // ---------------------------------------------------------------------------------------------
-  // Entry of parcel q of row r of component c (the tables are banked by parcel).
+  // Entry of parcel q of row r of component c (a row of the component's RAM holds its
+  // eight entries, parcel 0 in the low bits).
   function automatic tage_entry_t dut_entry(int c, int r, int q);
-    tage_entry_t e;
-    case (c * 8 + q)
-      0: e = u_dut.gen_bank[0].gen_table[0].u_ram.gen_flop.mem_q[r];
-      1: e = u_dut.gen_bank[1].gen_table[0].u_ram.gen_flop.mem_q[r];
-      2: e = u_dut.gen_bank[2].gen_table[0].u_ram.gen_flop.mem_q[r];
-      3: e = u_dut.gen_bank[3].gen_table[0].u_ram.gen_flop.mem_q[r];
-      4: e = u_dut.gen_bank[4].gen_table[0].u_ram.gen_flop.mem_q[r];
-      5: e = u_dut.gen_bank[5].gen_table[0].u_ram.gen_flop.mem_q[r];
-      6: e = u_dut.gen_bank[6].gen_table[0].u_ram.gen_flop.mem_q[r];
-      7: e = u_dut.gen_bank[7].gen_table[0].u_ram.gen_flop.mem_q[r];
-      8: e = u_dut.gen_bank[0].gen_table[1].u_ram.gen_flop.mem_q[r];
-      9: e = u_dut.gen_bank[1].gen_table[1].u_ram.gen_flop.mem_q[r];
-      10: e = u_dut.gen_bank[2].gen_table[1].u_ram.gen_flop.mem_q[r];
-      11: e = u_dut.gen_bank[3].gen_table[1].u_ram.gen_flop.mem_q[r];
-      12: e = u_dut.gen_bank[4].gen_table[1].u_ram.gen_flop.mem_q[r];
-      13: e = u_dut.gen_bank[5].gen_table[1].u_ram.gen_flop.mem_q[r];
-      14: e = u_dut.gen_bank[6].gen_table[1].u_ram.gen_flop.mem_q[r];
-      15: e = u_dut.gen_bank[7].gen_table[1].u_ram.gen_flop.mem_q[r];
-      16: e = u_dut.gen_bank[0].gen_table[2].u_ram.gen_flop.mem_q[r];
-      17: e = u_dut.gen_bank[1].gen_table[2].u_ram.gen_flop.mem_q[r];
-      18: e = u_dut.gen_bank[2].gen_table[2].u_ram.gen_flop.mem_q[r];
-      19: e = u_dut.gen_bank[3].gen_table[2].u_ram.gen_flop.mem_q[r];
-      20: e = u_dut.gen_bank[4].gen_table[2].u_ram.gen_flop.mem_q[r];
-      21: e = u_dut.gen_bank[5].gen_table[2].u_ram.gen_flop.mem_q[r];
-      22: e = u_dut.gen_bank[6].gen_table[2].u_ram.gen_flop.mem_q[r];
-      23: e = u_dut.gen_bank[7].gen_table[2].u_ram.gen_flop.mem_q[r];
-      24: e = u_dut.gen_bank[0].gen_table[3].u_ram.gen_flop.mem_q[r];
-      25: e = u_dut.gen_bank[1].gen_table[3].u_ram.gen_flop.mem_q[r];
-      26: e = u_dut.gen_bank[2].gen_table[3].u_ram.gen_flop.mem_q[r];
-      27: e = u_dut.gen_bank[3].gen_table[3].u_ram.gen_flop.mem_q[r];
-      28: e = u_dut.gen_bank[4].gen_table[3].u_ram.gen_flop.mem_q[r];
-      29: e = u_dut.gen_bank[5].gen_table[3].u_ram.gen_flop.mem_q[r];
-      30: e = u_dut.gen_bank[6].gen_table[3].u_ram.gen_flop.mem_q[r];
-      31: e = u_dut.gen_bank[7].gen_table[3].u_ram.gen_flop.mem_q[r];
-      default: e = '0;
+    tage_row_t row;
+    case (c)
+      0: row = u_dut.gen_table[0].u_ram.gen_flop.mem_q[r];
+      1: row = u_dut.gen_table[1].u_ram.gen_flop.mem_q[r];
+      2: row = u_dut.gen_table[2].u_ram.gen_flop.mem_q[r];
+      3: row = u_dut.gen_table[3].u_ram.gen_flop.mem_q[r];
+      default: row = '0;
     endcase
-    return e;
+    return row[q];
   endfunction
 
   function automatic logic [1:0] dut_base(int r, int q);
@@ -354,7 +343,7 @@ module tb_elm_tage;
   bit lookup_pending = 1'b0;
   bit [7:0] pend_fin, pend_bas;  // model
   tb_elm_tage_model::rec_t pend_rec[8];
-  bit [7:0] pend_dut_fin, pend_dut_bas;  // design, read in the F1 cycle
+  bit [7:0] pend_dut_bas;  // design, read in the F1 cycle
   logic [GhistW-1:0] pend_pos;
   bit pend_check;
 
@@ -382,6 +371,7 @@ module tb_elm_tage;
     int misp_j;
     bit act[8];
     bit burst_pkt;       // resolutions back to back, next to lookups
+    bit pend_f2;         // the lookup was made in the previous packet's mispredict cycle
     next_pi = -1;
 
     // F0 (unless the lookup was made in the previous packet's mispredict cycle)
@@ -402,25 +392,19 @@ module tb_elm_tage;
     p_pkt = m.path_vec();
     n_lookups++;
 
-    // F1: compare, then the F1 history update from the base directions
+    // F1: compare the base directions, then the F1 history update from them; the final
+    // directions are read in F2 (the cycle after F1)
     begin
-      bit [7:0] dfin = lookup_pending ? pend_dut_fin : pred_taken;
       bit [7:0] dbas = lookup_pending ? pend_dut_bas : base_taken;
-      bit [7:0] mwk, mbwk;  // model: final and base weakly not taken
+      bit [7:0] mbwk;  // model: base weakly not taken
       bit pend = lookup_pending;
       pos = lookup_pending ? pend_pos : f1_pos;
       lookup_pending = 1'b0;
+      pend_f2 = pend;
       for (int q = 0; q < FetchParcels; q++) begin
-        mwk[q] = !rec[q].final_dir && ((rec[q].prov >= 0) ? ((rec[q].ctr == 3) ||
-            (rec[q].ctr == 4)) : (rec[q].ctr == 1));
         mbwk[q] = (m.base[m.bits(addr, 11, 4)][q] == 1);
       end
       if (check && !pend) begin
-        if (pred_weak_nt !== mwk) begin
-          fail($sformatf(
-               "lookup %0d at %h: weak not taken %b, model %b", n_lookups, addr, pred_weak_nt, mwk
-               ));
-        end
         if (base_weak_nt !== mbwk) begin
           fail($sformatf(
                "lookup %0d at %h: base weak not taken %b, model %b",
@@ -433,15 +417,11 @@ module tb_elm_tage;
       end
       if (check) begin
         n_checked++;
-        if (dfin !== fin) begin
-          fail($sformatf("lookup %0d at %h: final %b, model %b", n_lookups, addr, dfin, fin));
-        end
         if (dbas !== bas) begin
           fail($sformatf("lookup %0d at %h: base %b, model %b", n_lookups, addr, dbas, bas));
         end
       end else begin
         fail($sformatf("lookup %0d at %h made with an update in flight", n_lookups, addr));
-        fin = dfin;
         bas = dbas;
       end
     end
@@ -463,6 +443,32 @@ module tb_elm_tage;
     f1_t_br = t1;
     cycle();
     f1_predict = 1'b0;
+
+    // F2: the final directions (held by the design until its next lookup)
+    begin
+      bit [7:0] dfin = pred_taken;
+      bit [7:0] mwk;  // model: final weakly not taken
+      for (int q = 0; q < FetchParcels; q++) begin
+        mwk[q] = !rec[q].final_dir && ((rec[q].prov >= 0) ? ((rec[q].ctr == 3) ||
+            (rec[q].ctr == 4)) : (rec[q].ctr == 1));
+      end
+      if (check && !pend_f2) begin
+        if (pred_weak_nt !== mwk) begin
+          fail($sformatf(
+               "lookup %0d at %h: weak not taken %b, model %b", n_lookups, addr, pred_weak_nt, mwk
+               ));
+        end
+      end
+      if (check) begin
+        if (dfin !== fin) begin
+          fail($sformatf("lookup %0d at %h: final %b, model %b", n_lookups, addr, dfin, fin));
+        end
+      end else begin
+        fin = dfin;
+      end
+    end
+    // F3 is the cycle after F2 (the record of the packet is written in F2)
+    cycle();
 
     // F3: the final directions
     region = 0;
@@ -571,7 +577,6 @@ module tb_elm_tage;
       m.update(baddr, act[j], h_pkt, p_pkt, rec[slots[j]]);
       cycle();
       if (lookup_pending) begin
-        pend_dut_fin = pred_taken;
         pend_dut_bas = base_taken;
         pend_pos     = f1_pos;
       end
@@ -587,6 +592,38 @@ module tb_elm_tage;
     compare_tables($sformatf("update %0d", n_updates));
     if (misp_j < 0) begin
       for (int k = 0; k < region; k++) m.push((k == region - 1) ? dirp[k] : 1'b0, addr);
+    end
+    // Restart chase after a mispredict, at random: one or two captured packets are queued
+    // without a lookup (their bits go into the history); the next lookup may be made in the
+    // last chase cycle, with the chased bits.
+    if ((misp_j >= 0) && !lookup_pending && ($urandom_range(0, 2) == 0)) begin
+      int steps = $urandom_range(1, 2);
+      for (int k = 0; k < steps; k++) begin
+        int cn = $urandom_range(0, 3);
+        bit ct = (cn > 0) && $urandom_range(0, 1);
+        longint unsigned ca = pkt_addr($urandom_range(0, NumPkts - 1));
+        n_chase++;
+        chase      = 1'b1;
+        chase_pc   = elm_pc_t'(ca);
+        chase_n_br = NbrW'(cn);
+        chase_t_br = ct;
+        m.push_run(cn, ct, ca);
+        if (!use_fixed && (k == steps - 1) && ($urandom_range(0, 1) == 0)) begin
+          int nxt = act[misp_j] ? prog[pi].tgt[misp_j] : prog[pi].ft;
+          lookup_pending = 1'b1;
+          pend_check = dut_idle() && !busy;
+          model_lookup(pkt_addr(nxt), pend_fin, pend_bas, pend_rec);
+          lookup_valid = 1'b1;
+          lookup_pc = elm_pc_t'(pkt_addr(nxt));
+          next_pi = nxt;
+        end
+        cycle();
+        if (lookup_pending) begin
+          pend_dut_bas = base_taken;
+          pend_pos     = f1_pos;
+        end
+        idle_inputs();
+      end
     end
     if (!use_fixed && (next_pi < 0)) begin
       int jt = -1;
@@ -666,6 +703,7 @@ module tb_elm_tage;
              n_f3, n_final_differs, n_rb, "flushes ", n_flush);
     $display("INFO busy cycles after a resolution %0d, branches without a record %0d", n_busy,
              n_norec);
+    $display("INFO chased packets %0d", n_chase);
     if (errors == 0 && n_checked > 0 && n_updates > 0) $display("PASS tb_elm_tage");
     else $display("FAIL tb_elm_tage: %0d errors", errors);
     $finish;
