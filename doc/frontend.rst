@@ -8,15 +8,14 @@ packets and presents up to ``Cfg.DecodeWidth`` realigned instructions to decode 
 and the timing contracts with the I-cache, decode, rename and ALU0 are those of the unit
 interfaces chapter.
 
-The direction predictor is chosen by the configuration's ``BranchPredictor`` field. This
-chapter describes gshare (``BpGshare``, the Application and Management configurations). With
-``BpTage`` (``ElmCfgApplicationTage``) ``elm_tage`` takes gshare's place: its base directions
-serve F1 and the target prefetch, its final TAGE directions come in F2, wait for the packet's
-response beside the request bookkeeping and are checked by the F3 scan (a disagreement is an
-F3 correction), and the front-end state's
-history field carries the packet's position in the TAGE history ring instead of the 12-bit
-history; the BTB, return stack, resume buffer and fetch-address logic are unchanged. See the
-TAGE direction predictor chapter.
+The direction predictor is chosen by the configuration's ``BranchPredictor`` field. This chapter
+describes gshare (``BpGshare``, the Application and Management configurations). With ``BpTage``
+(``ElmCfgApplicationTage``) ``elm_tage`` takes gshare's place: its base directions serve F1 and
+the target prefetch, its final TAGE directions come in F2, wait for the packet's response beside
+the request bookkeeping and are checked by the F3 scan (a disagreement is an F3 correction), and
+the front-end state's history field carries the packet's position in the TAGE history ring
+instead of the 12-bit history; the BTB, return stack, resume buffer and fetch-address logic are
+unchanged. See the TAGE direction predictor chapter.
 
 Modules
 -------
@@ -266,26 +265,25 @@ that already holds the address or the round-robin slot (an F3 correction of that
 not stop the capture: the scan is the corrected one). A commit flush clears every slot, the
 watch and the chase (fence.i, an address-space or privilege change all flush).
 
-Restart chase (every configuration; with TAGE the chased packet's history bits go into the
-TAGE history at its position and its record entry is invalidated, see the TAGE chapter): a
-mispredict whose F0 restart is not corrected in the next
-cycle registers its restart address (the resolved target on a refetch, the address behind the
-resumed packet on a buffer hit) and its slot match. In each following cycle in which the match
-holds a packet without a return-stack operation, no instruction straddles in, fetch is not
-stopped and the fetch queue has room for two more packets, the slot's packet is written into
-the fetch queue with the front-end state of that cycle, the history advances by its branches,
-its straddle state is taken, F0 restarts at its next address through the F3-correction input
-(the requests in flight and F1 to F3 are dropped, as after an F3 correction) and the match of
-that next address is registered. The chase ends at the first address without such a slot; a
-miss sets the watch, so the packet being fetched there is captured for the next restart.
-The match of the restart address is computed in the mispredict cycle and registered (a path
-from ``br_update_i`` to registers only); each later match is computed from the selected slot's
-registered ``next_pc`` and registered for the next cycle; the F0 address input is an AND-OR of
-the registered slots by the registered match. By design (derived from the program's layout,
-not traced: the probe counts chased packets, not which), in Shell sort's inner loop the chase
-queues the loop head (``0x180``) one cycle after a resolved-taken mispredict instead of four,
-and after a resumed exit tail the outer-loop packet (``0x174``) and the loop entry (``0x186``)
-in the two cycles after the hit.
+Restart chase (gshare configurations; ``elm_core_app_tage`` has none: with the chase switched
+on, TAGE's Sv39 kernel ran 1.9 times longer, see the TAGE chapter): a mispredict whose F0
+restart is not corrected in the next cycle registers its restart address (the resolved target on
+a refetch, the address behind the resumed packet on a buffer hit) and its slot match. In each
+following cycle in which the match holds a packet without a return-stack operation, no
+instruction straddles in, fetch is not stopped and the fetch queue has room for two more
+packets, the slot's packet is written into the fetch queue with the front-end state of that
+cycle, the history advances by its branches, its straddle state is taken, F0 restarts at its
+next address through the F3-correction input (the requests in flight and F1 to F3 are dropped,
+as after an F3 correction) and the match of that next address is registered. The chase ends at
+the first address without such a slot; a miss sets the watch, so the packet being fetched there
+is captured for the next restart. The match of the restart address is computed in the mispredict
+cycle and registered (a path from ``br_update_i`` to registers only); each later match is
+computed from the selected slot's registered ``next_pc`` and registered for the next cycle; the
+F0 address input is an AND-OR of the registered slots by the registered match. By design
+(derived from the program's layout, not traced: the probe counts chased packets, not which), in
+Shell sort's inner loop the chase queues the loop head (``0x180``) one cycle after a
+resolved-taken mispredict instead of four, and after a resumed exit tail the outer-loop packet
+(``0x174``) and the loop entry (``0x186``) in the two cycles after the hit.
 
 Latency
 -------
@@ -598,11 +596,10 @@ Not yet built / known limits
   conditional branches are predicted as the gshare row of that earlier fetch predicted them,
   not with the restored history (as for tail entries). A packet with a return-stack operation
   is not chased, and the chase stops at a packet into which an instruction straddles.
-* With TAGE (``elm_core_app_tage``, measured before its restart chase) the capture fill of
-  target entries costs IPC on the sort-and-hash kernel: 1.057 against 1.064
-  (``app_tage.perf_sort_hash``; 519 target entries, 424 filled from slots, 81 hits, 2,284
-  mispredicts against 2,194; the figures before are the TAGE chapter's, not rerun here). Gating
-  the fill off for TAGE was not built.
+* With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
+  the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
+  entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194; the figures before
+  are the TAGE chapter's, not rerun here). Gating the fill off for TAGE was not built.
 * The target prefetch only uses idle fetch cycles. On the integer sort-and-hash kernel the
   front end requests in almost every cycle (the fetch queue holds 0 to 2 packets), so of 154
   target entries none was prefetched and the resume buffer served 30 of 2217 mispredicts

@@ -145,7 +145,8 @@ exactly:
   packet's position, ``head`` is that position plus ``n_br``; the shift registers are reloaded
   from the ring at the packet's position and shifted.
 * Chased packet (the restart chase of the front-end chapter: a packet queued from a capture
-  slot without a lookup): its ``n_br`` bits (``taken_is_br`` last) are written at ``head``,
+  slot without a lookup; ``elm_tage`` takes it, the front end does not chase in this
+  configuration, see Measured): its ``n_br`` bits (``taken_is_br`` last) are written at ``head``,
   ``head`` advances by ``n_br`` and the shift registers are shifted; the lookup of the request
   of that cycle (fetch behind the chased packet) has them. The packet's history field is the
   ``head`` before them. No F1 prediction or F3 correction is in a chase cycle (the chase drops
@@ -287,14 +288,51 @@ of 2,228 mispredicts against 1,073 of 2,224; perf_mispredict: 4 of 2,059 against
 2,014): entries are allocated by the F1 prediction (the base table here), an F3 override
 drops the entry of its packet, and a branch that only TAGE predicts taken gets none.
 
-The alternative of using the final direction in F1 (``pred_taken_o`` and ``pred_weak_nt_o``
-as the F1 prediction's directions, so that the tag compares and the provider choice lie in
-the next-fetch address path and there is no override) was run on a copy of this design with
-that connection changed in the front end's ``elm_tage`` instance: perf_sort_hash MPKI 31.82,
-IPC 1.167, 992 resume-buffer hits of 2,196 mispredicts, 22 F3 corrections (3,069 with the
-base direction in F1); perf_mispredict MPKI 47.87, IPC 0.870, 960 hits of 2,059, 11 F3
-corrections; rand_1 to rand_6 IPC 0.337, 0.327, 0.319, 0.303, 0.320, 0.299. It is not the
-design because its unit timing is not measured (below).
+The alternative of using the final direction in F1 (the tag compares and the provider choice
+in the next-fetch address path, no override) was run on a copy of the design with the tables
+banked by parcel in flip-flops: perf_sort_hash MPKI 31.82, IPC 1.167, 992 resume-buffer hits
+of 2,196 mispredicts, 22 F3 corrections (3,069 with the base direction in F1); perf_mispredict
+MPKI 47.87, IPC 0.870, 960 hits of 2,059, 11 F3 corrections; rand_1 to rand_6 IPC 0.337,
+0.327, 0.319, 0.303, 0.320, 0.299. With the tagged components in RAM read in F1 the final
+direction comes in F2, so this alternative is not open to the design.
+
+Tables in RAM and the restart chase (``app_tage.*`` lines with the window above, one run
+each): "banked" is the design before the tagged components moved into RAM (tables banked by
+parcel in flip-flops, lookup of every table in F0), "RAM" this chapter's design (the tagged
+components read in F1), "RAM + chase" the same with the front end's restart chase switched on
+for TAGE (a build of the front end with its chase enable set; not the design).
+
+================= ======= ======= ======= ====== ====== ======
+Program           MPKI    MPKI    MPKI    IPC    IPC    IPC
+                  banked  RAM     RAM +   banked RAM    RAM +
+                                  chase                 chase
+================= ======= ======= ======= ====== ====== ======
+perf_sort_hash    32.27   32.26   32.60   1.123  1.123  1.171
+perf_mispredict   47.87   47.55   47.55   0.811  0.814  0.869
+rand_1            72.00   72.00   73.00   0.337  0.337  0.336
+rand_2            72.91   72.91   72.91   0.325  0.325  0.325
+rand_3            72.40   72.40   72.05   0.320  0.320  0.320
+rand_4            69.84   69.84   69.84   0.302  0.302  0.302
+rand_5            63.59   63.59   63.59   0.317  0.317  0.317
+rand_6            71.96   71.96   71.59   0.300  0.300  0.300
+================= ======= ======= ======= ====== ====== ======
+
+Kernel cycles: perf_sort_hash 61,473, 61,473 and 58,956; perf_mispredict 53,017, 52,839 and
+49,477. The read of the tagged components one stage later changes nothing on the kernels'
+paths (the final direction is used in F3 either way); the chase serves 1,889 restarts with
+3,087 chased packets on perf_sort_hash (2,041 and 4,080 on perf_mispredict), but the branches
+of a chased packet have no prediction record and do not train (``no_record`` of ``PERF tage``:
+2,789 of 15,312 updates on perf_sort_hash, from 529; 2,043 of 8,197 on perf_mispredict, from
+4). The random programs have few chase steps (2 to 4). On the Sv39 kernel
+(``app_tage.kernel_sv39``) the chase made the run 1.9 times longer: 109,812 cycles against
+57,666, 8,888 mispredicts against 198, 8,710 restarts chased, 8,746 of 11,148 updates without
+a record (gshare on the same kernel: 179 mispredicts, 2 restarts chased, ``app.kernel_sv39``).
+The capture slots replay the directions of the fetch that captured them and are refreshed
+only where a chase ends; with TAGE nearly every mispredict there was chased and mispredicted
+again, which is consistent with a replayed stale direction whose branch never trains; the
+mechanism was not traced. The chase therefore stays off with TAGE (``ChaseEn`` of the front
+end's ``elm_rb_capture`` instance); ``elm_tage`` keeps the chased-packet input, checked by the
+unit testbench.
 
 Timing
 ------

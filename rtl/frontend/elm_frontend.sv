@@ -472,7 +472,10 @@ module elm_frontend
 
   // Restart chase. A step needs room for its packet and the request behind it, no instruction
   // straddling in and fetch running; the restart of a mispredict whose F0 guess is corrected is
-  // not chased. The direction predictor's history takes the chased packet's bits.
+  // not chased. The direction predictor's history takes the chased packet's bits. Off with TAGE:
+  // its branches in chased packets have no prediction record, and the chase made the Sv39
+  // kernel slower (see the TAGE chapter).
+  localparam bit ChaseEn = (Cfg.BranchPredictor == BpGshare);
 
   elm_rb_data_t chase_data;
   logic         chase_ok;
@@ -482,7 +485,7 @@ module elm_frontend
 
   elm_rb_capture #(
       .Slots  (Cfg.ResumeBufEntries),
-      .ChaseEn(1'b1)
+      .ChaseEn(ChaseEn)
   ) u_rb_capture (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
