@@ -1,0 +1,84 @@
+# README material of the front-end branch (TAGE tables in RAM, front-end split, TAGE chase)
+
+## Feature line (replaces the TAGE feature item)
+
+- TAGE-class direction predictor, selected by `elm_cfg_t.BranchPredictor` (the
+  `elm_core_app_tage` top; doc/tage.rst): bimodal base and four tagged components with
+  geometric history lengths (5, 12, 27, 64) and a path history, 3-bit counters, useful bits
+  with periodic graceful reset, allocation on a mispredict, alternate prediction for weak
+  providers. Base table banked by parcel (flip-flops, read in F0); each tagged component one
+  `elm_ram_1r1w` of 128 rows of eight entries with a one-entry write mask (two
+  `fakeregfile_128x64` macros each in the ASAP7 view), read in F1 at a registered row. The
+  provider, the counter read, the alternate prediction and the final direction travel with
+  the branch (a prediction record written in F2 and copied at the checkpoint take): an update
+  writes single entries through the write ports without a table read and takes no fetch cycle.
+  Base direction in F1, the TAGE direction in F2, checked in F3; speculative history restored
+  exactly on a mispredict, an F3 correction and a flush (`elm_tage` also takes a chased
+  packet; the front end does not chase with TAGE, see the known issues). Unit testbench
+  against a reference model written from the chapter (every prediction and every table entry
+  compared after every update, chased packets included: `tage.unit`); the programs of the
+  suite on the TAGE top (`app_tage.*`), compared with Spike where their `app.*` line is.
+- Front end: `elm_frontend` split into `elm_fe_inflight` (request bookkeeping), `elm_fe_f3`
+  (F2/F3 register, F3 scans) and `elm_fe_dir` (the configuration's direction predictor), no
+  behaviour change: `app.perf_sort_hash` 57,905 cycles, `app.perf_mispredict` 46,337,
+  `mgmt.perf_sort_hash` 76,491, as before.
+- RAM wrapper: `elm_ram_1r1w` has an optional write mask (`MaskW` equal fields; the default
+  and an unconnected `wmask_i` write the whole word; the macro view drives the macros' bit
+  mask).
+
+## Measured (TAGE; `app_tage.*` lines, window as in doc/tage.rst)
+
+Replaces the TAGE table of the measured results (columns: the design before this change with
+the tables banked by parcel in flip-flops; this design; for the record the same with the
+restart chase switched on, not the design). `app_tage.<program>`, MPKI from `PERF
+resume_buffer` mispredicts, IPC of the kernel window (perf programs) or the whole run:
+
+| Program         | MPKI before | MPKI now | MPKI chase | IPC before | IPC now | IPC chase |
+|-----------------|-------------|----------|------------|------------|---------|-----------|
+| perf_sort_hash  | 32.27       | 32.26    | 32.60      | 1.123      | 1.123   | 1.171     |
+| perf_mispredict | 47.87       | 47.55    | 47.55      | 0.811      | 0.814   | 0.869     |
+| rand_1          | 72.00       | 72.00    | 73.00      | 0.337      | 0.337   | 0.336     |
+| rand_2          | 72.91       | 72.91    | 72.91      | 0.325      | 0.325   | 0.325     |
+| rand_3          | 72.40       | 72.40    | 72.05      | 0.320      | 0.320   | 0.320     |
+| rand_4          | 69.84       | 69.84    | 69.84      | 0.302      | 0.302   | 0.302     |
+| rand_5          | 63.59       | 63.59    | 63.59      | 0.317      | 0.317   | 0.317     |
+| rand_6          | 71.96       | 71.96    | 71.59      | 0.300      | 0.300   | 0.300     |
+
+gshare columns of the README table: unchanged by this branch (`app.perf_sort_hash` 57,905
+cycles, IPC 1.192; `app.perf_mispredict` 46,337, IPC 0.928).
+
+Timing of the front end with TAGE: see the last section of these notes.
+
+## Known-issues lines
+
+REMOVE these lines of the current list (done here):
+- "The restart chase is not built for the TAGE configuration ..." (first sentence; keep the
+  rest of the line: "Chased and captured packets keep the predictions of the fetch that
+  captured them ...; a packet with a return-stack operation is not chased.")
+- "TAGE: the tables are banked by parcel to write single entries (the RAM wrapper has no write
+  mask) ..." (the tagged tables are RAMs with a write mask now).
+- "TAGE: the unit timing of `elm_frontend` with TAGE is not measured ..." (replaced below).
+
+ADD:
+- TAGE: the restart chase is off in `elm_core_app_tage`. Switched on (a build with the front
+  end's chase enable set for TAGE), it raised IPC on `app_tage.perf_sort_hash` (1.123 to
+  1.171) and `app_tage.perf_mispredict` (0.814 to 0.869) but made `app_tage.kernel_sv39` 1.9
+  times longer (57,666 to 109,812 cycles; 198 to 8,888 mispredicts, 8,710 restarts chased,
+  8,746 of 11,148 updates without a prediction record). The branches of a chased packet have
+  no record and do not train TAGE, and capture slots replay the directions of the fetch that
+  captured them; the mechanism of the kernel's loss was not traced (doc/tage.rst, Measured).
+- TAGE: the useful bits (8,192) stay in flip-flops with a 1,024-way read select per component
+  in the update stage (each component's 2,048 bits are below the RAM wrapper's macro
+  threshold); the periodic reset clears them in one cycle.
+- RAM wrapper: the write-mask option of `elm_ram_1r1w` is simulated in its flop view by
+  `tage.unit` only; `common.ram` and `common.ram_macro` (both pass) have no masked instance,
+  so the macro view's mask wiring is not simulated.
+- TAGE: the unit timing of `elm_frontend` with TAGE: see the last section of these notes.
+
+## Tests run on this branch (all PASS)
+
+`python3 dv/suite/run_suite.py --build <build> --select 'tage|frontend|fe\.|app\.perf_sort_hash|
+app\.perf_mispredict|mgmt\.perf_sort_hash|rand_1$|rand_vm_1|rvc' --jobs 2` (65 tests, with the
+restart chase on for TAGE), then `--select 'app_tage\.'` (51 tests) on the final design;
+`common.ram`, `common.ram_macro`, `app.isa_branch`, `app.kernel_sv39`; `make lint` and
+`make elab`.
