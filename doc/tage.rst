@@ -337,12 +337,33 @@ unit testbench.
 Timing
 ------
 
-``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` (slow corner,
-2500 ps) was started on the sources of this design (commit ``a8e8302``, the base direction in
-F1) and, separately, on the copy with the final direction in F1; neither had finished (both
-were in Yosys' ABC mapping, on a machine loaded about seven times over) when this chapter was
-written: the unit timing of the front end with TAGE is not measured. The path to watch is the
-F1 loop: bank read register, (in the alternative) tag compares and provider choice, F1
-prediction, next-fetch address, F0 row hash, bank read select. The tables are banked by
-parcel in banks of at most 1,536 bits, below the RAM wrapper's macro threshold: their 53,248
-bits are flip-flops with a 128- or 256-way read select in the ASAP7 view.
+The next-fetch address path sees the base table only, as with gshare: the F0 address selects
+the base banks' read word (flip-flops) and is hashed into the component rows and tags, which
+end at registers. The tagged RAMs take their read address from those registers in F1 and
+their write port from the U1 registers; their read data go through the tag compares and the
+provider choice in F2 into the direction FIFO and the record table.
+
+``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` (slow corner, 2500 ps,
+``sta_wc_rep_levels.rpt``, after ``repair_design``), run on the sources of this design with the
+tagged components in RAM, before the front end was split into ``elm_fe_inflight``,
+``elm_fe_f3`` and ``elm_fe_dir`` and before ``elm_tage`` took the chased-packet input (the
+split moves logic between modules without changing it; the chase input is tied off with TAGE):
+the unit meets 2500 ps. WNS +293.1 ps, TNS 0, no failing end point; the worst path is
+``u_fetch_queue.head_q`` to ``dec_instr_o`` (32 levels, register to output, the same path as
+the gshare front end's); register to register +403.8 ps, from the update's registered parcel
+(``u_update.slot_o``) to the write mask of T1's macro (9 levels); input to register +513.2
+ps, input to output +613.5 ps. 235,236 cells, 35,354.6 um2, ten ``fakeregfile_128x64`` (eight
+of them the tagged components) and 32 ``fakeregfile_32x46`` macros; 30,236 flip-flops in the
+unit, of which the TAGE arrays held in flip-flops are the useful bits (8,192), the base table
+(4,096), the record table (2,176), the history ring (512), the history checkpoint copies
+(728) and the record checkpoint copies (520). The run took 1 h 44 min wall time and 56 min
+of user CPU time on a machine loaded about three times over (most of it in Yosys' ABC
+mapping).
+
+``repair_design`` left 36 electrical violations (``sta_wc_rep_drv.rpt``), among them the eight
+write-mask bits of the tagged RAMs: the update's mask is the same for the four components, so
+each bit drives 48 macro pins (240 fF against a limit of 46 to 92 fF, a slew of 1.7 ns on
+the worst; it is the register-to-register path above). Giving each component its own mask
+(the parcel mask AND its write enable) would cut that to 12 pins; not done here (it would need
+another synthesis run to be measured). The others are the BTB's set register ``u_btb.t1_set_q``
+(slew 618 ps against 320 ps) and its loads.

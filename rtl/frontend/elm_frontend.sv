@@ -1,12 +1,12 @@
 // elm_frontend: fetch and prediction (F0 to F3) and the D0 realigner of the Elmwood core.
 // F0 selects the next fetch address (commit flush > execute mispredict > F3 correction > F1
 // prediction > sequential), requests one 16-byte packet from the I-cache and indexes the BTB
-// and the gshare rows. F1 takes the BTB hits and gshare directions; a predicted-taken
-// instruction redirects F0 (one bubble); a taken conditional branch gets a resume-buffer entry
-// for its fall-through (the rest of its packet, or the bubble packet when it ends its packet).
-// F2 receives the I-cache response (in order). F3 scans
-// the packet, updates the global history and the return stack, checks direct targets
-// (redirecting F0 on a miss or a wrong target) and writes the fetch queue. D0 presents up to
+// and the direction predictor (elm_fe_dir). F1 takes the BTB hits and the F1 directions; a
+// predicted-taken instruction redirects F0 (one bubble); a taken conditional branch gets a
+// resume-buffer entry for its fall-through (the rest of its packet, or the bubble packet).
+// F2 receives the I-cache response (in order, elm_fe_inflight). F3 (elm_fe_f3) scans the
+// packet, updates the global history and the return stack, checks direct targets and the
+// directions (redirecting F0 on a difference) and writes the fetch queue. D0 presents up to
 // Cfg.DecodeWidth realigned instructions. Packets captured from the fetch stream
 // (elm_rb_capture) fill target entries and serve a mispredict's restart (the chase).
 // Latency: a mispredict on br_update_i restarts F0 in the same cycle; its first instruction is

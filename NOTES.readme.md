@@ -47,7 +47,19 @@ resume_buffer` mispredicts, IPC of the kernel window (perf programs) or the whol
 gshare columns of the README table: unchanged by this branch (`app.perf_sort_hash` 57,905
 cycles, IPC 1.192; `app.perf_mispredict` 46,337, IPC 0.928).
 
-Timing of the front end with TAGE: see the last section of these notes.
+Timing of the front end with TAGE (new measured line, replaces the "not measured" line):
+`make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1` (slow corner, 2500 ps,
+after `repair_design`, `sta_wc_rep_levels.rpt`): `elm_frontend` with TAGE meets 2500 ps,
+WNS +293.1 ps, no failing end point (worst path `u_fetch_queue.head_q` to `dec_instr_o`, 32
+levels, as with gshare); register to register +403.8 ps (the update's parcel register to
+the write mask of a tagged RAM macro, 9 levels); 235,236 cells, 35,354.6 um2; eight
+`fakeregfile_128x64` macros hold the tagged components; TAGE arrays still in flip-flops:
+useful bits 8,192, base table 4,096, record table 2,176, history ring 512, checkpoint copies
+728 + 520. 1 h 44 min wall, 56 min user CPU on the loaded machine (was: not finished after
+40 minutes in ABC with the tables in flip-flops). Measured on the sources before the split
+into `elm_fe_inflight`/`elm_fe_f3`/`elm_fe_dir` and before the chased-packet input of
+`elm_tage` (tied off with TAGE). Physical chapter (not edited here, owned elsewhere): its
+"Front end with TAGE" section can take this figure.
 
 ## Known-issues lines
 
@@ -73,7 +85,15 @@ ADD:
 - RAM wrapper: the write-mask option of `elm_ram_1r1w` is simulated in its flop view by
   `tage.unit` only; `common.ram` and `common.ram_macro` (both pass) have no masked instance,
   so the macro view's mask wiring is not simulated.
-- TAGE: the unit timing of `elm_frontend` with TAGE: see the last section of these notes.
+- TAGE: after `repair_design` of `make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage
+  NUM_CORES=1` 36 electrical violations remain (`sta_wc_rep_drv.rpt`): the eight write-mask
+  bits of the tagged RAMs each drive 48 macro pins (the four components share the update's
+  mask; 240 fF against 46 to 92 fF, slew up to 1.7 ns, on the worst register-to-register path
+  of +403.8 ps), and the BTB's `u_btb.t1_set_q` (slew 618 ps against 320 ps). A mask per
+  component (parcel mask AND its write enable, 12 pins a bit) is not built.
+- TAGE: the synthesis figure above is of the sources before the front-end split and the
+  chased-packet input of `elm_tage` (no logic change expected; not re-run on the final
+  sources).
 
 ## Tests run on this branch (all PASS)
 
