@@ -71,6 +71,16 @@ REMOVE these lines of the current list (done here):
   mask) ..." (the tagged tables are RAMs with a write mask now).
 - "TAGE: the unit timing of `elm_frontend` with TAGE is not measured ..." (replaced below).
 
+CHANGE:
+- In "TAGE (doc/tage.rst): an F3 override costs an F3 correction ...", replace the sentence
+  "Using the final direction in F1 removes both (figures above) but puts the tag compares and
+  the provider choice into the next-fetch address path, whose timing is not measured." by:
+  "With the tagged components read in F1 the final direction comes in F2 and cannot serve the
+  F1 prediction (the F1 alternative measured on the earlier flip-flop tables is in
+  doc/tage.rst)."
+- In "TAGE: a branch without a prediction record does not update the predictor ...", the
+  feature line's "written at F1" is now "written in F2" (the causes listed are unchanged).
+
 ADD:
 - TAGE: the restart chase is off in `elm_core_app_tage`. Switched on (a build with the front
   end's chase enable set for TAGE), it raised IPC on `app_tage.perf_sort_hash` (1.123 to
