@@ -9,7 +9,7 @@
 // which the front end checks in F3, and writes the packet's prediction record.
 // The front end carries the packet's history position (f1_pos_o) in its history field; the
 // history follows the front end's flush, mispredict, F3-correction, chase and F1 updates.
-// Training: the record (elm_tage_rec) travels with the packet's branches to their checkpoints;
+// Training: the record (tage_rec_t) travels with the packet's branches to their checkpoints;
 // a resolved conditional branch updates the tables from it without a table read
 // (elm_tage_update): one entry write per table through the write port (write mask of one
 // entry), beside the lookups on the read ports.
