@@ -47,9 +47,19 @@ reach a hart asleep in WFI) and is reset only by the block reset ``rst_ni`` (pow
 ``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value
 (Debug Module Registers, ``dmcontrol``). ``ndmreset`` and ``hartreset`` both reset the whole
 core but the DM: the reset of the core and of the safety unit's reference domain is the
-block reset ORed with the two bits, through the existing reset synchronizers; the DM sees
-the synchronized core reset to report ``allunavail`` and ``allhavereset``. The commit monitor
-of the testbench marks only the block reset in its log.
+block reset ORed with the two bits, through the existing reset synchronizers. The DM sees
+the core's reset state through a flag of its own in ``elm_core`` (``dm_core_unavail_q`` on
+``clk_i``): the synchronized core reset sets it asynchronously, and the first clock edge
+after the reset's release clears it. The core reset net therefore reaches reset pins only,
+never a data input of the DM's registers (before placement that net is unbuffered and loaded
+by every reset pin of the core, so as a data path into the DM it failed timing). The flag
+gives ``allunavail``/``anyunavail``, ``allhavereset`` and the start of a halt on reset: it is
+set in the same cycle as the core reset and falls one ``clk_i`` cycle after the core leaves
+reset, so ``allunavail`` reads 1 for one cycle longer than the core reset lasts, and the
+halt-on-reset request, ``allrunning`` and the commands' halt/resume check follow the release
+by one cycle more than before (the hart's first instruction needs many cycles of fetch
+before it reaches the ROB head, where the halt on reset waits for it). The commit monitor of
+the testbench marks only the block reset in its log.
 
 DMI port
 --------

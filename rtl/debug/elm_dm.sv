@@ -9,7 +9,7 @@
 // request outstanding). Every response is a success: command errors are in cmderr.
 // Run control: dbg_req_o levels toward the commit unit; dbg_rsp_i reports debug mode and the
 // completion of each fed instruction. core_reset_o (registered) resets every unit of the
-// core but this one; core_unavail_i is the core's synchronized reset.
+// core but this one; core_unavail_i is a register of elm_core set by the core's reset.
 // Data CSRs: data_o[0] is arg0 (data1:data0, or data0 sign-extended for a 32-bit command),
 // data_o[1] arg1 (data3:data2); data_wr_i writes them from a fed instruction.
 module elm_dm

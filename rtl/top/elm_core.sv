@@ -614,6 +614,19 @@ module elm_core
   // -----------------------------------------------------------------------------------------
   // Debug Module: free-running clock, block reset only (ndmreset and hartreset reset the rest)
   // -----------------------------------------------------------------------------------------
+  // The core's unavailable status is a flag of its own: set asynchronously by the core reset
+  // and cleared in the first clock edge after the reset's release, so that the core reset net
+  // reaches reset pins only and is no data input of the Debug Module's registers.
+  logic dm_core_unavail_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dm_core_unavail_q <= 1'b1;
+    end else begin
+      dm_core_unavail_q <= 1'b0;
+    end
+  end
+
   elm_dm #(
       .Cfg      (Cfg),
       .dmi_req_t(dmi_req_t),
@@ -624,7 +637,7 @@ module elm_core
       .dmi_req_i     (dmi_req_i),
       .dmi_rsp_o     (dmi_rsp_o),
       .core_reset_o  (dm_core_reset),
-      .core_unavail_i(!rst_core_n),
+      .core_unavail_i(dm_core_unavail_q),
       .dbg_req_o     (dbg_req),
       .dbg_rsp_i     (dbg_rsp),
       .feed_valid_o  (dbg_feed_valid),
