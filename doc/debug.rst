@@ -137,7 +137,13 @@ EBREAK (1) before halt on reset (5) before halt request (3) before step (4). On 
 written, fetch is held (``fetch_hold_o``) and the flush empties the pipeline.
 
 In debug mode interrupts are masked; an exception of a fed instruction does not trap: no
-trap CSR is written, the instruction is flushed and the DM is told (``cmderr`` 3). The
+trap CSR is written, the instruction is flushed and the DM is told (``cmderr`` 3). A fed
+instruction that reaches the head marked for a refetch (a corrected single-bit error in a
+register it read, or a memory-ordering replay) cannot be fetched again, as fetch is held:
+``elm_trap_ctrl`` flushes it with the feed address as restart pc and reports it on the debug
+response (``refeed``, one cycle, in the flush cycle; neither ``done`` nor ``exc``), and the
+sequencer (``elm_dm_cmd``) feeds the same instruction again; the array error keeps its error
+record (Safety unit in debug mode). The
 counters (``mcycle``, ``minstret``, ``mhpmcounter*``) do not count while ``dcsr.stopcount``
 is set (reset value 1), including the fed instructions. ``dcsr.stoptime`` is read-only 0:
 ``time`` comes from ``time_i``, a platform timer outside the block that the core cannot
@@ -228,9 +234,9 @@ that the watchdog is paused while the hart is halted. ``elm_core`` gives the saf
 progress input the halted state too, so the count restarts from zero when the hart resumes.
 Error records are unchanged: an array error taken in debug mode (a register-file error of a
 fed instruction, a D-cache error of a fed access) is recorded as at any other time.
-``dbg_wdog`` (Tests) checks the watchdog; ``dbg_ecc`` shows that an array error of a fed
-instruction hangs its abstract command (a refetch of a fed instruction is not fed again), so
-the record of an error taken in debug mode is not checked by a passing test.
+``dbg_wdog`` (Tests) checks the watchdog; ``dbg_ecc`` checks that a corrected register-file
+error of a fed instruction refeeds it (the abstract command ends with the values written) and
+that its record is written (source 6, corrected) while the hart is halted.
 
 Access Memory
 -------------

@@ -20,7 +20,8 @@
 // Debug mode (see the debug chapter): a halt request is taken like an interrupt, EBREAK with
 // dcsr.ebreakm/s/u and the end of a single step enter debug mode at the head; in debug mode
 // fetch is held, interrupts are masked, an exception of a fed instruction is reported on
-// dbg_rsp_o instead of trapping, and DRET returns to dpc.
+// dbg_rsp_o instead of trapping, a refetch of one is flushed and reported (refeed), and DRET
+// returns to dpc.
 // Execute triggers (Sdtrig mcontrol6): the pc of every head slot is matched (elm_trig_match)
 // and registered; while a trigger is armed for the current mode, instructions retire one per
 // cycle and only with the registered result of their own pc, so that a match is taken before
@@ -118,6 +119,7 @@ module elm_trap_ctrl
   logic            step_done_d;
   logic            dbg_done_q;
   logic            dbg_exc_q;
+  logic            dbg_refeed_q;
 
   // ---------------------------------------------------------------------------------------
   // Interrupt candidate: M-level (not delegated) interrupts first, in the order MEI, MSI,
@@ -198,6 +200,7 @@ module elm_trap_ctrl
   logic            tgt_take;        // StTgt: take the fetch fault at tgt_q
   logic            tgt_irq;         // StTgt: an interrupt comes first, epc = tgt_q
   logic            refetch_take;
+  logic            dbg_refeed;     // refetch of a fed instruction: the DM feeds it again
   logic            special;        // slot 0 must be handled alone
   logic [4:0]      exc_cause;
   logic [63:0]     exc_tval;
@@ -369,6 +372,10 @@ module elm_trap_ctrl
   assign tgt_take = (state_q == StTgt) && !flush_q.valid && !tgt_irq;
   assign refetch_take = active && !head_hold &&
       head0_ok && !exc_take_raw && head0.refetch;
+  // In debug mode fetch is held, so a refetch of a fed instruction (a corrected array error
+  // of its source, for one) is not fetched again: it is flushed and the Debug Module feeds it
+  // again.
+  assign dbg_refeed = refetch_take && dmode;
   assign special = (head0.sys != SysNone) || head0.serialize || head0.flush_after ||
       jalr_tgt_fault;
 
@@ -581,7 +588,7 @@ module elm_trap_ctrl
 
   always_comb begin
     flush_d = '0;
-    if (dbg_enter || dbg_exc) begin
+    if (dbg_enter || dbg_exc || dbg_refeed) begin
       // Fetch is held in debug mode: the pc only restarts the front end, which stays idle.
       flush_d = '{valid: 1'b1, pc: DbgFeedPc};
     end else if (ret_dret) begin
@@ -728,6 +735,7 @@ module elm_trap_ctrl
       step_done_q <= 1'b0;
       dbg_done_q  <= 1'b0;
       dbg_exc_q   <= 1'b0;
+      dbg_refeed_q <= 1'b0;
       trig_valid_q <= '0;
       trig_shift_q <= '0;
     end else begin
@@ -744,6 +752,7 @@ module elm_trap_ctrl
       step_done_q <= step_done_d;
       dbg_done_q  <= (dmode && (retire_cnt != '0)) || dbg_exc;
       dbg_exc_q   <= dbg_exc;
+      dbg_refeed_q <= dbg_refeed;
       trig_shift_q <= retire_cnt;
       for (int k = 0; k < CommitW; k++) begin
         trig_valid_q[k] <= rob_head_valid_i[k] && !flush_d.valid && !flush_q.valid;
@@ -769,6 +778,7 @@ module elm_trap_ctrl
     dbg_rsp_o.halted = dmode;
     dbg_rsp_o.done   = dbg_done_q;
     dbg_rsp_o.exc    = dbg_exc_q;
+    dbg_rsp_o.refeed = dbg_refeed_q;
   end
 
   // Retirement report: valid bits reset, payload registered only when a slot retires.
@@ -873,6 +883,11 @@ module elm_trap_ctrl
       (exc_take_raw && !dmode && head0.exc_valid && (head0.exc_cause == ExcBreakpoint) &&
        (head0.is_load || head0.is_store)) |-> mem_trig)
   else $error("elm_trap_ctrl: load/store breakpoint at the head without the LSU's record");
+
+  a_refeed_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_rsp_o.refeed |-> !dbg_rsp_o.done && flush_q.valid && (flush_q.pc == DbgFeedPc))
+  else $error("elm_trap_ctrl: refeed report without its flush to the feed address");
 
   a_dbg_no_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> !trap_take)

@@ -6,7 +6,8 @@
 // Handshakes: start_i or resume_i (one-cycle pulses, only while idle) start a sequence;
 // busy_o is high until the end_o pulse, which carries err_o (cmderr of the command: none,
 // exception or bus). Feed: feed_valid_o with feed_instr_o is held until feed_taken_i (decode
-// took it); the next one is fed after dbg_i.done reports its retirement or exception.
+// took it); the next one is fed after dbg_i.done reports its retirement or exception, the
+// same one again after dbg_i.refeed (the commit unit flushed it for a refetch).
 // Latency: one cycle to load each instruction, then decode to retirement of the core.
 module elm_dm_cmd
   import elm_pkg::*;
@@ -215,7 +216,10 @@ module elm_dm_cmd
         end
       end
       default: begin
-        if (dbg_i.done) begin
+        if (dbg_i.refeed) begin
+          // Flushed for a refetch (fetch is held in debug mode): the same step is fed again.
+          state_d = StLoad;
+        end else if (dbg_i.done) begin
           if (dbg_i.exc && (step_q < seq_restore)) begin
             err_d  = (step_q == seq_mem) ? CmdErrBus : CmdErrException;
             step_d = seq_restore;
@@ -287,6 +291,11 @@ module elm_dm_cmd
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (start_i || resume_i) |-> !busy_o)
   else $error("elm_dm_cmd: sequence started while busy");
+
+  a_refeed_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_i.refeed |-> (state_q == StWait) && !dbg_i.done || clear_i || !busy_o)
+  else $error("elm_dm_cmd: refeed report without a fed instruction");
 
   a_done_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1545,6 +1545,7 @@ package elm_pkg;
     logic halted;      // debug mode
     logic done;        // pulse: the fed instruction retired or raised an exception
     logic exc;         // with done: it raised an exception (no trap was taken)
+    logic refeed;      // pulse: the fed instruction was flushed for a refetch: feed it again
   } elm_dbg_rsp_t;
 
   // Write of a data CSR by a fed instruction.

@@ -2,7 +2,9 @@
 // cycles after a halt request, takes fed instructions with a random ready, executes each
 // after a random latency on its own register state (x, f and a set of CSRs) and reports it
 // (data CSR write, then done, exc for an absent or read-only CSR), leaves debug mode on
-// DRET. Instruction semantics are those of the RISC-V ISA for the instructions the Debug
+// DRET. One in eight fed instructions other than DRET is first reported for a refeed instead
+// (not executed, as the commit unit flushes a refetch in debug mode); the next instruction
+// fed must then be the same one (an error stops the run). Instruction semantics are those of the RISC-V ISA for the instructions the Debug
 // Module feeds (CSR accesses, fmv, loads, stores, addi, fence.i, dret).
 module elm_dm_hart_model
   import elm_pkg::*;
@@ -31,6 +33,9 @@ module elm_dm_hart_model
   int          lat;
   int          halt_wait;
   logic [31:0] instr;
+  logic        refed;        // the last instruction was reported for a refeed
+  logic [31:0] refed_instr;
+  int unsigned n_refeed;
 
   assign feed_taken_o = feed_valid_i && accept && halted && !busy && !took_q;
 
@@ -45,6 +50,8 @@ module elm_dm_hart_model
     halted = 1'b0;
     busy = 1'b0;
     halt_wait = -1;
+    refed = 1'b0;
+    n_refeed = 0;
   end
 
   function automatic logic [63:0] csr_read(logic [11:0] a, output logic exc);
@@ -122,6 +129,7 @@ module elm_dm_hart_model
       automatic logic exc;
       dbg_rsp_o.done = 1'b0;
       dbg_rsp_o.exc = 1'b0;
+      dbg_rsp_o.refeed = 1'b0;
       data_wr_o = '0;
       accept = ($urandom_range(0, 1) == 1);
       // halt a few cycles after a request that stays up
@@ -134,18 +142,31 @@ module elm_dm_hart_model
       end else halt_wait = -1;
       if (took_q && !busy) begin
         instr = took_instr_q;
+        if (refed && (instr != refed_instr)) begin
+          $error("elm_dm_hart_model: 0x%08h fed after a refeed of 0x%08h", instr, refed_instr);
+        end
+        refed = 1'b0;
         busy = 1'b1;
         lat = $urandom_range(1, 4);
       end else if (busy) begin
         if (lat == 0) begin
-          execute(instr, exc);
           busy = 1'b0;
-          dbg_rsp_o.done = 1'b1;
-          dbg_rsp_o.exc = exc;
+          if ((instr != InstrDret) && ($urandom_range(0, 7) == 0)) begin
+            refed = 1'b1;
+            refed_instr = instr;
+            n_refeed++;
+            dbg_rsp_o.refeed = 1'b1;
+          end else begin
+            execute(instr, exc);
+            dbg_rsp_o.done = 1'b1;
+            dbg_rsp_o.exc = exc;
+          end
         end else lat--;
       end
       dbg_rsp_o.halted = halted;
     end
   end
+
+  final $display("INFO elm_dm_hart_model: %0d refeeds", n_refeed);
 
 endmodule
