@@ -6,8 +6,12 @@ takes precise exceptions and interrupts, executes the system instructions that a
 head, holds the privilege mode and the CSR file, and broadcasts the CSR state the other
 units depend on. Submodules: ``elm_trap_ctrl`` (retirement, traps, system instructions),
 ``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
-storage); internal types are in ``elm_commit_pkg``. The CSRs are listed in the register
-chapter.
+storage), ``elm_trap_csrs`` (the trap setup and handling CSRs of M and S: ``mtvec``,
+``stvec``, ``mscratch``, ``sscratch``, ``mepc``, ``sepc``, ``mcause``, ``scause``, ``mtval``,
+``stval``, with the trap entry's writes; a read port and a write port like the other
+sub-blocks of the CSR file, which keeps the access checks, the privilege, ``mstatus`` and the
+delegation and interrupt CSRs); internal types are in ``elm_commit_pkg``. The CSRs are listed
+in the register chapter.
 
 Timing
 ------

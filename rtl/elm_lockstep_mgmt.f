@@ -76,6 +76,7 @@ rtl/commit/elm_dbg_csrs.sv
 rtl/commit/elm_trig_csrs.sv
 rtl/commit/elm_trig_match.sv
 rtl/commit/elm_pmp_csrs.sv
+rtl/commit/elm_trap_csrs.sv
 rtl/commit/elm_trap_ctrl.sv
 rtl/issue/elm_fp_iq.sv
 rtl/issue/elm_fp_issue.sv

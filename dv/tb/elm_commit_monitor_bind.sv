@@ -2,10 +2,10 @@
 // hierarchical references u_commit.retire_o (retire slots), u_exu.u_int_rf.rf_q (integer
 // physical register file), u_fp_exu.u_fp_rf.rf_q (FP physical register file), the CSR
 // registers of u_commit.u_csr_file (priv_q, fflags_q, frm_q, the read views mstatus_rd and
-// sstatus_rd, medeleg_q, mideleg_q, mie_q, mip_rd, mtvec_base_q/mtvec_vec_q,
-// stvec_base_q/stvec_vec_q, mscratch_q, sscratch_q, mepc_q, sepc_q, mcause_q, scause_q,
-// mtval_q, stval_q, mcounteren_q, scounteren_q, menvcfg_fiom_q, senvcfg_fiom_q, satp_mode_q,
-// satp_asid_q, satp_ppn_q and its trap command cmd_i.trap), the PMP state u_commit.pmp_o, and
+// sstatus_rd, medeleg_q, mideleg_q, mie_q, mip_rd, mtvec_base/mtvec_vec, stvec_base/stvec_vec,
+// mepc, sepc, mcounteren_q, scounteren_q, menvcfg_fiom_q, senvcfg_fiom_q, satp_mode_q,
+// satp_asid_q, satp_ppn_q and its trap command cmd_i.trap; mscratch_q, sscratch_q, mcause_q,
+// scause_q, mtval_q and stval_q of its u_trap_csrs), the PMP state u_commit.pmp_o, and
 // the configuration fields Cfg.CommitWidth, Cfg.IntPhysRegs and Cfg.FpPhysRegs of the core's
 // parameter. Compiled only into testbench builds.
 module elm_commit_monitor_bind;
@@ -30,16 +30,16 @@ module elm_commit_monitor_bind;
       .mideleg_i   (64'(u_commit.u_csr_file.mideleg_q)),
       .mie_i       (64'(u_commit.u_csr_file.mie_q)),
       .mip_i       (64'(u_commit.u_csr_file.mip_rd)),
-      .mtvec_i     ({u_commit.u_csr_file.mtvec_base_q, 1'b0, u_commit.u_csr_file.mtvec_vec_q}),
-      .stvec_i     ({u_commit.u_csr_file.stvec_base_q, 1'b0, u_commit.u_csr_file.stvec_vec_q}),
-      .mscratch_i  (u_commit.u_csr_file.mscratch_q),
-      .sscratch_i  (u_commit.u_csr_file.sscratch_q),
-      .mepc_i      ({u_commit.u_csr_file.mepc_q, 1'b0}),
-      .sepc_i      ({u_commit.u_csr_file.sepc_q, 1'b0}),
-      .mcause_i    (u_commit.u_csr_file.mcause_q),
-      .scause_i    (u_commit.u_csr_file.scause_q),
-      .mtval_i     (u_commit.u_csr_file.mtval_q),
-      .stval_i     (u_commit.u_csr_file.stval_q),
+      .mtvec_i     ({u_commit.u_csr_file.mtvec_base[63:2], 1'b0, u_commit.u_csr_file.mtvec_vec}),
+      .stvec_i     ({u_commit.u_csr_file.stvec_base[63:2], 1'b0, u_commit.u_csr_file.stvec_vec}),
+      .mscratch_i  (u_commit.u_csr_file.u_trap_csrs.mscratch_q),
+      .sscratch_i  (u_commit.u_csr_file.u_trap_csrs.sscratch_q),
+      .mepc_i      (u_commit.u_csr_file.mepc),
+      .sepc_i      (u_commit.u_csr_file.sepc),
+      .mcause_i    (u_commit.u_csr_file.u_trap_csrs.mcause_q),
+      .scause_i    (u_commit.u_csr_file.u_trap_csrs.scause_q),
+      .mtval_i     (u_commit.u_csr_file.u_trap_csrs.mtval_q),
+      .stval_i     (u_commit.u_csr_file.u_trap_csrs.stval_q),
       .mcounteren_i(64'(u_commit.u_csr_file.mcounteren_q)),
       .scounteren_i(64'(u_commit.u_csr_file.scounteren_q)),
       .menvcfg_i   (64'(u_commit.u_csr_file.menvcfg_fiom_q)),

@@ -11,7 +11,7 @@
 // cmd_i (trap entry, MRET, SRET, accrued FP flags) from the trap controller takes effect at
 // the end of its cycle; it never coincides with a CSR write (a CSR uop at the ROB head is not
 // complete while it accesses the file).
-// Sub-blocks: elm_counters (counters and their CSRs) and elm_pmp_csrs (PMP storage).
+// Sub-blocks: elm_counters, elm_pmp_csrs (PMP storage), elm_trap_csrs (tvec, epc, cause, tval).
 // The custom safety CSRs 0x7C0-0x7CF are forwarded to the safety unit: read data comes back
 // from safety_rdata_i for the same address, a legal write leaves on safety_wr_o.
 // misa reports I, M, C, S and U, plus A, F, D with their units (FpuPresent, AmoPresent of
@@ -111,18 +111,18 @@ module elm_csr_file
   logic [IrqW-1:0]  mie_q;
   logic [IrqW-1:0]  mip_sw_q;       // software-writable mip bits (and the bus-error bit)
   logic [IrqW-1:0]  mip_sw_d;
-  logic [63:2]      mtvec_base_q;
-  logic             mtvec_vec_q;
-  logic [63:2]      stvec_base_q;
-  logic             stvec_vec_q;
-  logic [63:0]      mscratch_q;
-  logic [63:0]      sscratch_q;
-  logic [63:1]      mepc_q;
-  logic [63:1]      sepc_q;
-  logic [63:0]      mcause_q;       // WLRL: every value is kept
-  logic [63:0]      scause_q;
-  logic [63:0]      mtval_q;
-  logic [63:0]      stval_q;
+
+  // Trap setup and handling CSRs of M and S (elm_trap_csrs): its read port, and the trap
+  // state the trap controller needs.
+  logic             xtrap_hit;
+  logic [63:0]      xtrap_rdata;
+  logic [63:0]      mtvec_base;
+  logic             mtvec_vec;
+  logic [63:0]      stvec_base;
+  logic             stvec_vec;
+  logic [63:0]      mepc;
+  logic [63:0]      sepc;
+
   logic [31:0]      mcounteren_q;
   logic [31:0]      scounteren_q;
   logic             menvcfg_fiom_q;
@@ -212,13 +212,8 @@ module elm_csr_file
       CsrFcsr:       rdata = {56'd0, frm_q, fflags_q};
       CsrSstatus:    rdata = sstatus_rd;
       CsrSie:        rdata = 64'(mie_q & mideleg_q);
-      CsrStvec:      rdata = {stvec_base_q, 1'b0, stvec_vec_q};
       CsrScounteren: rdata = {32'd0, scounteren_q};
       CsrSenvcfg:    rdata = {63'd0, senvcfg_fiom_q};
-      CsrSscratch:   rdata = sscratch_q;
-      CsrSepc:       rdata = {sepc_q, 1'b0};
-      CsrScause:     rdata = scause_q;
-      CsrStval:      rdata = stval_q;
       CsrSip:        rdata = 64'(mip_rd & mideleg_q);
       CsrSatp:       rdata = {satp_mode_q, satp_asid_q, satp_ppn_q};
       CsrMstatus:    rdata = mstatus_rd;
@@ -226,13 +221,8 @@ module elm_csr_file
       CsrMedeleg:    rdata = 64'(medeleg_q);
       CsrMideleg:    rdata = 64'(mideleg_q);
       CsrMie:        rdata = 64'(mie_q);
-      CsrMtvec:      rdata = {mtvec_base_q, 1'b0, mtvec_vec_q};
       CsrMcounteren: rdata = {32'd0, mcounteren_q};
       CsrMenvcfg:    rdata = {63'd0, menvcfg_fiom_q};
-      CsrMscratch:   rdata = mscratch_q;
-      CsrMepc:       rdata = {mepc_q, 1'b0};
-      CsrMcause:     rdata = mcause_q;
-      CsrMtval:      rdata = mtval_q;
       CsrMip:        rdata = 64'(mip_rd);
       CsrMvendorid:  rdata = Cfg.MvendorId;
       CsrMarchid:    rdata = Cfg.MarchId;
@@ -240,7 +230,9 @@ module elm_csr_file
       CsrMhartid:    rdata = hart_id_i;
       CsrMconfigptr: rdata = '0;
       default: begin
-        if (cnt_hit) begin
+        if (xtrap_hit) begin
+          rdata = xtrap_rdata;
+        end else if (cnt_hit) begin
           rdata = cnt_rdata;
         end else if (pmp_hit) begin
           rdata = pmp_rdata;
@@ -423,10 +415,6 @@ module elm_csr_file
     end
   end
 
-  // Cause value of a trap entry
-  logic [63:0] trap_cause;
-  assign trap_cause = {cmd_i.irq, 58'd0, cmd_i.cause};
-
   // ---------------------------------------------------------------------------------------
   // Registers with reset: privilege, status, enables, delegation, counter enables
   // ---------------------------------------------------------------------------------------
@@ -438,8 +426,6 @@ module elm_csr_file
       mideleg_q      <= '0;
       mie_q          <= '0;
       mip_sw_q       <= '0;
-      mtvec_base_q   <= '0;
-      mtvec_vec_q    <= 1'b0;
       mcounteren_q   <= '0;
       scounteren_q   <= '0;
       menvcfg_fiom_q <= 1'b0;
@@ -447,7 +433,6 @@ module elm_csr_file
       satp_mode_q    <= SatpModeBare;
       satp_asid_q    <= '0;
       satp_ppn_q     <= '0;
-      mcause_q       <= '0;
       fflags_q       <= '0;
       frm_q          <= '0;
     end else begin
@@ -461,10 +446,6 @@ module elm_csr_file
       end else if (wr(CsrSie)) begin
         mie_q <= (mie_q & ~mideleg_q) | (IrqW'(wval) & mideleg_q);
       end
-      if (wr(CsrMtvec)) begin
-        mtvec_base_q <= wval[63:2];
-        mtvec_vec_q  <= wval[0];
-      end
       if (wr(CsrMcounteren)) mcounteren_q <= wval[31:0];
       if (wr(CsrScounteren)) scounteren_q <= wval[31:0];
       if (wr(CsrMenvcfg)) menvcfg_fiom_q <= wval[0];
@@ -477,11 +458,6 @@ module elm_csr_file
         satp_mode_q <= wval[63:60];
         satp_asid_q <= wval[59:44];
         satp_ppn_q  <= wval[43:0];
-      end
-      if (cmd_i.trap && !cmd_i.to_s) begin
-        mcause_q <= trap_cause;
-      end else if (wr(CsrMcause)) begin
-        mcause_q <= wval;
       end
       if (wr(CsrFflags)) begin
         fflags_q <= wval[4:0] | cmd_i.fflags;
@@ -499,44 +475,34 @@ module elm_csr_file
   end
 
   // ---------------------------------------------------------------------------------------
-  // Data registers (no reset): scratch, trap pc, cause and value, stvec
+  // Trap setup and handling CSRs
   // ---------------------------------------------------------------------------------------
-  logic [63:0] epc_sext;
-  assign epc_sext = cmd_i.epc;
+  elm_trap_csrs u_trap_csrs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (addr),
+      .hit_o       (xtrap_hit),
+      .rdata_o     (xtrap_rdata),
+      .we_i        (we),
+      .waddr_i     (waddr),
+      .wdata_i     (wval),
+      .cmd_i       (cmd_i),
+      .mtvec_base_o(mtvec_base),
+      .mtvec_vec_o (mtvec_vec),
+      .stvec_base_o(stvec_base),
+      .stvec_vec_o (stvec_vec),
+      .mepc_o      (mepc),
+      .sepc_o      (sepc)
+  );
 
-  // epc bit 0 is zero (mepc and sepc do not store it); the request's ROB index is not needed
-  // (a CSR request always belongs to the head uop); read has no side effect here.
+  // The request's ROB index is not needed (a CSR request always belongs to the head uop);
+  // read has no side effect here.
   logic unused_bits;
-  assign unused_bits = ^{epc_sext[0], csr_req_i.rob_idx, csr_req_i.read, cmd_i.trig_hit,
+  assign unused_bits = ^{csr_req_i.rob_idx, csr_req_i.read, cmd_i.trig_hit,
                         csr_req_i.sfence, csr_req_i.sfence_by_addr, csr_req_i.sfence_by_asid,
                         csr_req_i.sfence_asid, csr_rd_req_i.op, csr_rd_req_i.wdata,
                         csr_rd_req_i.read, csr_rd_req_i.rob_idx, csr_rd_req_i.sfence_by_addr,
                         csr_rd_req_i.sfence_by_asid, csr_rd_req_i.sfence_asid};
-
-  always_ff @(posedge clk_i) begin
-    if (wr(CsrMscratch)) mscratch_q <= wval;
-    if (wr(CsrSscratch)) sscratch_q <= wval;
-    if (wr(CsrStvec)) begin
-      stvec_base_q <= wval[63:2];
-      stvec_vec_q  <= wval[0];
-    end
-    if (cmd_i.trap && !cmd_i.to_s) begin
-      mepc_q  <= epc_sext[63:1];
-      mtval_q <= cmd_i.tval;
-    end else begin
-      if (wr(CsrMepc)) mepc_q <= wval[63:1];
-      if (wr(CsrMtval)) mtval_q <= wval;
-    end
-    if (cmd_i.trap && cmd_i.to_s) begin
-      sepc_q   <= epc_sext[63:1];
-      scause_q <= trap_cause;
-      stval_q  <= cmd_i.tval;
-    end else begin
-      if (wr(CsrSepc)) sepc_q <= wval[63:1];
-      if (wr(CsrScause)) scause_q <= wval;
-      if (wr(CsrStval)) stval_q <= wval;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Counters and PMP
@@ -649,12 +615,12 @@ module elm_csr_file
     trap_csr_o.mideleg    = mideleg_q;
     trap_csr_o.irq_pend   = mip_rd & mie_q;
     trap_csr_o.fetch_sv39 = (satp_mode_q == SatpModeSv39);
-    trap_csr_o.mtvec_base = {mtvec_base_q, 2'b00};
-    trap_csr_o.mtvec_vec  = mtvec_vec_q;
-    trap_csr_o.stvec_base = {stvec_base_q, 2'b00};
-    trap_csr_o.stvec_vec  = stvec_vec_q;
-    trap_csr_o.mepc       = {mepc_q, 1'b0};
-    trap_csr_o.sepc       = {sepc_q, 1'b0};
+    trap_csr_o.mtvec_base = mtvec_base;
+    trap_csr_o.mtvec_vec  = mtvec_vec;
+    trap_csr_o.stvec_base = stvec_base;
+    trap_csr_o.stvec_vec  = stvec_vec;
+    trap_csr_o.mepc       = mepc;
+    trap_csr_o.sepc       = sepc;
     trap_csr_o.dbg        = dbg;
     trap_csr_o.trig       = '0;
     trap_csr_o.trig[Cfg.DebugTriggers-1:0] = trig_cfg;
