@@ -121,7 +121,7 @@ head, like a trap, with the younger work flushed:
   wake-up sources include it), so a hart halted in WFI enters debug mode at the instruction
   after the WFI. With the ROB empty (fetch waiting on a refill or a page walk) the entry
   waits until the next instruction reaches the head; the walk or refill completes first, so
-  nothing is lost.
+  nothing is lost (``dbg_halt_walk``, Tests: halt requests that meet a page walk in flight).
 * EBREAK at the head in a mode whose ``dcsr.ebreakm/s/u`` is set: ``dpc`` is the EBREAK's
   pc, no trap CSR is written, cause 1.
 * single step: the DRET that resumes with ``dcsr.step`` set arms a one-instruction limit:
@@ -416,8 +416,6 @@ Listed in the known-issues list of the README:
 * the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
   supported), quick access, the system bus access, ``aamvirtual`` 1;
 * ``dcsr.stoptime`` (read-only 0);
-* a test that observes a halt request meeting a page walk in flight (``dbg_halt_vm`` halts a
-  program under translation; no probe shows the overlap);
 
 Tests
 -----
@@ -465,8 +463,15 @@ configurations; every program compared with Spike on every retired instruction):
   with Spike;
 * ``dbg_halt_vm`` (``+dbg_seq=halt_regs`` on ``rand_vm_1``): halts of a random S- and U-mode
   program under Sv39 with hardware A/D updates, resumed into S or U with the translation on.
-  Whether a halt request meets a page walk in flight is not observed by the test (no probe
-  reports it); the design waits for the walk by construction (Run control in the core);
+  Whether a halt request meets a page walk in flight is not observed here (see
+  ``dbg_halt_walk``);
+* ``dbg_halt_walk`` (``+dbg_seq=halt_regs``, 12 halts from cycle 5000, 3000 cycles apart, on
+  ``dbg_halt_walk.S``): an S-mode loop over 256 4 KB pages under Sv39 (16 frames), with
+  SFENCE.VMA at the start of each round and after every 64 pages, so every access misses the
+  TLBs and walks. The testbench's ``elm_dbg_probe`` (bound into ``elm_core``) counts the halt
+  requests during which a walker of the MMU was busy (``COVER dbg_halt_walk``, required
+  non-zero); the registers read at each halt are compared with Spike's state at that
+  instruction, and the program ends compared with Spike (and checks the sum it loaded);
 * ``dbg_wdog`` (``+dbg_seq=wdog`` on ``dbg_regs``): the debugger sets the watchdog limit to
   500 reference cycles, resumes, halts again and stays halted for 40000 cycles: no fault
   (the testbench fails on an unexpected one), the program ends normally;
