@@ -300,12 +300,36 @@ Chaining: triggers i..j with ``chain`` set on i..j-1 fire together when each mat
 instruction; the action is trigger j's. ``hit0`` is set on each trigger that matched with its
 chain predecessors matched, when the instruction retires or traps on it.
 
-M-mode re-entry rule: ``tcontrol`` is not implemented (illegal, as on the reference model);
-the specification's alternative is built instead: a trigger with action 0 does not match in
-M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M-mode trap
-handler (Sdtrig, Native M-Mode Triggers). The same holds in S-mode while ``sstatus.SIE`` is
-0 and ``medeleg`` delegates breakpoints to S-mode, as on the reference model (checked by
-``dbg_trig_ls``, case 10). Both rules apply to execute, load, store and icount triggers.
+M-mode re-entry rule (Sdtrig, Native M-Mode Triggers): the specification offers two
+solutions, and ``Cfg.Tcontrol`` selects one:
+
+* ``Cfg.Tcontrol`` 0, both shipped configurations (Application and Management): no
+  ``tcontrol`` (0x7A5 does not exist: illegal instruction), and a trigger with action 0 does
+  not match in M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an
+  M-mode trap handler;
+* ``Cfg.Tcontrol`` 1: ``tcontrol`` 0x7A5 (M-mode) with ``mte`` (bit 3) and ``mpte`` (bit 7),
+  the other bits read 0, reset 0 (``elm_trig_csrs``); a trigger with action 0 does not match
+  in M-mode while ``mte`` is 0, whatever ``mstatus.MIE``; every trap into M-mode (exception or
+  interrupt) sets ``mpte`` to ``mte`` and clears ``mte``, MRET sets ``mte`` to ``mpte``; debug
+  entry and DRET leave both. The CSR file hands the M-mode enable to the trap controller and
+  to the load-store unit's triggers (``elm_trap_csr_t.trig_m_en``, and the ``mie`` field of
+  ``elm_lsu_trig_cfg_t``), so execute, load, store and icount triggers follow it.
+
+The decision: the installed reference model (Spike, as the test scripts run it) has no
+``tcontrol`` (a read or write of 0x7A5 is an illegal instruction there) and applies the
+``mstatus.MIE`` rule: checked here with a small program, where an M-mode execute trigger with
+action 0 fired with ``mstatus.MIE`` 1 and did not with 0. Every trigger test compares each
+retired instruction with it, and ``mte`` resets to 0, so with ``tcontrol`` on no action-0
+trigger would fire in M-mode until software sets ``mte``: the M-mode cases of ``dbg_trig``,
+``dbg_trig_ls``, ``dbg_icount`` and ``rand_trig_<seed>`` would no longer match the reference
+model. Both shipped configurations therefore keep the ``mstatus.MIE`` rule, and ``tcontrol``
+is built in the test configuration ``mgmt_tc`` (the Management configuration with
+``Cfg.Tcontrol`` 1, ``tb_elm_core`` ``CfgSel`` 3, ``make -f dv/tests/tests.mk
+dv-build-mgmt_tc``), where ``dbg_tcontrol`` checks it against the specification (Tests).
+
+In both, the same holds in S-mode while ``sstatus.SIE`` is 0 and ``medeleg`` delegates
+breakpoints to S-mode, as on the reference model (checked by ``dbg_trig_ls``, case 10). The
+rules apply to execute, load, store and icount triggers.
 
 Load and store address triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,7 +338,8 @@ An mcontrol6 trigger with ``load`` or ``store`` set (``select`` 0) is matched in
 pipes of the load-store unit, not at the ROB head (the head has no load or store address):
 
 * the commit unit sends the trigger state (the configuration of every trigger, the privilege,
-  ``mstatus.MIE`` and debug mode; ``elm_lsu_trig_cfg_t``) to a new port of ``elm_lsu``, where
+  the M-mode enable, ``mstatus.MIE`` or ``tcontrol.mte``, and debug mode;
+  ``elm_lsu_trig_cfg_t``) to a new port of ``elm_lsu``, where
   ``elm_lsu_trig`` registers it. A change of any of them (a CSR write, a trap, an xRET, debug
   entry or exit) is followed by a flush, and the refetched instructions reach the address
   pipes many cycles after the register has taken the new state;
@@ -379,8 +404,8 @@ Timing
 
 ``elm_dm`` alone, Management configuration, slow corner, 2.5 ns:
 ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 ELM_UNIT_FOLDER_elm_dm=debug``
-(the unit lives in ``rtl/debug``; ``syn/config.mk`` has no folder entry for it yet, hence the
-variable): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
+(the unit lives in ``rtl/debug``; ``syn/config.mk`` now has the folder entry, so the
+variable is no longer needed): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
 the sequencer's start), register to register +1895 ps, no failing endpoint.
 
 The units changed for the load/store and icount triggers, Management configuration, slow
@@ -404,13 +429,31 @@ again); the ``elm_commit`` figure is on the final RTL of this chapter:
   to ``minstret_q``: the execute-trigger result select into the retirement count), no
   failing endpoint. 217 s user time, 32 min wall.
 
+The same two targets on the RTL with the refeed of a refetched fed instruction, the trap
+CSRs in ``elm_trap_csrs`` and ``Cfg.Tcontrol`` (0 in the Management configuration, so the
+``tcontrol`` register and its select are constant and not synthesized; no figure of a
+configuration with ``tcontrol`` was taken), slow corner, 2.5 ns, after ``repair_design``
+(``sta_wc_rep_levels.rpt``):
+
+* ``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``:
+  24,815 cells, 3,221.8 um2, worst slack +646.2 ps (``csr_rd_req_i`` to ``safety_csr_wr_o``,
+  18 levels, input to output: the CSR read and the set/clear write value, now through the
+  read port of ``elm_trap_csrs``), register to register +1347.1 ps (``mcycle_q`` to
+  ``mcycle_q``, the counter increment), no failing endpoint. 167 s user time, 6 min 48 s
+  wall;
+* ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``: 2,208
+  cells, 279.3 um2, worst slack +1548.9 ps (``dmi_req_i`` to ``data_q``, 12 levels, input to
+  register), register to register +1955.4 ps (``rsp_valid_q`` to the sequencer's
+  ``kind_q``), no failing endpoint. 26 s user time, 1 min 6 s wall.
+
 Not built
 ---------
 
 Listed in the known-issues list of the README:
 
 * data-value matches (``select`` 1 never matches), ``size``, the mask matches 4 and 5,
-  types 2, 4 and 5, ``tcontrol`` (the M-mode rule is the ``mstatus.MIE`` one);
+  types 2, 4 and 5; ``tcontrol`` in the shipped configurations (built behind
+  ``Cfg.Tcontrol``, on in the test configuration ``mgmt_tc`` only: Triggers);
 * an execute trigger compares the instruction's pc only (not every byte of the
   instruction);
 * the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
@@ -478,9 +521,21 @@ configurations; every program compared with Spike on every retired instruction):
 * ``dbg_ecc`` (``+dbg_seq=ecc`` on ``dbg_regs``): in debug mode the debugger arms a
   single-bit integer register-file injection by abstract CSR writes, then writes and reads
   ``s1`` by abstract commands until a write has taken it (each value read must be the one
-  written), and looks for the record (source 6, corrected) through ``errsel`` and
-  ``errinfo``. It fails, listed in the README's known issues: the corrected error refetches
-  the fed instruction that read the register, fetch is held in debug mode and the Debug
-  Module waits for that instruction, which it never feeds again, so the abstract command
-  does not end. The fix (the commit unit reports the refetch of a fed instruction, the
-  Debug Module feeds it again) is not built.
+  written), and requires the record (source 6, corrected severity) through ``errsel`` and
+  ``errinfo`` while the hart is still halted. The corrected error refetches the fed
+  instruction that read the register; the commit unit flushes it and reports the refeed, and
+  the sequencer feeds it again (Run control in the core);
+* ``dbg_tcontrol`` (test configuration ``mgmt_tc``, self-checking, no Spike): ``tcontrol``
+  reset value and WARL bits; with ``mte`` 0 and ``mstatus.MIE`` 1 an M-mode execute trigger
+  does not fire, with ``mte`` 1 and ``mstatus.MIE`` 0 it does, the handler reads ``mpte`` 1
+  and ``mte`` 0 and MRET restores ``mte``; a trigger on the handler's first instruction does
+  not fire on an ECALL into it; a load trigger (matched in the load-store unit) and an icount
+  trigger follow ``mte``. The expected values are the specification's (Sdtrig,
+  ``tcontrol``). It runs at testbench seed 2: at seed 1 the random initial state of this
+  model trips a D-cache assertion at the first clock edge, before the core's reset has
+  reached its flops (a testbench weakness of random initial values behind the reset
+  synchronizers, in the README's known issues).
+
+The Debug Module unit test's hart model (``dm.unit``) reports one in eight fed instructions
+other than DRET for a refeed instead of executing it, and fails unless the next instruction
+fed is the same one.

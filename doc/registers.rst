@@ -283,10 +283,12 @@ See the debug chapter for the fields and their behaviour.
 Address  Name          Access
 =======  ============  ==============================================================
 0x7A0    tselect       M; index 0 to ``Cfg.DebugTriggers`` - 1
-0x7A1    tdata1        M; mcontrol6 (type 6), icount (type 3, stored only), 15 off
+0x7A1    tdata1        M; mcontrol6 (type 6), icount (type 3), 15 off
 0x7A2    tdata2        M; the compared address
 0x7A3    tdata3        M; reads 0, writes ignored
 0x7A4    tinfo         M, read-only; version 1, types 3, 6, 15
+0x7A5    tcontrol      M; only with ``Cfg.Tcontrol`` (no shipped configuration; the test
+                       configuration ``mgmt_tc``): mte (3), mpte (7), reset 0
 0x7B0    dcsr          debug mode only; debugver 4, ebreakm/s/u, stepie, stopcount
                        (reset 1), stoptime 0, cause, mprven, nmip 0, step, prv
 0x7B1    dpc           debug mode only
@@ -299,6 +301,7 @@ Address  Name          Access
 Not implemented
 ---------------
 
-Hypervisor CSRs, ``tcontrol`` (``0x7A5``), ``mcontext`` and the other trigger context CSRs,
+Hypervisor CSRs, ``tcontrol`` (``0x7A5``) in the Application and Management configurations
+(``Cfg.Tcontrol`` 0), ``mcontext`` and the other trigger context CSRs,
 the RV32-only high halves (``0xC80`` to ``0xC9F``), ``stimecmp`` and the Sscofpmf overflow
 bits are not implemented and raise illegal-instruction exceptions.

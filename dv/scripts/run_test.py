@@ -66,7 +66,9 @@ SKIP_PC_RE = re.compile(r"ELM_COMPARE_SKIP_PC:\s*(\S+)\s+(\S+)")
 DIRECTIVE_LINES = 60
 RESET_INFO = "INFO reset under traffic"
 MODEL = {"app": "obj_app/Vtb_elm_core", "mgmt": "obj_mgmt/Vtb_elm_core",
-         "app_tage": "obj_app_tage/Vtb_elm_core"}
+         "app_tage": "obj_app_tage/Vtb_elm_core",
+         # test configuration: Management with Cfg.Tcontrol (make dv-build-mgmt_tc)
+         "mgmt_tc": "obj_mgmt_tc/Vtb_elm_core"}
 # --tb lockstep: the split-lock top (tb_elm_lockstep, make dv-build-lockstep-<cfg>)
 LS_MODEL = {"app": "obj_ls_app/Vtb_elm_lockstep", "mgmt": "obj_ls_mgmt/Vtb_elm_lockstep"}
 DBG_FEED = (0x800, 0x804)

@@ -1,5 +1,7 @@
 // tb_elm_core: top-level testbench of the Elmwood core. CfgSel 0 instantiates elm_core_app
-// (16 AXI IDs), 1 elm_core_mgmt (4 AXI IDs), 2 elm_core_app_tage (16 AXI IDs). Clocks: core
+// (16 AXI IDs), 1 elm_core_mgmt (4 AXI IDs), 2 elm_core_app_tage (16 AXI IDs), 3 elm_core with
+// the Management configuration and Cfg.Tcontrol set (4 AXI IDs; a test configuration of the
+// Sdtrig tcontrol register, which no shipped configuration builds). Clocks: core
 // 400 MHz (2.5 ns), reference 100 MHz (10 ns); reset low for 10 core cycles. hart_id_i = 0,
 // boot_addr_i = 0x8000_0000, time_i counts reference-clock cycles. Memory: elm_axi_mem_bfm
 // loaded from +elf_image.
@@ -26,15 +28,21 @@ module tb_elm_core #(
   localparam int unsigned CfgApp = 0;
   localparam int unsigned CfgMgmt = 1;
   localparam int unsigned CfgAppTage = 2;
-  localparam int unsigned NumIds = (CfgSel == CfgMgmt) ? 4 : 16;
+  localparam int unsigned CfgMgmtTc = 3;
+  localparam int unsigned NumIds = ((CfgSel == CfgMgmt) || (CfgSel == CfgMgmtTc)) ? 4 : 16;
+
+  function automatic elm_pkg::elm_cfg_t cfg_with_tcontrol(elm_pkg::elm_cfg_t c);
+    c.Tcontrol = 1'b1;
+    return c;
+  endfunction
   localparam int unsigned ResetCycles = 10;
   localparam time CoreHalfPeriod = 1250ps;
   localparam time RefHalfPeriod = 5000ps;
   localparam logic [63:0] BootAddr = 64'h0000_0000_8000_0000;
   localparam logic [55:0] PerfAddr = 56'h6000_0080;  // raw mcycle, minstret at start and end
 
-  if (CfgSel > CfgAppTage) begin : gen_chk_cfgsel
-    $fatal(1, "tb_elm_core: CfgSel must be 0 (application), 1 (management) or 2 (app_tage)");
+  if (CfgSel > CfgMgmtTc) begin : gen_chk_cfgsel
+    $fatal(1, "tb_elm_core: CfgSel must be 0 (app), 1 (mgmt), 2 (app_tage) or 3 (mgmt_tc)");
   end
 
   // clocks and reset
@@ -94,6 +102,37 @@ module tb_elm_core #(
 
   if (CfgSel == CfgMgmt) begin : gen_mgmt
     elm_core_mgmt u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .clk_ref_i(clk_ref),
+        .hart_id_i(64'd0),
+        .boot_addr_i(BootAddr),
+        .axi_req_o(axi_req),
+        .axi_rsp_i(axi_rsp),
+        .snoop_req_i(snoop_req),
+        .snoop_rsp_o(snoop_rsp),
+        .irq_m_ext_i(irq_m_ext),
+        .irq_s_ext_i(irq_s_ext),
+        .irq_m_timer_i(irq_m_timer),
+        .irq_s_timer_i(irq_s_timer),
+        .irq_m_soft_i(irq_m_soft),
+        .irq_s_soft_i(irq_s_soft),
+        .time_i(time_cnt),
+        .fault_corrected_o(fault_corrected),
+        .fault_corrected_ack_i(fault_corrected_ack),
+        .fault_uncorrected_o(fault_uncorrected),
+        .fault_uncorrected_ack_i(fault_uncorrected_ack),
+        .fault_fatal_o(fault_fatal),
+        .fault_fatal_ack_i(fault_fatal_ack),
+        .safe_state_req_o(safe_state_req),
+        .safe_state_gnt_i(safe_state_gnt),
+        .dmi_req_i(dmi_req),
+        .dmi_rsp_o(dmi_rsp)
+    );
+  end else if (CfgSel == CfgMgmtTc) begin : gen_mgmt_tc
+    elm_core #(
+        .Cfg(cfg_with_tcontrol(elm_pkg::ElmCfgManagement))
+    ) u_dut (
         .clk_i(clk),
         .rst_ni(rst_n),
         .clk_ref_i(clk_ref),

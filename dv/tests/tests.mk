@@ -3,6 +3,7 @@
 # Run from the repository root. Variables: BUILD (build folder), VERILATOR, PYTHON.
 #   dv-build-app / dv-build-mgmt  Verilator model of tb_elm_core per configuration
 #   dv-build-app_tage             ... of the Application configuration with TAGE
+#   dv-build-mgmt_tc              ... of the Management configuration with Cfg.Tcontrol set
 #   dv-test-app / dv-test-mgmt    whole top-level suite on one configuration
 #   dv-test                       both configurations
 #   dv-spike-selftest             every test on Spike alone, plus the AXI BFM self-test
@@ -54,7 +55,7 @@ DV_SELFTEST_FILES := dv/bfm/elm_axi_mem_bfm.sv dv/tb/elm_axi_rand_master.sv \
                      dv/tb/tb_axi_bfm_selftest.sv
 DV_SELFTEST_ARGS := +axi_slverr_lo=90000000 +axi_slverr_hi=90001000
 
-.PHONY: dv-build-app dv-build-mgmt dv-build-app_tage dv-test-app dv-test-mgmt dv-test dv-spike-selftest \
+.PHONY: dv-build-app dv-build-mgmt dv-build-app_tage dv-build-mgmt_tc dv-test-app dv-test-mgmt dv-test dv-spike-selftest \
         dv-bfm-selftest
 
 dv-build-app:
@@ -72,6 +73,13 @@ dv-build-mgmt:
 	@mkdir -p $(BUILD)/obj_mgmt
 	$(VERILATOR) $(DV_VFLAGS) -GCfgSel=1 -Mdir $(BUILD)/obj_mgmt -f $(DV_MGMT_F) $(DV_TB_FILES) \
 	  > $(BUILD)/obj_mgmt/build.log 2>&1 || (tail -30 $(BUILD)/obj_mgmt/build.log; exit 1)
+
+# Test configuration: Management with the Sdtrig tcontrol register (tb_elm_core CfgSel 3)
+dv-build-mgmt_tc:
+	@mkdir -p $(BUILD)/obj_mgmt_tc
+	$(VERILATOR) $(DV_VFLAGS) -GCfgSel=3 -Mdir $(BUILD)/obj_mgmt_tc -f $(DV_MGMT_F) \
+	  $(DV_TB_FILES) > $(BUILD)/obj_mgmt_tc/build.log 2>&1 || \
+	  (tail -30 $(BUILD)/obj_mgmt_tc/build.log; exit 1)
 
 # $(1): configuration (app or mgmt)
 define dv_run_suite

@@ -85,7 +85,7 @@ module elm_commit
     lsu_trig_cfg_o       = '0;
     lsu_trig_cfg_o.trig  = trap_csr.trig;
     lsu_trig_cfg_o.priv  = trap_csr.priv;
-    lsu_trig_cfg_o.mie   = trap_csr.mie;
+    lsu_trig_cfg_o.mie   = trap_csr.trig_m_en;
     lsu_trig_cfg_o.dmode = trap_csr.dbg.dmode;
     lsu_trig_cfg_o.sie   = trap_csr.sie;
     lsu_trig_cfg_o.bp_deleg = trap_csr.medeleg[elm_isa_pkg::ExcBreakpoint];

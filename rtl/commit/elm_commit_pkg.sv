@@ -67,6 +67,7 @@ package elm_commit_pkg;
     logic [63:0]     sepc;
     elm_dbg_state_t  dbg;         // debug mode and dcsr
     elm_trig_cfg_t [MaxTriggers-1:0] trig;  // trigger configuration (unused ones zero)
+    logic            trig_m_en;   // action-0 triggers may fire in M: mstatus.MIE or tcontrol.mte
   } elm_trap_csr_t;
 
   // Commit events of one cycle, registered, for the counters. Counts are 0 to CommitWidth.

@@ -535,8 +535,11 @@ module elm_csr_file
       .dm_data_wr_o(dm_data_wr_o)
   );
 
+  logic tc_mte;  // tcontrol.mte (0 without tcontrol)
+
   elm_trig_csrs #(
-      .NumTrig(Cfg.DebugTriggers)
+      .NumTrig (Cfg.DebugTriggers),
+      .Tcontrol(Cfg.Tcontrol)
   ) u_trig (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -549,7 +552,10 @@ module elm_csr_file
       .cfg_o    (trig_cfg),
       .hit_set_i(cmd_i.trig_hit[Cfg.DebugTriggers-1:0]),
       .ic_step_i(cmd_i.icount_step),
-      .ic_en_i  (cmd_i.icount_en[Cfg.DebugTriggers-1:0])
+      .ic_en_i  (cmd_i.icount_en[Cfg.DebugTriggers-1:0]),
+      .trap_m_i (cmd_i.trap && !cmd_i.to_s),
+      .mret_i   (cmd_i.mret),
+      .mte_o    (tc_mte)
   );
 
   elm_counters #(
@@ -624,6 +630,8 @@ module elm_csr_file
     trap_csr_o.dbg        = dbg;
     trap_csr_o.trig       = '0;
     trap_csr_o.trig[Cfg.DebugTriggers-1:0] = trig_cfg;
+    // M-mode rule of action-0 triggers: tcontrol.mte where it is built, else mstatus.MIE
+    trap_csr_o.trig_m_en  = Cfg.Tcontrol ? tc_mte : mstatus_q.mie;
   end
 
 `ifndef SYNTHESIS

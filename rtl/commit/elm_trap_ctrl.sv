@@ -251,7 +251,7 @@ module elm_trap_ctrl
     ) u_trig_match (
         .cfg_i (csr_i.trig[NumTrig-1:0]),
         .priv_i(csr_i.priv),
-        .mie_i (csr_i.mie),
+        .mie_i (csr_i.trig_m_en),
         .sie_i (csr_i.sie),
         .bp_deleg_i(csr_i.medeleg[ExcBreakpoint]),
         .addr_i(elm_pc_sext(rob_head_i[k].pc)),
@@ -299,7 +299,7 @@ module elm_trap_ctrl
     ic_armed = 1'b0;
     for (int i = 0; i < NumTrig; i++) begin
       unique case (csr_i.priv)
-        PrivM:   ic_en[i] = csr_i.trig[i].m && (csr_i.trig[i].action || csr_i.mie);
+        PrivM:   ic_en[i] = csr_i.trig[i].m && (csr_i.trig[i].action || csr_i.trig_m_en);
         PrivS:
         ic_en[i] = csr_i.trig[i].s &&
             (csr_i.trig[i].action || csr_i.sie || !csr_i.medeleg[ExcBreakpoint]);

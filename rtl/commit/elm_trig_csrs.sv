@@ -12,12 +12,16 @@
 // execute, store and load; size reads 0 (address matches only: select 1, a data match, never
 // matches). A trigger with dmode 1 ignores writes outside debug mode.
 // cfg_o is the configuration of every trigger for elm_trig_match; hit_set_i sets hit0.
+// Tcontrol 1: tcontrol with mte (3) and mpte (7), reset 0; a trap into M-mode (trap_m_i) sets
+// mpte to mte and clears mte, MRET (mret_i) sets mte to mpte; mte_o gives mte. Tcontrol 0:
+// no tcontrol (no hit), mte_o is 0.
 // Latency: rdata_o combinational from addr_i; writes and hit updates at the next edge.
 module elm_trig_csrs
   import elm_isa_pkg::*;
   import elm_pkg::*;
 #(
-    parameter int unsigned NumTrig = 4
+    parameter int unsigned NumTrig  = 4,
+    parameter bit          Tcontrol = 1'b0
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -33,7 +37,11 @@ module elm_trig_csrs
     input  logic          [NumTrig-1:0] hit_set_i,
     // icount: an instruction counts (retired, trapped, entered debug mode) and for which
     input  logic                        ic_step_i,
-    input  logic          [NumTrig-1:0] ic_en_i
+    input  logic          [NumTrig-1:0] ic_en_i,
+    // tcontrol: trap entry into M-mode, MRET, and mte toward the M-mode rule
+    input  logic                        trap_m_i,
+    input  logic                        mret_i,
+    output logic                        mte_o
 );
 
   if ((NumTrig < 1) || (NumTrig > MaxTriggers)) begin : gen_chk_num
@@ -57,12 +65,17 @@ module elm_trig_csrs
   localparam int unsigned IcountS = 7;
   localparam int unsigned IcountU = 6;
 
+  localparam int unsigned TcMte = 3;
+  localparam int unsigned TcMpte = 7;
+
   logic [SelW-1:0]  tsel_q;
   logic [3:0]       type_q [NumTrig];
   logic             dmode_q[NumTrig];
   logic [58:0]      data_q [NumTrig];  // tdata1[58:0]
   logic [63:0]      tdata2_q[NumTrig];
 
+  logic        tc_mte_q;
+  logic        tc_mpte_q;
   logic [63:0] tdata1_sel;
   assign tdata1_sel = {type_q[tsel_q], dmode_q[tsel_q], data_q[tsel_q]};
 
@@ -77,7 +90,38 @@ module elm_trig_csrs
       CsrTinfo:   rdata_o = TinfoValue;
       default:    hit_o = 1'b0;
     endcase
+    if (Tcontrol && (addr_i == CsrTcontrol)) begin
+      hit_o           = 1'b1;
+      rdata_o[TcMte]  = tc_mte_q;
+      rdata_o[TcMpte] = tc_mpte_q;
+    end
   end
+
+  // tcontrol (Sdtrig): a trap into M-mode saves mte in mpte and clears it, MRET restores it.
+  // A CSR write never comes in the cycle of a trap or an MRET (elm_csr_file checks it).
+  if (Tcontrol) begin : gen_tcontrol
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tc_mte_q  <= 1'b0;
+        tc_mpte_q <= 1'b0;
+      end else if (trap_m_i) begin
+        tc_mte_q  <= 1'b0;
+        tc_mpte_q <= tc_mte_q;
+      end else if (mret_i) begin
+        tc_mte_q <= tc_mpte_q;
+      end else if (we_i && (addr_i == CsrTcontrol)) begin
+        tc_mte_q  <= wdata_i[TcMte];
+        tc_mpte_q <= wdata_i[TcMpte];
+      end
+    end
+  end else begin : gen_no_tcontrol
+    assign tc_mte_q  = 1'b0;
+    assign tc_mpte_q = 1'b0;
+    logic unused_tc;
+    assign unused_tc = ^{trap_m_i, mret_i};
+  end
+
+  assign mte_o = tc_mte_q;
 
   // Legal tdata1 value of a write to trigger i
   function automatic logic [63:0] legal_tdata1(logic [63:0] v, logic dm, logic last);

@@ -7,9 +7,10 @@
 // checks every byte of an access): equal and NAPOT when the ranges overlap, GE when the last
 // byte is at or above tdata2, LT when the first one is below it.
 // M-mode rule: a trigger with action 0 (breakpoint exception) does not match in M-mode while
-// mstatus.MIE is 0, so that a breakpoint cannot fire again inside its own M-mode handler
-// (the specification's alternative to tcontrol, as on the reference model); likewise in
-// S-mode while sstatus.SIE is 0 and medeleg delegates breakpoints to S-mode.
+// mie_i is 0, so that a breakpoint cannot fire again inside its own M-mode handler: mie_i is
+// mstatus.MIE (the specification's alternative to tcontrol, as on the reference model), or
+// tcontrol.mte where the configuration builds tcontrol; likewise in S-mode while
+// sstatus.SIE is 0 and medeleg delegates breakpoints to S-mode.
 // Chaining: triggers i..j with chain set on i..j-1 fire together when each of them matches;
 // the action is that of trigger j. hit lists the triggers that matched with their chain
 // prefix matched too (as the reference model sets hit).
@@ -22,7 +23,7 @@ module elm_trig_match
 ) (
     input  elm_trig_cfg_t [NumTrig-1:0] cfg_i,
     input  priv_e                       priv_i,
-    input  logic                        mie_i,     // mstatus.MIE
+    input  logic                        mie_i,     // M-mode rule: mstatus.MIE or tcontrol.mte
     input  logic                        sie_i,     // sstatus.SIE
     input  logic                        bp_deleg_i,  // medeleg delegates breakpoints
     input  logic          [63:0]        addr_i,

@@ -145,6 +145,9 @@ package elm_pkg;
     logic [63:0] MarchId;
     logic [63:0] MimpId;
     elm_pma_region_t [MaxPmaRegions-1:0] Pma;
+    // Sdtrig tcontrol (mte, mpte): action-0 triggers do not fire in M-mode while mte is 0;
+    // 0: the specification's alternative, no tcontrol and the mstatus.MIE rule
+    logic Tcontrol;
   } elm_cfg_t;
 
   // Shared memory map of both configurations: main memory from 0x8000_0000 (2 GiB), device
@@ -224,7 +227,8 @@ package elm_pkg;
       MvendorId: 64'd0,
       MarchId: 64'd0,
       MimpId: 64'h0000_0000_0001_0000,
-      Pma: '{PmaUnused, PmaUnused, PmaDevice, PmaMainMemory}
+      Pma: '{PmaUnused, PmaUnused, PmaDevice, PmaMainMemory},
+      Tcontrol: 1'b0
   };
 
   localparam elm_cfg_t ElmCfgManagement = '{
@@ -270,7 +274,8 @@ package elm_pkg;
       MvendorId: 64'd0,
       MarchId: 64'd0,
       MimpId: 64'h0000_0000_0001_0001,
-      Pma: '{PmaUnused, PmaUnused, PmaDevice, PmaMainMemory}
+      Pma: '{PmaUnused, PmaUnused, PmaDevice, PmaMainMemory},
+      Tcontrol: 1'b0
   };
 
   // Application sizes with the TAGE-class predictor instead of gshare (next release; built and
@@ -1563,6 +1568,7 @@ package elm_pkg;
   localparam logic [11:0] CsrTdata2 = 12'h7A2;
   localparam logic [11:0] CsrTdata3 = 12'h7A3;
   localparam logic [11:0] CsrTinfo = 12'h7A4;
+  localparam logic [11:0] CsrTcontrol = 12'h7A5;  // with Cfg.Tcontrol only
 
   // tdata1.type
   localparam logic [3:0] TrigTypeIcount = 4'd3;
@@ -1609,7 +1615,7 @@ package elm_pkg;
   typedef struct packed {
     elm_trig_cfg_t [MaxTriggers-1:0] trig;
     priv_e                           priv;
-    logic                            mie;    // mstatus.MIE (M-mode re-entry rule)
+    logic                            mie;    // M-mode rule: mstatus.MIE (tcontrol.mte)
     logic                            dmode;  // debug mode: no trigger matches
     logic                            sie;       // sstatus.SIE (S-mode rule)
     logic                            bp_deleg;  // medeleg delegates breakpoints
