@@ -28,7 +28,8 @@ Module                 Function
 ``elm_dbg_csrs``       ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``, the data CSRs,
                        debug mode state (``rtl/commit/``, inside ``elm_csr_file``).
 ``elm_trap_ctrl``      Debug entry and exit at the ROB head (with the traps).
-``elm_trig_csrs``      Trigger CSRs (``rtl/commit/``, inside ``elm_csr_file``).
+``elm_trig_csrs``      Trigger CSRs, ``tcontrol`` with ``Cfg.Tcontrol`` (``rtl/commit/``,
+                       inside ``elm_csr_file``).
 ``elm_trig_match``     Match of one address (or the byte range of an access) against the
                        triggers (``rtl/commit/``, one per head slot in ``elm_trap_ctrl``,
                        two per address pipe in ``elm_lsu_trig``).

@@ -24,6 +24,9 @@ measured it.
   mcause, scause, mtval, stval) are a module of their own, `elm_trap_csrs` (no behaviour
   change); `elm_csr_file` is 649 lines (519 without comments and blank lines).
 
+- Configuration table: a row "Sdtrig tcontrol (`Cfg.Tcontrol`) | no | no" under the
+  Sdtrig triggers row.
+
 ## Known issues: lines to remove
 
 - "The Debug Module's `core_unavail_i` is the core reset (`!rst_core_n` in `elm_core`) ...
