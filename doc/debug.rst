@@ -28,7 +28,8 @@ Module                 Function
 ``elm_dbg_csrs``       ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``, the data CSRs,
                        debug mode state (``rtl/commit/``, inside ``elm_csr_file``).
 ``elm_trap_ctrl``      Debug entry and exit at the ROB head (with the traps).
-``elm_trig_csrs``      Trigger CSRs (``rtl/commit/``, inside ``elm_csr_file``).
+``elm_trig_csrs``      Trigger CSRs, ``tcontrol`` with ``Cfg.Tcontrol`` (``rtl/commit/``,
+                       inside ``elm_csr_file``).
 ``elm_trig_match``     Match of one address (or the byte range of an access) against the
                        triggers (``rtl/commit/``, one per head slot in ``elm_trap_ctrl``,
                        two per address pipe in ``elm_lsu_trig``).
@@ -47,9 +48,19 @@ reach a hart asleep in WFI) and is reset only by the block reset ``rst_ni`` (pow
 ``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value
 (Debug Module Registers, ``dmcontrol``). ``ndmreset`` and ``hartreset`` both reset the whole
 core but the DM: the reset of the core and of the safety unit's reference domain is the
-block reset ORed with the two bits, through the existing reset synchronizers; the DM sees
-the synchronized core reset to report ``allunavail`` and ``allhavereset``. The commit monitor
-of the testbench marks only the block reset in its log.
+block reset ORed with the two bits, through the existing reset synchronizers. The DM sees
+the core's reset state through a flag of its own in ``elm_core`` (``dm_core_unavail_q`` on
+``clk_i``): the synchronized core reset sets it asynchronously, and the first clock edge
+after the reset's release clears it. The core reset net therefore reaches reset pins only,
+never a data input of the DM's registers (before placement that net is unbuffered and loaded
+by every reset pin of the core, so as a data path into the DM it failed timing). The flag
+gives ``allunavail``/``anyunavail``, ``allhavereset`` and the start of a halt on reset: it is
+set in the same cycle as the core reset and falls one ``clk_i`` cycle after the core leaves
+reset, so ``allunavail`` reads 1 for one cycle longer than the core reset lasts, and the
+halt-on-reset request, ``allrunning`` and the commands' halt/resume check follow the release
+by one cycle more than before (the hart's first instruction needs many cycles of fetch
+before it reaches the ROB head, where the halt on reset waits for it). The commit monitor of
+the testbench marks only the block reset in its log.
 
 DMI port
 --------
@@ -111,7 +122,7 @@ head, like a trap, with the younger work flushed:
   wake-up sources include it), so a hart halted in WFI enters debug mode at the instruction
   after the WFI. With the ROB empty (fetch waiting on a refill or a page walk) the entry
   waits until the next instruction reaches the head; the walk or refill completes first, so
-  nothing is lost.
+  nothing is lost (``dbg_halt_walk``, Tests: halt requests that meet a page walk in flight).
 * EBREAK at the head in a mode whose ``dcsr.ebreakm/s/u`` is set: ``dpc`` is the EBREAK's
   pc, no trap CSR is written, cause 1.
 * single step: the DRET that resumes with ``dcsr.step`` set arms a one-instruction limit:
@@ -127,7 +138,13 @@ EBREAK (1) before halt on reset (5) before halt request (3) before step (4). On 
 written, fetch is held (``fetch_hold_o``) and the flush empties the pipeline.
 
 In debug mode interrupts are masked; an exception of a fed instruction does not trap: no
-trap CSR is written, the instruction is flushed and the DM is told (``cmderr`` 3). The
+trap CSR is written, the instruction is flushed and the DM is told (``cmderr`` 3). A fed
+instruction that reaches the head marked for a refetch (a corrected single-bit error in a
+register it read, or a memory-ordering replay) cannot be fetched again, as fetch is held:
+``elm_trap_ctrl`` flushes it with the feed address as restart pc and reports it on the debug
+response (``refeed``, one cycle, in the flush cycle; neither ``done`` nor ``exc``), and the
+sequencer (``elm_dm_cmd``) feeds the same instruction again; the array error keeps its error
+record (Safety unit in debug mode). The
 counters (``mcycle``, ``minstret``, ``mhpmcounter*``) do not count while ``dcsr.stopcount``
 is set (reset value 1), including the fed instructions. ``dcsr.stoptime`` is read-only 0:
 ``time`` comes from ``time_i``, a platform timer outside the block that the core cannot
@@ -218,9 +235,9 @@ that the watchdog is paused while the hart is halted. ``elm_core`` gives the saf
 progress input the halted state too, so the count restarts from zero when the hart resumes.
 Error records are unchanged: an array error taken in debug mode (a register-file error of a
 fed instruction, a D-cache error of a fed access) is recorded as at any other time.
-``dbg_wdog`` (Tests) checks the watchdog; ``dbg_ecc`` shows that an array error of a fed
-instruction hangs its abstract command (a refetch of a fed instruction is not fed again), so
-the record of an error taken in debug mode is not checked by a passing test.
+``dbg_wdog`` (Tests) checks the watchdog; ``dbg_ecc`` checks that a corrected register-file
+error of a fed instruction refeeds it (the abstract command ends with the values written) and
+that its record is written (source 6, corrected) while the hart is halted.
 
 Access Memory
 -------------
@@ -284,12 +301,36 @@ Chaining: triggers i..j with ``chain`` set on i..j-1 fire together when each mat
 instruction; the action is trigger j's. ``hit0`` is set on each trigger that matched with its
 chain predecessors matched, when the instruction retires or traps on it.
 
-M-mode re-entry rule: ``tcontrol`` is not implemented (illegal, as on the reference model);
-the specification's alternative is built instead: a trigger with action 0 does not match in
-M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an M-mode trap
-handler (Sdtrig, Native M-Mode Triggers). The same holds in S-mode while ``sstatus.SIE`` is
-0 and ``medeleg`` delegates breakpoints to S-mode, as on the reference model (checked by
-``dbg_trig_ls``, case 10). Both rules apply to execute, load, store and icount triggers.
+M-mode re-entry rule (Sdtrig, Native M-Mode Triggers): the specification offers two
+solutions, and ``Cfg.Tcontrol`` selects one:
+
+* ``Cfg.Tcontrol`` 0, both shipped configurations (Application and Management): no
+  ``tcontrol`` (0x7A5 does not exist: illegal instruction), and a trigger with action 0 does
+  not match in M-mode while ``mstatus.MIE`` is 0, so a breakpoint cannot fire again inside an
+  M-mode trap handler;
+* ``Cfg.Tcontrol`` 1: ``tcontrol`` 0x7A5 (M-mode) with ``mte`` (bit 3) and ``mpte`` (bit 7),
+  the other bits read 0, reset 0 (``elm_trig_csrs``); a trigger with action 0 does not match
+  in M-mode while ``mte`` is 0, whatever ``mstatus.MIE``; every trap into M-mode (exception or
+  interrupt) sets ``mpte`` to ``mte`` and clears ``mte``, MRET sets ``mte`` to ``mpte``; debug
+  entry and DRET leave both. The CSR file hands the M-mode enable to the trap controller and
+  to the load-store unit's triggers (``elm_trap_csr_t.trig_m_en``, and the ``mie`` field of
+  ``elm_lsu_trig_cfg_t``), so execute, load, store and icount triggers follow it.
+
+The decision: the installed reference model (Spike, as the test scripts run it) has no
+``tcontrol`` (a read or write of 0x7A5 is an illegal instruction there) and applies the
+``mstatus.MIE`` rule: checked here with a small program, where an M-mode execute trigger with
+action 0 fired with ``mstatus.MIE`` 1 and did not with 0. Every trigger test compares each
+retired instruction with it, and ``mte`` resets to 0, so with ``tcontrol`` on no action-0
+trigger would fire in M-mode until software sets ``mte``: the M-mode cases of ``dbg_trig``,
+``dbg_trig_ls``, ``dbg_icount`` and ``rand_trig_<seed>`` would no longer match the reference
+model. Both shipped configurations therefore keep the ``mstatus.MIE`` rule, and ``tcontrol``
+is built in the test configuration ``mgmt_tc`` (the Management configuration with
+``Cfg.Tcontrol`` 1, ``tb_elm_core`` ``CfgSel`` 3, ``make -f dv/tests/tests.mk
+dv-build-mgmt_tc``), where ``dbg_tcontrol`` checks it against the specification (Tests).
+
+In both, the same holds in S-mode while ``sstatus.SIE`` is 0 and ``medeleg`` delegates
+breakpoints to S-mode, as on the reference model (checked by ``dbg_trig_ls``, case 10). The
+rules apply to execute, load, store and icount triggers.
 
 Load and store address triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -298,7 +339,8 @@ An mcontrol6 trigger with ``load`` or ``store`` set (``select`` 0) is matched in
 pipes of the load-store unit, not at the ROB head (the head has no load or store address):
 
 * the commit unit sends the trigger state (the configuration of every trigger, the privilege,
-  ``mstatus.MIE`` and debug mode; ``elm_lsu_trig_cfg_t``) to a new port of ``elm_lsu``, where
+  the M-mode enable, ``mstatus.MIE`` or ``tcontrol.mte``, and debug mode;
+  ``elm_lsu_trig_cfg_t``) to a new port of ``elm_lsu``, where
   ``elm_lsu_trig`` registers it. A change of any of them (a CSR write, a trap, an xRET, debug
   entry or exit) is followed by a flush, and the refetched instructions reach the address
   pipes many cycles after the register has taken the new state;
@@ -363,8 +405,8 @@ Timing
 
 ``elm_dm`` alone, Management configuration, slow corner, 2.5 ns:
 ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 ELM_UNIT_FOLDER_elm_dm=debug``
-(the unit lives in ``rtl/debug``; ``syn/config.mk`` has no folder entry for it yet, hence the
-variable): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
+(the unit lives in ``rtl/debug``; ``syn/config.mk`` now has the folder entry, so the
+variable is no longer needed): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
 the sequencer's start), register to register +1895 ps, no failing endpoint.
 
 The units changed for the load/store and icount triggers, Management configuration, slow
@@ -388,20 +430,36 @@ again); the ``elm_commit`` figure is on the final RTL of this chapter:
   to ``minstret_q``: the execute-trigger result select into the retirement count), no
   failing endpoint. 217 s user time, 32 min wall.
 
+The same two targets on the RTL with the refeed of a refetched fed instruction, the trap
+CSRs in ``elm_trap_csrs`` and ``Cfg.Tcontrol`` (0 in the Management configuration, so the
+``tcontrol`` register and its select are constant and not synthesized; no figure of a
+configuration with ``tcontrol`` was taken), slow corner, 2.5 ns, after ``repair_design``
+(``sta_wc_rep_levels.rpt``):
+
+* ``make -f syn/syn.mk synth TOP=elm_commit CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``:
+  24,815 cells, 3,221.8 um2, worst slack +646.2 ps (``csr_rd_req_i`` to ``safety_csr_wr_o``,
+  18 levels, input to output: the CSR read and the set/clear write value, now through the
+  read port of ``elm_trap_csrs``), register to register +1347.1 ps (``mcycle_q`` to
+  ``mcycle_q``, the counter increment), no failing endpoint. 167 s user time, 6 min 48 s
+  wall;
+* ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 SYN_BUILD=<folder>``: 2,208
+  cells, 279.3 um2, worst slack +1548.9 ps (``dmi_req_i`` to ``data_q``, 12 levels, input to
+  register), register to register +1955.4 ps (``rsp_valid_q`` to the sequencer's
+  ``kind_q``), no failing endpoint. 26 s user time, 1 min 6 s wall.
+
 Not built
 ---------
 
 Listed in the known-issues list of the README:
 
 * data-value matches (``select`` 1 never matches), ``size``, the mask matches 4 and 5,
-  types 2, 4 and 5, ``tcontrol`` (the M-mode rule is the ``mstatus.MIE`` one);
+  types 2, 4 and 5; ``tcontrol`` in the shipped configurations (built behind
+  ``Cfg.Tcontrol``, on in the test configuration ``mgmt_tc`` only: Triggers);
 * an execute trigger compares the instruction's pc only (not every byte of the
   instruction);
 * the program buffer (``progbufsize`` 0: ``postexec`` and ``autoexecprogbuf`` are not
   supported), quick access, the system bus access, ``aamvirtual`` 1;
 * ``dcsr.stoptime`` (read-only 0);
-* a test that observes a halt request meeting a page walk in flight (``dbg_halt_vm`` halts a
-  program under translation; no probe shows the overlap);
 
 Tests
 -----
@@ -449,17 +507,36 @@ configurations; every program compared with Spike on every retired instruction):
   with Spike;
 * ``dbg_halt_vm`` (``+dbg_seq=halt_regs`` on ``rand_vm_1``): halts of a random S- and U-mode
   program under Sv39 with hardware A/D updates, resumed into S or U with the translation on.
-  Whether a halt request meets a page walk in flight is not observed by the test (no probe
-  reports it); the design waits for the walk by construction (Run control in the core);
+  Whether a halt request meets a page walk in flight is not observed here (see
+  ``dbg_halt_walk``);
+* ``dbg_halt_walk`` (``+dbg_seq=halt_regs``, 12 halts from cycle 5000, 3000 cycles apart, on
+  ``dbg_halt_walk.S``): an S-mode loop over 256 4 KB pages under Sv39 (16 frames), with
+  SFENCE.VMA at the start of each round and after every 64 pages, so every access misses the
+  TLBs and walks. The testbench's ``elm_dbg_probe`` (bound into ``elm_core``) counts the halt
+  requests during which a walker of the MMU was busy (``COVER dbg_halt_walk``, required
+  non-zero); the registers read at each halt are compared with Spike's state at that
+  instruction, and the program ends compared with Spike (and checks the sum it loaded);
 * ``dbg_wdog`` (``+dbg_seq=wdog`` on ``dbg_regs``): the debugger sets the watchdog limit to
   500 reference cycles, resumes, halts again and stays halted for 40000 cycles: no fault
   (the testbench fails on an unexpected one), the program ends normally;
 * ``dbg_ecc`` (``+dbg_seq=ecc`` on ``dbg_regs``): in debug mode the debugger arms a
   single-bit integer register-file injection by abstract CSR writes, then writes and reads
   ``s1`` by abstract commands until a write has taken it (each value read must be the one
-  written), and looks for the record (source 6, corrected) through ``errsel`` and
-  ``errinfo``. It fails, listed in the README's known issues: the corrected error refetches
-  the fed instruction that read the register, fetch is held in debug mode and the Debug
-  Module waits for that instruction, which it never feeds again, so the abstract command
-  does not end. The fix (the commit unit reports the refetch of a fed instruction, the
-  Debug Module feeds it again) is not built.
+  written), and requires the record (source 6, corrected severity) through ``errsel`` and
+  ``errinfo`` while the hart is still halted. The corrected error refetches the fed
+  instruction that read the register; the commit unit flushes it and reports the refeed, and
+  the sequencer feeds it again (Run control in the core);
+* ``dbg_tcontrol`` (test configuration ``mgmt_tc``, self-checking, no Spike): ``tcontrol``
+  reset value and WARL bits; with ``mte`` 0 and ``mstatus.MIE`` 1 an M-mode execute trigger
+  does not fire, with ``mte`` 1 and ``mstatus.MIE`` 0 it does, the handler reads ``mpte`` 1
+  and ``mte`` 0 and MRET restores ``mte``; a trigger on the handler's first instruction does
+  not fire on an ECALL into it; a load trigger (matched in the load-store unit) and an icount
+  trigger follow ``mte``. The expected values are the specification's (Sdtrig,
+  ``tcontrol``). It runs at testbench seed 2: at seed 1 the random initial state of this
+  model trips a D-cache assertion at the first clock edge, before the core's reset has
+  reached its flops (a testbench weakness of random initial values behind the reset
+  synchronizers, in the README's known issues).
+
+The Debug Module unit test's hart model (``dm.unit``) reports one in eight fed instructions
+other than DRET for a refeed instead of executing it, and fails unless the next instruction
+fed is the same one.
