@@ -10,11 +10,11 @@
 // in I1, its registered response in E1, the write request registered in E1 (E2 in the CSR
 // file). Register-file ECC flags count in the consumer stage (elm_exu_ecc). Address pipes and
 // store data leave after I1 (elm_exu_mem, M0, bases bypassed). A uop is dropped in any stage
-// when br_update_o kills it, on flush_i, or when its load speculation is cancelled (registered
-// ld_cancel_i against the mask of age three). FP side: FP-to-integer results share the
-// divider's write slot (elm_exu_wb, grants in consecutive cycles allowed); the FP side reads
-// the integer file through one more read port and sees the result buses (int_bus_o);
-// fp_std_data_i replaces the data of an FP store.
+// when br_update_o kills it (the LSU kills M0 itself), on flush_i, or when its load speculation
+// is cancelled (registered ld_cancel_i, mask of age three); bypasses take unkilled valids.
+// FP side: FP-to-integer results share the divider's write slot (elm_exu_wb, grants in
+// consecutive cycles allowed); the FP side reads the integer file through one more read port
+// and sees the result buses (int_bus_o); fp_std_data_i replaces the data of an FP store.
 // Latency: I1 one cycle, ALU and CSR result on the bus one cycle after E1, multiply three
 // after E1, divide after the granted slot. Handshake: divider slot via div_wb_req_o/gnt_i.
 module elm_exu
@@ -122,7 +122,9 @@ module elm_exu
   endfunction
 
   elm_wb_t [NumWb-1:0]     bus;
+  elm_wb_t [NumWb-1:0]     byp_bus;   // bus with the ports' valid not killed (bypasses)
   elm_wb_t [P-1:0]         port_bus;  // write-back registers of the ports (elm_exu_wb)
+  elm_wb_t [P-1:0]         port_byp;  // the same without the kill
 
   function automatic logic killed(input elm_br_mask_t m, input logic kill, input elm_ckpt_t c,
                                   input logic flush);
@@ -139,7 +141,11 @@ module elm_exu
     end
   end
 
-  // Result buses: write-back registers of the ports, then the load pipes.
+  // Result buses: write-back registers of the ports, then the load pipes. The bypasses (E1,
+  // M0, and the ECC check of a bypassed operand) take the ports' valid without the kill of
+  // the cycle: a killed producer's consumers are killed by the same resolution or flush,
+  // and the kill is not on the path into the ALUs, the multiplier and the address adds. The
+  // register-file write, the completion and int_bus_o keep it.
   always_comb begin
     bus[P-1:0] = port_bus;
     for (int unsigned p = 0; p < A; p++) begin
@@ -148,6 +154,8 @@ module elm_exu
       bus[P+p].fp    = 1'b0;
       bus[P+p].data  = ld_wb_i[p].data;
     end
+    byp_bus = bus;
+    byp_bus[P-1:0] = port_byp;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -287,7 +295,7 @@ module elm_exu
       .e1_uop_i   (e1_uop_q),
       .e1_rs1_i   (e1_rs1_q),
       .e1_rs2_i   (e1_rs2_q),
-      .bus_i      (bus),
+      .bus_i      (byp_bus),
       .op1_o      (op1),
       .op2_o      (op2),
       .ld_wakeup_d2_o(ld_wakeup_d2)
@@ -470,6 +478,7 @@ module elm_exu
       .br_clear_mask_i(br_clear_mask),
       .flush_i        (flush_i.valid),
       .bus_o          (port_bus),
+      .byp_o          (port_byp),
       .complete_o     (complete_o)
   );
 
@@ -477,6 +486,7 @@ module elm_exu
   // Address pipes and store data: I1 read, M0 output with bypass (elm_exu_mem)
   // ---------------------------------------------------------------------------------------
   elm_uop_t [A-1:0]       m0_uop;
+  logic     [A-1:0]       m0_live;  // M0 uop not killed (mem_issue_o's valid is not)
   elm_uop_t               sd_uop;
   logic     [A-1:0][63:0] mem_base;
 
@@ -498,7 +508,7 @@ module elm_exu
       .iss_std_spec_i (iss_std_spec_i),
       .std_i          (rf_rdata[RdStd]),
       .ld_wakeup_d2_i (ld_wakeup_d2),
-      .bus_i          (bus),
+      .bus_i          (byp_bus),
       .fp_std_data_i  (fp_std_data_i),
       .br_kill_i      (br_kill),
       .br_ckpt_i      (br_update_q.ckpt),
@@ -508,6 +518,7 @@ module elm_exu
       .mem_issue_o    (mem_issue_o),
       .std_issue_o    (std_issue_o),
       .m0_uop_o       (m0_uop),
+      .m0_live_o      (m0_live),
       .sd_uop_o       (sd_uop)
   );
 
@@ -534,7 +545,7 @@ module elm_exu
     end
     for (int unsigned p = 0; p < A; p++) begin
       ecc_preg[RdMem+p] = m0_uop[p].prs1;
-      ecc_live[RdMem+p] = mem_issue_o[p].valid;
+      ecc_live[RdMem+p] = m0_live[p];
       ecc_rob[RdMem+p]  = m0_uop[p].rob_idx;
       ecc_brm[RdMem+p]  = mem_issue_o[p].uop.br_mask;
     end
@@ -564,7 +575,7 @@ module elm_exu
       .use_live_i   (ecc_live),
       .use_rob_i    (ecc_rob),
       .use_br_mask_i(ecc_brm),
-      .bus_i        (bus),
+      .bus_i        (byp_bus),
       .br_kill_i    (br_kill),
       .br_ckpt_i    (br_update_q.ckpt),
       .flush_i      (flush_i.valid),

@@ -6,9 +6,13 @@
 // wakeups of two cycles before (ld_wakeup_d2_i; as for E1 in elm_exu_bypass, a consumer in M0
 // meets its load on ld_wb_i), so that the valid and tag of ld_wb_i do not gate the base into
 // the LSU's address add; an FP store takes fp_std_data_i from the FP side instead. A uop is
-// dropped in I1 and in M0 when the registered branch resolution kills it (br_kill_i,
-// br_ckpt_i), on flush_i, or when its load speculation is cancelled (ldc_i against the mask of
-// age three); the checkpoint cleared by a correct branch leaves its masks.
+// dropped in I1 when the registered branch resolution kills it (br_kill_i, br_ckpt_i) or on
+// flush_i, and in I1 and M0 when its load speculation is cancelled (ldc_i against the mask of
+// age three); the checkpoint cleared by a correct branch leaves its masks. The address-pipe
+// valid of M0 (mem_issue_o) is not killed by the resolution or the flush of the M0 cycle:
+// the LSU kills its M0 access itself, and its load wakeup must not wait for the kill
+// (elm_lsu_pipe); m0_live_o is the valid with that kill (ECC check of the base). The store
+// data (std_issue_o) keeps the kill.
 // Latency: one cycle from I1 to M0. No handshake: the LSU takes every M0 uop.
 module elm_exu_mem
   import elm_pkg::*;
@@ -47,6 +51,7 @@ module elm_exu_mem
     output elm_mem_issue_t  [Cfg.NumAddrPipes-1:0]           mem_issue_o,
     output elm_std_issue_t                                   std_issue_o,
     output elm_uop_t        [Cfg.NumAddrPipes-1:0]           m0_uop_o,
+    output logic            [Cfg.NumAddrPipes-1:0]           m0_live_o,
     output elm_uop_t                                         sd_uop_o
 );
 
@@ -147,8 +152,8 @@ module elm_exu_mem
 
   always_comb begin
     for (int unsigned p = 0; p < A; p++) begin
-      mem_issue_o[p].valid = m0_valid_q[p] && !killed(m0_uop_q[p].br_mask) &&
-          !spec_hit(m0_spec_q[p], ldc_i);
+      mem_issue_o[p].valid = m0_valid_q[p] && !spec_hit(m0_spec_q[p], ldc_i);
+      m0_live_o[p] = mem_issue_o[p].valid && !killed(m0_uop_q[p].br_mask);
       mem_issue_o[p].uop = m0_uop_q[p];
       mem_issue_o[p].uop.br_mask = m0_uop_q[p].br_mask & ~br_clear_mask_i;
       mem_issue_o[p].base = bypass(m0_ldsel_q[p], m0_uop_q[p].prs1, m0_base_q[p]);
@@ -171,7 +176,7 @@ module elm_exu_mem
     for (genvar q = 0; q < A; q++) begin : gen_ld
       a_base_ldsel :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (mem_issue_o[p].valid && (m0_uop_q[p].rs1_type == RtInt) &&
+          (m0_live_o[p] && (m0_uop_q[p].rs1_type == RtInt) &&
            (m0_uop_q[p].prs1 != '0)) |->
           (m0_ldsel_q[p][q] == (bus_i[Cfg.NumAlu+q].valid &&
                                 (bus_i[Cfg.NumAlu+q].pdst == m0_uop_q[p].prs1))))

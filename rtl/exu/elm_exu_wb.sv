@@ -6,7 +6,8 @@
 // completion (complete_o, with the illegal-CSR or JALR-target fault of port 0).
 // Kill: the bus and the completion drop a uop killed by the registered branch resolution
 // (br_kill_i, br_ckpt_i) or by flush_i; the checkpoint cleared by a correct branch leaves the
-// masks on the way in (br_clear_mask_i).
+// masks on the way in (br_clear_mask_i). byp_o is the bus without that kill, for the operand
+// bypasses: a killed result reaches only consumers that the same resolution or flush kills.
 // Write slot: one request toward the issue unit, the divider's first, else the FP side's
 // (div_wb_req_o). The issue unit may grant in consecutive cycles (a granted divider drops its
 // request in the next cycle, the FP side's buffer moves to its next entry), so FP-to-integer
@@ -63,6 +64,7 @@ module elm_exu_wb
     input  logic                                   flush_i,
     // Result buses of the ports and ROB completion
     output elm_wb_t         [Cfg.NumAlu-1:0]       bus_o,
+    output elm_wb_t         [Cfg.NumAlu-1:0]       byp_o,  // bus_o without the kill (bypass)
     output elm_complete_t   [Cfg.NumAlu-1:0]       complete_o
 );
 
@@ -196,11 +198,12 @@ module elm_exu_wb
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
-      bus_o[k].valid = wb_valid_q[k] && wb_wen_q[k] && (wb_pdst_q[k] != '0) &&
-          !killed(wb_brm_q[k], br_kill_i, br_ckpt_i, flush_i);
-      bus_o[k].pdst  = wb_pdst_q[k];
-      bus_o[k].fp    = 1'b0;
-      bus_o[k].data  = wb_data_q[k];
+      byp_o[k].valid = wb_valid_q[k] && wb_wen_q[k] && (wb_pdst_q[k] != '0);
+      byp_o[k].pdst  = wb_pdst_q[k];
+      byp_o[k].fp    = 1'b0;
+      byp_o[k].data  = wb_data_q[k];
+      bus_o[k]       = byp_o[k];
+      bus_o[k].valid = byp_o[k].valid && !killed(wb_brm_q[k], br_kill_i, br_ckpt_i, flush_i);
     end
   end
 

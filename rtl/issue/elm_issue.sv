@@ -534,6 +534,25 @@ module elm_issue
       {mul_sel_q2, div_gnt, int_sel_valid[MdPort] && !int_sel_mul[MdPort] && !int_sel_div[MdPort]}
   ))
   else $error("elm_issue: two results claim one write-back slot");
+  // A load killed in M0 still wakes (elm_lsu_pipe): its register is free, and no uop is
+  // dispatched, in the two cycles of the recent load wakeups after the kill.
+  logic sva_kill;
+  logic sva_kill_q1;
+  logic sva_kill_q2;
+  assign sva_kill = br_kill || flush_i.valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_kill_q1 <= 1'b0;
+      sva_kill_q2 <= 1'b0;
+    end else begin
+      sva_kill_q1 <= sva_kill;
+      sva_kill_q2 <= sva_kill_q1;
+    end
+  end
+  a_no_dis_after_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sva_kill_q1 || sva_kill_q2) |-> !((dis_int_valid_i != '0) || (dis_mem_valid_i != '0)))
+  else $error("elm_issue: dispatch within two cycles of a mispredict or a flush");
   for (genvar p = 0; p < A; p++) begin : gen_sva_ld
     a_cancel_after_wakeup :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

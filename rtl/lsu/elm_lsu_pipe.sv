@@ -16,7 +16,8 @@
 // Triggers: M1 sends the access (not a second pass) to elm_lsu_trig and registers the answer;
 //     a load or store address trigger firing in M2 is a breakpoint exception (tval = the
 //     address) before translation: no DTLB lookup (M1), no tag, no queue wait, no bus access.
-// Kill: br_i and flush_i kill the op in every stage, outputs included.
+// Kill: br_i and flush_i kill the op in every stage, outputs included; the M0 wakeup is not
+// killed (M0 gives the reason).
 module elm_lsu_pipe
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -198,8 +199,16 @@ module elm_lsu_pipe
   end
 
   // The first pass of a crossing load does not write back (the second pass does).
+  // The wakeup is not killed by the branch resolution or the flush of this cycle: it would
+  // put the registered resolution, through elm_exu's M0 valid, in front of the issue
+  // unit's wakeup, cancel and dispatch logic. A killed load wakes only uops younger than the
+  // killing branch (or all uops, on a flush), which the same resolution kills in every
+  // queue and stage, and its register is free until rename allocates it again, after the
+  // front end has been redirected (no dispatch in the two cycles after a kill, the window
+  // of the issue unit's recent load wakeups). The access itself (D-cache request, M1) is
+  // killed here.
   assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
-  assign m0_wake = m0_live && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
+  assign m0_wake = m0.valid && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
       (((m0.kind == PkLoad) && (!m0.split || m0.second)) ||
        ((m0.kind == PkResult) && !m0.exc_valid));
 
@@ -221,7 +230,7 @@ module elm_lsu_pipe
   always_comb begin
     m1_d = m0;
     m1_d.br_mask = lsu_mask_clear(m0.br_mask, br_i);
-    m1_d.woke = m0_wake;
+    m1_d.woke = m0_wake;  // only a live M0 op enters M1
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
