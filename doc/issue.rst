@@ -111,6 +111,10 @@ divide is selected only when the divider is free and no divide is in I1 or E1.
 Load speculation and replay
 ---------------------------
 
+The mask helpers (``elm_spec_age``: the mask one cycle later; ``elm_spec_hit``: a bit of
+age three whose load is cancelled now) are functions of ``elm_pkg``, used by this unit, the
+queues, the FP issue unit and both execution units, each at its configuration's width.
+
 Every ready value carries a mask of (address pipe, age) bits, age 1 to 3 cycles after the
 pipe's load wakeup. Wakeups pass their mask (aged by one) to the consumers, so a uop woken by
 an ALU uop that itself issued speculatively inherits the load's bit. The LSU cancel of M2 is
@@ -137,6 +141,19 @@ A mispredicting ``br_update_i`` kills every entry, I1 packet and multiply-wakeup
 mask has bit ``ckpt``; a correct one clears the bit everywhere, including uops allocated or
 selected in that cycle. ``flush_i`` empties both queues and the I1 packets. A killed uop's
 wakeup may already have been sent; its consumers are younger and killed too.
+
+The LSU's load wakeup (``ld_wakeup_i``) is not killed by the resolution or the flush of its
+own cycle (see the LSU chapter): that kill would put the registered resolution in front of
+this unit's wakeup, the load's ``cancel_o`` (its re-wake compare) and, through the rename busy
+table, the dispatch into the queues' load-speculation masks, a chain across four units that
+missed 2.5 ns in the Management stitch (physical chapter). A killed load's wakeup is
+harmless here: the entries it wakes are younger than the killing branch and are killed in the
+same cycle; the load is killed in the LSU's M0, so it sends no cancel; its register is free
+(rename restores the checkpoint or clears everything on a flush), and it is allocated again
+only after the front end has been redirected. The recent load wakeups that uops entering the
+queues compare against cover the two cycles after the wakeup; an assertion checks that no
+uop is dispatched in the two cycles after a mispredict or a flush (none is in the mispredict
+or flush cycle itself, rename's assertion).
 
 FP store data
 -------------
@@ -168,7 +185,8 @@ speculatively ready) operands; no select on a blocked address pipe; divider gran
 request (consecutive grants allowed; ``elm_exu_wb`` checks that the divider drops its request
 after its grant); divide issue only to a free divider; at most one result per
 write-back slot of the multiply/divide port; a load cancel only two cycles after a wakeup of
-the same pipe; one-hot allocation vectors into free entries (age matrix). The free counts are
+the same pipe; no dispatch in the two cycles after a mispredict or a flush; one-hot
+allocation vectors into free entries (age matrix). The free counts are
 ``IqCntW`` (6) bits wide; the queue sizes are checked to fit at elaboration.
 
 Not yet built

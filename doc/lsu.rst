@@ -79,8 +79,11 @@ Address pipe
 M0
   Address add ``base + sext(imm)`` (or the stored virtual address of an injected entry), the
   byte mask in the 16-byte row and the row-crossing check. Loads send ``dc_ld_req_o`` with
-  ``vidx = address[11:0]`` straight from the adder. A load with an integer destination sends
-  ``ld_wakeup_o`` (speculative: hit assumed).
+  ``vidx = address[11:0]`` straight from the adder. A load with an integer or FP destination
+  sends ``ld_wakeup_o`` (speculative: hit assumed). The M0 fields come from the injection
+  register when ``inj_valid_q`` is set and from ``mem_issue_i`` otherwise (the two are never
+  valid together: the injection's slot is reserved), so the issue valid is not on the
+  select of the fields.
 M1
   DTLB request from the M1 register (the DTLB compares in M1 and registers its response for
   M2). A pipe whose M1 register holds no lookup uop (from registers: M1 valid and its kind,
@@ -247,6 +250,22 @@ of M3 and of the unit's completion port are gated by the kill of the current cyc
 empties the load queue and the uncommitted part of the store queue (the tail moves to the
 commit pointer) and clears the pipes and the delay line; committed stores survive. A device
 access in flight at a flush still absorbs its response and drops its result.
+
+The M0 access (``dc_ld_req_o``, the M1 register) is killed in M0 by the resolution and the
+flush of that cycle; ``mem_issue_i`` arrives without them (``elm_exu`` kills the uop up to
+I1 only). The M0 load wakeup ``ld_wakeup_o`` is sent without that kill. With it, the
+registered resolution went through ``elm_exu``'s kill of M0, this M0, the issue unit's
+wakeup and load cancel, rename's busy table and the dispatch into the issue queues'
+load-speculation masks in one cycle: the failing chain of the Management stitch (57 logic
+levels, -148.6 ps; physical chapter). Of the cuts considered (no kill on the wakeup; no
+same-cycle cancel in rename's dispatch; a later kill of M0), the wakeup without the kill is
+the cheapest and changes no cycle: a killed load wakes only uops younger than the killing
+branch (on a flush, uops that the flush removes), which the same resolution kills in every
+queue and stage; the load itself leaves the pipe in M0, so no cancel follows; its register
+is free and is allocated again only after the front end has been redirected, later than the
+two cycles of recent load wakeups that dispatch compares against (an assertion of the issue
+units checks that no uop is dispatched then). The load queue's state, the ordering checks
+and the triggers see only live M1 to M3 ops and are unchanged.
 
 Misaligned accesses
 -------------------

@@ -127,20 +127,13 @@ module elm_fp_exu
     return ka || ((m & km) != '0);
   endfunction
 
+  // Load-speculation mask helpers of elm_pkg at this module's mask width
   function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
-    spec_age = '0;
-    for (int unsigned p = 0; p < A; p++) begin
-      for (int unsigned a = 1; a < LdShadow; a++) begin
-        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
-      end
-    end
+    return SpecW'(elm_spec_age(elm_spec_t'(m)));
   endfunction
 
   function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
-    spec_hit = 1'b0;
-    for (int unsigned p = 0; p < A; p++) begin
-      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
-    end
+    return elm_spec_hit(elm_spec_t'(m), elm_ldc_t'(ldc));
   endfunction
 
   // Registered load cancels (either class: the mask bit names the pipe's load) and the load

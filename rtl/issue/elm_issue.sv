@@ -82,13 +82,9 @@ module elm_issue
     $fatal(1, "elm_issue: NumWb must be NumAlu + NumAddrPipes");
   end
 
+  // Load-speculation mask helpers of elm_pkg at this module's mask width
   function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
-    spec_age = '0;
-    for (int unsigned p = 0; p < A; p++) begin
-      for (int unsigned a = 1; a < LdShadow; a++) begin
-        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
-      end
-    end
+    return SpecW'(elm_spec_age(elm_spec_t'(m)));
   endfunction
 
   function automatic logic has_dst(input elm_rtype_e rd_type, input elm_preg_t pdst);
@@ -169,11 +165,9 @@ module elm_issue
     end
   end
 
+  // elm_pkg's elm_spec_hit at this module's mask width
   function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
-    spec_hit = 1'b0;
-    for (int unsigned p = 0; p < A; p++) begin
-      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
-    end
+    return elm_spec_hit(elm_spec_t'(m), elm_ldc_t'(ldc));
   endfunction
 
   // ---------------------------------------------------------------------------------------

@@ -169,10 +169,15 @@ module elm_lsu_pipe
 
   assign agen = mem_issue_i.base + {{(XLEN - 32) {mem_issue_i.uop.imm[31]}}, mem_issue_i.uop.imm};
 
+  // The injection register or the issued uop: the slot of an injection is reserved
+  // (mem_block_o), so the two are never valid together and the registered inj_valid_q
+  // selects; the issue valid only sets m0.valid (it is not on the select of the fields).
   always_comb begin
     m0 = '0;
-    if (mem_issue_i.valid) begin
-      m0.valid = 1'b1;
+    if (inj_valid_q) begin
+      m0 = inj_q;
+    end else begin
+      m0.valid = mem_issue_i.valid;
       m0.kind = (mem_issue_i.uop.fu == FuSt) ? PkStore :
           (mem_issue_i.uop.fu == FuAmo) ? PkAmo : PkLoad;
       m0.amo_op = mem_issue_i.uop.op;
@@ -188,8 +193,6 @@ module elm_lsu_pipe
       m0.avaddr = agen;
       m0.pc_valid = 1'b1;
       m0.pc_lo = mem_issue_i.uop.pc[LdPcW:1];
-    end else if (inj_valid_q) begin
-      m0 = inj_q;
     end
     m0_mask_wide = lsu_mask_wide(m0.vaddr[RowOffW-1:0], m0.size);
     m0.mask = m0_mask_wide[RowBytes-1:0];

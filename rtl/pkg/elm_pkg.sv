@@ -1627,4 +1627,36 @@ package elm_pkg;
 
   // (end of front end and issue section)
 
+  // Load-speculation masks (issue queues, integer and FP execution). A mask holds LdShadow
+  // bits per address pipe, bit LdShadow * pipe + age: the value depends on that pipe's load
+  // woken age cycles before. A module's mask is LdShadow * NumAddrPipes bits wide; it is
+  // passed here zero-extended to the widest configuration (the bound of elm_cfg_fits) and the
+  // result cut back, so the pipes a configuration lacks stay zero.
+  localparam int unsigned MaxAddrPipes = 2;
+  localparam int unsigned MaxSpecW = LdShadow * MaxAddrPipes;
+  typedef logic [MaxSpecW-1:0] elm_spec_t;
+  typedef logic [MaxAddrPipes-1:0] elm_ldc_t;  // a registered load cancel per address pipe
+
+  // The mask one cycle later: every bit moves to the next age; the oldest age leaves.
+  function automatic elm_spec_t elm_spec_age(input elm_spec_t m);
+    elm_spec_t r;
+    r = '0;
+    for (int unsigned p = 0; p < MaxAddrPipes; p++) begin
+      for (int unsigned a = 1; a < LdShadow; a++) begin
+        r[p*LdShadow+a] = m[p*LdShadow+a-1];
+      end
+    end
+    return r;
+  endfunction
+
+  // The value depends on a load whose cancel (ldc, registered, age LdShadow - 1) arrives now.
+  function automatic logic elm_spec_hit(input elm_spec_t m, input elm_ldc_t ldc);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned p = 0; p < MaxAddrPipes; p++) begin
+      hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
+    end
+    return hit;
+  endfunction
+
 endpackage
