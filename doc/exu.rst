@@ -122,9 +122,27 @@ Kill and flush
 --------------
 
 ``br_update_o`` is the kill signal inside the unit: in the cycle it is sent, every stage
-(I1, E1, multiplier stages, divider, write-back registers, M0 outputs) drops the uops whose
-mask has bit ``ckpt`` on a mispredict and clears that bit otherwise, including the outgoing
-uops of ``mem_issue_o`` and ``std_issue_o``. ``flush_i`` drops everything.
+(I1, E1, multiplier stages, divider, write-back registers, the store data of M0) drops the
+uops whose mask has bit ``ckpt`` on a mispredict and clears that bit otherwise, including the
+outgoing uops of ``mem_issue_o`` and ``std_issue_o``. ``flush_i`` drops everything.
+
+Two valids are left without the kill of their cycle, for timing across units:
+
+* The address pipes' M0 valid (``mem_issue_o``): a uop killed in I1 never reaches M0, but the
+  resolution or flush of the M0 cycle itself is applied by the LSU, whose M0 kills the
+  access with the same registered ``br_update_o`` and flush. The LSU's load wakeup of M0 is
+  sent without that kill (see the LSU chapter), so that the registered resolution does not
+  pass through this unit's kill, the LSU's M0 and the issue unit's wakeup, cancel and
+  dispatch logic in one cycle (the Management stitch of the unit netlists failed on that
+  chain, 57 logic levels; see the physical chapter). The register-file ECC check of the base
+  uses the killed valid (``m0_live_o`` of ``elm_exu_mem``).
+* The port write-back buses as bypass sources: ``elm_exu_wb`` gives ``byp_o``, the bus
+  without the kill, to the E1 bypass, the M0 bypass of the base and the store data, and the
+  ECC check of a bypassed operand; the register-file write, the completion and
+  ``int_bus_o`` keep the kill. A killed result reaches only consumers younger than the
+  killing branch (or, on a flush, any uop), and the same resolution or flush kills them in
+  the same cycle; the kill is no longer on the path from ``br_update_o`` and ``flush_i`` into
+  the multiplier's first stage and the ALUs.
 
 The divider keeps the mask of the divide in flight. A correct resolution in the start cycle
 clears its bit in the mask taken from E1 too (the checkpoint may be reused by a younger
@@ -142,19 +160,32 @@ bypass and the uop is live. A counting flag raises ``err_o`` in that cycle (sour
 ``ErrSrcIntRf``, severity corrected or uncorrected, the physical register in ``addr``, the
 syndrome; the lowest read port when several count) and gives the oldest flagged uop a
 completion on ``ecc_complete_o``, an extra ROB completion port: refetch for a single-bit error,
-exception cause 19 for a double-bit error. The data is used as read; the corrected word of a
-single-bit error is written back (scrubbed) in the cycle after the read unless a write port
-writes the register then. The register file also takes the safety unit's one-shot injection
-(``inj_i``, ``inj_done_o``). See Register-file ECC recovery in the safety chapter.
+exception cause 19 for a double-bit error. The data is used as read.
+
+Scrub: every corrected word written back is reported. The register file holds the corrected
+word of the lowest read port with a single-bit error among the reads of uops (and the FP
+side's read) for one cycle, and writes it back at the end of the next cycle only when that
+cycle's ``err_o`` is the report of that read (``scrub_go`` from ``elm_exu_ecc``), unless a
+write port writes the register then. A read whose uop is killed or cancelled, or whose
+operand a bypass replaced, or a read port that no uop uses (a held read address), corrects
+nothing and reports nothing: its register keeps the error until a used read finds it. The
+FP side's integer read (``fp_int_raddr_i``) carries no uop of this unit: its single-bit error
+is reported here, as a corrected error, when it is the held word and no lower port reports in
+that cycle (the FP side refetches its uop and reports only the double-bit error); so a held
+FP read address may produce a record with no refetch. Two reads of the same bad register in
+consecutive cycles both report (the record's count counts detections). The register file
+also takes the safety unit's one-shot injection (``inj_i``, ``inj_done_o``). See
+Register-file ECC recovery in the safety chapter.
 
 Assertions
 ----------
 
 JAL predicted taken to pc + imm and without checkpoint; at most one result for the write-back
 register of the multiply/divide port; divide started only on a free divider; branch and CSR
-uops only on port 0; no two writes to one register in a cycle; divider handshake (start while
-idle, a start always taken, grant only with request, request and payload held until the
-grant). Multiplier: each stage valid equals the live (not flushed, not mispredicted) valid of
+uops only on port 0; no two writes to one register in a cycle; the scrub held for one read
+port at most, written only with a corrected error report of the cycle; divider handshake
+(start while idle, a start always taken, grant only with request, request and payload held
+until the grant). Multiplier: each stage valid equals the live (not flushed, not mispredicted) valid of
 the stage before; no result in a flush cycle or under a mispredicted branch; the resolved
 branch bit cleared from the result mask; the E3 tag equals the E2 tag of the cycle before.
 
@@ -189,7 +220,6 @@ The address pipes' base and the store data (M0) keep the tag compare of every bu
 Not yet built
 -------------
 
-* ECC correction and recovery of register-file errors (reported only).
 * One divider; a second divide waits in the queue.
 * Synthesis timing of the multiplier stages, the divider Norm and Shift states and the E1
   bypass-plus-branch path has not been run; the multiplier's E2 has no carry-propagate add

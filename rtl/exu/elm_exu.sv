@@ -161,6 +161,10 @@ module elm_exu
   logic      [NumRd-1:0]       rf_double;
   logic      [NumRd-1:0][7:0]  rf_syndrome;
   logic      [NumRd-1:0]       rf_read_used;
+  logic      [NumRd-1:0]       rf_scrub;      // reads that may be scrubbed
+  logic      [NumRd-1:0]       rf_scrub_sel;  // port of the word held for the scrub
+  logic                        rf_scrub_go;   // its error is reported: write it
+  elm_preg_t                   fp_int_raddr_q;  // the FP side's read of the last cycle
   logic      [NumWb-1:0]       rf_we;
   elm_preg_t [NumWb-1:0]       rf_waddr;
   logic      [NumWb-1:0][63:0] rf_wdata;
@@ -180,6 +184,10 @@ module elm_exu
     rf_read_used[RdStd] = iss_std_valid_i && (iss_std_uop_i.rs2_type == RtInt);
     rf_raddr[RdFp]      = fp_int_raddr_i;
     rf_read_used[RdFp]  = 1'b0;  // checked by the FP side's uop only when used
+    // Scrub candidates: the reads of uops (their flags count in the consumer stage), and the
+    // FP side's read, whose scrub this unit reports itself
+    rf_scrub            = rf_read_used;
+    rf_scrub[RdFp]      = 1'b1;
     for (int unsigned w = 0; w < NumWb; w++) begin
       rf_we[w]    = bus[w].valid;
       rf_waddr[w] = bus[w].pdst;
@@ -203,11 +211,20 @@ module elm_exu
       .rd_single_o  (rf_single),
       .rd_double_o  (rf_double),
       .rd_syndrome_o(rf_syndrome),
+      .rd_scrub_i   (rf_scrub),
+      .scrub_sel_o  (rf_scrub_sel),
+      .scrub_go_i   (rf_scrub_go),
       .inj_i        (inj_i),
       .inj_done_o   (inj_done_o)
   );
 
   assign fp_int_rdata_o = rf_rdata[RdFp];
+
+  always_ff @(posedge clk_i) begin
+    if (rf_checked[RdFp] && rf_single[RdFp]) begin
+      fp_int_raddr_q <= fp_int_raddr_i;
+    end
+  end
   // The FP side counts this read's ECC flag with its own uop (FP execution unit).
   assign fp_int_check_o = '{checked: rf_checked[RdFp], single: rf_single[RdFp],
                             dbl: rf_double[RdFp], syndrome: rf_syndrome[RdFp]};
@@ -545,8 +562,9 @@ module elm_exu
     ecc_preg[RdStd] = sd_uop.prs2;
     ecc_live[RdStd] = std_issue_o.valid && (sd_uop.rs2_type != RtFp);
     // The FP side's integer operand (RdFp) is consumed in the FP execution stages: its flag
-    // is counted there, with the FP uop (fp_int_check_o).
-    ecc_preg[RdFp]  = '0;
+    // is counted there, with the FP uop (fp_int_check_o: refetch, or cause 19 and the report
+    // of a double-bit error). Its single-bit error is reported here, with the scrub.
+    ecc_preg[RdFp]  = fp_int_raddr_q;
     ecc_live[RdFp]  = 1'b0;
     ecc_rob[RdStd]  = sd_uop.rob_idx;
     ecc_brm[RdStd]  = std_issue_o.br_mask;
@@ -569,6 +587,9 @@ module elm_exu
       .use_rob_i    (ecc_rob),
       .use_br_mask_i(ecc_brm),
       .bus_i        (byp_bus),
+      .scrub_sel_i  (rf_scrub_sel),
+      .scrub_rep_i  (NumRd'(1) << RdFp),
+      .scrub_go_o   (rf_scrub_go),
       .br_kill_i    (br_kill),
       .br_ckpt_i    (br_update_q.ckpt),
       .flush_i      (flush_i.valid),

@@ -8,7 +8,10 @@
 // a double-bit error; a younger flagged uop of the same cycle is flushed by the older one. A
 // single-bit error in a check bit (syndrome of weight one) left the data as read correct: it
 // is reported and scrubbed, with no completion (no refetch, the uop's timing unchanged).
-// err_o reports the lowest read port whose flag counts, in the consumer cycle.
+// err_o reports the lowest read port whose flag counts, in the consumer cycle; a port in
+// scrub_rep_i (the FP side's read, whose uop this unit does not see) is reported, as a
+// corrected error, when the register file holds its word for the scrub. scrub_go_o writes
+// the held word when the report of the cycle is its read's: every scrub is reported.
 // Latency: flag_o and err_o one cycle after the read (combinational from the consumer stage);
 // complete_o one cycle after that. Handshake: none; complete_o is dropped when its uop is
 // killed by a mispredict or a flush.
@@ -37,6 +40,11 @@ module elm_exu_ecc
     input  elm_br_mask_t [NumRd-1:0]       use_br_mask_i,  // branch mask, resolved bits clear
     // Result buses of the consumer cycle
     input  elm_wb_t      [NumWb-1:0]       bus_i,
+    // Scrub: port of the word the register file holds (reads of the last cycle), ports
+    // reported on the scrub alone, and the write of the held word
+    input  logic         [NumRd-1:0]       scrub_sel_i,
+    input  logic         [NumRd-1:0]       scrub_rep_i,
+    output logic                           scrub_go_o,
     // Kill: mispredict of the registered branch update, commit flush
     input  logic                           br_kill_i,
     input  elm_ckpt_t                      br_ckpt_i,
@@ -111,12 +119,22 @@ module elm_exu_ecc
 
   // Error report of the cycle (the safety unit's record and fault level): the lowest port
   // whose flag counts, i.e. one cycle after the array read that found the error. A read that
-  // a bypass replaced or whose uop was killed reports nothing (its register is read again,
-  // or overwritten, later).
+  // a bypass replaced or whose uop was killed reports nothing and is not scrubbed (its
+  // register is read again, or overwritten, later). The register file scrubs the held word
+  // only when its port is the reported one.
+  logic [NumRd-1:0] rep;      // reads reported in this cycle if lowest
+  logic [NumRd-1:0] rep_low;  // the reported read (one-hot)
+
+  always_comb begin
+    rep = flag | (scrub_rep_i & scrub_sel_i);
+    rep_low = rep & ~(rep - 1'b1);
+    scrub_go_o = (rep_low & scrub_sel_i) != '0;
+  end
+
   always_comb begin
     err_o = '0;
     for (int r = NumRd - 1; r >= 0; r--) begin
-      if (flag[r]) begin
+      if (rep[r]) begin
         err_o.valid    = 1'b1;
         err_o.src      = ErrSrcIntRf;
         err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
@@ -185,6 +203,14 @@ module elm_exu_ecc
   a_cpl_from_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q |-> $past(|flag_cpl))
   else $error("elm_exu_ecc: ECC completion without a flag");
+  // A held scrub is always a single-bit error of a checked read; its report is corrected.
+  a_scrub_corrected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_go_o |-> err_o.valid && (err_o.sev == SevCorrected))
+  else $error("elm_exu_ecc: scrub without a corrected error report");
+  a_scrub_rep_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (flag & scrub_rep_i) == '0)
+  else $error("elm_exu_ecc: a port reported on the scrub alone has a counting flag");
   // A check-bit error is a single-bit error.
   a_chk_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ecc_chk_q & ~ecc_s_q) == '0)

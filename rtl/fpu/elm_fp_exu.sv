@@ -486,11 +486,20 @@ module elm_fp_exu
     end
   end
 
-  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read
+  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read.
+  // A single-bit error of the integer operand is reported by the integer execution unit, with
+  // its scrub of the integer register file (here it only refetches the uop).
+  logic [NumChk-1:0] ecc_rep;
+
+  always_comb begin
+    ecc_rep = ecc_flag;
+    ecc_rep[ChkInt] = ecc_flag[ChkInt] && ecc_d_q[ChkInt];
+  end
+
   always_comb begin
     err_o = '0;
     for (int r = NumChk - 1; r >= 0; r--) begin
-      if (ecc_flag[r]) begin
+      if (ecc_rep[r]) begin
         err_o.valid    = 1'b1;
         err_o.src      = (r == ChkInt) ? ErrSrcIntRf : ErrSrcFpRf;
         err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
