@@ -83,7 +83,9 @@ M0
   sends ``ld_wakeup_o`` (speculative: hit assumed). The M0 fields come from the injection
   register when ``inj_valid_q`` is set and from ``mem_issue_i`` otherwise (the two are never
   valid together: the injection's slot is reserved), so the issue valid is not on the
-  select of the fields.
+  select of the fields. The wakeup is decided from those fields alone: not from the address
+  add (the first pass of a row-crossing load wakes too, and M2 cancels that wakeup, since
+  only the second pass writes back) and not from the kill of the cycle (Kill and flush).
 M1
   DTLB request from the M1 register (the DTLB compares in M1 and registers its response for
   M2). A pipe whose M1 register holds no lookup uop (from registers: M1 valid and its kind,
@@ -259,7 +261,11 @@ wakeup and load cancel, rename's busy table and the dispatch into the issue queu
 load-speculation masks in one cycle: the failing chain of the Management stitch (57 logic
 levels, -148.6 ps; physical chapter). Of the cuts considered (no kill on the wakeup; no
 same-cycle cancel in rename's dispatch; a later kill of M0), the wakeup without the kill is
-the cheapest and changes no cycle: a killed load wakes only uops younger than the killing
+the cheapest and changes no cycle. With it, the stitched chain started at the base bypass
+of ``elm_exu`` (a write-back tag compare) and went through the address add and the
+row-crossing check into the wakeup (-32.3 ps): the wakeup no longer waits for the crossing
+check either (a crossing first pass wakes and is cancelled in M2, one replay of its
+consumers on a rare access). A killed load wakes only uops younger than the killing
 branch (on a flush, uops that the flush removes), which the same resolution kills in every
 queue and stage; the load itself leaves the pipe in M0, so no cancel follows; its register
 is free and is allocated again only after the front end has been redirected, later than the

@@ -201,19 +201,20 @@ module elm_lsu_pipe
     m0.split = (m0.mask2 != '0) && (m0.kind != PkResult) && (m0.kind != PkAmo);
   end
 
-  // The first pass of a crossing load does not write back (the second pass does).
-  // The wakeup is not killed by the branch resolution or the flush of this cycle: it would
-  // put the registered resolution, through elm_exu's M0 valid, in front of the issue
-  // unit's wakeup, cancel and dispatch logic. A killed load wakes only uops younger than the
-  // killing branch (or all uops, on a flush), which the same resolution kills in every
-  // queue and stage, and its register is free until rename allocates it again, after the
-  // front end has been redirected (no dispatch in the two cycles after a kill, the window
-  // of the issue unit's recent load wakeups). The access itself (D-cache request, M1) is
-  // killed here.
+  // The wakeup depends on registers and the uop's fields only, not on the address add, the
+  // base bypass or the kill of this cycle, which would put them in front of the issue unit's
+  // wakeup, cancel and dispatch logic in the same cycle:
+  // - The first pass of a crossing load wakes too; it does not write back (the second pass
+  //   does), so M2 cancels its wakeup as for a miss.
+  // - A load killed by the branch resolution or the flush of this cycle wakes only uops
+  //   younger than the killing branch (or all uops, on a flush), which the same resolution
+  //   kills in every queue and stage, and its register is free until rename allocates it
+  //   again, after the front end has been redirected (no dispatch in the two cycles after a
+  //   kill, the window of the issue unit's recent load wakeups). The access itself (D-cache
+  //   request, M1) is killed here.
   assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
   assign m0_wake = m0.valid && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
-      (((m0.kind == PkLoad) && (!m0.split || m0.second)) ||
-       ((m0.kind == PkResult) && !m0.exc_valid));
+      ((m0.kind == PkLoad) || ((m0.kind == PkResult) && !m0.exc_valid));
 
   assign dc_ld_req_o.valid = m0_live && (m0.kind == PkLoad);
   assign dc_ld_req_o.vidx = m0.avaddr[PageOffW-1:0];
