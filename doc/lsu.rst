@@ -261,11 +261,13 @@ wakeup and load cancel, rename's busy table and the dispatch into the issue queu
 load-speculation masks in one cycle: the failing chain of the Management stitch (57 logic
 levels, -148.6 ps; physical chapter). Of the cuts considered (no kill on the wakeup; no
 same-cycle cancel in rename's dispatch; a later kill of M0), the wakeup without the kill is
-the cheapest and changes no cycle. With it, the stitched chain started at the base bypass
-of ``elm_exu`` (a write-back tag compare) and went through the address add and the
-row-crossing check into the wakeup (-32.3 ps): the wakeup no longer waits for the crossing
-check either (a crossing first pass wakes and is cancelled in M2, one replay of its
-consumers on a rare access). A killed load wakes only uops younger than the killing
+the cheapest and changes no cycle. With it, the chain of a partial Management stitch (the
+execution, load-store, issue, FP issue, FP execution and rename units real, the others
+register stubs) started at the base bypass of ``elm_exu`` (a write-back tag compare) and
+went through the address add and the row-crossing check into the wakeup (-32.3 ps): the
+wakeup no longer waits for the crossing check either (a crossing first pass wakes and is
+cancelled in M2, one replay of its consumers on a rare access); the same partial stitch then
+has no failing pair between those units (+245.5 ps between ``elm_exu`` and ``elm_issue``). A killed load wakes only uops younger than the killing
 branch (on a flush, uops that the flush removes), which the same resolution kills in every
 queue and stage; the load itself leaves the pipe in M0, so no cancel follows; its register
 is free and is allocated again only after the front end has been redirected, later than the

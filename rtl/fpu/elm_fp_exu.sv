@@ -12,10 +12,10 @@
 // divider port (f2i_req_o/f2i_gnt_i, a grant possible in every cycle); the result follows two
 // cycles after the grant (f2i_res_o). f2i_allow_o admits such a uop only when every one in
 // flight has a buffer entry.
-// Register-file ECC: the flags of the I1 reads travel with the uop; in EX (M0 for the store
-// data) a flag counts when the operand was not bypassed and the uop is live. The oldest
-// flagged uop gets a completion (ecc_complete_o) in the next cycle: refetch for a single-bit
-// error (the file has scrubbed the register), cause 19 for a double; err_o the lowest flag.
+// Register-file ECC: the I1 flags travel with the uop; in EX (M0 for store data) a flag counts
+// when the operand was not bypassed and the uop is live. The oldest flagged uop completes next
+// cycle (ecc_complete_o): refetch on a single-bit error, cause 19 on a double; err_o the lowest
+// flag (not the integer operand's single-bit error: elm_exu reports it with its scrub).
 // Kill: by branch mask in every stage, all on flush, from the registered kill of the previous
 // cycle (f2i_res_o this cycle's too). Latency: I1 1, then FMA 4, misc 3. Handshake: f2i_req/gnt.
 module elm_fp_exu

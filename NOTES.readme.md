@@ -5,7 +5,8 @@ What the README should gain or change. Every figure names the target or test tha
 ## Measured results (additions and changes)
 
 - Load-to-use, DAXPY, sort-and-hash and FP load-to-use are unchanged by the changes of this
-  branch, cycle for cycle (Application, the same PERF lines before and after):
+  branch, cycle for cycle (Application: the same PERF lines on the branch's base commit
+  `d1034b0` and on its last commit; Management: the README's figures):
   `app.perf_load_use` mcycle 6191 (2563 instructions), `app.perf_fp_load_use` mcycle 5148,
   `PERF fp_load_use: n 1096 min 3 avg 3.00 max 3`, `app.perf_daxpy` mcycle 1852 (1.81 cycles
   per element), `app.perf_sort_hash` mcycle 57905, IPC 1.192. Management: `mgmt.perf_sort_hash`
@@ -56,11 +57,12 @@ stitch was not run on this branch.
 - Replace the line on the two failing pairs between units of the Management stitch
   (`elm_exu` > `elm_issue` -148.6 ps, `elm_exu` > `elm_fp_issue` -107.7 ps, "not fixed"):
   the LSU's M0 load wakeup is no longer killed by the branch resolution or the flush of its
-  cycle, `elm_exu`'s address-pipe M0 valid no longer carries that kill (the LSU kills its M0
-  access itself) and the LSU's M0 fields are selected by its registered injection valid, so
-  the registered resolution no longer runs through the LSU's wakeup into the issue unit's
-  cancel, rename's busy table and the queues' load-speculation masks (doc/lsu.rst, Kill and
-  flush). The stitched core was not timed again on this branch (see the unit figures above).
+  cycle and no longer waits for the address add and the row-crossing check (a crossing
+  load's first pass wakes and is cancelled in M2), `elm_exu`'s address-pipe M0 valid no
+  longer carries that kill (the LSU kills its M0 access itself) and the LSU's M0 fields are
+  selected by its registered injection valid (doc/lsu.rst, Kill and flush). In the partial
+  stitch above no pair between the six real units fails (`elm_exu` > `elm_issue` +245.5 ps);
+  the whole core was not stitched again on this branch, so its figure stays open.
 - Replace the line on the port write-back buses' valid into the multiplier's first stage
   ("The bypass needs no kill ... was not changed"): `elm_exu_wb` now gives the bypasses
   (E1, M0 base and store data, the ECC bypass check) the bus without the kill (`byp_o`); the
@@ -68,11 +70,12 @@ stitch was not run on this branch.
 - Replace the line `test:app.dbg_ecc` (the silent scrub): the integer register file now
   scrubs only a read whose error is reported in the same cycle (a read of a uop whose flag
   counts, or the FP side's integer read, which `elm_exu` reports itself as corrected), so
-  every scrub has an error record (doc/exu.rst, Register-file errors). `app.dbg_ecc` still fails, now for the
-  debug reason of `test:mgmt.dbg_ecc` (keep the line, with this reason): traced in a copy with
-  a display on `elm_exu`'s error report, scrub and ECC completion, the injected physical
-  register 63 is read 56 times by the held address of an idle read port (port 2), with no
-  scrub and no report; the fed instruction then reads it on port 0: `err_o` reports a
+  every scrub has an error record (doc/exu.rst, Register-file errors). `app.dbg_ecc` still
+  fails, now for the debug reason of `test:mgmt.dbg_ecc` (keep the line, with this reason):
+  traced in a copy with a display on `elm_exu`'s error report, scrub and ECC completion, the
+  injected physical register 63 is read 56 times by the held address of an idle read port
+  (port 2, rs1 of integer port 1), with no scrub and no report; the fed instruction then
+  reads it on port 0 (rs1 of integer port 0): `err_o` reports a
   corrected error (syndrome 0x83) and the scrub is written in that cycle, and the ECC
   completion asks for a refetch of ROB entry 210 in the next cycle; the abstract command
   then never ends ("abstract command did not end"): the refetch at the ROB head in debug
