@@ -12,10 +12,10 @@
 // divider port (f2i_req_o/f2i_gnt_i, a grant possible in every cycle); the result follows two
 // cycles after the grant (f2i_res_o). f2i_allow_o admits such a uop only when every one in
 // flight has a buffer entry.
-// Register-file ECC: the flags of the I1 reads travel with the uop; in EX (M0 for the store
-// data) a flag counts when the operand was not bypassed and the uop is live. The oldest
-// flagged uop gets a completion (ecc_complete_o) in the next cycle: refetch for a single-bit
-// error (the file has scrubbed the register), cause 19 for a double; err_o the lowest flag.
+// Register-file ECC: the I1 flags travel with the uop; in EX (M0 for store data) a flag counts
+// when the operand was not bypassed and the uop is live. The oldest flagged uop completes next
+// cycle (ecc_complete_o): refetch on a single-bit error, cause 19 on a double; err_o the lowest
+// flag (not the integer operand's single-bit error: elm_exu reports it with its scrub).
 // Kill: by branch mask in every stage, all on flush, from the registered kill of the previous
 // cycle (f2i_res_o this cycle's too). Latency: I1 1, then FMA 4, misc 3. Handshake: f2i_req/gnt.
 module elm_fp_exu
@@ -127,20 +127,13 @@ module elm_fp_exu
     return ka || ((m & km) != '0);
   endfunction
 
+  // Load-speculation mask helpers of elm_pkg at this module's mask width
   function automatic logic [SpecW-1:0] spec_age(input logic [SpecW-1:0] m);
-    spec_age = '0;
-    for (int unsigned p = 0; p < A; p++) begin
-      for (int unsigned a = 1; a < LdShadow; a++) begin
-        spec_age[p*LdShadow+a] = m[p*LdShadow+a-1];
-      end
-    end
+    return SpecW'(elm_spec_age(elm_spec_t'(m)));
   endfunction
 
   function automatic logic spec_hit(input logic [SpecW-1:0] m, input logic [A-1:0] ldc);
-    spec_hit = 1'b0;
-    for (int unsigned p = 0; p < A; p++) begin
-      spec_hit |= m[p*LdShadow+LdShadow-1] & ldc[p];
-    end
+    return elm_spec_hit(elm_spec_t'(m), elm_ldc_t'(ldc));
   endfunction
 
   // Registered load cancels (either class: the mask bit names the pipe's load) and the load
@@ -493,11 +486,20 @@ module elm_fp_exu
     end
   end
 
-  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read
+  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read.
+  // A single-bit error of the integer operand is reported by the integer execution unit, with
+  // its scrub of the integer register file (here it only refetches the uop).
+  logic [NumChk-1:0] ecc_rep;
+
+  always_comb begin
+    ecc_rep = ecc_flag;
+    ecc_rep[ChkInt] = ecc_flag[ChkInt] && ecc_d_q[ChkInt];
+  end
+
   always_comb begin
     err_o = '0;
     for (int r = NumChk - 1; r >= 0; r--) begin
-      if (ecc_flag[r]) begin
+      if (ecc_rep[r]) begin
         err_o.valid    = 1'b1;
         err_o.src      = (r == ChkInt) ? ErrSrcIntRf : ErrSrcFpRf;
         err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;

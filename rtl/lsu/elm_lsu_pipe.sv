@@ -16,7 +16,8 @@
 // Triggers: M1 sends the access (not a second pass) to elm_lsu_trig and registers the answer;
 //     a load or store address trigger firing in M2 is a breakpoint exception (tval = the
 //     address) before translation: no DTLB lookup (M1), no tag, no queue wait, no bus access.
-// Kill: br_i and flush_i kill the op in every stage, outputs included.
+// Kill: br_i and flush_i kill the op in every stage, outputs included; the M0 wakeup is not
+// killed (M0 gives the reason).
 module elm_lsu_pipe
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -168,10 +169,15 @@ module elm_lsu_pipe
 
   assign agen = mem_issue_i.base + {{(XLEN - 32) {mem_issue_i.uop.imm[31]}}, mem_issue_i.uop.imm};
 
+  // The injection register or the issued uop: the slot of an injection is reserved
+  // (mem_block_o), so the two are never valid together and the registered inj_valid_q
+  // selects; the issue valid only sets m0.valid (it is not on the select of the fields).
   always_comb begin
     m0 = '0;
-    if (mem_issue_i.valid) begin
-      m0.valid = 1'b1;
+    if (inj_valid_q) begin
+      m0 = inj_q;
+    end else begin
+      m0.valid = mem_issue_i.valid;
       m0.kind = (mem_issue_i.uop.fu == FuSt) ? PkStore :
           (mem_issue_i.uop.fu == FuAmo) ? PkAmo : PkLoad;
       m0.amo_op = mem_issue_i.uop.op;
@@ -187,8 +193,6 @@ module elm_lsu_pipe
       m0.avaddr = agen;
       m0.pc_valid = 1'b1;
       m0.pc_lo = mem_issue_i.uop.pc[LdPcW:1];
-    end else if (inj_valid_q) begin
-      m0 = inj_q;
     end
     m0_mask_wide = lsu_mask_wide(m0.vaddr[RowOffW-1:0], m0.size);
     m0.mask = m0_mask_wide[RowBytes-1:0];
@@ -197,11 +201,20 @@ module elm_lsu_pipe
     m0.split = (m0.mask2 != '0) && (m0.kind != PkResult) && (m0.kind != PkAmo);
   end
 
-  // The first pass of a crossing load does not write back (the second pass does).
+  // The wakeup depends on registers and the uop's fields only, not on the address add, the
+  // base bypass or the kill of this cycle, which would put them in front of the issue unit's
+  // wakeup, cancel and dispatch logic in the same cycle:
+  // - The first pass of a crossing load wakes too; it does not write back (the second pass
+  //   does), so M2 cancels its wakeup as for a miss.
+  // - A load killed by the branch resolution or the flush of this cycle wakes only uops
+  //   younger than the killing branch (or all uops, on a flush), which the same resolution
+  //   kills in every queue and stage, and its register is free until rename allocates it
+  //   again, after the front end has been redirected (no dispatch in the two cycles after a
+  //   kill, the window of the issue unit's recent load wakeups). The access itself (D-cache
+  //   request, M1) is killed here.
   assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
-  assign m0_wake = m0_live && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
-      (((m0.kind == PkLoad) && (!m0.split || m0.second)) ||
-       ((m0.kind == PkResult) && !m0.exc_valid));
+  assign m0_wake = m0.valid && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
+      ((m0.kind == PkLoad) || ((m0.kind == PkResult) && !m0.exc_valid));
 
   assign dc_ld_req_o.valid = m0_live && (m0.kind == PkLoad);
   assign dc_ld_req_o.vidx = m0.avaddr[PageOffW-1:0];
@@ -221,7 +234,7 @@ module elm_lsu_pipe
   always_comb begin
     m1_d = m0;
     m1_d.br_mask = lsu_mask_clear(m0.br_mask, br_i);
-    m1_d.woke = m0_wake;
+    m1_d.woke = m0_wake;  // only a live M0 op enters M1
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
