@@ -34,6 +34,7 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_coh_probe.sv dv/tb/elm_coh_checker.sv dv/tb/elm_coh_bind.sv \
                dv/tb/elm_dcache_probe.sv dv/tb/elm_dcache_probe_bind.sv \
                dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv \
+               dv/tb/elm_icache_probe.sv dv/tb/elm_icache_probe_bind.sv \
                dv/tb/elm_fp_probe.sv dv/tb/elm_fp_probe_bind.sv dv/tb/tb_elm_core.sv
 # Build threads of a core model (0: every core of the machine)
 DV_VJOBS ?= 0

@@ -12,7 +12,9 @@
 // Checks: every answered lookup against the reference model (tb_elm_mmu_ref) evaluated in the
 // cycle of the lookup: fault kind, physical address, device and cacheable attributes; an
 // answer without fault has A (and D for a store) set in the leaf PTE; D is set only for a
-// page that a store at the ROB head asked for; no request waits longer than a limit.
+// page that a store at the ROB head asked for; no request waits longer than a limit; every
+// grant of the L2 TLB, the walkers and the fill stage follows the round-robin service
+// order of the MMU chapter (tb_elm_mmu_arb_check, which must also see contested grants).
 // Cover points (each must be reached): SFENCE.VMA of each kind, SFENCE.VMA during an A/D
 // update, a walk completing for an abandoned (squashed) load, A/D updates (some failing),
 // parity errors, faults, L2 TLB hits, superpages, 300 translations; with two pipes and two
@@ -168,6 +170,24 @@ module tb_elm_mmu #(
       .rst_ni(rst_n),
       .src_i ({u_mmu.wc_err, u_mmu.l2_err}),
       .out_i (merr)
+  );
+
+  // Service order of the slots (L2 TLB, walkers, fill stage) against its model
+  tb_elm_mmu_arb_check #(
+      .NumSrc(NPort),
+      .NW    (Cfg.NumWalkers)
+  ) u_arb_check (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .want_l2_i  (u_mmu.want_l2),
+      .want_walk_i(u_mmu.want_walk),
+      .want_fill_i(u_mmu.want_fill),
+      .l2_ready_i (u_mmu.l2_req_ready),
+      .wk_busy_i  (u_mmu.wk_busy),
+      .gnt_l2_i   (u_mmu.gnt_l2),
+      .gnt_walk_i (u_mmu.gnt_walk),
+      .gnt_wkr_i  (u_mmu.gnt_wkr),
+      .gnt_fill_i (u_mmu.gnt_fill)
   );
 
   // One-shot injections of the L2 TLB, the walk cache and the micro-TLBs, as the safety unit
@@ -764,6 +784,9 @@ module tb_elm_mmu #(
     if ((n_l2_hit == 0) || (n_super == 0) || (n_xlat < 300)) begin
       fail("cover: no L2 TLB hit or superpage, or too few translations");
     end
+    $display("service order: %0d cycles, %0d contested grants, %0d not to the lowest slot",
+             u_arb_check.n_cycles, u_arb_check.n_contest, u_arb_check.n_rot_win);
+    if (u_arb_check.verdict() != "") fail(u_arb_check.verdict());
     if (errors == 0) begin
       $display("PASS tb_elm_mmu");
     end

@@ -18,6 +18,7 @@ MMU_RTL_FILES := $(MMU_ROOT_DIR)/rtl/pkg/elm_isa_pkg.sv $(MMU_ROOT_DIR)/rtl/pkg/
 	$(sort $(wildcard $(MMU_ROOT_DIR)/rtl/mmu/*.sv))
 MMU_TB_FILES := $(MMU_UNIT_DIR)/tb_elm_mmu_mem.sv $(MMU_UNIT_DIR)/tb_elm_mmu_ref.sv \
 	$(MMU_UNIT_DIR)/tb_elm_mmu_ptgen.sv $(MMU_UNIT_DIR)/tb_elm_mmu_err_check.sv \
+	$(MMU_UNIT_DIR)/tb_elm_mmu_arb_check.sv \
 	$(MMU_UNIT_DIR)/tb_elm_mmu.sv
 MMU_UNIT_OUT := $(BUILD)/unit/mmu
 MMU_SIM_TIMEOUT := 600
