@@ -156,8 +156,10 @@ def run_mutant(mut, args, tests, build_slots, sim_slots):
     env = dict(os.environ, BUILD=str(work / "build"), VERILATOR=args.verilator,
                PYTHON=args.python, DV_VJOBS=str(args.vjobs))
     if args.cxx_opt:
-        # Command-line make variables reach the make that Verilator starts: the C++ of the
-        # model is compiled at this level (build time over simulation speed).
+        # Command-line make variables reach the make that Verilator starts: the C++ of a
+        # unit testbench is compiled at this level (build time over simulation speed). A core
+        # model keeps the level of dv/tests/tests.mk (DV_OPT_FAST, -O1), which its build
+        # passes on the command line of Verilator's make, where it takes precedence.
         env["MAKEFLAGS"] = f"OPT_FAST={args.cxx_opt} OPT_GLOBAL={args.cxx_opt}"
     if args.ccache:
         # A mutant changes one module: the C++ of every other module is the same as in the
@@ -223,7 +225,8 @@ def main():
                         help="build threads of a core model (DV_VJOBS; 0: every core)")
     parser.add_argument("--keep", action="store_true", help="keep the builds of kills")
     parser.add_argument("--cxx-opt", default="-O0",
-                        help="C++ optimization of the Verilator models ('' for its default)")
+                        help="C++ optimization of the unit-testbench models ('' for its default; "
+                             "a core model keeps DV_OPT_FAST of dv/tests/tests.mk)")
     parser.add_argument("--no-ccache", dest="ccache", action="store_false",
                         help="compile without ccache (used when it is installed)")
     args = parser.parse_args()
