@@ -58,10 +58,9 @@ clone with an empty HOME, 854 s wall on the 8-core machine, with the targets sid
 * coverage: not passed as one run: the runs of the coverage selection did not finish on the
   loaded machine within the time of this revision; the measured part is in the test plan,
   section Coverage.
-* mutants: not passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
-  MUTANT_SIMS=1``) took 72 min 34 s and ended with 54 killed, 2 waived, 6 survived; M47, M53,
-  M54 and M58 have since been killed by their new or changed tests, M51 and M60 survive (see
-  Results below).
+* mutants: passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
+  MUTANT_SIMS=2``) on commit 36ccef5 took 1 h 57 min 53 s and ended with 60 killed, 2 waived
+  (M13, M41), 0 survived, 0 error (see Results below).
 * synth: not run on this revision; the unit syntheses and the stitched core timing are in the
   physical chapter (whole-core flat synthesis not completed: README, known issues).
 * pnr: not run on this revision; only ``elm_decode`` has been laid out (physical chapter).
@@ -277,13 +276,16 @@ error. Mutants run ``MUTANT_JOBS`` at a time (default 4), their builds in parall
 (``--builds`` at once, default 2) beside the test runs of earlier mutants (``--sims``,
 default 2), unit-testbench mutants first: a core build with ``--vjobs`` threads
 (default ``DV_VJOBS`` from the environment or the make line, else 2), a unit-testbench build
-with the two of its make file. The models of mutant builds are compiled with ``-O0``
-(``--cxx-opt``): a whole-core build is dominated by the C++ compile, and the mutants' tests are
-short. The copies share one compiler cache (``ccache``, used when it is installed; the
-paths are made relative to the mutants' build folder): a mutant changes one module, so the
-C++ of the other modules is found in the cache and only the changed module is compiled
-again. A test line that runs a testbench binary with a run kind (``run-tb_elm_lsu_mgmt_amo``)
-is built by its testbench's build target (``build-tb_elm_lsu_mgmt``). Where the RTL moved
+with the two of its make file. The models of unit-testbench mutants are compiled with
+``-O0`` (``--cxx-opt``, passed in ``MAKEFLAGS``); a core model keeps the level of
+``dv/tests/tests.mk`` (``DV_OPT_FAST``, ``-O1``), which its build passes on the command line
+of Verilator's make, where it takes precedence over ``MAKEFLAGS`` (seen in the compiler
+command lines of a run). The copies share one compiler cache (``ccache``, used when it is
+installed; the paths are made relative to the mutants' build folder): a mutant changes one
+module, so the C++ of the other modules is found in the cache and only the changed module
+is compiled again. A test line that runs a testbench binary with a run kind
+(``run-tb_elm_lsu_mgmt_amo``) is built by its testbench's build target
+(``build-tb_elm_lsu_mgmt``). Where the RTL moved
 after the draw, a row's file and line follow its statement (the same text, found again by
 the lines around it). Before it copies or builds anything, the runner checks every selected
 row against the tree: the old text must be found exactly once on the recorded line and every
@@ -297,8 +299,8 @@ A surviving mutant gets a new or stronger test in the suite, or a proof of equiv
 Results
 ~~~~~~~
 
-Two passes of the whole table were started on this revision, on the shared 8-core machine
-at a load average of 30 to 55.
+Three passes of the whole table were started on this revision, on the shared 8-core machine
+(the first two at a load average of 30 to 55, the third at 22 to 28).
 
 First pass (``run_mutants.py --jobs 3 --builds 1 --sims 1``, stopped after 28 of the 62
 mutants to correct the table): M03 was a build error (its new text named ``e1_uop_q``,
@@ -335,7 +337,8 @@ survived:
   first: a performance difference. A check in the MMU unit test that a slot waiting for a
   walker sees at most one walk per other slot start first passed on the mutant too (the
   random traffic does not keep two slots requesting walks while a third waits), and was not
-  kept. No test kills it; it is not waived (M13 and M41 are the two waivers).
+  kept. It is not waived (M13 and M41 are the two waivers); the service-order model of
+  ``mmu.app`` now kills it (see the third pass).
 
 Second pass, ``make mutants MUTANT_BUILDS=2 MUTANT_SIMS=1 MUTANT_JOBS=4`` as one run, started
 at 18:27 UTC with the table as corrected above except for M47 and M58 (their chains were
@@ -369,8 +372,8 @@ survivors that had never run before this revision:
   unmutated Application coverage model: the row now names it.
 * M60 (``elm_icache_lookup``: the way-predictor update enabled in every cycle) survives
   ``mgmt.rand_1``: the way prediction is checked against the tags, so a wrong prediction
-  costs a replay, not a wrong instruction; a performance difference that no test bounds yet.
-  Not waived (two waivers already).
+  costs a replay, not a wrong instruction; a performance difference that no test bounded.
+  Not waived (two waivers already); ``mgmt.mut_icache_wp`` now kills it (see the third pass).
 
 M47 and M58 with their new chains, ``run_mutants.py --select '^M(47|58)$' --builds 1 --sims 1``:
 both killed (M47 by ``dcache.app`` in 39 s, M58 by ``mgmt.mut_resume_hits`` in 165 s), 169 s
@@ -378,19 +381,71 @@ wall. M53 and M54 with their changed tests, ``run_mutants.py --select '^M(53|54)
 --sims 1``: both killed (M53 by ``safety.mgmt.rf_ecc`` in 46 s, M54 by
 ``safety.app.mut_rec_ovf`` in 77 s), 78 s wall.
 
-So ``make mutants`` has not passed as one run. With the table as it now stands, 58 mutants
-have a killing test shown on this revision and two are waived; M51 and M60 survive, both
-performance-only faults (the order in which the MMU serves waiting slots; the I-cache way
-predictor's update), and need tests that bound the performance they change. The wall time
-of one whole run on the loaded machine was 72 min 34 s.
+Tests for M51 and M60. Both mutants change only performance, so each test bounds the
+performance from the specification:
+
+* M51: ``tb_elm_mmu_arb_check``, part of the MMU unit testbench, models the service order of
+  the MMU chapter (section Walkers: the slots take the L2 TLB, the walkers and the fill stage
+  in a round-robin order; the first priority moves on when its slot is granted something or
+  wants nothing). From the slots' requests, the walkers' busy bits and the L2 TLB's ready,
+  taken inside ``elm_mmu``, it computes every cycle the grants the chapter gives and fails on
+  any other grant; it also requires contested grants, some of them won by a slot other than
+  the lowest-numbered one, so that the order is exercised. On the unmutated RTL: ``mmu.app``
+  781 contested grants, 366 not to the lowest slot; ``mmu.app_s2`` 827 and 381;
+  ``mmu.mgmt`` 434 and 208; all three pass. With M51 (``run_mutants.py --select '^M51$'``)
+  ``mmu.app`` fails on the first contested fill-stage grant after the priority should have
+  moved (``fill stage granted to 001, expected 010``), in 106 s.
+* M60: the testbench probe ``elm_icache_probe`` (bound into ``elm_icache_lookup``) counts
+  the lookups that hit in their first F2 cycle and those whose predicted way is not the hit
+  way (``PERF icache_way``), and compares the count with ``+icache_wp_bound``. The program
+  ``mut_icache_wp`` runs blocks of straight-line code that share 16 I-cache sets: a block
+  once, a second block 64 times (resident in the other way of those sets), then six more
+  blocks once each (filled by the victim rule). By the L1 instruction cache chapter's
+  predictor rules (a fill writes the set's predictor entry with the filled way, a hit in
+  another way updates it) no lookup of that program can mispredict: the program's header
+  derives the bound, 0. The unmutated Management core: 4732 hits, 0 way mispredictions
+  (``mgmt.mut_icache_wp`` passes); with M60 (a first layout of the program, whose main
+  shared set 24 with the line after each block: 2 on the unmutated core, 33 with the
+  mutant) and in the third pass below 35 way mispredictions in 4779 hits.
+
+Separate runs of the rows that had not run since they were rewritten or whose tests
+changed, ``run_mutants.py --select '^M(01|04|27|47|53|54|58)$' --jobs 2 --builds 1 --sims 1``
+(stopped while M54's model was building, to give the build slots to the third pass, which
+ran M54): M47 killed by ``dcache.app`` in 31 s, M01 by ``mgmt.rand_fp_1`` in 316 s (an FP
+register write differs from Spike), M58 by ``mgmt.mut_resume_hits`` in 836 s, M04 by
+``mgmt.rand_fp_1`` in 952 s (the memory queue's own store-data assertion ``a_std_ready``),
+M27 by ``mgmt.isa_ldst`` in 871 s (the program's check 1), M53 by ``safety.mgmt.rf_ecc`` in
+844 s (check 13 of ``safety_rf``).
+
+Third pass, ``nice -n 5 make mutants BUILD=<build> MUTANT_BUILDS=2 MUTANT_SIMS=2`` (and the
+default ``MUTANT_JOBS=4``) as one run on commit 36ccef5, the whole table, started at 22:13
+UTC on the shared machine (load average 22 to 28, with synthesis and other test runs, the
+memory full for part of it): it ended after 1 h 57 min 53 s wall (7866 s of user and 275 s
+of system CPU time of the make and everything it started; the runner's own count 7072 s): 60
+killed, 2 waived (M13, M41), 0 survived, 0 error; ``PASS mutants``. Killed, by the test that
+failed: ``app.dc_dbl_spike`` M45; ``app.isa_alu`` M11, M14; ``app.isa_fp`` M22;
+``app.isa_ldst`` M12; ``biu.mgmt`` M19, M56, M57; ``dcache.app`` M46, M47, M48;
+``dcache.atomic_app`` M49; ``fpu.app`` M38, M39, M40; ``frontend.app`` M05; ``lsu.mgmt``
+M44; ``lsu.mgmt_amo`` M43; ``mgmt.counters_write`` M08, M16; ``mgmt.csr_sstatus`` M28, M61;
+``mgmt.csr_trap`` M24; ``mgmt.isa_alu`` M06, M36, M37; ``mgmt.isa_branch`` M02, M26;
+``mgmt.isa_fp`` M03, M10, M17, M35, M62; ``mgmt.isa_ldst`` M15, M27, M30;
+``mgmt.isa_muldiv`` M21, M29; ``mgmt.mut_fwd_miss`` M42; ``mgmt.mut_icache_wp`` M60;
+``mgmt.mut_jalr_pred`` M25; ``mgmt.mut_load_miss_use`` M09; ``mgmt.mut_pmp_ro`` M50;
+``mgmt.mut_resume_hits`` M58; ``mgmt.mut_rvc_far`` M59; ``mgmt.priv_su`` M23;
+``mgmt.rand_1`` M07, M18, M34; ``mgmt.rand_fp_1`` M01, M04; ``mgmt.vm_basic`` M20;
+``mmu.app`` M51, M52; ``rename.app`` M31, M32, M33; ``safety.app.mut_rec_ovf`` M54;
+``safety.mgmt.rf_ecc`` M53, M55. M60 was killed by ``mgmt.mut_icache_wp`` with 35 way
+mispredictions in 4779 hits (bound 0).
 
 The watchdog kills are the testbench's cycle count (300,000 core cycles, 50,000 for
 ``mut_load_miss_use``), never the wall-clock limits of the runner. The compiler cache made a
 unit-testbench mutant take 10 to 40 s and a Management core mutant 1 to 4 minutes of build
 on the loaded machine (the first pass, with a cold cache, 1 to 8 minutes).
 
-The new tests pass on the unmutated RTL (the same sources as the coverage models, on which
-they were run): ``app.`` and ``mgmt.mut_fwd_miss``, ``mgmt.mut_resume_hits`` (the
+``mgmt.mut_icache_wp`` and the changed MMU unit tests ``mmu.app``, ``mmu.mgmt`` and
+``mmu.app_s2`` were run on the unmutated RTL of commit 36ccef5 and pass (figures above).
+Earlier new tests pass on the unmutated RTL (the same sources as the coverage models, on
+which they were run): ``app.`` and ``mgmt.mut_fwd_miss``, ``mgmt.mut_resume_hits`` (the
 perf_mispredict kernel on the Management coverage model: 803 hits), ``safety.app.mut_rec_ovf``
 (on the Application coverage model), and the changed unit
 tests ``dcache.app``, ``dcache.mgmt``, ``dcache.app_s2``, ``mmu.app``, ``mmu.mgmt`` and
