@@ -15,7 +15,11 @@
 // taken with its row address. Fetch cleans (the AXI model's L2 directory): each line on
 // fclean_*_i gets a clean snoop before any other snoop is sent; fclean_done_*_o pulses with
 // the line when its CR is taken without data, or with its last CD beat (the cycle cd_valid_o
-// carries that beat to memory). Seeded from +snoop_seed (default +seed, default 1).
+// carries that beat to memory). +snoop_mshr_pct: in an idle cycle with no snoop open, that
+// percent chance of a snoop aimed at a D-cache MSHR line (read not sent; sent, no beat; some
+// beats in), the three states in turn and, per state, the three ops in turn (an invalidate
+// only to an agent line under +snoop_no_inv). Seeded from +snoop_seed (default +seed,
+// default 1).
 module elm_snoop_bfm #(
     parameter type snoop_req_t = elm_pkg::elm_snoop_req_t,
     parameter type snoop_rsp_t = elm_pkg::elm_snoop_rsp_t
@@ -109,6 +113,11 @@ module elm_snoop_bfm #(
   bit race;
   line_t race_line;
   int unsigned n_race;
+  // MSHR-timed snoops: next state, next op per state
+  int unsigned mshr_pct;
+  int unsigned mshr_st;
+  int unsigned mshr_op[3];
+  int unsigned n_mshr;
 
   initial begin
     int unsigned seed;
@@ -126,7 +135,10 @@ module elm_snoop_bfm #(
       hint_mask = '1;
       hint_mask[HintPfQueue] = 1'b0;
       hint_mask[HintPfRefill] = 1'b0;
+      hint_mask[HintRefillNoBeat] = 1'b0;
+      hint_mask[HintRefillPartial] = 1'b0;
     end
+    if (!$value$plusargs("snoop_mshr_pct=%d", mshr_pct)) mshr_pct = 0;
     base_line = base[AddrW-1:6];
     err_cnt = 0;
     if ($value$plusargs("coh_agent_lo=%h", lo) && $value$plusargs("coh_agent_hi=%h", hi)) begin
@@ -226,6 +238,35 @@ module elm_snoop_bfm #(
     req_o.ac.line_addr <= l;
   endtask
 
+  // Hint of MSHR state s of the MSHR-timed snoops
+  function automatic hint_e mshr_hint(input int unsigned s);
+    case (s)
+      0: return HintRefillUnsent;
+      1: return HintRefillNoBeat;
+      default: return HintRefillPartial;
+    endcase
+  endfunction
+
+  // Next MSHR-timed snoop: the first state from mshr_st whose line is published and may take
+  // that state's next op; the state and its op then advance. Returns 1 when one is sent.
+  task automatic mshr_step(output bit sent);
+    sent = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      automatic int unsigned st = (mshr_st + k) % 3;
+      automatic hint_e h = mshr_hint(st);
+      automatic elm_pkg::elm_snoop_op_e op = elm_pkg::elm_snoop_op_e'(mshr_op[st]);
+      // an invalidate outside the agent region would lose the core's data (+snoop_no_inv)
+      automatic bit inv_ok = !no_inv || (op != elm_pkg::SnoopInv) || line_in_agent(hint_line[h]);
+      if (!sent && hint_valid[h] && inv_ok) begin
+        send(op, hint_line[h]);
+        sent = 1'b1;
+        mshr_op[st] = (mshr_op[st] + 1) % 3;
+        mshr_st = (st + 1) % 3;
+        n_mshr++;
+      end
+    end
+  endtask
+
   // Next snoop of the agent's protocol, if any; returns 1 when one is sent
   task automatic agent_step(output bit sent);
     line_t l;
@@ -301,6 +342,9 @@ module elm_snoop_bfm #(
       resv_prev = 1'b0;
       resv_prev_line = '0;
       n_resv = 0;
+      mshr_st = 0;
+      for (int s = 0; s < 3; s++) mshr_op[s] = 0;
+      n_mshr = 0;
     end else begin
       cycle++;
       wr_valid_o <= 1'b0;
@@ -392,6 +436,9 @@ module elm_snoop_bfm #(
             sent = 1'b1;
             n_race++;
           end
+          if (!sent && mshr_pct != 0 && !ag_busy && !req_o.ac_valid && rnd(100) < mshr_pct) begin
+            mshr_step(sent);
+          end
           if (!sent && pct != 0 && (timed_pct != 0 || agent_on) && rnd(100) < pct) begin
             automatic line_t l = base_line + line_t'(rnd(WindowLines));
             if (timed_pct != 0 && rnd(100) < timed_pct) begin
@@ -430,6 +477,7 @@ module elm_snoop_bfm #(
       $display("INFO %m: %0d agent writes%s", n_agent_wr,
                no_mem_wr ? " (not written to memory: checker self-test)" : "");
     end
+    if (mshr_pct != 0) $display("INFO %m: %0d MSHR-timed snoops", n_mshr);
     if (agent_proto) begin
       $display("COVER coh_agent_rounds_done %0d",
                (ag_state == AgDone) ? ag_rounds : ((ag_round > 0) ? ag_round - 1 : 0));

@@ -8,7 +8,8 @@
 #                                         --coverage-user into $(BUILD)/obj_app or
 #                                         $(BUILD)/obj_mgmt (BUILD must be a folder of its
 #                                         own: run_test.py finds the model there)
-# Variables: BUILD, VERILATOR, COV_BUILD_JOBS (Verilator build threads), COV_OPT.
+# Variables: BUILD, VERILATOR, COV_BUILD_JOBS (Verilator build threads), COV_OPT (the C++
+# of the evaluation code), COV_OPT_SLOW (the C++ of construction and initial code).
 
 include dv/tests/tests.mk
 
@@ -22,11 +23,13 @@ FV_UNITS := rename_freelist rob dcache_snoop safety_records biu
 COV_SV += $(foreach u,$(FV_UNITS),dv/formal/elm_$(u)_props.sv dv/formal/elm_$(u)_props_bind.sv)
 # Line and branch coverage of the RTL (--coverage-line) plus the covergroups and cover
 # properties (--coverage-user). The instrumented model is about twice the C++ of the plain
-# one; it is compiled with COV_OPT (default -O0: the build is several times faster, the runs
-# slower, which pays off for runs of this length).
+# one; its evaluation code is compiled with COV_OPT (default -O0: the build is several times
+# faster, the runs slower, which pays off for short runs; -O1 for a long selection), its
+# construction and initial code (Verilator's __Slow files, run once) with COV_OPT_SLOW.
 COV_OPT ?= -O0
+COV_OPT_SLOW ?= -O0
 COV_VFLAGS := $(subst -j $(DV_VJOBS),-j $(COV_BUILD_JOBS),$(DV_VFLAGS)) --coverage-line --coverage-user \
-              -MAKEFLAGS OPT_FAST=$(COV_OPT) -MAKEFLAGS OPT_SLOW=$(COV_OPT)
+              -MAKEFLAGS OPT_FAST=$(COV_OPT) -MAKEFLAGS OPT_SLOW=$(COV_OPT_SLOW)
 
 .PHONY: dv-build-cov-app dv-build-cov-mgmt
 

@@ -21,6 +21,8 @@ package elm_coh_pkg;
     HintIcFetch,       // I-cache miss being fetched
     HintPfQueue,       // line at the head of the D-cache prefetch queue (not yet allocated)
     HintPfRefill,      // refill read of a prefetch sent, beats owed
+    HintRefillNoBeat,  // D-cache refill read sent, no beat in yet
+    HintRefillPartial, // D-cache refill read sent, some beats in, not all
     HintNum
   } hint_e;
 

@@ -1,8 +1,10 @@
 // elm_coh_probe: line states for timed snoops and the coherence cover points (testbench only;
 // bound into every elm_core by elm_coh_probe_bind). Every cycle it publishes in elm_coh_pkg
-// one line per state (D-cache MSHR unsent, owing beats, with a beat forwarded to a load;
-// write-back buffer; LR reservation; merge buffer; store queue; I-cache fetch; the head of the
-// prefetch queue; a prefetch's refill owing beats), taking the entries in turn. At each snoop AC handshake it counts the state of the snooped line; at each
+// one line per state (D-cache MSHR unsent, owing beats, sent with no beat in, with some beats
+// in, with a beat forwarded to a load; write-back buffer; LR reservation; merge buffer; store
+// queue; I-cache fetch; the head of the prefetch queue; a prefetch's refill owing beats),
+// taking the entries in turn. At each snoop AC handshake it counts the state of the snooped
+// line; at each
 // snoop invalidation sent to the load queue it counts the race of the requirements: a load
 // holds data of the line taken from a refill beat while an older load to the line (or of
 // unknown address) has no data yet. Printed at the end as "COVER coh_<state> <count>".
@@ -149,6 +151,14 @@ module elm_coh_probe #(
         if (mshr_valid_i[e] && pf_mshr[e] && mshr_sent_i[e] && !(&mshr_beat_i[e])) begin
           hint_valid[HintPfRefill] = 1'b1;
           hint_line[HintPfRefill] = mshr_line_i[e];
+        end
+        if (mshr_valid_i[e] && mshr_sent_i[e] && (mshr_beat_i[e] == '0)) begin
+          hint_valid[HintRefillNoBeat] = 1'b1;
+          hint_line[HintRefillNoBeat] = mshr_line_i[e];
+        end
+        if (mshr_valid_i[e] && mshr_sent_i[e] && (|mshr_beat_i[e]) && !(&mshr_beat_i[e])) begin
+          hint_valid[HintRefillPartial] = 1'b1;
+          hint_line[HintRefillPartial] = mshr_line_i[e];
         end
       end
       for (int k = 0; k < int'(NW); k++) begin

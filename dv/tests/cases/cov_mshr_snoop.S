@@ -1,0 +1,96 @@
+/*
+ * cov_mshr_snoop.S - bursts of independent load misses to lines shared with a second agent,
+ * for snoops timed against each state of a D-cache MSHR (covergroup cg_mshr_snoop of the
+ * test plan: no entry, allocated with the refill read not sent, read sent with no beat in,
+ * some beats in; crossed with invalidate, clean and clean-and-invalidate).
+ * Run with +coh_check and +snoop_mshr_pct (the snoop BFM aims its snoops at the lines the
+ * coherence probe publishes for the three MSHR states, each state in turn and each op in turn
+ * per state); the suite line stalls every read address for a few cycles (the refill reads
+ * wait unsent), makes the memory slow (reads sent, no beat) and puts gaps between R beats
+ * (some beats in).
+ * ELM_AGENT_REGION: cov_ms_lo cov_ms_hi
+ * The region is 64 KiB (1024 lines), twice the Application D-cache, so that every pass
+ * misses again in both configurations. Each pass reads one dword of every line, eight
+ * independent loads at a time, in the order line = (i * 197) mod 1024 (no constant stride
+ * for the prefetcher to follow). The loaded values are not used (the comparison with Spike
+ * skips the registers of accesses to the agent region; the memory checker checks each value
+ * against the agent's versions of the line). After the passes the program sums a local
+ * buffer it wrote (check 1), so that the run also ends on a value Spike compares.
+ * Registers: s0 region base, s1 line counter, s2 pass counter, s3 mask, t0 address, t1 index,
+ * a1..a7, t2..t6 loaded values (unused), s4 local sum.
+ */
+#include "elm_test.h"
+#define LINES    1024
+#define STEP     197
+#define PASSES   3
+#define LOCAL_WORDS 64
+
+  .option norvc
+  .text
+  .globl main
+main:
+  la    s0, cov_ms_lo
+  li    s2, PASSES
+  li    s3, (LINES - 1)
+1:
+  li    s1, 0
+2:
+  /* eight loads to lines (i + k) * STEP mod LINES, k = 0..7; dword k of its line */
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7
+  addi  t1, s1, \k
+  li    t0, STEP
+  mul   t1, t1, t0
+  and   t1, t1, s3
+  slli  t1, t1, 6
+  add   t0, s0, t1
+  ld    a\k, (\k * 8)(t0)
+  .endr
+  addi  s1, s1, 8
+  li    t0, LINES
+  bltu  s1, t0, 2b
+  addi  s2, s2, -1
+  bnez  s2, 1b
+  /* registers that held agent values are cleared: the end state compares with Spike */
+  li    a0, 0
+  li    a1, 0
+  li    a2, 0
+  li    a3, 0
+  li    a4, 0
+  li    a5, 0
+  li    a6, 0
+  li    a7, 0
+  /* a local buffer written and summed: 0 + 1 + ... + 63 = 2016 */
+  la    t0, cov_ms_local
+  li    t1, 0
+  li    t2, LOCAL_WORDS
+3:
+  sd    t1, 0(t0)
+  addi  t0, t0, 8
+  addi  t1, t1, 1
+  bltu  t1, t2, 3b
+  la    t0, cov_ms_local
+  li    s4, 0
+  li    t1, LOCAL_WORDS
+4:
+  ld    t2, 0(t0)
+  add   s4, s4, t2
+  addi  t0, t0, 8
+  addi  t1, t1, -1
+  bnez  t1, 4b
+  CHECK(s4, 2016, 1)
+  TEST_PASS
+
+  /* in .data, not .bss: the start-up code clears .bss with stores, the agent's lines are
+     only read by the core */
+  .data
+  .balign 4096
+  .globl cov_ms_lo
+cov_ms_lo:
+  .space LINES * 64
+  .globl cov_ms_hi
+cov_ms_hi:
+
+  .bss
+  .balign 64
+cov_ms_local:
+  .skip LOCAL_WORDS * 8
