@@ -1,0 +1,139 @@
+/*
+ * coh_amo_progress.S - forward progress of an AMO whose line a second agent snoops in every
+ * refill window.
+ * ELM_AGENT_REGION: cov_ms_lo cov_ms_hi
+ * Run with +coh_check and +snoop_mshr_pct (the snoop BFM aims its snoops at the lines the
+ * coherence probe publishes for the three MSHR states, each state in turn and each op in turn
+ * per state: two of the three ops invalidate), the memory stalls and delays of the
+ * cov_mshr_snoop suite line.
+ * 1. As cov_mshr_snoop: three passes of one dword of every line of the 64 KiB agent region,
+ *    eight independent loads at a time, in the order line = (i * 197) mod 1024.
+ * 2. For each of 64 sets, an AMOADD (rd = x0) on line A of the set, a fence, loads of other
+ *    lines of the set (4 KiB apart: two, then six more) that evict the dirty A into the
+ *    write-back buffer, and a load of A that depends on them (its read then waits for the
+ *    write-back). The AMO misses; an invalidating snoop of a line whose refill read is out
+ *    frees the MSHR without a fill after the last beat, and an atomic waiting on it
+ *    allocates again (D-cache chapter, section Snoop channel). The test checks that the AMO
+ *    still completes: the watchdog of the suite line ends a run in which it does not.
+ *    Without snoops (+snoop_mshr_pct=0) the program passes on the Management core.
+ * The loaded values are not used (the comparison with Spike skips the registers of accesses
+ * to the agent region; the memory checker checks each value against the agent's versions of
+ * the line). Afterwards the program sums a local buffer it wrote (check 1).
+ * Registers: s0 region base, s1 line or set counter, s2 pass counter, s3 mask, s5 address of
+ * A, t0 address, t1 index or addend, a0..a7 loaded values (unused), t2 and t3 zero from
+ * them, s4 local sum.
+ */
+#include "elm_test.h"
+#define LINES    1024
+#define STEP     197
+#define PASSES   3
+#define LOCAL_WORDS 64
+#define WAY      4096
+#define WB_SETS  64
+/* A loaded after the loads of a1 and a3 return (each agent value zeroed in the instruction
+   that reads it: t2 = t3 = 0, as in Spike) and a few cycles more, so that their fills have
+   evicted A before A is looked up */
+#define RELOAD_A         \
+  and   t2, a1, x0;      \
+  and   t3, a3, x0;      \
+  or    t2, t2, t3;      \
+  mul   t2, t2, t2;      \
+  mul   t2, t2, t2;      \
+  add   t2, s5, t2;      \
+  ld    a2, 16(t2)
+
+  .option norvc
+  .text
+  .globl main
+main:
+  la    s0, cov_ms_lo
+  li    s2, PASSES
+  li    s3, (LINES - 1)
+1:
+  li    s1, 0
+2:
+  /* eight loads to lines (i + k) * STEP mod LINES, k = 0..7; dword k of its line */
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7
+  addi  t1, s1, \k
+  li    t0, STEP
+  mul   t1, t1, t0
+  and   t1, t1, s3
+  slli  t1, t1, 6
+  add   t0, s0, t1
+  ld    a\k, (\k * 8)(t0)
+  .endr
+  addi  s1, s1, 8
+  li    t0, LINES
+  bltu  s1, t0, 2b
+  addi  s2, s2, -1
+  bnez  s2, 1b
+  /* 2. per set: A dirty (AMO), evicted by loads of the set, then loaded again */
+  li    s1, 0
+  li    t1, 1
+5:
+  slli  s5, s1, 6
+  add   s5, s0, s5
+  amoadd.d x0, t1, (s5)
+  fence rw, rw
+  /* two ways (Management): two more lines of the set evict A, then A again */
+  li    t0, 1 * WAY
+  add   t0, s5, t0
+  ld    a1, 8(t0)
+  li    t0, 2 * WAY
+  add   t0, s5, t0
+  ld    a3, 8(t0)
+  RELOAD_A
+  /* eight ways (Application): six more; A, clean again in the Management core, once more */
+  .irp w, 3, 4, 5, 6, 7, 8
+  li    t0, \w * WAY
+  add   t0, s5, t0
+  ld    a1, 8(t0)
+  .endr
+  RELOAD_A
+  addi  s1, s1, 1
+  li    t0, WB_SETS
+  bltu  s1, t0, 5b
+  /* registers that held agent values are cleared: the end state compares with Spike */
+  li    a0, 0
+  li    a1, 0
+  li    a2, 0
+  li    a3, 0
+  li    a4, 0
+  li    a5, 0
+  li    a6, 0
+  li    a7, 0
+  /* a local buffer written and summed: 0 + 1 + ... + 63 = 2016 */
+  la    t0, cov_ms_local
+  li    t1, 0
+  li    t2, LOCAL_WORDS
+3:
+  sd    t1, 0(t0)
+  addi  t0, t0, 8
+  addi  t1, t1, 1
+  bltu  t1, t2, 3b
+  la    t0, cov_ms_local
+  li    s4, 0
+  li    t1, LOCAL_WORDS
+4:
+  ld    t2, 0(t0)
+  add   s4, s4, t2
+  addi  t0, t0, 8
+  addi  t1, t1, -1
+  bnez  t1, 4b
+  CHECK(s4, 2016, 1)
+  TEST_PASS
+
+  /* in .data, not .bss: the start-up code clears .bss with stores, the agent's lines are
+     only read by the core */
+  .data
+  .balign 4096
+  .globl cov_ms_lo
+cov_ms_lo:
+  .space LINES * 64
+  .globl cov_ms_hi
+cov_ms_hi:
+
+  .bss
+  .balign 64
+cov_ms_local:
+  .skip LOCAL_WORDS * 8
