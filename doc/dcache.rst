@@ -117,7 +117,8 @@ Maintenance controller
 ----------------------
 
 One operation at a time, in priority order: snoop, fill, repair, atomic lookup, store
-read-modify-write, prefetch lookup. A non-store operation starts only when the RMW pipeline
+read-modify-write, prefetch lookup (the first lookup of an atomic after the fill of its line
+goes before the snoop and the fill: section Atomic forward progress). A non-store operation starts only when the RMW pipeline
 is empty, and no store enters the pipeline while a higher operation waits. Every operation
 takes a fixed number of cycles (at most five outside the Idle cycle, checked by an
 assertion); none waits on an AXI response.
@@ -177,6 +178,8 @@ Atomic operation
   was corrected): the four banks of the way are written and the tag is set Dirty. A miss
   merges into the line's MSHR or allocates one through the store's allocation port and the
   operation looks again after that MSHR is freed (a refill bus error answers ``bus_err``).
+  The lookup after a fill of its line comes before any snoop (section Atomic forward
+  progress).
 
 Evictions, repair invalidations, invalidating snoops and atomic invalidations pulse
 ``lsu_snoop_valid_o`` with the line (same-address load ordering in the LSU; the D-cache's
@@ -207,7 +210,8 @@ Op             Effect (``rdata`` is the value before the operation; words sign-e
 
 The line is present in the cache (hence unique) for the whole read-modify-write: snoops wait
 only while the controller runs the operation (lookup, V0, V1, V2, X, W: six cycles), never on
-an AXI response. The operation's refill, if it missed, happens before, with snoops free to run.
+an AXI response. The operation's refill, if it missed, happens before, with snoops free to run
+except for the bounded fill hold below.
 A dirty line with an uncorrectable error answers ``ecc_err`` (nothing written; cause 19 in the
 LSU); a clean one is invalidated and the operation refills it. A trap pulses
 ``resv_clear_i``.
@@ -222,6 +226,54 @@ of the ISA's kind (at most 16 instructions, the store buffer drained before the 
 its SC. The bound makes the wait finite whatever the core does; an SC that comes later fails
 if the snoop invalidated the line meanwhile.
 
+Atomic forward progress
+-----------------------
+
+An atomic (port 0 or 1) that misses waits on its line's MSHR. Without a rule, an invalidating
+snoop of that line in every refill window starves it: a snoop that arrives while the refill
+read is out drops the refill after its last beat (table of section Snoop channel), and the
+atomic allocates again. Nothing bounded the repeats: in ``mgmt.coh_amo_progress`` (below,
+before this rule) the first AMO's line took 1,439 invalidating snoops from cycle 87,560 to
+the watchdog at 160,000, each dropping the refill after its last beat, with no fill of the
+line. A snoop that waited for a fill would likewise be applied in the next Idle cycle,
+before the atomic's lookup (priority order), and the lookup would miss again. Two rules in
+``elm_dcache_atomic`` and the controller give the atomic its line once per refill:
+
+* Fill hold: an invalidating snoop (invalidate, clean-and-invalidate) of the line whose sent
+  refill read the atomic waits on (state AWait) is held back from the controller, as the LR
+  hold is, until the fill frees the MSHR; the cycles before the last beat are R responses
+  (the R-beat case of the snoop channel), and once all beats are in the hold lasts at most
+  ``FillHoldCycles`` = 32 cycles (a parameter of ``elm_dcache_atomic``, checked at
+  elaboration to be 8 to ``ResvHoldCycles`` - 1). A fill takes at most five cycles once it
+  starts; it waits longer only for the fill line buffer or for a free write-back entry (a
+  dirty victim), and an entry is freed by a B response, which the L2 may hold behind this
+  snoop: the bound ends that wait, and the snoop then drops the refill as before (progress is
+  then left to the next refill). A refill with a bus error is not held. A read not yet sent
+  is not held either (the read waits for the snoop: the refill-after-snoop hazard).
+* First lookup: when a fill (not a snoop's drop, not a bus error) frees the MSHR an atomic
+  waits on, its next lookup goes before a snoop and a fill in the controller (a pending
+  repair still goes first; a store to its row in the merge buffer still goes first, and the
+  priority is then not taken). The lookup hits the line just filled and the operation runs
+  (V0-V2, X, W) before the snoop is applied: the snoop then finds the line present (Dirty
+  after an AMO) and answers as for a present line (clean-and-invalidate: with the new data
+  on CD; invalidate: the line is dropped, the atomic ordered before the other agent's write).
+
+The held cycles with all beats in count towards the same total as the LR hold (a snoop is
+held at most ``ResvHoldCycles`` = 128 cycles in all, even if the atomic was an LR whose
+reservation then holds it), so the snoop channel keeps the bound of section Snoop channel.
+Assertions in ``elm_dcache_atomic``: the held cycle with all beats in is counted, the fill
+hold only with an atomic waiting on that line, the first-lookup flag only in a lookup and
+only after a fill of the awaited MSHR, the total hold at most ``ResvHoldCycles``; in the
+controller: the first lookup is taken in the next Idle cycle (or a repair first), and a
+snoop waits only for R beats or for that lookup.
+
+Test: ``mgmt.coh_amo_progress`` and ``app.coh_amo_progress`` (program ``coh_amo_progress``:
+64 AMOADDs to lines of the second agent's region, each missing, each line then evicted and
+reloaded, with the snoop BFM aiming snoops at every MSHR state of the line, two of the
+three ops per state invalidating (+snoop_mshr_pct=50), the memory stalls of
+``app.cov_mshr_snoop``; memory checker and Spike). Before the rule the Management run ended at
+the watchdog (no ``tohost`` write after 160,000 cycles).
+
 Snoop channel
 -------------
 
@@ -232,11 +284,13 @@ the CR is followed by four CD beats in line order, the last with ``last``.
 
 No snoop answer waits on an AXI response (the coherence contract of the integration chapter:
 the L2 may hold a B response behind its snoop). The snoop reaches the controller and is
-applied in its next Idle cycle with the RMW pipeline drained, except in two bounded cases:
-an LR reservation hold (section Atomic ports, at most 128 cycles) and an invalidating op on
+applied in its next Idle cycle with the RMW pipeline drained, except in three bounded cases:
+an LR reservation hold (section Atomic ports, at most 128 cycles), an invalidating op on
 a line whose refill read was sent and still owes beats (R responses, which the L2 never holds
 behind a snoop; a read presented to the BIU and not yet taken counts as sent, as it cannot
-be withdrawn). By line state:
+be withdrawn), and the fill hold of an atomic's line (section Atomic forward progress: at
+most 32 cycles once the beats are in, counted with the LR hold in one total of 128). By
+line state:
 
 ================================= ============================================================
 Line state                        Answer
@@ -251,8 +305,11 @@ Under refill, read sent           clean: hit, not dirty, at once (the line's sto
                                   once the line is there, is freed without a fill (its loads
                                   were served by the beats; the
                                   ``lsu_snoop`` pulse lets the LSU order younger loads that
-                                  took a beat; its stores and an atomic waiting on it allocate
-                                  again). A refill with a bus error answers miss
+                                  took a beat; its stores allocate again). With an atomic
+                                  waiting on it: held until the fill (at most 32 cycles after
+                                  the last beat), then answered after the atomic as a present
+                                  line; past that bound dropped as above. A refill with a bus
+                                  error answers miss
 Filling (fill taken)              after the fill write (at most five cycles): as a present line
 In the write-back buffer          dirty, with the buffer's data for cleaning ops; an unsent
                                   write is dropped; a sent one (waiting for its B) stays but
@@ -267,8 +324,8 @@ Stores in the merge buffer        as the line's state without them (they are not
                                   new data
 ================================= ============================================================
 
-Assertions: in the controller, a snoop that is not eligible has a sent MSHR owing beats, an
-eligible snoop in an idle cycle is applied, no controller operation lasts more than five
+Assertions: in the controller, a snoop that is not eligible has a sent MSHR owing beats (or
+waits for an atomic's first lookup after its fill), an eligible snoop in an idle cycle is applied, no controller operation lasts more than five
 cycles and an MSHR is dropped only with all its beats; at the top, a snoop is never kept
 waiting more than 144 cycles outside the R-beat case. The top-level test
 ``app.coh_snoop_hold_b`` (program ``coh_snoop_wb``: 64 KB written and read back three

@@ -243,6 +243,7 @@ module elm_dcache
   logic [63:0]                           at_wr_dw;
   logic [7:0]                            at_wr_be;
   logic                                  at_hold;
+  logic                                  at_first;
   logic [NP:0][PageOffW-1:4]             mb_idx;
   logic [NP:0]                           mb_match;
   // Repair request from the load pipes
@@ -501,6 +502,7 @@ module elm_dcache
       .amo_line_i     (at_line),
       .amo_row_i      (at_row),
       .amo_mb_hit_i   (mb_match[NP]),
+      .amo_first_i    (at_first),
       .amo_go_o       (at_go),
       .amo_miss_o     (at_miss),
       .amo_miss_id_o  (at_miss_id),
@@ -629,6 +631,8 @@ module elm_dcache
       // An identifier is reused while the fill line buffer holds its previous line: the
       // error answers the atomic only for its own line (otherwise it looks again).
       .mshr_free_err_i(at_free_err && (mh_fill_line == at_line)),
+      .mshr_free_snp_i(mh_free_snp),
+      .first_o        (at_first),
       .x_i            (at_x),
       .x_dw_i         (at_x_dw),
       .x_double_i     (at_x_double),
@@ -641,6 +645,11 @@ module elm_dcache
       .inv_line_i     (lsu_snoop_line_o),
       .snp_valid_i    (sn_valid),
       .snp_line_i     (sn_line),
+      .snp_inv_i      ((sn_op == SnoopInv) || (sn_op == SnoopCleanInv)),
+      .snp_mshr_hit_i (mh_lk_hit[NP+1]),
+      .snp_mshr_sent_i(mh_snp_sent),
+      .snp_mshr_full_i(mh_snp_full),
+      .snp_mshr_err_i (mh_snp_err),
       .hold_o         (at_hold)
   );
 
@@ -670,8 +679,9 @@ module elm_dcache
 
 `ifndef SYNTHESIS
   // No snoop response waits on an AXI response: a snoop that has reached the controller is
-  // applied within a bound (reservation hold, controller operation, RMW drain) except while
-  // its line's refill read still owes beats (R responses, never held behind a snoop).
+  // applied within a bound (reservation and fill holds, 128 cycles in all, controller
+  // operations, RMW drain) except while its line's refill read still owes beats (R
+  // responses, never held behind a snoop).
   localparam int unsigned SnoopWaitBound = 128 + 16;
   logic [7:0] sn_wait_q;
   logic       sn_r_wait;

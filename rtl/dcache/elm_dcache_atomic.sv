@@ -8,6 +8,9 @@
 // LR reservation: one line address, set by an LR, cleared by an SC, resv_clear_i, a new LR
 // and every line leaving the cache or snooped invalid (inv_i). For ResvHoldCycles after the
 // LR, a snoop to the reserved line is held back (hold_o) so that an LR/SC loop completes.
+// Forward progress under snoops: an invalidating snoop of the line whose sent refill the
+// operation waits on is held (hold_o) until the fill, at most FillHoldCycles once all beats
+// are in; first_o, after that fill, puts the lookup before a snoop in the controller.
 // Uncorrectable data in a dirty line: ecc_err; in a clean line the controller invalidates it
 // and the operation looks again (refill). Responses: one per accepted request, registered
 // (one cycle after the X cycle, or after Look for an SC without reservation), always taken.
@@ -18,6 +21,7 @@ module elm_dcache_atomic
 #(
     parameter elm_cfg_t     Cfg            = ElmCfgApplication,
     parameter int unsigned  ResvHoldCycles = 128,
+    parameter int unsigned  FillHoldCycles = 32,
     localparam int unsigned LineW          = PaddrW - LineOffW,
     localparam int unsigned MshrW          = (Cfg.DcacheMshrs > 1) ? $clog2(Cfg.DcacheMshrs) : 1,
     localparam int unsigned HoldW          = $clog2(ResvHoldCycles + 1)
@@ -42,6 +46,8 @@ module elm_dcache_atomic
     input  logic                                   mshr_free_i,    // an MSHR is freed
     input  logic                 [MshrW-1:0]       mshr_free_id_i, // which one
     input  logic                                   mshr_free_err_i, // without a fill: bus error
+    input  logic                                   mshr_free_snp_i, // without a fill: snoop
+    output logic                                   first_o,        // line filled: look first
     // Controller: X cycle (decoded line present) and the write of the new dword
     input  logic                                   x_i,            // X cycle
     input  logic                 [63:0]            x_dw_i,         // dword of the operation
@@ -56,11 +62,19 @@ module elm_dcache_atomic
     input  logic                 [LineW-1:0]       inv_line_i,     // the line
     input  logic                                   snp_valid_i,    // a snoop waits
     input  logic                 [LineW-1:0]       snp_line_i,     // its line
+    input  logic                                   snp_inv_i,      // it invalidates
+    input  logic                                   snp_mshr_hit_i, // its line has an MSHR
+    input  logic                                   snp_mshr_sent_i, // whose read was sent
+    input  logic                                   snp_mshr_full_i, // all its beats are in
+    input  logic                                   snp_mshr_err_i, // with a bus error
     output logic                                   hold_o          // hold that snoop back
 );
 
   if ((ResvHoldCycles < 1) || (ResvHoldCycles > 4096)) begin : gen_chk_hold
     $fatal(1, "elm_dcache_atomic: ResvHoldCycles must be 1 to 4096");
+  end
+  if ((FillHoldCycles < 8) || (FillHoldCycles >= ResvHoldCycles)) begin : gen_chk_fill_hold
+    $fatal(1, "elm_dcache_atomic: FillHoldCycles must be 8 to ResvHoldCycles - 1");
   end
   if (DcaNumPorts != 2) begin : gen_chk_ports
     $fatal(1, "elm_dcache_atomic: two atomic ports expected");
@@ -81,10 +95,15 @@ module elm_dcache_atomic
   logic               take;
   logic               take_port;
   logic [MshrW-1:0]   wait_id_q;
+  logic               first_q;      // woken by the fill of its MSHR: lookup before a snoop
+  logic               first_d;
+  logic               woken;        // the MSHR waited on is freed
   logic               resv_valid_q;
   logic [LineW-1:0]   resv_line_q;
   logic [HoldW-1:0]   hold_cnt_q;
   logic [HoldW-1:0]   snp_wait_q;   // cycles the current snoop has been held
+  logic               resv_hold;    // the snoop waits for the LR/SC loop
+  logic               fill_hold;    // the snoop waits for the fill of the operation's line
   logic               resv_match;
   logic               sc_early_fail;
   logic               done_x;       // X cycle that answers (no retry)
@@ -128,17 +147,29 @@ module elm_dcache_atomic
   assign sc_early_fail = (state_q == ALook) && (req_q.op == DcaSc) && !resv_match;
   // The hold ends ResvHoldCycles after the LR, and no snoop is held longer than that in
   // total (a new LR cannot extend the wait of a snoop already held).
-  assign hold_o        = resv_valid_q && (hold_cnt_q != '0) && (snp_line_i == resv_line_q) &&
+  assign resv_hold     = resv_valid_q && (hold_cnt_q != '0) && (snp_line_i == resv_line_q) &&
                          snp_valid_i && (snp_wait_q != HoldW'(ResvHoldCycles));
+  // Fill hold: an invalidating snoop of the line whose sent refill this operation waits on
+  // would drop the refill after its last beat, and the operation would allocate again (with
+  // no bound under repeated snoops). It waits instead until the fill frees the MSHR (the
+  // operation then looks up first and performs before the snoop), for at most
+  // FillHoldCycles once all beats are in (the cycles owing beats are R responses); after
+  // that, or on a bus error, the snoop drops the refill as before. Its cycles count towards
+  // the total bound of a held snoop (the operation may be an LR that then holds it).
+  assign fill_hold     = (state_q == AWait) && snp_valid_i && (snp_line_i == line_o) &&
+                         snp_inv_i && snp_mshr_hit_i && snp_mshr_sent_i && !snp_mshr_err_i &&
+                         (snp_wait_q < HoldW'(FillHoldCycles));
+  assign hold_o        = resv_hold || fill_hold;
 
   // ------------------------------------------------------------------------------------------
   // Controller interface
   // ------------------------------------------------------------------------------------------
-  assign look_o = (state_q == ALook) && !sc_early_fail;
-  assign line_o = req_q.paddr[PaddrW-1:LineOffW];
-  assign row_o  = req_q.paddr[5:4];
-  assign idx_o  = req_q.paddr[PageOffW-1:4];
-  assign dw_o   = req_q.paddr[5:3];
+  assign look_o  = (state_q == ALook) && !sc_early_fail;
+  assign first_o = first_q;
+  assign line_o  = req_q.paddr[PaddrW-1:LineOffW];
+  assign row_o   = req_q.paddr[5:4];
+  assign idx_o   = req_q.paddr[PageOffW-1:4];
+  assign dw_o    = req_q.paddr[5:3];
 
   // ------------------------------------------------------------------------------------------
   // ALU on the dword read in the X cycle
@@ -204,8 +235,8 @@ module elm_dcache_atomic
   assign wr_o    = done_x && !x_double_i && write_op;
   assign wr_dw_o = word ? {new_v[31:0], new_v[31:0]} : new_v;
   assign wr_be_o = word ? (req_q.paddr[2] ? 8'hf0 : 8'h0f) : 8'hff;
-  assign done_err = (state_q == AWait) && mshr_free_i && (mshr_free_id_i == wait_id_q) &&
-                    mshr_free_err_i;
+  assign woken    = (state_q == AWait) && mshr_free_i && (mshr_free_id_i == wait_id_q);
+  assign done_err = woken && mshr_free_err_i;
 
   always_comb begin
     rsp_d        = '0;
@@ -246,7 +277,7 @@ module elm_dcache_atomic
         end
       end
       AWait: begin
-        if (mshr_free_i && (mshr_free_id_i == wait_id_q)) begin
+        if (woken) begin
           state_d = mshr_free_err_i ? AIdle : ALook;
         end
       end
@@ -261,9 +292,19 @@ module elm_dcache_atomic
     endcase
   end
 
+  // First lookup: set when a fill (not a snoop's drop, not a bus error) frees the MSHR the
+  // operation waits on; it lasts only for that lookup (cleared when ALook is left).
+  always_comb begin
+    first_d = first_q && (state_d == ALook);
+    if (woken && !mshr_free_err_i && !mshr_free_snp_i) begin
+      first_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= AIdle;
+      first_q      <= 1'b0;
       prio_q       <= 1'b0;
       port_q       <= 1'b0;
       rsp_valid_q  <= 1'b0;
@@ -274,10 +315,11 @@ module elm_dcache_atomic
     end else begin
       if (!snp_valid_i) begin
         snp_wait_q <= '0;
-      end else if (hold_o) begin
+      end else if (resv_hold || (fill_hold && snp_mshr_full_i)) begin
         snp_wait_q <= snp_wait_q + 1'b1;
       end
       state_q     <= state_d;
+      first_q     <= first_d;
       rsp_valid_q <= sc_early_fail || done_err || done_x;
       if (sc_early_fail || done_err || done_x) begin
         rsp_port_q <= port_q;
@@ -322,6 +364,23 @@ module elm_dcache_atomic
   a_hold_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_wait_q <= HoldW'(ResvHoldCycles))
   else $error("elm_dcache_atomic: snoop held longer than the reservation bound");
+  a_fill_hold_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fill_hold && snp_mshr_full_i) |=> (snp_wait_q == $past(
+      snp_wait_q
+  ) + 1'b1))
+  else $error("elm_dcache_atomic: fill hold cycle with all beats in not counted");
+  a_fill_hold_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_hold |-> ((state_q == AWait) && (snp_line_i == line_o)))
+  else $error("elm_dcache_atomic: fill hold without an operation waiting on the line");
+  a_first_only_in_look :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_q |-> (state_q == ALook))
+  else $error("elm_dcache_atomic: first lookup flag outside a lookup");
+  a_first_after_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!first_q && !(woken && !mshr_free_err_i && !mshr_free_snp_i)) |=> !first_q)
+  else $error("elm_dcache_atomic: first lookup without a fill of the awaited MSHR");
   a_ready_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_ready_o))
   else $error("elm_dcache_atomic: both ports taken in one cycle");

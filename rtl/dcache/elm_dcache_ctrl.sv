@@ -1,6 +1,7 @@
 // elm_dcache_ctrl: maintenance controller: every array access that is not a load.
 // One operation at a time in priority order: snoop, MSHR fill, repair (scrub or invalidate
-// asked by a load pipe or the store lookup), atomic lookup, store RMW, prefetch lookup.
+// asked by a load pipe or the store lookup), atomic lookup, store RMW, prefetch lookup. The
+// first lookup of an atomic after the fill of its line goes before the snoop and the fill.
 // A non-store operation starts only when the RMW pipeline is empty; no store enters it while
 // a higher operation waits. No operation waits on an AXI response.
 // Fill: victim (first invalid way, else round robin), the line's merge-buffer stores merged;
@@ -85,6 +86,7 @@ module elm_dcache_ctrl
     input  logic            [LineW-1:0]            amo_line_i,       // its line
     input  logic            [1:0]                  amo_row_i,        // critical row
     input  logic                                   amo_mb_hit_i,     // stores to its row wait
+    input  logic                                   amo_first_i,      // its line was just filled
     output logic                                   amo_go_o,         // hit: line read starts
     output logic                                   amo_miss_o,       // miss: waits on an MSHR
     output logic            [MshrW-1:0]            amo_miss_id_o,    // that MSHR
@@ -229,6 +231,7 @@ module elm_dcache_ctrl
   logic                        pf_sel;
   logic                        pf_alloc;
   logic                        amo_elig;
+  logic                        amo_pri;       // atomic lookup before a snoop and a fill
   logic                        fill_blocked;
   logic       [TagW-1:0]       cmp_tag;
   logic       [Ways-1:0]       way_match;
@@ -273,7 +276,7 @@ module elm_dcache_ctrl
   // the MSHR without a fill: its loads have been served by the beats (the LSU orders younger
   // ones by the lsu_snoop pulse), its stores and an atomic waiting on it allocate again.
   assign snp_mshr_wait = snp_mshr_hit_i && snp_mshr_sent_i && !snp_mshr_full_i && snp_inv_op;
-  assign snp_elig      = snp_valid_i && !snp_mshr_wait;
+  assign snp_elig      = snp_valid_i && !snp_mshr_wait && !amo_pri;
   assign snp_on_mshr   = snp_mshr_hit_i && snp_mshr_sent_i;
   assign snp_kill      = go_snp && snp_on_mshr && snp_inv_op && !snp_mshr_err_i;
 
@@ -281,7 +284,7 @@ module elm_dcache_ctrl
     if (snp_elig) begin
       tr_set_o = snp_line_i[SetW-1:0];
       cmp_tag  = snp_line_i[LineW-1:SetW];
-    end else if (fill_req_i) begin
+    end else if (fill_req_i && !amo_pri) begin
       tr_set_o = fill_line_i[SetW-1:0];
       cmp_tag  = fill_line_i[LineW-1:SetW];
     end else if (rep_q) begin
@@ -367,19 +370,24 @@ module elm_dcache_ctrl
 
   assign fill_blocked = victim_dirty && !wb_free_i;
   assign go_snp       = idle_free && snp_elig;
-  assign go_fill_err  = idle_free && !snp_elig && fill_req_i && fill_err_i;
-  assign go_fill      = idle_free && !snp_elig && fill_req_i && !fill_err_i && !fill_blocked;
-  assign go_rep       = idle_free && !snp_elig && !fill_req_i && rep_q;
+  assign go_fill_err  = idle_free && !snp_elig && !amo_pri && fill_req_i && fill_err_i;
+  assign go_fill      = idle_free && !snp_elig && !amo_pri && fill_req_i && !fill_err_i &&
+                        !fill_blocked;
+  assign go_rep       = idle_free && !snp_elig && (amo_pri || !fill_req_i) && rep_q;
   // Atomic lookup: after the repair, before the stores; it waits while the merge buffer holds
-  // a store to its row (those go first) and while the RMW pipeline drains.
+  // a store to its row (those go first) and while the RMW pipeline drains. Its first lookup
+  // after the fill of its line (amo_first_i) goes before a snoop and a fill: a snoop that
+  // waited for that fill (hold of elm_dcache_atomic) would otherwise take the line again. A
+  // pending repair still goes first; the priority lasts for that one lookup.
   assign amo_elig     = amo_look_i && !amo_mb_hit_i;
-  assign go_amo       = idle_free && !snp_elig && !fill_req_i && !rep_q && amo_elig &&
-                        !(|way_par);
+  assign amo_pri      = amo_first_i && amo_elig;
+  assign go_amo       = idle_free && !snp_elig && (amo_pri || !fill_req_i) && !rep_q &&
+                        amo_elig && !(|way_par);
   // The store L stage shares the Idle cycle with a running RMW pipeline (st_conflict).
   assign go_st        = st_idle && !snp_elig && !fill_req_i && !rep_q &&
                         !amo_elig && mb_pick_valid_i && !st_conflict && !w_inval &&
                         !(|way_par);
-  assign rep_set_l    = st_idle && !snp_elig && !fill_req_i && !rep_q &&
+  assign rep_set_l    = st_idle && !snp_elig && (amo_pri || !fill_req_i) && !rep_q &&
                         (amo_elig || mb_pick_valid_i) && (|way_par);
 
   // Prefetch: lowest priority, in an Idle cycle with no store waiting. The head allocates an
@@ -665,11 +673,18 @@ module elm_dcache_ctrl
   );
 
 `ifndef SYNTHESIS
-  // A snoop is kept waiting only by the beats of a sent refill read
+  // A snoop is kept waiting only by the beats of a sent refill read, or for the first lookup
+  // of an atomic after its fill
   a_snoop_waits_only_on_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (snp_valid_i && !snp_elig) |-> (snp_mshr_hit_i && snp_mshr_sent_i && !snp_mshr_full_i))
+      (snp_valid_i && !snp_elig) |->
+      ((snp_mshr_hit_i && snp_mshr_sent_i && !snp_mshr_full_i) || amo_pri))
   else $error("elm_dcache_ctrl: snoop held for a reason other than refill beats");
+  // The first lookup after a fill is taken in the next idle cycle (or a repair goes first)
+  a_amo_first_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (amo_pri && idle_free) |-> (go_amo || go_rep || rep_set_l))
+  else $error("elm_dcache_ctrl: first atomic lookup after its fill not taken");
   a_snoop_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (snp_elig && idle_free) |-> go_snp)
   else $error("elm_dcache_ctrl: eligible snoop not applied in an idle cycle");
