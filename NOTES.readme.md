@@ -31,9 +31,9 @@
   line again before the lookup. Reasoned, not seen in a test.
 
 ## Unit timing
-- Unit timing of `elm_dcache` (Management) after this change not measured: the run of
-  `make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt NUM_CORES=1` was still in ABC mapping when
-  it had to be stopped. The change adds to the snoop path of the controller one line
-  comparator (snoop line against the atomic's line), a 2-input qualifier of the snoop's MSHR
-  state and one register bit of priority; its slack after repair_design is a known gap until
-  measured.
+- `elm_dcache` (Management) after this change, `make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt
+  NUM_CORES=1` (ASAP7, slow corner, 2.5 ns), after repair_design (sta_wc_rep_levels.rpt):
+  WNS +118.9 ps, TNS 0, 0 failing endpoints; reg2reg +525.5 ps, in2reg +249.0 ps, reg2out
+  +396.3 ps, in2out +118.9 ps (worst path `resv_clear_i` -> `inj_done_o[1]`, 30 levels);
+  114,275 cells, 18,275.2 um2. The branch also carries other changes since the figures of the
+  physical chapter, so the difference to them is not this change's alone.
