@@ -24,8 +24,8 @@
 - The fill hold of an atomic's line is bounded (32 cycles after the last beat): a fill that
   waits longer (the fill line buffer busy with a line whose dirty victim has no free
   write-back entry, an entry freed only by a B response the L2 may hold behind the snoop) is
-  dropped by the snoop as before, and the atomic's progress is then left to its next refill;
-  not hit in `coh_amo_progress` (not measured how often the bound expires).
+  dropped by the snoop as before, and the atomic's progress is then left to its next refill
+  (not measured how often the bound expires in `coh_amo_progress` or elsewhere).
 - The first-lookup priority of an atomic after its fill is not taken while a committed store
   to the same row waits in the merge buffer (stores go first); a snoop may then take the
   line again before the lookup. Reasoned, not seen in a test.
