@@ -511,9 +511,17 @@ Snoop BFM plusargs (besides ``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base`
   states in turn; ops on lines outside the agent region follow ``+snoop_no_inv``.
 * ``+snoop_race``: a line of the agent region whose refill has forwarded a beat to a load is
   invalidated (or cleaned and invalidated) at once, once per line.
+* ``+snoop_mshr_pct=P``: in a cycle with no snoop open, P % chance of a snoop aimed at a
+  D-cache MSHR line published by the probe, the three states in turn (refill read not sent;
+  sent with no beat in; some beats in) and, per state, the three ops in turn (invalidate,
+  clean, clean-and-invalidate). A state with no published line, or whose next op is an
+  invalidate of a line outside the agent region under ``+snoop_no_inv``, is passed over and
+  keeps its op for the next turn. ``INFO ...: N MSHR-timed snoops`` at the end.
 
 ``elm_coh_probe`` publishes one line per state every cycle: D-cache MSHR with its read not
-sent, with its read sent and beats owed, with a refill beat taken by a waiting load (tracked
+sent, with its read sent and beats owed, with its read sent and no beat in, with some but not
+all beats in (the last two only for ``+snoop_mshr_pct``: the default hint mask of the timed
+snoops leaves them out), with a refill beat taken by a waiting load (tracked
 from the refill broadcast and the load queue), a line in the write-back buffer, the LR
 reservation, a merge-buffer row, a store-queue entry with its address, an I-cache miss slot
 being fetched. At each AC handshake it counts the state of the snooped line; at each snoop

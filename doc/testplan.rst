@@ -176,13 +176,16 @@ wrong argument cannot pass):
   FMA at 1 to 3 (wakeup ``FpFmaLatency - 1`` = 3 cycles after select: distance 4 at the
   earliest); FP misc at 1 and 2 (wakeup 2 cycles after select: 3); divide/square root at 1 to
   4 (the unit starts in the request cycle after I1, a special result takes Unpack and Done,
-  the write slot is granted in Done and the grant is the wakeup: 5); FP load at 1 to 5 (M0
-  follows the I1 packet, the wakeup is the load pipe's result bus in M0 + 3: 6); the
-  distance coverpoint at 1 and 2 (the shortest producer is FP misc). The memory queue's FP
-  store data wakes the same way (its ready bit is registered from the FP wakeup). An FP
-  divide reading an FP divide at 5 and 6: the dependent divide also needs the unit idle,
-  which it is two cycles after the producer's grant (Done returns to Idle with ``gnt_q[1]``):
-  7 at the earliest. 60 bins in all.
+  the write slot is granted in Done and the grant is the wakeup: 5); FP load at 1 and 2 (M0
+  follows the I1 packet and the load wakes its FP consumers speculatively in M0, FP chapter,
+  section Speculative FP load wakeup: 3); the distance coverpoint at 1 and 2 (no producer is
+  closer than 3). The memory queue's FP store data wakes the same way (its ready bit is
+  registered from the FP wakeup). An FP divide reading an FP divide at 5 and 6: the
+  dependent divide also needs the unit idle, which it is two cycles after the producer's
+  grant (Done returns to Idle with ``gnt_q[1]``): 7 at the earliest. 48 bins in all. (The
+  load rule removed distances 1 to 5 before the speculative FP load wakeup, when the wakeup
+  was the load pipe's result bus in M0 + 3; the measured run below hit distances 3 to 5 of
+  FP loads, 11 bins, and the rule was narrowed to 1 and 2.)
 * Interrupts that cannot be delegated entering S (``cg_trap``, the crosses of the S and U
   interrupt causes with the privilege entered): ``mideleg`` keeps only bits 1, 5 and 9 (the
   S-level software, timer and external interrupts), so the machine software, timer and
@@ -262,10 +265,14 @@ No ``verilator coverage_off`` pragma is in the RTL.
 
 Budget: CI (lint, elab, test, formal, mutants and coverage side by side) aims at half an hour;
 ``make coverage`` aims at about 15 minutes on 4 cores (``COV_JOBS=4``). The coverage models
-are compiled with ``-O0`` (``COV_OPT``): an instrumented model is about twice the C++ of the
-plain one, and at the default ``-Os`` its build did not finish in 20 minutes of a loaded
-machine; at ``-O0`` the C++ of one configuration took 6.5 CPU minutes. A run on it takes
-about six times the CPU time of the plain model (``isa_alu``: 5.5 s against 0.9 s).
+are compiled with ``-O0`` (``COV_OPT`` for the evaluation code, ``COV_OPT_SLOW`` for the
+construction code): an instrumented model is about twice the C++ of the plain one, and at
+the default ``-Os`` its build did not finish in 20 minutes of a loaded machine; at ``-O0``
+the C++ of one configuration took 6.5 CPU minutes. A run on it takes about six times the
+CPU time of the plain model (``isa_alu``: 5.5 s against 0.9 s). One build at ``COV_OPT=-O1``
+was tried and stopped: one of the two evaluation-code compilation units of the Application
+model had taken 4 CPU minutes at ``-O1`` and was not done (a single file of it, alone: 9.7 s
+of user time at ``-O1`` against 3.4 s at ``-O0``); the run speed at ``-O1`` was not measured.
 
 Directed tests written for the cover points (in the suite list, section Coverage tests):
 ``trap_priv`` (every exception cause that needs no translation or fault injection, from S and
@@ -291,7 +298,28 @@ the store of its value; divides with special operands so that the divide unit an
 two cycles; then twenty adds of one full-length divide, which fill the FP issue queue) and
 ``cov_wb_full`` (for 8 sets, 8 dirty lines of the set and then 8 independent load misses to
 other lines of the set, with write and read responses 30 to 40 cycles late: the MSHRs fill
-and the victims fill the write-back buffer).
+and the victims fill the write-back buffer). MSHR states by snoop type (``cg_mshr_snoop``, both
+configurations, memory checker and Spike): ``cov_mshr_snoop`` reads one dword of every line of
+a 64 KiB region shared with the second agent (twice the Application D-cache, so every pass
+misses again), eight independent loads at a time in the order line = 197 i mod 1024 (no
+stride for the prefetcher), three passes; the snoop BFM's ``+snoop_mshr_pct=50`` aims each
+snoop at a line the coherence probe publishes for an MSHR state (refill read not sent; sent
+with no beat in; some beats in), the states in turn and per state the three ops in turn; the
+suite line holds every read address 6 cycles at AR (reads wait unsent behind each other),
+answers reads 20 to 40 cycles late and puts gaps between R beats (``+axi_gap_pct=60``). Run
+alone on coverage models of the same sources before the measured run: on the Application
+core all 19 bins of ``cg_mshr_snoop`` (1,095 timed snoops, each cross bin 10 to 194 times);
+on the Management core 15, every bin but the refill-not-sent state (its two MSHRs' reads are
+taken by the BIU in the cycle after allocation: ``PERF dcache_mshr`` alloc_to_req 1.00, so
+no read is still unsent when a timed snoop reaches the controller). The bins merge across
+the configurations, so the Application run closes the group. Trap crosses (both
+configurations): ``cov_trap_deleg`` (cause 19 delegated to S, from S and from U, with the
+injection of ``cov_hwerr_su``; an ECALL from S delegated to S; self-checking),
+``cov_irq_su_m`` (SSIP, STIP and SEIP pending at an MRET to S and to U, not delegated, taken
+to M there; M-mode clears mstatus.MIE and MPIE first, as an MRET sets MPIE and so MIE: in
+``trap_priv`` every such case after the first was taken in M-mode, before the MRET, the same
+in Spike; compared with Spike) and ``cov_pf_s`` (instruction, load and store page faults
+from S, not delegated, on pages without the U bit; compared with Spike).
 
 Earlier measurements (previous revisions, not ``make coverage`` as one run): a selection of
 68 suite lines reached lines 97.6 % and branches 96.3 % with 241 of 265 bins; the closure
@@ -303,14 +331,20 @@ and 262 of 268 bins (the six hazard bins above unhit); the new covergroups ran o
 FP unit's lines (``cg_fp_hazard`` 51 of 161 bins, ``cg_occupancy_fp_mem`` 5 of 9,
 ``cg_mshr_snoop`` 3 of 19).
 
-The coverage selection (``dv/cov/selection.txt``, 108 suite lines: 88 top-level programs and
+The coverage selection (``dv/cov/selection.txt``, 116 suite lines: 96 top-level programs and
 20 unit testbenches) is the previous 102 lines plus ``cov_hazard_multi``,
-``cov_fp_hazard_dist`` and ``cov_wb_full`` on both configurations. Before the measured run,
-each of those programs ran alone on the coverage models of this revision, compared with
-Spike: ``cov_hazard_multi`` hit the six integer hazard bins on both configurations;
+``cov_fp_hazard_dist``, ``cov_wb_full``, ``cov_mshr_snoop``, ``cov_trap_deleg``,
+``cov_irq_su_m`` and ``cov_pf_s`` on both configurations. In an earlier revision
+``cov_hazard_multi`` hit the six integer hazard bins on both configurations,
 ``cov_fp_hazard_dist`` every ``cg_fp_hazard`` bin that the rules above do not remove (101)
-and none of the 60 removed ones; ``cov_wb_full`` the MSHR and write-back buffer full bins on
-both configurations.
+and none of the 60 removed ones, ``cov_wb_full`` the MSHR and write-back buffer full bins on
+both configurations, each run alone. Before the measured run, on coverage models of the same
+sources, each trap-related line of the selection of the Application configuration and the
+Management lines of ``trap_priv``, ``irq_lines_priv_*``, ``cov_hwerr_su``, ``cov_vm_faults``
+ran alone: the merged ``cg_trap`` then had every cross of S and U hit; the new programs
+closed the 11 that the other lines left (ECALL and cause 19 from S entering S, cause 19 from
+U entering S, the page faults from S entering M, SSIP, STIP and SEIP from U and STIP and SEIP
+from S entering M).
 
 Measured on this revision (``make coverage`` has not passed as one run). The coverage models of
 both configurations were built by ``make -f dv/cov/cov.mk ... dv-build-cov-app
