@@ -55,9 +55,10 @@ clone with an empty HOME, 854 s wall on the 8-core machine, with the targets sid
 * test: 462 of 464 lines passed; ``app.dbg_ecc`` and ``mgmt.dbg_ecc`` failed (listed in the
   README's known issues, so they do not fail ``make test``).
 * formal: passed, 20 proved, 2 bounded, 0 failed, 379 s.
-* coverage: not passed as one run: the runs of the coverage selection did not finish on the
-  loaded machine within the time of this revision; the measured part is in the test plan,
-  section Coverage.
+* coverage: passed as one run (``make coverage COV_SELECT=@dv/cov/selection.txt COV_JOBS=3``,
+  116 lines: lines 95.9 %, branches 92.2 %, 477 of 477 bins hit with 56 removed by their
+  arguments, 1 h 36 min wall on the loaded machine); figures and the commit in the test plan,
+  section Coverage. Not run as part of the test command above.
 * mutants: not passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
   MUTANT_SIMS=1``) took 72 min 34 s and ended with 54 killed, 2 waived, 6 survived; M47, M53,
   M54 and M58 have since been killed by their new or changed tests, M51 and M60 survive (see

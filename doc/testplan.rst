@@ -346,27 +346,30 @@ closed the 11 that the other lines left (ECALL and cause 19 from S entering S, c
 U entering S, the page faults from S entering M, SSIP, STIP and SEIP from U and STIP and SEIP
 from S entering M).
 
-Measured on this revision (``make coverage`` has not passed as one run). The coverage models of
-both configurations were built by ``make -f dv/cov/cov.mk ... dv-build-cov-app
-dv-build-cov-mgmt`` with two build threads each, side by side: 8 min 17 s wall, 406 s of user
-CPU time. A first ``make coverage COV_JOBS=2 COV_SELECT=@dv/cov/selection.txt`` (18:13 UTC, the
-shared machine at a load average of 40 to 55) reused those models (its build step found them up
-to date) and had run only 12 of the 20 unit testbenches, rebuilt with the coverage options,
-after 35 minutes; at that pace the selection would not have finished within the time of this
-revision, so it was stopped. A second ``make coverage COV_JOBS=4`` rebuilt the models, because
-``COV_JOBS`` then also set the build threads on the Verilator command line (``COV_BUILD_JOBS``
-is now apart), and was stopped in that build; its report step, ``dv/cov/cov_report.py --jobs 4
---select @dv/cov/selection.txt``, then ran by itself on the first models (same sources and
-options) from 18:56 UTC. When this section was written (19:46 UTC) 59 of the 108 runs had
-finished, every one passing: the 20 unit testbenches and 39 top-level programs. The report of
-those 59 (``cov_report.py --report-only``, the other 49 counted as failed runs): lines 9053/9539
-= 94.9 %, branches 3388/3742 = 90.5 % (target 90 %; the directed, bus-error, interrupt, MMU, FP,
-atomic and random programs had run; the safety, coherence, trap, interrupt-line and
-coverage-closure programs had not), covergroup bins 326 of 465 hit with 68 removed by the rules
-above (``cg_hazard`` 96/110, ``cg_fp_hazard`` 48/101, ``cg_trap`` 81/136, ``cg_mshr_snoop``
-5/19, ``cg_occupancy_fp_mem`` 8/9, the others all). These figures are of part of the selection
-only and are not a result of ``make coverage``; the wall time of the whole selection was not
-measured.
+Measured on this revision: ``make coverage`` passed as one run. The command: ``make -j2
+coverage COV_SELECT=@dv/cov/selection.txt COV_JOBS=3 COV_BUILD_JOBS=2`` (a build folder of
+its own, ``COV_OPT`` at its default ``-O0``), started at 22:33 UTC on commit 1f9f27b; its
+report step (which reads ``dv/cov/exclusions.txt`` after the runs) ran on commit ab5c396,
+whose only other change is documentation: the FP load rule of ``cg_fp_hazard`` was narrowed
+to distances 1 and 2 while the runs went, after a ``--report-only`` report of the first 105
+runs showed 11 of its bins hit (distances 3 to 5, see above). Result ``PASS coverage``: 116
+of 116 runs passed (96 top-level programs, 20 unit testbenches); lines 9551/9960 = 95.9 %,
+branches 3538/3839 = 92.2 % (target 90 %); every covergroup bin hit, 477 of 477, with 56
+removed by the ``bin`` rules (``cg_fp_hazard`` 113 and 48 removed, ``cg_hazard`` 110,
+``cg_mshr`` 37, ``cg_mshr_snoop`` 19, ``cg_occupancy`` 29, ``cg_occupancy_fp_mem`` 9,
+``cg_stlf`` 20, ``cg_trap`` 136 and 8 removed, ``cg_wfi`` 4) and the 3 cover properties of
+the RTL hit. Wall time of the whole command 1 h 36 min 11 s on the shared 8-core machine at a
+load average of 22 to 26 from other work: the build step rebuilt both coverage models side by
+side in about 15 minutes (the unit testbenches' coverage models of an earlier run of the
+same sources were up to date), the runs took 4,767 s with 3 jobs; CPU time of the runs 2,661
+s (14.8 minutes on 3 idle cores), longest run 836 s (``app.cov_fp_hazard_dist``); user CPU
+time of the whole command 3,179 s. On this load each run had about a sixth of a core, so the
+wall time is about six times what 3 idle cores would take; the 15-minute aim of the budget
+above is not met on this machine at this load.
+
+Earlier on this revision: a run of the previous 108-line selection (same command with 2
+jobs) was stopped after 14 of its 20 unit testbenches, to free a simulation slot for the
+new tests; a second one with ``COV_OPT=-O1`` was stopped in its build (section Budget above).
 
 Verification races
 ------------------
