@@ -307,7 +307,8 @@ snoop at a line the coherence probe publishes for an MSHR state (refill read not
 with no beat in; some beats in), the states in turn and per state the three ops in turn; the
 suite line holds every read address 6 cycles at AR (reads wait unsent behind each other),
 answers reads 20 to 40 cycles late and puts gaps between R beats (``+axi_gap_pct=60``). Run
-alone on coverage models of the same sources before the measured run: on the Application
+alone on coverage models of the same logic before the measured run (the Application one
+built from an earlier text of the BFM and probe lines, the same conditions): on the Application
 core all 19 bins of ``cg_mshr_snoop`` (1,095 timed snoops, each cross bin 10 to 194 times);
 on the Management core 15, every bin but the refill-not-sent state (its two MSHRs' reads are
 taken by the BIU in the cycle after allocation: ``PERF dcache_mshr`` alloc_to_req 1.00, so
@@ -348,11 +349,13 @@ from S entering M).
 
 Measured on this revision: ``make coverage`` passed as one run. The command: ``make -j2
 coverage COV_SELECT=@dv/cov/selection.txt COV_JOBS=3 COV_BUILD_JOBS=2`` (a build folder of
-its own, ``COV_OPT`` at its default ``-O0``), started at 22:33 UTC on commit 1f9f27b; its
-report step (which reads ``dv/cov/exclusions.txt`` after the runs) ran on commit ab5c396,
-whose only other change is documentation: the FP load rule of ``cg_fp_hazard`` was narrowed
-to distances 1 and 2 while the runs went, after a ``--report-only`` report of the first 105
-runs showed 11 of its bins hit (distances 3 to 5, see above). Result ``PASS coverage``: 116
+its own, ``COV_OPT`` at its default ``-O0``), started at 22:33 UTC on commit 2076fb6 (its
+build step); the suite list and selection its report step read when it started (22:48 UTC)
+are those of 1f9f27b, which adds one suite line outside the selection; the exclusions it read
+after the runs are those of ab5c396, whose only other change is documentation: the FP load
+rule of ``cg_fp_hazard`` was narrowed to distances 1 and 2 while the runs went, after a
+``--report-only`` report of the first 105 runs showed 11 of its bins hit (distances 3 to 5,
+see above). The model sources and programs are the same in the three commits. Result ``PASS coverage``: 116
 of 116 runs passed (96 top-level programs, 20 unit testbenches); lines 9551/9960 = 95.9 %,
 branches 3538/3839 = 92.2 % (target 90 %); every covergroup bin hit, 477 of 477, with 56
 removed by the ``bin`` rules (``cg_fp_hazard`` 113 and 48 removed, ``cg_hazard`` 110,

@@ -6,7 +6,8 @@ Replace "`make coverage` itself did not pass as one run (known issues)" with:
 
 `make coverage` passed as one run: `make -j2 coverage COV_SELECT=@dv/cov/selection.txt
 COV_JOBS=3 COV_BUILD_JOBS=2` (116 suite lines: 96 top-level programs, 20 unit testbenches;
-started on commit 1f9f27b, report step on ab5c396, which only narrows the FP load rule of
+started on commit 2076fb6; its report step read the suite list of 1f9f27b, one line added
+outside the selection, and the exclusions of ab5c396, which only narrows the FP load rule of
 `dv/cov/exclusions.txt` and changes documentation) gave lines 9551/9960 = 95.9 %, branches
 3538/3839 = 92.2 %, 477 of 477 covergroup bins hit with 56 removed by their arguments, the 3
 cover properties hit, in 1 h 36 min 11 s wall (build step about 15 min, runs 4,767 s with 3
