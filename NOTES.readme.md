@@ -12,7 +12,8 @@ outside the selection, and the exclusions of ab5c396, which only narrows the FP 
 3538/3839 = 92.2 %, 477 of 477 covergroup bins hit with 56 removed by their arguments, the 3
 cover properties hit, in 1 h 36 min 11 s wall (build step about 15 min, runs 4,767 s with 3
 jobs, 2,661 s of CPU time) on the shared 8-core machine at a load average of 22 to 26. The
-new `cov_mshr_snoop` closes `cg_mshr_snoop` (19 bins), `cov_trap_deleg`, `cov_irq_su_m` and
+new `cov_mshr_snoop` closes `cg_mshr_snoop` (the first 105 runs, without it, hit 18 of the
+19 bins; it adds the invalidate of a line whose refill read is not sent), `cov_trap_deleg`, `cov_irq_su_m` and
 `cov_pf_s` close the 11 trap crosses of S and U the other lines left (test plan, section
 Coverage).
 
