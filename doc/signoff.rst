@@ -55,9 +55,10 @@ clone with an empty HOME, 854 s wall on the 8-core machine, with the targets sid
 * test: 462 of 464 lines passed; ``app.dbg_ecc`` and ``mgmt.dbg_ecc`` failed (listed in the
   README's known issues, so they do not fail ``make test``).
 * formal: passed, 20 proved, 2 bounded, 0 failed, 379 s.
-* coverage: not passed as one run: the runs of the coverage selection did not finish on the
-  loaded machine within the time of this revision; the measured part is in the test plan,
-  section Coverage.
+* coverage: passed as one run (``make coverage COV_SELECT=@dv/cov/selection.txt COV_JOBS=3``,
+  116 lines: lines 95.9 %, branches 92.2 %, 477 of 477 bins hit with 56 removed by their
+  arguments, 1 h 36 min wall on the loaded machine); figures and the commit in the test plan,
+  section Coverage. Not run as part of the test command above.
 * mutants: passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
   MUTANT_SIMS=2``) on commit 36ccef5 took 1 h 57 min 53 s and ended with 60 killed, 2 waived
   (M13, M41), 0 survived, 0 error (see Results below).
