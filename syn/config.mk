@@ -113,8 +113,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement (used by the layout of a unit or of the Management core)
 # ---------------------------------------------------------------------------------------------
 # Units with wide interfaces are pin-limited at 40 %: the die perimeter must hold every port
-# (two tracks apart on M4/M5), so they get a lower utilization.
+# (two tracks apart on M4/M5), so they get a lower utilization. elm_biu (Management): 3,594
+# port bits need a perimeter of 345 um, 291 um at 40 %.
 ELM_UTIL_elm_decode := 25
+ELM_UTIL_elm_biu    := 25
 export CORE_UTILIZATION  ?= $(or $(ELM_UTIL_$(TOP)),40)
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
