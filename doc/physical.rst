@@ -92,7 +92,18 @@ Reference-domain ports:       a fifth of the reference period: the fault outputs
 ``hart_id_i``,                straps: held by the SoC for as long as the core is out of reset
 ``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
                               request after reset is taken), so no edge samples a change
+Unit tops: ``rst_ni`` false   a top without ``clk_ref_i`` has no reference-domain ports; the
+path, every other port        interrupt levels (``elm_commit``'s ``irq_i``, the output of the
+500 ps                        core's synchronizers) and the straps (``hart_id_i``,
+                              ``boot_addr_i`` of ``elm_frontend``) that reach a unit get the
+                              500 ps budget of a neighbour's port instead of a false path
 ============================  ===================================================================
+
+The table was compared line by line with ``syn/elm_core.sdc`` of this release: both clocks and
+their periods, the two ``set_max_delay -ignore_clock_latency`` crossings with the hold check
+dropped both ways, the io delays of both domains (a fifth of each period), the 500 ps bound
+between synchronizer stages, and the false paths (``rst_ni``; on a top with ``clk_ref_i`` also
+``irq_*_i``, ``hart_id_i`` and ``boot_addr_i``). There is no other constraint in the file.
 
 Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
 TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
@@ -523,7 +534,8 @@ stitch-core CFG=app`` (``synth-core-units`` runs ``synth-units`` first):
    a type parameter (``elm_biu``, ``elm_dcache``, ``elm_fpu``).
 3. Port check (``syn/stitch_ports.py``, ``stitch_ports.rpt``): every black box port against
    the unit netlist, by name, direction and width; a difference fails the target.
-4. Timing at the slow corner with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
+4. Timing at the slow and the fast corner (setup at both, hold at both; see Fast corner of
+   the stitched timing) with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
    10 ns, 500 ps outside the core's own ports), ideal clocks, no wire load, data pins only
    (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
    unit instances kept as hierarchy (reports ``stitch_*``), and OpenROAD after
@@ -1187,6 +1199,65 @@ and the M0 branch-kill term in front of the LSU's load wakeup (the wakeup's vali
 wait for this cycle's kill; the issue cancel then carries it). The Application units of
 ``9fc27a4`` were not synthesized (the Application run of ``b788015`` did not finish any
 unit on the loaded machine), and the fast corner of the stitch was not timed.
+
+Fast corner of the stitched timing
+----------------------------------
+
+``stitch-core`` now times the stitched core at both corners of the flow (``CORNERS = WC BC``
+in ``syn/config.mk``): the slow corner WC (0.63 V, 100 C; the flow's ``WC_LIB_FILES``) and
+the fast corner BC (the flow's ``BC_LIB_FILES``), both read as corners of one timing run
+(``define_corners WC BC`` in ``syn/sta_stitch.tcl``). The fakeram and fakeregfile macros
+have one Liberty view, which serves both corners. Each summary (``stitch_summary.rpt``,
+``stitch_rep_summary.rpt``) keeps its slow-corner setup lines (``wns_ps``, ``tns_ps``,
+``failing_endpoints``) and adds WNS, TNS and failing end points of setup and hold at each
+corner (``wc_setup_*``, ``wc_hold_*``, ``bc_setup_*``, ``bc_hold_*``); ``stitch.rpt`` and
+``stitch_rep.rpt`` open with the four lines and the 20 worst hold paths of each corner with
+the regions they pass (in full in ``stitch_hold_paths.rpt``); the worst paths, the pairs of
+units and the paths inside each unit stay setup at WC. The target fails when a corner's
+figures are missing from the timing log.
+
+What the hold figures are: hold with ideal clocks before clock-tree synthesis, no wire load
+and no placement. Every flop's clock arrives at the same instant, so a hold check compares
+the shortest clock-to-output and logic delay with the hold time of the receiving flop or
+macro; it finds paths too short for a hold time (a flop straight into a flop or a macro pin)
+but none of the skew of a real clock tree, which is where hold fails after layout. It is a
+check of the netlist, not a hold sign-off. The crossings between ``clk_i`` and ``clk_ref_i``
+have no hold check (the SDC).
+
+Management, all 16 unit netlists of ``9fc27a4`` (the netlists of Units and stitched timing of
+commit ``9fc27a4``; ``make -f syn/syn.mk stitch-core CFG=mgmt NUM_CORES=1
+STITCH_UNITS_DIR=<that folder> STITCH_BUILD=<a build folder>``, glue synthesized from this
+release's RTL, which is that of ``9fc27a4``; the port check passed for all 16 units). Slack
+in ps:
+
+=========================  ============  ============  ==========  ==========
+Netlist                    WC setup      WC hold       BC setup    BC hold
+=========================  ============  ============  ==========  ==========
+as synthesized             -82,527.0     +37.1         -32,390.2   +7.5
+(WNS; TNS; failing ends)   -733,839.9;   0; 0          -285,086.5; 0; 0
+                           201                         9
+after ``repair_design``    -19,104.5     +37.1         -6,526.3    +7.5
+(WNS; TNS; failing ends)   -179,955.3;   0; 0          -56,925.0;  0; 0
+                           201                         9
+=========================  ============  ============  ==========  ==========
+
+The slow-corner setup figures are those of the single-corner run of that section, path for
+path (the same two failing pairs between units, ``elm_exu`` > ``elm_issue`` -148.6 ps and
+``elm_exu`` > ``elm_fp_issue`` -107.7 ps, and the reset net into the Debug Module), so adding
+the corner changed nothing at WC; after ``repair_design`` (which now sizes for both corners:
+14 cells resized, 10 in the single-corner run) the WC figures are again those of the earlier
+run. At BC setup fails at 9 end points only, all of them the
+unbuffered core reset net into the Debug Module (the nine worst of the slow corner); every
+path between units meets setup at BC. Hold meets at both corners: at BC the worst are the
+BTB's registered write data into its ``fakeregfile_32x46`` macros (``u_btb.t1_target_q`` to
+``wdata_in``, no cell between, 57.5 ps clock-to-output against the macro's 50 ps hold time,
++7.5 ps); at WC the worst is the core clock gate's latch into its AND gate (+37.1 ps), then
+flop-to-flop paths through one inverter, +67.2 ps. The fast corner's figures after layout,
+with a clock tree, are those of the unit layouts (Layout). Run time: 62 minutes of wall time
+on the loaded machine (load average 20 to 26 on 8 cores, 2,077 s of user CPU), peak memory
+6.1 GB; the single-corner run took about 20 minutes. Most of it is ``repair_design`` at two
+corners in the repaired pass; the OpenSTA pass took about 7 minutes. Reports:
+``STITCH_BUILD`` of the run.
 
 Arrays held in flip-flops
 -------------------------

@@ -1,5 +1,6 @@
-# Static timing of a whole core top stitched from its unit netlists, slow corner.
-# Environment: ELM_STA_LIBS (Liberty files of the slow corner, macros included),
+# Static timing of a whole core top stitched from its unit netlists, slow and fast corner.
+# Environment: ELM_STA_LIBS and ELM_STA_BC_LIBS (Liberty files of the slow corner WC and of
+# the fast corner BC, macros included; both are required),
 # ELM_STITCH_GLUE (the glue netlist: the core top with every unit a black box),
 # ELM_STITCH_NETLISTS (UNIT=NETLIST pairs, one per unit), ELM_STA_TOP, ELM_STA_SDC,
 # ELM_STA_OUT (report directory), ELM_STA_TAG (report name prefix), ELM_STITCH_SCAN (how many
@@ -11,10 +12,14 @@
 # several ns (those between units included), as syn/sta_synth.tcl does for one unit.
 # As syn/sta_synth.tcl: no wire load, ideal clocks, recovery and removal checks left out (the
 # reset is not buffered before placement), so only data pins are timed.
-# Reports in ELM_STA_OUT: <tag>_summary.rpt (WNS, TNS, failing end points), <tag>.rpt (worst
-# paths overall, worst path per pair of start and end unit, worst path inside each unit),
-# <tag>_paths.rpt (the worst paths in full), <tag>_pairs.rpt (the worst path of every pair
-# with negative slack in full), <tag>_drv.rpt (slew, capacitance and fanout violations).
+# Reports in ELM_STA_OUT: <tag>_summary.rpt (WNS, TNS, failing end points of setup at WC,
+# then setup and hold at each corner), <tag>.rpt (the corner figures, the worst hold paths per
+# corner, and at WC the worst setup paths overall, the worst path per pair of start and end
+# unit and the worst path inside each unit), <tag>_paths.rpt (the worst setup paths in full),
+# <tag>_hold_paths.rpt (the worst hold paths of each corner in full), <tag>_pairs.rpt (the
+# worst path of every pair with negative slack in full), <tag>_drv.rpt (slew, capacitance
+# and fanout violations at WC). Hold is checked with ideal clocks before clock-tree
+# synthesis: no clock skew, so it shows only paths shorter than a hold time.
 # ELM_STITCH_STUBS names the units that are register stubs (syn/stitch_ports.py --stub), for a
 # partial timing: their region is <unit>:stub, and every report says so.
 # A unit is the instance of a unit module under the core; "glue" is the logic of the core top
@@ -29,8 +34,16 @@ if {$repaired} {
     read_lef $lef
   }
 }
+if {![info exists ::env(ELM_STA_BC_LIBS)] || $::env(ELM_STA_BC_LIBS) eq ""} {
+  error "stitch: ELM_STA_BC_LIBS must name the fast corner's Liberty files"
+}
+set corners {WC BC}
+define_corners {*}$corners
 foreach lib $::env(ELM_STA_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(ELM_STA_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 set unit_files {}
 foreach pair $::env(ELM_STITCH_NETLISTS) {
@@ -182,13 +195,21 @@ proc path_summary {path_end} {
 # -------------------------------------------------------------------------------------------
 # Totals and worst paths overall
 # -------------------------------------------------------------------------------------------
-set wns [format %.1f [sta::worst_slack -max]]
-set tns [format %.1f [sta::total_negative_slack -max]]
-set viol 0
-foreach path_end [find_timing_paths -path_delay max -group_path_count 10000000 \
-    -endpoint_path_count 1 -slack_max 0.0] {
-  incr viol
+# WNS, TNS and failing end points of one corner and check (setup: max, hold: min).
+proc corner_figures {corner min_max} {
+  set wns [format %.1f [sta::worst_slack -$min_max -corner $corner]]
+  set tns [format %.1f [sta::total_negative_slack -$min_max -corner $corner]]
+  set viol [llength [find_timing_paths -path_delay $min_max -scenes $corner \
+      -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0.0]]
+  return [list $wns $tns $viol]
 }
+set figures [dict create]
+foreach corner $corners {
+  foreach {check min_max} {setup max hold min} {
+    dict set figures "$corner $check" [corner_figures $corner $min_max]
+  }
+}
+lassign [dict get $figures "WC setup"] wns tns viol
 set fh [open $out/${tag}_summary.rpt w]
 puts $fh "top $::env(ELM_STA_TOP)"
 puts $fh "clock_period_ps $clk_period"
@@ -196,13 +217,37 @@ puts $fh "wns_ps $wns"
 puts $fh "tns_ps $tns"
 puts $fh "failing_endpoints $viol"
 puts $fh "stub_units [expr {[llength $stubs] ? [join $stubs ,] : {none}}]"
+dict for {key fig} $figures {
+  set name [string tolower [join $key _]]
+  lassign $fig c_wns c_tns c_viol
+  puts $fh "${name}_wns_ps $c_wns"
+  puts $fh "${name}_tns_ps $c_tns"
+  puts $fh "${name}_failing_endpoints $c_viol"
+}
 close $fh
 
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+# Worst hold paths of each corner (one per end point), in full and as summaries.
+set hold_paths [dict create]
+sta::redirect_file_begin $out/${tag}_hold_paths.rpt
+foreach corner $corners {
+  puts "==== hold, corner $corner"
+  report_checks -path_delay min -scenes $corner -group_path_count 20 -endpoint_path_count 1 \
+      -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1
+  set hold_rows {}
+  foreach path_end [find_timing_paths -path_delay min -scenes $corner -group_path_count 20 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
+    lappend hold_rows [path_summary $path_end]
+  }
+  dict set hold_paths $corner [lrange [lsort -real -index 0 $hold_rows] 0 19]
+}
+sta::redirect_file_end
+
+# Setup from here on: the slow corner.
+report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_count 1 \
     -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1 \
     > $out/${tag}_paths.rpt
 set overall {}
-foreach path_end [find_timing_paths -path_delay max -group_path_count 20 \
+foreach path_end [find_timing_paths -path_delay max -scenes WC -group_path_count 20 \
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
   lappend overall [path_summary $path_end]
 }
@@ -255,7 +300,7 @@ foreach region [dict keys $starts] {
   dict set scanned $region 0
 }
 set path_ends 0
-foreach path_end [find_timing_paths -path_delay max -group_path_count 100000000 \
+foreach path_end [find_timing_paths -path_delay max -scenes WC -group_path_count 100000000 \
     -endpoint_path_count 1 -sort_by_slack] {
   incr path_ends
   set start [pin_region [get_full_name [[[$path_end path] start_path] pin]]]
@@ -314,7 +359,7 @@ foreach row $rows {
 sta::redirect_file_end
 
 set fh [open $out/${tag}.rpt w]
-puts $fh "Stitched static timing of $::env(ELM_STA_TOP), slow corner, clk_i period $clk_period ps,"
+puts $fh "Stitched static timing of $::env(ELM_STA_TOP), clk_i period $clk_period ps,"
 if {$repaired} {
   puts $fh "after repair_design (OpenROAD, linked flat: a boundary net has the glue's name)"
 } else {
@@ -329,6 +374,24 @@ if {[llength $stubs] > 0} {
   puts $fh "their logic; only paths between the other units are timed whole."
   puts $fh ""
 }
+puts $fh "== Corners (slow WC, fast BC; hold with ideal clocks, before clock-tree synthesis)"
+dict for {key fig} $figures {
+  lassign $fig c_wns c_tns c_viol
+  puts $fh [format "  %-9s WNS %10s ps, TNS %13s ps, failing end points %s" $key $c_wns \
+      $c_tns $c_viol]
+}
+puts $fh ""
+puts $fh "== Worst hold paths per corner (one per end point; full paths in ${tag}_hold_paths.rpt)"
+dict for {corner hold_rows} $hold_paths {
+  puts $fh "  corner $corner"
+  puts $fh [format "  %9s %6s  %-40s %s" slack_ps levels "regions" "start -> end"]
+  foreach summary $hold_rows {
+    lassign $summary slack levels start end regions
+    puts $fh [format "  %9s %6s  %-40s %s -> %s" $slack $levels [join $regions >] $start $end]
+  }
+}
+puts $fh ""
+puts $fh "Setup at the slow corner WC from here on."
 puts $fh "WNS $wns ps, TNS $tns ps, failing end points $viol"
 puts $fh ""
 puts $fh "== Unit instances"
@@ -383,5 +446,10 @@ dict for {start count} $scanned {
 }
 close $fh
 
-report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/${tag}_drv.rpt
+report_check_types -scenes WC -max_slew -max_capacitance -max_fanout -violators \
+    > $out/${tag}_drv.rpt
 puts "stitch: WNS $wns ps, TNS $tns ps, failing end points $viol, reports in $out"
+dict for {key fig} $figures {
+  lassign $fig c_wns c_tns c_viol
+  puts "stitch: $key WNS $c_wns ps, TNS $c_tns ps, failing end points $c_viol"
+}

@@ -15,7 +15,8 @@
 # make synth-core-units CFG=<mgmt|app>
 #     synth-units, then stitch-core: timing of the whole core from its unit netlists.
 # make stitch-core CFG=<mgmt|app> [STITCH_UNITS_DIR=<folder>]
-#     Stitched timing of elm_core_<cfg> at the slow corner, from the unit netlists of
+#     Stitched timing of elm_core_<cfg>, setup and hold at the slow (WC) and the fast (BC)
+#     corner (hold with ideal clocks, before clock-tree synthesis), from the unit netlists of
 #     synth-units in STITCH_UNITS_DIR (default the SYN_BUILD folder; every unit of SYN_UNITS
 #     must be there, else the target fails). The core top is synthesized by the flow with every
 #     unit instance a black box (syn/stitch_glue.tcl), so that only the interconnect is mapped;
@@ -23,10 +24,11 @@
 #     links the glue and the unit netlists and times them with the core SDC
 #     (syn/sta_stitch.tcl): as synthesized (OpenSTA, reports stitch_*) and, unless
 #     STITCH_REPAIR=0, after OpenROAD repair_design (stitch_rep_*). Reports in
-#     build/syn/stitch/<cfg>/: *_summary.rpt (WNS, TNS, failing end points), stitch.rpt and
-#     stitch_rep.rpt (worst paths, worst path per pair of start and end unit with the
-#     boundary nets it crosses, worst path inside each unit), *_paths.rpt and *_pairs.rpt
-#     (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt (port check).
+#     build/syn/stitch/<cfg>/: *_summary.rpt (WNS, TNS, failing end points, per corner and
+#     check), stitch.rpt and stitch_rep.rpt (the corner figures, worst hold paths per corner;
+#     at WC the worst paths, worst path per pair of start and end unit with the boundary nets
+#     it crosses, worst path inside each unit), *_paths.rpt, *_hold_paths.rpt and
+#     *_pairs.rpt (full paths), *_drv.rpt (electrical violations), stitch_ports.rpt.
 #     STITCH_STUB_UNITS=<units>: those units are register stubs, for a partial timing of the
 #     others (named in every report); a missing netlist of any other unit still fails.
 # make synth-lockstep CFG=<mgmt|app>
@@ -160,15 +162,20 @@ stitch_print = $(call syn_orfs,$(STITCH_TOP),$(CFG)) print-$(1) | sed -n 's/^$(1
 define stitch_sta
 libs="$$($(call stitch_print,WC_LIB_FILES))"; \
 [ -n "$$libs" ] || { echo "FAIL no slow-corner Liberty files"; exit 1; }; \
-ELM_STA_LIBS="$$libs" ELM_STITCH_LEFS="$(3)" ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
+bc_libs="$$($(call stitch_print,BC_LIB_FILES))"; \
+[ -n "$$bc_libs" ] || { echo "FAIL no fast-corner Liberty files"; exit 1; }; \
+ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" ELM_STITCH_LEFS="$(3)" \
+  ELM_STITCH_GLUE=$(STITCH_GLUE)/1_2_yosys.v \
   ELM_STITCH_STUBS="$(strip $(STITCH_STUB_UNITS))" \
   ELM_STITCH_NETLISTS="$(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u)))" \
   ELM_STA_TOP=$(STITCH_TOP) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$(STITCH_BUILD) \
   ELM_STA_TAG=$(1) ELM_STITCH_SCAN=$(STITCH_SCAN) \
   $(2) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl > $(STITCH_BUILD)/$(1).log 2>&1 || \
   { tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
-grep -q '^stitch: WNS' $(STITCH_BUILD)/$(1).log || \
-  { echo "FAIL $(1): timing did not finish"; tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }
+for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
+  grep -q "^stitch: $$c WNS" $(STITCH_BUILD)/$(1).log || \
+    { echo "FAIL $(1): $$c timing did not finish"; tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
+done; grep '^stitch: ' $(STITCH_BUILD)/$(1).log
 endef
 
 stitch-core:
@@ -200,7 +207,7 @@ endif
 	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
 	  > $(STITCH_BUILD)/stitch_ports.rpt; rc=$$?; cat $(STITCH_BUILD)/stitch_ports.rpt; \
 	  exit $$rc
-	@echo "== sta of the stitched core (slow corner), as synthesized, log in $(STITCH_BUILD)/stitch.log"
+	@echo "== sta of the stitched core (slow and fast corner), as synthesized, log in $(STITCH_BUILD)/stitch.log"
 	@$(call stitch_sta,stitch,$(STA),)
 	@cat $(STITCH_BUILD)/stitch_summary.rpt
 ifneq ($(STITCH_REPAIR),0)
