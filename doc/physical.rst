@@ -1230,16 +1230,16 @@ STITCH_UNITS_DIR=<that folder> STITCH_BUILD=<a build folder>``, glue synthesized
 release's RTL, which is that of ``9fc27a4``; the port check passed for all 16 units). Slack
 in ps:
 
-=========================  ============  ============  ==========  ==========
-Netlist                    WC setup      WC hold       BC setup    BC hold
-=========================  ============  ============  ==========  ==========
-as synthesized             -82,527.0     +37.1         -32,390.2   +7.5
-(WNS; TNS; failing ends)   -733,839.9;   0; 0          -285,086.5; 0; 0
-                           201                         9
-after ``repair_design``    -19,104.5     +37.1         -6,526.3    +7.5
-(WNS; TNS; failing ends)   -179,955.3;   0; 0          -56,925.0;  0; 0
-                           201                         9
-=========================  ============  ============  ==========  ==========
+===================================  ===========  =======  ===========  =======
+Netlist, figure                      WC setup     WC hold  BC setup     BC hold
+===================================  ===========  =======  ===========  =======
+as synthesized: WNS (ps)             -82,527.0    +37.1    -32,390.2    +7.5
+as synthesized: TNS (ps)             -733,839.9   0        -285,086.5   0
+as synthesized: failing end points   201          0        9            0
+after ``repair_design``: WNS (ps)    -19,104.5    +37.1    -6,526.3     +7.5
+after ``repair_design``: TNS (ps)    -179,955.3   0        -56,925.0    0
+after ``repair_design``: failing     201          0        9            0
+===================================  ===========  =======  ===========  =======
 
 The slow-corner setup figures are those of the single-corner run of that section, path for
 path (the same two failing pairs between units, ``elm_exu`` > ``elm_issue`` -148.6 ps and
@@ -1259,16 +1259,90 @@ on the loaded machine (load average 20 to 26 on 8 cores, 2,077 s of user CPU), p
 corners in the repaired pass; the OpenSTA pass took about 7 minutes. Reports:
 ``STITCH_BUILD`` of the run.
 
-Arrays held in flip-flops
--------------------------
+Area and arrays
+---------------
 
-From the netlist of ``make elab`` (this release, RAM wrappers in their flop view): every
-two-dimensional array outside ``elm_ram_1p`` / ``elm_ram_1r1w``, and the integer register
-file, which the elaboration flattens into a vector. Management: 26 arrays of 19,178 bits and
-the integer register file (48 x 72 = 3,456), none above 4,096 bits (the largest array: the FP
-register file 40 x 72 = 2,880; the three issue-queue payloads 8 x 285 = 2,280 each).
-Application: 33 arrays of 45,108 bits and the integer register file; five above 4,096 bits,
-none of which can be a macro:
+Cells, flip-flops and area of each unit from the Yosys statistics of ``make -f syn/syn.mk
+synth-units CFG=<cfg>`` (``synth_stat.txt`` per unit, macros included; the flops column counts
+every ``DFF`` cell), the glue (the logic of ``elm_core`` itself, with the Debug Module) from
+``glue_stat.txt`` of ``make -f syn/syn.mk stitch-core``, and the whole core as their sum (the
+core is not synthesized flat). Arrays: every array that the elaboration of ``make elab``
+keeps as a memory (an unpacked array read or written through an index; its netlist lists it
+as a ``reg`` array), and the integer register file, which it flattens into a vector. The
+arrays written entry by entry in generate loops (load and store queue entries, the ROB's
+per-entry state, the rename checkpoints) are per-entry registers and only in the flops
+column. "Arrays in flops" are those outside the RAM wrappers; "wrapper flops" the RAM-wrapper
+arrays at or below 4,096 bits, which keep their flop view in synthesis; "macros" the
+wrapper arrays above it, which become fakeram or fakeregfile macros (the BTB's ways become
+macros together: the BTB chooses the view on its whole entry array).
+
+Management, commit ``9fc27a4`` (``make -f syn/syn.mk synth-units CFG=mgmt``, the run of
+Units and stitched timing of commit ``9fc27a4``; ``make elab`` of the same RTL; area in
+um2, array sizes in bits):
+
+============  =======  ======  =========  ================================  =========  ========
+Unit            Cells   Flops   Area um2  Macros (area um2)                 Arrays in  Wrapper
+                                                                            flops      flops
+============  =======  ======  =========  ================================  =========  ========
+elm_dcache    114,610  15,215   18,258.0  56 ``fakeram7_64x21`` (3,160.4)           0         0
+elm_exu       109,288   6,384   12,692.1  none                                  3,456         0
+elm_lsu        88,138   9,784   11,126.7  none                                      0         0
+elm_fp_exu     84,261   4,603    9,193.3  none                                  2,880         0
+elm_mmu        78,386  13,352   11,433.7  none                                    632     7,840
+elm_frontend   73,390   9,317   10,358.3  11 ``fakeregfile_32x46`` (906.5)        484     4,096
+elm_icache     57,212  10,168   11,821.3  48 ``fakeram7_64x28`` (3,611.9)           0     5,760
+elm_fpu        53,692   2,861    6,422.6  none                                      0         0
+elm_issue      29,863   6,011    4,739.3  none                                  4,560         0
+elm_rename     30,878   3,551    3,841.5  none                                      0         0
+elm_safety     29,798   5,320    4,087.2  none                                  3,792         0
+elm_rob        27,887   3,833    3,612.2  none                                  3,744         0
+elm_commit     24,908   3,280    3,225.8  none                                    128         0
+elm_fp_issue   19,325   3,319    2,932.5  none                                  2,280         0
+elm_biu        14,409   1,949    2,003.4  none                                  1,058         0
+elm_decode      3,104     550      431.3  none                                      0         0
+glue            2,445     310      310.8  none                                      0         0
+core          841,594  99,807  116,490.0  115 (7,678.8)                        23,014    17,696
+============  =======  ======  =========  ================================  =========  ========
+
+The flops column is the synthesized netlist's; it differs from the array sizes where
+synthesis merges or trims bits: the front end's two gshare copies (two 128 x 16 RAMs written
+with the same data in the same cycle, one per read port) become one set of 2,048 flops; the
+issue-queue payloads keep 4,384 flops of their 4,560 bits and the FP queue 2,209 of 2,280
+(constant and unread fields); the MMU's error queues 264 of 632; the trigger unit's
+``tdata2`` array merges with its registered configuration outputs. The decoder's two 32 x 1
+ROMs (constant tables) are logic, not counted. The largest array outside the wrappers is the
+integer register file, 48 x 72 = 3,456 bits (register 0 is constant: 3,384 flops); none is
+above 4,096 bits. Arrays in flops: 28 arrays and the integer register file, 23,014 bits;
+wrapper arrays in their flop view: 16 (the L2 TLB's twelve, the I-cache tags, the gshare
+copies), 17,696 bits; macros: 21 wrapper arrays, 171,776 bits in 115 macros.
+
+Application, ``make elab`` of this release (the RTL of ``d1034b0``), array sizes in bits
+(the unit figures of the Application synthesis are in Application units of ``d1034b0``):
+
+==============  ==================================================  =========  ========  ==========
+Unit            Arrays outside the wrappers                         Arrays in  Wrapper   Macro
+                                                                    flops      flops     bits
+==============  ==================================================  =========  ========  ==========
+elm_exu         integer register file 128 x 72                          9,216         0           0
+elm_fp_exu      FP register file 128 x 72                               9,216         0           0
+elm_issue       integer and memory queue payloads, 24 x 285 each       13,680         0           0
+elm_fp_issue    FP queue payload 16 x 285                               4,560         0           0
+elm_rob         four banks: 24 x 104 and 24 x 13 each                  11,232         0           0
+elm_safety      twelve record queues 4 x 79                             3,792         0           0
+elm_biu         write-data FIFO 2 x 529                                 1,058         0           0
+elm_frontend    in-flight FIFO 8 x 121                                    968         0      70,656
+elm_mmu         three error queues 4 x 79                                 948    14,112     100,352
+elm_commit      trigger ``tdata2`` 4 x 64                                 256         0           0
+elm_icache      none                                                        0         0     358,912
+elm_dcache      none                                                        0         0     294,912
+others          none                                                        0         0           0
+core                                                                   54,926    14,112     824,832
+==============  ==================================================  =========  ========  ==========
+
+Macros: 63 wrapper arrays (the I-cache's 16 data banks and 4 tags, the D-cache's 32 data
+banks, the L2 TLB's four large ways, the BTB's four ways and key, the two gshare copies);
+wrapper arrays in flops: the L2 TLB's eight small ways (32 x 98 and 4 x 98). Five arrays
+outside the RAM wrappers exceed 4,096 bits; none can be a macro:
 
 ==============================  ===========  =====  ================================================
 Array                           Rows x bits  Bits   Why not a RAM macro
@@ -1282,9 +1356,10 @@ Array                           Rows x bits  Bits   Why not a RAM macro
 ``u_fp_issue.u_fp_iq.uop_q``    16 x 285     4,560  the same
 ==============================  ===========  =====  ================================================
 
-The arrays inside the RAM wrappers (29 in Management, 187,904 bits; 63 in Application,
-824,832 bits) become fakeram macros in synthesis where they exceed 4,096 bits. The flip-flops
-of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
+The port counts are those of the RTL (``elm_exu``: two read ports per ALU, one per address
+pipe, the store data and the FP side's integer operand; a write port per ALU and address
+pipe; ``elm_fp_exu``: six reads, a write per FP result bus). The platform has one-port
+fakeram and 1R1W fakeregfile macros only.
 
 Layout
 ------
