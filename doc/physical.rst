@@ -115,8 +115,9 @@ nine Gray-coded fault-class count bits reach their first stages (reference domai
 skew before placement is 19 ps; the worst crossing into the reference domain is
 ``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
 into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
-The whole core with this SDC was not timed (the stitched runs of this release used the SDC
-of ``b788015``, without the first-stage bound).
+The stitched Management core (all 16 unit netlists of ``9fc27a4``) was timed with this SDC
+at both corners (Fast corner of the stitched timing; the run prints ``elm_core.sdc: 23
+synchronizer first stages``).
 
 How to run
 ----------
@@ -1198,7 +1199,8 @@ Not fixed: the Debug Module's status from a register of its own instead of the r
 and the M0 branch-kill term in front of the LSU's load wakeup (the wakeup's valid should not
 wait for this cycle's kill; the issue cancel then carries it). The Application units of
 ``9fc27a4`` were not synthesized (the Application run of ``b788015`` did not finish any
-unit on the loaded machine), and the fast corner of the stitch was not timed.
+unit on the loaded machine). The fast corner of this stitch is in Fast corner of the
+stitched timing.
 
 Fast corner of the stitched timing
 ----------------------------------
@@ -1478,7 +1480,8 @@ In this release:
 * Stitched timing of the Application configuration with all 16 unit netlists of one commit:
   its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, and its units
   of ``9fc27a4`` were not synthesized (the Management stitch of ``9fc27a4`` with all 16 units
-  is above). The fast corner (hold) of a stitched core was not timed.
+  is above). The fast corner of a stitched core was timed on the Management netlists of
+  ``9fc27a4`` only (Fast corner of the stitched timing).
 * Unit timing of the Application units with this release's changes, other than
   ``elm_frontend`` and ``elm_fp_issue`` (above).
 * Layouts: see Layout.

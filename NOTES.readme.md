@@ -1,0 +1,43 @@
+# README material from the physical-design branch
+
+## Measured results (timing and area paragraph)
+
+- Stitched timing now at both corners (`make -f syn/syn.mk stitch-core CFG=<cfg>`: setup and
+  hold at the slow corner WC and the fast corner BC, hold with ideal clocks before clock-tree
+  synthesis; doc/physical.rst, Fast corner of the stitched timing). Management, all 16 unit
+  netlists of `9fc27a4` (`make -f syn/syn.mk stitch-core CFG=mgmt
+  STITCH_UNITS_DIR=<synth-units folder of 9fc27a4>`), after `repair_design`: WC setup WNS
+  -19,104.5 ps (201 failing end points, the same as the single-corner run), WC hold +37.1 ps,
+  BC setup -6,526.3 ps (9 failing end points, all the unbuffered core reset net into the Debug
+  Module; every path between units meets at BC), BC hold +7.5 ps (no failing end point; the
+  worst a flop straight into a BTB macro's write data against its 50 ps hold time).
+- Area (doc/physical.rst, Area and arrays; `make -f syn/syn.mk synth-units CFG=mgmt` of
+  `9fc27a4`, the glue of `stitch-core`, arrays from the netlist of `make elab`): the
+  Management core is 841,594 cells, 99,807 flip-flops and 116,490.0 um2 (115 macros,
+  7,678.8 um2); 23,014 bits of arrays outside the RAM wrappers and 17,696 bits of RAM-wrapper
+  arrays are flip-flops, none above 4,096 bits. Application (`make elab`): 54,926 bits of
+  arrays outside the wrappers, five above 4,096 bits (the two register files and the three
+  issue-queue payloads, each read and written by more ports than a macro has), 14,112 bits of
+  wrapper arrays in flops, 824,832 bits in 63 macro arrays.
+
+## Known issues: lines to replace
+
+Replace the line "Hold (the fast corner) is not timed by `stitch-core`; the stitched figures
+are setup at the slow corner only." with:
+
+- Hold of the stitched core is checked with ideal clocks before clock-tree synthesis
+  (`stitch-core`, both corners): it shows only paths shorter than a hold time, none of a clock
+  tree's skew; hold sign-off needs the layouts (Management `9fc27a4`: +37.1 ps at WC, +7.5 ps
+  at BC, no failing end point).
+
+In the line "Timing across units, Management, all 16 unit netlists of `9fc27a4` ...", replace
+the closing sentence "The fast corner of the stitch was not timed." with: "At the fast corner
+(after `repair_design`) setup fails only on the same reset net (9 end points, -6,526.3 ps) and
+hold meets (+7.5 ps)."
+
+The layout line ("Layouts of commit `b788015` ...") is replaced by the lines of the Layout
+section below.
+
+## Layout (make pnr-unit-<unit>, read by make pnr-report)
+
+(filled below)
