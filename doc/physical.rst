@@ -1261,6 +1261,55 @@ on the loaded machine (load average 20 to 26 on 8 cores, 2,077 s of user CPU), p
 corners in the repaired pass; the OpenSTA pass took about 7 minutes. Reports:
 ``STITCH_BUILD`` of the run.
 
+Application units of ``d1034b0``
+--------------------------------
+
+``make -f syn/syn.mk synth-core-units CFG=app`` on a clone at ``d1034b0`` (the RTL of this
+chapter), started at 21:31 UTC, three units at a time (``synth-units``, then
+``stitch-core``). Read at 23:47 UTC with ``python3 syn/sta_levels.py --table
+<SYN_BUILD of the run> app <units>`` (the table of ``units_app.rpt``). Slow corner, 2500 ps;
+WNS raw: as synthesized; rep: after ``repair_design``; r2r: register to register after
+repair; no unit has a failing end point (TNS 0 after repair for every unit below); slack in
+ps, the worst path after repair with its logic levels:
+
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+Unit              Cells   Flops  Area um2  WNS raw   WNS rep   r2r rep  Worst path after repair (levels)
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+elm_exu         297,432  12,990  32,245.0      76.7      76.7    390.2  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (43)
+elm_fp_exu      216,304  11,053  25,021.3     528.6     528.6  1,039.2  ``iss_uop_i`` to the FP register file's
+                                                                        scrub data (32)
+elm_frontend     99,615  13,542  19,063.3     294.9     294.9    466.5  ``u_fetch_queue.head_q`` to ``dec_instr_o``
+                                                                        (32)
+elm_rob          82,657  11,321  10,704.7     850.2     850.2  1,214.1  ``br_update_i`` to ``tval_q`` (25)
+elm_icache       66,764   8,171  24,059.0     657.4     657.4    657.4  ``u_miss.st_q`` to a data macro's address
+                                                                        (23)
+elm_fpu          53,692   2,861   6,422.6     175.1     175.1    283.7  ``fma_req_i`` to ``u_fma.c1_q`` (43)
+elm_fp_issue     50,117   6,154   7,193.5   1,025.4   1,025.4  1,512.3  ``ld_wakeup_i`` to ``fp_cancel_o`` (10)
+elm_commit       30,730   3,769   3,966.0     608.4     608.4  1,366.9  ``rob_head_i`` to ``safety_csr_wr_o`` (16)
+elm_safety       29,798   5,320   4,087.2     370.8     370.8    370.8  a synchronizer's first to second stage
+                                                                        (1; the SDC's 500 ps bound)
+elm_biu          22,287   2,913   2,846.3   1,153.5   1,153.5  1,711.8  ``safety_i`` to ``wb_req_ready_o`` (10)
+elm_decode        5,870   1,100     831.5   1,140.6   1,140.6  1,995.9  ``dbg_valid_i`` to ``fe_ready_o`` (9)
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+
+Macros: ``elm_icache`` 192 ``fakeram7_64x28`` (data) and 16 ``fakeram_32x46`` (tags);
+``elm_frontend`` 64 ``fakeregfile_32x46`` and 2 ``fakeregfile_128x64`` (BTB and gshare); the
+other units none. ``elm_exu`` is the tightest: the load write-back (``ld_wb_i``, with the
+500 ps input budget) through the ECC check of the completion into its register, +76.7 ps
+(+86.0 ps at 48 levels on the earlier sources, Application units of this release); at the core level ``ld_wb_i`` comes from the LSU's M3 register, so
+the unit figure is the pessimistic one. ``elm_fpu`` and ``elm_safety`` give the same netlist
+figures as in the Management configuration (their sizes do not depend on it).
+Not finished at 23:47 UTC: ``elm_dcache`` and ``elm_lsu`` (started at 21:31 UTC, both in the
+flow's ABC technology mapping after more than two hours of Yosys on the loaded machine),
+``elm_mmu`` (running), ``elm_issue`` and ``elm_rename`` (not started); they have no figure of
+``d1034b0``.
+
+Not measured from this run: the Application core's area and flip-flop totals (the sum needs
+every unit), the stitched timing of the Application core at either corner (``stitch-core``
+had not started), and so every failing path across its units. The stitched Application
+figures of this chapter are still the partial ones of ``b788015`` (Stitched timing of this
+release, with five units as register stubs).
+
 Area and arrays
 ---------------
 
@@ -1383,6 +1432,41 @@ detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the
 the whole flow (about 95 minutes on the shared machine), every net routed with an empty
 router DRC report.
 
+Layouts of commit ``d1034b0`` (the RTL of this chapter): ``make -f syn/syn.mk
+pnr-unit-<unit> NUM_CORES=2`` (each unit synthesized by its own flow run), one after the
+other in a clone at ``d1034b0``, from 21:32 UTC, smallest Management units first:
+``elm_biu``, ``elm_safety``, ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename``.
+Read with ``make -f syn/syn.mk pnr-report PNR_REPORT_UNITS="<the units>"`` (``SYN_BUILD``
+of the clone) at 23:40 UTC, each unit a line of the reader (a unit without a final database
+is "not run" with the last stage its flow logged)::
+
+    elm_biu         not run (stopped after 3_2_place_iop)
+    elm_safety      not run (stopped after 5_2_route.tmp)
+    elm_commit      not run (no layout run)
+    elm_fp_issue    not run (no layout run)
+    elm_rob         not run (no layout run)
+    elm_rename      not run (no layout run)
+
+* ``elm_biu``, first attempt: stopped at pin placement after 2.5 minutes (``3_2_place_iop``,
+  ``PPL-0024``: 3,594 port bits need a die perimeter of 345 um, 291 um at 40 %
+  utilization). Cause: the configuration; ``syn/config.mk`` now lays ``elm_biu`` out at 25 %
+  (about 366 um of perimeter), as ``elm_decode``. Second attempt (a fresh flow run at 25 %): queued behind ``elm_safety``, not started
+  when this chapter was written.
+* ``elm_safety`` (first attempt): not run to the end; in detailed routing (``5_2_route``)
+  when this chapter was written, its first pass 80 % done with 3,916 violations open after
+  47 minutes of the router (peak 8.0 GB), so no routed figure (no setup, hold, DRC, power).
+  Wall time of the stages: synthesis 1 minute, floorplan 1.3, placement 11, clock tree
+  synthesis 3.3 (done 17 minutes into the run), global routing 34.5 (1,175 s of CPU; at load
+  average 20 to 26 on 8 cores and with memory in swap). After global routing
+  (``5_global_route.rpt``: the clock tree built, parasitics estimated from the global routes,
+  the flow's worst over both corners): setup +351.1 ps, TNS 0, hold +32.9 ps (``clk_core``,
+  the synchronizer ``u_stop_sync``'s first to second stage) and +26.2 ps (``clk_ref``), no
+  setup or hold violation; clock skew 28.7 ps (``clk_core``) and 11.0 ps (``clk_ref``).
+* ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename``: not run (queued behind the
+  two above when this chapter was written). By port bits against the die perimeter at 40 %
+  (about 10 port positions per um), ``elm_commit`` (3,128 bits, about 360 um at 40 %) is
+  the next closest to the pin limit; the others have over twice the perimeter they need.
+
 Layouts of commit ``b788015``: ``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` (each
 unit synthesized by its own flow run), one after the other in a clone at ``b788015``, from
 the release's start, smallest Management units first: ``elm_biu``, ``elm_fp_issue``,
@@ -1478,9 +1562,11 @@ Not run
 In this release:
 
 * Stitched timing of the Application configuration with all 16 unit netlists of one commit:
-  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, and its units
-  of ``9fc27a4`` were not synthesized (the Management stitch of ``9fc27a4`` with all 16 units
-  is above). The fast corner of a stitched core was timed on the Management netlists of
+  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, its units
+  of ``9fc27a4`` were not synthesized, and the run of ``d1034b0`` had not finished its units
+  when this chapter was written (Application units of ``d1034b0``; the Management stitch of
+  ``9fc27a4`` with all 16 units is above). No failing path across the Application units has a
+  figure of this RTL. The fast corner of a stitched core was timed on the Management netlists of
   ``9fc27a4`` only (Fast corner of the stitched timing).
 * Unit timing of the Application units with this release's changes, other than
   ``elm_frontend`` and ``elm_fp_issue`` (above).

@@ -40,4 +40,31 @@ section below.
 
 ## Layout (make pnr-unit-<unit>, read by make pnr-report)
 
-(filled below)
+Replace the known-issues line "Layouts of commit `b788015` ..." with:
+
+- Layouts of commit `d1034b0` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, one after
+  the other from the session's start, smallest Management units first, read by `make -f
+  syn/syn.mk pnr-report`; doc/physical.rst, Layout): none finished. `elm_biu`'s first attempt
+  stopped at pin placement (3,594 port bits need 345 um of die perimeter, 291 um at 40 %
+  utilization); `syn/config.mk` now lays it out at 25 %, and its second attempt had not
+  started. `elm_safety` was in detailed routing after 2 h 10 min (global routing 34 minutes
+  on the loaded machine; after global routing setup +351.1 ps and hold +26.2 ps, no
+  violation, not a routed figure). `elm_commit`, `elm_fp_issue`, `elm_rob`, `elm_rename` not
+  started. The only routed layout is still the previous release's `elm_decode`.
+
+## Application units of d1034b0 (timing paragraph)
+
+- Application units of `d1034b0` (`make -f syn/syn.mk synth-core-units CFG=app`, the
+  `synth-units` part; doc/physical.rst, Application units of d1034b0): 11 of 16 finished when
+  read, all meeting 2.5 ns after `repair_design` with no failing end point; the tightest
+  `elm_exu` +76.7 ps (`ld_wb_i` into the ECC completion register, 43 levels, with the 500 ps
+  input budget), `elm_fpu` +175.1 ps, `elm_frontend` +294.9 ps, `elm_safety` +370.8 ps (the
+  synchronizer bound). `elm_dcache`, `elm_lsu`, `elm_mmu`, `elm_issue`, `elm_rename` had not
+  finished.
+
+Known-issues line to add (or to keep, in the Application stitch line):
+
+- The Application core has no stitched timing of `d1034b0` at either corner: its
+  `synth-core-units` run (started 21:31 UTC) had not finished `elm_dcache`, `elm_lsu`,
+  `elm_mmu`, `elm_issue` and `elm_rename` when the release was made, so `stitch-core` had not
+  started; no failing path across the Application units has a figure of this RTL.
