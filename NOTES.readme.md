@@ -43,7 +43,7 @@ section below.
 Replace the known-issues line "Layouts of commit `b788015` ..." with:
 
 - Layouts of commit `d1034b0` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, one after
-  the other from the session's start, smallest Management units first, read by `make -f
+  the other from the release's start, smallest Management units first, read by `make -f
   syn/syn.mk pnr-report`; doc/physical.rst, Layout): none finished. `elm_biu`'s first attempt
   stopped at pin placement (3,594 port bits need 345 um of die perimeter, 291 um at 40 %
   utilization); `syn/config.mk` now lays it out at 25 %, and its second attempt had not
