@@ -207,7 +207,7 @@ endif
 	  $(foreach u,$(SYN_UNITS),$(u)=$(call stitch_netlist,$(u))) \
 	  > $(STITCH_BUILD)/stitch_ports.rpt; rc=$$?; cat $(STITCH_BUILD)/stitch_ports.rpt; \
 	  exit $$rc
-	@echo "== sta of the stitched core (slow and fast corner), as synthesized, log in $(STITCH_BUILD)/stitch.log"
+	@echo "== sta of the stitched core (WC and BC), as synthesized, log in $(STITCH_BUILD)/stitch.log"
 	@$(call stitch_sta,stitch,$(STA),)
 	@cat $(STITCH_BUILD)/stitch_summary.rpt
 ifneq ($(STITCH_REPAIR),0)
