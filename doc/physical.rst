@@ -1266,7 +1266,7 @@ Application units of ``d1034b0``
 
 ``make -f syn/syn.mk synth-core-units CFG=app`` on a clone at ``d1034b0`` (the RTL of this
 chapter), started at 21:31 UTC, three units at a time (``synth-units``, then
-``stitch-core``). Read at 23:47 UTC with ``python3 syn/sta_levels.py --table
+``stitch-core``). Read at 23:56 UTC with ``python3 syn/sta_levels.py --table
 <SYN_BUILD of the run> app <units>`` (the table of ``units_app.rpt``). Slow corner, 2500 ps;
 WNS raw: as synthesized; rep: after ``repair_design``; r2r: register to register after
 repair; no unit has a failing end point (TNS 0 after repair for every unit below); slack in
@@ -1280,6 +1280,7 @@ elm_fp_exu      216,304  11,053  25,021.3     528.6     528.6  1,039.2  ``iss_uo
                                                                         scrub data (32)
 elm_frontend     99,615  13,542  19,063.3     294.9     294.9    466.5  ``u_fetch_queue.head_q`` to ``dec_instr_o``
                                                                         (32)
+elm_mmu         131,753  22,435  23,348.5  -1,544.1     622.0    789.0  ``u_l2tlb.fl_q`` to ``inj_done_o`` (13)
 elm_rob          82,657  11,321  10,704.7     850.2     850.2  1,214.1  ``br_update_i`` to ``tval_q`` (25)
 elm_icache       66,764   8,171  24,059.0     657.4     657.4    657.4  ``u_miss.st_q`` to a data macro's address
                                                                         (23)
@@ -1293,15 +1294,22 @@ elm_decode        5,870   1,100     831.5   1,140.6   1,140.6  1,995.9  ``dbg_va
 ==============  =======  ======  ========  ========  ========  =======  ==========================================
 
 Macros: ``elm_icache`` 192 ``fakeram7_64x28`` (data) and 16 ``fakeram_32x46`` (tags);
+``elm_mmu`` 64 ``fakeram7_64x25`` (the L2 TLB's four large ways);
 ``elm_frontend`` 64 ``fakeregfile_32x46`` and 2 ``fakeregfile_128x64`` (BTB and gshare); the
 other units none. ``elm_exu`` is the tightest: the load write-back (``ld_wb_i``, with the
 500 ps input budget) through the ECC check of the completion into its register, +76.7 ps
 (+86.0 ps at 48 levels on the earlier sources, Application units of this release); at the core level ``ld_wb_i`` comes from the LSU's M3 register, so
 the unit figure is the pessimistic one. ``elm_fpu`` and ``elm_safety`` give the same netlist
-figures as in the Management configuration (their sizes do not depend on it).
-Not finished at 23:47 UTC: ``elm_dcache`` and ``elm_lsu`` (started at 21:31 UTC, both in the
+figures as in the Management configuration (their sizes do not depend on it). ``elm_mmu``
+misses as synthesized (-1,544.1 ps, 3,110 end points, TNS -2,861,438.6 ps) on an electrical
+violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's write data
+(``wd_in``, 12 levels, arrival 3,994 ps) one ``INVx1`` of fanout 72 takes 2,088 ps;
+``repair_design`` resizes it and the unit
+then meets with +622.0 ps (register to register +789.0 ps), as the earlier MMU runs did
+(a high-fanout net left unbuffered by synthesis).
+Not finished at 23:56 UTC: ``elm_dcache`` and ``elm_lsu`` (started at 21:31 UTC, both in the
 flow's ABC technology mapping after more than two hours of Yosys on the loaded machine),
-``elm_mmu`` (running), ``elm_issue`` and ``elm_rename`` (not started); they have no figure of
+``elm_issue`` (started at 23:55 UTC) and ``elm_rename`` (not started); they have no figure of
 ``d1034b0``.
 
 Not measured from this run: the Application core's area and flip-flop totals (the sum needs

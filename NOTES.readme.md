@@ -55,16 +55,17 @@ Replace the known-issues line "Layouts of commit `b788015` ..." with:
 ## Application units of d1034b0 (timing paragraph)
 
 - Application units of `d1034b0` (`make -f syn/syn.mk synth-core-units CFG=app`, the
-  `synth-units` part; doc/physical.rst, Application units of d1034b0): 11 of 16 finished when
+  `synth-units` part; doc/physical.rst, Application units of d1034b0): 12 of 16 finished when
   read, all meeting 2.5 ns after `repair_design` with no failing end point; the tightest
   `elm_exu` +76.7 ps (`ld_wb_i` into the ECC completion register, 43 levels, with the 500 ps
   input budget), `elm_fpu` +175.1 ps, `elm_frontend` +294.9 ps, `elm_safety` +370.8 ps (the
-  synchronizer bound). `elm_dcache`, `elm_lsu`, `elm_mmu`, `elm_issue`, `elm_rename` had not
-  finished.
+  synchronizer bound); `elm_mmu` misses as synthesized (-1,544.1 ps, an `INVx1` of fanout 72
+  between the L2 TLB fill register and the TLB macros' write data) and meets after repair (+622.0 ps). `elm_dcache`,
+  `elm_lsu`, `elm_issue`, `elm_rename` had not finished.
 
 Known-issues line to add (or to keep, in the Application stitch line):
 
 - The Application core has no stitched timing of `d1034b0` at either corner: its
   `synth-core-units` run (started 21:31 UTC) had not finished `elm_dcache`, `elm_lsu`,
-  `elm_mmu`, `elm_issue` and `elm_rename` when the release was made, so `stitch-core` had not
+  `elm_issue` and `elm_rename` when the release was made, so `stitch-core` had not
   started; no failing path across the Application units has a figure of this RTL.
