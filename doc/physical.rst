@@ -1461,8 +1461,9 @@ is "not run" with the last stage its flow logged)::
   (about 366 um of perimeter), as ``elm_decode``. Second attempt (a fresh flow run at 25 %): queued behind ``elm_safety``, not started
   when this chapter was written.
 * ``elm_safety`` (first attempt): not run to the end; in detailed routing (``5_2_route``)
-  when this chapter was written, its first pass 80 % done with 3,916 violations open after
-  47 minutes of the router (peak 8.0 GB), so no routed figure (no setup, hold, DRC, power).
+  at 00:05 UTC: the router's first pass took 62 minutes (36 minutes of CPU, peak 8.2 GB) and
+  left 6,733 violations, and its first repair iteration had started, so there is no routed
+  figure (no setup, hold, DRC or power). The run was not stopped; it is not a failed attempt.
   Wall time of the stages: synthesis 1 minute, floorplan 1.3, placement 11, clock tree
   synthesis 3.3 (done 17 minutes into the run), global routing 34.5 (1,175 s of CPU; at load
   average 20 to 26 on 8 cores and with memory in swap). After global routing

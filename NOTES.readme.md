@@ -47,8 +47,9 @@ Replace the known-issues line "Layouts of commit `b788015` ..." with:
   syn/syn.mk pnr-report`; doc/physical.rst, Layout): none finished. `elm_biu`'s first attempt
   stopped at pin placement (3,594 port bits need 345 um of die perimeter, 291 um at 40 %
   utilization); `syn/config.mk` now lays it out at 25 %, and its second attempt had not
-  started. `elm_safety` was in detailed routing after 2 h 10 min (global routing 34 minutes
-  on the loaded machine; after global routing setup +351.1 ps and hold +26.2 ps, no
+  started. `elm_safety` was in detailed routing after 2 h 30 min (global routing 34 minutes
+  and the router's first pass 62 minutes on the loaded machine, 6,733 violations left for
+  its repair iterations; after global routing setup +351.1 ps and hold +26.2 ps, no
   violation, not a routed figure). `elm_commit`, `elm_fp_issue`, `elm_rob`, `elm_rename` not
   started. The only routed layout is still the previous release's `elm_decode`.
 
