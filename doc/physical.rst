@@ -1269,8 +1269,8 @@ chapter), started at 21:31 UTC, three units at a time (``synth-units``, then
 ``stitch-core``). Read at 23:56 UTC with ``python3 syn/sta_levels.py --table
 <SYN_BUILD of the run> app <units>`` (the table of ``units_app.rpt``). Slow corner, 2500 ps;
 WNS raw: as synthesized; rep: after ``repair_design``; r2r: register to register after
-repair; no unit has a failing end point (TNS 0 after repair for every unit below); slack in
-ps, the worst path after repair with its logic levels:
+repair; after repair no unit below has a failing end point (TNS 0); slack in ps, the worst
+path after repair with its logic levels:
 
 ==============  =======  ======  ========  ========  ========  =======  ==========================================
 Unit              Cells   Flops  Area um2  WNS raw   WNS rep   r2r rep  Worst path after repair (levels)
@@ -1298,15 +1298,15 @@ Macros: ``elm_icache`` 192 ``fakeram7_64x28`` (data) and 16 ``fakeram_32x46`` (t
 ``elm_frontend`` 64 ``fakeregfile_32x46`` and 2 ``fakeregfile_128x64`` (BTB and gshare); the
 other units none. ``elm_exu`` is the tightest: the load write-back (``ld_wb_i``, with the
 500 ps input budget) through the ECC check of the completion into its register, +76.7 ps
-(+86.0 ps at 48 levels on the earlier sources, Application units of this release); at the core level ``ld_wb_i`` comes from the LSU's M3 register, so
-the unit figure is the pessimistic one. ``elm_fpu`` and ``elm_safety`` give the same netlist
+(+86.0 ps at 48 levels on the earlier sources, Application units of this release); at the
+core level ``ld_wb_i`` comes from the LSU's M3 register, so the unit figure is the
+pessimistic one. ``elm_fpu`` and ``elm_safety`` give the same netlist
 figures as in the Management configuration (their sizes do not depend on it). ``elm_mmu``
 misses as synthesized (-1,544.1 ps, 3,110 end points, TNS -2,861,438.6 ps) on an electrical
 violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's write data
 (``wd_in``, 12 levels, arrival 3,994 ps) one ``INVx1`` of fanout 72 takes 2,088 ps;
-``repair_design`` resizes it and the unit
-then meets with +622.0 ps (register to register +789.0 ps), as the earlier MMU runs did
-(a high-fanout net left unbuffered by synthesis).
+``repair_design`` resizes it and the unit then meets with +622.0 ps (register to register
++789.0 ps), as the earlier MMU runs did (a high-fanout net left unbuffered by synthesis).
 Not finished at 23:56 UTC: ``elm_dcache`` and ``elm_lsu`` (started at 21:31 UTC, both in the
 flow's ABC technology mapping after more than two hours of Yosys on the loaded machine),
 ``elm_issue`` (started at 23:55 UTC) and ``elm_rename`` (not started); they have no figure of
@@ -1315,8 +1315,8 @@ flow's ABC technology mapping after more than two hours of Yosys on the loaded m
 Not measured from this run: the Application core's area and flip-flop totals (the sum needs
 every unit), the stitched timing of the Application core at either corner (``stitch-core``
 had not started), and so every failing path across its units. The stitched Application
-figures of this chapter are still the partial ones of ``b788015`` (Stitched timing of this
-release, with five units as register stubs).
+figures of this chapter are still the partial ones with units as register stubs (Stitched
+timing of this release; Units and stitched timing of commit ``b788015``).
 
 Area and arrays
 ---------------
