@@ -1458,8 +1458,9 @@ is "not run" with the last stage its flow logged)::
 * ``elm_biu``, first attempt: stopped at pin placement after 2.5 minutes (``3_2_place_iop``,
   ``PPL-0024``: 3,594 port bits need a die perimeter of 345 um, 291 um at 40 %
   utilization). Cause: the configuration; ``syn/config.mk`` now lays ``elm_biu`` out at 25 %
-  (about 366 um of perimeter), as ``elm_decode``. Second attempt (a fresh flow run at 25 %): queued behind ``elm_safety``, not started
-  when this chapter was written.
+  (about 366 um of perimeter), as ``elm_decode`` (the clone took that change on top of
+  ``d1034b0``; it changes no other unit). Second attempt (a fresh flow run at 25 %): queued
+  behind ``elm_safety``, not started when this chapter was written.
 * ``elm_safety`` (first attempt): not run to the end; in detailed routing (``5_2_route``)
   at 00:05 UTC: the router's first pass took 62 minutes (36 minutes of CPU, peak 8.2 GB) and
   left 6,733 violations, and its first repair iteration had started, so there is no routed
