@@ -1269,12 +1269,15 @@ chapter), started at 21:31 UTC, three units at a time (``synth-units``, then
 ``stitch-core``). Read at 23:56 UTC with ``python3 syn/sta_levels.py --table
 <SYN_BUILD of the run> app <units>`` (the table of ``units_app.rpt``). Slow corner, 2500 ps;
 WNS raw: as synthesized; rep: after ``repair_design``; r2r: register to register after
-repair; after repair no unit below has a failing end point (TNS 0); slack in ps, the worst
-path after repair with its logic levels:
+repair; after repair no unit below has a failing end point (TNS 0) except ``elm_dcache`` and
+``elm_lsu`` (below); slack in ps, the worst path after repair with its logic levels:
 
 ==============  =======  ======  ========  ========  ========  =======  ==========================================
 Unit              Cells   Flops  Area um2  WNS raw   WNS rep   r2r rep  Worst path after repair (levels)
 ==============  =======  ======  ========  ========  ========  =======  ==========================================
+elm_lsu         432,510  34,156  51,455.2    -419.2    -419.2    -29.6  ``br_update_i`` to ``complete_o`` (49)
+elm_dcache      423,729  45,827  65,646.5    -539.9    -539.9   -539.9  ``u_ctrl.u_rmw.w_valid_o`` to
+                                                                        ``u_pipe.u_ldpipe.hist_v_q`` (15)
 elm_exu         297,432  12,990  32,245.0      76.7      76.7    390.2  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (43)
 elm_fp_exu      216,304  11,053  25,021.3     528.6     528.6  1,039.2  ``iss_uop_i`` to the FP register file's
                                                                         scrub data (32)
@@ -1293,6 +1296,19 @@ elm_biu          22,287   2,913   2,846.3   1,153.5   1,153.5  1,711.8  ``safety
 elm_decode        5,870   1,100     831.5   1,140.6   1,140.6  1,995.9  ``dbg_valid_i`` to ``fe_ready_o`` (9)
 ==============  =======  ======  ========  ========  ========  =======  ==========================================
 
+``elm_lsu`` and ``elm_dcache`` (Application) fail 2500 ps alone, read at 00:16 UTC when their
+synthesis had finished. ``elm_lsu``: TNS -32,301.2 ps, 123 failing end points after repair;
+the worst ``br_update_i[94]`` (the branch resolution, with the 500 ps input budget) to the
+completion register ``complete_o`` (49 levels, arrival 2,901 ps, -419.2 ps), register to
+register ``u_ldq.head_o`` to ``complete_o`` (49 levels, -29.6 ps): the load queue's
+completion select with the branch kill in the same cycle. ``elm_dcache``: TNS -2,439.2 ps, 9
+failing end points; ``u_ctrl.u_rmw.w_valid_o`` (the read-modify-write's write valid) to the
+load pipe's ``hist_v_q`` (13 to 15 levels, arrival 2,983 ps, -539.9 ps: few levels for that
+delay, so a net that ``repair_design`` before placement does not fix; not analysed
+further), then ``resv_clear_i`` to ``st_ready_o`` (40 levels, input to output, -218.8 ps);
+224 ``fakeram7_64x21`` macros. Neither was changed (no RTL edits here); both are known
+issues.
+
 Macros: ``elm_icache`` 192 ``fakeram7_64x28`` (data) and 16 ``fakeram_32x46`` (tags);
 ``elm_mmu`` 64 ``fakeram7_64x25`` (the L2 TLB's four large ways);
 ``elm_frontend`` 64 ``fakeregfile_32x46`` and 2 ``fakeregfile_128x64`` (BTB and gshare); the
@@ -1307,10 +1323,9 @@ violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's wri
 (``wd_in``, 12 levels, arrival 3,994 ps) one ``INVx1`` of fanout 72 takes 2,088 ps;
 ``repair_design`` resizes it and the unit then meets with +622.0 ps (register to register
 +789.0 ps), as the earlier MMU runs did (a high-fanout net left unbuffered by synthesis).
-Not finished at 23:56 UTC: ``elm_dcache`` and ``elm_lsu`` (started at 21:31 UTC, both in the
-flow's ABC technology mapping after more than two hours of Yosys on the loaded machine),
-``elm_issue`` (started at 23:55 UTC) and ``elm_rename`` (not started); they have no figure of
-``d1034b0``.
+Not finished at 00:16 UTC: ``elm_issue`` (started at 23:55 UTC) and ``elm_rename`` (its
+timing after repair running); they have no figure of ``d1034b0`` (``elm_rename`` as
+synthesized: 85,229 cells, +656.4 ps).
 
 Not measured from this run: the Application core's area and flip-flop totals (the sum needs
 every unit), the stitched timing of the Application core at either corner (``stitch-core``

@@ -56,17 +56,29 @@ Replace the known-issues line "Layouts of commit `b788015` ..." with:
 ## Application units of d1034b0 (timing paragraph)
 
 - Application units of `d1034b0` (`make -f syn/syn.mk synth-core-units CFG=app`, the
-  `synth-units` part; doc/physical.rst, Application units of d1034b0): 12 of 16 finished when
-  read, all meeting 2.5 ns after `repair_design` with no failing end point; the tightest
+  `synth-units` part; doc/physical.rst, Application units of d1034b0): 14 of 16 finished when
+  read; `elm_lsu` and `elm_dcache` fail alone (known issues), the other 12 meet 2.5 ns after
+  `repair_design` with no failing end point; the tightest of those
   `elm_exu` +76.7 ps (`ld_wb_i` into the ECC completion register, 43 levels, with the 500 ps
   input budget), `elm_fpu` +175.1 ps, `elm_frontend` +294.9 ps, `elm_safety` +370.8 ps (the
   synchronizer bound); `elm_mmu` misses as synthesized (-1,544.1 ps, an `INVx1` of fanout 72
-  between the L2 TLB fill register and the TLB macros' write data) and meets after repair (+622.0 ps). `elm_dcache`,
-  `elm_lsu`, `elm_issue`, `elm_rename` had not finished.
+  between the L2 TLB fill register and the TLB macros' write data) and meets after repair
+  (+622.0 ps). `elm_issue` and `elm_rename` had not finished.
 
-Known-issues line to add (or to keep, in the Application stitch line):
+Known-issues lines to add:
+
+- Application `elm_lsu` (`d1034b0`, `make -f syn/syn.mk synth TOP=elm_lsu CFG=app` as part of
+  `synth-units`) fails 2.5 ns alone after `repair_design`: -419.2 ps, TNS -32,301.2 ps, 123
+  failing end points; `br_update_i` to the completion register `complete_o`, 49 levels (the
+  branch kill inside the load queue's completion select), register to register -29.6 ps from
+  `u_ldq.head_o`. Not changed.
+- Application `elm_dcache` (`d1034b0`, the same run) fails 2.5 ns alone after
+  `repair_design`: -539.9 ps, TNS -2,439.2 ps, 9 failing end points; `u_ctrl.u_rmw.w_valid_o`
+  to the load pipe's `hist_v_q`, 13 to 15 levels for a 2,983 ps arrival (a slow net, not
+  analysed), and `resv_clear_i` to `st_ready_o` -218.8 ps (40 levels, input to output). Not
+  changed.
 
 - The Application core has no stitched timing of `d1034b0` at either corner: its
-  `synth-core-units` run (started 21:31 UTC) had not finished `elm_dcache`, `elm_lsu`,
-  `elm_issue` and `elm_rename` when the release was made, so `stitch-core` had not
+  `synth-core-units` run (started 21:31 UTC) had not finished `elm_issue` and `elm_rename`
+  when the release was made, so `stitch-core` had not
   started; no failing path across the Application units has a figure of this RTL.
