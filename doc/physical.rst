@@ -1300,8 +1300,8 @@ elm_decode        5,870   1,100     831.5   1,140.6   1,140.6  1,995.9  ``dbg_va
 synthesis had finished. ``elm_lsu``: TNS -32,301.2 ps, 123 failing end points after repair;
 the worst ``br_update_i[94]`` (the branch resolution, with the 500 ps input budget) to the
 completion register ``complete_o`` (49 levels, arrival 2,901 ps, -419.2 ps), register to
-register ``u_ldq.head_o`` to ``complete_o`` (49 levels, -29.6 ps): the load queue's
-completion select with the branch kill in the same cycle. ``elm_dcache``: TNS -2,439.2 ps, 9
+register ``u_ldq.head_o`` to ``complete_o`` (49 levels, -29.6 ps); the paths were read only at
+their ends (start, end, levels), not analysed further. ``elm_dcache``: TNS -2,439.2 ps, 9
 failing end points; ``u_ctrl.u_rmw.w_valid_o`` (the read-modify-write's write valid) to the
 load pipe's ``hist_v_q`` (13 to 15 levels, arrival 2,983 ps, -539.9 ps: few levels for that
 delay, so a net that ``repair_design`` before placement does not fix; not analysed

@@ -69,8 +69,8 @@ Known-issues lines to add:
 
 - Application `elm_lsu` (`d1034b0`, `make -f syn/syn.mk synth TOP=elm_lsu CFG=app` as part of
   `synth-units`) fails 2.5 ns alone after `repair_design`: -419.2 ps, TNS -32,301.2 ps, 123
-  failing end points; `br_update_i` to the completion register `complete_o`, 49 levels (the
-  branch kill inside the load queue's completion select), register to register -29.6 ps from
+  failing end points; `br_update_i` to the completion register `complete_o`, 49 levels (the path
+  was not analysed further), register to register -29.6 ps from
   `u_ldq.head_o`. Not changed.
 - Application `elm_dcache` (`d1034b0`, the same run) fails 2.5 ns alone after
   `repair_design`: -539.9 ps, TNS -2,439.2 ps, 9 failing end points; `u_ctrl.u_rmw.w_valid_o`
