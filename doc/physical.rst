@@ -1279,6 +1279,8 @@ elm_lsu         432,510  34,156  51,455.2    -419.2    -419.2    -29.6  ``br_upd
 elm_dcache      423,729  45,827  65,646.5    -539.9    -539.9   -539.9  ``u_ctrl.u_rmw.w_valid_o`` to
                                                                         ``u_pipe.u_ldpipe.hist_v_q`` (15)
 elm_exu         297,432  12,990  32,245.0      76.7      76.7    390.2  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (43)
+elm_issue       151,067  18,478  21,279.9      68.2      68.2    844.8  ``rob_head_i`` to ``cancel_o`` (29, in2out)
+elm_rename       85,229   7,381  10,168.2     656.4     656.4  1,504.1  ``dec_uop_i`` to ``ckpt_take_o`` (20)
 elm_fp_exu      216,304  11,053  25,021.3     528.6     528.6  1,039.2  ``iss_uop_i`` to the FP register file's
                                                                         scrub data (32)
 elm_frontend     99,615  13,542  19,063.3     294.9     294.9    466.5  ``u_fetch_queue.head_q`` to ``dec_instr_o``
@@ -1323,13 +1325,14 @@ violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's wri
 (``wd_in``, 12 levels, arrival 3,994 ps) one ``INVx1`` of fanout 72 takes 2,088 ps;
 ``repair_design`` resizes it and the unit then meets with +622.0 ps (register to register
 +789.0 ps), as the earlier MMU runs did (a high-fanout net left unbuffered by synthesis).
-Not finished at 00:16 UTC: ``elm_issue`` (started at 23:55 UTC) and ``elm_rename`` (its
-timing after repair running); they have no figure of ``d1034b0`` (``elm_rename`` as
-synthesized: 85,229 cells, +656.4 ps).
+``elm_issue`` and ``elm_rename`` were read at 00:23 UTC, when all 16 units had finished
+(sum of the 16 units: 2,179,554 cells, 207,471 flip-flops, 308,338.7 um2, the glue not
+included); ``elm_issue`` is then the tightest unit that meets (+68.2 ps, input to output).
 
-Not measured from this run: the Application core's area and flip-flop totals (the sum needs
-every unit), the stitched timing of the Application core at either corner (``stitch-core``
-had not started), and so every failing path across its units. The stitched Application
+Not measured from this run: the stitched timing of the Application core at either corner
+(``stitch-core`` of that run, slow corner only, had just started at 00:23 UTC; the fast-corner
+stitch of ``syn/sta_stitch.tcl`` was not run on these netlists), and so every failing path
+across its units. The stitched Application
 figures of this chapter are still the partial ones with units as register stubs (Stitched
 timing of this release; Units and stitched timing of commit ``b788015``).
 

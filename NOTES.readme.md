@@ -56,14 +56,16 @@ Replace the known-issues line "Layouts of commit `b788015` ..." with:
 ## Application units of d1034b0 (timing paragraph)
 
 - Application units of `d1034b0` (`make -f syn/syn.mk synth-core-units CFG=app`, the
-  `synth-units` part; doc/physical.rst, Application units of d1034b0): 14 of 16 finished when
-  read; `elm_lsu` and `elm_dcache` fail alone (known issues), the other 12 meet 2.5 ns after
+  `synth-units` part; doc/physical.rst, Application units of d1034b0): all 16 finished
+  (2,179,554 cells, 207,471 flip-flops, 308,338.7 um2 without the glue); `elm_lsu` and
+  `elm_dcache` fail alone (known issues), the other 14 meet 2.5 ns after
   `repair_design` with no failing end point; the tightest of those
+  `elm_issue` +68.2 ps (`rob_head_i` to `cancel_o`, input to output, 29 levels),
   `elm_exu` +76.7 ps (`ld_wb_i` into the ECC completion register, 43 levels, with the 500 ps
   input budget), `elm_fpu` +175.1 ps, `elm_frontend` +294.9 ps, `elm_safety` +370.8 ps (the
   synchronizer bound); `elm_mmu` misses as synthesized (-1,544.1 ps, an `INVx1` of fanout 72
   between the L2 TLB fill register and the TLB macros' write data) and meets after repair
-  (+622.0 ps). `elm_issue` and `elm_rename` had not finished.
+  (+622.0 ps).
 
 Known-issues lines to add:
 
@@ -79,6 +81,7 @@ Known-issues lines to add:
   changed.
 
 - The Application core has no stitched timing of `d1034b0` at either corner: its
-  `synth-core-units` run (started 21:31 UTC) had not finished `elm_issue` and `elm_rename`
-  when the release was made, so `stitch-core` had not
-  started; no failing path across the Application units has a figure of this RTL.
+  `synth-core-units` run (started 21:31 UTC) finished its 16 units at 00:23 UTC and its
+  slow-corner `stitch-core` had only just started when the release was made; the fast-corner
+  stitch was not run on those netlists; no failing path across the Application units has a
+  figure of this RTL.
