@@ -1591,8 +1591,9 @@ In this release:
 
 * Stitched timing of the Application configuration with all 16 unit netlists of one commit:
   its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, its units
-  of ``9fc27a4`` were not synthesized, and the run of ``d1034b0`` had not finished its units
-  when this chapter was written (Application units of ``d1034b0``; the Management stitch of
+  of ``9fc27a4`` were not synthesized, and the run of ``d1034b0`` finished its 16 units at
+  00:23 UTC, its stitch not yet run when this chapter was written (Application units of
+  ``d1034b0``; the Management stitch of
   ``9fc27a4`` with all 16 units is above). No failing path across the Application units has a
   figure of this RTL. The fast corner of a stitched core was timed on the Management netlists of
   ``9fc27a4`` only (Fast corner of the stitched timing).
