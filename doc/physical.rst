@@ -92,7 +92,18 @@ Reference-domain ports:       a fifth of the reference period: the fault outputs
 ``hart_id_i``,                straps: held by the SoC for as long as the core is out of reset
 ``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
                               request after reset is taken), so no edge samples a change
+Unit tops: ``rst_ni`` false   a top without ``clk_ref_i`` has no reference-domain ports; the
+path, every other port        interrupt levels (``elm_commit``'s ``irq_i``, the output of the
+500 ps                        core's synchronizers) and the straps (``hart_id_i``,
+                              ``boot_addr_i`` of ``elm_frontend``) that reach a unit get the
+                              500 ps budget of a neighbour's port instead of a false path
 ============================  ===================================================================
+
+The table was compared line by line with ``syn/elm_core.sdc`` of this release: both clocks and
+their periods, the two ``set_max_delay -ignore_clock_latency`` crossings with the hold check
+dropped both ways, the io delays of both domains (a fifth of each period), the 500 ps bound
+between synchronizer stages, and the false paths (``rst_ni``; on a top with ``clk_ref_i`` also
+``irq_*_i``, ``hart_id_i`` and ``boot_addr_i``). There is no other constraint in the file.
 
 Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
 TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
@@ -104,8 +115,9 @@ nine Gray-coded fault-class count bits reach their first stages (reference domai
 skew before placement is 19 ps; the worst crossing into the reference domain is
 ``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
 into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
-The whole core with this SDC was not timed (the stitched runs of this release used the SDC
-of ``b788015``, without the first-stage bound).
+The stitched Management core (all 16 unit netlists of ``9fc27a4``) was timed with this SDC
+at both corners (Fast corner of the stitched timing; the run prints ``elm_core.sdc: 23
+synchronizer first stages``).
 
 How to run
 ----------
@@ -523,7 +535,8 @@ stitch-core CFG=app`` (``synth-core-units`` runs ``synth-units`` first):
    a type parameter (``elm_biu``, ``elm_dcache``, ``elm_fpu``).
 3. Port check (``syn/stitch_ports.py``, ``stitch_ports.rpt``): every black box port against
    the unit netlist, by name, direction and width; a difference fails the target.
-4. Timing at the slow corner with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
+4. Timing at the slow and the fast corner (setup at both, hold at both; see Fast corner of
+   the stitched timing) with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
    10 ns, 500 ps outside the core's own ports), ideal clocks, no wire load, data pins only
    (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
    unit instances kept as hierarchy (reports ``stitch_*``), and OpenROAD after
@@ -1186,18 +1199,227 @@ Not fixed: the Debug Module's status from a register of its own instead of the r
 and the M0 branch-kill term in front of the LSU's load wakeup (the wakeup's valid should not
 wait for this cycle's kill; the issue cancel then carries it). The Application units of
 ``9fc27a4`` were not synthesized (the Application run of ``b788015`` did not finish any
-unit on the loaded machine), and the fast corner of the stitch was not timed.
+unit on the loaded machine). The fast corner of this stitch is in Fast corner of the
+stitched timing.
 
-Arrays held in flip-flops
--------------------------
+Fast corner of the stitched timing
+----------------------------------
 
-From the netlist of ``make elab`` (this release, RAM wrappers in their flop view): every
-two-dimensional array outside ``elm_ram_1p`` / ``elm_ram_1r1w``, and the integer register
-file, which the elaboration flattens into a vector. Management: 26 arrays of 19,178 bits and
-the integer register file (48 x 72 = 3,456), none above 4,096 bits (the largest array: the FP
-register file 40 x 72 = 2,880; the three issue-queue payloads 8 x 285 = 2,280 each).
-Application: 33 arrays of 45,108 bits and the integer register file; five above 4,096 bits,
-none of which can be a macro:
+``stitch-core`` now times the stitched core at both corners of the flow (``CORNERS = WC BC``
+in ``syn/config.mk``): the slow corner WC (0.63 V, 100 C; the flow's ``WC_LIB_FILES``) and
+the fast corner BC (the flow's ``BC_LIB_FILES``), both read as corners of one timing run
+(``define_corners WC BC`` in ``syn/sta_stitch.tcl``). The fakeram and fakeregfile macros
+have one Liberty view, which serves both corners. Each summary (``stitch_summary.rpt``,
+``stitch_rep_summary.rpt``) keeps its slow-corner setup lines (``wns_ps``, ``tns_ps``,
+``failing_endpoints``) and adds WNS, TNS and failing end points of setup and hold at each
+corner (``wc_setup_*``, ``wc_hold_*``, ``bc_setup_*``, ``bc_hold_*``); ``stitch.rpt`` and
+``stitch_rep.rpt`` open with the four lines and the 20 worst hold paths of each corner with
+the regions they pass (in full in ``stitch_hold_paths.rpt``); the worst paths, the pairs of
+units and the paths inside each unit stay setup at WC. The target fails when a corner's
+figures are missing from the timing log.
+
+What the hold figures are: hold with ideal clocks before clock-tree synthesis, no wire load
+and no placement. Every flop's clock arrives at the same instant, so a hold check compares
+the shortest clock-to-output and logic delay with the hold time of the receiving flop or
+macro; it finds paths too short for a hold time (a flop straight into a flop or a macro pin)
+but none of the skew of a real clock tree, which is where hold fails after layout. It is a
+check of the netlist, not a hold sign-off. The crossings between ``clk_i`` and ``clk_ref_i``
+have no hold check (the SDC).
+
+Management, all 16 unit netlists of ``9fc27a4`` (the netlists of Units and stitched timing of
+commit ``9fc27a4``; ``make -f syn/syn.mk stitch-core CFG=mgmt NUM_CORES=1
+STITCH_UNITS_DIR=<that folder> STITCH_BUILD=<a build folder>``, glue synthesized from this
+release's RTL, which is that of ``9fc27a4``; the port check passed for all 16 units). Slack
+in ps:
+
+===================================  ===========  =======  ===========  =======
+Netlist, figure                      WC setup     WC hold  BC setup     BC hold
+===================================  ===========  =======  ===========  =======
+as synthesized: WNS (ps)             -82,527.0    +37.1    -32,390.2    +7.5
+as synthesized: TNS (ps)             -733,839.9   0        -285,086.5   0
+as synthesized: failing end points   201          0        9            0
+after ``repair_design``: WNS (ps)    -19,104.5    +37.1    -6,526.3     +7.5
+after ``repair_design``: TNS (ps)    -179,955.3   0        -56,925.0    0
+after ``repair_design``: failing     201          0        9            0
+===================================  ===========  =======  ===========  =======
+
+The slow-corner setup figures are those of the single-corner run of that section, path for
+path (the same two failing pairs between units, ``elm_exu`` > ``elm_issue`` -148.6 ps and
+``elm_exu`` > ``elm_fp_issue`` -107.7 ps, and the reset net into the Debug Module), so adding
+the corner changed nothing at WC; after ``repair_design`` (which now sizes for both corners:
+14 cells resized, 10 in the single-corner run) the WC figures are again those of the earlier
+run. At BC setup fails at 9 end points only, all of them the
+unbuffered core reset net into the Debug Module (the nine worst of the slow corner); every
+path between units meets setup at BC. Hold meets at both corners: at BC the worst are the
+BTB's registered write data into its ``fakeregfile_32x46`` macros (``u_btb.t1_target_q`` to
+``wdata_in``, no cell between, 57.5 ps clock-to-output against the macro's 50 ps hold time,
++7.5 ps); at WC the worst is the core clock gate's latch into its AND gate (+37.1 ps), then
+flop-to-flop paths through one inverter, +67.2 ps. The fast corner's figures after layout,
+with a clock tree, are those of the unit layouts (Layout). Run time: 62 minutes of wall time
+on the loaded machine (load average 20 to 26 on 8 cores, 2,077 s of user CPU), peak memory
+6.1 GB; the single-corner run took about 20 minutes. Most of it is ``repair_design`` at two
+corners in the repaired pass; the OpenSTA pass took about 7 minutes. Reports:
+``STITCH_BUILD`` of the run.
+
+Application units of ``d1034b0``
+--------------------------------
+
+``make -f syn/syn.mk synth-core-units CFG=app`` on a clone at ``d1034b0`` (the RTL of this
+chapter), started at 21:31 UTC, three units at a time (``synth-units``, then
+``stitch-core``). Read at 23:56 UTC with ``python3 syn/sta_levels.py --table
+<SYN_BUILD of the run> app <units>`` (the table of ``units_app.rpt``). Slow corner, 2500 ps;
+WNS raw: as synthesized; rep: after ``repair_design``; r2r: register to register after
+repair; after repair no unit below has a failing end point (TNS 0) except ``elm_dcache`` and
+``elm_lsu`` (below); slack in ps, the worst path after repair with its logic levels:
+
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+Unit              Cells   Flops  Area um2  WNS raw   WNS rep   r2r rep  Worst path after repair (levels)
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+elm_lsu         432,510  34,156  51,455.2    -419.2    -419.2    -29.6  ``br_update_i`` to ``complete_o`` (49)
+elm_dcache      423,729  45,827  65,646.5    -539.9    -539.9   -539.9  ``u_ctrl.u_rmw.w_valid_o`` to
+                                                                        ``u_pipe.u_ldpipe.hist_v_q`` (15)
+elm_exu         297,432  12,990  32,245.0      76.7      76.7    390.2  ``ld_wb_i`` to ``u_ecc.ecc_cpl_brm_q`` (43)
+elm_issue       151,067  18,478  21,279.9      68.2      68.2    844.8  ``rob_head_i`` to ``cancel_o`` (29, in2out)
+elm_rename       85,229   7,381  10,168.2     656.4     656.4  1,504.1  ``dec_uop_i`` to ``ckpt_take_o`` (20)
+elm_fp_exu      216,304  11,053  25,021.3     528.6     528.6  1,039.2  ``iss_uop_i`` to the FP register file's
+                                                                        scrub data (32)
+elm_frontend     99,615  13,542  19,063.3     294.9     294.9    466.5  ``u_fetch_queue.head_q`` to ``dec_instr_o``
+                                                                        (32)
+elm_mmu         131,753  22,435  23,348.5  -1,544.1     622.0    789.0  ``u_l2tlb.fl_q`` to ``inj_done_o`` (13)
+elm_rob          82,657  11,321  10,704.7     850.2     850.2  1,214.1  ``br_update_i`` to ``tval_q`` (25)
+elm_icache       66,764   8,171  24,059.0     657.4     657.4    657.4  ``u_miss.st_q`` to a data macro's address
+                                                                        (23)
+elm_fpu          53,692   2,861   6,422.6     175.1     175.1    283.7  ``fma_req_i`` to ``u_fma.c1_q`` (43)
+elm_fp_issue     50,117   6,154   7,193.5   1,025.4   1,025.4  1,512.3  ``ld_wakeup_i`` to ``fp_cancel_o`` (10)
+elm_commit       30,730   3,769   3,966.0     608.4     608.4  1,366.9  ``rob_head_i`` to ``safety_csr_wr_o`` (16)
+elm_safety       29,798   5,320   4,087.2     370.8     370.8    370.8  a synchronizer's first to second stage
+                                                                        (1; the SDC's 500 ps bound)
+elm_biu          22,287   2,913   2,846.3   1,153.5   1,153.5  1,711.8  ``safety_i`` to ``wb_req_ready_o`` (10)
+elm_decode        5,870   1,100     831.5   1,140.6   1,140.6  1,995.9  ``dbg_valid_i`` to ``fe_ready_o`` (9)
+==============  =======  ======  ========  ========  ========  =======  ==========================================
+
+``elm_lsu`` and ``elm_dcache`` (Application) fail 2500 ps alone, read at 00:16 UTC when their
+synthesis had finished. ``elm_lsu``: TNS -32,301.2 ps, 123 failing end points after repair;
+the worst ``br_update_i[94]`` (the branch resolution, with the 500 ps input budget) to the
+completion register ``complete_o`` (49 levels, arrival 2,901 ps, -419.2 ps), register to
+register ``u_ldq.head_o`` to ``complete_o`` (49 levels, -29.6 ps); the paths were read only at
+their ends (start, end, levels), not analysed further. ``elm_dcache``: TNS -2,439.2 ps, 9
+failing end points; ``u_ctrl.u_rmw.w_valid_o`` (the read-modify-write's write valid) to the
+load pipe's ``hist_v_q`` (13 to 15 levels, arrival 2,983 ps, -539.9 ps: few levels for that
+delay, so a net that ``repair_design`` before placement does not fix; not analysed
+further), then ``resv_clear_i`` to ``st_ready_o`` (40 levels, input to output, -218.8 ps);
+224 ``fakeram7_64x21`` macros. Neither was changed (no RTL edits here); both are known
+issues.
+
+Macros: ``elm_icache`` 192 ``fakeram7_64x28`` (data) and 16 ``fakeram_32x46`` (tags);
+``elm_mmu`` 64 ``fakeram7_64x25`` (the L2 TLB's four large ways);
+``elm_frontend`` 64 ``fakeregfile_32x46`` and 2 ``fakeregfile_128x64`` (BTB and gshare); the
+other units none. ``elm_exu`` is the tightest: the load write-back (``ld_wb_i``, with the
+500 ps input budget) through the ECC check of the completion into its register, +76.7 ps
+(+86.0 ps at 48 levels on the earlier sources, Application units of this release); at the
+core level ``ld_wb_i`` comes from the LSU's M3 register, so the unit figure is the
+pessimistic one. ``elm_fpu`` and ``elm_safety`` give the same netlist
+figures as in the Management configuration (their sizes do not depend on it). ``elm_mmu``
+misses as synthesized (-1,544.1 ps, 3,110 end points, TNS -2,861,438.6 ps) on an electrical
+violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's write data
+(``wd_in``, 12 levels, arrival 3,994 ps) one ``INVx1`` of fanout 72 takes 2,088 ps;
+``repair_design`` resizes it and the unit then meets with +622.0 ps (register to register
++789.0 ps), as the earlier MMU runs did (a high-fanout net left unbuffered by synthesis).
+``elm_issue`` and ``elm_rename`` were read at 00:23 UTC, when all 16 units had finished
+(sum of the 16 units: 2,179,554 cells, 207,471 flip-flops, 308,338.7 um2, the glue not
+included); ``elm_issue`` is then the tightest unit that meets (+68.2 ps, input to output).
+
+Not measured from this run: the stitched timing of the Application core at either corner
+(``stitch-core`` of that run, slow corner only, had just started at 00:23 UTC; the fast-corner
+stitch of ``syn/sta_stitch.tcl`` was not run on these netlists), and so every failing path
+across its units. The stitched Application
+figures of this chapter are still the partial ones with units as register stubs (Stitched
+timing of this release; Units and stitched timing of commit ``b788015``).
+
+Area and arrays
+---------------
+
+Cells, flip-flops and area of each unit from the Yosys statistics of ``make -f syn/syn.mk
+synth-units CFG=<cfg>`` (``synth_stat.txt`` per unit, macros included; the flops column counts
+every ``DFF`` cell), the glue (the logic of ``elm_core`` itself, with the Debug Module) from
+``glue_stat.txt`` of ``make -f syn/syn.mk stitch-core``, and the whole core as their sum (the
+core is not synthesized flat). Arrays: every array that the elaboration of ``make elab``
+keeps as a memory (an unpacked array read or written through an index; its netlist lists it
+as a ``reg`` array), and the integer register file, which it flattens into a vector. The
+arrays written entry by entry in generate loops (load and store queue entries, the ROB's
+per-entry state, the rename checkpoints) are per-entry registers and only in the flops
+column. "Arrays in flops" are those outside the RAM wrappers; "wrapper flops" the RAM-wrapper
+arrays at or below 4,096 bits, which keep their flop view in synthesis; "macros" the
+wrapper arrays above it, which become fakeram or fakeregfile macros (the BTB's ways become
+macros together: the BTB chooses the view on its whole entry array).
+
+Management, commit ``9fc27a4`` (``make -f syn/syn.mk synth-units CFG=mgmt``, the run of
+Units and stitched timing of commit ``9fc27a4``; ``make elab`` of the same RTL; area in
+um2, array sizes in bits):
+
+============  =======  ======  =========  ================================  =========  ========
+Unit            Cells   Flops   Area um2  Macros (area um2)                 Arrays in  Wrapper
+                                                                            flops      flops
+============  =======  ======  =========  ================================  =========  ========
+elm_dcache    114,610  15,215   18,258.0  56 ``fakeram7_64x21`` (3,160.4)           0         0
+elm_exu       109,288   6,384   12,692.1  none                                  3,456         0
+elm_lsu        88,138   9,784   11,126.7  none                                      0         0
+elm_fp_exu     84,261   4,603    9,193.3  none                                  2,880         0
+elm_mmu        78,386  13,352   11,433.7  none                                    632     7,840
+elm_frontend   73,390   9,317   10,358.3  11 ``fakeregfile_32x46`` (906.5)        484     4,096
+elm_icache     57,212  10,168   11,821.3  48 ``fakeram7_64x28`` (3,611.9)           0     5,760
+elm_fpu        53,692   2,861    6,422.6  none                                      0         0
+elm_issue      29,863   6,011    4,739.3  none                                  4,560         0
+elm_rename     30,878   3,551    3,841.5  none                                      0         0
+elm_safety     29,798   5,320    4,087.2  none                                  3,792         0
+elm_rob        27,887   3,833    3,612.2  none                                  3,744         0
+elm_commit     24,908   3,280    3,225.8  none                                    128         0
+elm_fp_issue   19,325   3,319    2,932.5  none                                  2,280         0
+elm_biu        14,409   1,949    2,003.4  none                                  1,058         0
+elm_decode      3,104     550      431.3  none                                      0         0
+glue            2,445     310      310.8  none                                      0         0
+core          841,594  99,807  116,490.0  115 (7,678.8)                        23,014    17,696
+============  =======  ======  =========  ================================  =========  ========
+
+The flops column is the synthesized netlist's; it differs from the array sizes where
+synthesis merges or trims bits: the front end's two gshare copies (two 128 x 16 RAMs written
+with the same data in the same cycle, one per read port) become one set of 2,048 flops; the
+issue-queue payloads keep 4,384 flops of their 4,560 bits and the FP queue 2,209 of 2,280
+(constant and unread fields); the MMU's error queues 264 of 632; the trigger unit's
+``tdata2`` array merges with its registered configuration outputs. The decoder's two 32 x 1
+ROMs (constant tables) are logic, not counted. The largest array outside the wrappers is the
+integer register file, 48 x 72 = 3,456 bits (register 0 is constant: 3,384 flops); none is
+above 4,096 bits. Arrays in flops: 28 arrays and the integer register file, 23,014 bits;
+wrapper arrays in their flop view: 16 (the L2 TLB's twelve, the I-cache tags, the gshare
+copies), 17,696 bits; macros: 21 wrapper arrays, 171,776 bits in 115 macros.
+
+Application, ``make elab`` of this release (the RTL of ``d1034b0``), array sizes in bits
+(the unit figures of the Application synthesis are in Application units of ``d1034b0``):
+
+==============  ==================================================  =========  ========  ==========
+Unit            Arrays outside the wrappers                         Arrays in  Wrapper   Macro
+                                                                    flops      flops     bits
+==============  ==================================================  =========  ========  ==========
+elm_exu         integer register file 128 x 72                          9,216         0           0
+elm_fp_exu      FP register file 128 x 72                               9,216         0           0
+elm_issue       integer and memory queue payloads, 24 x 285 each       13,680         0           0
+elm_fp_issue    FP queue payload 16 x 285                               4,560         0           0
+elm_rob         four banks: 24 x 104 and 24 x 13 each                  11,232         0           0
+elm_safety      twelve record queues 4 x 79                             3,792         0           0
+elm_biu         write-data FIFO 2 x 529                                 1,058         0           0
+elm_frontend    in-flight FIFO 8 x 121                                    968         0      70,656
+elm_mmu         three error queues 4 x 79                                 948    14,112     100,352
+elm_commit      trigger ``tdata2`` 4 x 64                                 256         0           0
+elm_icache      none                                                        0         0     358,912
+elm_dcache      none                                                        0         0     294,912
+others          none                                                        0         0           0
+core                                                                   54,926    14,112     824,832
+==============  ==================================================  =========  ========  ==========
+
+Macros: 63 wrapper arrays (the I-cache's 16 data banks and 4 tags, the D-cache's 32 data
+banks, the L2 TLB's four large ways, the BTB's four ways and key, the two gshare copies);
+wrapper arrays in flops: the L2 TLB's eight small ways (32 x 98 and 4 x 98). Five arrays
+outside the RAM wrappers exceed 4,096 bits; none can be a macro:
 
 ==============================  ===========  =====  ================================================
 Array                           Rows x bits  Bits   Why not a RAM macro
@@ -1211,9 +1433,10 @@ Array                           Rows x bits  Bits   Why not a RAM macro
 ``u_fp_issue.u_fp_iq.uop_q``    16 x 285     4,560  the same
 ==============================  ===========  =====  ================================================
 
-The arrays inside the RAM wrappers (29 in Management, 187,904 bits; 63 in Application,
-824,832 bits) become fakeram macros in synthesis where they exceed 4,096 bits. The flip-flops
-of each unit are in the ``flops`` column of ``build/syn/units_<cfg>.rpt``.
+The port counts are those of the RTL (``elm_exu``: two read ports per ALU, one per address
+pipe, the store data and the FP side's integer operand; a write port per ALU and address
+pipe; ``elm_fp_exu``: six reads, a write per FP result bus). The platform has one-port
+fakeram and 1R1W fakeregfile macros only.
 
 Layout
 ------
@@ -1234,6 +1457,43 @@ elm_decode    1284.9    101.6    1447.0     50.2      0    29.8  0.854
 detailed routing (signal 9, 2.0 GB peak, with other jobs filling the 23 GB); the second ran
 the whole flow (about 95 minutes on the shared machine), every net routed with an empty
 router DRC report.
+
+Layouts of commit ``d1034b0`` (the RTL of this chapter): ``make -f syn/syn.mk
+pnr-unit-<unit> NUM_CORES=2`` (each unit synthesized by its own flow run), one after the
+other in a clone at ``d1034b0``, from 21:32 UTC, smallest Management units first:
+``elm_biu``, ``elm_safety``, ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename``.
+Read with ``make -f syn/syn.mk pnr-report PNR_REPORT_UNITS="<the units>"`` (``SYN_BUILD``
+of the clone) at 23:40 UTC, each unit a line of the reader (a unit without a final database
+is "not run" with the last stage its flow logged)::
+
+    elm_biu         not run (stopped after 3_2_place_iop)
+    elm_safety      not run (stopped after 5_2_route.tmp)
+    elm_commit      not run (no layout run)
+    elm_fp_issue    not run (no layout run)
+    elm_rob         not run (no layout run)
+    elm_rename      not run (no layout run)
+
+* ``elm_biu``, first attempt: stopped at pin placement after 2.5 minutes (``3_2_place_iop``,
+  ``PPL-0024``: 3,594 port bits need a die perimeter of 345 um, 291 um at 40 %
+  utilization). Cause: the configuration; ``syn/config.mk`` now lays ``elm_biu`` out at 25 %
+  (about 366 um of perimeter), as ``elm_decode`` (the clone took that change on top of
+  ``d1034b0``; it changes no other unit). Second attempt (a fresh flow run at 25 %): queued
+  behind ``elm_safety``, not started when this chapter was written.
+* ``elm_safety`` (first attempt): not run to the end; in detailed routing (``5_2_route``)
+  at 00:05 UTC: the router's first pass took 62 minutes (36 minutes of CPU, peak 8.2 GB) and
+  left 6,733 violations, and its first repair iteration had started, so there is no routed
+  figure (no setup, hold, DRC or power). The run was not stopped; it is not a failed attempt.
+  Wall time of the stages: synthesis 1 minute, floorplan 1.3, placement 11, clock tree
+  synthesis 3.3 (done 17 minutes into the run), global routing 34.5 (1,175 s of CPU; at load
+  average 20 to 26 on 8 cores and with memory in swap). After global routing
+  (``5_global_route.rpt``: the clock tree built, parasitics estimated from the global routes,
+  the flow's worst over both corners): setup +351.1 ps, TNS 0, hold +32.9 ps (``clk_core``,
+  the synchronizer ``u_stop_sync``'s first to second stage) and +26.2 ps (``clk_ref``), no
+  setup or hold violation; clock skew 28.7 ps (``clk_core``) and 11.0 ps (``clk_ref``).
+* ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename``: not run (queued behind the
+  two above when this chapter was written). By port bits against the die perimeter at 40 %
+  (about 10 port positions per um), ``elm_commit`` (3,128 bits, about 360 um at 40 %) is
+  the next closest to the pin limit; the others have over twice the perimeter they need.
 
 Layouts of commit ``b788015``: ``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`` (each
 unit synthesized by its own flow run), one after the other in a clone at ``b788015``, from
@@ -1330,9 +1590,13 @@ Not run
 In this release:
 
 * Stitched timing of the Application configuration with all 16 unit netlists of one commit:
-  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, and its units
-  of ``9fc27a4`` were not synthesized (the Management stitch of ``9fc27a4`` with all 16 units
-  is above). The fast corner (hold) of a stitched core was not timed.
+  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, its units
+  of ``9fc27a4`` were not synthesized, and the run of ``d1034b0`` finished its 16 units at
+  00:23 UTC, its stitch not yet run when this chapter was written (Application units of
+  ``d1034b0``; the Management stitch of
+  ``9fc27a4`` with all 16 units is above). No failing path across the Application units has a
+  figure of this RTL. The fast corner of a stitched core was timed on the Management netlists of
+  ``9fc27a4`` only (Fast corner of the stitched timing).
 * Unit timing of the Application units with this release's changes, other than
   ``elm_frontend`` and ``elm_fp_issue`` (above).
 * Layouts: see Layout.
