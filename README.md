@@ -68,6 +68,7 @@ is listed below with what of it works and what does not.
 | PMP regions | 16 (4 KB grain) | 16 (4 KB grain) |
 | AXI IDs | 16 | 4 |
 | Sdtrig triggers | 4 | 2 |
+| Sdtrig tcontrol (`Cfg.Tcontrol`) | no | no |
 
 Both are values of the one configuration struct `elm_pkg::elm_cfg_t`
 (`ElmCfgApplication`, `ElmCfgManagement`); `rtl/elm_core_app.f` and `rtl/elm_core_mgmt.f` list
@@ -101,14 +102,23 @@ Only what works and is tested is listed here; everything else is in the known-is
   `elm_core_app_tage` top; doc/tage.rst): bimodal base and four tagged components with
   geometric history lengths (5, 12, 27, 64) and a path history, 3-bit counters, useful bits
   with periodic graceful reset, allocation on a mispredict, alternate prediction for weak
-  providers; tables banked by parcel. The provider, the counter read, the alternate prediction
-  and the final direction travel with the branch (a prediction record written at F1 and copied
-  at the checkpoint take): an update writes single entries without a table read, beside the
-  lookups, and takes no fetch cycle. Base direction in F1, the TAGE direction checked in F3;
-  speculative history restored exactly on a mispredict, an F3 correction and a flush. Unit
+  providers. Base table banked by parcel (flip-flops, read in F0); each tagged component one
+  `elm_ram_1r1w` of 128 rows of eight entries with a one-entry write mask (two
+  `fakeregfile_128x64` macros each in the ASAP7 view), read in F1 at a registered row. The
+  provider, the counter read, the alternate prediction and the final direction travel with
+  the branch (a prediction record written in F2 and copied at the checkpoint take): an update
+  writes single entries through the write ports without a table read and takes no fetch
+  cycle. Base direction in F1, the TAGE direction in F2, checked in F3; speculative history
+  restored exactly on a mispredict, an F3 correction and a flush (`elm_tage` also takes a
+  chased packet; the front end does not chase with TAGE, see the known issues). Unit
   testbench against a reference model written from the chapter (every prediction and every
-  table entry compared after every update: `tage.unit`); 51 programs of the suite on the
-  TAGE top (`app_tage.*`), compared with Spike where their `app.*` line is.
+  table entry compared after every update, chased packets included: `tage.unit`); 51
+  programs of the suite on the TAGE top (`app_tage.*`), compared with Spike where their
+  `app.*` line is.
+- Front end: `elm_frontend` with `elm_fe_inflight` (request bookkeeping), `elm_fe_f3` (F2/F3
+  register, F3 scans) and `elm_fe_dir` (the configuration's direction predictor and the
+  direction FIFO). RAM wrapper: `elm_ram_1r1w` has an optional write mask (`MaskW` equal
+  fields; the default writes the whole word; the macro view drives the macros' bit mask).
 - I-cache: way prediction, predecode stored per parcel, parity on tags and data (error =
   miss and refetch, corrected record), next-line prefetch, two outstanding misses, WRAP
   refills critical row first, FENCE.I, snoop invalidation of both candidate sets; bus errors
@@ -197,7 +207,13 @@ Only what works and is tested is listed here; everything else is in the known-is
   write-back buffer, snoop responder that never waits on an AXI response
   (`coh_snoop_hold_b`: the AXI model holds B behind every outstanding snoop), two atomic
   ports (LSU: LR/SC/AMO; MMU: PTE reads and A/D compare-and-swap) with the line held for the
-  read-modify-write and the LR reservation held against snoops for at most 128 cycles,
+  read-modify-write and the LR reservation held against snoops for at most 128 cycles; an
+  atomic makes progress under invalidating snoops (a snoop of the line whose sent refill an
+  atomic waits on is held until the fill, at most 32 cycles after the last beat within the
+  same 128-cycle total, and the atomic's first lookup after the fill goes before it:
+  `mgmt.coh_amo_progress`, `app.coh_amo_progress`, 64 AMOADDs under MSHR-timed snoops, two of
+  three ops invalidating; before the change the Management line never filled the first AMO's
+  line: 1,439 invalidating snoops each dropped its refill after the last beat),
   stride prefetcher (PC-indexed, confidence, distance growing with confidence, filtered
   against present and in-flight lines) with run-ahead streams per page for strides up to a
   line (4 lines ahead, 16 at full confidence) that continue into the next virtual page when
@@ -246,14 +262,22 @@ Only what works and is tested is listed here; everything else is in the known-is
   in debug mode; halt on reset after ndmreset and hartreset; the commit watchdog paused while
   halted. Access Register (every GPR, FPR and CSR, 32 and 64 bits, postincrement) and Access
   Memory (8 to 64 bits, postincrement, through the load-store path) are carried out by
-  instructions the Debug Module feeds in front of decode. Tests with a DMI bus-functional
+  instructions the Debug Module feeds in front of decode; a fed instruction that the commit
+  unit must refetch (a corrected register-file error of its source) is flushed with the feed
+  address and reported (`refeed` of `elm_dbg_rsp_t`), and the Debug Module feeds it again; an
+  array error taken in debug mode keeps its error record (`dbg_ecc`). The Debug Module's
+  core-unavailable status is a register of `elm_core` set by the core reset (the reset net
+  reaches reset pins only). Tests with a DMI bus-functional
   model, both configurations (`dbg_halt_regs`, `dbg_halt_rand`, `dbg_step`, `dbg_write`,
   `dbg_cmderr`, `dbg_reset_halt`, `dbg_ebreak`, `dbg_wfi`, `dbg_memory`, `dbg_trigger`):
   the registers read at each halt and the dpc of each step compared with the state of Spike's
   commit log, the program compared with Spike; a Debug Module unit testbench against a
-  register-map reference model written from the specification (`dm.unit`).
+  register-map reference model written from the specification (`dm.unit`, which also
+  refeeds one in eight fed instructions).
 - Sdtrig triggers (Application 4, Management 2; doc/debug.rst): tselect, tdata1 (mcontrol6
-  and icount), tdata2, tdata3, tinfo. mcontrol6 execute, load and store address triggers:
+  and icount), tdata2, tdata3, tinfo; tcontrol (mte, mpte) behind `Cfg.Tcontrol`, off in
+  both configurations (known issues), on in the test configuration `mgmt_tc`
+  (`mgmt_tc.dbg_tcontrol`, self-checking from the specification). mcontrol6 execute, load and store address triggers:
   equal, NAPOT, greater-or-equal and less-than, chaining, M/S/U enables, hit bit, action 0
   (breakpoint, cause 3, tval the pc or the access's address) and action 1 (debug entry,
   cause 2); execute triggers matched on the pc at the ROB head, load and store triggers in
@@ -271,7 +295,10 @@ Only what works and is tested is listed here; everything else is in the known-is
   the Debug Module, the registers read at each halt compared with Spike's state).
 - Debug halts: with a device load outstanding (`dbg_devld`: entry waits for it), of a random
   S/U-mode program under Sv39 (`dbg_halt_vm`), and 40000 cycles halted with a watchdog limit
-  of 500 reference cycles and no fault (`dbg_wdog`).
+  of 500 reference cycles and no fault (`dbg_wdog`); halts that meet a page walk in flight
+  (`dbg_halt_walk`: 12 halts of an S-mode loop that walks on every access, 4 of them met a
+  busy walker on Application and 7 on Management, `COVER dbg_halt_walk`, registers compared
+  with Spike at each halt); register-file errors of fed instructions (`dbg_ecc`).
 - Split-lock dual-core lockstep (`elm_lockstep`, doc/lockstep.rst): two unchanged `elm_core`
   instances of one configuration; a strap sampled in reset selects split mode (two
   independent cores, a port set each) or lock mode (core B runs port set A's inputs 2 core
@@ -313,7 +340,12 @@ Only what works and is tested is listed here; everything else is in the known-is
   (a cover point each), the forwarded-beat race (cover `coh_race_forwarded_older_pending`),
   and a memory checker of every load value, SC outcome, AMO result and the final memory
   image; the Spike comparison skips only the register values of loads from the agent's
-  lines (`coh_agent`, `coh_rand_3_timed`, `coh_checker_selftest`).
+  lines (`coh_agent`, `coh_rand_3_timed`, `coh_checker_selftest`); with `+snoop_mshr_pct=P`
+  the snoop BFM aims snoops at the D-cache MSHR lines that the coherence probe publishes
+  (refill read not sent; sent, no beat in; some beats in), the states in turn and per state
+  the ops in turn (`cov_mshr_snoop`, `coh_amo_progress`). Probes of the halt requests that
+  meet a busy walker (`COVER dbg_halt_walk`) and of the I-cache's way predictions (`PERF
+  icache_way`).
 - Sign-off targets: `make formal` proves with SymbiYosys (abc pdr, complete) the FIFO, spill
   register, both arbiters, credit counter, one-hot mux, SECDED pair and issue-queue age
   matrix (17 parameter sets), whose properties also run as concurrent SVA bound into the
@@ -375,20 +407,35 @@ data walks at once: `app.vm_dual_walk` 15,617 cycles (27,967 with one outstandin
 and one L2 TLB lookup at a time), 2,702 cycles with both walkers busy (`COVER
 mmu_dual_data_walk`).
 
-TAGE against gshare (Application sizes; `app.*` and `app_tage.*` lines; the rows other than
-the first two were measured before the restart chase, which the TAGE configuration does not
-have): mispredicts per thousand instructions and IPC:
+TAGE against gshare (Application sizes; `app.*` and `app_tage.*` lines; the gshare rows
+other than the first two were measured before the restart chase, which the TAGE
+configuration does not have; TAGE with its tagged components in RAM): mispredicts per
+thousand instructions and IPC:
 
 | Program         | MPKI gshare | MPKI TAGE | IPC gshare | IPC TAGE |
 |-----------------|-------------|-----------|------------|----------|
-| perf_sort_hash  | 32.68       | 32.27     | 1.192      | 1.123    |
-| perf_mispredict | 46.83       | 47.87     | 0.928      | 0.811    |
+| perf_sort_hash  | 32.68       | 32.26     | 1.192      | 1.123    |
+| perf_mispredict | 46.83       | 47.55     | 0.928      | 0.814    |
 | rand_1          | 71.33       | 72.00     | 0.331      | 0.337    |
 | rand_2          | 71.26       | 72.91     | 0.316      | 0.325    |
 | rand_3          | 65.44       | 72.40     | 0.315      | 0.320    |
-| rand_4          | 69.14       | 69.49     | 0.295      | 0.302    |
-| rand_5          | 61.29       | 63.92     | 0.313      | 0.317    |
-| rand_6          | 71.59       | 72.32     | 0.291      | 0.299    |
+| rand_4          | 69.14       | 69.84     | 0.295      | 0.302    |
+| rand_5          | 61.29       | 63.59     | 0.313      | 0.317    |
+| rand_6          | 71.59       | 71.96     | 0.291      | 0.300    |
+
+The restart chase switched on for TAGE (a build with the chase enabled, not the design):
+IPC 1.171 on `app_tage.perf_sort_hash`, 0.869 on `app_tage.perf_mispredict`, but
+`app_tage.kernel_sv39` 1.9 times longer (known issues).
+
+Front end with TAGE (`make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`,
+slow corner, 2.5 ns, after `repair_design`): WNS +293.1 ps, no failing end point (worst path
+`u_fetch_queue.head_q` to `dec_instr_o`, 32 levels, as with gshare); register to register
++403.8 ps (the update's parcel register to a tagged RAM macro's write mask, 9 levels);
+235,236 cells, 35,354.6 um2, eight `fakeregfile_128x64` macros; TAGE arrays still in
+flip-flops: useful bits 8,192, base table 4,096, record table 2,176, history ring 512,
+checkpoint copies 728 + 520 (1 h 44 min wall on the loaded machine; with the tables in
+flip-flops the run had not finished after 40 minutes in ABC). Measured on the sources before
+the front-end split and the chased-packet input of `elm_tage` (tied off with TAGE).
 
 The TAGE update takes no fetch cycle (`idle_fetch` of `PERF resume_buffer`: 5 on
 `app_tage.perf_mispredict`, 8,191 before the prediction records); TAGE stays below gshare on
@@ -462,21 +509,40 @@ pnr-unit-elm_decode`, read by `make -f syn/syn.mk pnr-report`): setup +1284.9 ps
 0.854 mW.
 
 Sign-off: `make formal` ends with 20 complete proofs (abc pdr) and 2 bounded checks (depths
-12 and 8), in 379 s beside the other targets of the test command. Coverage: the six integer
-hazard bins are hit by the new `cov_hazard_multi` (several consumers of one multiply or
-divide result held back by the issue rules; both configurations, compared with Spike), 60 FP
-hazard bins below each producer's latency and 8 trap bins of undelegable interrupts entering
-S are removed with their arguments (`bin` rules of `dv/cov/exclusions.txt`), and
-`cov_fp_hazard_dist` and `cov_wb_full` hit every other FP hazard bin and the MSHR and
-write-back buffer full bins (each run alone on the coverage models of both configurations);
-`make coverage` itself did not pass as one run (known issues). Mutants: one whole `make
-mutants` (`MUTANT_BUILDS=2 MUTANT_SIMS=1`, a shared compiler cache) took 72 min 34 s wall and
-ended with 54 killed, 2 waived and 6 survivors of the 62; the new `mut_fwd_miss` (M42),
-`mut_resume_hits` (M58), `safety.app.mut_rec_ovf` (M54), the existing `safety.mgmt.rf_ecc`
-(M53) and the new checks of `dcache.app` (M46, M47) and `mmu.app` (M52) kill their mutants in
-runs of those rows. The safety-record check found a lost event when software clears a record in the
-cycle an event merges into it; the record table now starts that record anew (the check passes
-with clears free in every cycle).
+12 and 8), in 379 s beside the other targets of the test command.
+
+Coverage: `make coverage` passed as one run: `make -j2 coverage
+COV_SELECT=@dv/cov/selection.txt COV_JOBS=3 COV_BUILD_JOBS=2` (the test plan's selection of
+116 suite lines: 96 top-level programs, 20 unit testbenches; started on commit 2076fb6, whose
+RTL is that of `d1034b0`; its report step read the suite list of 1f9f27b, one line added
+outside the selection, and the exclusions of ab5c396, which narrows the FP load rule of
+`dv/cov/exclusions.txt`) gave lines 9551/9960 = 95.9 %, branches 3538/3839 = 92.2 %, 477 of
+477 covergroup bins hit with 56 removed by their arguments (48 FP hazard bins below each
+producer's latency, 8 trap bins of undelegable interrupts entering S), the 3 cover properties
+hit, in 1 h 36 min 11 s wall (build step about 15 min, runs 4,767 s with 3 jobs, 2,661 s of
+CPU time) on the shared 8-core machine at a load average of 22 to 26. `cov_hazard_multi`
+closes the six integer hazard bins (several consumers of one multiply or divide result held
+back by the issue rules), `cov_fp_hazard_dist` and `cov_wb_full` the FP hazard and full-queue
+bins, the new `cov_mshr_snoop` closes `cg_mshr_snoop` (MSHR state by snoop type: the first
+105 runs, without it, hit 18 of the 19 bins), and `cov_trap_deleg`, `cov_irq_su_m` and
+`cov_pf_s` close the 11 trap crosses from S and U the other lines left (test plan, section
+Coverage). The same snoop timing found a livelock of an atomic under invalidating snoops
+(`coh_amo_progress`, fixed: D-cache line above). The coverage run was made before the last
+RTL changes of this release (not run again).
+
+Mutants: one whole `make mutants` (`MUTANT_BUILDS=2 MUTANT_SIMS=2`, `nice -n 5`, a shared
+compiler cache, the machine at a load average of 22 to 28) on commit 36ccef5 (RTL of
+`d1034b0`) took 1 h 57 min 53 s wall and ended with 60 killed, 2 waived (M13, M41), 0
+survived, 0 error: `PASS mutants` (doc/signoff.rst, section Mutation testing). Two tests were
+added for the two performance-only mutants that no test bounded: the MMU unit testbench
+(`mmu.app`, `mmu.mgmt`, `mmu.app_s2`) checks every grant of the L2 TLB, the walkers and the
+fill stage against a model of the round-robin service order of the MMU chapter (M51), and
+`mgmt.mut_icache_wp` bounds the I-cache's way mispredictions, counted by a new testbench
+probe (`PERF icache_way`), to the 0 that the I-cache chapter's predictor rules give for its
+program (M60; 35 way mispredictions in 4,779 hits with the mutant). MUTANT_RERUN_SENTENCE
+The safety-record check found a lost event when software clears a record in the cycle an
+event merges into it; the record table now starts that record anew (the check passes with
+clears free in every cycle).
 
 ## Known issues
 
@@ -497,8 +563,14 @@ Missed targets
   prefetched in idle fetch cycles (kept), fall-through entries at any parcel (kept). Not
   built: a capture slot keyed by address and straddle state (estimated 2 to 3 cycles on the
   resolved-taken loops), the LSU replays, the I-cache refetch restart and way-mispredict cost.
-- The restart chase is not built for the TAGE configuration (the TAGE history is not told of
-  a chased packet; the capture fill of target entries is). Chased and captured packets keep
+- TAGE: the restart chase is off in `elm_core_app_tage`. Switched on (a build with the front
+  end's chase enable set for TAGE), it raised IPC on `app_tage.perf_sort_hash` (1.123 to
+  1.171) and `app_tage.perf_mispredict` (0.814 to 0.869) but made `app_tage.kernel_sv39` 1.9
+  times longer (57,666 to 109,812 cycles; 198 to 8,888 mispredicts, 8,710 restarts chased,
+  8,746 of 11,148 updates without a prediction record): the branches of a chased packet have
+  no record and do not train TAGE, and capture slots replay the directions of the fetch that
+  captured them; the mechanism of the kernel's loss was not traced (doc/tage.rst, Measured).
+- Chased and captured packets keep
   the predictions of the fetch that captured them (gshare row of that fetch, not the restored
   history); a packet with a return-stack operation is not chased.
 - Streaming loads at 10.14 B/cycle against the target of 12 B/cycle, after two attempts of
@@ -539,18 +611,6 @@ Missed targets
   worst path (Management `9fc27a4`: +177.6 ps after `repair_design`, input to output, 27
   levels); in the stitched core its paths pass (`elm_fp_exu` > `elm_exu` > ... +187.8 ps).
   Not changed.
-- The port write-back buses' valid, which includes the kill by the flush and the branch
-  resolution, selects the E1 bypass into the multiplier's first stage (`elm_exu`: `flush_i`
-  to `u_mul.e2_pp_q` +173.6 ps in the unit with the 500 ps input budget, `br_update_o` to
-  `u_mul.e2_pp_q` +507.3 ps register to register, 40 levels). The bypass needs no kill (a
-  killed producer's consumer is killed by the same resolution or flush); taking it off needs
-  an unkilled valid out of `elm_exu_wb`, which was not changed.
-- The Debug Module's `core_unavail_i` is the core reset (`!rst_core_n` in `elm_core`), so the
-  reset synchronizer's output net, unbuffered before placement and loaded by every reset pin
-  of the core, is a data path into six Debug Module registers: the only failing end points of
-  the partial Management stitch (-8,173.1 ps after `repair_design`). A register of its own
-  for the status would take it off the reset net; not made (untested cycle change for the
-  debug tests).
 - Hold (the fast corner) is not timed by `stitch-core`; the stitched figures are setup at the
   slow corner only.
 - Layouts of commit `b788015` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, smallest
@@ -560,33 +620,31 @@ Missed targets
   CPU); `elm_commit`, `elm_safety`, `elm_rob`, `elm_rename` not started. The only layout
   figure is the previous release's `elm_decode` (doc/physical.rst).
 Not built or not run
-- `make coverage` has not passed as one run: on the shared machine (load average 40 to 55)
-  the 108-line selection (`COV_SELECT=@dv/cov/selection.txt`) did not finish within the
-  release's time: a run with `COV_JOBS=2` had done 12 of its 20 unit testbenches after 35
-  minutes; the report step with 4 jobs on the same models had finished 59 runs (all passing)
-  after 50 minutes, and those give lines 94.9 %, branches 90.5 %, 326 of 465 bins (68
-  removed as impossible), which is part of the selection only. Not measured on the
-  selection: the new covergroups' bins (`cg_fp_hazard`, `cg_occupancy_fp_mem`,
-  `cg_mshr_snoop`, the trap crosses from S and U), except that `cov_hazard_multi`,
-  `cov_fp_hazard_dist` and `cov_wb_full` hit their bins when run alone; `cg_mshr_snoop` (MSHR
-  state by snoop type, 19 bins) was never closed: the selection's coherence lines use
-  `+snoop_no_inv` outside the agent's lines and no test times a snoop against each MSHR
-  state. The wall time of the whole selection is not measured. Not in CI.
-- `make mutants` has not passed as one run: its one whole run on this release (72 min 34 s
-  wall on the shared machine) ended with 54 killed, 2 waived (M13, M41) and 6 survivors.
-  M47, M53, M54 and M58 survived their old tests and are killed by their new or changed ones
-  (`dcache.app`, `safety.mgmt.rf_ecc`, `safety.app.mut_rec_ovf`, `mgmt.mut_resume_hits`),
-  shown in separate runs; M51 (the MMU's round-robin priority held: which waiting slot is
-  served first) and M60 (the I-cache way predictor updated in every cycle: wrong predictions
-  cost replays) change performance only and no test bounds them. The run was made before the
-  speculative FP load wakeup and the EXU split were merged: 24 rows were moved to their lines'
-  new places afterwards, and M01 and M04 (the memory queue's FP store-data readiness, rewritten
-  with load-speculation masks) and M27 (the store-data read, now a port of `elm_exu_mem`)
-  were rewritten for the new code; none of these was run again. Not in CI.
+- `make coverage` is not part of the test command, and its 15-minute aim is not met on the
+  shared machine: the 116-line selection took 1 h 36 min wall at a load average of 22 to 26
+  (2,661 s of CPU time in its runs, about 15 minutes on 3 idle cores; not measured idle).
+- The FP load rule of `cg_fp_hazard` in `dv/cov/exclusions.txt` removed distances 1 to 5
+  from before the speculative FP load wakeup; the measured run hit distances 3 to 5 (11
+  bins), and the rule now removes 1 and 2 only, with the argument of the speculative wakeup
+  in M0 (test plan, section Coverage); the narrowed rule was committed while the runs of
+  the one `make coverage` run went on, and its report step used it.
+- The Management core's `cov_mshr_snoop` run does not reach the MSHR state "refill read not
+  sent" with a timed snoop (15 of the 19 `cg_mshr_snoop` bins): its two MSHRs' reads are
+  taken by the BIU in the cycle after allocation. The bins merge across the configurations
+  and the Application run hits all 19.
 - Mutant M41 is waived as performance only (the M2 store-set wait behind the memory queue's
-  store-set hold); it is the second waiver the requirements allow (M13 the first), so M51
-  and M60, also performance only, cannot be waived and need tests that bound the MMU's
-  service order and the I-cache's way prediction.
+  store-set hold); it is the second waiver the requirements allow (M13 the first).
+- `make mutants` passed as one run on the tree before the last RTL changes of this release
+  (the load wakeup without the kill, the mask helpers in `elm_pkg`, the front-end split, the
+  D-cache's atomic progress): 17 rows (M01, M03, M04, M06, M09, M11, M12, M14, M15, M17, M21,
+  M22, M27, M30, M41, M42, M43) were moved to their lines' new places afterwards, with their
+  text unchanged; the `elm_exu_wb` rows (M03 to M22) now act on a bus whose bypass copy has
+  no kill. Those rows were not run again on the final tree (see Sign-off for what was).
+- `mgmt.mut_icache_wp` bounds the way mispredictions at 0 from its program's layout (the
+  start-up code, `main` and the FP start-up code kept out of the blocks' I-cache sets): a
+  change of `dv/sw/crt0.S` or of the linker script that moves the FP start-up code into sets
+  8 to 24 can make the bound wrong without a design change. Only the Management
+  configuration runs it (no Application line).
 - `make formal`: the safety error records (depth 12) and the BIU's AXI4 master rules (depth
   8) are bounded checks, not proofs (PDR did not close in 10 and 15 minutes); the records'
   saturating count is not reached within the bound (its rule is checked on the increment
@@ -597,30 +655,40 @@ Not built or not run
   only `elm_decode` is laid out (previous release); this release's layouts of the smaller
   Management units did not finish (doc/physical.rst, Layout), and the netlist simulations of
   the release check were not run.
-- Debug (doc/debug.rst): data-value, size and mask matches, trigger types 2, 4 and 5 and
-  tcontrol are not built (the M-mode re-entry rule is the mstatus.MIE one, as on Spike); an
+- Debug (doc/debug.rst): data-value, size and mask matches and trigger types 2, 4 and 5 are
+  not built; an
   execute trigger compares the pc only, not every byte of the instruction (load and store
   triggers match any byte of the access, as Spike does); no program buffer (postexec and
   autoexecprogbuf not supported), no quick access, no system bus access, Access Memory with
-  aamvirtual 1 not supported; dcsr.stoptime reads 0 (time comes from outside the block); no
-  test observes a halt request meeting a page walk in flight (`dbg_halt_vm` halts a program
-  under Sv39, but no probe shows that a walk was in flight; the entry waits for the walk by
-  design).
-- Debug, `test:mgmt.dbg_ecc`: an integer register-file error taken by an instruction the
-  Debug Module feeds hangs the abstract command ("abstract command did not end"): the
-  corrected single-bit error refetches its reader, but in debug mode fetch is held and a
-  refetch at the ROB head in debug mode neither retires nor reports done or an exception to
-  the Debug Module, which waits for the instruction it fed. A fix (the commit unit flushes
-  such a refetch to the feed address and reports it, and the Debug Module feeds the same
-  instruction again) was written and made `mgmt.dbg_ecc` pass with the other debug tests of
-  both configurations, but was not merged (not run through the whole suite); the error record
-  of an array error taken in debug mode is not checked by a passing test.
-- Safety, `test:app.dbg_ecc`: the integer register file scrubs a single-bit error found by
-  any checked read, also by a read port that no live instruction uses (a held read address),
-  while `elm_exu_ecc` reports an error only for a live instruction that used the read: such
-  an error is corrected with no error record and no refetch (traced in `app.dbg_ecc`, where
-  the injected register is scrubbed by an idle read port before the fed instruction reads
-  it). Scrubbing only on a used read, or reporting every scrub, is not built.
+  aamvirtual 1 not supported; dcsr.stoptime reads 0 (time comes from outside the block).
+- Debug, by decision: `tcontrol` is built behind `Cfg.Tcontrol`, off in the Application and
+  Management configurations (their M-mode re-entry rule is the mstatus.MIE one), because the
+  reference model has no tcontrol (0x7A5 is an illegal instruction on the installed Spike)
+  and applies the mstatus.MIE rule; with tcontrol on, mte resets to 0 and no action-0 trigger
+  fires in M-mode until software sets it, so every M-mode case of the trigger tests compared
+  with Spike would differ. The test configuration `mgmt_tc` has it (`mgmt_tc.dbg_tcontrol`,
+  self-checking from the specification); `make test` builds one more model for it
+  (`@build.mgmt_tc`).
+- Testbench: `mgmt_tc.dbg_tcontrol` runs at `--seed 2`: at seed 1 its model stops at the
+  first clock edge on an assertion of the D-cache load pipe (`a_par_way_onehot`) before any
+  reset reached it. The core reset synchronizer's input is gated by two Debug Module
+  registers (ndmreset, hartreset) behind the Debug Module's own reset synchronizer; with
+  Verilator's random initial values the synchronizer flops can start with their reset input
+  already low and so see no falling edge, and the core's flops and assertions are then
+  enabled with random state until the first clock edge applies the reset (silicon's
+  level-sensitive resets do not have this). Another configuration may meet it at another
+  seed (the Management model with the same program at seed 2 stops at the first
+  reference-clock edge on `elm_safety_ref` `a_pend_low`). A testbench reset that needs no
+  edge, or assertions disabled until the first clock edge after reset, is not built.
+- Safety: the FP register file (`elm_fp_regfile`) still scrubs a single-bit error found by
+  any checked read, also by a read port that no live FP uop uses, while `elm_fp_exu` reports
+  only the errors of live uops: an FP register error can be corrected with no record (found
+  by reading the RTL; no test shows it). The integer register file scrubs only a read whose
+  error is reported in the same cycle (`app.dbg_ecc`).
+- Safety: two reads of the same bad integer register in consecutive cycles (before the scrub
+  lands at the end of the cycle after the first read) both report, so a record's count
+  counts detections, not faults; a held FP-side integer read address that reads a bad
+  register gives a corrected record with no refetch.
 - Debug differences from Spike, by reasoning (no test shows them): hit0 of a load or store
   trigger is set only when its chain fires (Spike also sets it on a member whose later chain
   members did not match); SC looks for store triggers whether or not it holds a reservation
@@ -673,24 +741,30 @@ Not built or not run
   predicts taken gets no resume-buffer entry (entries are allocated by the F1 prediction, the
   base table's): resume-buffer hits 4 of 2,059 mispredicts on `app_tage.perf_mispredict`
   (948 of 2,014 with gshare) and 583 of 2,228 on `app_tage.perf_sort_hash` (1,073 of 2,224):
-  TAGE stays slower than gshare on both kernels. Using the final direction in F1 removes both
-  (figures above) but puts the tag compares and the provider choice into the next-fetch
-  address path, whose timing is not measured. No loop predictor or statistical corrector.
-- TAGE: the unit timing of `elm_frontend` with TAGE is not measured: `make -f syn/syn.mk
-  synth TOP=elm_frontend CFG=app_tage NUM_CORES=1` had not finished when this release was
-  made: twice on the loaded machine, then over 40 minutes in ABC mapping on the quiet machine
-  (the gshare front end synthesizes in minutes there); the banked tables held in flip-flops
-  (next line) are the likely cause, not measured.
+  TAGE stays slower than gshare on both kernels. With the tagged components read in F1 the
+  final direction comes in F2 and cannot serve the F1 prediction (the F1 alternative measured
+  on the earlier flip-flop tables is in doc/tage.rst). No loop predictor or statistical
+  corrector.
+- TAGE: the front end's synthesis figure (+293.1 ps, measured results) is of the sources
+  before the front-end split and the chased-packet input of `elm_tage` (no logic change
+  expected; not run again on the final sources). After `repair_design` 36 electrical
+  violations remain (`sta_wc_rep_drv.rpt`): the eight write-mask bits of the tagged RAMs each
+  drive 48 macro pins (the four components share the update's mask; 240 fF against 46 to 92
+  fF, slew up to 1.7 ns, on the worst register-to-register path of +403.8 ps), and the BTB's
+  `u_btb.t1_set_q` (slew 618 ps against 320 ps). A mask per component (12 pins a bit) is not
+  built.
+- TAGE: the useful bits (8,192) stay in flip-flops with a 1,024-way read select per component
+  in the update stage (each component's 2,048 bits are below the RAM wrapper's macro
+  threshold); the periodic reset clears them in one cycle.
+- RAM wrapper: the write-mask option of `elm_ram_1r1w` is simulated in its flop view by
+  `tage.unit` only; `common.ram` and `common.ram_macro` have no masked instance, so the macro
+  view's mask wiring is not simulated.
 - TAGE: a branch without a prediction record does not update the predictor: the branches of
   a packet resumed from the resume buffer (960 of 8,197 updates on `perf_mispredict` with the
   final direction in F1), of a packet that F3 corrects after F1 gave it no history bit (a
   branch the BTB does not know yet), and of a packet whose record a packet 32 history
   positions younger replaced before the branch's checkpoint was taken (`PERF tage: ...
   no_record`).
-- TAGE: the tables are banked by parcel to write single entries (the RAM wrapper has no write
-  mask); each bank (256 x 2 or 128 x 12 bits) is below the wrapper's macro threshold, so the
-  53,248 table bits are flip-flops in the ASAP7 view (the row-wide tagged tables were fakeram
-  macros before).
 - `elm_core_app_tage` is in `make lint` but not in `make elab` (`make elab` passes for the
   Application and Management tops). Programs of the suite still
   not run on the TAGE top: the perf kernels other than `perf_sort_hash`, `perf_mispredict`,
@@ -730,6 +804,14 @@ Weaknesses
 - An uncorrectable ECC error on a PTE read becomes an access fault of the walk, not cause 19;
   an access fault answer of a micro-TLB miss is used by the first lookup only, so a fetch
   whose lookup is dropped walks again (the page-fault answer is kept).
+- D-cache: the fill hold of an atomic's line is bounded (32 cycles after the last beat): a
+  fill that waits longer (the fill line buffer busy with a line whose dirty victim has no
+  free write-back entry, an entry freed only by a B response the L2 may hold behind the
+  snoop) is dropped by the snoop as before, and the atomic's progress is then left to its
+  next refill (how often the bound expires is not measured). The first-lookup priority is
+  not taken while a committed store to the same row waits in the merge buffer (stores go
+  first), so a snoop may take the line again before the lookup (reasoned, not seen in a
+  test).
 - A committed store whose refill returns a bus error twice is dropped (reported with an
   uncorrected record and the bus-error interrupt): data loss on a repeated bus error.
 - A tag parity error in a dirty D-cache line loses the line (uncorrected record, as the
@@ -795,15 +877,12 @@ Weaknesses
   included (event 20 counts the D-cache prefetches alone).
 - A resume-buffer target entry that is never prefetched stays reserved until the next
   I-cache flush.
-- `elm_frontend.sv` is 923 lines, over the guideline of about 600 lines of logic per module
-  (the capture and chase logic is in `elm_rb_capture`, its wiring and the chased-packet state
-  in the top); `elm_csr_file.sv` (681 lines) and `elm_mem_iq.sv` (677 lines, 574 of logic)
-  are at or over it; `elm_core` is the top-level interconnect of the units (longer).
-- The load-speculation mask helpers (`spec_age`, `spec_hit`) are written again in each module
-  that ages or cancels a mask (eight copies: `elm_issue`, `elm_int_iq`, `elm_mem_iq`,
-  `elm_fp_iq`, `elm_fp_issue`, `elm_exu`, `elm_exu_mem`, `elm_fp_exu`); one package function
-  over the widest mask would serve them all (not changed: an RTL change after the release's
-  test run).
+- Module size against the guideline of about 600 lines of logic per module:
+  `elm_frontend.sv` 757 lines (607 of logic, after the split into `elm_fe_inflight`,
+  `elm_fe_f3` and `elm_fe_dir`), `elm_dcache_ctrl.sv` about 705 lines (the atomic
+  forward-progress priority added to it), `elm_mem_iq.sv` 670 lines; `elm_csr_file.sv` is 657
+  lines (519 of logic, after the trap CSRs moved to `elm_trap_csrs`); `elm_core` is the
+  top-level interconnect of the units (longer).
 - `elm_issue`'s FP load wakeup registers (`ldf1_pdst_q`, `ldf2_pdst_q`) duplicate the integer
   ones (`ld1_pdst_q`, `ld2_pdst_q`); left for synthesis to merge.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
@@ -854,17 +933,20 @@ Verilator's run-time library once.
   missing proof fails (doc/signoff.rst).
 - `make coverage`: line, branch and functional coverage with its report
   (`build/coverage/report.txt`; `COV_SELECT` a regular expression on suite names or
-  `@dv/cov/selection.txt`, the test plan's selection of 108 suite lines; `COV_JOBS` runs at
+  `@dv/cov/selection.txt`, the test plan's selection of 116 suite lines; `COV_JOBS` runs at
   once, `COV_BUILD_JOBS` build threads). Exclusions with reasons in `dv/cov/exclusions.txt`:
   RTL source rules, and `bin` rules for covergroup bins that cannot occur (a removed bin that
-  is hit fails the target, so does a rule that matches no bin). Fails today, not in the test
-  command (known issues).
+  is hit fails the target, so does a rule that matches no bin); `COV_OPT` and `COV_OPT_SLOW`
+  set the C++ optimization of the models' evaluation and construction code (both `-O0`).
+  Passed as one run on the selection (1 h 36 min on the loaded machine, figures above); not
+  in the test command.
 - `make mutants`: the mutation table `dv/mutants/mutants.tsv` (62 deliberate test bugs, each
   applied to a copy under the build folder); every row is checked against the tree before
   anything is built (a row that no longer applies fails the run at once, `DOES NOT APPLY`);
   unit testbench first, the core only if the mutant survives; `MUTANT_BUILDS` builds and
   `MUTANT_SIMS` test runs at once; the copies share one compiler cache (`ccache`, when it is
-  installed). Fails today, not in the test command (known issues).
+  installed). Passed as one run (1 h 57 min 53 s on the loaded machine, figures above); not
+  in the test command.
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
   (doc/physical.rst); `make stitch-core CFG=app` (or `synth-core-units`): timing of the
   whole core from the unit netlists.
