@@ -756,10 +756,20 @@ figure of this release; the Management ``elm_dcache`` and the earlier Applicatio
 Front end with TAGE
 -------------------
 
-``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` on the TAGE design
-of doc/tage.rst (its tables banked by parcel, flip-flops in the ASAP7 view) was started and
-had not finished (Yosys' ABC mapping, on the loaded machine) when this release was made: the
-front end's unit timing with TAGE is not measured (no WNS, no worst path).
+``make -f syn/syn.mk synth TOP=elm_frontend CFG=app_tage NUM_CORES=1`` with the tagged
+components in ``elm_ram_1r1w`` with a one-entry write mask (doc/tage.rst; eight
+``fakeregfile_128x64`` macros), after ``repair_design``: WNS +293.1 ps, no failing end point;
+worst path ``u_fetch_queue.head_q`` to ``dec_instr_o`` (32 levels, as with gshare); register
+to register +403.8 ps (the update's parcel register to a tagged macro's write mask, 9
+levels); 235,236 cells, 35,354.6 um2, 30,236 flip-flops. TAGE arrays still in flip-flops:
+useful bits 8,192, base table 4,096, record table 2,176, history ring 512, checkpoint copies
+728 and 520, each below the RAM wrapper's threshold or read by more ports than a macro has
+(doc/tage.rst). 36 electrical violations remain after repair (the shared write-mask bits
+drive 48 macro pins each; known issues). 1 h 44 min wall on the loaded machine; with the
+tables in flip-flops the same target had not finished after 40 minutes in ABC. Measured on
+the sources before the front end's split into ``elm_fe_inflight``, ``elm_fe_f3`` and
+``elm_fe_dir`` and before the chased-packet input of ``elm_tage`` (tied off with TAGE); not
+run again on the final sources.
 
 Stitched timing of this release
 -------------------------------
@@ -1329,12 +1339,108 @@ violation: from the L2 TLB's fill register ``u_l2tlb.fl_q`` to a TLB macro's wri
 (sum of the 16 units: 2,179,554 cells, 207,471 flip-flops, 308,338.7 um2, the glue not
 included); ``elm_issue`` is then the tightest unit that meets (+68.2 ps, input to output).
 
-Not measured from this run: the stitched timing of the Application core at either corner
-(``stitch-core`` of that run, slow corner only, had just started at 00:23 UTC; the fast-corner
-stitch of ``syn/sta_stitch.tcl`` was not run on these netlists), and so every failing path
-across its units. The stitched Application
-figures of this chapter are still the partial ones with units as register stubs (Stitched
-timing of this release; Units and stitched timing of commit ``b788015``).
+The stitched timing of this run (both corners as synthesized; the run after
+``repair_design`` did not finish) is in Stitched cores of this release.
+
+Stitched cores of this release
+------------------------------
+
+Management, commit ``d0d7ccd`` (the RTL of this release but for the D-cache's atomic forward
+progress, ``b864822``, which changes ``elm_dcache`` only: +118.9 ps alone, doc/dcache.rst):
+``make -f syn/syn.mk synth-core-units CFG=mgmt SYN_JOBS=4 NUM_CORES=1`` on a clone, started at
+23:50 UTC, the 16 units done in about 35 minutes, then ``stitch-core`` (slow corner, as
+synthesized and after ``repair_design``). Every unit meets 2500 ps alone (slack in ps):
+
+============  =======  ======  ========  ========  ========  ========
+Unit            Cells   Flops  Area um2   WNS raw   WNS rep   r2r rep
+============  =======  ======  ========  ========  ========  ========
+elm_dcache    114,610  15,215  18,258.0     181.1     181.1     461.6
+elm_lsu        87,478   9,784  11,086.9     345.1     345.1     743.0
+elm_frontend   73,855   9,317  10,390.3     301.0     301.0     301.0
+elm_exu       108,875   6,404  12,652.4     121.7     121.7     392.4
+elm_fpu        53,692   2,861   6,422.6     175.1     175.1     283.7
+elm_icache     57,212  10,168  11,821.3     977.6     977.6   1,119.9
+elm_fp_exu     84,101   4,603   9,197.7     617.4     617.4   1,069.1
+elm_mmu        78,386  13,352  11,433.7     928.5     928.5   1,300.9
+elm_issue      30,251   6,011   4,768.0     649.0     649.0   1,492.2
+elm_rename     30,878   3,551   3,841.5     950.8     950.8   1,685.7
+elm_decode      3,104     550     431.3   1,140.3   1,140.3   2,086.6
+elm_fp_issue   19,189   3,319   2,939.1   1,127.6   1,127.6   1,733.6
+elm_rob        27,887   3,833   3,612.2     962.0     962.0   1,298.6
+elm_commit     24,815   3,281   3,221.8     646.2     646.2   1,347.1
+elm_biu        14,409   1,949   2,003.4   1,119.0   1,119.0   1,733.2
+elm_safety     29,798   5,320   4,087.2     370.8     370.8     370.8
+============  =======  ======  ========  ========  ========  ========
+
+Sum of the units: 838,540 cells, 99,518 flip-flops, 116,167 um2; the glue 2,430 cells
+(312.4 um2). Stitched, slow corner: as synthesized WNS +48.6 ps, TNS 0, no failing end point;
+after ``repair_design`` the same (+48.6 ps). The worst path is the FP result loop, the FPU's
+registered kill mask through the divider response, ``elm_fp_exu``'s bypass and the next FMA
+request into ``u_fma.red1_q`` (``elm_fpu`` > ``elm_fp_exu`` > ``elm_fpu``, 50 levels); the
+worst pairs between units after it: ``elm_fp_exu`` > ``elm_fpu`` +237.6 ps (50 levels),
+``elm_exu`` > ``elm_issue`` +247.6 ps (45 levels: the branch resolution through the
+divider's write-slot request, the issue cancel and rename's dispatch), ``elm_fp_exu`` >
+``elm_issue`` +279.7 ps, ``elm_exu`` > ``elm_fp_issue`` +285.9 ps. Against the stitch of
+``9fc27a4``: the nine end points of the core reset net into the Debug Module (-19.1 ns) are
+gone with the Debug Module's core-unavailable register, and ``elm_exu`` > ``elm_issue``
+(-148.6 ps) and ``elm_exu`` > ``elm_fp_issue`` (-107.7 ps) pass since the LSU's load wakeup
+and the address pipe's M0 valid no longer carry the kill of their cycle and the wakeup no
+longer waits for the address add and the row-crossing check (doc/lsu.rst, Kill and flush).
+
+Both corners on the same netlists (``stitch-core`` of this chapter's ``syn/sta_stitch.tcl``,
+a second run with ``STITCH_UNITS_DIR`` the folder above; as synthesized): slow corner setup
++48.6 ps and hold +37.1 ps, fast corner setup +443.3 ps and hold +7.5 ps, no failing end
+point at either corner; after ``repair_design`` the same figures at both corners.
+
+Application, commit ``d1034b0`` (Application units of ``d1034b0`` above; the stitch of the
+same run, slow corner, as synthesized; the
+fast corner from a second ``stitch-core`` run of this chapter's ``syn/sta_stitch.tcl`` on the
+same netlists with ``STITCH_REPAIR=0``): slow-corner setup WNS -238,105.3 ps, TNS
+-7,410,485.6 ps, 7,692 failing end points; hold +37.1 ps; fast-corner setup -96,156.0 ps (9
+failing end points, all the reset net), hold +1.4 ps (a BTB set register straight into a
+macro's write address). The worst nine end points are the unbuffered core reset net into
+the Debug Module, which the core-unavailable register of ``elm_core`` removes (commit
+``aebd45f`` on, as in the Management stitch above); then ``elm_mmu``'s ``INVx1`` of fanout 72
+(-1,544.1 ps, 12 levels; ``repair_design`` resizes it in the unit run). 21 pairs between
+units fail (``stitch.rpt`` of the run; slack in ps, levels):
+
+=========================  =========  ======  =================================================
+Start > end                Slack      Levels  Through
+=========================  =========  ======  =================================================
+elm_commit > glue          -5,487.1   7       ``dmode_q`` into the register the reset net reaches
+elm_commit > elm_dcache    -1,233.4   39      flush, M0 valid, LSU load request, data RAM address
+elm_exu > elm_dcache       -1,113.6   38      branch resolution, the same
+elm_mmu > elm_safety       -1,082.3   16      the L2 TLB fill net into the injection done
+elm_exu > elm_issue          -824.0   67      divider write-slot request, issue cancel, dispatch
+elm_exu > elm_fp_issue       -772.6   67      the same into the FP queue
+elm_lsu > elm_dcache         -596.5   28      through ``elm_exu``'s base bypass
+elm_commit > elm_issue       -591.1   60      flush, the chain of ``elm_exu`` > ``elm_issue``
+elm_rob > elm_issue          -557.5   60      ROB head into the issue cancel, dispatch
+elm_commit > elm_fp_issue    -539.6   60      as ``elm_commit`` > ``elm_issue``
+elm_exu > elm_lsu            -536.4   58      branch resolution into the LSU's completion
+elm_commit > elm_exu         -535.6   62      flush through the LSU into the ECC completion
+elm_fp_exu > elm_issue       -523.3   65      FP-to-integer slot request, cancel, dispatch
+elm_rob > elm_fp_issue       -506.0   60      as ``elm_rob`` > ``elm_issue``
+elm_fp_exu > elm_fp_issue    -471.8   65      as ``elm_fp_exu`` > ``elm_issue``
+elm_exu > elm_exu            -357.1   61      through the LSU's load wakeup
+elm_exu > elm_rename         -188.1   54      issue cancel into rename
+elm_dcache > elm_lsu         -187.4   60      the load response into the LSU
+elm_commit > elm_lsu         -183.1   54      flush through M0 into the LSU
+elm_issue > elm_issue        -155.9   54      cancel, rename's dispatch, the queues' masks
+elm_issue > elm_fp_issue     -104.5   54      the same into the FP queue
+=========================  =========  ======  =================================================
+
+These are the chains that the Management stitch of ``d0d7ccd`` no longer fails on after the
+load wakeup, the M0 valid and the bypasses lost the kill of their cycle (Management:
+``elm_exu`` > ``elm_issue`` +247.6 ps); those changes were not synthesized in the
+Application configuration: its units take about three hours on the loaded machine. Cuts
+that remain for the Application sizes: rename's dispatch without the issue cancel of the
+same cycle (the cancel applied one cycle later), the D-cache request's RAM address without
+the M0 kill (the kill applied to the request's valid in M1), and the LSU completion's kill
+from a register. The run after ``repair_design`` had not finished after an hour when this
+chapter was written; ``elm_lsu`` and ``elm_dcache`` of the final RTL (commit ``546cb31``,
+``make -f syn/syn.mk synth-units CFG=app SYN_UNITS="elm_lsu elm_dcache"``) were still in
+ABC mapping after an hour. Not measured.
 
 Area and arrays
 ---------------
@@ -1478,11 +1584,13 @@ is "not run" with the last stage its flow logged)::
   utilization). Cause: the configuration; ``syn/config.mk`` now lays ``elm_biu`` out at 25 %
   (about 366 um of perimeter), as ``elm_decode`` (the clone took that change on top of
   ``d1034b0``; it changes no other unit). Second attempt (a fresh flow run at 25 %): queued
-  behind ``elm_safety``, not started when this chapter was written.
+  behind ``elm_safety``, not started (the queue was stopped with ``elm_safety``).
 * ``elm_safety`` (first attempt): not run to the end; in detailed routing (``5_2_route``)
   at 00:05 UTC: the router's first pass took 62 minutes (36 minutes of CPU, peak 8.2 GB) and
   left 6,733 violations, and its first repair iteration had started, so there is no routed
-  figure (no setup, hold, DRC or power). The run was not stopped; it is not a failed attempt.
+  figure (no setup, hold, DRC or power). The run was stopped at 00:25 UTC, about three hours
+  after its start, to free its 7.5 GB for the release's other runs: not a failed attempt, and
+  not run again.
   Wall time of the stages: synthesis 1 minute, floorplan 1.3, placement 11, clock tree
   synthesis 3.3 (done 17 minutes into the run), global routing 34.5 (1,175 s of CPU; at load
   average 20 to 26 on 8 cores and with memory in swap). After global routing
@@ -1491,7 +1599,7 @@ is "not run" with the last stage its flow logged)::
   the synchronizer ``u_stop_sync``'s first to second stage) and +26.2 ps (``clk_ref``), no
   setup or hold violation; clock skew 28.7 ps (``clk_core``) and 11.0 ps (``clk_ref``).
 * ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename``: not run (queued behind the
-  two above when this chapter was written). By port bits against the die perimeter at 40 %
+  two above; the queue was stopped with ``elm_safety``). By port bits against the die perimeter at 40 %
   (about 10 port positions per um), ``elm_commit`` (3,128 bits, about 360 um at 40 %) is
   the next closest to the pin limit; the others have over twice the perimeter they need.
 
@@ -1589,29 +1697,22 @@ Not run
 
 In this release:
 
-* Stitched timing of the Application configuration with all 16 unit netlists of one commit:
-  its ``synth-units`` run of ``b788015`` finished no unit on the loaded machine, its units
-  of ``9fc27a4`` were not synthesized, and the run of ``d1034b0`` finished its 16 units at
-  00:23 UTC, its stitch not yet run when this chapter was written (Application units of
-  ``d1034b0``; the Management stitch of
-  ``9fc27a4`` with all 16 units is above). No failing path across the Application units has a
-  figure of this RTL. The fast corner of a stitched core was timed on the Management netlists of
-  ``9fc27a4`` only (Fast corner of the stitched timing).
-* Unit timing of the Application units with this release's changes, other than
-  ``elm_frontend`` and ``elm_fp_issue`` (above).
-* Layouts: see Layout.
+* The stitched Application core on this release's final RTL: its units were synthesized on
+  ``d1034b0`` only (about three hours on the loaded machine), so the Application stitch is
+  of ``d1034b0`` (Stitched cores of this release), before the kill and wakeup changes that
+  cleared the Management core's failing pairs; ``elm_lsu`` and ``elm_dcache`` were
+  synthesized again on the final RTL (same section).
+* Unit timing of the Application units with this release's changes other than those named
+  above and ``elm_frontend`` with TAGE.
+* Layouts: see Layout (none of this release finished).
 * The split-lock tops as a whole (two flat cores) and their floorplan: see Split-lock top;
   only the top with its cores as register stubs was synthesized and timed.
-* The Debug Module alone (``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt``): +1514 ps, 2,185
-  cells; the TAGE front end was not synthesized. The units changed for the load/store and
-  icount triggers were synthesized alone (Management, after ``repair_design``, no failing
-  endpoint): ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt NUM_CORES=1``: 88,618 cells,
-  11,147.8 um2, +296.4 ps (``br_update_i`` to ``complete_o``, 34 levels), register to
-  register +696.5 ps; ``synth TOP=elm_commit CFG=mgmt NUM_CORES=1``: 24,741 cells,
-  3,216.8 um2, +660.0 ps (``rob_head_i`` to ``dm_data_wr_o``, 16 levels), register to
-  register +1333.9 ps (doc/debug.rst, Timing; the ``elm_lsu`` figure predates the S-mode
-  rule of action 0). Their Application versions and a stitched
-  core with them were not run.
+* Debug units alone, Management, after ``repair_design`` (``make -f syn/syn.mk synth
+  TOP=<unit> CFG=mgmt NUM_CORES=1``, doc/debug.rst, Timing): ``elm_commit`` with the refeed
+  and the trap CSR module +646.2 ps (24,815 cells), ``elm_dm`` +1548.9 ps (2,208 cells),
+  ``elm_lsu`` with the load and store triggers +345.1 ps (in the table above). Their
+  Application versions: ``elm_commit`` +608.4 ps and ``elm_lsu`` -419.2 ps of ``d1034b0``
+  (Application units of ``d1034b0``).
 * The SDC's crossing and first-stage bounds on a synthesized core (checked on a synthesized
   ``elm_safety``, see Constraints; the hold side only on a two-clock test netlist: the hold
   check across is dropped).

@@ -45,26 +45,43 @@ pnr             ``make pnr``         layout with no DRC violation, setup
                                      and hold met (physical chapter)
 =============== ==================== =======================================
 
-Results as run on this revision (the test command of the README, ``.ci/run`` from a clean
-clone with an empty HOME, 854 s wall on the 8-core machine, with the targets side by side):
+Results of Release 1.0 as run (the test command of the README, ``.ci/run`` from a clean clone
+with an empty HOME on commit f86ae00, whose RTL and tests are those of the release; 1644 s
+wall on the 8-core machine with other runs beside it, the targets side by side):
 
 * lint: passed (``make lint``: every Verilator log clean, slang clean, Verible format check
-  clean, the two split-lock tops included).
+  clean, the TAGE top and the two split-lock tops included).
 * elab: passed (``make elab``: ``ELAB PASS`` for ``elm_core_app``, ``elm_core_mgmt`` and
   ``elm_lockstep_mgmt``).
-* test: 462 of 464 lines passed; ``app.dbg_ecc`` and ``mgmt.dbg_ecc`` failed (listed in the
-  README's known issues, so they do not fail ``make test``).
-* formal: passed, 20 proved, 2 bounded, 0 failed, 379 s.
+* test: 478 of 478 lines passed, no known-issue line (``478 passed, 0 failed (0 known
+  issues, 0 unexpected)``).
+* formal: passed, 20 proved, 2 bounded (the safety records at depth 12, the BIU's AXI rules
+  at depth 8), 0 failed, 554 s.
 * coverage: passed as one run (``make coverage COV_SELECT=@dv/cov/selection.txt COV_JOBS=3``,
   116 lines: lines 95.9 %, branches 92.2 %, 477 of 477 bins hit with 56 removed by their
-  arguments, 1 h 36 min wall on the loaded machine); figures and the commit in the test plan,
-  section Coverage. Not run as part of the test command above.
+  arguments, 1 h 36 min wall on the loaded machine) on commit 2076fb6, whose RTL is that of
+  ``d1034b0``, before the release's last RTL changes; figures in the test plan, section
+  Coverage. Not run again on the release's RTL, not part of the test command.
 * mutants: passed as one run: one whole ``make mutants`` (``MUTANT_BUILDS=2
-  MUTANT_SIMS=2``) on commit 36ccef5 took 1 h 57 min 53 s and ended with 60 killed, 2 waived
-  (M13, M41), 0 survived, 0 error (see Results below).
-* synth: not run on this revision; the unit syntheses and the stitched core timing are in the
-  physical chapter (whole-core flat synthesis not completed: README, known issues).
-* pnr: not run on this revision; only ``elm_decode`` has been laid out (physical chapter).
+  MUTANT_SIMS=2``) on commit 36ccef5 (RTL of ``d1034b0``) took 1 h 57 min 53 s and ended
+  with 60 killed, 2 waived (M13, M41), 0 survived, 0 error (see Results below). The 17 rows
+  whose lines the release's last RTL changes moved: run again on commit 546cb31, whose RTL is the
+  release's (``python3 dv/mutants/run_mutants.py --select`` of M01, M03, M04, M06, M09, M11,
+  M12, M14, M15, M17, M21, M22, M27, M30, M41, M42, M43, ``--builds 3 --sims 3``, 34 min 43 s
+  wall): 16 killed, M41 waived, ``PASS mutants``. The other 45 rows were not run on the
+  release's RTL (their lines and files did not change, but the code around some did).
+* synth: Management: every unit meets 2500 ps and the stitched core meets (commit
+  ``d0d7ccd``, ``make -f syn/syn.mk synth-core-units CFG=mgmt``: WNS +48.6 ps after
+  ``repair_design``; fast corner setup +443.3 ps, hold +7.5 ps as synthesized); Application
+  (commit ``d1034b0``, ``synth-core-units CFG=app``): not met, ``elm_lsu`` -419.2 ps and
+  ``elm_dcache`` -539.9 ps alone, and the stitched core as synthesized
+  fails (21 pairs between units, the worst -1,233.4 ps; the repair run did not finish) (physical chapter,
+  Stitched cores of this release). Whole-core flat synthesis not run (the units are
+  stitched).
+* pnr: not met: no layout of this release finished (``elm_biu`` stopped at pin placement
+  and was not run again at the new utilization, ``elm_safety`` stopped in detailed routing
+  after about three hours; physical chapter, Layout); only the previous release's
+  ``elm_decode`` has been laid out.
 
 Formal proofs (``make formal``)
 -------------------------------

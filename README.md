@@ -15,6 +15,30 @@ Module on a DMI port, Sdtrig execute, load, store and icount triggers), a split-
 dual-core lockstep top and a TAGE-class direction predictor in a third configuration; each
 is listed below with what of it works and what does not.
 
+## Release 1.0
+
+This tree is Release 1.0 of the Elmwood core: the Application and Management
+configurations of the requirements, feature complete (the feature list below), with the
+next release's debug run control, split-lock lockstep and TAGE predictor beside them. Its
+sign-off checks as run on this tree or on the commit named (doc/signoff.rst lists each check
+with its result):
+
+| Check | Make target | Result |
+|---|---|---|
+| Lint | `make lint` | passed (`.ci/run`, commit f86ae00) |
+| Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt` |
+| Tests | `make test` | 478 passed, 0 failed, no known-issue line |
+| Proofs | `make formal` | passed: 20 proved (abc pdr), 2 bounded (depths 12 and 8), 554 s |
+| Coverage | `make coverage COV_SELECT=@dv/cov/selection.txt` | passed as one run (116 lines, lines 95.9 %, branches 92.2 %, 477 of 477 bins; commit 2076fb6, RTL of `d1034b0`) |
+| Mutants | `make mutants` | passed as one run (60 killed, 2 waived, 0 survived of 62; commit 36ccef5, RTL of `d1034b0`); the 17 rows the last RTL changes moved, again on 546cb31 (the release's RTL): 16 killed, 1 waived |
+| Synthesis, Management | `make -f syn/syn.mk synth-core-units CFG=mgmt` | every unit meets 2.5 ns; stitched core WNS +48.6 ps after `repair_design`, no failing end point; fast corner setup +443.3 ps, hold +7.5 ps (`d0d7ccd`) |
+| Synthesis, Application | `make -f syn/syn.mk synth-core-units CFG=app` | not met: 14 of 16 units meet 2.5 ns, `elm_lsu` -419.2 ps and `elm_dcache` -539.9 ps; stitched core as synthesized 21 failing pairs between units, the worst -1,233.4 ps (`d1034b0`) |
+| Layout | `make pnr` | not met: no layout of this release finished (only the previous release's `elm_decode`) |
+
+Missed targets and everything not built are in the known-issues list, a line and a reason
+each: IPC 1.192 against 1.6, streaming loads 10.14 against 12 B/cycle, the Application
+units that miss 2.5 ns, the layouts.
+
 ## Block diagram
 
 ```
@@ -469,47 +493,79 @@ record) +2106.9 ps; to the record port +1831.6 ps.
 66 s of user CPU time, 1.5 GB (6.8 minutes of wall time on the loaded machine). The whole
 `make elab` with it: 366 s of user CPU time, 21 minutes of wall time on the loaded machine.
 
-Post-synthesis timing (ASAP7, slow corner, 2.5 ns, before placement, slack after
-`repair_design`, each unit by `make -f syn/syn.mk synth TOP=<unit> CFG=<cfg>` with the
-parameters the core gives it; doc/physical.rst). Application units of this release:
-`elm_rob` +850.2 ps with the core's 9 completion ports (it missed by 1148.8 ps before the
-oldest excepting completion was chosen by a parallel age order: 25 logic levels instead of
-68), `elm_icache` +653.7 ps (it missed by 19.6 ns while one address select drove all 208 RAM
-macros; now each RAM has its own), `elm_frontend` +307.9 ps, `elm_mmu` +165.5 ps, `elm_biu`
-+1153.5 ps, `elm_safety` +1183.5 ps, `elm_issue` +117.8 ps (input to output, `rob_head_i` to
-`cancel_o`, 30 levels), `elm_exu` +86.0 ps (`ld_wb_i` into the ECC check, 48 levels).
-Management: `elm_dcache` +133.2 ps, its load path `ld_tag_i` to `ld_rsp_o` +746.2 ps (it
-missed by 93.4 ps before the entry checks and the SECDED decode of every way moved to M1);
-the other Management units of the previous release all meet. Timing across units comes from
-the unit netlists stitched at the core level (`make -f syn/syn.mk stitch-core CFG=app`,
-doc/physical.rst); its figures are in the known issues.
+Post-synthesis timing (ASAP7, slow corner WC, 2.5 ns, before placement, slack after
+`repair_design`; doc/physical.rst). Whole-core figures come from the unit netlists stitched
+at the core level (`make -f syn/syn.mk synth-core-units CFG=<cfg>`: `synth-units`, then
+`stitch-core`, which now times setup and hold at the slow and the fast corner, hold with
+ideal clocks before clock-tree synthesis):
 
-Management units of the previous release's first commit (`c425f43`, `make -f syn/syn.mk
-synth-units CFG=mgmt`, doc/physical.rst): all 16 meet 2.5 ns alone after `repair_design`,
-804,412 cells and 110,419 um2 in all. Management units of this release's first commit
-(`b788015`, the same target): `elm_lsu` +336.4 ps after `repair_design` (85,864 cells),
-`elm_exu` +20.8 ps and `elm_dcache` +181.1 ps as synthesized; the other units had not
-finished (known issues). Units after this release's changes (`make -f syn/syn.mk synth
-TOP=<unit> CFG=<cfg> NUM_CORES=1`, after `repair_design`, no failing end point):
-`elm_frontend` (Application, restart chase) +294.9 ps (99,615 cells; register to register
-+466.5 ps), `elm_exu` (Management, registered CSR access and M0 select) +154.5 ps,
-`elm_commit` (Management, CSR change) +635.8 ps, `elm_lsu` (Management, load and store
-triggers) +296.4 ps, `elm_fp_issue` (Application, speculative FP wakeup) +1025.4 ps,
-`elm_issue` and `elm_fp_exu` (Management, the same change) +617.8 ps and +671.4 ps;
-`elm_dm` (Management) +1514 ps; the lockstep comparator `elm_ls_compare` +1786.7 ps; the
-split-lock top with its cores as register stubs +186.0 ps (above). Management units of `9fc27a4` (the RTL of the test command's run; `make -f syn/syn.mk
-synth-units CFG=mgmt`): all 16 meet 2.5 ns alone after `repair_design` (the worst: `elm_fpu`
-+175.1 ps, `elm_exu` +177.6 ps, `elm_dcache` +181.1 ps), 839,149 cells, 99,497 flip-flops
-and 116,179 um2 in all; stitched (`make -f syn/syn.mk stitch-core CFG=mgmt`): the FP loop and
-kill +54.5 ps (-634.6 ps in the previous release's stitch), the load write-back into the
-bypass and the commit flush into the FMA no longer failing, two failing pairs between units
-left and the reset net into the Debug Module (known issues). Layout of `elm_decode` (Management, previous release, `make -f syn/syn.mk
-pnr-unit-elm_decode`, read by `make -f syn/syn.mk pnr-report`): setup +1284.9 ps (slow) and
-+1447.0 ps (fast), hold +101.6 ps and +50.2 ps, no router DRC violation, 29.8 % utilization,
-0.854 mW.
+- Management, all 16 units of `d0d7ccd` (this release's RTL but for the D-cache's atomic
+  forward progress and the README; `make -f syn/syn.mk synth-core-units CFG=mgmt`): every
+  unit meets 2.5 ns alone (the tightest `elm_exu` +121.7 ps, `fp_int_raddr_i` to
+  `fp_int_check_o`, 30 levels; `elm_fpu` +175.1 ps; `elm_dcache` +181.1 ps), 838,540 cells,
+  99,518 flip-flops and 116,167 um2 in the units plus 2,430 cells of glue. Stitched: as
+  synthesized WNS +48.6 ps, no failing end point (the FP loop: the FPU's kill mask through
+  the divider response, `elm_fp_exu`'s bypass and the next FMA request, 50 levels), no
+  failing pair between units; after `repair_design` the same (+48.6 ps, TNS 0, no failing end
+  point); at the fast corner (as synthesized) setup +443.3 ps and hold +7.5 ps, and hold at
+  the slow corner +37.1 ps, no failing end point. The two pairs that failed in the stitch of
+  `9fc27a4` (`elm_exu` > `elm_issue` -148.6 ps, `elm_exu` > `elm_fp_issue` -107.7 ps: the
+  branch resolution through M0 into the LSU's load wakeup, the issue cancel and rename's
+  dispatch) pass since the load wakeup and the address-pipe valid no longer carry the kill of
+  their cycle and the wakeup no longer waits for the address add and the row-crossing check;
+  the reset net into the Debug Module (-19.1 ns before) is gone with the core-unavailable
+  register.
+- Application, all 16 units of `d1034b0` (the release's first commit; `make -f syn/syn.mk
+  synth-core-units CFG=app`): 14 meet 2.5 ns alone (the tightest `elm_issue` +68.2 ps,
+  `rob_head_i` to `cancel_o`, 29 levels; `elm_exu` +76.7 ps; `elm_mmu` -1,544.1 ps as
+  synthesized, an `INVx1` of fanout 72, +622.0 ps after repair), `elm_lsu` (-419.2 ps) and
+  `elm_dcache` (-539.9 ps) do not (known issues); 2,179,554 cells, 207,471 flip-flops and
+  308,338.7 um2 in the units. Stitched (`stitch-core` of the same run, all 16 netlists of `d1034b0`,
+  as synthesized): WNS -238,105.3 ps, TNS -7,410,485.6 ps, 7,692 failing end points at the
+  slow corner; the worst nine are the unbuffered core reset net into the Debug Module (fixed
+  since by the core-unavailable register), then `elm_mmu`'s `INVx1` of fanout 72 (-1,544.1
+  ps, fixed by `repair_design`), and 21 failing pairs between units, the worst `elm_commit` >
+  `elm_dcache` -1,233.4 ps (39 levels: the commit flush through the address pipe's M0 valid
+  and the LSU's load request into the D-cache data macros' address), `elm_exu` > `elm_dcache`
+  -1,113.6 ps (the same from the branch resolution), `elm_exu` > `elm_issue` -824.0 ps and
+  `elm_exu` > `elm_fp_issue` -772.6 ps (67 levels: the branch resolution through the
+  divider's write-slot request, the issue cancel and rename's dispatch into the queues'
+  masks), `elm_exu` > `elm_lsu` -536.4 ps (`br_update_o` into the LSU's completion); hold
+  +37.1 ps at the slow corner and +1.4 ps at the fast corner, fast-corner setup failing only
+  on the reset net (9 end points). The stitch
+  after `repair_design` had not finished after an hour when this release was made (not
+  measured). `elm_lsu` and `elm_dcache` synthesized again on the release's RTL (`make -f
+  syn/syn.mk synth-units CFG=app SYN_UNITS="elm_lsu elm_dcache"`, commit 546cb31) were still
+  in ABC mapping after an hour (not measured).
+- Units after changes of this release, each by `make -f syn/syn.mk synth TOP=<unit>
+  CFG=<cfg> NUM_CORES=1`, no failing end point: Management `elm_lsu` +345.1 ps (the wakeup
+  without the kill and the row-crossing wait; `br_update_i` to `complete_o`, 33 levels),
+  `elm_issue` +649.0 ps, `elm_rename` +950.8 ps, `elm_fp_issue` +1127.6 ps, `elm_fp_exu`
+  +617.4 ps, `elm_commit` +646.2 ps, `elm_dm` +1548.9 ps, `elm_dcache` with the atomic
+  forward progress +118.9 ps (114,275 cells); in `elm_exu` no path runs from `br_update_o`
+  into the multiplier's first stage any more (the bypasses take the write-back valid without
+  the kill), and `flush_i` to it has +1501.2 ps (+173.6 ps before); the front end with TAGE
+  +293.1 ps (above); the lockstep comparator `elm_ls_compare` +1786.7 ps; the split-lock top
+  with its cores as register stubs +186.0 ps (above).
+- Management, all 16 units of `9fc27a4` (the previous test run's RTL), stitched again with
+  the fast corner (`stitch-core CFG=mgmt STITCH_UNITS_DIR=<its synth-units folder>`), after
+  `repair_design`: WC setup WNS -19,104.5 ps (201 failing end points, the reset net into the
+  Debug Module and the two pairs above), WC hold +37.1 ps, BC setup -6,526.3 ps (9 failing
+  end points, all the reset net; every path between units meets at BC), BC hold +7.5 ps.
+- Area (doc/physical.rst, Area and arrays; units of `9fc27a4`, the glue, the arrays of the
+  `make elab` netlist): the Management core 841,594 cells, 99,807 flip-flops and 116,490.0
+  um2 (115 macros, 7,678.8 um2); 23,014 bits of arrays outside the RAM wrappers and 17,696
+  bits of wrapper arrays are flip-flops, none above 4,096 bits. Application: 54,926 bits of
+  arrays outside the wrappers, five above 4,096 bits (the two register files and the three
+  issue-queue payloads, each read and written by more ports than a macro has), 14,112 bits of
+  wrapper arrays in flops, 824,832 bits in 63 macro arrays.
+- Layout of `elm_decode` (Management, previous release, `make -f syn/syn.mk
+  pnr-unit-elm_decode`, read by `make -f syn/syn.mk pnr-report`): setup +1284.9 ps (slow) and
+  +1447.0 ps (fast), hold +101.6 ps and +50.2 ps, no router DRC violation, 29.8 %
+  utilization, 0.854 mW. No layout of this release finished (known issues).
 
 Sign-off: `make formal` ends with 20 complete proofs (abc pdr) and 2 bounded checks (depths
-12 and 8), in 379 s beside the other targets of the test command.
+12 and 8), in 554 s beside the other targets of the test command (`.ci/run` of f86ae00).
 
 Coverage: `make coverage` passed as one run: `make -j2 coverage
 COV_SELECT=@dv/cov/selection.txt COV_JOBS=3 COV_BUILD_JOBS=2` (the test plan's selection of
@@ -539,7 +595,11 @@ added for the two performance-only mutants that no test bounded: the MMU unit te
 fill stage against a model of the round-robin service order of the MMU chapter (M51), and
 `mgmt.mut_icache_wp` bounds the I-cache's way mispredictions, counted by a new testbench
 probe (`PERF icache_way`), to the 0 that the I-cache chapter's predictor rules give for its
-program (M60; 35 way mispredictions in 4,779 hits with the mutant). MUTANT_RERUN_SENTENCE
+program (M60; 35 way mispredictions in 4,779 hits with the mutant). The 17 rows whose lines the
+release's last RTL changes moved (M01, M03, M04, M06, M09, M11, M12, M14, M15, M17, M21,
+M22, M27, M30, M41, M42, M43) were run again on commit 546cb31, whose RTL is the release's
+(`python3 dv/mutants/run_mutants.py --select <those ids> --builds 3 --sims 3`, 34 min 43 s
+wall): 16 killed, M41 waived, `PASS mutants`.
 The safety-record check found a lost event when software clears a record in the cycle an
 event merges into it; the record table now starts that record anew (the check passes with
 clears free in every cycle).
@@ -588,37 +648,56 @@ Missed targets
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in `safety.mgmt.timeout`); on hits it
   is 4 to 7 (3 with a resume-buffer hit).
-- Timing across units, Management, all 16 unit netlists of `9fc27a4` (`make -f syn/syn.mk
-  synth-units CFG=mgmt`, then `stitch-core CFG=mgmt`; doc/physical.rst, Units and stitched
-  timing of commit 9fc27a4): as synthesized WNS -82,527.0 ps, TNS -733,839.9 ps, 201 failing
-  end points; after `repair_design` WNS -19,104.5 ps, TNS -179,955.3 ps, 201 failing end
-  points. The worst nine are the unbuffered core reset net into the Debug Module (its
-  `core_unavail_i` is `!rst_core_n`; also `elm_commit` > glue -565.2 ps into the same
-  register); between units `elm_exu` > `elm_issue` -148.6 ps and `elm_exu` > `elm_fp_issue`
-  -107.7 ps at 56 to 57 levels (the branch resolution through the address pipe's M0 into the
-  LSU's load wakeup, the issue cancel and rename's dispatch into the queues' load-speculation
-  masks); not fixed. Every unit meets 2.5 ns alone. The Application configuration has no
-  stitched figure: its `synth-units` run of `b788015`, started at the release's start on the
-  machine at load average 40 to 55 with every unit's Yosys run twice, finished no unit, and
-  its units of `9fc27a4` were not synthesized. The earlier partial stitches of `b788015`
-  (3 units real) are in doc/physical.rst. The fast corner of the stitch was not timed.
+- Application units of `d1034b0` that fail 2.5 ns alone after `repair_design` (`make -f
+  syn/syn.mk synth-core-units CFG=app`, doc/physical.rst, Application units of d1034b0):
+  `elm_lsu` -419.2 ps, TNS -32,301.2 ps, 123 failing end points (`br_update_i` to the
+  completion register `complete_o`, 49 levels; register to register -29.6 ps from
+  `u_ldq.head_o`); `elm_dcache` -539.9 ps, TNS -2,439.2 ps, 9 failing end points
+  (`u_ctrl.u_rmw.w_valid_o` to the load pipe's `hist_v_q`: 15 levels, of which one `NAND2x1`
+  drives 57 loads, the data RAM macros' enables among them, with 1,811.8 ps, which
+  `repair_design` did not buffer; and `resv_clear_i` to `st_ready_o` -218.8 ps, 40 levels,
+  input to output). Their synthesis on the release's RTL did not
+  finish within the release. Two attempts at the Application clock were made over the
+  releases (the split units, the registered CSR access, the M0 select, the kill taken off the
+  load wakeup); these misses are listed with their best figures.
+- Timing across units, Application, all 16 unit netlists of `d1034b0` (`make -f syn/syn.mk
+  synth-core-units CFG=app`, as synthesized; doc/physical.rst, Stitched cores of this
+  release): WNS -238,105.3 ps, 7,692 failing end points; without the reset net into the Debug
+  Module (fixed since) and the MMU's unbuffered fill net (fixed by `repair_design`), 21 pairs
+  between units fail, the worst the commit flush and the branch resolution through the
+  address pipe's M0 into the D-cache data macros' address (`elm_commit` > `elm_dcache`
+  -1,233.4 ps, `elm_exu` > `elm_dcache` -1,113.6 ps, 38 to 39 levels), the branch resolution
+  through the divider's write-slot request, the issue cancel and rename's dispatch
+  (`elm_exu` > `elm_issue` -824.0 ps, 67 levels; +247.6 ps in the Management stitch), and
+  into the LSU's completion (`elm_exu` > `elm_lsu` -536.4 ps). The release's kill and wakeup
+  changes (which cleared the Management pairs) were not synthesized in the Application
+  configuration; the cuts left to make are rename's dispatch without the same-cycle issue
+  cancel, the D-cache request address without the M0 kill, and the LSU completion's kill from
+  a register. The stitch after `repair_design` did not finish within the release. Listed
+  after the attempts of this and the earlier releases.
 - `synth-units` with `SYN_JOBS` above one ran Yosys twice per unit (the OpenROAD flow's rule
   for `1_2_yosys.v` and `1_2_yosys.sdc` has two targets and one recipe, which the parallel
   make ran once per target); `syn/syn.mk` now runs the flow's make with `-j1` (checked on
   `elm_decode`: one run). The runs of `b788015` were made before this fix.
 - `elm_exu`'s read port of the integer register file for the FP side (`fp_int_raddr_i` to
   `fp_int_check_o`: the 48-entry read select and the SECDED check of the read) is the unit's
-  worst path (Management `9fc27a4`: +177.6 ps after `repair_design`, input to output, 27
-  levels); in the stitched core its paths pass (`elm_fp_exu` > `elm_exu` > ... +187.8 ps).
-  Not changed.
-- Hold (the fast corner) is not timed by `stitch-core`; the stitched figures are setup at the
-  slow corner only.
-- Layouts of commit `b788015` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, smallest
-  Management units first, read by `make -f syn/syn.mk pnr-report`): none finished. `elm_biu`
-  ended by a termination signal right after synthesis (not retried); `elm_fp_issue` was in
-  global routing at 19:55 UTC (clock tree synthesis took 90 minutes of wall time for 109 s of
-  CPU); `elm_commit`, `elm_safety`, `elm_rob`, `elm_rename` not started. The only layout
-  figure is the previous release's `elm_decode` (doc/physical.rst).
+  worst path (Management `d0d7ccd`: +121.7 ps after `repair_design`, input to output, 30
+  levels); in the stitched core its paths pass. Not changed.
+- Hold of the stitched core is checked with ideal clocks before clock-tree synthesis
+  (`stitch-core`, both corners): it shows only paths shorter than a hold time, none of a clock
+  tree's skew; hold sign-off needs the layouts (Management `d0d7ccd`, as synthesized: +37.1 ps at the slow
+  corner, +7.5 ps at the fast corner, no failing end point; the worst a flop straight into a
+  BTB macro's write data against its 50 ps hold time).
+- Layouts of commit `d1034b0` (`make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2`, one after
+  the other from the release's start, smallest Management units first, read by `make -f
+  syn/syn.mk pnr-report`; doc/physical.rst, Layout): none finished. `elm_biu`'s first attempt
+  stopped at pin placement (3,594 port bits need 345 um of die perimeter, 291 um at 40 %
+  utilization); `syn/config.mk` now lays it out at 25 %, and its second attempt was not
+  started. `elm_safety` was stopped in detailed routing after about 3 hours on the loaded
+  machine, to free its 7.5 GB for the release's other runs (global routing 34 minutes, the router's first pass 62 minutes, 6,733 violations left for
+  its repair iterations; after global routing setup +351.1 ps and hold +26.2 ps, not a routed
+  figure). `elm_commit`, `elm_fp_issue`, `elm_rob`, `elm_rename` not started. The only routed
+  layout is still the previous release's `elm_decode`.
 Not built or not run
 - `make coverage` is not part of the test command, and its 15-minute aim is not met on the
   shared machine: the 116-line selection took 1 h 36 min wall at a load average of 22 to 26
@@ -639,7 +718,8 @@ Not built or not run
   D-cache's atomic progress): 17 rows (M01, M03, M04, M06, M09, M11, M12, M14, M15, M17, M21,
   M22, M27, M30, M41, M42, M43) were moved to their lines' new places afterwards, with their
   text unchanged; the `elm_exu_wb` rows (M03 to M22) now act on a bus whose bypass copy has
-  no kill. Those rows were not run again on the final tree (see Sign-off for what was).
+  no kill. Those 17 rows were run again on the release's RTL (16 killed, M41 waived); the
+  whole table was not (`make mutants` as one run is of the earlier tree).
 - `mgmt.mut_icache_wp` bounds the way mispredictions at 0 from its program's layout (the
   start-up code, `main` and the FP start-up code kept out of the blocks' I-cache sets): a
   change of `dv/sw/crt0.S` or of the linker script that moves the FP start-up code into sets
@@ -908,11 +988,12 @@ make -j8 --output-sync=target lint elab test formal
 `make test` schedules its own work on `nproc` places (`TEST_JOBS`).
 
 On the 8-core machine of this release the whole command (`.ci/run` from a clean clone with an
-empty HOME) took 854 s (14 min 14 s; 85 min of user CPU time), beside synthesis runs at the
-lowest priority; 462 tests passed and the two `dbg_ecc` lines failed, both listed as known
-issues (`make formal` 379 s of it). The previous release took 1312 s; the suite now starts
-each test when its own model is built, builds the top models with `-O1`, and compiles
-Verilator's run-time library once.
+empty HOME, on commit f86ae00, whose RTL and tests are this tree's) took 1644 s (27 min 25 s;
+76 min of user CPU time) while two stitched-timing runs, two Application syntheses and a
+mutant run shared the machine (load average 20 to 24, memory in swap): 478 tests passed, 0
+failed, no known-issue line (`make formal` 554 s of it). The previous release's run took 854
+s on a machine with less other work; the CI system's run of it took 688 s. `make test` now
+builds one more model (`@build.mgmt_tc`, the tcontrol test configuration).
 
 - `make lint`: Verilator `-Wall` and slang on both configurations, the TAGE top and the two
   split-lock tops, Verible format check (waivers in `lint/verilator.vlt` and
