@@ -963,6 +963,13 @@ Weaknesses
   forward-progress priority added to it), `elm_mem_iq.sv` 670 lines; `elm_csr_file.sv` is 657
   lines (519 of logic, after the trap CSRs moved to `elm_trap_csrs`); `elm_core` is the
   top-level interconnect of the units (longer).
+- Repeated code that `duplicates --change --base d1034b0` lists for this release: the Sv39
+  page-table set-up, SFENCE and trap-handler sequences of the new assembly programs
+  (`cov_pf_s`, `cov_trap_deleg`, `dbg_halt_walk`, `coh_amo_progress`, `cov_mshr_snoop`,
+  `dbg_tcontrol`) repeat those of earlier programs (a shared include would serve them), the
+  test configuration's instance in `tb_elm_core` is a copy of the Management one with its
+  own configuration, and the dispatch-after-kill assertion is written in both `elm_issue`
+  and `elm_fp_issue`. Not changed.
 - `elm_issue`'s FP load wakeup registers (`ldf1_pdst_q`, `ldf2_pdst_q`) duplicate the integer
   ones (`ld1_pdst_q`, `ld2_pdst_q`); left for synthesis to merge.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
