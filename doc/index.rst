@@ -33,3 +33,4 @@ Elmwood core specification
    testbench
    testbench_units
    testbench_units_mem
+   known_issues

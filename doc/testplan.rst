@@ -5,8 +5,9 @@ Verification is a module-based Verilator testbench (no UVM), written from this s
 and not from the RTL. Expected values come from Spike (the instruction-set reference, run on
 the same ELF with the same memory map), from the transaction-level memory model of the
 testbench, or from reference models written in the testbenches; never from the design.
-``testbench.rst`` describes the environment; this chapter lists what is checked and how.
-The README's known-issues list says which items are not yet built or not yet passing.
+The chapter Top-level testbench describes the environment; this chapter lists what is checked
+and how.
+The chapter Known issues says which items are not yet built or not yet passing.
 
 Method
 ------

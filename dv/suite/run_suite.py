@@ -17,10 +17,12 @@ by the length of the work that waits on them. With ccache installed, Verilator's
 library is compiled through it (OBJCACHE=dv/suite/objcache.sh, cache in <build>/ccache).
 
 A test passes when its command exits 0 and prints a line starting with "PASS". A test that
-fails and is named in the known-issues list of README.md (a line containing `test:<name>`)
-is reported as a known failure and does not fail the suite; every other failure, a crash or a
-time-out does. Each result line gives the test's wall time; the run ends with the slowest
-tests and the line "N passed, N failed (...)". --save-durations writes this run's durations
+fails and is named in the known-issues list doc/known_issues.rst (a line containing
+`test:<name>`) is reported as a known failure and does not fail the suite; every other
+failure, a crash or a time-out does, and so does a missing or unreadable list. Each result
+line gives the test's wall time and is followed by its PERF and TARGET lines (a failed
+test's only when it printed a TARGET line); the run ends with the slowest tests and the line
+"N passed, N failed (...)". --save-durations writes this run's durations
 to dv/suite/durations.txt (a generated table, used only to order the next runs).
 """
 import argparse
@@ -37,6 +39,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 SUITE = os.path.join(ROOT, "dv", "suite", "tests.txt")
 DURATIONS = os.path.join(ROOT, "dv", "suite", "durations.txt")
+KNOWN_ISSUES = os.path.join(ROOT, "doc", "known_issues.rst")
 NEEDS_RE = re.compile(r"^#needs\s+(@\S+)\s+(\S+)\s*$")
 CFG_RE = re.compile(r"--cfg[ =](\w+)")
 CYCLES_RE = re.compile(r"--max-cycles[ =](\d+)")
@@ -62,11 +65,12 @@ def read_suite(path):
     return entries, needs
 
 
-def read_known_failures(readme):
+def read_known_failures(path):
+    """The test names of the known-issue lines (`test:<name>`) of the known-issues list."""
     known = set()
-    with open(readme, encoding="utf-8") as f:
+    with open(path, encoding="utf-8") as f:
         for line in f:
-            known.update(re.findall(r"`test:([\w.\-]+)`", line))
+            known.update(re.findall(r"`+test:([\w.\-]+)`+", line))
     return known
 
 
@@ -166,7 +170,7 @@ def run_one(name, cmd, env, logdir, timeout, need_pass=True):
         fails = [l for l in out.splitlines() if l.startswith("FAIL")]
         if fails:
             why = fails[-1]
-    perf = [l for l in out.splitlines() if l.startswith("PERF")]
+    perf = [l for l in out.splitlines() if l.startswith(("PERF", "TARGET"))]
     return ok, why, time.time() - start, cpu, perf
 
 
@@ -303,6 +307,9 @@ class Scheduler:
         else:
             self.counts["failed"] += 1
             print(f"FAIL  {name:32s} {secs:6.1f} s  {why}")
+        if not ok and any(line.startswith("TARGET") for line in perf):
+            for line in perf:
+                print(f"      {line}")
         sys.stdout.flush()
 
 
@@ -353,7 +360,12 @@ def main():
     all_steps = [e for e in entries if e[0].startswith("@")]
     tests = [e for e in entries
              if not e[0].startswith("@") and (not args.select or re.search(args.select, e[0]))]
-    known = read_known_failures(os.path.join(ROOT, "README.md"))
+    try:
+        known = read_known_failures(KNOWN_ISSUES)
+    except OSError as exc:
+        print(f"FAIL suite: cannot read the known-issues list: {exc}")
+        print("0 passed, 1 failed")
+        return 1
     if not tests:
         print("FAIL suite: no tests selected")
         print("0 passed, 1 failed")
