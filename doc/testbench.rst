@@ -124,6 +124,12 @@ both on ``--jobs`` places (``make test``: ``TEST_JOBS``, default ``nproc``):
   the build steps and of the tests, and ``N passed, N failed (K known issues, U unexpected)``.
   A test runs in its own process group; at its time-out (``--timeout``, 900 s; build steps
   ``--build-timeout``, 3,600 s) the whole group is killed and the test fails.
+* Known issues: a test that fails and is named in the chapter Known issues as
+  ``test:<name>`` (the runner reads ``doc/known_issues.rst``) is reported as ``KNOWN`` and
+  does not fail the run; one that passes while listed is reported so that its line can be
+  removed. A missing list fails the run.
+* A passing test's result line is followed by its ``PERF`` and ``TARGET`` lines; a failing
+  test's by the same lines when it printed a ``TARGET`` line (a missed target).
 
 ``--select <regex>`` runs the matching tests and only the build steps they need; ``--no-build``
 runs on models already built. Each item's output is in ``<build>/suite/<name>.log``. When
@@ -403,6 +409,15 @@ run without its plusargs fails with a check code (it does not pass by accident).
 * With a ``+reset_at`` plusarg the simulation log must show the reset under traffic, else
   the test fails (a program that ends before that cycle would otherwise pass without a
   reset).
+* ``--target LABEL LINE CHECK`` (repeatable, core runs only): after the comparison exactly
+  one line of the simulation log must match the regular expression ``LINE``, and ``CHECK``
+  (``EXPR OP LIMIT``, OP one of ``>=``, ``<=``, ``>``, ``<``, ``==``) must hold; ``EXPR`` is
+  arithmetic (``+ - * /``, ``floor()``) on numbers and on the line's fields, a word followed
+  by a number naming that number (``mcycle 6191``). It prints ``TARGET LABEL <value> OP LIMIT
+  met`` or ``MISSED``; a missed target, no matching line or several, and a field that is
+  absent or stands twice fail the test. The ``app.target_*`` lines of the suite assert the
+  requirements' performance figures this way (chapter Measured results, section Performance
+  targets).
 
 ``elm_axi_mem_bfm`` addition: ``+axi_wr_slverr_lo``/``_hi`` and ``+axi_wr_decerr_lo``/``_hi``
 answer only writes in the range with SLVERR / DECERR. The D-cache allocates on a store

@@ -29,10 +29,19 @@ end its sequence ("DBG end"), and at every "DBG halt" record the dpc must be the
 entry number minstret and the registers read ("DBG reg", "DBG csr" for mscratch, sscratch,
 mtvec and stvec when Spike logged a write of them) must equal the state Spike's log gives
 after minstret instructions.
+--target LABEL LINE CHECK (repeatable; a core run): after the comparison, exactly one line
+of the simulation log must match the regular expression LINE, and CHECK, "EXPR OP LIMIT" (OP
+one of >=, <=, >, <, ==), must hold. EXPR is arithmetic (+ - * / and floor()) on numbers and
+on the line's fields: a word followed by a number names that number ("mcycle 6191" gives
+mcycle = 6191); a word that stands before two numbers of the line is not usable. Printed as
+"TARGET LABEL <value> OP LIMIT met" or "... MISSED" (a missed target fails the test); no
+matching line, several, or an unusable field fail it too.
 The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
 status is 0 only on PASS.
 """
 import argparse
+import ast
+import math
 import os
 import re
 import shlex
@@ -81,6 +90,93 @@ DBG_CSRS = {0x340, 0x140, 0x305, 0x105}
 
 class TestError(Exception):
     """A failed step; the message is the FAIL reason."""
+
+
+TARGET_OPS = {">=": lambda a, b: a >= b, "<=": lambda a, b: a <= b, "==": lambda a, b: a == b,
+              ">": lambda a, b: a > b, "<": lambda a, b: a < b}
+TARGET_CHECK_RE = re.compile(r"^(.+?)\s*(>=|<=|==|>|<)\s*(-?[0-9.]+)\s*$")
+FIELD_RE = re.compile(r"([A-Za-z_]\w*)\s+(-?\d+(?:\.\d+)?)(?![\w.])")
+
+
+def line_fields(line):
+    """Field name -> number of a log line ("mcycle 6191 IPC 1.192"); a name given twice maps
+    to None (not usable)."""
+    fields = {}
+    for m in FIELD_RE.finditer(line):
+        name = m.group(1)
+        fields[name] = None if name in fields else float(m.group(2))
+    return fields
+
+
+def eval_expr(expr, fields):
+    """Value of the arithmetic expression expr over the fields; raises TestError."""
+    try:
+        tree = ast.parse(expr, mode="eval")
+    except SyntaxError as exc:
+        raise TestError(f"--target: cannot parse '{expr}'") from exc
+    ops = {ast.Add: lambda a, b: a + b, ast.Sub: lambda a, b: a - b,
+           ast.Mult: lambda a, b: a * b, ast.Div: lambda a, b: a / b}
+
+    def value(node):
+        if isinstance(node, ast.Expression):
+            return value(node.body)
+        if isinstance(node, ast.Constant) and isinstance(node.value, (int, float)):
+            return float(node.value)
+        if isinstance(node, ast.Name):
+            if node.id not in fields:
+                raise TestError(f"--target: no field '{node.id}' in the line")
+            if fields[node.id] is None:
+                raise TestError(f"--target: field '{node.id}' stands twice in the line")
+            return fields[node.id]
+        if isinstance(node, ast.BinOp) and type(node.op) in ops:
+            try:
+                return ops[type(node.op)](value(node.left), value(node.right))
+            except ZeroDivisionError as exc:
+                raise TestError(f"--target: division by zero in '{expr}'") from exc
+        if isinstance(node, ast.UnaryOp) and isinstance(node.op, ast.USub):
+            return -value(node.operand)
+        if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
+                and node.func.id == "floor" and len(node.args) == 1 and not node.keywords):
+            return float(math.floor(value(node.args[0])))
+        raise TestError(f"--target: '{expr}' uses more than numbers, fields, + - * / and "
+                        f"floor()")
+
+    return value(tree)
+
+
+def fmt_num(val):
+    """A number as printed in a TARGET line: an integer as such, else three decimals."""
+    if val == int(val):
+        return str(int(val))
+    return f"{val:.3f}".rstrip("0")
+
+
+def check_targets(targets, lines):
+    """Evaluate every --target on the simulation log lines; print a TARGET line each; raise
+    TestError when one is missed or cannot be evaluated."""
+    missed = []
+    for label, line_re, check in targets:
+        m = TARGET_CHECK_RE.match(check.strip())
+        if not m:
+            raise TestError(f"--target {label}: '{check}' is not 'EXPR OP LIMIT'")
+        expr, op, limit = m.group(1), m.group(2), float(m.group(3))
+        try:
+            rex = re.compile(line_re)
+        except re.error as exc:
+            raise TestError(f"--target {label}: bad regular expression '{line_re}'") from exc
+        hits = [ln for ln in lines if rex.search(ln)]
+        if len(hits) != 1:
+            raise TestError(f"--target {label}: {len(hits)} simulation log lines match "
+                            f"'{line_re}' (one is needed)")
+        if not hits[0].startswith("PERF "):
+            print(hits[0])
+        val = eval_expr(expr, line_fields(hits[0]))
+        ok = TARGET_OPS[op](val, limit)
+        print(f"TARGET {label} {fmt_num(val)} {op} {fmt_num(limit)} {'met' if ok else 'MISSED'}")
+        if not ok:
+            missed.append(label)
+    if missed:
+        raise TestError("target missed: " + " ".join(missed))
 
 
 def run(cmd, log, timeout, cwd=None):
@@ -426,6 +522,11 @@ def main():
                     help="debug test: drop the fed instructions, compare the halt records")
     ap.add_argument("--plusarg", action="append", default=[],
                     help="extra plusarg for the simulation, e.g. --plusarg=+axi_bp_pct=30")
+    ap.add_argument("--target", nargs=3, action="append", default=[],
+                    metavar=("LABEL", "LINE", "CHECK"),
+                    help="a requirement checked on the simulation log: the one line matching "
+                         "the regular expression LINE must satisfy CHECK, e.g. --target ipc "
+                         "'^PERF perf_sort_hash:' 'IPC >= 1.6'")
     args = ap.parse_args()
     name = args.name
     wdir = os.path.join(os.path.abspath(args.build), "tests",
@@ -434,6 +535,8 @@ def main():
     try:
         if args.spike_only and args.no_spike:
             raise TestError("--spike-only with --no-spike: nothing to run")
+        if args.target and (args.spike_only or args.tb == "lockstep"):
+            raise TestError("--target needs a core run (not --spike-only, not --tb lockstep)")
         src = find_source(name, wdir)
         elf = build_elf(name, src, wdir)
         coh_plusargs, skip_pcs, agent = source_coherence(src, elf)
@@ -443,7 +546,8 @@ def main():
         if args.no_spike:
             print(f"INFO {name}: --no-spike: no Spike run, no commit comparison; "
                   f"the program's own pass code decides")
-            run_dut(name, elf, wdir, args)
+            _, sim_lines = run_dut(name, elf, wdir, args)
+            check_targets(args.target, sim_lines)
         else:
             spike_log = run_spike(name, elf, wdir, source_spike_isa(src))
             if not args.spike_only:
@@ -457,6 +561,7 @@ def main():
                     raise TestError("commit logs differ")
                 if args.dbg_check:
                     dbg_check(spike_log, elf, sim_lines)
+                check_targets(args.target, sim_lines)
     except TestError as exc:
         print(f"FAIL {name}: {exc}")
         return 1
