@@ -33,4 +33,5 @@ Elmwood core specification
    testbench
    testbench_units
    testbench_units_mem
+   results
    known_issues

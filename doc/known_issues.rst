@@ -26,10 +26,11 @@ Missed targets
 - TAGE: the restart chase is off in ``elm_core_app_tage``. Switched on (a build with the front
   end's chase enable set for TAGE), it raised IPC on ``app_tage.perf_sort_hash`` (1.123 to
   1.171) and ``app_tage.perf_mispredict`` (0.814 to 0.869) but made ``app_tage.kernel_sv39`` 1.9
-  times longer (57,666 to 109,812 cycles; 198 to 8,888 mispredicts, 8,710 restarts chased,
-  8,746 of 11,148 updates without a prediction record): the branches of a chased packet have
-  no record and do not train TAGE, and capture slots replay the directions of the fetch that
-  captured them; the mechanism of the kernel's loss was not traced (TAGE direction predictor, section Measured).
+  times longer (57,666 to 109,812 cycles; 198 to 8,888 mispredicts, 8,710 restarts chased, 8,746
+  of 11,148 updates without a prediction record): the branches of a chased packet have no record
+  and do not train TAGE, and capture slots replay the directions of the fetch that captured
+  them; the mechanism of the kernel's loss was not traced (TAGE direction predictor, section
+  Measured).
 - Chased and captured packets keep
   the predictions of the fetch that captured them (gshare row of that fetch, not the restored
   history); a packet with a return-stack operation is not chased.
@@ -49,32 +50,32 @@ Missed targets
   model, 142 behind a fetch whose response times out in ``safety.mgmt.timeout``); on hits it
   is 4 to 7 (3 with a resume-buffer hit).
 - Application units of ``d1034b0`` that fail 2.5 ns alone after ``repair_design`` (``make -f
-  syn/syn.mk synth-core-units CFG=app``, Physical design and timing, section Application units of d1034b0):
-  ``elm_lsu`` -419.2 ps, TNS -32,301.2 ps, 123 failing end points (``br_update_i`` to the
-  completion register ``complete_o``, 49 levels; register to register -29.6 ps from
+  syn/syn.mk synth-core-units CFG=app``, Physical design and timing, section Application units
+  of d1034b0): ``elm_lsu`` -419.2 ps, TNS -32,301.2 ps, 123 failing end points (``br_update_i``
+  to the completion register ``complete_o``, 49 levels; register to register -29.6 ps from
   ``u_ldq.head_o``); ``elm_dcache`` -539.9 ps, TNS -2,439.2 ps, 9 failing end points
-  (``u_ctrl.u_rmw.w_valid_o`` to the load pipe's ``hist_v_q``: 15 levels, of which one ``NAND2x1``
-  drives 57 loads, the data RAM macros' enables among them, with 1,811.8 ps, which
+  (``u_ctrl.u_rmw.w_valid_o`` to the load pipe's ``hist_v_q``: 15 levels, of which one
+  ``NAND2x1`` drives 57 loads, the data RAM macros' enables among them, with 1,811.8 ps, which
   ``repair_design`` did not buffer; and ``resv_clear_i`` to ``st_ready_o`` -218.8 ps, 40 levels,
-  input to output). Their synthesis on the release's RTL did not
-  finish within the release. Two attempts at the Application clock were made over the
-  releases (the split units, the registered CSR access, the M0 select, the kill taken off the
-  load wakeup); these misses are listed with their best figures.
+  input to output). Their synthesis on the release's RTL did not finish within the release. Two
+  attempts at the Application clock were made over the releases (the split units, the registered
+  CSR access, the M0 select, the kill taken off the load wakeup); these misses are listed with
+  their best figures.
 - Timing across units, Application, all 16 unit netlists of ``d1034b0`` (``make -f syn/syn.mk
-  synth-core-units CFG=app``, as synthesized; Physical design and timing, section Stitched cores of this
-  release): WNS -238,105.3 ps, 7,692 failing end points; without the reset net into the Debug
-  Module (fixed since) and the MMU's unbuffered fill net (fixed by ``repair_design``), 21 pairs
-  between units fail, the worst the commit flush and the branch resolution through the
+  synth-core-units CFG=app``, as synthesized; Physical design and timing, section Stitched cores
+  of this release): WNS -238,105.3 ps, 7,692 failing end points; without the reset net into the
+  Debug Module (fixed since) and the MMU's unbuffered fill net (fixed by ``repair_design``), 21
+  pairs between units fail, the worst the commit flush and the branch resolution through the
   address pipe's M0 into the D-cache data macros' address (``elm_commit`` > ``elm_dcache``
   -1,233.4 ps, ``elm_exu`` > ``elm_dcache`` -1,113.6 ps, 38 to 39 levels), the branch resolution
-  through the divider's write-slot request, the issue cancel and rename's dispatch
-  (``elm_exu`` > ``elm_issue`` -824.0 ps, 67 levels; +247.6 ps in the Management stitch), and
-  into the LSU's completion (``elm_exu`` > ``elm_lsu`` -536.4 ps). The release's kill and wakeup
-  changes (which cleared the Management pairs) were not synthesized in the Application
-  configuration; the cuts left to make are rename's dispatch without the same-cycle issue
-  cancel, the D-cache request address without the M0 kill, and the LSU completion's kill from
-  a register. The stitch after ``repair_design`` did not finish within the release. Listed
-  after the attempts of this and the earlier releases.
+  through the divider's write-slot request, the issue cancel and rename's dispatch (``elm_exu``
+  > ``elm_issue`` -824.0 ps, 67 levels; +247.6 ps in the Management stitch), and into the LSU's
+  completion (``elm_exu`` > ``elm_lsu`` -536.4 ps). The release's kill and wakeup changes (which
+  cleared the Management pairs) were not synthesized in the Application configuration; the cuts
+  left to make are rename's dispatch without the same-cycle issue cancel, the D-cache request
+  address without the M0 kill, and the LSU completion's kill from a register. The stitch after
+  ``repair_design`` did not finish within the release. Listed after the attempts of this and the
+  earlier releases.
 - ``synth-units`` with ``SYN_JOBS`` above one ran Yosys twice per unit (the OpenROAD flow's rule
   for ``1_2_yosys.v`` and ``1_2_yosys.sdc`` has two targets and one recipe, which the parallel
   make ran once per target); ``syn/syn.mk`` now runs the flow's make with ``-j1`` (checked on
@@ -85,19 +86,21 @@ Missed targets
   levels); in the stitched core its paths pass. Not changed.
 - Hold of the stitched core is checked with ideal clocks before clock-tree synthesis
   (``stitch-core``, both corners): it shows only paths shorter than a hold time, none of a clock
-  tree's skew; hold sign-off needs the layouts (Management ``d0d7ccd``, as synthesized: +37.1 ps at the slow
-  corner, +7.5 ps at the fast corner, no failing end point; the worst a flop straight into a
-  BTB macro's write data against its 50 ps hold time).
+  tree's skew; hold sign-off needs the layouts (Management ``d0d7ccd``, as synthesized: +37.1 ps
+  at the slow corner, +7.5 ps at the fast corner, no failing end point; the worst a flop
+  straight into a BTB macro's write data against its 50 ps hold time).
 - Layouts of commit ``d1034b0`` (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2``, one after
   the other from the release's start, smallest Management units first, read by ``make -f
-  syn/syn.mk pnr-report``; Physical design and timing, section Layout): none finished. ``elm_biu``'s first attempt
-  stopped at pin placement (3,594 port bits need 345 um of die perimeter, 291 um at 40 %
-  utilization); ``syn/config.mk`` now lays it out at 25 %, and its second attempt was not
-  started. ``elm_safety`` was stopped in detailed routing after about 3 hours on the loaded
-  machine, to free its 7.5 GB for the release's other runs (global routing 34 minutes, the router's first pass 62 minutes, 6,733 violations left for
-  its repair iterations; after global routing setup +351.1 ps and hold +26.2 ps, not a routed
-  figure). ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename`` not started. The only routed
+  syn/syn.mk pnr-report``; Physical design and timing, section Layout): none finished.
+  ``elm_biu``'s first attempt stopped at pin placement (3,594 port bits need 345 um of die
+  perimeter, 291 um at 40 % utilization); ``syn/config.mk`` now lays it out at 25 %, and its
+  second attempt was not started. ``elm_safety`` was stopped in detailed routing after about 3
+  hours on the loaded machine, to free its 7.5 GB for the release's other runs (global routing
+  34 minutes, the router's first pass 62 minutes, 6,733 violations left for its repair
+  iterations; after global routing setup +351.1 ps and hold +26.2 ps, not a routed figure).
+  ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename`` not started. The only routed
   layout is still the previous release's ``elm_decode``.
+
 Not built or not run
 --------------------
 
@@ -132,17 +135,17 @@ Not built or not run
   saturating count is not reached within the bound (its rule is checked on the increment
   only); the BIU check assumes a B only after every owed W beat (stronger than AXI) and word
   requests of at most 8 bytes aligned to their size.
-- Whole-core synthesis in one flat run was not completed for either configuration; the core
-  is timed from its unit netlists (``stitch-core``; chapter Measured results, section Timing). ``make pnr``:
-  only ``elm_decode`` is laid out (previous release); this release's layouts of the smaller
-  Management units did not finish (Physical design and timing, section Layout), and the netlist simulations of
-  the release check were not run.
-- Debug (Debug run control chapter): data-value, size and mask matches and trigger types 2, 4 and 5 are
-  not built; an
-  execute trigger compares the pc only, not every byte of the instruction (load and store
-  triggers match any byte of the access, as Spike does); no program buffer (postexec and
-  autoexecprogbuf not supported), no quick access, no system bus access, Access Memory with
-  aamvirtual 1 not supported; dcsr.stoptime reads 0 (time comes from outside the block).
+- Whole-core synthesis in one flat run was not completed for either configuration; the core is
+  timed from its unit netlists (``stitch-core``; chapter Physical design and timing). ``make
+  pnr``: only ``elm_decode`` is laid out (previous release); this release's layouts of the
+  smaller Management units did not finish (Physical design and timing, section Layout), and the
+  netlist simulations of the release check were not run.
+- Debug (Debug run control chapter): data-value, size and mask matches and trigger types 2, 4
+  and 5 are not built; an execute trigger compares the pc only, not every byte of the
+  instruction (load and store triggers match any byte of the access, as Spike does); no program
+  buffer (postexec and autoexecprogbuf not supported), no quick access, no system bus access,
+  Access Memory with aamvirtual 1 not supported; dcsr.stoptime reads 0 (time comes from outside
+  the block).
 - Debug, by decision: ``tcontrol`` is built behind ``Cfg.Tcontrol``, off in the Application and
   Management configurations (their M-mode re-entry rule is the mstatus.MIE one), because the
   reference model has no tcontrol (0x7A5 is an illegal instruction on the installed Spike)
@@ -178,19 +181,19 @@ Not built or not run
   action-0 icount trigger in M-mode with the new MIE value (Spike uses the old one); with two
   icount triggers firing at once, or pending with a non-zero count, the order of count and
   fire follows the specification's text, not checked against Spike.
-- Debug weaknesses: execute triggers are matched on the pc at the ROB head and abstract
-  commands run as instructions fed in front of decode (the chapter gives the reasons); while
-  an execute trigger or an icount trigger is armed for the current mode, retirement is one
-  instruction per cycle; a halt request waits for an instruction at the ROB head, so with
-  fetch stalled forever (a bus that never answers) the hart never halts; a load or store
-  trigger keeps the DTLB lookup of its access off through a combinational M1 term (the
-  match result gates the lookup request in the same cycle; the Management LSU meets 2.5 ns with it:
-  chapter Measured results, section Timing).
-- Lockstep (Split-lock dual-core lockstep chapter): the two-core tops are timed with their cores as register stubs
-  (``make -f syn/syn.mk synth-lockstep``); two flat cores were not synthesized and no floorplan
-  was made. ``elm_lockstep_app`` is not in ``make elab``: its Yosys elaboration was stopped after
-  26 minutes of wall time on the loaded machine (8.3 minutes of CPU time, 3.0 GB, still in its
-  check pass), not a few minutes (``ELAB_LS_CONFIGS`` in the Makefile).
+- Debug weaknesses: execute triggers are matched on the pc at the ROB head and abstract commands
+  run as instructions fed in front of decode (the chapter gives the reasons); while an execute
+  trigger or an icount trigger is armed for the current mode, retirement is one instruction per
+  cycle; a halt request waits for an instruction at the ROB head, so with fetch stalled forever
+  (a bus that never answers) the hart never halts; a load or store trigger keeps the DTLB lookup
+  of its access off through a combinational M1 term (the match result gates the lookup request
+  in the same cycle; the Management LSU meets 2.5 ns with it: chapter Physical design and
+  timing).
+- Lockstep (Split-lock dual-core lockstep chapter): the two-core tops are timed with their cores
+  as register stubs (``make -f syn/syn.mk synth-lockstep``); two flat cores were not synthesized
+  and no floorplan was made. ``elm_lockstep_app`` is not in ``make elab``: its Yosys elaboration
+  was stopped after 26 minutes of wall time on the loaded machine (8.3 minutes of CPU time, 3.0
+  GB, still in its check pass), not a few minutes (``ELAB_LS_CONFIGS`` in the Makefile).
 - Lockstep, corrected faults of one copy: only a correction that leaves the copy's timing
   alone is masked (integer register file: a check-bit error, or any single-bit error seen only
   by a squashed uop; tests ``lockstep.*.flip_chk``, ``lockstep.app.flip_rf1``). A correction that
@@ -219,14 +222,14 @@ Not built or not run
 - Debug Module: ``req_ready`` of the DMI is high while the Debug Module is in reset, so a
   request taken then is lost (the lockstep bench starts the transport model on the top's
   synchronized reset to avoid it); not changed.
-- TAGE (TAGE direction predictor chapter): an F3 override costs an F3 correction, and a branch that only TAGE
-  predicts taken gets no resume-buffer entry (entries are allocated by the F1 prediction, the
-  base table's): resume-buffer hits 4 of 2,059 mispredicts on ``app_tage.perf_mispredict``
-  (948 of 2,014 with gshare) and 583 of 2,228 on ``app_tage.perf_sort_hash`` (1,073 of 2,224):
-  TAGE stays slower than gshare on both kernels. With the tagged components read in F1 the
-  final direction comes in F2 and cannot serve the F1 prediction (the F1 alternative measured
-  on the earlier flip-flop tables is in the TAGE direction predictor chapter). No loop predictor or statistical
-  corrector.
+- TAGE (TAGE direction predictor chapter): an F3 override costs an F3 correction, and a branch
+  that only TAGE predicts taken gets no resume-buffer entry (entries are allocated by the F1
+  prediction, the base table's): resume-buffer hits 4 of 2,059 mispredicts on
+  ``app_tage.perf_mispredict`` (948 of 2,014 with gshare) and 583 of 2,228 on
+  ``app_tage.perf_sort_hash`` (1,073 of 2,224): TAGE stays slower than gshare on both kernels.
+  With the tagged components read in F1 the final direction comes in F2 and cannot serve the F1
+  prediction (the F1 alternative measured on the earlier flip-flop tables is in the TAGE
+  direction predictor chapter). No loop predictor or statistical corrector.
 - TAGE: the front end's synthesis figure (+293.1 ps, chapter Measured results) is of the sources
   before the front-end split and the chased-packet input of ``elm_tage`` (no logic change
   expected; not run again on the final sources). After ``repair_design`` 36 electrical
@@ -239,8 +242,8 @@ Not built or not run
   in the update stage (each component's 2,048 bits are below the RAM wrapper's macro
   threshold); the periodic reset clears them in one cycle.
 - RAM wrapper: the write-mask option of ``elm_ram_1r1w`` is simulated in its flop view by
-  ``tage.unit`` only; ``common.ram`` and ``common.ram_macro`` have no masked instance, so the macro
-  view's mask wiring is not simulated.
+  ``tage.unit`` only; ``common.ram`` and ``common.ram_macro`` have no masked instance, so the
+  macro view's mask wiring is not simulated.
 - TAGE: a branch without a prediction record does not update the predictor: the branches of
   a packet resumed from the resume buffer (960 of 8,197 updates on ``perf_mispredict`` with the
   final direction in F1), of a packet that F3 corrects after F1 gave it no history bit (a
@@ -385,7 +388,7 @@ Weaknesses
   test configuration's instance in ``tb_elm_core`` is a copy of the Management one with its
   own configuration, and the dispatch-after-kill assertion is written in both ``elm_issue``
   and ``elm_fp_issue``. Not changed.
-- ``elm_issue``'s FP load wakeup registers (``ldf1_pdst_q``, ``ldf2_pdst_q``) duplicate the integer
-  ones (``ld1_pdst_q``, ``ld2_pdst_q``); left for synthesis to merge.
+- ``elm_issue``'s FP load wakeup registers (``ldf1_pdst_q``, ``ldf2_pdst_q``) duplicate the
+  integer ones (``ld1_pdst_q``, ``ld2_pdst_q``); left for synthesis to merge.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
   LSU and I-cache; renaming those nets breaks the testbench build.
