@@ -48,7 +48,12 @@ default trap handler fails the test with code 1000 + mcause), ``dv/sw/link.ld``
 performance results 0x6000_0080 and 0x6000_0088), ``dv/sw/elm_test.h``
 (``TEST_PASS``, ``TEST_FAIL(code)``, ``CHECK(reg, value, code)``,
 ``CHECK_REG``; C helpers ``elm_pass``, ``elm_fail``, ``ELM_CSR_READ``,
-``elm_perf_store``).  A test ends by storing ``(code << 1) | 1`` to ``tohost``.
+``elm_perf_store``), ``dv/sw/elm_seq.h`` (assembler macros of the sequences the assembly
+programs share: privilege changes by MRET, PMP and Sv39 table set-up, satp and SFENCE.VMA,
+the M-mode handlers' service call and trap record, Sdtrig trigger set-up, the register-file
+error injection of the cause-19 programs, the closing checks of the coherence programs; each
+expands to the same instructions in every program).  A test ends by storing
+``(code << 1) | 1`` to ``tohost``.
 
 How to run
 ----------

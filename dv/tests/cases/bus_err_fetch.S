@@ -25,6 +25,7 @@
  * Handler: s7 trap count, s8 mcause, s9 mepc, s10 mtval; it resumes at s6.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 #define SLV_PAGE      0x90000000
 #define DEC_PAGE      0x90001000
 #define CAUSE_IACC    1
@@ -152,10 +153,7 @@ good_target:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
+  M_TRAP_RECORD
   csrw  mepc, s6
   mret
 

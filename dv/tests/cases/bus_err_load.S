@@ -24,6 +24,7 @@
  * doubleword at `mark` at entry; it resumes after the trapping instruction.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 #define MAIN_PAGE     0x90000000
 #define DEV_PAGE      0x70000000
 #define CAUSE_LACC    5
@@ -169,10 +170,7 @@ ds1:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
+  M_TRAP_RECORD
   mv    s11, s1
   ld    a6, 0(s0)
   lhu   t3, 0(s9)

@@ -24,6 +24,7 @@
  * them, s4 local sum.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 #define LINES    1024
 #define STEP     197
 #define PASSES   3
@@ -93,34 +94,8 @@ main:
   addi  s1, s1, 1
   li    t0, WB_SETS
   bltu  s1, t0, 5b
-  /* registers that held agent values are cleared: the end state compares with Spike */
-  li    a0, 0
-  li    a1, 0
-  li    a2, 0
-  li    a3, 0
-  li    a4, 0
-  li    a5, 0
-  li    a6, 0
-  li    a7, 0
-  /* a local buffer written and summed: 0 + 1 + ... + 63 = 2016 */
-  la    t0, cov_ms_local
-  li    t1, 0
-  li    t2, LOCAL_WORDS
-3:
-  sd    t1, 0(t0)
-  addi  t0, t0, 8
-  addi  t1, t1, 1
-  bltu  t1, t2, 3b
-  la    t0, cov_ms_local
-  li    s4, 0
-  li    t1, LOCAL_WORDS
-4:
-  ld    t2, 0(t0)
-  add   s4, s4, t2
-  addi  t0, t0, 8
-  addi  t1, t1, -1
-  bnez  t1, 4b
-  CHECK(s4, 2016, 1)
+  /* registers that held agent values cleared, the local buffer summed */
+  COH_LOCAL_END(cov_ms_local, LOCAL_WORDS, 2016)
   TEST_PASS
 
   /* in .data, not .bss: the start-up code clears .bss with stores, the agent's lines are

@@ -16,35 +16,13 @@
  * a7 = 1 is a service call: back to M-mode at the address in a0.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 #define WR_SLV_PAGE   0x88000000
 #define EVICT_BASE    0x88100000
 #define EVICT_LINES   32
 #define MIP_BUSERR    0x10000
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
 #define CAUSE_BUSERR  0x8000000000000010
 #define WAIT_LOOPS    20000
-
-#define GO_M(label)   \
-  la    a0, label;    \
-  li    a7, 1;        \
-  ecall
-
-#define ENTER_S(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  li    t0, MSTATUS_MPP_S;      \
-  csrs  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
-
-#define ENTER_U(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
 
 /* Store to line `off` of the SLVERR page, evict its set, wait for interrupt number n */
 #define WB_ERROR(off, n, val)   \
@@ -67,14 +45,11 @@ main:
   csrw  medeleg, zero
   csrw  mideleg, zero
   /* PMP entry 0: NAPOT over everything, RWX (S and U need one) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrw  mie, s3
   csrci mstatus, 8
 
-  ENTER_S(s_phase)
+  MRET_TO_S(s_phase)
 s_phase:
   WB_ERROR(0x40, 1, 0x1111)
   GO_M(m_after_s)
@@ -86,7 +61,7 @@ m_after_s:
   and   t0, a6, s3
   CHECK(t0, 0, 5)
 
-  ENTER_U(u_phase)
+  MRET_TO_U(u_phase)
 u_phase:
   WB_ERROR(0x80, 2, 0x2222)
   GO_M(m_after_u)

@@ -16,10 +16,8 @@
  * M handler: s7 count, s8 mcause, s9 mepc, s10 MPP; resumes in M-mode at s6.
  */
 #include "elm_test.h"
-#define MSTATUS_MIE   0x8
+#include "elm_seq.h"
 #define MSTATUS_MPIE  0x80
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
 #define IRQ_SW_BITS   0x222
 #define IRQ_FLAG      (1 << 63)
 
@@ -57,10 +55,7 @@ main:
   csrw  mideleg, zero
   csrw  mie, zero
   /* PMP entry 0: NAPOT over everything, RWX (S and U need one) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
 
   /* from S */
   IRQ_FROM(0x2, 1, MSTATUS_MPP_S, s_ssip, 10)

@@ -20,28 +20,9 @@
  * M-mode at the address in a0.
  */
 #include "elm_test.h"
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
-#define PTE_V 0x1
-#define PTE_R 0x2
-#define PTE_W 0x4
-#define PTE_X 0x8
-#define PTE_U 0x10
-#define PTE_A 0x40
-#define PTE_D 0x80
+#include "elm_seq.h"
 #define VA_BASE       0x40000000
-#define SATP_SV39     (8 << 60)
 #define PAGE_A_VALUE  0x0badc0de12345678
-#define CAUSE_IPF     12
-#define CAUSE_LPF     13
-#define CAUSE_SPF     15
-
-/* t0 = PTE of the physical page at label with flags */
-#define MAKE_PTE(label, flags) \
-  la    t0, label;             \
-  srli  t0, t0, 12;            \
-  slli  t0, t0, 10;            \
-  ori   t0, t0, flags
 
 /* Check the last trap: count n, cause c, tval = register tv, MPP field = mpp (code base k) */
 #define CHECK_TRAP(n, c, tv, mpp, k) \
@@ -59,23 +40,12 @@ main:
   csrw  medeleg, zero
   csrw  mideleg, zero
   /* PMP entry 0: NAPOT over everything, RWX (S needs a region) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   /* hardware A/D update */
-  li    t0, 1 << 61
-  csrs  menvcfg, t0
+  MENVCFG_ADUE_SET
 
   /* root[2]: 1 GB identity at 0x8000_0000, RWX A D; root[1]: pointer to l1 */
-  la    a1, pt_root
-  li    t0, (0x80000 << 10) | PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D
-  sd    t0, 16(a1)
-  MAKE_PTE(pt_l1, PTE_V)
-  sd    t0, 8(a1)
-  la    a1, pt_l1
-  MAKE_PTE(pt_l0, PTE_V)
-  sd    t0, 0(a1)
+  SV39_TABLES(pt_root, pt_l1, pt_l0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
   /* l0: 0 page_a R A, 1 invalid, 2 page_a RW A D (not executable) */
   la    a1, pt_l0
   MAKE_PTE(page_a, PTE_V | PTE_R | PTE_A)
@@ -88,21 +58,10 @@ main:
   sd    t0, 0(a1)
 
   /* satp: Sv39, ASID 3, root */
-  la    t0, pt_root
-  srli  t0, t0, 12
-  li    t1, SATP_SV39 | (3 << 44)
-  or    t0, t0, t1
-  csrw  satp, t0
-  sfence.vma
+  SATP_SV39_SET(pt_root, 3)
 
   /* ---- from S ---- */
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_main
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_main)
 s_main:
   li    a2, VA_BASE
   ld    a3, 0(a2)
@@ -124,9 +83,7 @@ s_main:
   jalr  zero, 0(a4)               /* page without X: instruction page fault */
 1:
   CHECK_TRAP(4, CAUSE_IPF, a4, MSTATUS_MPP_S, 40)
-  la    a0, m_end
-  li    a7, 1
-  ecall
+  GO_M(m_end)
 
 m_end:
   CHECK(s7, 4, 50)
@@ -137,8 +94,7 @@ m_end:
   CHECK_REG(a3, t1, 90)
   ld    a3, 8(a1)
   CHECK(a3, 0, 91)
-  csrw  satp, zero
-  sfence.vma
+  SATP_BARE
   TEST_PASS
 
 /* ---------------------------------------------------------------------------------------
@@ -147,37 +103,10 @@ m_end:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  li    t3, 1
-  beq   a7, t3, m_service
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
-  csrr  s11, mstatus
-  li    t3, MSTATUS_MPP
-  and   s11, s11, t3
-  li    t3, CAUSE_IPF
-  beq   s8, t3, m_to_ra
-  addi  t3, s9, 4
-  csrw  mepc, t3
-  mret
-m_to_ra:
-  csrw  mepc, ra
-  mret
-m_service:
-  li    a7, 0
-  li    t3, MSTATUS_MPP
-  csrs  mstatus, t3
-  csrw  mepc, a0
-  mret
+  M_PF_HANDLER
 
   .data
   .align 12
-pt_root:
-  .zero 4096
-pt_l1:
-  .zero 4096
-pt_l0:
-  .zero 4096
+  SV39_TABLE_SPACE
 page_a:
   .zero 4096

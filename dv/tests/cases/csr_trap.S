@@ -16,9 +16,8 @@
  * s11 mstatus at handler entry, s6 vector entry taken (0 = BASE, 1 = BASE+4).
  */
 #include "elm_test.h"
-#define MSTATUS_MIE   0x8
+#include "elm_seq.h"
 #define MSTATUS_MPIE  0x80
-#define MSTATUS_MPP   0x1800
 #define MIP_SSIP      0x2
   .option rvc
   .text
@@ -181,10 +180,7 @@ ssi_vec_next:
 handler:
   li    s6, -1
 handler_body:
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
+  M_TRAP_RECORD
   csrr  s11, mstatus
   bltz  s8, 2f
   addi  t3, s9, 2

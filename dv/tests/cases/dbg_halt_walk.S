@@ -14,16 +14,8 @@
  * the address in a0; any other trap fails.
  */
 #include "elm_test.h"
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
-#define PTE_V 0x1
-#define PTE_R 0x2
-#define PTE_W 0x4
-#define PTE_X 0x8
-#define PTE_A 0x40
-#define PTE_D 0x80
+#include "elm_seq.h"
 #define VA_BASE       0x40000000
-#define SATP_SV39     (8 << 60)
 #define PAGES         256
 #define FRAMES        16
 #define ROUNDS        12
@@ -35,30 +27,12 @@ main:
   la    t0, m_handler
   csrw  mtvec, t0
   /* PMP entry 0: NAPOT over everything, RWX (S-mode needs a region) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
-  li    t0, 1 << 61
-  csrs  menvcfg, t0
+  PMP_ALLOW_ALL
+  MENVCFG_ADUE_SET
   csrw  medeleg, zero
 
   /* root[2]: 1 GB identity at 0x8000_0000, RWX A D; root[1]: pointer to l1 */
-  la    a1, pt_root
-  li    t0, (0x80000 << 10) | PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D
-  sd    t0, 16(a1)
-  la    t0, pt_l1
-  srli  t0, t0, 12
-  slli  t0, t0, 10
-  ori   t0, t0, PTE_V
-  sd    t0, 8(a1)
-  /* l1[0]: pointer to l0 */
-  la    a1, pt_l1
-  la    t0, pt_l0
-  srli  t0, t0, 12
-  slli  t0, t0, 10
-  ori   t0, t0, PTE_V
-  sd    t0, 0(a1)
+  SV39_TABLES(pt_root, pt_l1, pt_l0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
   /* l0[i]: frame i mod 16, RW A D */
   la    a1, pt_l0
   la    a2, frames
@@ -77,19 +51,8 @@ main:
   blt   a3, t1, 1b
 
   /* satp: Sv39, ASID 3, root */
-  la    t0, pt_root
-  srli  t0, t0, 12
-  li    t1, SATP_SV39 | (3 << 44)
-  or    t0, t0, t1
-  csrw  satp, t0
-  sfence.vma
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_main
-  csrw  mepc, t0
-  mret
+  SATP_SV39_SET(pt_root, 3)
+  MRET_TO_S(s_main)
 
   /* ---- S-mode: s2 round, s3 page, s4 sum of the values loaded ---- */
 s_main:
@@ -128,31 +91,16 @@ s_main:
   ecall
 
 m_done:
-  csrw  satp, zero
-  sfence.vma
+  SATP_BARE
   TEST_PASS
 
   /* M-mode trap handler: ECALL from S returns to M at a0; anything else fails */
   .align 4
 m_handler:
-  csrr  t0, mcause
-  li    t1, 9
-  bne   t0, t1, 5f
-  li    t0, MSTATUS_MPP
-  csrs  mstatus, t0
-  csrw  mepc, a0
-  mret
-5:
-  li    t5, 100
-  j     elm_fail
+  M_ECALL_RETURN_HANDLER
 
   .data
   .align 12
-pt_root:
-  .zero 4096
-pt_l1:
-  .zero 4096
-pt_l0:
-  .zero 4096
+  SV39_TABLE_SPACE
 frames:
   .zero 4096 * FRAMES

@@ -17,16 +17,13 @@
  * mepc (the instruction has not executed); an ECALL returns to M-mode at the address in s1.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 
 #define ICOUNT    (3 << 60)
 #define IC_M      (1 << 9)
 #define IC_S      (1 << 7)
 #define IC_U      (1 << 6)
 #define IC_COUNT(n) ((n) << 10)
-#define CSR_TSELECT 0x7a0
-#define CSR_TDATA1  0x7a1
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
 
   .option norvc
   .text
@@ -37,10 +34,7 @@ main:
   li    s0, 0
   csrw  mie, zero
   csrw  medeleg, zero
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrsi mstatus, 8
   csrw  CSR_TSELECT, zero
 
@@ -63,11 +57,7 @@ m_fire:
   li    t0, ICOUNT | IC_U | IC_COUNT(5)
   csrw  CSR_TDATA1, t0
   la    s1, 2f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  la    t0, u_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_U(u_code)
 2:
   csrr  a3, CSR_TDATA1
   csrw  CSR_TDATA1, zero
@@ -79,13 +69,7 @@ m_fire:
   li    t0, ICOUNT | IC_S | IC_COUNT(1)
   csrw  CSR_TDATA1, t0
   la    s1, 3f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_code)
 3:
   csrw  CSR_TDATA1, zero
   CHECK(s0, 3, 6)
@@ -96,21 +80,13 @@ m_fire:
   li    t0, ICOUNT | IC_U | IC_COUNT(2)
   csrw  CSR_TDATA1, t0
   la    s1, 4f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  la    t0, u_ecall
-  csrw  mepc, t0
-  mret
+  MRET_TO_U(u_ecall)
 4:
   csrr  a4, CSR_TDATA1         /* pending set, count 0 */
   addi  a0, a0, 1
   CHECK(s0, 3, 8)
   la    s1, 5f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  la    t0, u_code2
-  csrw  mepc, t0
-  mret
+  MRET_TO_U(u_code2)
 5:
   csrr  a5, CSR_TDATA1
   csrw  CSR_TDATA1, zero

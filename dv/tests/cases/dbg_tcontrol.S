@@ -20,6 +20,7 @@
  * to the instruction after the one at mepc (every one of them is 4 bytes).
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 
 #define TYPE6        (6 << 60)
 #define TYPE_ICOUNT  (3 << 60)
@@ -34,20 +35,6 @@
 #define CSR_TCONTROL 0x7a5
 #define TC_MTE       0x08
 #define TC_MPTE      0x80
-
-/* trigger n: tdata2 = address of label, tdata1 = value */
-#define TRIG(n, label, value)      \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  la    t0, label;                 \
-  csrw  CSR_TDATA2, t0;            \
-  li    t0, value;                 \
-  csrw  CSR_TDATA1, t0
-
-#define TRIG_OFF(n)                \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  csrw  CSR_TDATA1, zero
 
   .option norvc
   .text
@@ -72,7 +59,7 @@ main:
 
   /* 2: mte 0, MIE 1: no breakpoint */
   csrsi mstatus, 8
-  TRIG(0, t_two, TYPE6 | MC_M | MC_EXEC)
+  TRIG_LABEL(0, t_two, TYPE6 | MC_M | MC_EXEC)
   nop
 t_two:
   addi  a4, a4, 1
@@ -83,7 +70,7 @@ t_two:
   csrci mstatus, 8
   li    t0, TC_MTE
   csrw  CSR_TCONTROL, t0
-  TRIG(0, t_three, TYPE6 | MC_M | MC_EXEC)
+  TRIG_LABEL(0, t_three, TYPE6 | MC_M | MC_EXEC)
   nop
 t_three:
   addi  a4, a4, 1
@@ -97,7 +84,7 @@ t_three:
   CHECK(a1, TC_MTE | TC_MPTE, 9)
 
   /* 4: no re-entry: the handler's first instruction does not fire inside the handler */
-  TRIG(0, elm_trap_vector, TYPE6 | MC_M | MC_EXEC)
+  TRIG_LABEL(0, elm_trap_vector, TYPE6 | MC_M | MC_EXEC)
   ecall
   csrr  a1, CSR_TCONTROL
   TRIG_OFF(0)
@@ -108,7 +95,7 @@ t_three:
 
   /* 5: load trigger: fires with mte 1 (MIE 0), not with mte 0 (MIE 1) */
   la    t1, t_data
-  TRIG(0, t_data, TYPE6 | MC_M | MC_LOAD)
+  TRIG_LABEL(0, t_data, TYPE6 | MC_M | MC_LOAD)
   ld    a2, 0(t1)
   CHECK(s0, 2, 14)
   CHECK(s2, 3, 15)

@@ -14,38 +14,7 @@
  * instructions are 4 bytes); an ECALL from S or U returns to M-mode at the address in s1.
  */
 #include "elm_test.h"
-
-#define TYPE6     (6 << 60)
-#define MC_M      (1 << 6)
-#define MC_S      (1 << 4)
-#define MC_U      (1 << 3)
-#define MC_EXEC   (1 << 2)
-#define MC_CHAIN  (1 << 11)
-#define MC_ACT1   (1 << 12)
-#define MATCH_EQ  (0 << 7)
-#define MATCH_NAPOT (1 << 7)
-#define MATCH_GE  (2 << 7)
-#define MATCH_LT  (3 << 7)
-#define CSR_TSELECT 0x7a0
-#define CSR_TDATA1  0x7a1
-#define CSR_TDATA2  0x7a2
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
-
-/* trigger n: tdata2 = address of label (plus low), tdata1 = value */
-#define TRIG(n, label, low, value) \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  la    t0, label;                 \
-  addi  t0, t0, low;               \
-  csrw  CSR_TDATA2, t0;            \
-  li    t0, value;                 \
-  csrw  CSR_TDATA1, t0
-
-#define TRIG_OFF(n)                \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  csrw  CSR_TDATA1, zero
+#include "elm_seq.h"
 
   .option norvc
   .text
@@ -56,14 +25,11 @@ main:
   li    s0, 0
   csrw  mie, zero
   csrw  medeleg, zero
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrsi mstatus, 8
 
   /* 1: equal in M */
-  TRIG(0, m_eq, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
+  TRIG_LABEL_OFF(0, m_eq, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
   csrr  a1, CSR_TDATA1
   csrr  a2, CSR_TDATA2
   csrr  a3, CSR_TSELECT
@@ -74,7 +40,7 @@ m_eq:
   CHECK(s0, 1, 1)
 
   /* 2: NAPOT, 16 bytes */
-  TRIG(0, m_napot, 7, TYPE6 | MC_M | MC_EXEC | MATCH_NAPOT)
+  TRIG_LABEL_OFF(0, m_napot, 7, TYPE6 | MC_M | MC_EXEC | MATCH_NAPOT)
   j     m_napot
   .balign 16
 m_napot:
@@ -89,8 +55,8 @@ m_napot:
 
   /* 3: GE chained with LT */
   /* trigger 0 first: alone, trigger 1 (LT) would match everything below hi */
-  TRIG(0, m_lo, 0, TYPE6 | MC_M | MC_EXEC | MATCH_GE | MC_CHAIN)
-  TRIG(1, m_hi, 0, TYPE6 | MC_M | MC_EXEC | MATCH_LT)
+  TRIG_LABEL_OFF(0, m_lo, 0, TYPE6 | MC_M | MC_EXEC | MATCH_GE | MC_CHAIN)
+  TRIG_LABEL_OFF(1, m_hi, 0, TYPE6 | MC_M | MC_EXEC | MATCH_LT)
   nop
 m_lo:
   addi  a5, a5, 1
@@ -105,7 +71,7 @@ m_hi:
 
   /* 4: M-mode with MIE clear: no breakpoint */
   csrci mstatus, 8
-  TRIG(0, m_nomie, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
+  TRIG_LABEL_OFF(0, m_nomie, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
   nop
 m_nomie:
   addi  a4, a4, 1
@@ -114,29 +80,19 @@ m_nomie:
   CHECK(s0, 8, 4)
 
   /* 5: S-mode */
-  TRIG(0, s_eq, 0, TYPE6 | MC_S | MC_EXEC | MATCH_EQ)
-  TRIG(1, s_nofire, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
+  TRIG_LABEL_OFF(0, s_eq, 0, TYPE6 | MC_S | MC_EXEC | MATCH_EQ)
+  TRIG_LABEL_OFF(1, s_nofire, 0, TYPE6 | MC_M | MC_EXEC | MATCH_EQ)
   la    s1, 5f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_code)
 5:
   TRIG_OFF(0)
   TRIG_OFF(1)
   CHECK(s0, 9, 5)
 
   /* 6: U-mode */
-  TRIG(0, u_eq, 0, TYPE6 | MC_U | MC_EXEC | MATCH_EQ)
+  TRIG_LABEL_OFF(0, u_eq, 0, TYPE6 | MC_U | MC_EXEC | MATCH_EQ)
   la    s1, 6f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  la    t0, u_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_U(u_code)
 6:
   TRIG_OFF(0)
   CHECK(s0, 10, 6)

@@ -26,39 +26,9 @@
  * after the instruction (4 bytes: no RVC); an ECALL from S or U returns to M-mode at s1.
  */
 #include "elm_test.h"
+#include "elm_seq.h"
 
-#define TYPE6     (6 << 60)
-#define MC_M      (1 << 6)
-#define MC_S      (1 << 4)
-#define MC_U      (1 << 3)
-#define MC_EXEC   (1 << 2)
-#define MC_STORE  (1 << 1)
-#define MC_LOAD   (1 << 0)
-#define MC_CHAIN  (1 << 11)
-#define MATCH_EQ  (0 << 7)
-#define MATCH_NAPOT (1 << 7)
-#define MATCH_GE  (2 << 7)
-#define MATCH_LT  (3 << 7)
-#define CSR_TSELECT 0x7a0
-#define CSR_TDATA1  0x7a1
-#define CSR_TDATA2  0x7a2
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
 #define DEV_ADDR  0x60000100
-
-/* trigger n: tdata2 = address in register r plus low, tdata1 = value */
-#define TRIG_R(n, r, low, value)   \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  addi  t0, r, low;                \
-  csrw  CSR_TDATA2, t0;            \
-  li    t0, value;                 \
-  csrw  CSR_TDATA1, t0
-
-#define TRIG_OFF(n)                \
-  li    t0, n;                     \
-  csrw  CSR_TSELECT, t0;           \
-  csrw  CSR_TDATA1, zero
 
   .option norvc
   .text
@@ -69,10 +39,7 @@ main:
   li    s0, 0
   csrw  mie, zero
   csrw  medeleg, zero
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrsi mstatus, 8
   la    s4, buf
   /* fill the first 64 bytes with a pattern */
@@ -88,7 +55,7 @@ main:
   bnez  t3, 1b
 
   /* 1: load, equal, M-mode */
-  TRIG_R(0, s4, 8, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 8, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
   li    a0, 0x55
   ld    a0, 8(s4)
   csrr  a1, CSR_TDATA1
@@ -105,7 +72,7 @@ main:
   CHECK(s0, 2, 22)
 
   /* 2: store, equal: the store does not write; a load does not fire a store trigger */
-  TRIG_R(0, s4, 16, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
+  TRIG_REG(0, s4, 16, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
   li    a0, 0x1234
   sd    a0, 16(s4)
   ld    a3, 16(s4)
@@ -116,7 +83,7 @@ main:
   CHECK_REG(a3, t1, 6)
 
   /* 3: NAPOT over 16 bytes on loads */
-  TRIG_R(0, s4, 32 + 7, TYPE6 | MC_M | MC_LOAD | MATCH_NAPOT)
+  TRIG_REG(0, s4, 32 + 7, TYPE6 | MC_M | MC_LOAD | MATCH_NAPOT)
   ld    a0, 32(s4)
   ld    a0, 40(s4)
   ld    a0, 48(s4)
@@ -125,8 +92,8 @@ main:
   TRIG_OFF(0)
 
   /* 4: GE chained with LT on stores: [buf+8, buf+24) */
-  TRIG_R(0, s4, 8, TYPE6 | MC_M | MC_STORE | MATCH_GE | MC_CHAIN)
-  TRIG_R(1, s4, 24, TYPE6 | MC_M | MC_STORE | MATCH_LT)
+  TRIG_REG(0, s4, 8, TYPE6 | MC_M | MC_STORE | MATCH_GE | MC_CHAIN)
+  TRIG_REG(1, s4, 24, TYPE6 | MC_M | MC_STORE | MATCH_LT)
   li    a0, -1
   sd    a0, 0(s4)
   sd    a0, 8(s4)
@@ -143,14 +110,14 @@ main:
   ld    a7, 24(s4)
 
   /* 5: misaligned accesses that cross a row and a page fire once */
-  TRIG_R(0, s4, 12, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 12, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
   ld    a0, 12(s4)
   CHECK(s0, 11, 9)
   addi  t1, s4, 12
   CHECK_REG(s2, t1, 10)
   TRIG_OFF(0)
   la    s5, page_end
-  TRIG_R(0, s5, -4, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
+  TRIG_REG(0, s5, -4, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
   li    a0, -1
   sd    a0, -4(s5)
   CHECK(s0, 12, 11)
@@ -160,7 +127,7 @@ main:
   lw    a4, -4(s5)
 
   /* 6: AMOs */
-  TRIG_R(0, s4, 40, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 40, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
   addi  t5, s4, 40
   li    a0, 100
   amoadd.d a1, a0, (t5)
@@ -168,7 +135,7 @@ main:
   lr.d  a1, (t5)
   CHECK(s0, 14, 14)
   TRIG_OFF(0)
-  TRIG_R(0, s4, 40, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
+  TRIG_REG(0, s4, 40, TYPE6 | MC_M | MC_STORE | MATCH_EQ)
   amoadd.d a1, a0, (t5)
   CHECK(s0, 15, 15)
   lr.w  a1, (t5)               /* a load: no store trigger */
@@ -181,7 +148,7 @@ main:
 
   /* 7: device region */
   li    s6, DEV_ADDR
-  TRIG_R(0, s6, 0, TYPE6 | MC_M | MC_LOAD | MC_STORE | MATCH_EQ)
+  TRIG_REG(0, s6, 0, TYPE6 | MC_M | MC_LOAD | MC_STORE | MATCH_EQ)
   li    a0, 0x77
   ld    a0, 0(s6)
   sd    a0, 0(s6)
@@ -190,34 +157,24 @@ main:
 
   /* 8: M-mode with MIE clear: no breakpoint */
   csrci mstatus, 8
-  TRIG_R(0, s4, 0, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 0, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
   ld    a0, 0(s4)
   TRIG_OFF(0)
   csrsi mstatus, 8
   CHECK(s0, 18, 19)
 
   /* 9: S-mode load triggers (s fires, m only does not), U-mode store trigger */
-  TRIG_R(0, s4, 0, TYPE6 | MC_S | MC_LOAD | MATCH_EQ)
-  TRIG_R(1, s4, 8, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 0, TYPE6 | MC_S | MC_LOAD | MATCH_EQ)
+  TRIG_REG(1, s4, 8, TYPE6 | MC_M | MC_LOAD | MATCH_EQ)
   la    s1, 5f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_code)
 5:
   TRIG_OFF(0)
   TRIG_OFF(1)
   CHECK(s0, 19, 20)
-  TRIG_R(0, s4, 24, TYPE6 | MC_U | MC_STORE | MATCH_EQ)
+  TRIG_REG(0, s4, 24, TYPE6 | MC_U | MC_STORE | MATCH_EQ)
   la    s1, 6f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  la    t0, u_code
-  csrw  mepc, t0
-  mret
+  MRET_TO_U(u_code)
 6:
   TRIG_OFF(0)
   CHECK(s0, 20, 21)
@@ -227,15 +184,9 @@ main:
   csrw  stvec, t0
   li    t0, 8
   csrw  medeleg, t0
-  TRIG_R(0, s4, 32, TYPE6 | MC_S | MC_LOAD | MATCH_EQ)
+  TRIG_REG(0, s4, 32, TYPE6 | MC_S | MC_LOAD | MATCH_EQ)
   la    s1, 7f
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_deleg
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_deleg)
 7:
   TRIG_OFF(0)
   csrw  medeleg, zero

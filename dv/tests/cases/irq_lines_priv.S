@@ -17,33 +17,11 @@
  * A trap with a7 = 1 is a service call: back to M-mode at the address in a0.
  */
 #include "elm_test.h"
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
+#include "elm_seq.h"
 #define MIE_LINES     0x888
 #define CAUSE_IRQ     0x8000000000000000
 #define WAIT_LIMIT    400000
 #define CLEAR_LIMIT   100000
-
-#define GO_M(label)   \
-  la    a0, label;    \
-  li    a7, 1;        \
-  ecall
-
-#define ENTER_S(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  li    t0, MSTATUS_MPP_S;      \
-  csrs  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
-
-#define ENTER_U(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
 
 /* Wait (in S or U) until s7 reaches n, keeping a running sum in s2 and in memory at s0;
  * a bad sum or WAIT_LIMIT iterations go to M at fail_sum / fail_wait. */
@@ -74,10 +52,7 @@ main:
   csrw  medeleg, zero
   csrw  mideleg, zero
   /* PMP entry 0: NAPOT over everything, RWX (S and U need one) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   li    t0, MIE_LINES
   csrw  mie, t0
   la    s0, buf
@@ -85,19 +60,19 @@ main:
   li    s2, 0
   sd    zero, 0(s0)
 
-  ENTER_U(u_wait1)
+  MRET_TO_U(u_wait1)
 u_wait1:
   WAIT_IRQ(1, u_loop1)
 u_loop1_end:
   GO_M(m_phase2)
 m_phase2:
-  ENTER_S(s_wait2)
+  MRET_TO_S(s_wait2)
 s_wait2:
   WAIT_IRQ(2, s_loop2)
 s_loop2_end:
   GO_M(m_phase3)
 m_phase3:
-  ENTER_U(u_wait3)
+  MRET_TO_U(u_wait3)
 u_wait3:
   WAIT_IRQ(3, u_loop3)
 u_loop3_end:
@@ -171,8 +146,7 @@ fail_wait:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  li    t3, 1
-  beq   a7, t3, m_service
+  M_SERVICE_DISPATCH
   csrr  t3, mcause
   bgez  t3, m_exc
   /* log the interrupt: mcause, mepc, mtval, MPP */
@@ -210,11 +184,7 @@ elm_trap_vector:
 m_exc:
   TEST_FAIL(14)                /* no exception is expected */
 m_service:
-  li    a7, 0
-  li    t3, MSTATUS_MPP
-  csrs  mstatus, t3
-  csrw  mepc, a0
-  mret
+  M_SERVICE_RETURN
 
   .data
   .balign 8

@@ -19,12 +19,9 @@
  * Every interrupt's cause is appended to the log at `order` by the handler that takes it.
  */
 #include "elm_test.h"
-#define MSTATUS_SIE   0x2
-#define MSTATUS_MIE   0x8
+#include "elm_seq.h"
 #define MSTATUS_SPIE  0x20
 #define MSTATUS_SPP   0x100
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
 #define MIP_SSIP      0x2
 #define MIP_MSIP      0x8
 #define MIP_STIP      0x20
@@ -45,10 +42,7 @@ main:
   la    s1, order
   la    t0, s_handler
   csrw  stvec, t0
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   li    t0, 0x7
   csrw  mcounteren, t0
   csrw  scounteren, t0
@@ -82,13 +76,7 @@ main:
   /* B. both software bits pending, then SIE */
   li    t0, MIP_STIP
   csrs  mip, t0
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_part_b
-  csrw  mepc, t0
-  mret
+  MRET_TO_S(s_part_b)
 s_part_b:
   nop
   CHECK(s6, 0, 5)

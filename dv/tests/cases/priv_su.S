@@ -29,45 +29,16 @@
  * (every trapping instruction here is 32 bits wide).
  */
 #include "elm_test.h"
-#define MSTATUS_SIE   0x2
-#define MSTATUS_MIE   0x8
+#include "elm_seq.h"
 #define MSTATUS_SPIE  0x20
 #define MSTATUS_MPIE  0x80
 #define MSTATUS_SPP   0x100
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
-#define MSTATUS_MPRV  0x20000
-#define MSTATUS_SUM   0x40000
-#define MSTATUS_MXR   0x80000
 #define MSTATUS_TVM   0x100000
 #define MSTATUS_TW    0x200000
 #define MSTATUS_TSR   0x400000
 #define SIP_SSIP      0x2
 #define BAD_ADDR      0x100000000
 #define FAR_TARGET    0x8000000000000000
-
-/* Return to M-mode at label (from S or U). */
-#define GO_M(label)   \
-  la    a0, label;    \
-  li    a7, 1;        \
-  ecall
-
-/* From M-mode: enter S-mode or U-mode at label. */
-#define ENTER_S(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  li    t0, MSTATUS_MPP_S;      \
-  csrs  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
-
-#define ENTER_U(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
 
   .option norvc
   .text
@@ -82,10 +53,7 @@ main:
   csrw  mideleg, zero
   csrw  mie, zero
   /* PMP entry 0: NAPOT over everything, RWX */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrr  a0, pmpcfg0
   CHECK(a0, 0x1f, 1)
 
@@ -176,7 +144,7 @@ main:
   li    t0, MSTATUS_MPRV | MSTATUS_MPIE
   csrs  mstatus, t0
   li    s7, 0
-  ENTER_S(s_part1)
+  MRET_TO_S(s_part1)
 s_part1:
   csrr  a1, sstatus
   li    a7, 0
@@ -206,7 +174,7 @@ m_after_s1:
   csrs  mstatus, t0
   csrw  mcounteren, zero
   li    s7, 0
-  ENTER_S(s_part2)
+  MRET_TO_S(s_part2)
 s_part2:
   sret                         /* TSR: illegal */
   csrr  a1, satp               /* TVM: illegal */
@@ -226,7 +194,7 @@ m_after_s2:
   csrw  mcounteren, t0
   csrw  scounteren, zero
   li    s7, 0
-  ENTER_S(s_part3)
+  MRET_TO_S(s_part3)
 s_part3:
   rdcycle a2                   /* allowed in S */
   rdtime a2
@@ -243,7 +211,7 @@ m_after_s3:
 
   /* ---- U-mode without delegation ---- */
   li    s7, 0
-  ENTER_U(u_part1)
+  MRET_TO_U(u_part1)
 u_part1:
   rdcycle a2                   /* CY in both: allowed */
   rdtime a2                    /* TM in mcounteren only: illegal */
@@ -270,7 +238,7 @@ m_after_u1:
   csrw  medeleg, t0
   li    s7, 0
   li    s6, 0
-  ENTER_S(s_part4)
+  MRET_TO_S(s_part4)
 s_part4:
   /* S-mode: SRET to U with SPP = U, SPIE = 1 */
   li    t0, MSTATUS_SPP
@@ -311,7 +279,7 @@ m_after_u2:
   csrs  mip, t0
   li    s6, 0
   li    s7, 0
-  ENTER_S(s_part5)
+  MRET_TO_S(s_part5)
 s_part5:
   csrci sstatus, MSTATUS_SIE
   wfi                          /* SSIP pending and enabled: no sleep, no trap */
@@ -354,7 +322,7 @@ m_after_far_mret:
 
   /* ---- SRET to a return address beyond the pc width: the fault is taken in U-mode ---- */
   li    s7, 0
-  ENTER_S(s_far_sret)
+  MRET_TO_S(s_far_sret)
 s_far_sret:
   li    t0, MSTATUS_SPP
   csrc  sstatus, t0
@@ -384,7 +352,7 @@ m_after_far_sret:
   csrs  mip, t0
   li    s6, 0
   li    s7, 0
-  ENTER_S(s_far_irq)
+  MRET_TO_S(s_far_irq)
 s_far_irq:
   li    t0, MSTATUS_SPP
   csrc  sstatus, t0
@@ -413,7 +381,7 @@ m_after_far_irq:
   li    t0, FAR_TARGET
   csrw  stvec, t0
   li    s7, 0
-  ENTER_U(u_part3)
+  MRET_TO_U(u_part3)
 u_part3:
   la    ra, s_after_far_vec
   li    a7, 0
@@ -440,12 +408,8 @@ m_after_far_vec:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  li    t3, 1
-  beq   a7, t3, m_service
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
+  M_SERVICE_DISPATCH
+  M_TRAP_RECORD
   csrr  s11, mstatus
   bltz  s8, m_irq
   li    t3, 1
@@ -460,11 +424,7 @@ m_to_ra:
 m_irq:
   mret
 m_service:
-  li    a7, 0
-  li    t3, MSTATUS_MPP
-  csrs  mstatus, t3
-  csrw  mepc, a0
-  mret
+  M_SERVICE_RETURN
 
 /* ---------------------------------------------------------------------------------------
  * S-mode handler

@@ -24,10 +24,8 @@
  * ELM_LDFLAGS: -Wl,--section-start=.droppt=0x80200000 -Wl,--section-start=.vmdata=0x80204000
  */
 #include "elm_test.h"
-#define CSR_ERRSEL     0x7C0
-#define CSR_ERRINFO    0x7C1
+#include "elm_seq.h"
 #define CSR_ERRADDR    0x7C2
-#define CSR_ERRSTATUS  0x7C4
 #define CSR_BUSTIMEOUT 0x7C7
 #define SRC_TIMEOUT    10
 #define CAUSE_LACC     5
@@ -35,25 +33,10 @@
 #define TIMEOUT_MIN    112
 #define TRAP_MARGIN    320
 #define TIMEOUT_MAX    (128 + TRAP_MARGIN)
-#define MSTATUS_MPP    0x1800
-#define MSTATUS_MPP_S  0x800
-#define PTE_V 0x1
-#define PTE_R 0x2
-#define PTE_W 0x4
-#define PTE_X 0x8
-#define PTE_A 0x40
-#define PTE_D 0x80
 #define VA_BASE        0x40000000
 #define PT_L0          0x80200000
 #define VM_DATA        0x80204000
-#define SATP_SV39      (8 << 60)
 
-/* t0 = PTE of the physical page at label with flags */
-#define MAKE_PTE(label, flags) \
-  la    t0, label;             \
-  srli  t0, t0, 12;            \
-  slli  t0, t0, 10;            \
-  ori   t0, t0, flags
   .option norvc
   .text
 /* a5 = errinfo of the timeout record whose address is in the line of a0, or 0.
@@ -92,10 +75,7 @@ main:
   csrr  t1, CSR_BUSTIMEOUT
   CHECK_REG(t0, t1, 1)
   /* PMP entry 0: NAPOT over everything, RWX (S-mode needs a region) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrw  medeleg, zero
   li    t0, 1
   csrw  mcounteren, t0          /* S-mode reads cycle */
@@ -110,19 +90,8 @@ main:
   li    t0, ((PT_L0 >> 12) << 10) | PTE_V
   sd    t0, 0(a1)
   /* satp: Sv39, ASID 1, root */
-  la    t0, pt_root
-  srli  t0, t0, 12
-  li    t1, SATP_SV39 | (1 << 44)
-  or    t0, t0, t1
-  csrw  satp, t0
-  sfence.vma
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_main
-  csrw  mepc, t0
-  mret
+  SATP_SV39_SET(pt_root, 1)
+  MRET_TO_S(s_main)
 
   /* ---- S-mode ---- */
 s_main:
@@ -167,8 +136,7 @@ s_fail:
 
   /* ---- back in M-mode ---- */
 m_done:
-  csrw  satp, zero
-  sfence.vma
+  SATP_BARE
   /* 3. the timeout record of the PTE line */
   li    a0, PT_L0
   call  find_to_record

@@ -21,38 +21,12 @@
  * fault at ra. A trap with a7 = 1 is a service call: back to M-mode at the address in a0.
  */
 #include "elm_test.h"
-#define MSTATUS_SIE   0x2
-#define MSTATUS_MIE   0x8
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
+#include "elm_seq.h"
 #define IRQ_SW_BITS   0x222
 #define BAD_ADDR      0x100000000
 /* medeleg: instruction access fault, illegal, breakpoint, load misaligned, load access,
  * store misaligned, store access, ECALL from U (ECALL from S stays with M: the service call) */
 #define EXC_DELEG     0x1fe
-
-/* Return to M-mode at label (from S or U). */
-#define GO_M(label)   \
-  la    a0, label;    \
-  li    a7, 1;        \
-  ecall
-
-/* From M-mode: enter S-mode or U-mode at label. */
-#define ENTER_S(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  li    t0, MSTATUS_MPP_S;      \
-  csrs  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
-
-#define ENTER_U(label)          \
-  li    t0, MSTATUS_MPP;        \
-  csrc  mstatus, t0;            \
-  la    t0, label;              \
-  csrw  mepc, t0;               \
-  mret
 
 /* The exceptions, from the current privilege (S or U) */
 #define EXCEPTIONS              \
@@ -89,19 +63,16 @@ main:
   csrw  mideleg, zero
   csrw  mie, zero
   /* PMP entry 0: NAPOT over everything, RWX (S and U need one) */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
 
   /* ---- exceptions from S and U, taken to M ---- */
-  ENTER_S(s_exc_m)
+  MRET_TO_S(s_exc_m)
 s_exc_m:
   EXCEPTIONS
   GO_M(m_after_s_exc)
 m_after_s_exc:
   CHECK(s7, 8, 1)
-  ENTER_U(u_exc_m)
+  MRET_TO_U(u_exc_m)
 u_exc_m:
   EXCEPTIONS
   GO_M(m_after_u_exc)
@@ -111,7 +82,7 @@ m_after_u_exc:
   /* ---- exceptions from S and U, delegated to S ---- */
   li    t0, EXC_DELEG
   csrw  medeleg, t0
-  ENTER_S(s_exc_s)
+  MRET_TO_S(s_exc_s)
 s_exc_s:
   EXCEPTIONS
   GO_M(m_after_s_exc_s)
@@ -120,7 +91,7 @@ m_after_s_exc_s:
   CHECK(s7, 17, 4)
   li    t0, EXC_DELEG
   csrw  medeleg, t0
-  ENTER_U(u_exc_s)
+  MRET_TO_U(u_exc_s)
 u_exc_s:
   EXCEPTIONS
   GO_M(m_after_u_exc_s)
@@ -141,32 +112,32 @@ m_after_u_exc_s:
 
   /* ---- from S and U, not delegated: taken to M at the first instruction after MRET ---- */
   PEND(0x2)
-  ENTER_S(s_irq_m1)
+  MRET_TO_S(s_irq_m1)
 s_irq_m1:
   GO_M(m_irq_m1)
 m_irq_m1:
   PEND(0x20)
-  ENTER_S(s_irq_m2)
+  MRET_TO_S(s_irq_m2)
 s_irq_m2:
   GO_M(m_irq_m2)
 m_irq_m2:
   PEND(0x200)
-  ENTER_S(s_irq_m3)
+  MRET_TO_S(s_irq_m3)
 s_irq_m3:
   GO_M(m_irq_m3)
 m_irq_m3:
   PEND(0x2)
-  ENTER_U(u_irq_m1)
+  MRET_TO_U(u_irq_m1)
 u_irq_m1:
   GO_M(m_irq_m4)
 m_irq_m4:
   PEND(0x20)
-  ENTER_U(u_irq_m2)
+  MRET_TO_U(u_irq_m2)
 u_irq_m2:
   GO_M(m_irq_m5)
 m_irq_m5:
   PEND(0x200)
-  ENTER_U(u_irq_m3)
+  MRET_TO_U(u_irq_m3)
 u_irq_m3:
   GO_M(m_irq_m6)
 m_irq_m6:
@@ -178,42 +149,42 @@ m_irq_m6:
   li    t0, MSTATUS_SIE
   csrs  mstatus, t0
   PEND(0x2)
-  ENTER_S(s_irq_s1)
+  MRET_TO_S(s_irq_s1)
 s_irq_s1:
   GO_M(m_irq_s1)
 m_irq_s1:
   li    t0, IRQ_SW_BITS
   csrc  mip, t0
   PEND(0x20)
-  ENTER_S(s_irq_s2)
+  MRET_TO_S(s_irq_s2)
 s_irq_s2:
   GO_M(m_irq_s2)
 m_irq_s2:
   li    t0, IRQ_SW_BITS
   csrc  mip, t0
   PEND(0x200)
-  ENTER_S(s_irq_s3)
+  MRET_TO_S(s_irq_s3)
 s_irq_s3:
   GO_M(m_irq_s3)
 m_irq_s3:
   li    t0, IRQ_SW_BITS
   csrc  mip, t0
   PEND(0x2)
-  ENTER_U(u_irq_s1)
+  MRET_TO_U(u_irq_s1)
 u_irq_s1:
   GO_M(m_irq_s4)
 m_irq_s4:
   li    t0, IRQ_SW_BITS
   csrc  mip, t0
   PEND(0x20)
-  ENTER_U(u_irq_s2)
+  MRET_TO_U(u_irq_s2)
 u_irq_s2:
   GO_M(m_irq_s5)
 m_irq_s5:
   li    t0, IRQ_SW_BITS
   csrc  mip, t0
   PEND(0x200)
-  ENTER_U(u_irq_s3)
+  MRET_TO_U(u_irq_s3)
 u_irq_s3:
   GO_M(m_irq_s6)
 m_irq_s6:
@@ -231,12 +202,8 @@ m_irq_s6:
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
-  li    t3, 1
-  beq   a7, t3, m_service
-  addi  s7, s7, 1
-  csrr  s8, mcause
-  csrr  s9, mepc
-  csrr  s10, mtval
+  M_SERVICE_DISPATCH
+  M_TRAP_RECORD
   bltz  s8, m_irq
   li    t3, 1
   beq   s8, t3, m_to_ra
@@ -252,11 +219,7 @@ m_irq:
   csrc  mip, t3
   mret
 m_service:
-  li    a7, 0
-  li    t3, MSTATUS_MPP
-  csrs  mstatus, t3
-  csrw  mepc, a0
-  mret
+  M_SERVICE_RETURN
 
 /* ---------------------------------------------------------------------------------------
  * S-mode handler

@@ -14,12 +14,7 @@
  * reports through an ECALL (a0 = 0: pass).
  */
 #include "elm_test.h"
-#define PTE_V 0x1
-#define PTE_R 0x2
-#define PTE_W 0x4
-#define PTE_X 0x8
-#define PTE_A 0x40
-#define PTE_D 0x80
+#include "elm_seq.h"
 #define VA_DATA 0x40000000
 #define NPAGES 256
 #define NPHYS 8
@@ -27,33 +22,16 @@
 /* sum of 1 + i % 8 over the pages, times the rounds */
 #define EXPECT (ROUNDS * (NPAGES / NPHYS) * (NPHYS * (NPHYS + 1) / 2))
 
-/* t0 = PTE of the physical page at label with flags */
-#define MAKE_PTE(label, flags) \
-  la    t0, label;             \
-  srli  t0, t0, 12;            \
-  slli  t0, t0, 10;            \
-  ori   t0, t0, flags
-
   .option norvc
   .text
   .globl main
 main:
   la    t0, m_handler
   csrw  mtvec, t0
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   csrw  medeleg, zero
   /* root[2]: 1 GB identity at 0x8000_0000; root[1]: l1; l1[0]: l0 */
-  la    a1, pt_root
-  li    t0, (0x80000 << 10) | PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D
-  sd    t0, 16(a1)
-  MAKE_PTE(pt_l1, PTE_V)
-  sd    t0, 8(a1)
-  la    a1, pt_l1
-  MAKE_PTE(pt_l0, PTE_V)
-  sd    t0, 0(a1)
+  SV39_TABLES(pt_root, pt_l1, pt_l0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
   /* physical data page k holds 1 + k in its first two doublewords */
   la    a1, data_pages
   li    t1, 1
@@ -169,11 +147,6 @@ s_main:
 
   .section .data.pt, "aw", @progbits
   .balign 4096
-pt_root:
-  .zero 4096
-pt_l1:
-  .zero 4096
-pt_l0:
-  .zero 4096
+  SV39_TABLE_SPACE
 data_pages:
   .zero 4096 * NPHYS

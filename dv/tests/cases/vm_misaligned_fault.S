@@ -23,24 +23,9 @@
  * S handler: s2 scause, s4 stval, s6 count; resumes at sepc + 4.
  */
 #include "elm_test.h"
-#define MSTATUS_MPP   0x1800
-#define MSTATUS_MPP_S 0x800
-#define PTE_V 0x1
-#define PTE_R 0x2
-#define PTE_W 0x4
-#define PTE_X 0x8
-#define PTE_A 0x40
-#define PTE_D 0x80
+#include "elm_seq.h"
 #define VA_BASE       0x40000000
 #define VA_PAGE1      0x40001000
-#define SATP_SV39     (8 << 60)
-
-/* t0 = PTE of the physical page at label with flags */
-#define MAKE_PTE(label, flags) \
-  la    t0, label;             \
-  srli  t0, t0, 12;            \
-  slli  t0, t0, 10;            \
-  ori   t0, t0, flags
 
 /* Two dependent long divides that the following stores cannot commit past: they stay in the
    store queue while the younger load executes, so the load finds them there. Clobbers t3,
@@ -66,26 +51,15 @@ main:
   la    t0, m_handler
   csrw  mtvec, t0
   /* PMP entry 0: NAPOT over everything, RWX */
-  li    t0, -1
-  csrw  pmpaddr0, t0
-  li    t0, 0x1f
-  csrw  pmpcfg0, t0
+  PMP_ALLOW_ALL
   /* hardware A/D update */
-  li    t0, 1 << 61
-  csrs  menvcfg, t0
+  MENVCFG_ADUE_SET
   /* delegate load and store page faults to S */
   li    t0, (1 << 13) | (1 << 15)
   csrw  medeleg, t0
 
   /* root[2]: 1 GB identity at 0x8000_0000; root[1]: pointer to l1; l1[0]: pointer to l0 */
-  la    a1, pt_root
-  li    t0, (0x80000 << 10) | PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D
-  sd    t0, 16(a1)
-  MAKE_PTE(pt_l1, PTE_V)
-  sd    t0, 8(a1)
-  la    a1, pt_l1
-  MAKE_PTE(pt_l0, PTE_V)
-  sd    t0, 0(a1)
+  SV39_TABLES(pt_root, pt_l1, pt_l0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
   /* l0: 0 buf RW A D, 1 invalid, 2 buf2 RW A D */
   la    a1, pt_l0
   MAKE_PTE(buf, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
@@ -106,19 +80,8 @@ main:
   sd    t0, 0(a1)
   fence rw, rw
 
-  la    t0, pt_root
-  srli  t0, t0, 12
-  li    t1, SATP_SV39 | (7 << 44)
-  or    t0, t0, t1
-  csrw  satp, t0
-  sfence.vma
-  li    t0, MSTATUS_MPP
-  csrc  mstatus, t0
-  li    t0, MSTATUS_MPP_S
-  csrs  mstatus, t0
-  la    t0, s_main
-  csrw  mepc, t0
-  mret
+  SATP_SV39_SET(pt_root, 7)
+  MRET_TO_S(s_main)
 
   /* ---- S-mode ---- */
 s_main:
@@ -217,8 +180,7 @@ s_main:
   ecall
 
 m_done:
-  csrw  satp, zero
-  sfence.vma
+  SATP_BARE
   TEST_PASS
 
   /* S-mode trap handler: record and skip the faulting instruction (4 bytes) */
@@ -248,12 +210,7 @@ m_handler:
 
   .data
   .align 12
-pt_root:
-  .zero 4096
-pt_l1:
-  .zero 4096
-pt_l0:
-  .zero 4096
+  SV39_TABLE_SPACE
 buf:
   .zero 4096
 buf2:
