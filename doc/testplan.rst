@@ -135,6 +135,12 @@ Streaming loads, 30-cycle memory                >= 12 B/cycle
 DAXPY, L1-resident, unrolled four times         <= 2.0 cycles per element
 =============================================== ==========
 
+Each target is asserted by a suite line of its own (``app.target_ipc``, ``app.target_daxpy``,
+``app.target_load_use``, ``app.target_branch``, ``app.target_stream``, and for the
+uncorrected fault output within 16 core cycles of detection ``app.target_unc_latency`` and
+``app.target_unc_latency_rf``), which reads the figure from the run's ``PERF`` or ``SAFETY``
+line and fails when it is missed (chapter Measured results, section Performance targets).
+
 Covergroups
 -----------
 
