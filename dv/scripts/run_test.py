@@ -33,7 +33,7 @@ after minstret instructions.
 of the simulation log must match the regular expression LINE, and CHECK, "EXPR OP LIMIT" (OP
 one of >=, <=, >, <, ==), must hold. EXPR is arithmetic (+ - * / and floor()) on numbers and
 on the line's fields: a word followed by a number names that number ("mcycle 6191" gives
-mcycle = 6191); a word that stands before two numbers of the line is not usable. Printed as
+mcycle = 6191); a word that names two numbers of the line is not usable. Printed as
 "TARGET LABEL <value> OP LIMIT met" or "... MISSED" (a missed target fails the test); no
 matching line, several, or an unusable field fail it too.
 The last line printed is "PASS <name>" or "FAIL <name>: <reason>"; the exit
