@@ -51,8 +51,8 @@ performance results 0x6000_0080 and 0x6000_0088), ``dv/sw/elm_test.h``
 ``elm_perf_store``), ``dv/sw/elm_seq.h`` (assembler macros of the sequences the assembly
 programs share: privilege changes by MRET, PMP and Sv39 table set-up, satp and SFENCE.VMA,
 the M-mode handlers' service call and trap record, Sdtrig trigger set-up, the register-file
-error injection of the cause-19 programs, the closing checks of the coherence programs; each
-expands to the same instructions in every program).  A test ends by storing
+error injection of the cause-19 programs, the load passes and closing checks of the coherence
+programs; each expands to the same instructions in every program).  A test ends by storing
 ``(code << 1) | 1`` to ``tohost``.
 
 How to run

@@ -2,8 +2,8 @@
  * elm_seq.h - sequences shared by the assembly test programs (include after elm_test.h):
  * privilege changes, PMP and Sv39 set-up, SFENCE.VMA, the M-mode handlers' service call and
  * trap record, Sdtrig trigger set-up, the register-file error injection of the cause-19
- * programs and the closing checks of the coherence programs. Each macro names the registers
- * it clobbers.
+ * programs, the load passes and closing checks of the coherence programs. Each macro names
+ * the registers it clobbers.
  *
  * Service-call convention of the M-mode handlers: a trap taken with a7 = 1 is a request to
  * go back to M-mode at the address in a0 (M_SERVICE_DISPATCH at the handler's entry jumps to
@@ -321,6 +321,49 @@ lbl:                                \
   srli  t0, t0, 8;                  \
   CHECK(t0, 0, 42);                 \
   ret
+
+/* Load passes of the MSHR-timed coherence programs (cov_mshr_snoop, coh_amo_progress):
+ * passes times over lines lines of 64 bytes from base (s0), eight independent loads at a
+ * time to lines (i + k) * step mod lines (no stride for the prefetcher), dword k of its line
+ * into a<k>. lines is a power of two. Clobbers t0, t1, s1 to s3, a0 to a7. */
+#define COH_MSHR_PASSES(base, passes, lines, step) \
+  la    s0, base;                   \
+  li    s2, passes;                 \
+  li    s3, (lines - 1);            \
+1:                                  \
+  li    s1, 0;                      \
+2:                                  \
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7;   \
+  addi  t1, s1, \k;                 \
+  li    t0, step;                   \
+  mul   t1, t1, t0;                 \
+  and   t1, t1, s3;                 \
+  slli  t1, t1, 6;                  \
+  add   t0, s0, t1;                 \
+  ld    a\k, (\k * 8)(t0);          \
+  .endr;                            \
+  addi  s1, s1, 8;                  \
+  li    t0, lines;                  \
+  bltu  s1, t0, 2b;                 \
+  addi  s2, s2, -1;                 \
+  bnez  s2, 1b
+
+/* Data of the MSHR-timed coherence programs: the agent region cov_ms_lo to cov_ms_hi of
+ * lines lines of 64 bytes in .data, not .bss (the start-up code clears .bss with stores;
+ * the agent's lines are only read by the core), and the local buffer cov_ms_local of words
+ * dwords in .bss */
+#define COH_MSHR_DATA(lines, words) \
+  .data;                            \
+  .balign 4096;                     \
+  .globl cov_ms_lo;                 \
+cov_ms_lo:                          \
+  .space lines * 64;                \
+  .globl cov_ms_hi;                 \
+cov_ms_hi:                          \
+  .bss;                             \
+  .balign 64;                       \
+cov_ms_local:                       \
+  .skip words * 8
 
 /* End of the coherence programs: clear a0 to a7, which held values of the agent's lines (the
  * end state is compared with Spike), then write 0 to words - 1 into the local buffer buf,

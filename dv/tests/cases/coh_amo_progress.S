@@ -47,27 +47,8 @@
   .text
   .globl main
 main:
-  la    s0, cov_ms_lo
-  li    s2, PASSES
-  li    s3, (LINES - 1)
-1:
-  li    s1, 0
-2:
-  /* eight loads to lines (i + k) * STEP mod LINES, k = 0..7; dword k of its line */
-  .irp k, 0, 1, 2, 3, 4, 5, 6, 7
-  addi  t1, s1, \k
-  li    t0, STEP
-  mul   t1, t1, t0
-  and   t1, t1, s3
-  slli  t1, t1, 6
-  add   t0, s0, t1
-  ld    a\k, (\k * 8)(t0)
-  .endr
-  addi  s1, s1, 8
-  li    t0, LINES
-  bltu  s1, t0, 2b
-  addi  s2, s2, -1
-  bnez  s2, 1b
+  /* 1. eight loads at a time to lines (i + k) * STEP mod LINES, dword k of its line */
+  COH_MSHR_PASSES(cov_ms_lo, PASSES, LINES, STEP)
   /* 2. per set: A dirty (AMO), evicted by loads of the set, then loaded again */
   li    s1, 0
   li    t1, 1
@@ -98,17 +79,4 @@ main:
   COH_LOCAL_END(cov_ms_local, LOCAL_WORDS, 2016)
   TEST_PASS
 
-  /* in .data, not .bss: the start-up code clears .bss with stores, the agent's lines are
-     only read by the core */
-  .data
-  .balign 4096
-  .globl cov_ms_lo
-cov_ms_lo:
-  .space LINES * 64
-  .globl cov_ms_hi
-cov_ms_hi:
-
-  .bss
-  .balign 64
-cov_ms_local:
-  .skip LOCAL_WORDS * 8
+  COH_MSHR_DATA(LINES, LOCAL_WORDS)
