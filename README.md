@@ -136,8 +136,9 @@ tests.
   progress under invalidating snoops, a stride prefetcher that runs into the next page.
 - BIU: AXI4 master with an ID per transaction, responses in any order, WRAP refills,
   bus-error reporting and per-ID response timers.
-- Safety unit: eight error records, fault injection into every protected array, escalation,
-  fault outputs on the reference clock within 16 core cycles, commit watchdog and safe state.
+- Safety unit: eight error records, fault injection into the register files, the caches' tags
+  and data and the TLBs, escalation, fault outputs on the reference clock within 16 core
+  cycles, commit watchdog and safe state.
 - Debug run control: a Debug Module on a DMI port (halt, step, resume, reset halt, abstract
   register and memory access) and Sdtrig execute, load, store and icount triggers.
 - Split-lock lockstep: two unchanged cores, every output compared in ten groups, corrected
