@@ -230,14 +230,14 @@ Not built or not run
   With the tagged components read in F1 the final direction comes in F2 and cannot serve the F1
   prediction (the F1 alternative measured on the earlier flip-flop tables is in the TAGE
   direction predictor chapter). No loop predictor or statistical corrector.
-- TAGE: the front end's synthesis figure (+293.1 ps, chapter Measured results) is of the sources
-  before the front-end split and the chased-packet input of ``elm_tage`` (no logic change
-  expected; not run again on the final sources). After ``repair_design`` 36 electrical
-  violations remain (``sta_wc_rep_drv.rpt``): the eight write-mask bits of the tagged RAMs each
-  drive 48 macro pins (the four components share the update's mask; 240 fF against 46 to 92
-  fF, slew up to 1.7 ns, on the worst register-to-register path of +403.8 ps), and the BTB's
-  ``u_btb.t1_set_q`` (slew 618 ps against 320 ps). A mask per component (12 pins a bit) is not
-  built.
+- TAGE: the front end's synthesis figure (+293.1 ps, chapter Physical design and timing, section
+  Front end with TAGE) is of the sources before the front-end split and the chased-packet input
+  of ``elm_tage`` (no logic change expected; not run again on the final sources). After
+  ``repair_design`` 36 electrical violations remain (``sta_wc_rep_drv.rpt``): the eight
+  write-mask bits of the tagged RAMs each drive 48 macro pins (the four components share the
+  update's mask; 240 fF against 46 to 92 fF, slew up to 1.7 ns, on the worst
+  register-to-register path of +403.8 ps), and the BTB's ``u_btb.t1_set_q`` (slew 618 ps against
+  320 ps). A mask per component (12 pins a bit) is not built.
 - TAGE: the useful bits (8,192) stay in flip-flops with a 1,024-way read select per component
   in the update stage (each component's 2,048 bits are below the RAM wrapper's macro
   threshold); the periodic reset clears them in one cycle.
