@@ -5,8 +5,9 @@
 // Clock and reset: clk_i free-running (a halt request reaches a hart asleep in WFI), rst_ni
 // the block reset only; dmactive low holds every other register at its reset value.
 // DMI handshake: a request is taken when req_valid && req_ready; its response follows in the
-// next cycle and is held until rsp_ready; req_ready is low while a response waits (one
-// request outstanding). Every response is a success: command errors are in cmderr.
+// next cycle and is held until rsp_ready; req_ready is low in reset and in the first cycle
+// after it, and while a response waits (one request outstanding). Every response is a
+// success: command errors are in cmderr.
 // Run control: dbg_req_o levels toward the commit unit; dbg_rsp_i reports debug mode and the
 // completion of each fed instruction. core_reset_o (registered) resets every unit of the
 // core but this one; core_unavail_i is a register of elm_core set by the core's reset.
@@ -69,6 +70,7 @@ module elm_dm
   logic                            cmd_run_q;      // the sequencer runs an abstract command
   logic                            rsp_valid_q;
   logic        [DmiDataW-1:0]      rsp_data_q;
+  logic                            up_q;           // out of reset: requests may be taken
 
   // Sequencer
   logic        seq_start;
@@ -105,7 +107,7 @@ module elm_dm
   logic                is_data;
   logic [1:0]          data_idx;
 
-  assign req_take = dmi_req_i.req_valid && !rsp_valid_q;
+  assign req_take = dmi_req_i.req_valid && up_q && !rsp_valid_q;
   assign rd       = req_take && (dmi_req_i.op == DmiOpRead);
   assign wr       = req_take && (dmi_req_i.op == DmiOpWrite);
   assign addr     = dmi_req_i.addr;
@@ -364,6 +366,16 @@ module elm_dm
   // ---------------------------------------------------------------------------------------
   // DMI response
   // ---------------------------------------------------------------------------------------
+  // req_ready stays low while the block is in reset (the transport may already present a
+  // request, which waits) and rises at the first edge after the release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -382,7 +394,7 @@ module elm_dm
 
   always_comb begin
     dmi_rsp_o           = '0;
-    dmi_rsp_o.req_ready = !rsp_valid_q;
+    dmi_rsp_o.req_ready = up_q && !rsp_valid_q;
     dmi_rsp_o.rsp_valid = rsp_valid_q;
     dmi_rsp_o.data      = rsp_data_q;
     dmi_rsp_o.resp      = DmiRespSuccess;
@@ -426,6 +438,10 @@ module elm_dm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dmi_rsp_o.rsp_valid |-> !dmi_rsp_o.req_ready)
   else $error("elm_dm: request accepted while a response waits");
+
+  a_take_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |-> dmi_rsp_o.req_ready)
+  else $error("elm_dm: DMI request taken without req_ready");
 
   a_hart_write_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_wr_i.valid |-> seq_busy)

@@ -4,7 +4,9 @@
 // with elm_dm_hart_model as the hart; every register read is compared with the register-map
 // reference model (elm_dm_ref_pkg), and each command's effect on the hart's registers or on
 // the data registers with the model's expectation. Prints PASS tb_elm_dm or FAIL with the
-// reason; +ops=N random operations (default 400).
+// reason; +ops=N random operations (default 400). In reset a request is held on the port:
+// req_ready must stay low until the Debug Module is out of reset, and the request is then
+// taken (its response is the read of dmcontrol), none lost.
 module tb_elm_dm;
 
   import elm_pkg::*;
@@ -215,9 +217,34 @@ module tb_elm_dm;
     int ops;
     logic [31:0] v;
     if (!$value$plusargs("ops=%d", ops)) ops = 400;
-    req = '0;
-    repeat (5) @(posedge clk);
+    // A request presented in reset waits: req_ready low in every reset cycle, the request
+    // taken after the release (its response arrives), not taken and lost in reset.
+    req = '{req_valid: 1'b1, addr: DmControl, data: '0, op: DmiOpRead, rsp_ready: 1'b1};
+    for (int c = 0; c < 5; c++) begin
+      @(negedge clk);
+      if (rsp.req_ready !== 1'b0) fail($sformatf("req_ready high in reset (cycle %0d)", c));
+      if (rsp.rsp_valid !== 1'b0) fail("DMI response in reset");
+    end
     rst_n = 1'b1;
+    begin
+      automatic int n = 0;
+      while (rsp.req_ready !== 1'b1 && n < 8) begin
+        @(negedge clk);
+        n++;
+      end
+      if (rsp.req_ready !== 1'b1) fail("req_ready not raised after the reset");
+      @(negedge clk);
+      req.req_valid = 1'b0;
+      n = 0;
+      while (!rsp.rsp_valid && n < 8) begin
+        @(negedge clk);
+        n++;
+      end
+      if (!rsp.rsp_valid) fail("the request held through the reset got no response");
+      else if (rsp.data !== 32'd0) fail($sformatf("dmcontrol read after reset 0x%08h", rsp.data));
+      else $display("INFO tb_elm_dm: request held through reset taken after %0d cycles", n);
+    end
+    req = '0;
     repeat (3) @(posedge clk);
     // inactive DM: everything reads 0 but dmcontrol
     rd_check(DmStatus, v);
