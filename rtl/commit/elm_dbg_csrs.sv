@@ -6,7 +6,8 @@
 // platform timer outside the block), cause, mprven, nmip 0, step, prv (WARL: M, S, U).
 // Entry (cmd_i.dbg_enter) writes dpc, cause and prv and sets debug mode; DRET (cmd_i.dret)
 // clears it. Both take effect at the end of their cycle, like trap entry.
-// Latency: rdata_o and hit_o combinational from addr_i; writes at the next edge.
+// Every register is reset (dpc and dscratch0/1 to 0): the debugger may read one before its
+// first write. Latency: rdata_o and hit_o combinational from addr_i; writes at the next edge.
 module elm_dbg_csrs
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -120,14 +121,20 @@ module elm_dbg_csrs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cmd_i.dbg_enter) begin
-      dpc_q <= cmd_i.epc[PcW-1:1];
-    end else if (wr(CsrDpc)) begin
-      dpc_q <= wdata_i[PcW-1:1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dpc_q       <= '0;
+      dscratch0_q <= '0;
+      dscratch1_q <= '0;
+    end else begin
+      if (cmd_i.dbg_enter) begin
+        dpc_q <= cmd_i.epc[PcW-1:1];
+      end else if (wr(CsrDpc)) begin
+        dpc_q <= wdata_i[PcW-1:1];
+      end
+      if (wr(CsrDscratch0)) dscratch0_q <= wdata_i;
+      if (wr(CsrDscratch1)) dscratch1_q <= wdata_i;
     end
-    if (wr(CsrDscratch0)) dscratch0_q <= wdata_i;
-    if (wr(CsrDscratch1)) dscratch1_q <= wdata_i;
   end
 
   assign dm_data_wr_o.valid = we_i && ((addr_i == CsrDdata0) || (addr_i == CsrDdata1));

@@ -4,6 +4,8 @@
 // and wins over a CSR write of the same register (the trap controller never lets both
 // happen in one cycle). mepc and sepc do not store bit 0; mcause and scause keep every value
 // written (WLRL); the tvec MODE field keeps bit 0 only (direct or vectored).
+// Every register is reset to 0 (software and the debugger may read one before its first
+// write; in the lockstep top both copies must read the same value).
 // Latency: rdata_o and the trap state outputs are combinational from the registers; writes
 // and trap entries take effect at the next edge. Access checks belong to elm_csr_file.
 module elm_trap_csrs
@@ -34,7 +36,7 @@ module elm_trap_csrs
 );
 
   // ---------------------------------------------------------------------------------------
-  // State: mtvec and mcause with reset (mcause reads 0 after reset), the rest without
+  // State (reset to 0)
   // ---------------------------------------------------------------------------------------
   logic [63:2] mtvec_base_q;
   logic        mtvec_vec_q;
@@ -91,42 +93,45 @@ module elm_trap_csrs
     if (!rst_ni) begin
       mtvec_base_q <= '0;
       mtvec_vec_q  <= 1'b0;
+      stvec_base_q <= '0;
+      stvec_vec_q  <= 1'b0;
+      mscratch_q   <= '0;
+      sscratch_q   <= '0;
+      mepc_q       <= '0;
+      sepc_q       <= '0;
       mcause_q     <= '0;
+      scause_q     <= '0;
+      mtval_q      <= '0;
+      stval_q      <= '0;
     end else begin
       if (wr(CsrMtvec)) begin
         mtvec_base_q <= wdata_i[63:2];
         mtvec_vec_q  <= wdata_i[0];
       end
-      if (trap_m) begin
-        mcause_q <= trap_cause;
-      end else if (wr(CsrMcause)) begin
-        mcause_q <= wdata_i;
+      if (wr(CsrStvec)) begin
+        stvec_base_q <= wdata_i[63:2];
+        stvec_vec_q  <= wdata_i[0];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr(CsrMscratch)) mscratch_q <= wdata_i;
-    if (wr(CsrSscratch)) sscratch_q <= wdata_i;
-    if (wr(CsrStvec)) begin
-      stvec_base_q <= wdata_i[63:2];
-      stvec_vec_q  <= wdata_i[0];
-    end
-    if (trap_m) begin
-      mepc_q  <= epc_sext[63:1];
-      mtval_q <= cmd_i.tval;
-    end else begin
-      if (wr(CsrMepc)) mepc_q <= wdata_i[63:1];
-      if (wr(CsrMtval)) mtval_q <= wdata_i;
-    end
-    if (trap_s) begin
-      sepc_q   <= epc_sext[63:1];
-      scause_q <= trap_cause;
-      stval_q  <= cmd_i.tval;
-    end else begin
-      if (wr(CsrSepc)) sepc_q <= wdata_i[63:1];
-      if (wr(CsrScause)) scause_q <= wdata_i;
-      if (wr(CsrStval)) stval_q <= wdata_i;
+      if (wr(CsrMscratch)) mscratch_q <= wdata_i;
+      if (wr(CsrSscratch)) sscratch_q <= wdata_i;
+      if (trap_m) begin
+        mepc_q   <= epc_sext[63:1];
+        mcause_q <= trap_cause;
+        mtval_q  <= cmd_i.tval;
+      end else begin
+        if (wr(CsrMepc)) mepc_q <= wdata_i[63:1];
+        if (wr(CsrMcause)) mcause_q <= wdata_i;
+        if (wr(CsrMtval)) mtval_q <= wdata_i;
+      end
+      if (trap_s) begin
+        sepc_q   <= epc_sext[63:1];
+        scause_q <= trap_cause;
+        stval_q  <= cmd_i.tval;
+      end else begin
+        if (wr(CsrSepc)) sepc_q <= wdata_i[63:1];
+        if (wr(CsrScause)) scause_q <= wdata_i;
+        if (wr(CsrStval)) stval_q <= wdata_i;
+      end
     end
   end
 

@@ -200,8 +200,11 @@ module elm_trig_csrs
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (we_i && (addr_i == CsrTdata2) && sel_wr) begin
+    // tdata2 is reset like tdata1: software and the debugger may read it before a write.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tdata2_q[i] <= '0;
+      end else if (we_i && (addr_i == CsrTdata2) && sel_wr) begin
         tdata2_q[i] <= wdata_i;
       end
     end

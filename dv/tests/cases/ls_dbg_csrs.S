@@ -1,14 +1,11 @@
 /*
  * ls_dbg_csrs.S - a running program for the debug test of the split-lock top in lock mode:
- * it first writes every register the debug transport model reads at a halt that has no reset
- * value (stvec, sscratch, mscratch; every FPR), then runs a loop of about 24000 instructions
- * that changes GPRs, FPRs and the scratch CSRs on every iteration.
- *
- * State without a reset value (a datapath register of the core) holds a different power-up
- * value in each copy of the lockstep top: a read of it by the debugger before the program
- * writes it would be a lockstep mismatch (the lockstep chapter), so the program writes it
- * first. Run with +dbg_seq=halt_regs and --dbg-check (values at each halt compared with the
- * state of Spike's commit log); the program is compared with Spike on both copies.
+ * a loop of about 24000 instructions that changes GPRs, FPRs and the scratch CSRs on every
+ * iteration. It writes nothing first: the debugger's reads at a halt include CSRs the program
+ * never writes (stvec) or has not yet written (mscratch, sscratch before the loop), which
+ * must read their reset values in both copies (the lockstep chapter). Run with
+ * +dbg_seq=halt_regs and --dbg-check (values at each halt compared with the state of Spike's
+ * commit log); the program is compared with Spike on both copies.
  */
 #include "elm_test.h"
 
@@ -17,42 +14,6 @@
 main:
   addi  sp, sp, -16
   sd    ra, 0(sp)
-  la    t0, s_trap
-  csrw  stvec, t0
-  csrw  sscratch, zero
-  csrw  mscratch, zero
-  fcvt.d.l f0, zero
-  fcvt.d.l f1, zero
-  fcvt.d.l f2, zero
-  fcvt.d.l f3, zero
-  fcvt.d.l f4, zero
-  fcvt.d.l f5, zero
-  fcvt.d.l f6, zero
-  fcvt.d.l f7, zero
-  fcvt.d.l f8, zero
-  fcvt.d.l f9, zero
-  fcvt.d.l f10, zero
-  fcvt.d.l f11, zero
-  fcvt.d.l f12, zero
-  fcvt.d.l f13, zero
-  fcvt.d.l f14, zero
-  fcvt.d.l f15, zero
-  fcvt.d.l f16, zero
-  fcvt.d.l f17, zero
-  fcvt.d.l f18, zero
-  fcvt.d.l f19, zero
-  fcvt.d.l f20, zero
-  fcvt.d.l f21, zero
-  fcvt.d.l f22, zero
-  fcvt.d.l f23, zero
-  fcvt.d.l f24, zero
-  fcvt.d.l f25, zero
-  fcvt.d.l f26, zero
-  fcvt.d.l f27, zero
-  fcvt.d.l f28, zero
-  fcvt.d.l f29, zero
-  fcvt.d.l f30, zero
-  fcvt.d.l f31, zero
   li    s11, 800           /* iterations */
   li    t0, 0x2468ace1
 loop:
@@ -87,7 +48,3 @@ loop:
   li    a0, 0
   ret
 
-  /* stvec target: never taken (no S-mode trap in this program) */
-  .balign 4
-s_trap:
-  j     s_trap
