@@ -5,9 +5,9 @@
 // Lock mode unless +ls_split (core B runs +elf_image_b on its own AXI model; both must pass).
 // Commit logs: core A +commit_log, core B +commit_log_b (elm_ls_commit_log).
 // Lock mode, independent of the design's comparator: core B's outputs against core A's of Delay
-// cycles before (payload only with its valid; AXI, snoop and DMI), the two copies' uncorrected,
-// fatal and safe-state levels on clk_ref (the corrected levels are not compared: one copy may
-// correct alone), and the valid retire slots. A lockstep error fails unless +ls_expect_fatal:
+// cycles before (payload only with its valid; AXI, snoop, DMI, and the uncorrected and fatal
+// fault-class counts; the corrected class is not compared: one copy may correct alone), the
+// two copies' safe-state requests on clk_ref, and the valid retire slots. A lockstep error fails unless +ls_expect_fatal:
 // then the test ends at the fatal output and safe-state request, within the lockstep chapter's
 // bound after the first difference. Stimulus and checks: the plusargs at "Test control".
 // Final line: "PASS <test>" or "FAIL <test>: reason".
@@ -223,13 +223,12 @@ module tb_elm_lockstep #(
     );
   end
 
-  // The transport model starts two cycles after its reset rises; the top's reset synchronizer
-  // adds a stage in front of core A's, so the model takes the top's synchronized reset (its
-  // first request would otherwise reach the Debug Module still in reset, whose req_ready is
-  // high there, and be lost).
+  // The transport model starts two cycles after the top's reset input rises, while the Debug
+  // Modules are still in reset behind the top's and the cores' reset synchronizers: its first
+  // request waits for their req_ready.
   elm_dmi_bfm u_dmi (
       .clk_i  (clk),
-      .rst_ni (u_dut.rst_n),
+      .rst_ni (rst_n),
       .req_o  (dmi_req_a),
       .rsp_i  (dmi_rsp[0]),
       .error_o(dmi_error)
@@ -282,6 +281,7 @@ module tb_elm_lockstep #(
     elm_axi_req_t   axi;
     elm_snoop_rsp_t snoop;
     elm_dmi_rsp_t   dmi;
+    logic [1:0][FaultClsCntW-1:0] cls;  // fault-class counts: {fatal, uncorrected}
   } outs_t;
 
   typedef elm_retire_t [Cfg.CommitWidth-1:0] retire_vec_t;
@@ -298,11 +298,12 @@ module tb_elm_lockstep #(
 
   // payload of a channel counts only with its valid
   function automatic outs_t qualify(input elm_axi_req_t a, input elm_snoop_rsp_t s,
-                                    input elm_dmi_rsp_t d);
+                                    input elm_dmi_rsp_t d, input elm_fault_cls_t c);
     outs_t o;
     o.axi = a;
     o.snoop = s;
     o.dmi = d;
+    o.cls = {c[FaultClsFatal], c[FaultClsUncorrected]};
     if (!d.rsp_valid) begin
       o.dmi.data = '0;
       o.dmi.resp = DmiRespSuccess;
@@ -324,6 +325,7 @@ module tb_elm_lockstep #(
     if (a.snoop.cd_valid != b.snoop.cd_valid || a.snoop.cd != b.snoop.cd) return "LsGrpSnpCd";
     if (a.snoop.ac_ready != b.snoop.ac_ready) return "LsGrpSnpRdy";
     if (a.dmi.req_ready != b.dmi.req_ready) return "LsGrpDmiRdy";
+    if (a.cls != b.cls) return "LsGrpFltCls";
     return "LsGrpDmiRsp";
   endfunction
 
@@ -337,8 +339,10 @@ module tb_elm_lockstep #(
   longint retire_cmp_cycles, retire_diff_cycles;
 
   always @(posedge clk) begin
-    automatic outs_t a_now = qualify(u_dut.axi_req_a, u_dut.snoop_rsp_a, u_dut.dmi_rsp_a);
-    automatic outs_t b_now = qualify(u_dut.axi_req_b, u_dut.snoop_rsp_b, u_dut.dmi_rsp_b);
+    automatic outs_t a_now = qualify(u_dut.axi_req_a, u_dut.snoop_rsp_a, u_dut.dmi_rsp_a,
+                                     u_dut.fault_cls_a);
+    automatic outs_t b_now = qualify(u_dut.axi_req_b, u_dut.snoop_rsp_b, u_dut.dmi_rsp_b,
+                                     u_dut.fault_cls_b);
     automatic retire_vec_t ra = qualify_retire(u_dut.u_core_a.u_commit.retire_o);
     automatic retire_vec_t rb = qualify_retire(u_dut.u_core_b.u_commit.retire_o);
     if (!rst_n) begin
@@ -368,14 +372,13 @@ module tb_elm_lockstep #(
     end
   end
 
-  // fault levels of the two copies (uncorrected, fatal, safe-state request; the corrected
-  // level of one copy alone is no difference)
+  // safe-state requests of the two copies (the fault classes are compared as counts above)
   int unsigned flt_run;
   longint flt_run_start;
 
   always @(posedge clk_ref) begin
-    automatic logic [2:0] fa = u_dut.flt_a[3:1];
-    automatic logic [2:0] fb = u_dut.flt_b[3:1];
+    automatic logic fa = u_dut.flt_a[3];
+    automatic logic fb = u_dut.flt_b[3];
     if (!rst_ref_n || !u_dut.lock_q || !u_dut.rst_b_n) begin
       flt_run = 0;
     end else if (fa != fb) begin
@@ -384,7 +387,7 @@ module tb_elm_lockstep #(
       if (flt_run > FaultTol && first_fault_diff_cycle < 0) begin
         first_fault_diff_cycle = flt_run_start;
         $display(
-            "LOCKSTEP fault levels differ for more than %0d reference cycles from core cycle %0d",
+            "LOCKSTEP safe-state requests differ for more than %0d reference cycles from core cycle %0d",
             FaultTol, flt_run_start);
       end
     end else begin
@@ -425,7 +428,8 @@ module tb_elm_lockstep #(
   // unless given; 2 bits: P and P+1) of the code word of the checker's register of the next
   // retired integer write after cycle N; +ls_expect_masked: that flip is corrected by the
   // checker alone (a check bit): no lockstep error, the record names the checker's correction;
-  // +ls_check_iso: after the fatal, port set A's valids stay low from the grant on;
+  // +ls_check_iso: after the fatal and the grant, port set A starts no new handshake, a valid
+  // waiting at the isolation stays up until its ready (memory model's protocol check on);
   // +ls_flip_rob_at=N flips the exception flag of the checker's oldest ROB entry of bank 0;
   // +ls_selftest_at=N raises ls_selftest_i; +ls_mode_change_at=N inverts lock_mode_i;
   // +ls_expect_faults_both: corrected and uncorrected outputs in both copies; +reset_at=N:
@@ -546,18 +550,35 @@ module tb_elm_lockstep #(
     pass();
   endtask
 
-  // After the lockstep error and the grant, port set A's AXI and snoop response valids stay low
-  // (the chapter: the grant crosses one synchronizer, the hold register follows): checked for
-  // IsoCycles core cycles from IsoStart cycles after the grant; core A's own valids held back
-  // in that time are counted (the isolation must have stopped something). A valid dropped
-  // before its handshake is an AXI protocol violation at the memory model: its error flag is
-  // not checked after the grant.
+  // After the lockstep error and the grant, port set A starts no new AXI or snoop-response
+  // handshake (the chapter: the grant crosses one synchronizer, the hold register follows), and
+  // a valid shown before keeps its AXI rule: it stays up until its ready. Checked for IsoCycles
+  // core cycles from IsoStart cycles after the grant: a valid of port set A is high only if it
+  // was high without its ready in the cycle before (a held one), and the memory model's and
+  // snoop model's protocol checks stay on. The isolation must have done something: core A's own
+  // valids held back are counted, and valids that were waiting at the isolation and were held
+  // until their handshake (the test runs with stalled AR readies, so one is waiting).
   localparam int unsigned IsoStart = 4;
   localparam int unsigned IsoCycles = 4000;
+
+  // valids of port set A waiting for their ready in the first cycle of the isolation (the top's
+  // hold register, read only to count what the isolation had to keep)
+  int iso_waiting = -1;
+
+  always @(negedge clk) begin
+    if (iso_waiting < 0 && u_dut.iso_q) begin
+      iso_waiting = int'(axi_req[0].ar_valid) + int'(axi_req[0].aw_valid) +
+          int'(axi_req[0].w_valid) + int'(snoop_rsp[0].cr_valid) + int'(snoop_rsp[0].cd_valid);
+      $display("LOCKSTEP isolation starts with %0d valid(s) of port set A waiting for ready",
+               iso_waiting);
+    end
+  end
 
   task automatic check_isolation();
     automatic int unsigned held = 0;
     automatic int unsigned wait_n = 0;
+    automatic logic [4:0] pend = '0;
+    automatic logic [4:0] v, r;
     while (!safe_gnt[0]) begin
       @(posedge clk);
       wait_n++;
@@ -565,19 +586,30 @@ module tb_elm_lockstep #(
     end
     repeat (IsoStart) @(posedge clk);
     for (int unsigned c = 0; c < IsoCycles; c++) begin
-      @(posedge clk);
-      if (axi_req[0].aw_valid || axi_req[0].w_valid || axi_req[0].ar_valid ||
-          snoop_rsp[0].cr_valid || snoop_rsp[0].cd_valid)
+      @(negedge clk);
+      v = {snoop_rsp[0].cd_valid, snoop_rsp[0].cr_valid, axi_req[0].w_valid, axi_req[0].aw_valid,
+           axi_req[0].ar_valid};
+      r = {snoop_req[0].cd_ready, snoop_req[0].cr_ready, axi_rsp[0].w_ready, axi_rsp[0].aw_ready,
+           axi_rsp[0].ar_ready};
+      if (c != 0 && (v & ~pend) != '0)
         fail($sformatf(
-             "isolation: a valid of port set A high %0d cycles after the grant", c + IsoStart));
+             "isolation: a new valid of port set A (channels %05b) %0d cycles after the grant",
+             v & ~pend,
+             c + IsoStart
+             ));
+      pend = v & ~r;
       if (u_dut.axi_req_a.aw_valid || u_dut.axi_req_a.w_valid || u_dut.axi_req_a.ar_valid ||
           u_dut.snoop_rsp_a.cr_valid || u_dut.snoop_rsp_a.cd_valid)
         held++;
+      if (axi_error[0]) fail("isolation: AXI protocol error at port set A (see ERROR lines above)");
+      if (snoop_error[0]) fail("isolation: snoop protocol error (see ERROR lines above)");
     end
     $display(
-        "LOCKSTEP isolation: port A valids low %0d cycles after the grant, core A's held in %0d",
-        IsoCycles, held);
+        "LOCKSTEP isolation: no new valid at port A for %0d cycles after the grant, core A's held in %0d, %0d waiting at the start, protocol checks on",
+        IsoCycles, held, iso_waiting);
     if (held == 0) fail("isolation: core A raised no valid after the grant (nothing was isolated)");
+    if (iso_waiting <= 0)
+      fail("isolation: no valid was waiting for its ready at the isolation (hold not exercised)");
   endtask
 
   task automatic apply_reset();

@@ -4,10 +4,14 @@
 // port set A's inputs Delay core cycles later, its outputs are compared with core A's delayed
 // ones (elm_ls_compare, elm_ls_ref) and never reach a port; port set B outputs zero. The two
 // copies' corrected outputs are combined into fault_corrected_a_o, not compared (elm_ls_ref).
+// The fault classes are compared as the cores' core-domain counts (fault_cls_o), the
+// safe-state requests in the reference domain with a tolerance.
 // Latency: a differing output sets ls_status_o.err Delay + 4 core cycles later and raises
 // fault_fatal_a_o and safe_state_req_a_o at most Delay + 4 + 4 reference cycles later.
 // Handshakes: those of elm_core on each port set; the fatal output is four-phase with
-// fault_fatal_a_ack_i; the lockstep safe-state request is held until reset.
+// fault_fatal_a_ack_i; the lockstep safe-state request is held until reset. After a lockstep
+// error and the grant, port set A starts no new AXI or snoop-response handshake (a valid
+// already shown stays up until its ready).
 module elm_lockstep
   import elm_pkg::*;
   import elm_ls_pkg::*;
@@ -94,6 +98,12 @@ module elm_lockstep
   end
 
   localparam int unsigned NumFaultSig = 4;  // corrected, uncorrected, fatal, safe-state request
+  localparam int unsigned SigCorr = 0;
+  localparam int unsigned SigUncorr = 1;
+  localparam int unsigned SigFatal = 2;
+  localparam int unsigned SigReq = 3;
+  // reference-domain levels of elm_ls_ref: {safe-state request, corrected}
+  localparam int unsigned NumRefSig = 2;
 
   // checker inputs of the core domain, delayed together
   typedef struct packed {
@@ -106,9 +116,10 @@ module elm_lockstep
 
   // main core outputs of the core domain, delayed for the compare
   typedef struct packed {
-    axi_req_t   axi_req;
-    snoop_rsp_t snoop_rsp;
-    dmi_rsp_t   dmi_rsp;
+    axi_req_t       axi_req;
+    snoop_rsp_t     snoop_rsp;
+    dmi_rsp_t       dmi_rsp;
+    elm_fault_cls_t fault_cls;
   } ls_out_t;
 
   // reference-domain inputs of a core
@@ -291,6 +302,7 @@ module elm_lockstep
   axi_req_t axi_req_a, axi_req_b;
   snoop_rsp_t snoop_rsp_a, snoop_rsp_b;
   dmi_rsp_t dmi_rsp_a, dmi_rsp_b;
+  elm_fault_cls_t fault_cls_a, fault_cls_b;
   logic [NumFaultSig-1:0] flt_a, flt_b;  // {safe_state_req, fatal, uncorrected, corrected}
 
   elm_core #(
@@ -318,14 +330,15 @@ module elm_lockstep
       .irq_m_soft_i           (irq_a.m_soft),
       .irq_s_soft_i           (irq_a.s_soft),
       .time_i                 (time_a_i),
-      .fault_corrected_o      (flt_a[0]),
+      .fault_corrected_o      (flt_a[SigCorr]),
       .fault_corrected_ack_i  (fault_corrected_ack_a_i),
-      .fault_uncorrected_o    (flt_a[1]),
+      .fault_uncorrected_o    (flt_a[SigUncorr]),
       .fault_uncorrected_ack_i(fault_uncorrected_ack_a_i),
-      .fault_fatal_o          (flt_a[2]),
+      .fault_fatal_o          (flt_a[SigFatal]),
       .fault_fatal_ack_i      (fault_fatal_ack_a_i),
-      .safe_state_req_o       (flt_a[3]),
+      .safe_state_req_o       (flt_a[SigReq]),
       .safe_state_gnt_i       (safe_state_gnt_a_i),
+      .fault_cls_o            (fault_cls_a),
       .dmi_req_i              (dmi_req_a_i),
       .dmi_rsp_o              (dmi_rsp_a)
   );
@@ -355,14 +368,15 @@ module elm_lockstep
       .irq_m_soft_i           (irq_b.m_soft),
       .irq_s_soft_i           (irq_b.s_soft),
       .time_i                 (time_b),
-      .fault_corrected_o      (flt_b[0]),
+      .fault_corrected_o      (flt_b[SigCorr]),
       .fault_corrected_ack_i  (ref_in_b.corrected_ack),
-      .fault_uncorrected_o    (flt_b[1]),
+      .fault_uncorrected_o    (flt_b[SigUncorr]),
       .fault_uncorrected_ack_i(ref_in_b.uncorrected_ack),
-      .fault_fatal_o          (flt_b[2]),
+      .fault_fatal_o          (flt_b[SigFatal]),
       .fault_fatal_ack_i      (ref_in_b.fatal_ack),
-      .safe_state_req_o       (flt_b[3]),
+      .safe_state_req_o       (flt_b[SigReq]),
       .safe_state_gnt_i       (ref_in_b.gnt),
+      .fault_cls_o            (fault_cls_b),
       .dmi_req_i              (dmi_req_b),
       .dmi_rsp_o              (dmi_rsp_b)
   );
@@ -372,7 +386,12 @@ module elm_lockstep
   // -----------------------------------------------------------------------------------------
   ls_out_t out_a, out_a_dly;
 
-  assign out_a = '{axi_req: axi_req_a, snoop_rsp: snoop_rsp_a, dmi_rsp: dmi_rsp_a};
+  assign out_a = '{
+          axi_req: axi_req_a,
+          snoop_rsp: snoop_rsp_a,
+          dmi_rsp: dmi_rsp_a,
+          fault_cls: fault_cls_a
+      };
 
   elm_ls_delay #(
       .Depth (Delay),
@@ -424,6 +443,8 @@ module elm_lockstep
       .snoop_b_i(snoop_rsp_b),
       .dmi_a_i  (out_a_dly.dmi_rsp),
       .dmi_b_i  (dmi_rsp_b),
+      .cls_a_i  (out_a_dly.fault_cls),
+      .cls_b_i  (fault_cls_b),
       .grp_mis_o(grp_mis)
   );
 
@@ -443,10 +464,19 @@ module elm_lockstep
       .status_o     (ls_status_o)
   );
 
+  // The uncorrected and fatal levels are not compared: their four-phase outputs may coalesce an
+  // event with an episode in one copy only (the lockstep chapter); their classes are compared
+  // as counts above. The safe-state request (set once, held until reset, no acknowledge) stays
+  // compared in the reference domain: it also carries the commit watchdog, a reference-domain
+  // source without a count.
   logic ls_fatal, ls_req;
+  logic [NumRefSig-1:0] ref_sig_a, ref_sig_b;
+
+  assign ref_sig_a = {flt_a[SigReq], flt_a[SigCorr]};
+  assign ref_sig_b = {flt_b[SigReq], flt_b[SigCorr]};
 
   elm_ls_ref #(
-      .NumSig  (NumFaultSig),
+      .NumSig  (NumRefSig),
       .FaultTol(FaultTol)
   ) u_ref (
       .clk_ref_i  (clk_ref_i),
@@ -454,8 +484,8 @@ module elm_lockstep
       .en_i       (lock_q),
       .err_i      (ls_err),
       .selftest_i (st_done_q),
-      .sig_a_i    (flt_a),
-      .sig_b_i    (flt_b),
+      .sig_a_i    (ref_sig_a),
+      .sig_b_i    (ref_sig_b),
       .fatal_ack_i(fault_fatal_ack_a_i),
       .corr_ack_i (fault_corrected_ack_a_i),
       .flt_mis_o  (flt_mis_ref),
@@ -468,9 +498,25 @@ module elm_lockstep
   );
 
   // -----------------------------------------------------------------------------------------
-  // Outputs. After a lockstep error and the grant, port set A's valids are held low.
+  // Outputs. After a lockstep error and the grant, port set A starts no new AXI (AR, AW, W) or
+  // snoop response (CR, CD) handshake. A valid already shown without its ready stays up until
+  // the handshake (neither AXI nor the snoop channel lets a master withdraw a valid), as in the
+  // single-core safe-state block: iso_pend_q marks a channel whose port valid was high without
+  // ready at the last edge. Core A holds valid and payload until ready, so only the valid is
+  // gated.
   // -----------------------------------------------------------------------------------------
+  localparam int unsigned IsoAr = 0;
+  localparam int unsigned IsoAw = 1;
+  localparam int unsigned IsoW = 2;
+  localparam int unsigned IsoCr = 3;
+  localparam int unsigned IsoCd = 4;
+  localparam int unsigned NumIso = 5;
+
   logic gnt_a, iso_q;
+  logic [NumIso-1:0] iso_valid_int;  // core A's valids
+  logic [NumIso-1:0] iso_ready;  // the port's readies
+  logic [NumIso-1:0] iso_valid_out;  // the valids at port set A
+  logic [NumIso-1:0] iso_pend_q;
 
   elm_sync u_sync_gnt (
       .clk_i (clk_i),
@@ -479,42 +525,57 @@ module elm_lockstep
       .q_o   (gnt_a)
   );
 
+  always_comb begin
+    iso_valid_int[IsoAr] = axi_req_a.ar_valid;
+    iso_valid_int[IsoAw] = axi_req_a.aw_valid;
+    iso_valid_int[IsoW]  = axi_req_a.w_valid;
+    iso_valid_int[IsoCr] = snoop_rsp_a.cr_valid;
+    iso_valid_int[IsoCd] = snoop_rsp_a.cd_valid;
+    iso_ready[IsoAr]     = axi_rsp_a_i.ar_ready;
+    iso_ready[IsoAw]     = axi_rsp_a_i.aw_ready;
+    iso_ready[IsoW]      = axi_rsp_a_i.w_ready;
+    iso_ready[IsoCr]     = snoop_req_a_i.cr_ready;
+    iso_ready[IsoCd]     = snoop_req_a_i.cd_ready;
+  end
+
+  assign iso_valid_out = iso_valid_int & ({NumIso{!iso_q}} | iso_pend_q);
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      iso_q <= 1'b0;
+      iso_q      <= 1'b0;
+      iso_pend_q <= '0;
     end else begin
-      iso_q <= iso_q || (ls_err && gnt_a);
+      iso_q      <= iso_q || (ls_err && gnt_a);
+      iso_pend_q <= iso_valid_out & ~iso_ready;
     end
   end
 
   always_comb begin
-    axi_req_a_o   = axi_req_a;
-    snoop_rsp_a_o = snoop_rsp_a;
-    if (iso_q) begin
-      axi_req_a_o.aw_valid   = 1'b0;
-      axi_req_a_o.w_valid    = 1'b0;
-      axi_req_a_o.ar_valid   = 1'b0;
-      snoop_rsp_a_o.cr_valid = 1'b0;
-      snoop_rsp_a_o.cd_valid = 1'b0;
-    end
+    axi_req_a_o            = axi_req_a;
+    snoop_rsp_a_o          = snoop_rsp_a;
+    axi_req_a_o.ar_valid   = iso_valid_out[IsoAr];
+    axi_req_a_o.aw_valid   = iso_valid_out[IsoAw];
+    axi_req_a_o.w_valid    = iso_valid_out[IsoW];
+    snoop_rsp_a_o.cr_valid = iso_valid_out[IsoCr];
+    snoop_rsp_a_o.cd_valid = iso_valid_out[IsoCd];
   end
 
   // The Debug Module's port stays open after a lockstep error, for diagnosis.
   assign dmi_rsp_a_o           = dmi_rsp_a;
   // lock mode: one corrected event of either copy (elm_ls_ref); split mode: core A's output
   assign fault_corrected_a_o   = corr_port;
-  assign fault_uncorrected_a_o = flt_a[1];
-  assign fault_fatal_a_o       = flt_a[2] || ls_fatal;
-  assign safe_state_req_a_o    = flt_a[3] || ls_req;
+  assign fault_uncorrected_a_o = flt_a[SigUncorr];
+  assign fault_fatal_a_o       = flt_a[SigFatal] || ls_fatal;
+  assign safe_state_req_a_o    = flt_a[SigReq] || ls_req;
 
   // the checker's outputs never reach a port
   assign axi_req_b_o           = lock_q ? '0 : axi_req_b;
   assign snoop_rsp_b_o         = lock_q ? '0 : snoop_rsp_b;
   assign dmi_rsp_b_o           = lock_q ? '0 : dmi_rsp_b;
-  assign fault_corrected_b_o   = !lock_q && flt_b[0];
-  assign fault_uncorrected_b_o = !lock_q && flt_b[1];
-  assign fault_fatal_b_o       = !lock_q && flt_b[2];
-  assign safe_state_req_b_o    = !lock_q && flt_b[3];
+  assign fault_corrected_b_o   = !lock_q && flt_b[SigCorr];
+  assign fault_uncorrected_b_o = !lock_q && flt_b[SigUncorr];
+  assign fault_fatal_b_o       = !lock_q && flt_b[SigFatal];
+  assign safe_state_req_b_o    = !lock_q && flt_b[SigReq];
 
 `ifndef SYNTHESIS
   // the mode holds from reset to reset
@@ -527,11 +588,17 @@ module elm_lockstep
                    lock_q |-> (axi_req_b_o == '0) && (snoop_rsp_b_o == '0) &&
                        (dmi_rsp_b_o == '0))
   else $error("elm_lockstep: the checker's outputs reached port set B");
-  // isolated valids stay low
-  a_iso :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-                   iso_q |-> !axi_req_a_o.ar_valid && !axi_req_a_o.aw_valid && !axi_req_a_o.w_valid)
-  else $error("elm_lockstep: an AXI valid left the isolated port");
+  // isolated: no valid rises at port set A, and a valid shown stays until its handshake
+  for (genvar c = 0; c < NumIso; c++) begin : gen_sva_iso
+    a_iso_no_new :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     iso_q && !iso_pend_q[c] |-> !iso_valid_out[c])
+    else $error("elm_lockstep: a new valid left the isolated port (channel %0d)", c);
+    a_iso_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     iso_valid_out[c] && !iso_ready[c] |=> iso_valid_out[c])
+    else $error("elm_lockstep: a valid of port set A dropped before its ready (channel %0d)", c);
+  end
 `endif
 
 endmodule

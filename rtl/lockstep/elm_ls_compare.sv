@@ -25,6 +25,8 @@ module elm_ls_compare
     input  snoop_rsp_t                 snoop_b_i,
     input  dmi_rsp_t                   dmi_a_i,
     input  dmi_rsp_t                   dmi_b_i,
+    input  elm_fault_cls_t             cls_a_i,
+    input  elm_fault_cls_t             cls_b_i,
     // mismatch per core-domain group (registered)
     output logic [LsNumCoreGroups-1:0] grp_mis_o
 );
@@ -41,6 +43,7 @@ module elm_ls_compare
   localparam int unsigned CrW = $bits(snoop_a_i.cr);
   localparam int unsigned CdW = $bits(snoop_a_i.cd);
   localparam int unsigned DmiW = $bits(dmi_a_i.data) + $bits(dmi_a_i.resp);
+  localparam int unsigned ClsW = 2 * FaultClsCntW;  // the uncorrected and fatal counts
 
   elm_ls_cmp_group #(
       .Width(AxW)
@@ -167,5 +170,25 @@ module elm_ls_compare
       .data_b_i (dmi_b_i.req_ready),
       .mis_o    (grp_mis_o[LsGrpDmiRdy])
   );
+
+  // Fault classes: the counts of the uncorrected and the fatal class are compared every cycle
+  // (the two copies' counts advance Delay cycles apart, exactly). The corrected class is not
+  // compared: a correction of one copy alone is no mismatch (the lockstep chapter).
+  elm_ls_cmp_group #(
+      .Width(ClsW)
+  ) u_grp_flt_cls (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (en_i),
+      .inject_i (inject_i),
+      .valid_a_i(1'b1),
+      .data_a_i ({cls_a_i[FaultClsFatal], cls_a_i[FaultClsUncorrected]}),
+      .valid_b_i(1'b1),
+      .data_b_i ({cls_b_i[FaultClsFatal], cls_b_i[FaultClsUncorrected]}),
+      .mis_o    (grp_mis_o[LsGrpFltCls])
+  );
+
+  logic unused_corr;
+  assign unused_corr = ^{cls_a_i[FaultClsCorrected], cls_b_i[FaultClsCorrected]};
 
 endmodule

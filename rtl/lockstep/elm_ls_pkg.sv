@@ -14,10 +14,11 @@ package elm_ls_pkg;
     LsGrpSnpRdy = 4'd6,  // snoop AC ready
     LsGrpDmiRsp = 4'd7,  // DMI response: rsp_valid, data and resp when valid
     LsGrpDmiRdy = 4'd8,  // DMI request ready
-    LsGrpFault  = 4'd9   // fault outputs and safe-state request (clk_ref_i domain)
+    LsGrpFltCls = 4'd9,  // fault-class counts: uncorrected and fatal (core domain)
+    LsGrpFault  = 4'd10  // safe-state request (clk_ref_i domain, with a tolerance)
   } elm_ls_grp_e;
 
-  localparam int unsigned LsNumGroups = 10;
+  localparam int unsigned LsNumGroups = 11;
   // groups compared in the core domain: every group but LsGrpFault
   localparam int unsigned LsNumCoreGroups = LsNumGroups - 1;
 

@@ -1561,6 +1561,20 @@ package elm_pkg;
   } elm_dbg_data_wr_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Fault-class counts (safety unit -> elm_core port, compared by the lockstep top)
+  // ---------------------------------------------------------------------------------------------
+  // Per class (FaultClsCorrected, FaultClsUncorrected, FaultClsFatal) the Gray count of the
+  // core cycles with an event of that class: core-domain registers of the safety unit, which
+  // carry the events into its reference domain. A count must not wrap between two reference
+  // samples (the safety unit checks its width against the clock ratio).
+  localparam int unsigned FaultClsCntW = 3;
+  localparam int unsigned NumFaultCls = 3;
+  localparam int unsigned FaultClsCorrected = 0;
+  localparam int unsigned FaultClsUncorrected = 1;
+  localparam int unsigned FaultClsFatal = 2;
+  typedef logic [NumFaultCls-1:0][FaultClsCntW-1:0] elm_fault_cls_t;
+
+  // ---------------------------------------------------------------------------------------------
   // Trigger module (Sdtrig): CSRs and the configuration the match logic uses
   // ---------------------------------------------------------------------------------------------
   localparam logic [11:0] CsrTselect = 12'h7A0;

@@ -54,7 +54,9 @@ module elm_safety
     output logic                              fault_fatal_o,
     input  logic                              fault_fatal_ack_i,
     output logic                              safe_state_req_o,
-    input  logic                              safe_state_gnt_i
+    input  logic                              safe_state_gnt_i,
+    // Fault-class Gray counts (core domain, registered): compared by the lockstep top
+    output elm_fault_cls_t                    cls_cnt_o
 );
 
   localparam int unsigned NumRec = Cfg.ErrRecords;
@@ -294,6 +296,12 @@ module elm_safety
       fatal_seen_q <= fatal_seen_q || cls_ev[ClsFatal] || wdog_s;
     end
   end
+
+  if ((NumCls != NumFaultCls) || (ClsCntW != FaultClsCntW)) begin : gen_chk_cls_out
+    $fatal(1, "elm_safety: fault-class counts do not match elm_fault_cls_t");
+  end
+
+  assign cls_cnt_o = cls_gray_q;
 
   // ---------------------------------------------------------------------------------------
   // Commit progress pulse (at most one per ProgSpacing cycles)

@@ -50,6 +50,9 @@ module elm_core
     // Safe state request and grant (clk_ref_i domain)
     output logic              safe_state_req_o,
     input  logic              safe_state_gnt_i,
+    // Fault-class event counts (clk_i domain, registered Gray counts of the safety unit): the
+    // lockstep top compares them between its two copies
+    output elm_fault_cls_t    fault_cls_o,
     // Debug Module Interface (clk_i domain; the debug transport is outside the block)
     input  dmi_req_t          dmi_req_i,
     output dmi_rsp_t          dmi_rsp_o
@@ -1145,7 +1148,8 @@ module elm_core
       .fault_fatal_o          (fault_fatal_o),
       .fault_fatal_ack_i      (fault_fatal_ack_i),
       .safe_state_req_o       (safe_state_req_o),
-      .safe_state_gnt_i       (safe_state_gnt_i)
+      .safe_state_gnt_i       (safe_state_gnt_i),
+      .cls_cnt_o              (fault_cls_o)
   );
 
   // Safe state: once the bus is closed, no new AXI (AR, AW, W) or snoop response (CR, CD)

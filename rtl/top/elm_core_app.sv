@@ -38,6 +38,9 @@ module elm_core_app
     output elm_dmi_rsp_t          dmi_rsp_o
 );
 
+  // The fault-class counts are compared by the lockstep top only.
+  elm_fault_cls_t unused_fault_cls;
+
   elm_core #(
       .Cfg        (ElmCfgApplication),
       .axi_req_t  (elm_axi_req_t),
@@ -71,6 +74,7 @@ module elm_core_app
       .fault_fatal_ack_i      (fault_fatal_ack_i),
       .safe_state_req_o       (safe_state_req_o),
       .safe_state_gnt_i       (safe_state_gnt_i),
+      .fault_cls_o            (unused_fault_cls),
       .dmi_req_i              (dmi_req_i),
       .dmi_rsp_o              (dmi_rsp_o)
   );
