@@ -71,6 +71,14 @@ package elm_commit_pkg;
   } elm_trap_csr_t;
 
   // Commit events of one cycle, registered, for the counters. Counts are 0 to CommitWidth.
+  // Interrupt selected by the trap controller (elm_irq_sel): delegated to S (to_s) or taken
+  // in M, with its cause code.
+  typedef struct packed {
+    logic       valid;
+    logic       to_s;
+    logic [4:0] cause;
+  } elm_irq_cand_t;
+
   typedef struct packed {
     logic [2:0] retired;    // instructions retired
     logic [2:0] loads;      // loads retired

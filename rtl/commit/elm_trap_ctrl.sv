@@ -1,39 +1,23 @@
-// elm_trap_ctrl: retirement, trap, interrupt and system-instruction control at the ROB head.
-// Each cycle it looks at the CommitWidth oldest ROB entries and either retires a group of
-// them, or acts on slot 0 alone (exception, refetch, interrupt, system or serializing
-// instruction). Retirement is in order, up to CommitWidth per cycle and one store at most,
-// and stops at the first entry that is not complete, has an exception or refetch, is a system
-// or serializing instruction, or has flush_after; such an entry is handled when it reaches
-// slot 0, alone. rob_retire_cnt_o is combinational; retire_o, flush_o, tlb_flush_o and the
-// counter events are registered (the cycle after the decision, which is the cycle in which
-// the ROB head has moved). No decision is made in the flush cycle.
-// CSR side effects (trap entry, MRET/SRET, FP flags) go to the CSR file on cmd_o and take
-// effect at the end of the decision cycle.
-// Interrupts: the highest-priority enabled pending interrupt is registered (one cycle) and
-// taken before the head instruction, which does not retire; blocked while a device load is
-// pending and from a CSR request until that CSR uop retires.
-// FENCE waits for the store buffer; FENCE.I waits for it, then holds fencei_req_o until
-// fencei_done_i; SFENCE.VMA waits for it and pulses tlb_flush_o; WFI retires, then
-// wfi_sleep_o is held until an interrupt is pending. A next pc beyond PcW bits (JALR, MRET,
-// SRET, trap vector) holds fetch (fetch_hold_o, not wfi_sleep_o: the core clock must keep
-// running) and takes its fetch fault after the flush. fetch_hold_o covers WFI sleep too.
-// Debug mode (see the debug chapter): a halt request is taken like an interrupt, EBREAK with
-// dcsr.ebreakm/s/u and the end of a single step enter debug mode at the head; in debug mode
-// fetch is held, interrupts are masked, an exception of a fed instruction is reported on
-// dbg_rsp_o instead of trapping, a refetch of one is flushed and reported (refeed), and DRET
-// returns to dpc.
-// Execute triggers (Sdtrig mcontrol6): the pc of every head slot is matched (elm_trig_match)
-// and registered; while a trigger is armed for the current mode, instructions retire one per
-// cycle and only with the registered result of their own pc, so that a match is taken before
-// the instruction: a breakpoint exception (cause 3, tval = pc) or debug entry (cause 2).
-// Load and store address triggers fire in the LSU, which completes the uop with a breakpoint
-// exception (tval = the address) and records the oldest such uop (lsu_trig_i): at the head,
-// its action selects the trap or debug entry (cause 2, dpc = its pc) and its hit bits are set.
-// icount triggers: an instruction of a mode the trigger is enabled for counts when it retires,
-// traps or enters debug mode itself (as the reference model counts an instruction before it
-// executes; interrupts and halts do not count); while one can count or is pending,
-// retirement is one instruction per cycle; a pending one fires like an interrupt before the
-// head instruction, before the execute triggers: breakpoint (cause 3, tval 0) or debug entry.
+// elm_trap_ctrl: retirement, trap and system-instruction control at the ROB head. Each cycle
+// it retires a group of the CommitWidth oldest entries (in order, one store at most, up to the
+// first that is incomplete, excepting, refetching, a system or serializing instruction or
+// flush_after), or acts on slot 0 alone: exception, refetch, interrupt (elm_irq_sel), trigger
+// (elm_trap_trig), debug entry, system or serializing instruction. No decision in the flush
+// cycle. rob_retire_cnt_o is combinational; retire_o, flush_o, tlb_flush_o and the counter
+// events (elm_retire_report) are registered. Trap entry, MRET/SRET/DRET and FP flags go to the
+// CSR file on cmd_o and take effect at the end of the decision cycle.
+// Interrupts are taken before the head instruction, blocked while a device load is pending
+// and from a CSR request until that CSR uop retires. FENCE waits for the store buffer, FENCE.I
+// then holds fencei_req_o until fencei_done_i, SFENCE.VMA pulses tlb_flush_o, WFI retires and
+// holds wfi_sleep_o until an interrupt is pending. A next pc beyond PcW bits holds fetch
+// (fetch_hold_o) and takes its fetch fault after the flush; fetch_hold_o covers WFI sleep too.
+// Debug mode (debug chapter): a halt request is taken like an interrupt, EBREAK with
+// dcsr.ebreakm/s/u and the end of a step enter it at the head; fetch is held, interrupts are
+// masked, a fed instruction's exception is reported on dbg_rsp_o, its refetch is flushed and
+// reported (refeed); DRET returns to dpc. Execute and icount triggers fire before the head
+// instruction; load/store triggers come from the LSU's record of the oldest fire (lsu_trig_i):
+// breakpoint (cause 3) or debug entry (cause 2). While a trigger can fire in the current mode,
+// instructions retire one per cycle.
 module elm_trap_ctrl
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -91,12 +75,6 @@ module elm_trap_ctrl
     StTgt    = 2'd3   // the next pc is beyond PcW bits: fetch stopped, its fault pending
   } state_e;
 
-  typedef struct packed {
-    logic      valid;
-    logic      to_s;
-    logic [4:0] cause;
-  } irq_cand_t;
-
   state_e          state_q;
   state_e          state_d;
   elm_flush_t      flush_q;
@@ -106,8 +84,7 @@ module elm_trap_ctrl
   logic [63:0]     tgt_q;          // StTgt: the address whose fetch faults
   logic [63:0]     tgt_d;
   logic            tgt_load;
-  irq_cand_t       irq_cand_q;
-  irq_cand_t       irq_cand_d;
+  elm_irq_cand_t   irq_cand_q;
   logic            irq_any_q;
   logic            csr_block_q;
   logic            csr_block_d;
@@ -122,46 +99,15 @@ module elm_trap_ctrl
   logic            dbg_refeed_q;
 
   // ---------------------------------------------------------------------------------------
-  // Interrupt candidate: M-level (not delegated) interrupts first, in the order MEI, MSI,
-  // MTI, SEI, SSI, STI, bus error (16); M-level ones are enabled below M or with MIE,
-  // delegated ones below S or in S with SIE. Registered: every change of priv, mstatus,
-  // mie or mideleg is followed by a flush cycle or covered by the CSR block, so the
-  // one-cycle-old candidate is never stale when used.
+  // Interrupt selection (registered candidate)
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned NumPrio = 7;
-  localparam logic [4:0] IrqPrio[NumPrio] = '{
-      5'(IrqMExt),
-      5'(IrqMSoft),
-      5'(IrqMTimer),
-      5'(IrqSExt),
-      5'(IrqSSoft),
-      5'(IrqSTimer),
-      5'(IrqBusErr)
-  };
-
-  always_comb begin
-    logic [IrqW-1:0] m_pend;
-    logic [IrqW-1:0] s_pend;
-    logic            m_en;
-    logic            s_en;
-    m_pend = csr_i.irq_pend & ~csr_i.mideleg;
-    s_pend = csr_i.irq_pend & csr_i.mideleg;
-    m_en   = (csr_i.priv != PrivM) || csr_i.mie;
-    s_en   = (csr_i.priv == PrivU) || ((csr_i.priv == PrivS) && csr_i.sie);
-    irq_cand_d = '0;
-    for (int i = NumPrio - 1; i >= 0; i--) begin
-      if (s_en && s_pend[IrqPrio[i]]) begin
-        irq_cand_d = '{valid: 1'b1, to_s: 1'b1, cause: IrqPrio[i]};
-      end
-    end
-    if (m_en && (m_pend != '0)) begin
-      for (int i = NumPrio - 1; i >= 0; i--) begin
-        if (m_pend[IrqPrio[i]]) begin
-          irq_cand_d = '{valid: 1'b1, to_s: 1'b0, cause: IrqPrio[i]};
-        end
-      end
-    end
-  end
+  elm_irq_sel u_irq_sel (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .csr_i (csr_i),
+      .cand_o(irq_cand_q),
+      .any_o (irq_any_q)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Slot 0 classification
@@ -230,58 +176,9 @@ module elm_trap_ctrl
   assign irq_take = active && irq_cand_q.valid && rob_head_valid_i[0] && !dev_ld_pending_i &&
       !csr_block && !dmode && !halt_pend && !step_irq_mask;
 
-  // ---------------------------------------------------------------------------------------
-  // Execute triggers: match of every head slot, registered with its pc. In the next cycle the
-  // head is the slot that followed the retired ones; its result is used if its pc is the one
-  // matched (the result depends on the pc, the trigger CSRs and the mode only; a change of
-  // those is followed by a flush, which drops the results).
-  // ---------------------------------------------------------------------------------------
-  localparam int unsigned NumTrig = Cfg.DebugTriggers;
-
-  elm_trig_res_t [CommitW-1:0] trig_res;
-  elm_trig_res_t [CommitW-1:0] trig_res_q;
-  elm_pc_t                    [CommitW-1:0] trig_pc_q;
-  logic                       [CommitW-1:0] trig_valid_q;
-  logic                       [2:0]         trig_shift_q;  // slots retired in the last cycle
-  elm_trig_res_t               trig_sel;
-
-  for (genvar k = 0; k < CommitW; k++) begin : gen_trig_slot
-    elm_trig_match #(
-        .NumTrig(NumTrig)
-    ) u_trig_match (
-        .cfg_i (csr_i.trig[NumTrig-1:0]),
-        .priv_i(csr_i.priv),
-        .mie_i (csr_i.trig_m_en),
-        .sie_i (csr_i.sie),
-        .bp_deleg_i(csr_i.medeleg[ExcBreakpoint]),
-        .addr_i(elm_pc_sext(rob_head_i[k].pc)),
-        .addr_last_i(elm_pc_sext(rob_head_i[k].pc)),
-        .res_o (trig_res[k])
-    );
-  end
-
-  always_comb begin
-    trig_armed = 1'b0;
-    for (int i = 0; i < NumTrig; i++) begin
-      unique case (csr_i.priv)
-        PrivM:   trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].m);
-        PrivS:   trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].s);
-        default: trig_armed = trig_armed || (csr_i.trig[i].exec && csr_i.trig[i].u);
-      endcase
-    end
-    trig_armed = trig_armed && !dmode;
-  end
-
-  always_comb begin
-    trig_sel = '0;
-    trig_ok  = 1'b0;
-    for (int k = 0; k < CommitW; k++) begin
-      if (trig_shift_q == 3'(k)) begin
-        trig_sel = trig_res_q[k];
-        trig_ok  = trig_valid_q[k] && (trig_pc_q[k] == head0.pc);
-      end
-    end
-  end
+  // Execute and icount triggers at the head (elm_trap_trig, below)
+  elm_trig_res_t trig_sel;
+  logic          ic_act;  // a pending icount trigger has action 1
 
   assign trig_wait = trig_armed && rob_head_valid_i[0] && !trig_ok;
   // Like an interrupt: before the instruction, which need not be complete.
@@ -292,39 +189,12 @@ module elm_trap_ctrl
   assign trig_exc = trig_take && !trig_sel.action;
   assign trig_dbg = trig_take && trig_sel.action;
 
-  // icount: the mode enables with the M-mode rule of action 0, as for the other triggers.
-  always_comb begin
-    ic_en    = '0;
-    ic_fire  = '0;
-    ic_armed = 1'b0;
-    for (int i = 0; i < NumTrig; i++) begin
-      unique case (csr_i.priv)
-        PrivM:   ic_en[i] = csr_i.trig[i].m && (csr_i.trig[i].action || csr_i.trig_m_en);
-        PrivS:
-        ic_en[i] = csr_i.trig[i].s &&
-            (csr_i.trig[i].action || csr_i.sie || !csr_i.medeleg[ExcBreakpoint]);
-        default: ic_en[i] = csr_i.trig[i].u;
-      endcase
-      ic_en[i]   = ic_en[i] && csr_i.trig[i].icount && !dmode;
-      ic_fire[i] = ic_en[i] && csr_i.trig[i].ic_pending;
-      ic_armed   = ic_armed ||
-          (ic_en[i] && (csr_i.trig[i].ic_count || csr_i.trig[i].ic_pending));
-    end
-  end
-
   // Like an interrupt, before slot 0 and before its execute triggers; action 1 wins when
   // two fire (as on the reference model).
   assign ic_take = active && (ic_fire != '0) && rob_head_valid_i[0] && !irq_take &&
       !dbg_halt_take && !dev_ld_pending_i && !csr_block_q;
-  always_comb begin
-    logic act;
-    act = 1'b0;
-    for (int i = 0; i < NumTrig; i++) begin
-      act = act || (ic_fire[i] && csr_i.trig[i].action);
-    end
-    ic_dbg = ic_take && act;
-    ic_exc = ic_take && !act;
-  end
+  assign ic_dbg = ic_take && ic_act;
+  assign ic_exc = ic_take && !ic_act;
 
   // Privilege checks of the system instructions (decode checks them too; priv cannot change
   // between decode and commit without a flush).
@@ -720,6 +590,28 @@ module elm_trap_ctrl
   end
 
   // ---------------------------------------------------------------------------------------
+  // Execute and icount triggers: registered match results of the head slots
+  // ---------------------------------------------------------------------------------------
+  elm_trap_trig #(
+      .Cfg(Cfg)
+  ) u_trig (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_i           (csr_i),
+      .rob_head_i      (rob_head_i),
+      .rob_head_valid_i(rob_head_valid_i),
+      .retire_cnt_i    (retire_cnt),
+      .flush_i         (flush_d.valid || flush_q.valid),
+      .trig_armed_o    (trig_armed),
+      .trig_ok_o       (trig_ok),
+      .trig_sel_o      (trig_sel),
+      .ic_en_o         (ic_en),
+      .ic_fire_o       (ic_fire),
+      .ic_armed_o      (ic_armed),
+      .ic_dbg_o        (ic_act)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,16 +620,12 @@ module elm_trap_ctrl
       flush_q     <= '0;
       tlb_flush_q <= 1'b0;
       tgt_q       <= '0;
-      irq_cand_q  <= '0;
-      irq_any_q   <= 1'b0;
       csr_block_q <= 1'b0;
       step_armed_q <= 1'b0;
       step_done_q <= 1'b0;
       dbg_done_q  <= 1'b0;
       dbg_exc_q   <= 1'b0;
       dbg_refeed_q <= 1'b0;
-      trig_valid_q <= '0;
-      trig_shift_q <= '0;
     end else begin
       state_q     <= state_d;
       flush_q     <= flush_d;
@@ -745,25 +633,12 @@ module elm_trap_ctrl
       if (tgt_load) begin
         tgt_q <= tgt_d;
       end
-      irq_cand_q  <= irq_cand_d;
-      irq_any_q   <= (csr_i.irq_pend != '0);
       csr_block_q <= csr_block_d;
       step_armed_q <= step_armed_d;
       step_done_q <= step_done_d;
       dbg_done_q  <= (dmode && (retire_cnt != '0)) || dbg_exc;
       dbg_exc_q   <= dbg_exc;
       dbg_refeed_q <= dbg_refeed;
-      trig_shift_q <= retire_cnt;
-      for (int k = 0; k < CommitW; k++) begin
-        trig_valid_q[k] <= rob_head_valid_i[k] && !flush_d.valid && !flush_q.valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    trig_res_q <= trig_res;
-    for (int k = 0; k < CommitW; k++) begin
-      trig_pc_q[k] <= rob_head_i[k].pc;
     end
   end
 
@@ -781,93 +656,28 @@ module elm_trap_ctrl
     dbg_rsp_o.refeed = dbg_refeed_q;
   end
 
-  // Retirement report: valid bits reset, payload registered only when a slot retires.
-  logic [CommitW-1:0] retire_valid_q;
-  elm_retire_t [CommitW-1:0] retire_q;
-
-  for (genvar k = 0; k < CommitW; k++) begin : gen_retire
-    logic slot_retire;
-    assign slot_retire = (3'(k) < retire_cnt);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        retire_valid_q[k] <= 1'b0;
-      end else begin
-        retire_valid_q[k] <= slot_retire;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (slot_retire) begin
-        retire_q[k].valid    <= 1'b1;
-        retire_q[k].pc       <= rob_head_i[k].pc;
-        retire_q[k].instr    <= rob_head_i[k].raw;
-        retire_q[k].is_rvc   <= rob_head_i[k].is_rvc;
-        retire_q[k].rd_we    <= (rob_head_i[k].rd_type != RtNone);
-        retire_q[k].rd_fp    <= (rob_head_i[k].rd_type == RtFp);
-        retire_q[k].rd       <= rob_head_i[k].rd;
-        retire_q[k].pdst     <= rob_head_i[k].pdst;
-        retire_q[k].is_load  <= rob_head_i[k].is_load;
-        retire_q[k].is_store <= rob_head_i[k].is_store;
-        retire_q[k].priv     <= csr_i.priv;
-        retire_q[k].old_pdst <= rob_head_i[k].old_pdst;
-      end
-    end
-
-    always_comb begin
-      retire_o[k]       = retire_q[k];
-      retire_o[k].valid = retire_valid_q[k];
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Counter events (registered with the retirement report)
-  // ---------------------------------------------------------------------------------------
-  elm_commit_events_t events_d;
-  elm_commit_events_t events_q;
-
-  always_comb begin
-    events_d = '0;
-    events_d.retired   = retire_cnt;
-    events_d.no_retire = (retire_cnt == '0);
-    events_d.exc_taken = exc_take || tgt_take;
-    events_d.irq_taken = irq_take || tgt_irq;
-    events_d.flush     = flush_d.valid;
-    events_d.rob_empty = !rob_head_valid_i[0];
-    events_d.head_wait = rob_head_valid_i[0] && !head0.complete;
-    events_d.refetch   = refetch_take;
-    for (int k = 0; k < CommitW; k++) begin
-      if (3'(k) < retire_cnt) begin
-        events_d.loads    = events_d.loads + 3'(rob_head_i[k].is_load);
-        events_d.stores   = events_d.stores + 3'(rob_head_i[k].is_store);
-        events_d.branches = events_d.branches + 3'(rob_head_i[k].is_br);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q <= '0;
-    end else begin
-      events_q <= events_d;
-    end
-  end
-
-  assign events_o = events_q;
+  // Retirement report and counter events (registered)
+  elm_retire_report #(
+      .Cfg(Cfg)
+  ) u_report (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rob_head_i      (rob_head_i),
+      .rob_head_valid_i(rob_head_valid_i),
+      .retire_cnt_i    (retire_cnt),
+      .priv_i          (csr_i.priv),
+      .exc_taken_i     (exc_take || tgt_take),
+      .irq_taken_i     (irq_take || tgt_irq),
+      .flush_i         (flush_d.valid),
+      .refetch_i       (refetch_take),
+      .retire_o        (retire_o),
+      .events_o        (events_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_retire_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_cnt <= 3'(CommitW))
-  else $error("elm_trap_ctrl: retire count above CommitWidth");
-
-  a_one_store :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (retire_cnt > 3'd1) |-> (events_d.stores <= 3'd1))
-  else $error("elm_trap_ctrl: more than one store retired in a cycle");
-
   a_no_retire_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_q.valid |-> (retire_cnt == '0) && !trap_take)
