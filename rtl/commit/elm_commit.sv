@@ -26,11 +26,14 @@ module elm_commit
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic           [63:0]                  hart_id_i,
+    input  logic           [63:0]                  boot_addr_i,      // first pc after reset
     // ROB head
     input  elm_rob_entry_t [Cfg.CommitWidth-1:0]   rob_head_i,
     input  logic           [Cfg.CommitWidth-1:0]   rob_head_valid_i,
     input  elm_rob_idx_t                           rob_head_idx_i,
     output logic           [2:0]                   rob_retire_cnt_o,
+    // Branch resolution (ALU0): the next pc of a retired branch
+    input  elm_br_update_t                         br_update_i,
     // Retirement and flush
     output elm_retire_t    [Cfg.CommitWidth-1:0]   retire_o,
     output elm_flush_t                             flush_o,
@@ -99,6 +102,7 @@ module elm_commit
   ) u_trap_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
       .rob_head_i      (rob_head_i),
       .rob_head_valid_i(rob_head_valid_i),
       .rob_retire_cnt_o(rob_retire_cnt_o),
@@ -111,6 +115,7 @@ module elm_commit
       .dev_ld_pending_i(dev_ld_pending_i),
       .rob_head_idx_i  (rob_head_idx_i),
       .lsu_trig_i      (lsu_trig_rec_i),
+      .br_update_i     (br_update_i),
       .dbg_req_i       (dbg_req_i),
       .dbg_rsp_o       (dbg_rsp_o),
       .fencei_req_o    (fencei_req_o),

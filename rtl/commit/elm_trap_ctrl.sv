@@ -25,12 +25,13 @@ module elm_trap_ctrl
 #(
     parameter elm_cfg_t Cfg = ElmCfgApplication
 ) (
-    // Clock and reset
+    // Clock and reset; the first pc after reset
     input  logic                                   clk_i,
     // The SVA disable iff samples this asynchronous reset (simulation only).
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic           [63:0]                  boot_addr_i,
     // ROB head
     input  elm_rob_entry_t [Cfg.CommitWidth-1:0]   rob_head_i,
     input  logic           [Cfg.CommitWidth-1:0]   rob_head_valid_i,
@@ -48,6 +49,8 @@ module elm_trap_ctrl
     // ROB index of slot 0 and the LSU's record of the oldest load/store trigger fire
     input  elm_rob_idx_t                           rob_head_idx_i,
     input  elm_lsu_trig_rec_t                      lsu_trig_i,
+    // Branch resolution (the next pc after a retired branch, for a halt with the ROB empty)
+    input  elm_br_update_t                         br_update_i,
     // Debug Module: halt requests, debug mode and fed-instruction completion
     input  elm_dbg_req_t              dbg_req_i,
     output elm_dbg_rsp_t              dbg_rsp_o,
@@ -165,12 +168,16 @@ module elm_trap_ctrl
   // performed at the request and must belong to a retiring instruction.
   assign csr_block = csr_block_q || csr_req_valid_i;
 
-  // Debug entry by a halt request or the end of a step is taken like an interrupt, before it.
+  // Debug entry by a halt request or the end of a step is taken like an interrupt, before the
+  // head instruction; with the ROB empty (fetch stalled, or not yet refilled after a flush) it
+  // is taken at once, with dpc the architectural next pc (the pc of the next instruction to
+  // retire, elm_commit_npc): the instructions still in the front end are flushed.
+  elm_pc_t npc;
+
   assign dmode = csr_i.dbg.dmode;
   assign is_dret = (head0.sys == SysMret) && (head0.raw == InstrDret);
   assign halt_pend = dbg_req_i.halt || dbg_req_i.reset_halt || step_done_q;
-  assign dbg_halt_take = active && !dmode && halt_pend && rob_head_valid_i[0] &&
-      !dev_ld_pending_i && !csr_block;
+  assign dbg_halt_take = active && !dmode && halt_pend && !dev_ld_pending_i && !csr_block;
   assign step_irq_mask = step_armed_q && !csr_i.dbg.stepie;
 
   assign irq_take = active && irq_cand_q.valid && rob_head_valid_i[0] && !dev_ld_pending_i &&
@@ -514,7 +521,8 @@ module elm_trap_ctrl
     cmd_o.to_s     = trap_to_s;
     cmd_o.cause    = trap_cause;
     cmd_o.tval     = trap_irq ? '0 : (tgt_take ? tgt_q : exc_tval);
-    cmd_o.epc      = (tgt_take || tgt_irq) ? tgt_q : elm_pc_sext(head0.pc);
+    cmd_o.epc      = (tgt_take || tgt_irq) ? tgt_q :
+        elm_pc_sext(rob_head_valid_i[0] ? head0.pc : npc);
     cmd_o.mret     = ret_mret;
     cmd_o.sret     = ret_sret;
     cmd_o.dret     = ret_dret;
@@ -611,6 +619,23 @@ module elm_trap_ctrl
       .ic_dbg_o        (ic_act)
   );
 
+  // Architectural next pc: dpc of a halt with the ROB empty
+  elm_commit_npc #(
+      .Cfg(Cfg)
+  ) u_npc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .boot_addr_i   (boot_addr_i),
+      .rob_head_i    (rob_head_i),
+      .rob_head_idx_i(rob_head_idx_i),
+      .retire_cnt_i  (retire_cnt),
+      .dmode_i       (dmode),
+      .flush_i       (flush_d),
+      .flush_feed_i  (dbg_enter || dbg_exc || dbg_refeed),
+      .br_update_i   (br_update_i),
+      .npc_o         (npc)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
@@ -698,6 +723,12 @@ module elm_trap_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dbg_rsp_o.refeed |-> !dbg_rsp_o.done && flush_q.valid && (flush_q.pc == DbgFeedPc))
   else $error("elm_trap_ctrl: refeed report without its flush to the feed address");
+
+  // A halt with the ROB empty enters debug mode with nothing retiring.
+  a_halt_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_halt_take && !rob_head_valid_i[0] |-> dbg_enter && (retire_cnt == '0) && !trap_take)
+  else $error("elm_trap_ctrl: halt with the ROB empty not taken alone");
 
   a_dbg_no_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> !trap_take)

@@ -580,6 +580,8 @@ module elm_core
       .clk_i           (clk_core),
       .rst_ni          (rst_core_n),
       .hart_id_i       (hart_id_i),
+      .boot_addr_i     (boot_addr_i),
+      .br_update_i     (br_update),
       .rob_head_i      (rob_head),
       .rob_head_valid_i(rob_head_valid),
       .rob_head_idx_i  (rob_head_idx),
