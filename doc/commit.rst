@@ -4,14 +4,23 @@ Commit, traps and privilege
 ``elm_commit`` (``rtl/commit/``) retires instructions in program order from the ROB head,
 takes precise exceptions and interrupts, executes the system instructions that act at the
 head, holds the privilege mode and the CSR file, and broadcasts the CSR state the other
-units depend on. Submodules: ``elm_trap_ctrl`` (retirement, traps, system instructions),
-``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
+units depend on. Submodules: ``elm_trap_ctrl`` (retirement, traps, system instructions, debug
+entry), with its own sub-blocks ``elm_irq_sel`` (interrupt selection, registered),
+``elm_trap_trig`` (execute-trigger match registers and icount enables at the head),
+``elm_retire_report`` (the registered retirement report and counter events) and
+``elm_commit_npc`` (the architectural next pc, below); ``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
 storage), ``elm_trap_csrs`` (the trap setup and handling CSRs of M and S: ``mtvec``,
 ``stvec``, ``mscratch``, ``sscratch``, ``mepc``, ``sepc``, ``mcause``, ``scause``, ``mtval``,
 ``stval``, with the trap entry's writes; a read port and a write port like the other
 sub-blocks of the CSR file, which keeps the access checks, the privilege, ``mstatus`` and the
 delegation and interrupt CSRs); internal types are in ``elm_commit_pkg``. The CSRs are listed
 in the register chapter.
+
+Every CSR register has a reset value, the datapath ones too (``mscratch``, ``sscratch``,
+``stvec``, the epc, cause and tval CSRs, ``dpc``, ``dscratch0/1``, ``tdata2``): software and
+the debugger may read a CSR before its first write, and in the split-lock top both copies
+must then read the same value (a flop without a reset holds a different power-up value in
+each copy; lockstep chapter). Test: ``ls_csr_reset`` (lock mode, compared with Spike).
 
 Timing
 ------
@@ -202,13 +211,33 @@ Debug mode and triggers
 
 ``elm_trap_ctrl`` also enters and leaves debug mode at the head (halt request like an
 interrupt, EBREAK with ``dcsr.ebreakm/s/u``, the end of a single step, an execute trigger
-with action 1), masks interrupts and holds fetch in debug mode, reports each fed
+with action 1; a halt request or the end of a step is also taken with the ROB empty, with
+``dpc`` the architectural next pc below), masks interrupts and holds fetch in debug mode, reports each fed
 instruction's retirement or exception to the Debug Module (``dbg_rsp_o``) instead of
 trapping, and retires DRET (a ``SysMret`` uop with DRET's encoding) to ``dpc``. Execute
 triggers are matched on the pc of every head slot and registered; while one is armed the
 head retires one instruction per cycle. ``elm_dbg_csrs`` (``dcsr``, ``dpc``, scratch and
 data CSRs, debug mode state) and ``elm_trig_csrs`` are sub-blocks of the CSR file; the
 counters stop in debug mode with ``dcsr.stopcount``. The debug chapter has the details.
+
+Architectural next pc
+---------------------
+
+``elm_commit_npc`` keeps the pc of the next instruction to retire, for a halt taken while the
+ROB is empty (instruction fetch stalled, or the ROB not yet refilled after a flush): the
+restart pc of the last commit flush (DRET's included, not a flush to the debug feed address);
+else, after a retirement outside debug mode, the successor of the last retired instruction:
+its pc + 2 or 4, the target of a JAL or C.J (pc + the immediate of its encoding), or for a
+checkpointed branch or indirect jump its resolved next pc. That one comes from the branch
+resolution (``br_update``): a record of the youngest resolved branch in flight is replaced by
+a younger resolution or by a mispredict (which kills every younger uop), cleared by a commit
+flush and when the ROB head passes it. When the ROB is empty the last retired instruction was
+the youngest in flight, so a checkpointed one is the record. After reset the next pc is the
+boot address. It is kept as a base and an offset and added when read (one 40-bit add from
+registers into ``dpc``), off the retirement decision's path. The debug specification's
+``dpc`` of a halt is the address of the next instruction to execute: the halt flushes the
+instructions still in the front end, which are refetched after DRET. Test:
+``dbg_fetch_stall`` (debug chapter).
 
 Assertions
 ----------
@@ -228,7 +257,6 @@ Not yet built
   described in the registers chapter.
 * The safety CSRs 0x7C0 to 0x7CF are forwarded to the safety unit (``safety_csr_wr_o``,
   ``safety_csr_rdata_i``; see the safety chapter).
-* Debug mode and triggers are not implemented (their CSRs are illegal).
 * A trap is taken only at slot 0: a group stops before an excepting entry, which traps in
   the next cycle.
 * If the core clock is gated with ``wfi_sleep_o``, the wake-up condition must be taken from

@@ -58,9 +58,9 @@ gives ``allunavail``/``anyunavail``, ``allhavereset`` and the start of a halt on
 set in the same cycle as the core reset and falls one ``clk_i`` cycle after the core leaves
 reset, so ``allunavail`` reads 1 for one cycle longer than the core reset lasts, and the
 halt-on-reset request, ``allrunning`` and the commands' halt/resume check follow the release
-by one cycle more than before (the hart's first instruction needs many cycles of fetch
-before it reaches the ROB head, where the halt on reset waits for it). The commit monitor of
-the testbench marks only the block reset in its log.
+by one cycle more than before (the halt on reset is taken with the ROB still empty, at the
+boot address: Run control in the core). The commit monitor of the testbench marks only the
+block reset in its log.
 
 DMI port
 --------
@@ -68,7 +68,10 @@ DMI port
 ``dmi_req_i`` (``elm_dmi_req_t``) and ``dmi_rsp_o`` (``elm_dmi_rsp_t``) on ``clk_i``: a
 request (address, data, op) is taken when ``req_valid`` and ``req_ready``; its response
 (data, status) is offered on the next cycle and held until ``rsp_ready``. ``req_ready`` is
-low while a response waits, so one request is outstanding at a time. Every response status
+low while the DM is in reset and in the first cycle after it (a ready flop, cleared by the
+reset: a request presented during the reset waits and is taken after it, never lost), and
+while a response waits, so one request is outstanding at a time (the unit test holds a
+request on the port through the reset, ``dm.unit``). Every response status
 is success (0): an abstract command in progress is reported by ``abstractcs.busy`` and
 ``cmderr``, never by a DMI busy status. A nop request gets a response with data 0.
 
@@ -116,20 +119,26 @@ Debug mode is a state of the commit unit (``elm_dbg_csrs.dmode``). It is entered
 head, like a trap, with the younger work flushed:
 
 * a halt request (``haltreq``, or the halt-on-reset request below) is taken like an
-  interrupt: when slot 0 is valid, no device load is outstanding (``dev_ld_pending``: it
-  finishes first) and the CSR block is not active. ``dpc`` is the pc of the slot-0
-  instruction, which does not retire. A halt request ends WFI sleep (the safety unit's
-  wake-up sources include it), so a hart halted in WFI enters debug mode at the instruction
-  after the WFI. With the ROB empty (fetch waiting on a refill or a page walk) the entry
-  waits until the next instruction reaches the head; the walk or refill completes first, so
-  nothing is lost (``dbg_halt_walk``, Tests: halt requests that meet a page walk in flight).
+  interrupt: when no device load is outstanding (``dev_ld_pending``: it finishes first) and
+  the CSR block is not active. With slot 0 valid, ``dpc`` is the pc of the slot-0
+  instruction, which does not retire. With the ROB empty (fetch waiting on a refill, a page
+  walk or a bus that does not answer, or the ROB not yet refilled after a flush) the entry is
+  taken at once, with ``dpc`` the architectural next pc of the commit unit (the pc of the
+  next instruction to retire: the restart pc of the last flush or the successor of the last
+  retired instruction, commit chapter), which is the Debug Specification's address of the
+  next instruction to execute; the instructions still in the front end are flushed and
+  fetched again after DRET. A fetch, refill or walk in flight completes in debug mode
+  without effect on the architectural state (``dbg_halt_walk``, ``dbg_fetch_stall``). A halt
+  request ends WFI sleep (the safety unit's wake-up sources include it), so a hart halted in
+  WFI enters debug mode at the instruction after the WFI.
 * EBREAK at the head in a mode whose ``dcsr.ebreakm/s/u`` is set: ``dpc`` is the EBREAK's
   pc, no trap CSR is written, cause 1.
 * single step: the DRET that resumes with ``dcsr.step`` set arms a one-instruction limit:
   the first instruction retires alone (or traps), and the halt is then taken at the next
   instruction at the head (the correct path: a mispredicted one is flushed before it gets
-  there), so ``dpc`` is the next pc after the stepped instruction, or the trap handler's
-  first instruction when it trapped. With ``dcsr.stepie`` 0 no interrupt is taken while
+  there), or at once with the ROB empty (the architectural next pc), so ``dpc`` is the next
+  pc after the stepped instruction, or the trap handler's first instruction when it
+  trapped. With ``dcsr.stepie`` 0 no interrupt is taken while
   stepping.
 
 Cause priorities (``dcsr.cause``, Debug Mode, Core Debug Registers): trigger (2) before
@@ -505,6 +514,13 @@ configurations; every program compared with Spike on every retired instruction):
   three halts of a loop of device loads and stores; the log must show a halt latency of at
   least 100 cycles (the entry waited for the outstanding device load); registers compared
   with Spike;
+* ``dbg_fetch_stall`` (``+dbg_seq=halt_regs`` on ``dbg_fetch_stall.S``, one halt at cycle
+  3000): the program calls a function alone in the line at 0x8001_0000, whose first read the
+  AXI model answers 60,000 cycles late (``+axi_drop_addr``, ``+axi_late_cycles``; the bus
+  timers are off), so the hart waits at the fetch with the ROB empty. The log must show the
+  delayed read and a halt latency under 1000 cycles; ``dpc`` (the function's first
+  instruction) and the registers are compared with Spike's next pc and state; the program
+  finishes after the resume, once the line arrives;
 * ``dbg_halt_vm`` (``+dbg_seq=halt_regs`` on ``rand_vm_1``): halts of a random S- and U-mode
   program under Sv39 with hardware A/D updates, resumed into S or U with the translation on.
   Whether a halt request meets a page walk in flight is not observed here (see

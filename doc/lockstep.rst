@@ -90,21 +90,28 @@ Group           Compared word                                     Domain
 ``LsGrpDmiRsp`` ``rsp_valid``, ``data`` and ``resp`` when         ``clk_i``
                 ``rsp_valid``
 ``LsGrpDmiRdy`` ``req_ready`` of the DMI request channel          ``clk_i``
-``LsGrpFault``  ``fault_uncorrected_o``, ``fault_fatal_o``,       ``clk_ref_i``
-                ``safe_state_req_o`` (``fault_corrected_o`` is
-                combined, not compared: below)
+``LsGrpFltCls`` ``fault_cls_o``: the counts of the uncorrected    ``clk_i``
+                and the fatal class (the corrected class is not
+                compared: below)
+``LsGrpFault``  ``safe_state_req_o`` (the fault outputs           ``clk_ref_i``
+                ``fault_uncorrected_o`` and ``fault_fatal_o`` are
+                compared as their classes' counts,
+                ``fault_corrected_o`` is combined: below)
 =============== ================================================= =============================
 
 Don't-care rule: a channel's payload is compared only while its valid is high (the valid itself
 always). The AXI4 specification (AMBA AXI and ACE Protocol Specification, section A3.2) gives
 the payload a meaning only with its valid; an upset of a payload flop while the valid is low
 cannot reach the system, and comparing it would turn a harmless upset into a fatal stop.
-Moreover the datapath registers of ``elm_core`` have no reset (the coding rules: control state
-reset, datapath registers with enables), so a payload held while its valid is low is the
-left-over of a register's random power-up value and differs between the two copies without any
-fault (the testbench sees this on the retire slots, whose invalid slots differ). Both copies
-reset every flop that drives a valid; the payloads are compared from the first valid. Nothing
-else is masked.
+Moreover the datapath registers of ``elm_core`` behind a valid have no reset (the coding rules:
+control state reset, datapath registers with enables), so a payload held while its valid is low
+is the left-over of a register's random power-up value and differs between the two copies
+without any fault (the testbench sees this on the retire slots, whose invalid slots differ).
+Both copies reset every flop that drives a valid; the payloads are compared from the first
+valid. Nothing else is masked. Architectural state that software or the debugger can read
+before its first write (the CSRs, the trigger and debug registers, the counters) is reset in
+``elm_core`` (commit chapter), so a read of it gives the same value in both copies
+(``lockstep.*.csr_reset``, ``lockstep.mgmt.dbg_halt``).
 
 The compare starts in the cycle core B leaves reset (``cmp_en`` = lock mode and core B's reset
 released): from then on the delay line holds core A's outputs of its cycles out of reset. Before
@@ -153,19 +160,38 @@ output was raised and acknowledged before (a fatal of the core's own) and the ac
 still high, the fatal output rises again when the acknowledge falls (the four-phase rule of the
 safety chapter); the safe-state request does not wait.
 
-Fault group (reference domain)
-------------------------------
+Fault classes (core domain) and the safe-state request (reference domain)
+-------------------------------------------------------------------------
 
-The fault outputs of ``elm_core`` are reference-domain flops, fed from the core domain through
-synchronizers. Core B's events reach its synchronizers ``Delay`` core cycles later and may be
-taken one reference edge later; its acknowledges are core A's, one reference cycle later. The
-two copies' levels may therefore differ for one or two reference cycles around an edge without
-any fault. ``elm_ls_ref`` registers both copies' signals on ``clk_ref_i`` and counts, for the
-uncorrected output, the fatal output and the safe-state request, the consecutive reference
-cycles in which the two copies differ; a count that reaches ``FaultTol`` (4 by default) sets
-the sticky fault-group mismatch. Bound: ``FaultTol`` + 3 reference cycles from the first
-differing level to the fatal output (28 core cycles at 4:1). The mismatch crosses back to
-``clk_i`` through an ``elm_sync`` into the record.
+The fault outputs of ``elm_core`` are reference-domain flops with a four-phase acknowledge,
+fed from the core domain through synchronizers: the safety unit keeps, per fault class
+(corrected, uncorrected, fatal), a Gray count of the core cycles with an event of that class
+and carries it bit by bit into its reference domain, which raises the output on every change
+(safety chapter). Core B's events reach its synchronizers ``Delay`` core cycles later and may
+be taken one reference edge later; its acknowledges are core A's, one reference cycle later.
+An event that reaches core A's reference domain in the reference cycle in which the
+acknowledge rises may then be covered by the raised output in one copy and signalled as a new
+episode in the other (core B sees the event 0 or 1 reference edges after core A, its
+acknowledge always one edge later; no fixed delay of the acknowledge aligns both cases): the
+two copies' output levels may differ for a whole episode without any fault.
+
+The levels are therefore not compared. ``elm_core`` presents the safety unit's core-domain
+counts on ``fault_cls_o`` (``elm_fault_cls_t``: registers of the safety unit, the ones that
+drive its synchronizers), and the lockstep top compares the counts of the uncorrected and the
+fatal class of core A, delayed, with core B's in the core-domain group ``LsGrpFltCls``, every
+cycle and without a tolerance: the two copies' counts advance exactly ``Delay`` cycles apart,
+whatever the acknowledges do. A class event of one copy alone is a mismatch within the
+core-domain bound (22 core cycles). The corrected class is not compared (below).
+
+The safe-state request stays compared in the reference domain (``LsGrpFault``): it is set
+once by the safety unit's sequencer and held until reset, with no acknowledge to coalesce
+with, and it is the one carrier of the commit watchdog, a reference-domain source without a
+count. Its two copies may differ for one or two reference cycles around an edge (the
+sequencer's steps cross domains); ``elm_ls_ref`` registers both copies' requests on
+``clk_ref_i`` and counts the consecutive reference cycles in which they differ; a count that
+reaches ``FaultTol`` (4 by default) sets the sticky fault-group mismatch. Bound: ``FaultTol``
++ 3 reference cycles from the first differing level to the fatal output (28 core cycles at
+4:1). The mismatch crosses back to ``clk_i`` through an ``elm_sync`` into the record.
 
 Corrected output (lock mode). A corrected fault leaves the copy's results right, so the
 corrected output of one copy alone is no mismatch (error containment, below). ``elm_ls_ref``
@@ -179,21 +205,10 @@ core's own output. The record says which copy corrected: ``corr_a`` (a rise of c
 for ``FaultTol`` cycles), ``corr_b`` (the same for core B), ``corr_both``. In split mode the port
 takes core A's output as it is.
 
-Limit (coalesced levels): an error event that reaches the reference domain of core A in the
-reference cycle in which the acknowledge rises may be covered by the raised output in one copy
-and signalled as a new episode in the other. Cause: core B's events reach its reference domain
-0 or 1 reference edges after core A's (the core clock has no phase relation to the reference
-clock), while its acknowledge is always one reference edge later, so the two copies do not see
-an event at the same distance from the acknowledge; no fixed delay of the acknowledge aligns
-both cases. For the compared signals (uncorrected, fatal, safe-state request) the copies then
-differ for longer than the tolerance: a lockstep fatal without a fault in either copy (a false
-stop, never a missed fault), kept as a listed limit. For the corrected output it is a second
-episode at the port or a one-copy bit in the record, no error. A fix would compare the cores'
-core-domain fault-class counts (which are exactly ``Delay`` cycles apart) instead of the
-reference-domain levels; it needs a new output port of ``elm_core`` and was not made. A
-``safe_state`` sequence of a core's own fatal also crosses from the reference domain back to
-the core domain (stop, abandon); after a core's own fatal the two copies may step apart and
-the compare may add a lockstep error to the fatal already raised.
+For the corrected output the coalescing above is a second episode at the port or a one-copy
+bit in the record, no error. A ``safe_state`` sequence of a core's own fatal also crosses from
+the reference domain back to the core domain (stop, abandon); after a core's own fatal the two
+copies may step apart and the compare may add a lockstep error to the fatal already raised.
 
 Fault interface and clock domain of the lockstep fatal
 ------------------------------------------------------
@@ -213,9 +228,15 @@ own ``elm_rst_sync``):
 * ``ls_req_q`` is set by the same events and held until reset; ``safe_state_req_o`` of port set
   A is core A's request OR ``ls_req_q``.
 * The grant (``safe_state_gnt_i``) goes to core A as it comes; in lock mode it also crosses to
-  ``clk_i`` (``elm_sync``), and after a lockstep error the top holds the AXI valids (AW, W, AR)
-  and the snoop response valids (CR, CD) of port set A low: the system has granted the safe
-  state, and the cores, which do not know of the lockstep error, could otherwise go on issuing.
+  ``clk_i`` (``elm_sync``), and after a lockstep error the top starts no new AXI (AW, W, AR) or
+  snoop response (CR, CD) handshake on port set A: the system has granted the safe state, and
+  the cores, which do not know of the lockstep error, could otherwise go on issuing. A valid
+  already shown without its ready stays up until its handshake (neither AXI, AMBA AXI and ACE
+  Protocol Specification section A3.2, nor the snoop channel lets a master withdraw a valid),
+  as in the single-core safe-state block (safety chapter): a register per channel marks a port
+  valid that was high without its ready at the last edge, and only such a valid passes; core A
+  holds valid and payload until ready. A W burst whose AW was taken is not completed after the
+  grant (no new W handshake starts), like the single-core block.
 
 Error record (status port)
 --------------------------
@@ -250,8 +271,8 @@ Comparator self-test
 
 ``ls_selftest_i`` (``clk_i``, level): its first rising edge after reset (one-shot) inverts bit 0 of
 core B's qualified word of every core-domain group in stage C0 for one cycle, and, through an
-``elm_sync`` into the reference domain, forces a difference on the fault group's first compared
-signal (the uncorrected output) until the fault-group mismatch is set. Every group's tree, the error
+``elm_sync`` into the reference domain, forces a difference on the fault group's compared
+signal (the safe-state request) until the fault-group mismatch is set. Every group's tree, the error
 flag, the record (all groups in ``first``, ``selftest`` set), both crossings, the fatal output and
 the safe-state request are exercised at run time. The error is sticky like any other: the self-test
 is run after reset, before the application starts, and followed by a reset (the test of the
@@ -353,22 +374,20 @@ release): 2,665 cells, worst slack +1786.7 ps, register to register +2133.6 ps.
 Limits and hazards
 ------------------
 
-* The DMI request of port set A reaches core B through the input delay line like the other inputs;
-  the DMI port of port set A stays open after a lockstep error (for diagnosis), while its AXI and
-  snoop valids are held low after the grant (``lockstep.mgmt.dbg_halt`` drives it in lock mode; port
-  set B's DMI port is idle in the bench). * The isolation at the grant drops a valid that may be
-  waiting for its ready: the AXI rule that a valid stays until its handshake is broken at that
-  point; the system has granted the safe state and is expected to reset or fence the bus
-  (``lockstep.mgmt.iso`` does not apply the memory model's protocol check after the grant). *
-  Interrupt latency is two core cycles longer on port set A than in the single-core top. * State
-  without a reset value (datapath registers, such as the CSRs ``sscratch`` and ``stvec``) holds a
-  different power-up value in each copy. A read of it before its first write, by software or by the
-  debugger, is a lockstep mismatch (found by ``dbg_halt`` on programs that leave ``stvec``
-  unwritten). Software in lock mode writes such state before it reads it; a reset value for every
-  architectural CSR (a core change) would remove the case and was not made. * False stops of the
-  fault group (above), never missed faults. * The two-core top is timed with its cores as register
-  stubs; the two cores flat were not synthesized (a single flat Application core does not finish on
-  the machine, physical chapter), and no floorplan was made.
+* The DMI request of port set A reaches core B through the input delay line like the other
+  inputs; the DMI port of port set A stays open after a lockstep error (for diagnosis), while no
+  new AXI or snoop handshake starts after the grant (``lockstep.mgmt.dbg_halt`` drives it in lock
+  mode; port set B's DMI port is idle in the bench).
+* After the grant a W burst whose AW handshake was done is left incomplete (no new W handshake);
+  the system has granted the safe state and is expected to reset or fence the bus.
+* Interrupt latency is two core cycles longer on port set A than in the single-core top.
+* The register files' storage (integer and FP) has no reset; ``crt0`` writes every register
+  before ``main``. A debugger that reads a GPR or FPR the program has not written (a halt on
+  reset, before ``crt0``) reads different values in the two copies: a lockstep mismatch.
+* After a core's own fatal the two copies may step apart in the safe-state sequence (not tested).
+* The two-core top is timed with its cores as register stubs; the two cores flat were not
+  synthesized (a single flat Application core does not finish on the machine, physical
+  chapter), and no floorplan was made.
 
 Tests
 -----
@@ -379,10 +398,13 @@ two commit logs (``elm_ls_commit_log``, one plusarg each: the commit monitor bou
 ``elm_core`` would open one file twice). ``run_test.py --tb lockstep`` compares both cores'
 logs with Spike (the same program in lock mode, ``--prog-b`` in split mode). Independent of the
 design's comparator, the bench compares core B's outputs with core A's of ``Delay`` cycles
-before (valid-qualified, as above), the two copies' fault levels, and the valid retire slots
-(which must be equal in lock mode), and measures the latency of the fatal output and the
-safe-state request from the first difference against the bound above (22 core cycles for a
-core-domain group, 28 for the fault group). Suite lines ``lockstep.*``:
+before (valid-qualified, as above, with the uncorrected and fatal class counts), the two
+copies' safe-state requests with the tolerance, and the valid retire slots (which must be
+equal in lock mode), and measures the latency of the fatal output and the safe-state request
+from the first difference against the bound above (22 core cycles for a core-domain group, 28
+for the fault group). The debug transport model takes the top's reset input: its first
+request reaches the Debug Modules while they are still in reset and waits for their
+``req_ready``. Suite lines ``lockstep.*``:
 
 ==================================== ===========================================================
 Test                                 Checks
@@ -417,16 +439,33 @@ Test                                 Checks
                                      lockstep error
 ``lockstep.mgmt.selftest``,          self-test input at cycle 3000: every core-domain group in
 ``lockstep.app.selftest``            ``first``, ``selftest`` set, fatal and request
-``lockstep.mgmt.iso``                the self-test's fatal, then the grant: port set A's AW, W,
-                                     AR, CR and CD valids low for 4,000 cycles from 4 cycles after
-                                     the grant, while core A's own valids are high in some of
-                                     them (the memory model's protocol check is not applied after
-                                     the grant: a dropped valid breaks the AXI rule)
+``lockstep.mgmt.iso``                the self-test's fatal, then the grant, with every read's AR
+                                     ready held back 64 cycles (``+axi_ar_stall_*``): a valid of
+                                     port set A waiting for its ready when the isolation starts
+                                     (required), no new AW, W, AR, CR or CD valid for 4,000
+                                     cycles from 4 cycles after the grant (a valid is high only
+                                     if it was high without ready the cycle before), core A's own
+                                     valids high in some of them, and the memory and snoop
+                                     models' protocol checks on throughout (a valid dropped
+                                     before its ready fails)
 ``lockstep.mgmt.dbg_halt``           lock mode with the debug transport model on port set A
-                                     (program ``ls_dbg_csrs``, three halts with register and CSR
-                                     reads): the DMI groups compared every cycle, no lockstep
-                                     error, both logs (fed instructions dropped) and the halt
-                                     records equal to Spike's
+                                     from the top's reset input (program ``ls_dbg_csrs``, which
+                                     writes nothing first; three halts with register and CSR
+                                     reads, ``stvec`` never written): the DMI groups compared
+                                     every cycle, no lockstep error, both logs (fed instructions
+                                     dropped) and the halt records equal to Spike's
+``lockstep.mgmt.csr_reset``,         program ``ls_csr_reset``: ``mscratch``, ``sscratch``,
+``lockstep.app.csr_reset``           ``stvec``, ``sepc``, ``scause``, ``stval``, ``mepc``,
+                                     ``mcause``, ``mtval``, ``tselect`` and ``tdata2`` read
+                                     before any write, with the random initial state of the
+                                     flip-flops: both logs equal to Spike's (reset values 0), no
+                                     lockstep error
+``lockstep.mgmt.unc_b2b_1`` to       program ``safety_unc_b2b`` (uncorrected bus-error and
+``_4``, ``lockstep.app.unc_b2b_1``,  register-file events close together, sweeping their
+``_2``                               distance, also while the previous episode is being
+                                     acknowledged; seeds 1 to 4 of the acknowledge delays): the
+                                     fault-class counts compared, no lockstep error, the program
+                                     passes
 ``lockstep.mgmt.mode_change``        strap inverted at cycle 3000: ``mode_chg``, fatal, request
 ``lockstep.mgmt.reset``              reset under traffic at cycle 6000: the program re-runs in
                                      both copies, both logs equal to Spike's after the reset

@@ -20,7 +20,12 @@ An access raises an illegal-instruction exception when:
 * it accesses ``satp`` in S-mode with ``mstatus.TVM = 1``.
 
 Writes to WARL fields keep only legal values as described per register. Unless stated,
-reset values are zero.
+reset values are zero. Every CSR of the core has a reset value, the scratch, trap-vector, epc,
+cause and tval CSRs, ``dpc``, ``dscratch0/1`` and ``tdata2`` included: a read before the first
+write gives the reset value (the same in both copies of the split-lock top, lockstep chapter).
+The safety records' ``errinfo``, ``erraddr`` and ``errsynd`` of an empty record are the
+exception: they read the record's payload registers, which have no reset (``errinfo.valid``
+reads 0).
 
 Floating-point CSRs
 -------------------
