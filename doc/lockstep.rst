@@ -461,11 +461,12 @@ Test                                 Checks
                                      flip-flops: both logs equal to Spike's (reset values 0), no
                                      lockstep error
 ``lockstep.mgmt.unc_b2b_1`` to       program ``safety_unc_b2b`` (uncorrected bus-error and
-``_4``, ``lockstep.app.unc_b2b_1``,  register-file events close together, sweeping their
-``_2``                               distance, also while the previous episode is being
-                                     acknowledged; seeds 1 to 4 of the acknowledge delays): the
-                                     fault-class counts compared, no lockstep error, the program
-                                     passes
+``_4``, ``_ack1``, ``_ack2``,        register-file events close together, sweeping their
+``lockstep.app.unc_b2b_1``, ``_2``,  distance, also while the previous episode is being
+``_ack1``                            acknowledged; seeds 1 to 4 of the random acknowledge
+                                     delays, or the acknowledge 1 or 2 reference cycles after the
+                                     output): the fault-class counts compared, no lockstep error,
+                                     the program passes
 ``lockstep.mgmt.mode_change``        strap inverted at cycle 3000: ``mode_chg``, fatal, request
 ``lockstep.mgmt.reset``              reset under traffic at cycle 6000: the program re-runs in
                                      both copies, both logs equal to Spike's after the reset
