@@ -41,6 +41,9 @@ Port                                Dir Meaning
 ``fault_uncorrected_o``             out sticky; cleared by ``fault_uncorrected_ack_i``
 ``fault_fatal_o``                   out sticky; cleared by ``fault_fatal_ack_i``
 ``safe_state_req_o``                out safe-state request; ``safe_state_gnt_i`` grants it
+``fault_cls_o``                     out fault-class event counts (``elm_fault_cls_t``, clk_i,
+                                        registered Gray counts of the safety unit), compared by
+                                        the split-lock top; unconnected in a single-core system
 =================================== === ============================================================
 
 AXI4 use
