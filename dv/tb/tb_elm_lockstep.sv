@@ -10,6 +10,8 @@
 // two copies' safe-state requests on clk_ref, and the valid retire slots. A lockstep error fails unless +ls_expect_fatal:
 // then the test ends at the fatal output and safe-state request, within the lockstep chapter's
 // bound after the first difference. Stimulus and checks: the plusargs at "Test control".
+// Coverage: "COVER ls_flt_ack_race" counts core A's uncorrected events that reach its reference
+// domain in the cycle its acknowledge rises (the case the fault-class compare is for).
 // Final line: "PASS <test>" or "FAIL <test>: reason".
 module tb_elm_lockstep #(
     parameter int unsigned CfgSel = 1
@@ -394,6 +396,26 @@ module tb_elm_lockstep #(
       flt_run = 0;
     end
   end
+
+  // Coverage of the coalescing case: an uncorrected event of core A reaches its reference
+  // domain (its synchronized class count changes) in the reference cycle in which the
+  // acknowledge rises. Printed at the end ("COVER ls_flt_ack_race").
+  int unsigned cov_race;
+  logic [2:0] cov_cls_q;
+  logic cov_ack_q;
+
+  always @(posedge clk_ref) begin
+    automatic logic [2:0] g = u_dut.u_core_a.u_safety.cls_gray_r[1];
+    if (!rst_ref_n) begin
+      cov_race = 0;
+    end else if (g != cov_cls_q && fault_ack[0][1] && !cov_ack_q) begin
+      cov_race++;
+    end
+    cov_cls_q = g;
+    cov_ack_q = fault_ack[0][1];
+  end
+
+  final $display("COVER ls_flt_ack_race: n %0d", cov_race);
 
   // fault outputs seen in each copy (lock mode: the checker's are internal) and at port set A
   logic [2:0] seen_a, seen_b, seen_port;
