@@ -7,8 +7,9 @@ head, holds the privilege mode and the CSR file, and broadcasts the CSR state th
 units depend on. Submodules: ``elm_trap_ctrl`` (retirement, traps, system instructions, debug
 entry), with its own sub-blocks ``elm_irq_sel`` (interrupt selection, registered),
 ``elm_trap_trig`` (execute-trigger match registers and icount enables at the head),
-``elm_retire_report`` (the registered retirement report and counter events) and
-``elm_commit_npc`` (the architectural next pc, below); ``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
+``elm_retire_report`` (the registered retirement report and counter events),
+``elm_trap_vec`` (the trap vector and whether it fits in the pc width) and ``elm_commit_npc``
+(the architectural next pc, below); ``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
 storage), ``elm_trap_csrs`` (the trap setup and handling CSRs of M and S: ``mtvec``,
 ``stvec``, ``mscratch``, ``sscratch``, ``mepc``, ``sepc``, ``mcause``, ``scause``, ``mtval``,
 ``stval``, with the trap entry's writes; a read port and a write port like the other

@@ -84,6 +84,7 @@ rtl/commit/elm_irq_sel.sv
 rtl/commit/elm_trap_trig.sv
 rtl/commit/elm_retire_report.sv
 rtl/commit/elm_commit_npc.sv
+rtl/commit/elm_trap_vec.sv
 rtl/commit/elm_trap_ctrl.sv
 rtl/issue/elm_fp_iq.sv
 rtl/issue/elm_fp_issue.sv

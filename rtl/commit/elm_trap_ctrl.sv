@@ -432,36 +432,17 @@ module elm_trap_ctrl
   assign dbg_enter  = dbg_halt_take || dbg_ebreak || trig_dbg || mem_trig_dbg || ic_dbg;
   assign ret_sret   = slot0_retire && (head0.sys == SysSret);
 
-  // Vectored mode adds 4 * cause for interrupts only. Full width: a vector beyond PcW bits
-  // is entered, and its fetch faults. The interrupt vectors depend on registers only (the
-  // tvec CSRs and the registered candidate), so their adders and fit checks are off the
-  // path of the trap decision, which only selects.
-  logic [63:0] m_irq_vec;
-  logic [63:0] s_irq_vec;
-  logic        m_irq_vec_fits;
-  logic        s_irq_vec_fits;
-  logic        m_exc_vec_fits;
-  logic        s_exc_vec_fits;
-  logic        trap_target_fits;
+  // Trap vector (interrupt vectors precomputed from registers)
+  logic trap_target_fits;
 
-  assign m_irq_vec = csr_i.mtvec_base +
-      (csr_i.mtvec_vec ? 64'({irq_cand_q.cause, 2'b00}) : 64'd0);
-  assign s_irq_vec = csr_i.stvec_base +
-      (csr_i.stvec_vec ? 64'({irq_cand_q.cause, 2'b00}) : 64'd0);
-  assign m_irq_vec_fits = elm_pc_fits(m_irq_vec);
-  assign s_irq_vec_fits = elm_pc_fits(s_irq_vec);
-  assign m_exc_vec_fits = elm_pc_fits(csr_i.mtvec_base);
-  assign s_exc_vec_fits = elm_pc_fits(csr_i.stvec_base);
-
-  always_comb begin
-    if (trap_irq) begin
-      trap_target      = trap_to_s ? s_irq_vec : m_irq_vec;
-      trap_target_fits = trap_to_s ? s_irq_vec_fits : m_irq_vec_fits;
-    end else begin
-      trap_target      = trap_to_s ? csr_i.stvec_base : csr_i.mtvec_base;
-      trap_target_fits = trap_to_s ? s_exc_vec_fits : m_exc_vec_fits;
-    end
-  end
+  elm_trap_vec u_vec (
+      .csr_i      (csr_i),
+      .irq_cause_i(irq_cand_q.cause),
+      .irq_i      (trap_irq),
+      .to_s_i     (trap_to_s),
+      .target_o   (trap_target),
+      .fits_o     (trap_target_fits)
+  );
 
   always_comb begin
     flush_d = '0;
