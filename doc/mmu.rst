@@ -13,11 +13,12 @@ document on the MIPS R3000 and R6000:
 
 - ``elm_tlb``: fully associative micro-TLBs, the ITLB inside the I-cache (one lookup port) and
   the DTLB inside the load-store unit (one lookup port per address pipe). Bare and M-mode
-  accesses use identity entries in the same micro-TLBs.
+  accesses use identity entries in the same micro-TLBs. Its miss slots are ``elm_tlb_miss``,
+  its parity events and scrub ``elm_tlb_err``.
 - ``elm_mmu``: the second level, shared by both micro-TLBs: the L2 TLB (``elm_l2tlb``), the
-  walk cache (``elm_walk_cache``), the page-table walkers (``elm_ptw``) and the fill stage
-  (``elm_mmu_fill``) that computes PMP and PMA of a page (``elm_phys_check``) before a
-  micro-TLB is filled.
+  walkers with the walk cache and the D-cache port arbiter (``elm_mmu_walk``: ``elm_ptw``,
+  ``elm_walk_cache``), the fill stage (``elm_mmu_fill``) that computes PMP and PMA of a page
+  (``elm_phys_check``) before a micro-TLB is filled, and the error queue (``elm_mmu_err``).
 
 =====================  ======================  ======================
 Structure              Application             Management
@@ -99,9 +100,12 @@ and a fill arriving in a flush cycle is dropped.
 Parity. The parity of every matching entry is checked in the lookup cycle (a flipped tag bit
 can make a second entry match; its parity then shows it): an error invalidates the matching
 entries, answers ``hit = 0`` (the replay misses and re-walks) and raises a corrected record on
-``err_o`` (source TLB). Injection: the safety unit's one-shot ``InjItlb`` / ``InjDtlb``
-(``inj_i``) flips bit ``bitpos`` of the stored word of the next fill (parity bit at 0, the
-entry above it, 128 bits; index: entry, or any); ``inj_done_o`` pulses then. The double
+``err_o`` (source TLB). A background scrub checks one entry per cycle (below, "Parity, scrub
+and error records"), so that an entry whose flipped tag bit no lookup matches is found too;
+every bad entry gives one record, also when both address pipes find one in the same cycle.
+Injection: the safety unit's one-shot ``InjItlb`` / ``InjDtlb`` (``inj_i``) flips bit
+``bitpos`` of the stored word of the next fill (parity bit at 0, the entry above it, 128 bits;
+index: entry, or any); ``inj_done_o`` pulses in the next cycle, from a register. The double
 setting is ignored (one parity bit).
 
 Second level (``elm_mmu``)
@@ -200,24 +204,72 @@ The two parity bits cover the even and the
 odd bit positions of the stored word, so that two adjacent flipped bits are seen as well.
 Injection: the safety unit's one-shot ``InjL2Tlb`` flips one or two adjacent bits of the word
 of the next fill write (index: set x ways + way in the 4 KB array, followed by the entries of
-the 2 MB and then of the 1 GB array; or any), ``inj_done_o`` pulses then.
+the 2 MB and then of the 1 GB array; or any), ``inj_done_o`` pulses in the next cycle, from a
+register. Scrub: in a cycle that no lookup or fill takes, at most once every 8 cycles, the L2
+TLB reads the next set of all three arrays (one set counter over the sets of the 4 KB array;
+the smaller arrays use its low bits) down the same pipeline as a lookup that answers nothing;
+after 64 cycles without a scrub read, the read takes the slot ahead of a lookup, which waits
+in its request slot. The hazard rules of a lookup hold for a scrub read.
 
 Walk cache (``elm_walk_cache``). 16 flop entries of non-leaf PTEs: a level-2 PTE (tag VPN[2],
 next table at level 1) or a level-1 PTE (tag VPN[2:1], next table at level 0), with the ASID
 of the walk and the global bit of the path. A walk starts at the deepest hit. A PTE already
 cached (or global and cached under another ASID) is not written twice. Two interleaved
 parity bits per entry, as in the L2 TLB: an error invalidates the entry and is a miss.
-Injection: ``InjWalkCache`` on the next fill (index: entry). Each lookup port reports its own
-event (the VPN of that port's walk).
+Injection: ``InjWalkCache`` on the next fill (index: entry), ``inj_done_o`` one cycle later
+from a register. Each lookup port reports its own event (the VPN of that port's walk), unless
+a lower port reports the same entries in that cycle; a scrub pointer checks one entry per
+cycle and reports on its own event port.
 
-Error events (``elm_mmu_err``). The L2 TLB and each walk-cache lookup port can report in the
-same cycle; each has a fall-through queue of four events, and a round-robin arbiter sends one
-event a cycle, registered, to the MMU's ``err_o``. A source reports at most once per lookup:
-a walker looks up the walk cache once per walk; the L2 TLB takes a lookup a cycle, but each
-request slot has one lookup in flight and looks up again 6 cycles later at the earliest
-(lookup 3, fill stage, next miss), and each event invalidates the bad word it reports, so a
-burst is one event per slot (SVA: no event meets a full queue; a queued event leaves in the
-next cycle). An event that meets no other leaves one cycle after its report.
+Error events (``elm_mmu_err``). The L2 TLB, each walk-cache lookup port and the walk-cache
+scrub can report in the same cycle; each has a fall-through queue of four events, and a
+round-robin arbiter sends one event a cycle, registered, to the MMU's ``err_o``. A source
+reports at most once per lookup: a walker looks up the walk cache once per walk; the L2 TLB
+takes a lookup a cycle, but each request slot has one lookup in flight and looks up again 6
+cycles later at the earliest (lookup 3, fill stage, next miss), and each event invalidates
+the bad word it reports, so a burst is one event per slot; the scrubs report at most once
+every 8 cycles (SVA: no event meets a full queue; a queued event leaves in the next cycle).
+An event that meets no other leaves one cycle after its report. The micro-TLBs use the same
+queue inside ``elm_tlb_err``: one source per lookup port and one for the scrub.
+
+Parity, scrub and error records
+-------------------------------
+
+The rule: every stored entry of the L2 TLB, the walk cache and the micro-TLBs whose parity
+fails is invalidated and gives exactly one corrected record (source TLB), whether a lookup
+finds it or not. A lookup checks the parity of the entries it reads (the micro-TLB and the
+walk cache: every matching entry; the L2 TLB: every valid way of its set); a background scrub
+reaches every entry in turn, so that an entry that no lookup matches (a flipped bit in the
+page, VPN, ASID or size field) is found as well:
+
+=============  ================================  =============================================
+Array          Scrub                             Record within (no other error meanwhile)
+=============  ================================  =============================================
+micro-TLB      one entry per cycle (flops)       entries + 2 cycles after the fill that wrote
+                                                 it (ITLB 16, DTLB 32; Management 4, 8)
+walk cache     one entry per cycle (flops)       18 cycles after the write
+L2 TLB         one set of each array per scrub   sets x 8 + 5 cycles after the last lookup or
+               read: a free L1 slot, at most     fill (256 sets: 2,053; Management 16 sets:
+               every 8 cycles, forced after 64   133); under any load sets x 64 + 5 (16,389;
+               cycles without one                Management 1,029)
+=============  ================================  =============================================
+
+A scrub that finds an error pauses 4 cycles (micro-TLB) or 8 cycles (walk cache) before it
+checks the next entry, and the L2 TLB's scrub reads are 8 cycles apart, so a scrub adds at
+most one event every 4 or 8 cycles to its queue. The bound grows by that pause for every
+other bad entry found first. A lookup and the scrub never report one entry twice: the scrub
+skips the entry that a lookup of the same cycle reports, and a lookup port skips the entries
+a lower port reports. Records: the lookup's virtual address (micro-TLB, walk cache) or VPN
+(L2 TLB); a scrub record of a micro-TLB holds the entry's stored page, of the walk cache its
+stored VPN[2:1] (at bit 21), of the L2 TLB the set read (bits of each array's set index at
+their VPN level). Syndrome: the L2 TLB's bad ways of the three arrays in bits 11:0 (4 KB
+array first), bit 15 set for a scrub read; a walk-cache record 0 from a lookup and 0xC000 from
+the scrub; a micro-TLB record 0 from a lookup and 0x8000 from the scrub.
+
+Two address pipes that find two bad DTLB entries in one cycle give two records (one per
+entry, each with its lookup's virtual address); the DTLB's queue holds the second for the next
+cycle. The records reach the safety unit's DTLB port 2 cycles after the lookup (the first)
+and 3 cycles after it (the second).
 
 Walker (``elm_ptw``), per the "Virtual Address Translation Process" of the specification:
 walk-cache lookup, then for each level: PMP (an implicit S-mode read) and PMA (cacheable main
@@ -271,6 +323,28 @@ technology mapping (ABC, more than 90 minutes, on a machine loaded about four ti
 this release was made. There is no slack figure of this release: the timing of ``elm_mmu``
 after this change is not measured, and the path above is fixed in the RTL structure only.
 
+Injection done. The last measured Application stitch (the physical chapter) failed
+``elm_mmu`` > ``elm_safety`` by -1,082.3 ps (16 levels): the L2 TLB's done pulse was the
+injection hit of the fill write, computed from the fill register through the same-page compare
+of every way, the fill-way select and the index compare, and it ran into the safety unit's
+injection register. The done pulses of the L2 TLB, the walk cache and the micro-TLBs now leave
+from a register of their array (``inj_done_q``), so the path from the MMU ends in the safety
+unit's first register through its disarm mux only. The cost: one flop per array, a done pulse
+one cycle later (the safety unit's injection register stays armed one cycle longer, and the
+array takes no second injection while its done register is set: the L2 TLB writes fills at
+least three cycles apart, the walk cache and the micro-TLBs may fill in consecutive cycles),
+and no change to what is injected. The fill's own path from the fill register through the way
+select into the RAM's write data is unchanged.
+
+Management unit synthesis after this change (``make -f syn/syn.mk synth TOP=elm_mmu CFG=mgmt
+SYN_BUILD=<build>/syn``): 79,520 cells, 13,482 flops, 11,583.1 um2, slack +959.4 ps as
+synthesized and after ``repair_design`` (worst path ``pmp_i`` to the fill stage's DTLB fill
+register, 21 levels; worst path from a register to an output +1,223.6 ps), against 78,386
+cells, 13,352 flops, 11,433.7 um2 and +928.5 ps in the physical chapter's Management table:
+the scrubs, the registered done pulses and the walk-cache scrub's event queue cost 130 flops
+and 1.3 % of the area. The micro-TLBs' scrubs and queues are in ``elm_lsu`` and
+``elm_icache``, which were not synthesized again.
+
 Assertions
 ----------
 
@@ -279,8 +353,9 @@ page fault and an access fault together; the miss request is stable until accept
 answers exactly one outstanding, accepted miss; two outstanding misses never have the same
 page; a miss is loaded only into a free slot. L2 TLB: at most one way of each array hits; a
 fill offer is held until taken (or a flush); fill and lookup are never accepted together;
-nothing reads in the cycle of a fill write; one fill in flight. Walk cache:
-at most one entry of each level matches. Walker: the D-cache request is stable until
+nothing reads in the cycle of a fill write; one fill in flight; one operation (lookup, fill,
+scrub read) takes the L1 slot; scrub reads at least 8 cycles apart. Walk cache and micro-TLB:
+at most one entry of each level matches; the scrub never reports an entry a lookup reports. Walker: the D-cache request is stable until
 accepted; a response only in a wait state; a walk starts only when idle; the L2 TLB fill is
 held until taken or stale. MMU: miss requests held until accepted; a DTLB miss goes to one
 slot; an L2 TLB lookup is accepted only for a new slot, and its answer belongs to a slot in
@@ -314,10 +389,17 @@ outstanding on every pipe, cycles with two walkers walking for data accesses, an
 lookups taken in consecutive cycles (with two pipes: also on Management, where the ITLB and
 DTLB slots overlap). The testbench also checks the rule that misses are per page: the DTLB
 never holds two outstanding misses of one page. Error
-events (``tb_elm_mmu_err_check``): every event of the L2 TLB and of each walk-cache port must
-leave on ``err_o`` once, unchanged, within one cycle per source; a last phase forces the
-sources' outputs for one cycle so that they report together (16 rounds: every combination of
-two or three sources). Injection into the micro-TLBs is one-shot as in the core (the armed
+events (``tb_elm_mmu_err_check``): every event of the L2 TLB, of each walk-cache port and of
+the walk-cache scrub must leave on ``err_o`` once, unchanged, within one cycle per source; a
+last phase forces the sources' outputs for one cycle so that they report together (16 rounds).
+The error rule of "Parity, scrub and error records" is checked by two directed phases after
+the random run, with expected values from ``tb_elm_mmu_err_ref`` (written from that section):
+tag-field injection (each of the four arrays, four tag bits each: low, middle and top bit of
+the page or VPN field and an ASID bit; the arrays emptied by a PMP flush, one injection armed,
+lookups until its done pulse, then no lookup: the array's record must come within the
+section's bound) and, with two address pipes, four rounds in which two DTLB entries get a bad
+parity bit (the testbench upsets the stored bit) and both pipes look them up in the same
+cycle: two records, one per entry with its lookup's address, within 4 cycles, and no other. Injection into the micro-TLBs is one-shot as in the core (the armed
 register flips one stored bit of the next fill). The three tests passed on seeds 1, 2 and 3
 (60,000 cycles each) in the previous release. With the miss slots per pipe and the pipelined
 L2 TLB, the Management test on seed 2 reached 286 translated answers in 60,000 cycles (a
@@ -337,6 +419,20 @@ saw the flush one cycle late and set D from a PTE read before it (fixed: the wal
 flush of its own cycle). The first hazard rule of the L2 TLB (the written way's valid bit
 with the old word) was found by reading the pipeline, not by a failing test; no test was
 run without it to show that the unit test reaches it.
+
+Results after the scrubs, the DTLB's per-pipe records and the registered injection done
+(``make -f dv/unit/mmu/tests.mk BUILD=<build> run-mmu-unit``): all three pass. ``mmu.app``:
+15,058 answers checked, 1,238 translated, 7,276 walks, 60,081 cycles with a DTLB miss on both
+pipes, 14,551 cycles with two data walks, 915 L2 TLB lookups in consecutive cycles;
+``mmu.app_s2`` 15,198 / 705 / 8,111 / 59,479 / 12,969 / 1,039; ``mmu.mgmt`` 7,842 answers,
+539 translated, 5,022 walks, 318 consecutive L2 TLB lookups; 136, 143 and 131 MMU error
+events. Tag-field injection, worst latency of the 4 rounds of each array against the bound of
+"Parity, scrub and error records" (cycles; ``mmu.app``, ``mmu.app_s2``, ``mmu.mgmt``): L2 TLB
+1,742 and 1,379 of 2,053, 92 of 133; walk cache 15 and 18 of 18, 14 of 18; ITLB 16 and 9 of
+18, 6 of 6; DTLB 15 and 18 of 34, 10 of 10. Two bad DTLB entries found by both pipes in one
+cycle: 4 rounds of 4 on each Application seed, two records each. The new phases were not run
+against the previous RTL (their hierarchical references name the new modules), so that they
+fail there is shown by reasoning only: without a scrub no record comes after the last lookup.
 
 Top level (compared with Spike on every retired instruction): ``vm_basic`` (M-mode builds a
 page table and enters S-mode through a 1 GB identity superpage; 4 KB pages, an alias page
@@ -425,12 +521,14 @@ Not built or not verified
   a lookup that was refused waits in its slot.
 - The L2 TLB, the walk cache and the micro-TLBs take the safety unit's injection registers
   (tests ``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``,
-  ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike``, ``safety.*.utlb_inj_spike``). A bit
-  injected into a tag field may leave an entry that no lookup matches, which is never
-  reported.
-- The DTLB reports one parity event per cycle: when both address pipes find a bad entry in
-  the same cycle, the second pipe's entry is invalidated and walked again without its own
-  record.
+  ``safety.*.wc_inj_spike``, ``safety.*.wc_dbl_spike``, ``safety.*.utlb_inj_spike``).
+- The L2 TLB's scrub reads all ways of the three arrays once every 8 idle cycles: read energy
+  in an idle MMU, not measured. The scrub bounds assume no other bad entry is found meanwhile;
+  a burst of bad entries (many upsets at once) is reported entry by entry, 4 or 8 cycles
+  apart, and could fill an event queue of four (the SVA ``a_no_loss`` of ``elm_mmu_err``
+  would fire; no test makes such a burst).
+- The DTLB's records leave 2 cycles after the lookup that finds the error (one cycle more than
+  in the previous release, through its event queue).
 - A D-bit update is made for the store at the ROB head before it retires; an interrupt taken
   between that update and the store's retirement leaves D set for a store that has not yet
   been performed (it is performed after the handler returns). The privileged specification

@@ -22,9 +22,11 @@ Each reporting port is an ``elm_err_event_t`` (source, severity, address, syndro
 one-cycle pulse. The ports (``elm_err_port_e``): I-cache, D-cache, integer execution
 (register file), BIU bus errors, BIU timeouts, MMU, FP register file, and a spare port that
 carries the watchdog expiry. A unit that can report two errors in one cycle has two ports
-(the BIU: a bus error and a timeout) or queues them: the MMU's L2 TLB and each walk-cache
-lookup port have a queue of two events each in ``elm_mmu_err`` and leave on the MMU port one
-a cycle, round robin (see the MMU chapter).
+(the BIU: a bus error and a timeout) or queues them: the MMU's L2 TLB, each walk-cache lookup
+port and the walk-cache scrub have a queue of four events each in ``elm_mmu_err`` and leave on
+the MMU port one a cycle, round robin; each micro-TLB queues its lookup ports and its scrub the
+same way, so that two bad DTLB entries found by both address pipes in one cycle give two
+events on the DTLB port, one cycle apart (see the MMU chapter).
 
 Every port has its own ``elm_fifo`` of four entries; a round-robin arbiter (``elm_rr_arb``)
 moves one event per cycle into the table, one cycle after the grant. Sizing: a port reports
@@ -159,7 +161,10 @@ One ``elm_inj_t`` register per protected array (``elm_inj_array_e``): I-cache ta
 D-cache tags and data, L2 TLB, walk cache, integer and FP register files, ITLB and DTLB. Armed through
 ``injsel``/``injctl``, it asks the owner to flip bit ``bitpos`` (and ``bitpos + 1`` when
 double) of the code word of the next write, to index ``idx`` or to any index. The owner pulses
-its done bit in the cycle of that write and the register disarms (one-shot). The vector
+its done bit in the cycle of that write (the MMU's arrays, the L2 TLB, the walk cache and the
+micro-TLBs: in the next cycle, from a register, so that no path runs from a fill's way select
+into this unit; the owner takes no second injection in that cycle) and the register disarms
+(one-shot). The vector
 ``elm_inj_vec_t`` is broadcast to every owner. Consumers and their words:
 
 * integer and FP register files: the (72,64) code word of the register (index: physical
@@ -178,6 +183,12 @@ its done bit in the cycle of that write and the register disarms (one-shot). The
   checked (not only that of the selected word), so an entry whose flipped tag bit makes it
   match next to the entry of the page is seen as well: both are invalidated and the access
   walks again.
+
+An injected (or upset) bit in a tag field of an L2 TLB, walk-cache or micro-TLB entry can leave
+an entry that no lookup matches; the MMU's background scrubs reach every entry in bounded time
+and report it as a corrected record (the MMU chapter, "Parity, scrub and error records", gives
+the bounds: 34 cycles for the DTLB, 18 for the walk cache, 2,053 for the Application L2 TLB
+when idle).
 
 The D-cache owner takes its entries (tags and data) from the same vector.
 
@@ -258,9 +269,6 @@ Limits and hazards
 * A flagged store-data operand (integer or FP) completes in the ROB one cycle after the store
   data leaves; the store must not retire in between (the same timing as the integer file's,
   not tested apart).
-* An injected bit of an L2 TLB, walk-cache or micro-TLB tag field may leave an entry that no
-  lookup matches: it is never read, never reported, and leaves with replacement or
-  SFENCE.VMA.
 * The record address of a register-file error is the physical register, which software
   cannot map to an architectural register.
 

@@ -21,6 +21,8 @@ rtl/common/elm_sync.sv
 rtl/common/elm_sync_handshake.sv
 rtl/common/elm_sync_pulse.sv
 rtl/mmu/elm_tlb.sv
+rtl/mmu/elm_tlb_miss.sv
+rtl/mmu/elm_tlb_err.sv
 # MMU units (L2 TLB, walk cache, walkers)
 rtl/mmu/elm_phys_check.sv
 rtl/mmu/elm_l2tlb.sv
@@ -28,6 +30,7 @@ rtl/mmu/elm_walk_cache.sv
 rtl/mmu/elm_ptw.sv
 rtl/mmu/elm_mmu_fill.sv
 rtl/mmu/elm_mmu_err.sv
+rtl/mmu/elm_mmu_walk.sv
 rtl/mmu/elm_mmu.sv
 # (end of MMU units)
 rtl/frontend/elm_fe_pkg.sv

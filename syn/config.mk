@@ -43,7 +43,8 @@ else
   ELM_UNIT_DIR  := $(ELM_ROOT)/rtl/$(or $(ELM_UNIT_FOLDER_$(TOP)),$(patsubst elm_%,%,$(TOP)))
   ELM_UNIT_PKGS := $(sort $(wildcard $(ELM_UNIT_DIR)/*_pkg.sv))
   ELM_UNIT_SV   := $(filter-out $(ELM_UNIT_PKGS),$(sort $(wildcard $(ELM_UNIT_DIR)/*.sv)))
-  ELM_UNIT_MMU  := $(if $(filter $(TOP),$(ELM_TLB_UNITS)),$(ELM_ROOT)/rtl/mmu/elm_tlb.sv)
+  ELM_UNIT_MMU  := $(if $(filter $(TOP),$(ELM_TLB_UNITS)),$(addprefix $(ELM_ROOT)/rtl/mmu/,\
+    elm_tlb.sv elm_tlb_miss.sv elm_tlb_err.sv elm_mmu_err.sv))
   # The load-store unit's address triggers use the commit unit's trigger match.
   ELM_UNIT_EXTRA_elm_lsu := $(ELM_ROOT)/rtl/commit/elm_trig_match.sv
   export VERILOG_FILES = $(ELM_PKG_FILES) $(ELM_COMMON) $(ELM_UNIT_MMU) \

@@ -1,21 +1,22 @@
 // elm_l2tlb: pipelined set-associative L2 TLB shared by the micro-TLBs: one array per page size
-// (4 KB: Cfg.L2TlbEntries, 2 MB: L2TlbEntries / 8, 1 GB: L2TlbEntries / 64, at least two sets
-// each), Cfg.L2TlbWays ways, one elm_ram_1p per way and size; a word holds VPN, ASID, global,
-// page size, permissions, PPN and two interleaved parity bits; valid and global bits are flops.
-// Lookup (req_valid_i/req_ready_o, one per cycle, req_tag_i returned with the answer): L1 (the
-// cycle after acceptance) the three arrays read the set of their page size from the L1
-// register; L2 the macro read takes the stage, data registered; L3 compare of all ways and of
-// the fill register (size, VPN under the size mask, ASID or global, parity), rsp_valid_o: 3
-// cycles after acceptance for every page size. Fill (fill_valid_i/fill_ready_o, one in flight,
-// before lookups): reads its set in L1, writes in its L3 the way of the same page, else the
-// first invalid, else the round-robin way; no lookup is taken in the cycle before either.
-// Hazard: a lookup that read its set in the cycle before a fill's write ignores the written
-// way, and every lookup compares the fill register (the last fill, until the next or a flush).
-// Parity error in a valid way read by a lookup: the way is invalidated, one corrected record
-// per lookup on err_o. Injection: inj_i flips one or two adjacent bits of the next fill word
-// (entry index: 4 KB, then 2 MB, then 1 GB array, set * ways + way each). SFENCE.VMA: all; by
-// ASID every non-global entry; by address the address's set in each array (non-global only
-// when also by ASID). flush_i clears all.
+// (4 KB: Cfg.L2TlbEntries, 2 MB: / 8, 1 GB: / 64, at least two sets each), Cfg.L2TlbWays ways,
+// one elm_ram_1p per way and size; a word holds VPN, ASID, global, page size, permissions, PPN
+// and two interleaved parity bits; valid and global bits are flops.
+// Lookup (req_valid_i/req_ready_o, one per cycle, req_tag_i returned with the answer): L1 the
+// three arrays read the set of their page size; L2 the read data is registered; L3 compare of
+// all ways and of the fill register (size, VPN under the size mask, ASID or global, parity):
+// rsp_valid_o 3 cycles after acceptance. Fill (fill_valid_i/fill_ready_o, one in flight, before
+// lookups): reads its set in L1, writes in its L3 the way of the same page, else the first
+// invalid, else the round-robin way; no lookup is taken in the cycle before either. Hazard: a
+// lookup that read its set in the cycle before a fill's write ignores the written way, and
+// every lookup compares the fill register (the last fill, until the next or a flush).
+// Scrub: a read of the next set (all arrays) in a slot no lookup or fill takes, at most one
+// every ScrubGap cycles, forced ahead of a lookup after ScrubForce cycles without one.
+// Parity error in a valid way read by a lookup or the scrub: the way is invalidated, one
+// corrected record per read on err_o. Injection: inj_i flips one or two adjacent bits of the
+// next fill word (index: 4 KB, 2 MB, then 1 GB array, set * ways + way); inj_done_o pulses one
+// cycle after that write (registered). SFENCE.VMA: all; by ASID every non-global entry; by
+// address the address's set in each array (non-global only when also by ASID). flush_i: all.
 module elm_l2tlb
   import elm_pkg::*;
 #(
@@ -57,6 +58,9 @@ module elm_l2tlb
   localparam int unsigned ParW = 2;  // parity of the even and of the odd bit positions
   localparam int unsigned RamW = EntW + ParW;
   localparam int unsigned PosW = $clog2(RamW);
+  localparam int unsigned ScrubGap = 8;  // cycles between two scrub reads, at least
+  localparam int unsigned ScrubForce = 64;  // a scrub read takes a lookup slot after this
+  localparam int unsigned ScrubCntW = $clog2(ScrubForce);
 
   // Sets of the array of page size z
   function automatic int unsigned sets_of(int unsigned z);
@@ -95,6 +99,13 @@ module elm_l2tlb
   end
   if (base_of(NumSz) > 65536) begin : gen_chk_idx
     $fatal(1, "elm_l2tlb: the injection index cannot reach every entry");
+  end
+  if (NumSz * Ways > 15) begin : gen_chk_syndrome
+    $fatal(1, "elm_l2tlb: the bad ways of the three arrays and the scrub flag need 16 bits");
+  end
+  if ((ScrubGap < 2) || (ScrubForce <= ScrubGap) || ((1 << ScrubCntW) != ScrubForce)) begin
+    : gen_chk_scrub
+    $fatal(1, "elm_l2tlb: ScrubForce must be a power of two above ScrubGap");
   end
 
   typedef logic [VpnW-1:0] vpn_t;
@@ -146,16 +157,20 @@ module elm_l2tlb
 
   // ---------------------------------------------------------------------------------------------
   // Pipeline: L1 (RAM read, or the fill's read or write), L2 (data arriving), L3 (compare).
-  // An operation is a lookup or the fill's set read; the fill writes in its L3.
+  // An operation is a lookup, a scrub read or the fill's set read; the fill writes in its L3.
   // ---------------------------------------------------------------------------------------------
   logic             lk_take;
   logic             fl_take;
+  logic             sc_take;
   logic             p1_valid_q;
   logic             p1_fill_q;
+  logic             p1_scrub_q;
   logic             p2_valid_q;
   logic             p2_fill_q;
+  logic             p2_scrub_q;
   logic             p3_valid_q;
   logic             p3_fill_q;
+  logic             p3_scrub_q;
   vpn_t             p1_vpn_q;
   vpn_t             p2_vpn_q;
   vpn_t             p3_vpn_q;
@@ -172,17 +187,56 @@ module elm_l2tlb
   logic             fl_drop_q;      // a flush met the fill in flight: it writes nothing
   logic             fl_write;       // the fill writes this cycle (its L3)
   logic             flush_evt;
+  logic             inj_done_q;     // injection done, registered toward the safety unit
 
   assign flush_evt = flush_i || sfence_i.valid;
 
+  // Scrub: the set counter steps through every set of the largest array (the others take its
+  // low bits); a read at most every ScrubGap cycles bounds its events to one per ScrubGap
+  // cycles (the MMU's error queue sizing), and the forced read bounds the time to reach a set.
+  localparam int unsigned ScrubSets = sets_of(0);
+  localparam int unsigned ScrSetW = $clog2(ScrubSets);
+
+  logic [ScrSetW-1:0]   sc_set_q;
+  logic [ScrubCntW-1:0] sc_wait_q;
+  logic                 sc_due;
+  logic                 sc_force;
+  logic                 slot_free;
+  vpn_t                 sc_vpn;
+
+  always_comb begin
+    sc_vpn = '0;
+    for (int unsigned z = 0; z < NumSz; z++) begin
+      sc_vpn[z*VpnLevelW+:ScrSetW] = sc_set_q;
+    end
+  end
+
+  assign sc_due   = (sc_wait_q >= ScrubCntW'(ScrubGap - 1));
+  assign sc_force = (sc_wait_q == ScrubCntW'(ScrubForce - 1));
+
   // A fill is taken when none is in flight; a lookup is not taken in the cycle of a fill's take
   // (the fill reads in the next cycle) nor while the fill is in L2 (it writes in the next).
+  // The forced scrub read takes the slot of a lookup (which waits in its slot), never a fill's.
   assign fill_ready_o = !(p1_valid_q && p1_fill_q) && !(p2_valid_q && p2_fill_q) &&
       !(p3_valid_q && p3_fill_q);
   assign fl_take      = fill_valid_i && fill_ready_o;
-  assign req_ready_o  = !fl_take && !(p2_valid_q && p2_fill_q);
+  assign slot_free    = !fl_take && !(p2_valid_q && p2_fill_q);
+  assign req_ready_o  = slot_free && !sc_force;
   assign lk_take      = req_valid_i && req_ready_o;
+  assign sc_take      = slot_free && (sc_force || (sc_due && !req_valid_i));
   assign fl_write     = p3_valid_q && p3_fill_q && !fl_drop_q && !flush_evt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_set_q  <= '0;
+      sc_wait_q <= '0;
+    end else if (sc_take) begin
+      sc_set_q  <= sc_set_q + 1'b1;
+      sc_wait_q <= '0;
+    end else if (!sc_force) begin
+      sc_wait_q <= sc_wait_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +246,7 @@ module elm_l2tlb
       byp_valid_q <= 1'b0;
       fl_drop_q   <= 1'b0;
     end else begin
-      p1_valid_q <= lk_take || fl_take;
+      p1_valid_q <= lk_take || fl_take || sc_take;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
       if (flush_evt) begin
@@ -209,20 +263,23 @@ module elm_l2tlb
   end
 
   always_ff @(posedge clk_i) begin
-    if (lk_take || fl_take) begin
-      p1_fill_q <= fl_take;
-      p1_vpn_q  <= fl_take ? fill_entry_i.vpn : req_vpn_i;
-      p1_asid_q <= req_asid_i;
-      p1_tag_q  <= req_tag_i;
+    if (lk_take || fl_take || sc_take) begin
+      p1_fill_q  <= fl_take;
+      p1_scrub_q <= sc_take;
+      p1_vpn_q   <= fl_take ? fill_entry_i.vpn : (sc_take ? sc_vpn : req_vpn_i);
+      p1_asid_q  <= req_asid_i;
+      p1_tag_q   <= req_tag_i;
     end
     if (p1_valid_q) begin
-      p2_fill_q <= p1_fill_q;
+      p2_fill_q  <= p1_fill_q;
+      p2_scrub_q <= p1_scrub_q;
       p2_vpn_q  <= p1_vpn_q;
       p2_asid_q <= p1_asid_q;
       p2_tag_q  <= p1_tag_q;
     end
     if (p2_valid_q) begin
-      p3_fill_q <= p2_fill_q;
+      p3_fill_q  <= p2_fill_q;
+      p3_scrub_q <= p2_scrub_q;
       p3_vpn_q  <= p2_vpn_q;
       p3_asid_q <= p2_asid_q;
       p3_tag_q  <= p2_tag_q;
@@ -232,10 +289,12 @@ module elm_l2tlb
     end
   end
 
-  // A lookup compare in L3
+  // A lookup compare in L3 (answered), or a parity check in L3 (lookup or scrub read)
   logic p3_lookup;
+  logic p3_check;
 
-  assign p3_lookup = p3_valid_q && !p3_fill_q;
+  assign p3_lookup = p3_valid_q && !p3_fill_q && !p3_scrub_q;
+  assign p3_check  = p3_valid_q && !p3_fill_q;
 
   // Fault injection into the word of the fill write (index within the fill's array added below)
   logic [PosW-1:0] inj_pos;
@@ -309,7 +368,7 @@ module elm_l2tlb
       logic set_valid;
       assign way_ent[w] = data_q[w][EntW-1:0];
       assign set_valid  = valid_q[cmp_set][w] && !wmask_q[w];
-      assign par_err[w] = p3_lookup && set_valid && par_bad(data_q[w]);
+      assign par_err[w] = p3_check && set_valid && par_bad(data_q[w]);
       assign way_hit[w] = p3_lookup && set_valid && !par_err[w] && (way_ent[w].size == Size) &&
           vpn_match(way_ent[w].vpn, p3_vpn_q, Size) &&
           (way_ent[w].g || (way_ent[w].asid == p3_asid_q));
@@ -359,7 +418,9 @@ module elm_l2tlb
     end
 
     assign fill_idx = 16'(base_of(z)) + 16'(cmp_set) * 16'(Ways) + 16'(fill_way);
-    assign inj_hit = inj_i.arm && wr_req && (inj_i.any_idx || (inj_i.idx == fill_idx));
+    // inj_done_q: the done pulse is registered, the register still armed for one cycle
+    assign inj_hit = inj_i.arm && !inj_done_q && wr_req &&
+        (inj_i.any_idx || (inj_i.idx == fill_idx));
     assign arr_inj[z] = inj_hit;
 
     // Valid bits: fill, parity invalidation, flushes (by address: the set of this size)
@@ -452,9 +513,22 @@ module elm_l2tlb
   assign rsp_valid_o = p3_lookup;
   assign rsp_tag_o   = p3_tag_q;
   assign rsp_hit_o   = byp_hit || (|arr_hit);
-  assign inj_done_o  = |arr_inj;
+  // The done pulse leaves from a register: the safety unit's injection register is a flop
+  // behind it, not the fill's way select (fill-way compare, index compare). The register stays
+  // armed one cycle longer; fills write at least three cycles apart, and inj_done_q keeps a
+  // write in that cycle from taking the injection again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_done_q <= |arr_inj;
+    end
+  end
 
-  // Corrected record of a parity error (one per lookup, every array's ways in the syndrome)
+  assign inj_done_o = inj_done_q;
+
+  // Corrected record of a parity error (one per lookup or scrub read, every array's bad ways in
+  // the syndrome, bit 15 set for a scrub read, whose address holds the set of each array)
   logic           err_valid_q;
   elm_err_event_t err_q;
   logic           any_par_err;
@@ -475,7 +549,7 @@ module elm_l2tlb
       err_q.src      <= ErrSrcTlb;
       err_q.sev      <= SevCorrected;
       err_q.addr     <= PaddrW'({p3_vpn_q, {PageOffW{1'b0}}});
-      err_q.syndrome <= 16'(arr_par_err);
+      err_q.syndrome <= {p3_scrub_q, 15'(arr_par_err)};
     end
   end
 
@@ -502,6 +576,14 @@ module elm_l2tlb
   a_write_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (p3_valid_q && p3_fill_q) |-> !p1_valid_q)
   else $error("elm_l2tlb: a read in the cycle of the fill write");
+
+  a_scrub_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_take |-> sc_due)
+  else $error("elm_l2tlb: two scrub reads closer than ScrubGap");
+
+  a_scrub_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({lk_take, fl_take, sc_take}))
+  else $error("elm_l2tlb: two operations take the L1 slot");
 
   a_one_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

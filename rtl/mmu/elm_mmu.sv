@@ -1,6 +1,6 @@
 // elm_mmu: second level of translation behind the ITLB and the DTLB: the L2 TLB (elm_l2tlb),
-// the walk cache (elm_walk_cache), Cfg.NumWalkers walkers (elm_ptw) and the fill stage that
-// computes PMP and PMA of each page (elm_phys_check) before a micro-TLB is filled.
+// Cfg.NumWalkers walkers with the walk cache and the D-cache port (elm_mmu_walk) and the fill
+// stage that computes PMP and PMA of each page (elm_phys_check) before a micro-TLB is filled.
 // Misses (valid/ready; the ITLB has one outstanding, the DTLB one per address pipe) each own a
 // request slot (1 + NumAddrPipes): identity misses go straight to the fill stage; a translated
 // miss looks up the pipelined L2 TLB (one lookup a cycle, answer 3 cycles later, tagged with
@@ -11,8 +11,9 @@
 // Translation control, SFENCE.VMA and flush_i are registered at the input; SFENCE.VMA and
 // flush_i flush the L2 TLB and the walk cache and make every request in flight stale: it ends
 // in a retry answer and fills nothing. D-cache atomic port: one request at a time, shared by
-// the walkers, client tag DcaClient. Error events of the L2 TLB and of each walk-cache port
-// are queued per source (elm_mmu_err) and leave on err_o one a cycle.
+// the walkers, client tag DcaClient. Error events of the L2 TLB, of each walk-cache port and
+// of the walk-cache scrub are queued per source (elm_mmu_err) and leave on err_o one a cycle;
+// the injection done pulses (inj_done_o) leave from registers of the arrays.
 module elm_mmu
   import elm_pkg::*;
   import elm_isa_pkg::*;
@@ -466,157 +467,39 @@ module elm_mmu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Walkers, walk cache, D-cache atomic port
+  // Walkers, walk cache, L2 TLB fill select, D-cache atomic port (elm_mmu_walk)
   // ---------------------------------------------------------------------------------------------
-  logic [NW-1:0]                wc_lookup;
-  logic [NW-1:0][VpnW-1:0]      wc_vpn;
-  logic [NW-1:0][AsidW-1:0]     wc_asid;
-  logic [NW-1:0]                wc_hit;
-  logic [NW-1:0]                wc_level0;
-  logic [NW-1:0][PageNumW-1:0]      wc_ppn;
-  logic [NW-1:0]                wc_global;
-  logic [NW-1:0]                wc_fill;
-  logic [NW-1:0]                wc_fill_level0;
-  logic [NW-1:0][PageNumW-1:0]      wc_fill_ppn;
-  logic [NW-1:0]                wc_fill_global;
-  elm_err_event_t [NW-1:0]      wc_err;
-  logic [NW-1:0]                wk_dca_valid;
-  elm_dca_req_t [NW-1:0]        wk_dca_req;
-  logic [NW-1:0]                wk_dca_ready;
-  logic [NW-1:0]                wk_dca_rsp_valid;
-  logic [NW-1:0]                wk_l2_valid;
-  elm_l2tlb_entry_t [NW-1:0]    wk_l2_ent;
-  logic [NW-1:0]                wk_l2_ready;
+  elm_err_event_t [NW:0] wc_err;  // walk-cache lookup ports, then its scrub
 
-  for (genvar w = 0; w < NW; w++) begin : gen_walker
-    elm_ptw #(
-        .Cfg(Cfg)
-    ) u_ptw (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .start_i         (wk_start[w]),
-        .cmd_i           (wk_start_cmd[w]),
-        .busy_o          (wk_busy[w]),
-        .cmd_o           (wk_cmd[w]),
-        .stale_o         (wk_stale[w]),
-        .stale_i         (stale_evt),
-        .pmp_i           (pmp_i),
-        .wc_lookup_o     (wc_lookup[w]),
-        .wc_vpn_o        (wc_vpn[w]),
-        .wc_asid_o       (wc_asid[w]),
-        .wc_hit_i        (wc_hit[w]),
-        .wc_level0_i     (wc_level0[w]),
-        .wc_ppn_i        (wc_ppn[w]),
-        .wc_global_i     (wc_global[w]),
-        .wc_fill_o       (wc_fill[w]),
-        .wc_fill_level0_o(wc_fill_level0[w]),
-        .wc_fill_ppn_o   (wc_fill_ppn[w]),
-        .wc_fill_global_o(wc_fill_global[w]),
-        .dca_valid_o     (wk_dca_valid[w]),
-        .dca_req_o       (wk_dca_req[w]),
-        .dca_ready_i     (wk_dca_ready[w]),
-        .dca_rsp_valid_i (wk_dca_rsp_valid[w]),
-        .dca_rsp_i       (dca_rsp_i),
-        .l2_fill_valid_o (wk_l2_valid[w]),
-        .l2_fill_o       (wk_l2_ent[w]),
-        .l2_fill_ready_i (wk_l2_ready[w]),
-        .done_o          (wk_done[w]),
-        .done_kind_o     (wk_done_kind[w]),
-        .done_entry_o    (wk_done_ent[w]),
-        .cas_busy_o      (wk_cas_busy[w])
-    );
-  end
-
-  elm_walk_cache #(
-      .Cfg     (Cfg),
-      .NumPorts(NW)
-  ) u_walk_cache (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_valid_i(wc_lookup),
-      .lookup_vpn_i  (wc_vpn),
-      .lookup_asid_i (wc_asid),
-      .hit_o         (wc_hit),
-      .hit_level0_o  (wc_level0),
-      .hit_ppn_o     (wc_ppn),
-      .hit_global_o  (wc_global),
-      .fill_valid_i  (wc_fill),
-      .fill_vpn_i    (wc_vpn),
-      .fill_level0_i (wc_fill_level0),
-      .fill_ppn_i    (wc_fill_ppn),
-      .fill_global_i (wc_fill_global),
-      .fill_asid_i   (wc_asid),
-      .flush_i       (stale_evt_q),
-      .err_o         (wc_err),
-      .inj_i         (inj_wc_i),
-      .inj_done_o    (inj_done_o[1])
+  elm_mmu_walk #(
+      .Cfg      (Cfg),
+      .DcaClient(DcaClient)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stale_evt_i    (stale_evt),
+      .wc_flush_i     (stale_evt_q),
+      .pmp_i          (pmp_i),
+      .start_i        (wk_start),
+      .start_cmd_i    (wk_start_cmd),
+      .busy_o         (wk_busy),
+      .cmd_o          (wk_cmd),
+      .stale_o        (wk_stale),
+      .done_o         (wk_done),
+      .done_kind_o    (wk_done_kind),
+      .done_ent_o     (wk_done_ent),
+      .cas_busy_o     (wk_cas_busy),
+      .l2_fill_valid_o(l2_fill_valid),
+      .l2_fill_o      (l2_fill_ent),
+      .l2_fill_ready_i(l2_fill_ready),
+      .dca_req_valid_o(dca_req_valid_o),
+      .dca_req_o      (dca_req_o),
+      .dca_req_ready_i(dca_req_ready_i),
+      .dca_rsp_i      (dca_rsp_i),
+      .wc_err_o       (wc_err),
+      .inj_wc_i       (inj_wc_i),
+      .inj_done_o     (inj_done_o[1])
   );
-
-  // L2 TLB fill: the lowest-numbered walker that offers one
-  always_comb begin
-    l2_fill_valid = 1'b0;
-    l2_fill_ent   = '0;
-    wk_l2_ready   = '0;
-    for (int w = NW - 1; w >= 0; w--) begin
-      if (wk_l2_valid[w]) begin
-        l2_fill_valid = 1'b1;
-        l2_fill_ent   = wk_l2_ent[w];
-        wk_l2_ready   = '0;
-        wk_l2_ready[w] = l2_fill_ready;
-      end
-    end
-  end
-
-  // D-cache atomic port: a walker is chosen when the port is free and keeps it until its
-  // response (one request at a time).
-  logic            dca_busy_q;    // request presented or outstanding
-  logic            dca_sent_q;    // accepted, response outstanding
-  logic [WkrW-1:0] dca_owner_q;
-  logic [WkrW-1:0] dca_pick;
-  logic [WkrW-1:0] dca_owner;
-  logic            dca_rsp_ours;
-
-  always_comb begin
-    dca_pick = '0;
-    for (int w = NW - 1; w >= 0; w--) begin
-      if (wk_dca_valid[w]) begin
-        dca_pick = WkrW'(w);
-      end
-    end
-  end
-
-  assign dca_owner = dca_busy_q ? dca_owner_q : dca_pick;
-  assign dca_req_valid_o = !dca_sent_q && wk_dca_valid[dca_owner];
-  assign dca_rsp_ours = dca_rsp_i.valid && (dca_rsp_i.client == DcaClient);
-
-  always_comb begin
-    dca_req_o        = wk_dca_req[dca_owner];
-    dca_req_o.client = DcaClient;
-  end
-
-  always_comb begin
-    wk_dca_ready     = '0;
-    wk_dca_rsp_valid = '0;
-    wk_dca_ready[dca_owner] = dca_req_valid_o && dca_req_ready_i;
-    wk_dca_rsp_valid[dca_owner_q] = dca_sent_q && dca_rsp_ours;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dca_busy_q  <= 1'b0;
-      dca_sent_q  <= 1'b0;
-      dca_owner_q <= '0;
-    end else begin
-      if (dca_sent_q && dca_rsp_ours) begin
-        dca_busy_q <= 1'b0;
-        dca_sent_q <= 1'b0;
-      end else if (dca_req_valid_o) begin
-        dca_busy_q  <= 1'b1;
-        dca_owner_q <= dca_owner;
-        dca_sent_q  <= dca_req_ready_i;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Fill stage (elm_mmu_fill): one slot result per cycle
@@ -659,7 +542,7 @@ module elm_mmu
   // ---------------------------------------------------------------------------------------------
   // Every source reports through its own queue: events of one cycle leave one after another.
   elm_mmu_err #(
-      .NumSrc(1 + NW),
+      .NumSrc(2 + NW),
       .Depth (4)
   ) u_err (
       .clk_i (clk_i),
@@ -701,17 +584,6 @@ module elm_mmu
   a_dtlb_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(in_valid[NumSrc-1:1]))
   else $error("elm_mmu: a DTLB miss offered to two slots");
-
-  a_dca_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dca_req_valid_o && !dca_req_ready_i) |=> (dca_req_valid_o && $stable(
-      dca_req_o
-  )))
-  else $error("elm_mmu: D-cache request changed before it was accepted");
-
-  a_dca_rsp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dca_rsp_ours |-> dca_sent_q)
-  else $error("elm_mmu: D-cache response without a request");
 
   a_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wk_start & wk_busy) == '0)

@@ -5,17 +5,17 @@
 // rsp.hit = 0 asks the caller to replay. Translated lookups (satp Sv39, effective privilege
 // below M) match VPN, page size, ASID or global; Bare and M-mode lookups match identity
 // entries. Permissions (U, SUM, MXR, MPRV/MPP), PMP and PMA are checked on the hit entry.
-// Miss: one outstanding miss per lookup port (miss_valid_o/miss_ready_i from registers, the
-// slots sent one after the other; misses are per page); fill_i answers the miss of its page
-// with an entry, a fault for the page (held in the fault record of its miss slot: a page fault
-// answers every lookup of its page until the slot's next fault, a flush or SFENCE.VMA; an
-// access fault is taken by the first lookup of its page), or a retry. A hit entry with A clear
-// (D clear for a store) asks for an A/D update walk only when at_head_i (the ITLB ties it
-// high); otherwise it answers hit = 0 and the access replays until it is at the ROB head.
-// Parity error on a matching entry: the matching entries are invalidated, the lookup answers
-// hit = 0 (the replay re-walks), err_o carries a corrected record. Injection: an armed inj_i
-// flips bit bitpos of the stored word {entry, parity} (parity at bit 0, past the word: 0) of
-// the next fill, to entry idx or any entry; inj_done_o pulses then; dbl is ignored.
+// Miss (elm_tlb_miss): one outstanding miss per lookup port, per page; fill_i answers it with
+// an entry, a fault for the page (kept in the fault record of its slot: a page fault answers
+// every lookup of its page until the slot's next fault, a flush or SFENCE.VMA; an access fault
+// is taken by the first lookup of its page), or a retry. A hit with A clear (D clear for a
+// store) asks for an A/D update walk only when at_head_i (the ITLB ties it high), else it
+// answers hit = 0 and the access replays until it is at the ROB head.
+// Parity (elm_tlb_err): an error on a matching entry invalidates the matching entries and
+// answers hit = 0 (the replay re-walks); a background scrub checks one entry per cycle; every
+// bad entry gives one corrected record on err_o. Injection: an armed inj_i flips bit bitpos
+// of the stored word {entry, parity} (parity at bit 0) of the next fill, to entry idx or any;
+// inj_done_o pulses one cycle after that fill (registered); dbl is ignored.
 // flush_i invalidates everything; sfence_i invalidates the matching translated entries.
 module elm_tlb
   import elm_pkg::*;
@@ -53,7 +53,6 @@ module elm_tlb
   import elm_isa_pkg::*;
 
   localparam int unsigned EntIdxW = (Entries > 1) ? $clog2(Entries) : 1;
-  localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   if (Entries < 2) begin : gen_chk_entries
     $fatal(1, "elm_tlb: Entries must be at least 2");
@@ -94,24 +93,17 @@ module elm_tlb
   logic [NumPorts-1:0][AsidW-1:0]  rec_asid_q;
   elm_tlb_fill_e    [NumPorts-1:0] rec_kind_q;
 
-  // Outstanding misses, one per lookup port (NumPorts slots): requested (valid until
-  // accepted), then pending until the fill_i of its page
-  logic          [NumPorts-1:0] ms_req_q;
-  logic          [NumPorts-1:0] ms_req_d;
-  logic          [NumPorts-1:0] ms_pend_q;
-  logic          [NumPorts-1:0] ms_pend_d;
-  elm_tlb_miss_t [NumPorts-1:0] ms_q;
-  logic          [NumPorts-1:0] ms_load;
-  elm_tlb_miss_t [NumPorts-1:0] ms_d;
-  logic          [NumPorts-1:0] ms_fill;       // the fill answers this slot
-  logic [PortIdxW-1:0]          send_q;        // slot on the miss port
-  logic [PortIdxW-1:0]          send_d;
+  // Outstanding misses, one per lookup port (elm_tlb_miss): the fill answers slot k
+  logic          [NumPorts-1:0] ms_fill;
+  // Entry the background scrub invalidates (elm_tlb_err)
+  logic          [Entries-1:0]  scrub_inval;
 
   // Per-port lookup results (cycle t)
   logic [NumPorts-1:0] want_miss;
   elm_tlb_miss_t [NumPorts-1:0] port_miss;
   logic [NumPorts-1:0] par_err;
   logic [NumPorts-1:0][Entries-1:0] par_inval;
+  logic [NumPorts-1:0][Entries-1:0] par_bad;    // matching entries that fail their parity
   logic [NumPorts-1:0][NumPorts-1:0] rec_take;  // port p answered from record k
   page_t [NumPorts-1:0] port_page;
 
@@ -218,7 +210,8 @@ module elm_tlb
     // Parity per matching entry: a flipped tag bit can make an entry match next to the one
     // of the page, and the merged select would hide it.
     assign cam_hit = |match;
-    assign par_err[p] = req_i[p].valid && (|(match & ent_bad));
+    assign par_bad[p] = (req_i[p].valid ? match : '0) & ent_bad;
+    assign par_err[p] = |par_bad[p];
     assign par_inval[p] = par_err[p] ? match : '0;
     // At most one record matches: a page with a valid page-fault record does not miss again
     // under the same ASID, and an access-fault record is used up by its first lookup.
@@ -294,77 +287,23 @@ module elm_tlb
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Miss requests: one outstanding per lookup port. Misses are per page: a port whose page
-  // (and identity flag) is pending, or is missed by a lower port in the same cycle, replays
-  // without a new miss; the others take the free slots in port order. The miss port sends the
-  // requested slots one after the other (send_q stays on a slot until it is accepted), and a
-  // fill answers the pending slot of its page (never two: the pages of the slots differ).
+  // Miss requests: one outstanding per lookup port, per page (elm_tlb_miss)
   // ---------------------------------------------------------------------------------------------
-  logic [NumPorts-1:0] miss_dup;
-  logic [NumPorts-1:0] dup_lower;  // port 0 misses the same page in this cycle (NumPorts <= 2)
-
-  assign dup_lower[0] = 1'b0;
-  if (NumPorts > 1) begin : gen_dup_lower
-    assign dup_lower[1] = want_miss[0] && (port_miss[0].ident == port_miss[1].ident) &&
-        (port_miss[0].page == port_miss[1].page);
-  end
-
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_dup
-    always_comb begin
-      miss_dup[p] = dup_lower[p];
-      for (int unsigned k = 0; k < NumPorts; k++) begin
-        if (ms_pend_q[k] && (ms_q[k].ident == port_miss[p].ident) &&
-            (ms_q[k].page == port_miss[p].page)) begin
-          miss_dup[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    logic [NumPorts-1:0] free;
-    logic                taken;
-    free    = ~ms_pend_q;
-    ms_load = '0;
-    ms_d    = ms_q;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      taken = 1'b0;
-      for (int unsigned k = 0; k < NumPorts; k++) begin
-        if (want_miss[p] && !miss_dup[p] && !taken && free[k]) begin
-          ms_load[k] = 1'b1;
-          ms_d[k]    = port_miss[p];
-          free[k]    = 1'b0;
-          taken      = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumPorts; k++) begin
-      ms_fill[k] = fill_i.valid && ms_pend_q[k] && !ms_req_q[k] &&
-          (ms_q[k].ident == fill_i.entry.ident) && (ms_q[k].page == fill_i.page);
-    end
-    ms_req_d  = ms_req_q;
-    ms_pend_d = ms_pend_q & ~ms_fill;
-    if (miss_valid_o && miss_ready_i) begin
-      ms_req_d[send_q] = 1'b0;
-    end
-    ms_req_d  = ms_req_d | ms_load;
-    ms_pend_d = ms_pend_d | ms_load;
-    // the miss port stays on its slot until accepted, then moves to the lowest requested one
-    send_d = send_q;
-    if (!ms_req_d[send_q]) begin
-      for (int k = NumPorts - 1; k >= 0; k--) begin
-        if (ms_req_d[k]) begin
-          send_d = PortIdxW'(k);
-        end
-      end
-    end
-  end
-
-  assign miss_valid_o = ms_req_q[send_q];
-  assign miss_o       = ms_q[send_q];
+  elm_tlb_miss #(
+      .NumPorts(NumPorts)
+  ) u_miss (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_miss),
+      .miss_i      (port_miss),
+      .miss_valid_o(miss_valid_o),
+      .miss_o      (miss_o),
+      .miss_ready_i(miss_ready_i),
+      .fill_valid_i(fill_i.valid),
+      .fill_ident_i(fill_i.entry.ident),
+      .fill_page_i (fill_i.page),
+      .fill_o      (ms_fill)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Fill: an entry replaces any entry it overlaps (the A/D update of a present page), else the
@@ -441,8 +380,12 @@ module elm_tlb
     $fatal(1, "elm_tlb: the injection bit position cannot reach every stored bit");
   end
 
-  assign inj_hit = inj_i.arm && fill_ent && (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
-  assign inj_done_o = inj_hit;
+  logic inj_done_q;
+
+  // inj_done_q: the done pulse is registered (below); the register is still armed in that cycle
+  assign inj_hit = inj_i.arm && !inj_done_q && fill_ent &&
+      (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
+  assign inj_done_o = inj_done_q;
   assign inj_pos = (inj_i.bitpos < 8'(InjWordW)) ? InjPosW'(inj_i.bitpos) : '0;
   assign unused_inj_dbl = inj_i.dbl;  // one parity bit: a double flip is invisible
 
@@ -486,6 +429,7 @@ module elm_tlb
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ent_valid_d = ent_valid_d & ~par_inval[p];
     end
+    ent_valid_d = ent_valid_d & ~scrub_inval;
     if (fill_ent) begin
       ent_valid_d = ent_valid_d & ~fill_overlap;
       ent_valid_d[fill_idx] = 1'b1;
@@ -526,23 +470,19 @@ module elm_tlb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q  <= '0;
-      rr_ptr_q     <= '0;
-      rec_valid_q  <= '0;
-      ms_req_q     <= '0;
-      ms_pend_q    <= '0;
-      send_q       <= '0;
+      ent_valid_q <= '0;
+      rr_ptr_q    <= '0;
+      rec_valid_q <= '0;
+      inj_done_q  <= 1'b0;
     end else begin
-      ent_valid_q  <= ent_valid_d;
-      rr_ptr_q     <= rr_ptr_d;
-      rec_valid_q  <= rec_valid_d;
-      ms_req_q     <= ms_req_d;
-      ms_pend_q    <= ms_pend_d;
-      send_q       <= send_d;
+      ent_valid_q <= ent_valid_d;
+      rr_ptr_q    <= rr_ptr_d;
+      rec_valid_q <= rec_valid_d;
+      inj_done_q  <= inj_hit;
     end
   end
 
-  // Datapath: entry payload, fault record, miss request
+  // Datapath: entry payload, fault record
   always_ff @(posedge clk_i) begin
     if (fill_ent) begin
       ent_q[fill_idx]     <= fill_entry;
@@ -550,7 +490,7 @@ module elm_tlb
     end
   end
 
-  for (genvar k = 0; k < NumPorts; k++) begin : gen_ms_reg
+  for (genvar k = 0; k < NumPorts; k++) begin : gen_rec_reg
     always_ff @(posedge clk_i) begin
       if (fill_fault && ms_fill[k]) begin
         rec_ident_q[k] <= fill_i.entry.ident;
@@ -559,49 +499,36 @@ module elm_tlb
         rec_kind_q[k]  <= fill_i.kind;
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      if (ms_load[k]) begin
-        ms_q[k] <= ms_d[k];
-      end
-    end
   end
 
-  // Corrected record of a parity error (the first port that saw one)
-  elm_err_event_t err_d;
-  elm_err_event_t err_q;
-  logic           err_valid_q;
+  // ---------------------------------------------------------------------------------------------
+  // Parity error events and background scrub (elm_tlb_err): every bad entry one record
+  // ---------------------------------------------------------------------------------------------
+  logic [Entries-1:0][PageNumW-1:0] ent_page;
+  logic [NumPorts-1:0][PaddrW-1:0]  port_addr;
 
-  always_comb begin
-    err_d     = '0;
-    err_d.src = ErrSrcTlb;
-    err_d.sev = SevCorrected;
-    for (int p = NumPorts - 1; p >= 0; p--) begin
-      if (par_err[p]) begin
-        err_d.valid = 1'b1;
-        err_d.addr  = PaddrW'(req_i[p].vaddr);
-      end
-    end
+  for (genvar e = 0; e < Entries; e++) begin : gen_ent_page
+    assign ent_page[e] = ent_q[e].page;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= err_d.valid;
-    end
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_addr
+    assign port_addr[p] = PaddrW'(req_i[p].vaddr);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (err_d.valid) begin
-      err_q <= err_d;
-    end
-  end
-
-  always_comb begin
-    err_o       = err_q;
-    err_o.valid = err_valid_q;
-  end
+  elm_tlb_err #(
+      .Entries (Entries),
+      .NumPorts(NumPorts)
+  ) u_err (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ent_valid_i  (ent_valid_q),
+      .ent_bad_i    (ent_bad),
+      .ent_page_i   (ent_page),
+      .port_bad_i   (par_bad),
+      .port_addr_i  (port_addr),
+      .scrub_inval_o(scrub_inval),
+      .err_o        (err_o)
+  );
 
   // Response register: valid is control (reset), the rest is datapath loaded with a request
   elm_tlb_rsp_t [NumPorts-1:0] rsp_q;
@@ -647,26 +574,6 @@ module elm_tlb
     else $error("elm_tlb: page and access fault together");
   end
 
-  a_miss_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (miss_valid_o && !miss_ready_i) |=> (miss_valid_o && $stable(
-      miss_o
-  )))
-  else $error("elm_tlb: miss request changed before it was accepted");
-
-  a_fill_answers_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i.valid |-> $onehot(ms_fill))
-  else $error("elm_tlb: fill that answers no outstanding, accepted miss (or two)");
-
-  a_slot_pages_differ :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (NumPorts < 2) || !(&ms_pend_q) ||
-      (ms_q[0].ident != ms_q[NumPorts-1].ident) || (ms_q[0].page != ms_q[NumPorts-1].page))
-  else $error("elm_tlb: two outstanding misses of one page");
-
-  a_load_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ms_load & ms_pend_q) == '0)
-  else $error("elm_tlb: a miss loaded into a pending slot");
 `endif
 
 endmodule

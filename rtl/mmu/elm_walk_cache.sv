@@ -4,13 +4,15 @@
 // An entry maps VPN[2] (a level-2 PTE, next table at level 1) or VPN[2:1] (a level-1 PTE, next
 // table at level 0) of an ASID, or of every ASID when the path was global, to the next
 // table's PPN. Lookup is combinational in the cycle of lookup_vpn_i: the deepest match wins.
-// Each entry has two interleaved parity bits (even and odd bit positions of the stored word,
-// so that two adjacent flipped bits are seen). A parity error on a matching entry invalidates
-// it and answers a miss (the walk re-reads the PTEs); err_o of that lookup port carries a
-// corrected record (its VPN), one cycle later.
+// Each entry has two interleaved parity bits (even and odd bit positions of the stored word).
+// A parity error on a matching entry invalidates it and answers a miss; err_o[p] of lookup
+// port p carries a corrected record (its VPN) one cycle later, unless a lower port reports
+// the same entries. Scrub: a pointer checks one entry per cycle (valid and parity bad, not
+// reported by a lookup in that cycle): the entry is invalidated, err_o[NumPorts] carries the
+// record one cycle later, and the scrub pauses ScrubGap cycles after a report.
 // Injection: an armed inj_i flips bit bitpos (and bitpos + 1, or bitpos - 1 for the last
-// bit) of the word of the next fill, to entry idx or any entry; inj_done_o pulses then.
-// Any SFENCE.VMA and flush_i invalidate every entry (a superset of the required flush).
+// bit) of the word of the next fill, to entry idx or any entry; inj_done_o pulses one cycle
+// after that write (registered). SFENCE.VMA and flush_i invalidate every entry.
 // Replacement: first invalid entry, else round-robin.
 module elm_walk_cache
   import elm_pkg::*;
@@ -37,8 +39,8 @@ module elm_walk_cache
     input  logic          [NumPorts-1:0][AsidW-1:0] fill_asid_i,
     // Flushes
     input  logic                                 flush_i,
-    // Parity error record and fault injection (one-shot, from the safety unit)
-    output elm_err_event_t [NumPorts-1:0]        err_o,
+    // Parity error records (one per lookup port, then the scrub) and fault injection
+    output elm_err_event_t [NumPorts:0]          err_o,
     input  elm_inj_t                             inj_i,
     output logic                                 inj_done_o
 );
@@ -46,6 +48,10 @@ module elm_walk_cache
   localparam int unsigned Entries = Cfg.WalkCacheEntries;
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned TagW = VpnW - VpnLevelW;  // VPN[2:1]
+  localparam int unsigned ScrubGap = 8;  // cycles the scrub pauses after a report
+  localparam int unsigned GapW = $clog2(ScrubGap);
+  // Syndrome of a scrub record: found by the scrub, in the walk cache
+  localparam logic [15:0] SynScrub = 16'hc000;
 
   if (Entries < 2) begin : gen_chk_entries
     $fatal(1, "elm_walk_cache: WalkCacheEntries must be at least 2");
@@ -100,11 +106,22 @@ module elm_walk_cache
   logic      [Entries-1:0][ParW-1:0] par_q;
   logic      [IdxW-1:0]    rr_q;
 
+  // Parity of every stored word
+  logic [Entries-1:0] ent_bad;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      ent_bad[e] = (^({par_q[e], ent_q[e]} & Group0)) || (^({par_q[e], ent_q[e]} & Group1));
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------------------------
   logic [NumPorts-1:0][Entries-1:0] par_bad;
   logic [NumPorts-1:0]              port_err;
+  logic [NumPorts-1:0]              port_ev;   // the port reports entries no lower port reports
+  logic [Entries-1:0]               lk_bad;    // entries found bad by a lookup this cycle
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     logic [Entries-1:0] m0;   // level-1 PTE matches VPN[2:1]
@@ -124,8 +141,7 @@ module elm_walk_cache
         m0[e] = valid_q[e] && ent_q[e].level0 && (ent_q[e].tag == tag) && asid_ok;
         m1[e] = valid_q[e] && !ent_q[e].level0 &&
             (ent_q[e].tag[TagW-1:VpnLevelW] == tag[TagW-1:VpnLevelW]) && asid_ok;
-        par_bad[p][e] = lookup_valid_i[p] && (m0[e] || m1[e]) &&
-            ((^({par_q[e], ent_q[e]} & Group0)) || (^({par_q[e], ent_q[e]} & Group1)));
+        par_bad[p][e] = lookup_valid_i[p] && (m0[e] || m1[e]) && ent_bad[e];
       end
     end
 
@@ -145,6 +161,38 @@ module elm_walk_cache
     assign hit_level0_o[p] = hit0;
     assign hit_ppn_o[p] = hit0 ? sel0.ppn : sel1.ppn;
     assign hit_global_o[p] = hit0 ? sel0.g : sel1.g;
+  end
+
+  always_comb begin
+    lk_bad = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_ev[p] = |(par_bad[p] & ~lk_bad);
+      lk_bad     = lk_bad | par_bad[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub: one entry per cycle, so that a word whose flipped tag bit no lookup matches is still
+  // found, within Entries cycles of its write when no other error is found meanwhile
+  // ---------------------------------------------------------------------------------------------
+  logic [IdxW-1:0] sc_ptr_q;
+  logic [GapW-1:0] sc_hold_q;
+  logic            sc_find;
+
+  assign sc_find = (sc_hold_q == '0) && valid_q[sc_ptr_q] && ent_bad[sc_ptr_q] && !lk_bad[sc_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_ptr_q  <= '0;
+      sc_hold_q <= '0;
+    end else if (sc_hold_q != '0) begin
+      sc_hold_q <= sc_hold_q - 1'b1;
+    end else begin
+      sc_ptr_q <= (sc_ptr_q == IdxW'(Entries - 1)) ? '0 : sc_ptr_q + 1'b1;
+      if (sc_find) begin
+        sc_hold_q <= GapW'(ScrubGap - 1);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -203,8 +251,9 @@ module elm_walk_cache
 
   always_comb begin
     valid_d = valid_q;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      valid_d = valid_d & ~par_bad[p];
+    valid_d = valid_d & ~lk_bad;
+    if (sc_find) begin
+      valid_d[sc_ptr_q] = 1'b0;
     end
     if (fill_new) begin
       valid_d[fill_idx] = 1'b1;
@@ -223,8 +272,23 @@ module elm_walk_cache
 
   assign inj_pos = (inj_i.bitpos < 8'(WordW)) ? PosW'(inj_i.bitpos) : '0;
   assign inj_pos2 = (inj_pos == PosW'(WordW - 1)) ? inj_pos - 1'b1 : inj_pos + 1'b1;
-  assign inj_hit = inj_i.arm && fill_new && (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
-  assign inj_done_o = inj_hit;
+  logic inj_done_q;
+
+  // inj_done_q: the done pulse is registered (below); the register is still armed in that cycle
+  assign inj_hit = inj_i.arm && !inj_done_q && fill_new &&
+      (inj_i.any_idx || (inj_i.idx == 16'(fill_idx)));
+
+  // The done pulse leaves from a register: the safety unit's injection register is a flop
+  // behind it, not the fill's duplicate compare over every entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_done_q <= inj_hit;
+    end
+  end
+
+  assign inj_done_o = inj_done_q;
 
   always_comb begin
     inj_mask = '0;
@@ -257,37 +321,49 @@ module elm_walk_cache
     end
   end
 
-  // Corrected record of a parity error, one per lookup port
-  logic           [NumPorts-1:0] err_valid_q;
-  elm_err_event_t [NumPorts-1:0] err_q;
+  // Corrected records of parity errors: one per lookup port, then the scrub's (the address
+  // of a scrub record is the entry's stored tag, VPN[2:1], as read)
+  logic           [NumPorts:0] err_valid_q;
+  elm_err_event_t [NumPorts:0] err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= '0;
     end else begin
-      err_valid_q <= port_err;
+      err_valid_q <= {sc_find, port_ev};
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (port_err[p]) begin
+      if (port_ev[p]) begin
         err_q[p]      <= '0;
         err_q[p].src  <= ErrSrcTlb;
         err_q[p].sev  <= SevCorrected;
         err_q[p].addr <= PaddrW'({lookup_vpn_i[p], {PageOffW{1'b0}}});
       end
     end
+    if (sc_find) begin
+      err_q[NumPorts]          <= '0;
+      err_q[NumPorts].src      <= ErrSrcTlb;
+      err_q[NumPorts].sev      <= SevCorrected;
+      err_q[NumPorts].addr     <= PaddrW'({ent_q[sc_ptr_q].tag, {(VpnLevelW + PageOffW) {1'b0}}});
+      err_q[NumPorts].syndrome <= SynScrub;
+    end
   end
 
   always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
+    for (int unsigned p = 0; p <= NumPorts; p++) begin
       err_o[p]       = err_q[p];
       err_o[p].valid = err_valid_q[p];
     end
   end
 
 `ifndef SYNTHESIS
+  a_scrub_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_find |-> !lk_bad[sc_ptr_q])
+  else $error("elm_walk_cache: the scrub reports an entry a lookup reports");
+
   // A corrupted entry may match a lookup next to the one it was written for: it is then seen
   // by its parity (port_err), and the lookup answers a miss.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_sva

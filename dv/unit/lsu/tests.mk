@@ -17,7 +17,8 @@ LSU_UNIT_PKGS := $(sort $(wildcard $(LSU_ROOT_DIR)/rtl/lsu/*_pkg.sv))
 LSU_RTL_FILES := $(LSU_ROOT_DIR)/rtl/pkg/elm_isa_pkg.sv \
 	$(LSU_ROOT_DIR)/rtl/pkg/elm_pkg.sv \
 	$(sort $(wildcard $(LSU_ROOT_DIR)/rtl/common/*.sv)) \
-	$(LSU_ROOT_DIR)/rtl/mmu/elm_tlb.sv \
+	$(LSU_ROOT_DIR)/rtl/mmu/elm_tlb.sv $(LSU_ROOT_DIR)/rtl/mmu/elm_tlb_miss.sv \
+	$(LSU_ROOT_DIR)/rtl/mmu/elm_tlb_err.sv $(LSU_ROOT_DIR)/rtl/mmu/elm_mmu_err.sv \
 	$(LSU_ROOT_DIR)/rtl/commit/elm_trig_match.sv \
 	$(LSU_UNIT_PKGS) \
 	$(filter-out $(LSU_UNIT_PKGS),$(sort $(wildcard $(LSU_ROOT_DIR)/rtl/lsu/*.sv)))

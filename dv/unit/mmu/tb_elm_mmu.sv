@@ -160,7 +160,7 @@ module tb_elm_mmu #(
   );
 
   // Error events of the MMU's sources against its error port
-  localparam int unsigned NumErrSrc = 1 + Cfg.NumWalkers;
+  localparam int unsigned NumErrSrc = 2 + Cfg.NumWalkers;
 
   tb_elm_mmu_err_check #(
       .NumSrc(NumErrSrc),
@@ -196,6 +196,8 @@ module tb_elm_mmu #(
   // first 80), the array's done pulse disarms it. The positions are not drawn
   // from the random stream, which the stimulus uses alone.
   int unsigned n_inj_arm;
+  bit          tag_mode;     // directed phase: one bit at tag_pos, never double
+  int unsigned tag_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,10 +211,10 @@ module tb_elm_mmu #(
         end else if ((inj_m[k] || (k == 2 && inj_i) || (k == 3 && inj_d)) && !inj_m_q[k].arm) begin
           inj_m_q[k] <= '{
               arm: 1'b1,
-              dbl: n_inj_arm[0],
+              dbl: tag_mode ? 1'b0 : n_inj_arm[0],
               any_idx: 1'b1,
               idx: '0,
-              bitpos: 8'((n_inj_arm * 37) % 80)
+              bitpos: tag_mode ? 8'(tag_pos) : 8'((n_inj_arm * 37) % 80)
           };
           n_inj_arm <= n_inj_arm + 1;
         end
@@ -227,9 +229,10 @@ module tb_elm_mmu #(
   // ---------------------------------------------------------------------------------------------
   // Models
   // ---------------------------------------------------------------------------------------------
-  tb_elm_mmu_mem   mem;
-  tb_elm_mmu_ref   ref_model;
-  tb_elm_mmu_ptgen ptgen;
+  tb_elm_mmu_mem     mem;
+  tb_elm_mmu_ref     ref_model;
+  tb_elm_mmu_ptgen   ptgen;
+  tb_elm_mmu_err_ref err_ref;
 
   // Architectural state driven into the DUT
   int unsigned     cur_as;
@@ -507,12 +510,13 @@ module tb_elm_mmu #(
     bit          l2_take;
     n_pend = 0;
     for (int unsigned k = 0; k < NP; k++) begin
-      if (u_dtlb.ms_pend_q[k]) begin
+      if (u_dtlb.u_miss.ms_pend_q[k]) begin
         n_pend++;
         for (int unsigned j = 0; j < k; j++) begin
-          if (u_dtlb.ms_pend_q[j] && (u_dtlb.ms_q[j].page == u_dtlb.ms_q[k].page) &&
-              (u_dtlb.ms_q[j].ident == u_dtlb.ms_q[k].ident)) begin
-            fail($sformatf("two DTLB misses of page %h outstanding", u_dtlb.ms_q[k].page));
+          if (u_dtlb.u_miss.ms_pend_q[j] &&
+              (u_dtlb.u_miss.ms_q[j].page == u_dtlb.u_miss.ms_q[k].page) &&
+              (u_dtlb.u_miss.ms_q[j].ident == u_dtlb.u_miss.ms_q[k].ident)) begin
+            fail($sformatf("two DTLB misses of page %h outstanding", u_dtlb.u_miss.ms_q[k].page));
           end
         end
       end
@@ -649,13 +653,226 @@ module tb_elm_mmu #(
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Directed error phases (after the random run)
+  // ---------------------------------------------------------------------------------------------
+  int unsigned tag_worst[4];  // worst latency of the tag-field rounds, per array
+  int unsigned n_tag_rounds;
+  int unsigned n_dual_ev;     // DTLB rounds with two bad entries found in one cycle
+  localparam int unsigned DtlbMaskW = Cfg.DtlbEntries;
+
+  // One cycle of the random stimulus without architectural events (lookups and walks only)
+  task automatic quiet_cycle(bit drive);
+    @(posedge clk);
+    #1;
+    fill_step();
+    dca_step();
+    flush = 1'b0;
+    sfence = '0;
+    inj_i = 1'b0;
+    inj_d = 1'b0;
+    inj_m = '0;
+    if (drive) begin
+      lookup_step();
+    end else begin
+      for (int unsigned p = 0; p < NPort; p++) begin
+        rq_active[p] = 1'b0;
+        rq_driven[p] = 1'b0;
+      end
+      ireq = '0;
+      dreq = '0;
+    end
+    #1;
+    dca_accept();
+  endtask
+
+  // Record of array arr in this cycle (at the unit's error ports, classified by the rule)
+  function automatic bit arr_record(int unsigned arr);
+    case (arr)
+      tb_elm_mmu_err_ref::ArrItlb: return ierr.valid;
+      tb_elm_mmu_err_ref::ArrDtlb: return derr.valid;
+      default: return merr.valid && (err_ref.mmu_arr(merr) == arr);
+    endcase
+  endfunction
+
+  // Tag-field injection: empty the arrays (PMP flush), arm one injection of array arr at a tag
+  // bit, run lookups until its done pulse, then stop every lookup: the record of the array must
+  // come within the chapter's bound (from the write, the cycle before the done pulse; for the
+  // L2 TLB from its last lookup or fill).
+  task automatic tag_round(int unsigned arr, int unsigned k);
+    int unsigned n;
+    int unsigned lat;
+    int unsigned start;
+    int unsigned bnd;
+    bit          done;
+    bit          seen;
+    // drain, then flush everything
+    for (n = 0; n < 200; n++) quiet_cycle(1'b0);
+    @(posedge clk);
+    #1;
+    dca_step();
+    flush = 1'b1;
+    #1;
+    dca_accept();
+    tag_mode = 1'b1;
+    tag_pos = err_ref.tag_bit(arr, k);
+    @(posedge clk);
+    #1;
+    dca_step();
+    flush = 1'b0;
+    case (arr)
+      tb_elm_mmu_err_ref::ArrItlb: inj_i = 1'b1;
+      tb_elm_mmu_err_ref::ArrDtlb: inj_d = 1'b1;
+      default: inj_m[arr] = 1'b1;
+    endcase
+    #1;
+    dca_accept();
+    done = 1'b0;
+    for (n = 0; (n < WaitLimit) && !done; n++) begin
+      quiet_cycle(1'b1);
+      done = inj_m_done[arr];
+    end
+    if (!done) begin
+      fail($sformatf("tag injection into array %0d (bit %0d): no fill took it", arr, tag_pos));
+      tag_mode = 1'b0;
+      return;
+    end
+    // count from the write (the cycle before the done pulse)
+    start = 1;
+    bnd = err_ref.bound(arr);
+    seen = 1'b0;
+    lat = 0;
+    for (n = 0; (n < bnd + 200) && !seen; n++) begin
+      quiet_cycle(1'b0);
+      lat++;
+      if ((arr == tb_elm_mmu_err_ref::ArrL2) &&
+          (u_mmu.u_l2tlb.lk_take || u_mmu.u_l2tlb.fl_take)) begin
+        start = 0;  // the L2 TLB's bound counts from its last lookup or fill
+        lat = 0;
+      end
+      seen = arr_record(arr);
+    end
+    lat = lat + start;
+    n_tag_rounds++;
+    if (!seen) begin
+      fail($sformatf("tag injection into array %0d (bit %0d): no record", arr, tag_pos));
+    end else begin
+      if (lat > tag_worst[arr]) tag_worst[arr] = lat;
+      if (lat > bnd) begin
+        fail($sformatf(
+             "tag injection into array %0d (bit %0d): record after %0d cycles, bound %0d",
+             arr,
+             tag_pos,
+             lat,
+             bnd
+             ));
+      end
+    end
+    tag_mode = 1'b0;
+  endtask
+
+  // Two DTLB entries go bad (a flipped parity bit, as an upset of the stored word) and both
+  // address pipes look them up in the same cycle: two records, one per entry, each with the
+  // virtual address of its lookup, and no further record of them.
+  task automatic dual_round();
+    int unsigned e1;
+    int unsigned e2;
+    int unsigned n_ev;
+    longint unsigned va[2];
+    bit          found;
+    elm_err_event_t ev[$];
+    logic [DtlbMaskW-1:0] par_v;
+    // fill the DTLB with lookups in S-mode under Sv39
+    csr.priv = PrivS;
+    csr.mprv = 1'b0;
+    csr.satp_mode = SatpModeSv39;
+    for (int unsigned n = 0; n < 400; n++) quiet_cycle(1'b1);
+    for (int unsigned n = 0; n < 40; n++) quiet_cycle(1'b0);
+    found = 1'b0;
+    e1 = 0;
+    e2 = 0;
+    for (int unsigned a = 0; (a < Cfg.DtlbEntries) && !found; a++) begin
+      for (int unsigned b = a + 1; (b < Cfg.DtlbEntries) && !found; b++) begin
+        if (u_dtlb.ent_valid_q[a] && u_dtlb.ent_valid_q[b] && !u_dtlb.ent_q[a].ident &&
+            !u_dtlb.ent_q[b].ident && (u_dtlb.ent_q[a].size == Pg4K) &&
+            (u_dtlb.ent_q[b].size == Pg4K) &&
+            (u_dtlb.ent_q[a].g || (u_dtlb.ent_q[a].asid == csr.satp_asid)) &&
+            (u_dtlb.ent_q[b].g || (u_dtlb.ent_q[b].asid == csr.satp_asid))) begin
+          found = 1'b1;
+          e1 = a;
+          e2 = b;
+        end
+      end
+    end
+    if (!found) return;
+    va[0] = 64'(u_dtlb.ent_q[e1].page) << 12;
+    va[1] = 64'(u_dtlb.ent_q[e2].page) << 12;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (va[i][38]) va[i] = va[i] | 64'hffff_ff80_0000_0000;
+      va[i] = va[i] | 64'h18;
+    end
+    @(posedge clk);
+    #1;
+    dca_step();
+    par_v = u_dtlb.ent_par_q ^ (DtlbMaskW'(1) << e1) ^ (DtlbMaskW'(1) << e2);
+    force u_dtlb.ent_par_q = par_v;
+    for (int unsigned p = 0; p < NP; p++) begin
+      dreq[p].valid = 1'b1;
+      dreq[p].vaddr = va[p];
+      dreq[p].access = AccLoad;
+      dhead[p] = 1'b0;
+    end
+    #1;
+    dca_accept();
+    @(posedge clk);
+    #1;
+    release u_dtlb.ent_par_q;
+    dca_step();
+    dreq = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (drsp[p].hit) fail("dual DTLB parity: a bad entry answered a hit");
+    end
+    #1;
+    dca_accept();
+    n_ev = 0;
+    for (int unsigned n = 0; n < 40; n++) begin
+      if (derr.valid) begin
+        ev.push_back(derr);
+        if (n > 4) fail($sformatf("dual DTLB parity: record %0d cycles after the lookups", n));
+      end
+      quiet_cycle(1'b0);
+    end
+    if (ev.size() != 2) begin
+      fail($sformatf("dual DTLB parity: %0d records, expected 2", ev.size()));
+      return;
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      bit ok;
+      ok = 1'b0;
+      foreach (ev[j]) begin
+        if ((ev[j].addr == PaddrW'(va[i])) && (ev[j].src == ErrSrcTlb) &&
+            (ev[j].sev == SevCorrected)) begin
+          ok = 1'b1;
+        end
+      end
+      if (!ok) fail($sformatf("dual DTLB parity: no record of the lookup of %h", va[i]));
+    end
+    n_dual_ev++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Main loop: sample after each rising edge, then drive the next cycle's inputs
   // ---------------------------------------------------------------------------------------------
   initial begin
     mem = new();
     ref_model = new(mem, Cfg);
     ptgen = new(mem);
+    err_ref = new(Cfg);
     ptgen.build();
+    tag_mode = 1'b0;
+    tag_pos = 0;
+    n_tag_rounds = 0;
+    n_dual_ev = 0;
+    for (int k = 0; k < 4; k++) tag_worst[k] = 0;
     asid_of[0] = 32'h0001;
     asid_of[1] = 32'h00a5;
     asid_of[2] = 32'hffff;
@@ -717,12 +934,28 @@ module tb_elm_mmu #(
       #1;
       dca_accept();
     end
+    // Tag-field injections into each array, four tag bits each
+    for (int unsigned a = 0; a < 4; a++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        tag_round(a, k);
+      end
+    end
+    $display("tag-field injections: %0d rounds, worst record latency L2 TLB %0d (bound %0d),",
+             n_tag_rounds, tag_worst[0], err_ref.bound(0));
+    $display("walk cache %0d (bound %0d), ITLB %0d (bound %0d), DTLB %0d (bound %0d)", tag_worst[1],
+             err_ref.bound(1), tag_worst[2], err_ref.bound(2), tag_worst[3], err_ref.bound(3));
+    // Two bad DTLB entries found by both address pipes in one cycle
+    if (NP > 1) begin
+      for (int unsigned k = 0; k < 4; k++) dual_round();
+      $display("DTLB rounds with two bad entries found in one cycle: %0d", n_dual_ev);
+      if (n_dual_ev < 4) fail("cover: fewer than 4 rounds of two DTLB parity errors in a cycle");
+    end
     // Same-cycle reports: the L2 TLB and the walk-cache ports report together (their outputs
     // forced for one cycle), in every combination of two or more sources, 4 cycles apart
     n_multi_run = u_err_check.n_multi;
     for (int unsigned k = 0; k < 16; k++) begin
       elm_err_event_t l2_ev;
-      elm_err_event_t [Cfg.NumWalkers-1:0] wc_ev;
+      elm_err_event_t [Cfg.NumWalkers:0] wc_ev;
       l2_ev = '{
           valid: 1'b1,
           src: ErrSrcTlb,
@@ -730,7 +963,7 @@ module tb_elm_mmu #(
           addr: PaddrW'(64'h1000 * 64'(k + 1)),
           syndrome: 16'(k + 1)
       };
-      for (int w = 0; w < Cfg.NumWalkers; w++) begin
+      for (int w = 0; w <= Cfg.NumWalkers; w++) begin
         wc_ev[w] = '{
             valid: 1'b1,
             src: ErrSrcTlb,

@@ -17,13 +17,17 @@ MMU_RTL_FILES := $(MMU_ROOT_DIR)/rtl/pkg/elm_isa_pkg.sv $(MMU_ROOT_DIR)/rtl/pkg/
 	$(sort $(wildcard $(MMU_ROOT_DIR)/rtl/common/*.sv)) \
 	$(sort $(wildcard $(MMU_ROOT_DIR)/rtl/mmu/*.sv))
 MMU_TB_FILES := $(MMU_UNIT_DIR)/tb_elm_mmu_mem.sv $(MMU_UNIT_DIR)/tb_elm_mmu_ref.sv \
+	$(MMU_UNIT_DIR)/tb_elm_mmu_err_ref.sv \
 	$(MMU_UNIT_DIR)/tb_elm_mmu_ptgen.sv $(MMU_UNIT_DIR)/tb_elm_mmu_err_check.sv \
 	$(MMU_UNIT_DIR)/tb_elm_mmu_arb_check.sv \
 	$(MMU_UNIT_DIR)/tb_elm_mmu.sv
 MMU_UNIT_OUT := $(BUILD)/unit/mmu
 MMU_SIM_TIMEOUT := 600
 
-MMU_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
+# The testbench upsets two stored DTLB parity bits with force and release (the dual-pipe
+# parity round): Verilator counts the release as a second driver of that flop.
+MMU_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+	-Wno-MULTIDRIVEN
 MMU_VFLAGS_RUN := +verilator+rand+reset+2
 
 MMU_TB_EXTRA_tb_elm_mmu_app := -GCfgSel=0
