@@ -22,6 +22,7 @@ Elmwood core specification
    lsu
    dcache
    mmu
+   hypervisor
    biu
    safety
    lockstep
