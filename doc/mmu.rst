@@ -297,6 +297,22 @@ completes; a stale walk writes neither the walk cache nor the L2 TLB) and the fi
 stale request ends in a retry answer: the micro-TLB's replay misses again and walks the new
 tables. A PMP CSR write does the same with ``flush_i`` in the next cycle.
 
+A change of the translation control. A walk takes its control (privilege, MPRV/MPP, SUM,
+MXR, ``satp`` mode, ASID and root) from the MMU's input register when it starts, not from the lookup
+that missed; a miss made under one control and walked under another could set A or D for an
+access that the first control refused (or that a trap in between squashed). A change of that
+register (compared with its previous value, the result registered: ``ctl_chg_q``) therefore
+makes every request slot stale, and every walk that has not yet offered its L2 TLB fill: the
+requests end in a retry and replay under the new control; the L2 TLB and the walk cache keep
+their entries, which carry their ASID. A walk started in the cycle the register changes is
+marked stale in the next one, before it can reach its leaf. The unit test found the case on
+seeds outside the suite's (Application seed 7, Management seed 8: D set in a PTE for a store
+miss at the ROB head walked after the testbench changed the translation control while the
+miss was outstanding; its check failed as "D set in PTE ... without a store at the ROB
+head"); the suite's seeds 1 to 3 had not met it. Its cost: every outstanding miss is answered
+with a retry and walks again after each privilege or status change (traps, returns, CSR
+writes of ``mstatus`` or ``satp``); not measured at the top level.
+
 A killed access. Misses are per page, not per instruction: a walk whose access was squashed
 completes, fills the L2 TLB and the micro-TLB (or leaves its fault in the fault record) and
 answers nothing else; no uop is woken or faulted by it.
@@ -399,7 +415,13 @@ the page or VPN field and an ASID bit; the arrays emptied by a PMP flush, one in
 lookups until its done pulse, then no lookup: the array's record must come within the
 section's bound) and, with two address pipes, four rounds in which two DTLB entries get a bad
 parity bit (the testbench upsets the stored bit) and both pipes look them up in the same
-cycle: two records, one per entry with its lookup's address, within 4 cycles, and no other. Injection into the micro-TLBs is one-shot as in the core (the armed
+cycle: two records, one per entry with its lookup's address, within 4 cycles, and no other.
+The directed phases run in S-mode under Sv39 with a PMP that allows everything (set with the
+flush of each round), and the forced phase waits until every miss, slot, walker and D-cache
+request has ended: the forced phase drives no D-cache answer, and in the previous release's
+testbench a D-cache answer still valid at its start failed the assertion ``a_dca_rsp`` on
+some seeds (Management seed 7, Application seed 9; seeds 4 to 12 were run on the previous
+release's testbench and RTL for this). Injection into the micro-TLBs is one-shot as in the core (the armed
 register flips one stored bit of the next fill). The three tests passed on seeds 1, 2 and 3
 (60,000 cycles each) in the previous release. With the miss slots per pipe and the pipelined
 L2 TLB, the Management test on seed 2 reached 286 translated answers in 60,000 cycles (a
@@ -420,17 +442,23 @@ flush of its own cycle). The first hazard rule of the L2 TLB (the written way's 
 with the old word) was found by reading the pipeline, not by a failing test; no test was
 run without it to show that the unit test reaches it.
 
-Results after the scrubs, the DTLB's per-pipe records and the registered injection done
-(``make -f dv/unit/mmu/tests.mk BUILD=<build> run-mmu-unit``): all three pass. ``mmu.app``:
-15,058 answers checked, 1,238 translated, 7,276 walks, 60,081 cycles with a DTLB miss on both
-pipes, 14,551 cycles with two data walks, 915 L2 TLB lookups in consecutive cycles;
-``mmu.app_s2`` 15,198 / 705 / 8,111 / 59,479 / 12,969 / 1,039; ``mmu.mgmt`` 7,842 answers,
-539 translated, 5,022 walks, 318 consecutive L2 TLB lookups; 136, 143 and 131 MMU error
-events. Tag-field injection, worst latency of the 4 rounds of each array against the bound of
-"Parity, scrub and error records" (cycles; ``mmu.app``, ``mmu.app_s2``, ``mmu.mgmt``): L2 TLB
-1,742 and 1,379 of 2,053, 92 of 133; walk cache 15 and 18 of 18, 14 of 18; ITLB 16 and 9 of
-18, 6 of 6; DTLB 15 and 18 of 34, 10 of 10. Two bad DTLB entries found by both pipes in one
-cycle: 4 rounds of 4 on each Application seed, two records each. The new phases were not run
+Results after the scrubs, the DTLB's per-pipe records, the registered injection done and the
+stale rule of a control change (``make -f dv/unit/mmu/tests.mk BUILD=<build> run-mmu-unit``):
+all three pass. ``mmu.app``: 13,338 answers checked, 1,016 translated, 7,532 walks, 61,546
+cycles with a DTLB miss on both pipes, 13,489 cycles with two data walks, 1,161 L2 TLB lookups
+in consecutive cycles; ``mmu.app_s2`` 13,459 / 764 / 7,875 / 61,545 / 13,219 / 1,122;
+``mmu.mgmt`` 7,029 answers, 490 translated, 5,143 walks, 421 consecutive L2 TLB lookups; 149,
+136 and 141 MMU error events. Tag-field injection, worst latency of the 4 rounds of each array
+against the bound of "Parity, scrub and error records" (cycles; ``mmu.app``, ``mmu.app_s2``,
+``mmu.mgmt``): L2 TLB 1,494 and 1,403 of 2,053, 102 of 133; walk cache 17 and 15 of 18, 15
+of 18; ITLB 18 and 18 of 18, 6 of 6; DTLB 34 and 33 of 34, 5 of 10 (the micro-TLB bounds are
+reached exactly). Two bad DTLB entries found by both pipes in one cycle: 4 rounds of 4 on each
+Application seed, two records each. The same binaries also passed seeds 1 to 10 of both
+configurations (``+verilator+seed+N``; before the stale rule of a control change, seeds 7 of
+Application and 8 of Management failed, above). A copy with the micro-TLB scrub removed and
+only the lowest port reporting (a planted bug, not in the product) failed 7 of the 8
+micro-TLB tag rounds and all 4 dual-pipe rounds.
+The new phases were not run
 against the previous RTL (their hierarchical references name the new modules), so that they
 fail there is shown by reasoning only: without a scrub no record comes after the last lookup.
 

@@ -316,3 +316,11 @@ The micro-TLB injection (``InjItlb``, ``InjDtlb``): ``safety.*.utlb_inj_spike`` 
 corrected TLB events, no uncorrected one). The D-cache's ``InjDcTag`` and ``InjDcData`` are
 consumed on the next line-fill write: see the D-cache chapter and the tests ``dcache_ecc``,
 ``dc_inj_spike``, ``dctag_inj_spike``, ``dc_dbl_spike``.
+
+MMU error reporting (scrubs of the L2 TLB, the walk cache and the micro-TLBs, one record per bad
+DTLB entry, injection done pulses from registers): the MMU unit tests ``mmu.app``, ``mmu.mgmt``
+and ``mmu.app_s2`` with their tag-field injection and dual-pipe phases, the LSU unit tests
+(``lsu.*``, the DTLB inside), ``make lint``, and Management unit syntheses of ``elm_mmu`` and
+``elm_safety`` (``make -f syn/syn.mk synth TOP=<unit> CFG=mgmt``; ``elm_safety``: 29,798
+cells, 4,087.2 um2, slack +370.8 ps, unchanged). The top-level runs of this change are listed in
+the MMU chapter.

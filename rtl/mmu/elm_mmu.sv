@@ -10,10 +10,11 @@
 // one per cycle. Slots share the L2 TLB, the walkers and the fill stage round-robin.
 // Translation control, SFENCE.VMA and flush_i are registered at the input; SFENCE.VMA and
 // flush_i flush the L2 TLB and the walk cache and make every request in flight stale: it ends
-// in a retry answer and fills nothing. D-cache atomic port: one request at a time, shared by
-// the walkers, client tag DcaClient. Error events of the L2 TLB, of each walk-cache port and
-// of the walk-cache scrub are queued per source (elm_mmu_err) and leave on err_o one a cycle;
-// the injection done pulses (inj_done_o) leave from registers of the arrays.
+// in a retry answer and fills nothing; a change of the translation control makes the slots
+// and walks stale too (no A/D update under another control). D-cache atomic port: one request
+// at a time, shared by the walkers, client tag DcaClient. Error events of the L2 TLB, of each
+// walk-cache port and of the walk-cache scrub are queued per source (elm_mmu_err) and leave
+// on err_o one a cycle; the injection done pulses leave from registers of the arrays.
 module elm_mmu
   import elm_pkg::*;
   import elm_isa_pkg::*;
@@ -102,6 +103,7 @@ module elm_mmu
     logic        mxr_bit;  // mstatus.MXR
     logic [15:0] satp_asid;
     logic [43:0] satp_ppn;
+    logic [3:0]  satp_mode;  // compared only (a change makes the requests stale)
   } xlat_ctrl_t;
 
   xlat_ctrl_t    csr_q;
@@ -133,6 +135,7 @@ module elm_mmu
     csr_q.mxr_bit   <= csr_ctrl_i.mxr;
     csr_q.satp_asid <= csr_ctrl_i.satp_asid;
     csr_q.satp_ppn  <= csr_ctrl_i.satp_ppn;
+    csr_q.satp_mode <= csr_ctrl_i.satp_mode;
     if (sfence_i.valid) begin
       sfence_arg_q <= sfence_i;
     end
@@ -144,6 +147,27 @@ module elm_mmu
   end
 
   assign stale_evt_q = flush_q || sfence_valid_q;
+
+  // A change of the translation control (privilege, MPRV/MPP, SUM, MXR, satp mode, ASID, root)
+  // makes the requests in flight stale, as a flush does for the slots and walkers (not for the
+  // L2 TLB and the walk cache, whose entries carry their ASID): a walk takes its control from
+  // csr_q when it starts, so a miss of the old control must not walk, or set A or D, under the
+  // new one. ctl_chg_q is registered from two registered copies: a walk granted in the cycle
+  // csr_q changes is marked stale in the next, long before its leaf can be evaluated.
+  xlat_ctrl_t csr_prev_q;
+  logic       ctl_chg_q;
+
+  always_ff @(posedge clk_i) begin
+    csr_prev_q <= csr_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_chg_q <= 1'b0;
+    end else begin
+      ctl_chg_q <= (csr_q != csr_prev_q);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Request slots: one for the ITLB, one per DTLB address pipe (the DTLB keeps one outstanding
@@ -187,7 +211,7 @@ module elm_mmu
 
   for (genvar s = 0; s < NumSrc; s++) begin : gen_in_ready
     assign in_ready[s]  = (st_q[s] == SIdle);
-    assign stale_now[s] = stale_q[s] || stale_evt_q;
+    assign stale_now[s] = stale_q[s] || stale_evt_q || ctl_chg_q;
   end
 
   // Walkers (declared here for the merge compare)
@@ -433,7 +457,7 @@ module elm_mmu
         st_q[s] <= st_d[s];
         if (st_q[s] == SIdle) begin
           stale_q[s] <= 1'b0;
-        end else if (stale_evt_q) begin
+        end else if (stale_evt_q || ctl_chg_q) begin
           stale_q[s] <= 1'b1;
         end
       end
@@ -478,6 +502,7 @@ module elm_mmu
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .stale_evt_i    (stale_evt),
+      .ctl_chg_i      (ctl_chg_q),
       .wc_flush_i     (stale_evt_q),
       .pmp_i          (pmp_i),
       .start_i        (wk_start),
@@ -558,7 +583,7 @@ module elm_mmu
 
   logic unused_mmu;
   assign unused_mmu = ^{wk_cas_busy, csr_ctrl_i.tvm, csr_ctrl_i.tw, csr_ctrl_i.tsr,
-                        csr_ctrl_i.fs, csr_ctrl_i.frm, csr_ctrl_i.satp_mode};
+                        csr_ctrl_i.fs, csr_ctrl_i.frm};
 
 `ifndef SYNTHESIS
   a_itlb_miss_held :

@@ -1,13 +1,14 @@
-// elm_mmu_err: error-event queue of the MMU. Several sources (the L2 TLB, each walk-cache
-// lookup port) may report in the same cycle; the MMU has one error port to the safety unit.
-// Every source has its own elm_fifo of Depth entries (fall-through); a round-robin arbiter
-// (elm_rr_arb) sends one head event per cycle to the registered output, so no event is lost
-// and none waits for more than NumSrc - 1 others of its turn.
+// elm_mmu_err: error-event queue of the MMU's arrays. Several sources (the L2 TLB, each
+// walk-cache lookup port and the walk-cache scrub in elm_mmu; each lookup port and the scrub
+// of a micro-TLB in elm_tlb_err) may report in the same cycle; the owner has one error port to
+// the safety unit. Every source has its own elm_fifo of Depth entries (fall-through); a
+// round-robin arbiter (elm_rr_arb) sends one head event per cycle to the registered output, so
+// no event is lost and none waits for more than NumSrc - 1 others of its turn.
 // Sizing (checked by SVA): a source reports at most one event per lookup; a walker looks up
 // the walk cache once per walk; the L2 TLB takes a lookup a cycle, but each request slot of
 // the MMU (at most 3) has one lookup in flight and looks up again 6 cycles later at the
 // earliest, and every event invalidates the bad word it reports, so a burst is at most one
-// event per slot; the MMU uses Depth 4.
+// event per slot; a scrub reports at most once every 4 (micro-TLB) or 8 cycles. Depth 4.
 // Latency: one cycle (an event that meets no other one leaves in the cycle after its report).
 // Handshake: the inputs and the output are one-cycle valid pulses (no back-pressure).
 module elm_mmu_err

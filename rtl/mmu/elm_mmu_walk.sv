@@ -3,7 +3,8 @@
 // (the lowest-numbered walker that offers one) and the arbiter of the D-cache atomic port.
 // Walks: start_i[w] takes start_cmd_i[w] on an idle walker (busy_o low); done_o[w] pulses with
 // the result (done_kind_o, done_ent_o). stale_evt_i (SFENCE.VMA or flush of this cycle) marks
-// the walks stale; wc_flush_i (the same, registered) flushes the walk cache.
+// the walks stale, ctl_chg_i (the translation control changed) those that have not offered
+// their L2 TLB fill; wc_flush_i (the flush, registered) flushes the walk cache.
 // D-cache atomic port: a walker is chosen when the port is free and keeps it until its
 // response (one request at a time, client tag DcaClient); valid/ready, request held until
 // accepted. L2 TLB fill: valid/ready, held until taken or stale (elm_ptw).
@@ -23,6 +24,7 @@ module elm_mmu_walk
     /* verilator lint_on SYNCASYNCNET */
     // Flush or SFENCE.VMA: this cycle (walkers), registered (walk cache); PMP state
     input  logic                       stale_evt_i,
+    input  logic                       ctl_chg_i,
     input  logic                       wc_flush_i,
     input  elm_pmp_state_t             pmp_i,
     // Walks: start, state, result
@@ -86,7 +88,7 @@ module elm_mmu_walk
         .busy_o          (busy_o[w]),
         .cmd_o           (cmd_o[w]),
         .stale_o         (stale_o[w]),
-        .stale_i         (stale_evt_i),
+        .stale_i         (stale_evt_i || (ctl_chg_i && !wk_l2_valid[w])),
         .pmp_i           (pmp_i),
         .wc_lookup_o     (wc_lookup[w]),
         .wc_vpn_o        (wc_vpn[w]),

@@ -7,7 +7,7 @@
 // with DcaCas when ad_allow (fetch, or a data access at the ROB head); a failed compare ends
 // in a retry. The result (done state, done_o for one cycle) is an L2 TLB entry, a page fault,
 // an access fault or a retry; an entry is written into the L2 TLB (l2_fill_valid_o/ready)
-// before done_o. stale_i (SFENCE.VMA or flush) marks the walk stale: it ends in a retry and
+// before done_o. stale_i (SFENCE.VMA, flush, control change) marks the walk stale: a retry,
 // fills nothing, an outstanding D-cache request still completes first.
 // Latency: 3 cycles per PTE plus the D-cache response time; 2 more for an A/D update.
 module elm_ptw

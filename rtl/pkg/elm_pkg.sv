@@ -1437,7 +1437,8 @@ package elm_pkg;
   // One armed injection: the next write of the array (to index idx, or to any index when
   // any_idx) stores its code word with bit bitpos flipped, and bit bitpos + 1 too when dbl
   // (positions wrap within the word). The owner pulses its done bit in the cycle of that
-  // write; the safety unit then disarms the register.
+  // write (the L2 TLB, the walk cache and the micro-TLBs: in the next cycle, from a register);
+  // the safety unit then disarms the register.
   typedef struct packed {
     logic        arm;
     logic        dbl;

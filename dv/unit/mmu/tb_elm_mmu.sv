@@ -1,28 +1,18 @@
 // tb_elm_mmu: unit testbench of elm_mmu with an ITLB and a DTLB (elm_tlb) as in the core
 // (parameter CfgSel: 0 Application, 1 Management).
-// Stimulus: random Sv39 page tables of three address spaces and a global subtree
-// (tb_elm_mmu_ptgen), random lookups on the ITLB port and every DTLB port (fetch, load, store;
-// at-head flags; replays until an answer; some replaying requests are abandoned, as squashed
-// accesses are), random privilege, MPRV/MPP, SUM, MXR, satp mode and ASID switches, random PMP
-// regions (with a flush), random SFENCE.VMA of the four kinds with a page-table change that
-// the kind orders (some issued while an A/D compare-and-swap is in flight), parity injection in
-// every array, a PTE changed while its A/D compare-and-swap is in flight. The D-cache atomic
-// port responder reads and compare-and-swaps the memory image
-// after a random delay, with back-pressure; PTE reads of one page answer a bus error.
-// Checks: every answered lookup against the reference model (tb_elm_mmu_ref) evaluated in the
-// cycle of the lookup: fault kind, physical address, device and cacheable attributes; an
-// answer without fault has A (and D for a store) set in the leaf PTE; D is set only for a
-// page that a store at the ROB head asked for; no request waits longer than a limit; every
-// grant of the L2 TLB, the walkers and the fill stage follows the round-robin service
-// order of the MMU chapter (tb_elm_mmu_arb_check, which must also see contested grants).
-// Cover points (each must be reached): SFENCE.VMA of each kind, SFENCE.VMA during an A/D
-// update, a walk completing for an abandoned (squashed) load, A/D updates (some failing),
-// parity errors, faults, L2 TLB hits, superpages, 300 translations; with two pipes and two
-// walkers a DTLB miss outstanding per pipe, two data walks at once, L2 TLB lookups in
-// consecutive cycles (the DTLB never holds two misses of one page). Error events: every event
-// of the L2 TLB and of each walk-cache port leaves on the MMU's err_o (tb_elm_mmu_err_check); a
-// last phase forces the sources' outputs so that they report in the same cycle, 16 times.
-// Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
+// Random phase: Sv39 page tables of three address spaces and a global subtree (ptgen);
+// lookups on every port (fetch, load, store, at-head flags, replays, abandoned requests);
+// privilege, MPRV/MPP, SUM, MXR, satp and ASID changes; PMP regions with a flush; SFENCE.VMA of
+// four kinds with the page-table change each orders (some during an A/D compare-and-swap);
+// parity injection in every array; a D-cache port responder with random delay, back-pressure
+// and one page of bus errors. Checks: each answer against tb_elm_mmu_ref in its lookup cycle;
+// A (D for a store) set in an answered leaf; D only where a store at the ROB head asked; a
+// wait limit; the round-robin service order (tb_elm_mmu_arb_check); every error event of the
+// L2 TLB and the walk cache on err_o (tb_elm_mmu_err_check); cover points of the MMU chapter.
+// Directed phases (expected values from tb_elm_mmu_err_ref): tag-field injection into each
+// array with its record bound; two bad DTLB entries found by both pipes in one cycle (two
+// records); then, after every miss and walk ended, the error sources forced to report in the
+// same cycle, 16 times. Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
 module tb_elm_mmu #(
     parameter int unsigned CfgSel = 0
 );
@@ -275,9 +265,10 @@ module tb_elm_mmu #(
   int unsigned n_l2_b2b;      // L2 TLB lookups taken in consecutive cycles
   bit          l2_take_q;
   int unsigned errors;
+  time         last_ctl_t;    // last privilege, status or address-space change
 
   task automatic fail(string msg);
-    $display("FAIL tb_elm_mmu: %s", msg);
+    $display("FAIL tb_elm_mmu: %s (time %0t)", msg, $time);
     errors++;
     if (errors > 10) begin
       $finish;
@@ -310,6 +301,37 @@ module tb_elm_mmu #(
               mem.write64(64'(dca_held.paddr), dca_held.wdata);
               if (dca_held.wdata[7] && !old[7] && !store_head_pte.exists(64'(dca_held.paddr))) begin
                 fail($sformatf("D set in PTE %h without a store at the ROB head", dca_held.paddr));
+                for (int w = 0; w < Cfg.NumWalkers; w++) begin
+                  $display("  walker %0d busy %0d cas %0d vpn %h acc %0d allow %0d adu %0d", w,
+                           u_mmu.wk_busy[w], u_mmu.wk_cas_busy[w], u_mmu.wk_cmd[w].vpn,
+                           u_mmu.wk_cmd[w].access, u_mmu.wk_cmd[w].ad_allow,
+                           u_mmu.wk_cmd[w].ad_update);
+                end
+                for (int w = 0; w < Cfg.NumWalkers; w++) begin
+                  if (u_mmu.wk_cas_busy[w]) begin
+                    tb_elm_mmu_result_t rw;
+                    tb_elm_mmu_result_t rc;
+                    longint unsigned wva;
+                    wva = 64'(u_mmu.wk_cmd[w].vpn) << 12;
+                    if (wva[38]) wva = wva | 64'hffff_ff80_0000_0000;
+                    rw = ref_model.translate(wva, 2, int'(u_mmu.wk_cmd[w].eff_priv), 1'b0, 0,
+                                             u_mmu.wk_cmd[w].sum, u_mmu.wk_cmd[w].mxr,
+                                             int'(SatpModeSv39),
+                                             64'(u_mmu.wk_cmd[w].root));
+                    rc = expect_of_va(wva, 2);
+                    $display("  walk context: kind %0d leaf %h; current context: kind %0d leaf %h",
+                             rw.kind, rw.leaf_addr, rc.kind, rc.leaf_addr);
+                    $display("  walk priv %0d sum %0d asid %h root %h", u_mmu.wk_cmd[w].eff_priv,
+                             u_mmu.wk_cmd[w].sum, u_mmu.wk_cmd[w].asid, u_mmu.wk_cmd[w].root);
+                    $display("  now priv %0d sum %0d mprv %0d asid %h; last control change %0t",
+                             csr.priv, csr.sum, csr.mprv, csr.satp_asid, last_ctl_t);
+                  end
+                end
+                for (int unsigned q = 0; q < NPort; q++) begin
+                  $display("  port %0d active %0d va %h acc %0d head %0d leaf %h lv %0d", q,
+                           rq_active[q], rq_va[q], rq_acc[q], rq_head[q], rq_exp[q].leaf_addr,
+                           rq_exp[q].leaf_valid);
+                end
               end
             end else begin
               dca_rsp.fail = 1'b1;
@@ -357,6 +379,20 @@ module tb_elm_mmu #(
       hot[k] = ident ? ptgen.rand_pa() : ptgen.rand_va(cur_as);
     end
     return hot[k] ^ (64'($urandom_range(511)) << 3);
+  endfunction
+
+  function automatic tb_elm_mmu_result_t expect_of_va(longint unsigned va, int unsigned acc);
+    return ref_model.translate(
+        va,
+        acc,
+        int'(csr.priv),
+        csr.mprv,
+        int'(csr.mpp),
+        csr.sum,
+        csr.mxr,
+        int'(csr.satp_mode),
+        64'(csr.satp_ppn)
+    );
   endfunction
 
   function automatic tb_elm_mmu_result_t expect_of(int unsigned p);
@@ -638,8 +674,10 @@ module tb_elm_mmu #(
       n_flush++;
     end else if (sel < 13) begin
       rand_csr();
+      last_ctl_t = $time;
     end else if (sel < 18) begin
       set_as($urandom_range(tb_elm_mmu_ptgen::NumAs - 1));
+      last_ctl_t = $time;
     end else if (sel < 20) begin
       case ($urandom_range(
           3
@@ -685,6 +723,31 @@ module tb_elm_mmu #(
     dca_accept();
   endtask
 
+  // S-mode under Sv39 and a PMP that allows everything, so that lookups walk and fill (the
+  // random run may end in M-mode, Bare or behind a restrictive PMP); applied with a flush
+  task automatic open_state();
+    csr.priv = PrivS;
+    csr.mprv = 1'b0;
+    csr.satp_mode = SatpModeSv39;
+    for (int i = 0; i < 16; i++) begin
+      ref_model.pmp_cfg[i] = 8'h00;
+      ref_model.pmp_addr[i] = 0;
+    end
+    ref_model.pmp_addr[15] = 64'h3f_ffff_ffff_ffff;
+    ref_model.pmp_cfg[15] = 8'h1f;  // NAPOT, RWX
+    for (int i = 0; i < MaxPmpRegions; i++) begin
+      pmp[i].cfg = ref_model.pmp_cfg[i];
+      pmp[i].addr = 54'(ref_model.pmp_addr[i]);
+    end
+  endtask
+
+  // No miss outstanding in either micro-TLB, every request slot and walker idle, no D-cache
+  // request in flight
+  function automatic bit mmu_idle();
+    return (u_itlb.u_miss.ms_pend_q == '0) && (u_dtlb.u_miss.ms_pend_q == '0) &&
+        (u_mmu.st_q == '0) && (u_mmu.wk_busy == '0) && !dca_busy;
+  endfunction
+
   // Record of array arr in this cycle (at the unit's error ports, classified by the rule)
   function automatic bit arr_record(int unsigned arr);
     case (arr)
@@ -710,6 +773,7 @@ module tb_elm_mmu #(
     @(posedge clk);
     #1;
     dca_step();
+    open_state();
     flush = 1'b1;
     #1;
     dca_accept();
@@ -950,6 +1014,11 @@ module tb_elm_mmu #(
       $display("DTLB rounds with two bad entries found in one cycle: %0d", n_dual_ev);
       if (n_dual_ev < 4) fail("cover: fewer than 4 rounds of two DTLB parity errors in a cycle");
     end
+    // Let the misses and walks of the directed phases end: the forced phase below drives no
+    // D-cache answer
+    for (int unsigned c = 0; (c < WaitLimit) && !mmu_idle(); c++) quiet_cycle(1'b0);
+    if (!mmu_idle()) fail("misses and walks of the directed phases did not end");
+    dca_rsp = '0;
     // Same-cycle reports: the L2 TLB and the walk-cache ports report together (their outputs
     // forced for one cycle), in every combination of two or more sources, 4 cycles apart
     n_multi_run = u_err_check.n_multi;
