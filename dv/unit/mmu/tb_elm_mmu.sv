@@ -1,28 +1,18 @@
 // tb_elm_mmu: unit testbench of elm_mmu with an ITLB and a DTLB (elm_tlb) as in the core
 // (parameter CfgSel: 0 Application, 1 Management).
-// Stimulus: random Sv39 page tables of three address spaces and a global subtree
-// (tb_elm_mmu_ptgen), random lookups on the ITLB port and every DTLB port (fetch, load, store;
-// at-head flags; replays until an answer; some replaying requests are abandoned, as squashed
-// accesses are), random privilege, MPRV/MPP, SUM, MXR, satp mode and ASID switches, random PMP
-// regions (with a flush), random SFENCE.VMA of the four kinds with a page-table change that
-// the kind orders (some issued while an A/D compare-and-swap is in flight), parity injection in
-// every array, a PTE changed while its A/D compare-and-swap is in flight. The D-cache atomic
-// port responder reads and compare-and-swaps the memory image
-// after a random delay, with back-pressure; PTE reads of one page answer a bus error.
-// Checks: every answered lookup against the reference model (tb_elm_mmu_ref) evaluated in the
-// cycle of the lookup: fault kind, physical address, device and cacheable attributes; an
-// answer without fault has A (and D for a store) set in the leaf PTE; D is set only for a
-// page that a store at the ROB head asked for; no request waits longer than a limit; every
-// grant of the L2 TLB, the walkers and the fill stage follows the round-robin service
-// order of the MMU chapter (tb_elm_mmu_arb_check, which must also see contested grants).
-// Cover points (each must be reached): SFENCE.VMA of each kind, SFENCE.VMA during an A/D
-// update, a walk completing for an abandoned (squashed) load, A/D updates (some failing),
-// parity errors, faults, L2 TLB hits, superpages, 300 translations; with two pipes and two
-// walkers a DTLB miss outstanding per pipe, two data walks at once, L2 TLB lookups in
-// consecutive cycles (the DTLB never holds two misses of one page). Error events: every event
-// of the L2 TLB and of each walk-cache port leaves on the MMU's err_o (tb_elm_mmu_err_check); a
-// last phase forces the sources' outputs so that they report in the same cycle, 16 times.
-// Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
+// Random phase: Sv39 page tables of three address spaces and a global subtree (ptgen);
+// lookups on every port (fetch, load, store, at-head flags, replays, abandoned requests);
+// privilege, MPRV/MPP, SUM, MXR, satp and ASID changes; PMP regions with a flush; SFENCE.VMA of
+// four kinds with the page-table change each orders (some during an A/D compare-and-swap);
+// parity injection in every array; a D-cache port responder with random delay, back-pressure
+// and one page of bus errors. Checks: each answer against tb_elm_mmu_ref in its lookup cycle;
+// A (D for a store) set in an answered leaf; D only where a store at the ROB head asked; a
+// wait limit; the round-robin service order (tb_elm_mmu_arb_check); every error event of the
+// L2 TLB and the walk cache on err_o (tb_elm_mmu_err_check); cover points of the MMU chapter.
+// Directed phases (expected values from tb_elm_mmu_err_ref): tag-field injection into each
+// array with its record bound; two bad DTLB entries found by both pipes in one cycle (two
+// records); then, after every miss and walk ended, the error sources forced to report in the
+// same cycle, 16 times. Ends with "PASS tb_elm_mmu" or "FAIL tb_elm_mmu: reason".
 module tb_elm_mmu #(
     parameter int unsigned CfgSel = 0
 );
@@ -160,7 +150,7 @@ module tb_elm_mmu #(
   );
 
   // Error events of the MMU's sources against its error port
-  localparam int unsigned NumErrSrc = 1 + Cfg.NumWalkers;
+  localparam int unsigned NumErrSrc = 2 + Cfg.NumWalkers;
 
   tb_elm_mmu_err_check #(
       .NumSrc(NumErrSrc),
@@ -196,6 +186,8 @@ module tb_elm_mmu #(
   // first 80), the array's done pulse disarms it. The positions are not drawn
   // from the random stream, which the stimulus uses alone.
   int unsigned n_inj_arm;
+  bit          tag_mode;     // directed phase: one bit at tag_pos, never double
+  int unsigned tag_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,10 +201,10 @@ module tb_elm_mmu #(
         end else if ((inj_m[k] || (k == 2 && inj_i) || (k == 3 && inj_d)) && !inj_m_q[k].arm) begin
           inj_m_q[k] <= '{
               arm: 1'b1,
-              dbl: n_inj_arm[0],
+              dbl: tag_mode ? 1'b0 : n_inj_arm[0],
               any_idx: 1'b1,
               idx: '0,
-              bitpos: 8'((n_inj_arm * 37) % 80)
+              bitpos: tag_mode ? 8'(tag_pos) : 8'((n_inj_arm * 37) % 80)
           };
           n_inj_arm <= n_inj_arm + 1;
         end
@@ -227,9 +219,10 @@ module tb_elm_mmu #(
   // ---------------------------------------------------------------------------------------------
   // Models
   // ---------------------------------------------------------------------------------------------
-  tb_elm_mmu_mem   mem;
-  tb_elm_mmu_ref   ref_model;
-  tb_elm_mmu_ptgen ptgen;
+  tb_elm_mmu_mem     mem;
+  tb_elm_mmu_ref     ref_model;
+  tb_elm_mmu_ptgen   ptgen;
+  tb_elm_mmu_err_ref err_ref;
 
   // Architectural state driven into the DUT
   int unsigned     cur_as;
@@ -272,9 +265,10 @@ module tb_elm_mmu #(
   int unsigned n_l2_b2b;      // L2 TLB lookups taken in consecutive cycles
   bit          l2_take_q;
   int unsigned errors;
+  time         last_ctl_t;    // last privilege, status or address-space change
 
   task automatic fail(string msg);
-    $display("FAIL tb_elm_mmu: %s", msg);
+    $display("FAIL tb_elm_mmu: %s (time %0t)", msg, $time);
     errors++;
     if (errors > 10) begin
       $finish;
@@ -307,6 +301,37 @@ module tb_elm_mmu #(
               mem.write64(64'(dca_held.paddr), dca_held.wdata);
               if (dca_held.wdata[7] && !old[7] && !store_head_pte.exists(64'(dca_held.paddr))) begin
                 fail($sformatf("D set in PTE %h without a store at the ROB head", dca_held.paddr));
+                for (int w = 0; w < Cfg.NumWalkers; w++) begin
+                  $display("  walker %0d busy %0d cas %0d vpn %h acc %0d allow %0d adu %0d", w,
+                           u_mmu.wk_busy[w], u_mmu.wk_cas_busy[w], u_mmu.wk_cmd[w].vpn,
+                           u_mmu.wk_cmd[w].access, u_mmu.wk_cmd[w].ad_allow,
+                           u_mmu.wk_cmd[w].ad_update);
+                end
+                for (int w = 0; w < Cfg.NumWalkers; w++) begin
+                  if (u_mmu.wk_cas_busy[w]) begin
+                    tb_elm_mmu_result_t rw;
+                    tb_elm_mmu_result_t rc;
+                    longint unsigned wva;
+                    wva = 64'(u_mmu.wk_cmd[w].vpn) << 12;
+                    if (wva[38]) wva = wva | 64'hffff_ff80_0000_0000;
+                    rw = ref_model.translate(wva, 2, int'(u_mmu.wk_cmd[w].eff_priv), 1'b0, 0,
+                                             u_mmu.wk_cmd[w].sum, u_mmu.wk_cmd[w].mxr,
+                                             int'(SatpModeSv39),
+                                             64'(u_mmu.wk_cmd[w].root));
+                    rc = expect_of_va(wva, 2);
+                    $display("  walk context: kind %0d leaf %h; current context: kind %0d leaf %h",
+                             rw.kind, rw.leaf_addr, rc.kind, rc.leaf_addr);
+                    $display("  walk priv %0d sum %0d asid %h root %h", u_mmu.wk_cmd[w].eff_priv,
+                             u_mmu.wk_cmd[w].sum, u_mmu.wk_cmd[w].asid, u_mmu.wk_cmd[w].root);
+                    $display("  now priv %0d sum %0d mprv %0d asid %h; last control change %0t",
+                             csr.priv, csr.sum, csr.mprv, csr.satp_asid, last_ctl_t);
+                  end
+                end
+                for (int unsigned q = 0; q < NPort; q++) begin
+                  $display("  port %0d active %0d va %h acc %0d head %0d leaf %h lv %0d", q,
+                           rq_active[q], rq_va[q], rq_acc[q], rq_head[q], rq_exp[q].leaf_addr,
+                           rq_exp[q].leaf_valid);
+                end
               end
             end else begin
               dca_rsp.fail = 1'b1;
@@ -354,6 +379,20 @@ module tb_elm_mmu #(
       hot[k] = ident ? ptgen.rand_pa() : ptgen.rand_va(cur_as);
     end
     return hot[k] ^ (64'($urandom_range(511)) << 3);
+  endfunction
+
+  function automatic tb_elm_mmu_result_t expect_of_va(longint unsigned va, int unsigned acc);
+    return ref_model.translate(
+        va,
+        acc,
+        int'(csr.priv),
+        csr.mprv,
+        int'(csr.mpp),
+        csr.sum,
+        csr.mxr,
+        int'(csr.satp_mode),
+        64'(csr.satp_ppn)
+    );
   endfunction
 
   function automatic tb_elm_mmu_result_t expect_of(int unsigned p);
@@ -507,12 +546,13 @@ module tb_elm_mmu #(
     bit          l2_take;
     n_pend = 0;
     for (int unsigned k = 0; k < NP; k++) begin
-      if (u_dtlb.ms_pend_q[k]) begin
+      if (u_dtlb.u_miss.ms_pend_q[k]) begin
         n_pend++;
         for (int unsigned j = 0; j < k; j++) begin
-          if (u_dtlb.ms_pend_q[j] && (u_dtlb.ms_q[j].page == u_dtlb.ms_q[k].page) &&
-              (u_dtlb.ms_q[j].ident == u_dtlb.ms_q[k].ident)) begin
-            fail($sformatf("two DTLB misses of page %h outstanding", u_dtlb.ms_q[k].page));
+          if (u_dtlb.u_miss.ms_pend_q[j] &&
+              (u_dtlb.u_miss.ms_q[j].page == u_dtlb.u_miss.ms_q[k].page) &&
+              (u_dtlb.u_miss.ms_q[j].ident == u_dtlb.u_miss.ms_q[k].ident)) begin
+            fail($sformatf("two DTLB misses of page %h outstanding", u_dtlb.u_miss.ms_q[k].page));
           end
         end
       end
@@ -634,8 +674,10 @@ module tb_elm_mmu #(
       n_flush++;
     end else if (sel < 13) begin
       rand_csr();
+      last_ctl_t = $time;
     end else if (sel < 18) begin
       set_as($urandom_range(tb_elm_mmu_ptgen::NumAs - 1));
+      last_ctl_t = $time;
     end else if (sel < 20) begin
       case ($urandom_range(
           3
@@ -649,13 +691,252 @@ module tb_elm_mmu #(
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Directed error phases (after the random run)
+  // ---------------------------------------------------------------------------------------------
+  int unsigned tag_worst[4];  // worst latency of the tag-field rounds, per array
+  int unsigned n_tag_rounds;
+  int unsigned n_dual_ev;     // DTLB rounds with two bad entries found in one cycle
+  localparam int unsigned DtlbMaskW = Cfg.DtlbEntries;
+
+  // One cycle of the random stimulus without architectural events (lookups and walks only)
+  task automatic quiet_cycle(bit drive);
+    @(posedge clk);
+    #1;
+    fill_step();
+    dca_step();
+    flush = 1'b0;
+    sfence = '0;
+    inj_i = 1'b0;
+    inj_d = 1'b0;
+    inj_m = '0;
+    if (drive) begin
+      lookup_step();
+    end else begin
+      for (int unsigned p = 0; p < NPort; p++) begin
+        rq_active[p] = 1'b0;
+        rq_driven[p] = 1'b0;
+      end
+      ireq = '0;
+      dreq = '0;
+    end
+    #1;
+    dca_accept();
+  endtask
+
+  // S-mode under Sv39 and a PMP that allows everything, so that lookups walk and fill (the
+  // random run may end in M-mode, Bare or behind a restrictive PMP); applied with a flush
+  task automatic open_state();
+    csr.priv = PrivS;
+    csr.mprv = 1'b0;
+    csr.satp_mode = SatpModeSv39;
+    for (int i = 0; i < 16; i++) begin
+      ref_model.pmp_cfg[i] = 8'h00;
+      ref_model.pmp_addr[i] = 0;
+    end
+    ref_model.pmp_addr[15] = 64'h3f_ffff_ffff_ffff;
+    ref_model.pmp_cfg[15] = 8'h1f;  // NAPOT, RWX
+    for (int i = 0; i < MaxPmpRegions; i++) begin
+      pmp[i].cfg = ref_model.pmp_cfg[i];
+      pmp[i].addr = 54'(ref_model.pmp_addr[i]);
+    end
+  endtask
+
+  // No miss outstanding in either micro-TLB, every request slot and walker idle, no D-cache
+  // request in flight
+  function automatic bit mmu_idle();
+    return (u_itlb.u_miss.ms_pend_q == '0) && (u_dtlb.u_miss.ms_pend_q == '0) &&
+        (u_mmu.st_q == '0) && (u_mmu.wk_busy == '0) && !dca_busy;
+  endfunction
+
+  // Record of array arr in this cycle (at the unit's error ports, classified by the rule)
+  function automatic bit arr_record(int unsigned arr);
+    case (arr)
+      tb_elm_mmu_err_ref::ArrItlb: return ierr.valid;
+      tb_elm_mmu_err_ref::ArrDtlb: return derr.valid;
+      default: return merr.valid && (err_ref.mmu_arr(merr) == arr);
+    endcase
+  endfunction
+
+  // Tag-field injection: empty the arrays (PMP flush), arm one injection of array arr at a tag
+  // bit, run lookups until its done pulse, then stop every lookup: the record of the array must
+  // come within the chapter's bound (from the write, the cycle before the done pulse; for the
+  // L2 TLB from its last lookup or fill).
+  task automatic tag_round(int unsigned arr, int unsigned k);
+    int unsigned n;
+    int unsigned lat;
+    int unsigned start;
+    int unsigned bnd;
+    bit          done;
+    bit          seen;
+    // drain, then flush everything
+    for (n = 0; n < 200; n++) quiet_cycle(1'b0);
+    @(posedge clk);
+    #1;
+    dca_step();
+    open_state();
+    flush = 1'b1;
+    #1;
+    dca_accept();
+    tag_mode = 1'b1;
+    tag_pos = err_ref.tag_bit(arr, k);
+    @(posedge clk);
+    #1;
+    dca_step();
+    flush = 1'b0;
+    case (arr)
+      tb_elm_mmu_err_ref::ArrItlb: inj_i = 1'b1;
+      tb_elm_mmu_err_ref::ArrDtlb: inj_d = 1'b1;
+      default: inj_m[arr] = 1'b1;
+    endcase
+    #1;
+    dca_accept();
+    done = 1'b0;
+    for (n = 0; (n < WaitLimit) && !done; n++) begin
+      quiet_cycle(1'b1);
+      done = inj_m_done[arr];
+    end
+    if (!done) begin
+      fail($sformatf("tag injection into array %0d (bit %0d): no fill took it", arr, tag_pos));
+      tag_mode = 1'b0;
+      return;
+    end
+    // count from the write (the cycle before the done pulse)
+    start = 1;
+    bnd = err_ref.bound(arr);
+    seen = 1'b0;
+    lat = 0;
+    for (n = 0; (n < bnd + 200) && !seen; n++) begin
+      quiet_cycle(1'b0);
+      lat++;
+      if ((arr == tb_elm_mmu_err_ref::ArrL2) &&
+          (u_mmu.u_l2tlb.lk_take || u_mmu.u_l2tlb.fl_take)) begin
+        start = 0;  // the L2 TLB's bound counts from its last lookup or fill
+        lat = 0;
+      end
+      seen = arr_record(arr);
+    end
+    lat = lat + start;
+    n_tag_rounds++;
+    if (!seen) begin
+      fail($sformatf("tag injection into array %0d (bit %0d): no record", arr, tag_pos));
+    end else begin
+      if (lat > tag_worst[arr]) tag_worst[arr] = lat;
+      if (lat > bnd) begin
+        fail($sformatf(
+             "tag injection into array %0d (bit %0d): record after %0d cycles, bound %0d",
+             arr,
+             tag_pos,
+             lat,
+             bnd
+             ));
+      end
+    end
+    tag_mode = 1'b0;
+  endtask
+
+  // Two DTLB entries go bad (a flipped parity bit, as an upset of the stored word) and both
+  // address pipes look them up in the same cycle: two records, one per entry, each with the
+  // virtual address of its lookup, and no further record of them.
+  task automatic dual_round();
+    int unsigned e1;
+    int unsigned e2;
+    int unsigned n_ev;
+    longint unsigned va[2];
+    bit          found;
+    elm_err_event_t ev[$];
+    logic [DtlbMaskW-1:0] par_v;
+    // fill the DTLB with lookups in S-mode under Sv39
+    csr.priv = PrivS;
+    csr.mprv = 1'b0;
+    csr.satp_mode = SatpModeSv39;
+    for (int unsigned n = 0; n < 400; n++) quiet_cycle(1'b1);
+    for (int unsigned n = 0; n < 40; n++) quiet_cycle(1'b0);
+    found = 1'b0;
+    e1 = 0;
+    e2 = 0;
+    for (int unsigned a = 0; (a < Cfg.DtlbEntries) && !found; a++) begin
+      for (int unsigned b = a + 1; (b < Cfg.DtlbEntries) && !found; b++) begin
+        if (u_dtlb.ent_valid_q[a] && u_dtlb.ent_valid_q[b] && !u_dtlb.ent_q[a].ident &&
+            !u_dtlb.ent_q[b].ident && (u_dtlb.ent_q[a].size == Pg4K) &&
+            (u_dtlb.ent_q[b].size == Pg4K) &&
+            (u_dtlb.ent_q[a].g || (u_dtlb.ent_q[a].asid == csr.satp_asid)) &&
+            (u_dtlb.ent_q[b].g || (u_dtlb.ent_q[b].asid == csr.satp_asid))) begin
+          found = 1'b1;
+          e1 = a;
+          e2 = b;
+        end
+      end
+    end
+    if (!found) return;
+    va[0] = 64'(u_dtlb.ent_q[e1].page) << 12;
+    va[1] = 64'(u_dtlb.ent_q[e2].page) << 12;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (va[i][38]) va[i] = va[i] | 64'hffff_ff80_0000_0000;
+      va[i] = va[i] | 64'h18;
+    end
+    @(posedge clk);
+    #1;
+    dca_step();
+    par_v = u_dtlb.ent_par_q ^ (DtlbMaskW'(1) << e1) ^ (DtlbMaskW'(1) << e2);
+    force u_dtlb.ent_par_q = par_v;
+    for (int unsigned p = 0; p < NP; p++) begin
+      dreq[p].valid = 1'b1;
+      dreq[p].vaddr = va[p];
+      dreq[p].access = AccLoad;
+      dhead[p] = 1'b0;
+    end
+    #1;
+    dca_accept();
+    @(posedge clk);
+    #1;
+    release u_dtlb.ent_par_q;
+    dca_step();
+    dreq = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (drsp[p].hit) fail("dual DTLB parity: a bad entry answered a hit");
+    end
+    #1;
+    dca_accept();
+    n_ev = 0;
+    for (int unsigned n = 0; n < 40; n++) begin
+      if (derr.valid) begin
+        ev.push_back(derr);
+        if (n > 4) fail($sformatf("dual DTLB parity: record %0d cycles after the lookups", n));
+      end
+      quiet_cycle(1'b0);
+    end
+    if (ev.size() != 2) begin
+      fail($sformatf("dual DTLB parity: %0d records, expected 2", ev.size()));
+      return;
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      bit ok;
+      ok = 1'b0;
+      foreach (ev[j]) begin
+        if ((ev[j].addr == PaddrW'(va[i])) && (ev[j].src == ErrSrcTlb) &&
+            (ev[j].sev == SevCorrected)) begin
+          ok = 1'b1;
+        end
+      end
+      if (!ok) fail($sformatf("dual DTLB parity: no record of the lookup of %h", va[i]));
+    end
+    n_dual_ev++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Main loop: sample after each rising edge, then drive the next cycle's inputs
   // ---------------------------------------------------------------------------------------------
   initial begin
     mem = new();
     ref_model = new(mem, Cfg);
     ptgen = new(mem);
+    err_ref = new(Cfg);
     ptgen.build();
+    tag_mode = 1'b0;
+    tag_pos = 0;
+    n_tag_rounds = 0;
+    n_dual_ev = 0;
+    for (int k = 0; k < 4; k++) tag_worst[k] = 0;
     asid_of[0] = 32'h0001;
     asid_of[1] = 32'h00a5;
     asid_of[2] = 32'hffff;
@@ -717,12 +998,33 @@ module tb_elm_mmu #(
       #1;
       dca_accept();
     end
+    // Tag-field injections into each array, four tag bits each
+    for (int unsigned a = 0; a < 4; a++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        tag_round(a, k);
+      end
+    end
+    $display("tag-field injections: %0d rounds, worst record latency L2 TLB %0d (bound %0d),",
+             n_tag_rounds, tag_worst[0], err_ref.bound(0));
+    $display("walk cache %0d (bound %0d), ITLB %0d (bound %0d), DTLB %0d (bound %0d)", tag_worst[1],
+             err_ref.bound(1), tag_worst[2], err_ref.bound(2), tag_worst[3], err_ref.bound(3));
+    // Two bad DTLB entries found by both address pipes in one cycle
+    if (NP > 1) begin
+      for (int unsigned k = 0; k < 4; k++) dual_round();
+      $display("DTLB rounds with two bad entries found in one cycle: %0d", n_dual_ev);
+      if (n_dual_ev < 4) fail("cover: fewer than 4 rounds of two DTLB parity errors in a cycle");
+    end
+    // Let the misses and walks of the directed phases end: the forced phase below drives no
+    // D-cache answer
+    for (int unsigned c = 0; (c < WaitLimit) && !mmu_idle(); c++) quiet_cycle(1'b0);
+    if (!mmu_idle()) fail("misses and walks of the directed phases did not end");
+    dca_rsp = '0;
     // Same-cycle reports: the L2 TLB and the walk-cache ports report together (their outputs
     // forced for one cycle), in every combination of two or more sources, 4 cycles apart
     n_multi_run = u_err_check.n_multi;
     for (int unsigned k = 0; k < 16; k++) begin
       elm_err_event_t l2_ev;
-      elm_err_event_t [Cfg.NumWalkers-1:0] wc_ev;
+      elm_err_event_t [Cfg.NumWalkers:0] wc_ev;
       l2_ev = '{
           valid: 1'b1,
           src: ErrSrcTlb,
@@ -730,7 +1032,7 @@ module tb_elm_mmu #(
           addr: PaddrW'(64'h1000 * 64'(k + 1)),
           syndrome: 16'(k + 1)
       };
-      for (int w = 0; w < Cfg.NumWalkers; w++) begin
+      for (int w = 0; w <= Cfg.NumWalkers; w++) begin
         wc_ev[w] = '{
             valid: 1'b1,
             src: ErrSrcTlb,
