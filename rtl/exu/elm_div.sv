@@ -308,7 +308,12 @@ module elm_div
   end
 
   assign busy_o = (state_q != DivIdle);
-  assign req_o = (state_q == DivDone) && !granted_q && !kill;
+  // The request is taken from registers: the resolution and the flush of this cycle do not
+  // reach the issue unit's write-slot grant through it. A divide killed in the cycle of its
+  // grant leaves the granted slot unused (gnt_q is cleared, no result is written); its
+  // wakeup of that cycle names a register that rename frees in the same cycle and allocates
+  // again only after the kill, with its busy bit set at that allocation.
+  assign req_o = (state_q == DivDone) && !granted_q;
   assign req_pdst_o = wen_q ? pdst_q : '0;
 
   assign res_valid_o   = (state_q == DivDone) && gnt_q[1] && !kill;
