@@ -42,6 +42,9 @@ module elm_fp_iq
     input  elm_preg_t    [NumIntWk-1:0]   int_wk_pdst_i,
     // Registered load cancels, one per address pipe
     input  logic         [A-1:0]          ldc_i,
+    // FP busy-table withdrawals of the previous cycle, registered (late cancel of new entries)
+    input  logic         [NumFpWk-1:0]    lc_valid_i,
+    input  elm_preg_t    [NumFpWk-1:0]    lc_pdst_i,
     // Select conditions of port P1
     input  logic                          allow_div_i,
     input  logic                          allow_f2i_i,
@@ -176,7 +179,8 @@ module elm_fp_iq
 
       elm_iq_src #(
           .NumWb   (NumWk),
-          .NumPipes(A)
+          .NumPipes(A),
+          .NumLc   (NumFpWk)
       ) u_src (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
@@ -188,6 +192,9 @@ module elm_fp_iq
           .wk_pdst_i   (wk_pdst),
           .wk_spec_i   (wk_spec),
           .ldc_i       (ldc_i),
+          .lc_need_i   (src_fp_q[e][k]),
+          .lc_valid_i  (lc_valid_i),
+          .lc_pdst_i   (lc_pdst_i),
           .rdy_o       (rdy[e][k]),
           .spec_o      (src_spec[e][k])
       );

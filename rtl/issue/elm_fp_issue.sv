@@ -201,9 +201,9 @@ module elm_fp_issue
   end
 
   // Source readiness at dispatch. An integer source produced by an older uop of the same
-  // group is not written yet; an FP source uses the rename busy bit (this cycle's FP wakeups
-  // and cancels already applied) and inherits the mask of a recent FP load wakeup
-  // (elm_iq_alloc_src).
+  // group is not written yet; an FP source uses the registered rename busy bit and this
+  // cycle's FP wakeups, inherits the mask of a recent FP load wakeup (elm_iq_alloc_src), and
+  // takes this cycle's FP withdrawals one cycle later (late cancel in elm_iq_src).
   logic [W-1:0][2:0]            dis_rdy;
   logic [W-1:0][2:0][SpecW-1:0] dis_spec;
   logic [W-1:0][2:0]            fp_src_rdy;
@@ -297,6 +297,10 @@ module elm_fp_issue
   logic                    allow_div;
   logic                    div_sel_q1;
   logic                    div_sel_q2;
+  // FP withdrawals of the previous cycle: the late cancel of the sources allocated in it
+  // (rename's FP busy table shows a withdrawal from the next cycle on)
+  logic      [NumFpWk-1:0] lc_valid_q;
+  elm_preg_t [NumFpWk-1:0] lc_pdst_q;
 
   // The busy flag of the unit rises the cycle after its start, two cycles after select.
   assign allow_div = !div_busy_i && !div_sel_q1 && !div_sel_q2;
@@ -319,6 +323,8 @@ module elm_fp_issue
       .int_wk_valid_i(int_wk_valid),
       .int_wk_pdst_i (int_wk_pdst),
       .ldc_i         (ldc_q),
+      .lc_valid_i    (lc_valid_q),
+      .lc_pdst_i     (lc_pdst_q),
       .allow_div_i   (allow_div),
       .allow_f2i_i   (f2i_allow_i),
       .br_update_i   (br_update_i),
@@ -433,6 +439,18 @@ module elm_fp_issue
         rewake |= ldwk_valid[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
       end
       fp_cancel_o[WkLd+p] = '{valid: ldc_fp_q[p] && !rewake, pdst: ldc_pdst_q[p], fp: 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_valid_q <= '0;
+      lc_pdst_q  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumFpWk; w++) begin
+        lc_valid_q[w] <= fp_cancel_o[w].valid;
+        lc_pdst_q[w]  <= fp_cancel_o[w].pdst;
+      end
     end
   end
 

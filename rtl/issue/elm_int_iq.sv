@@ -7,7 +7,7 @@
 // two oldest ready ALU uops issue together whatever their order of dispatch. An entry stays
 // allocated after select until its load speculation resolves: it is freed when the mask ages
 // out and returns to waiting when a load it depends on is cancelled. Serializing uops request
-// only at the ROB head. A mispredict kills entries by branch mask, a flush kills all.
+// only at the ROB head (one cycle after the ROB's head register names them). A mispredict kills entries by branch mask, a flush kills all.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
 // Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
 module elm_int_iq
@@ -38,6 +38,9 @@ module elm_int_iq
     input  logic           [NumRc-1:0]            rc_dead_i,
     // Registered load cancels
     input  logic           [Cfg.NumAddrPipes-1:0] ldc_i,
+    // Busy-table withdrawals of the previous cycle, registered (late cancel of new entries)
+    input  logic           [NumWb-1:0]            lc_valid_i,
+    input  elm_preg_t      [NumWb-1:0]            lc_pdst_i,
     // Select conditions
     input  elm_rob_idx_t                          rob_head_i,
     input  logic           [P-1:0]                allow_1c_i,   // single-cycle uops
@@ -235,7 +238,8 @@ module elm_int_iq
   for (genvar e = 0; e < N; e++) begin : gen_ent_src
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(Cfg.NumAddrPipes)
+        .NumPipes(Cfg.NumAddrPipes),
+        .NumLc   (NumWb)
     ) u_src1 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -247,12 +251,16 @@ module elm_int_iq
         .wk_pdst_i   (wk_pdst_i),
         .wk_spec_i   (wk_spec_i),
         .ldc_i       (ldc_i),
+        .lc_need_i   (uop_q[e].rs1_type == RtInt),
+        .lc_valid_i  (lc_valid_i),
+        .lc_pdst_i   (lc_pdst_i),
         .rdy_o       (s1_rdy[e]),
         .spec_o      (s1_spec[e])
     );
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(Cfg.NumAddrPipes)
+        .NumPipes(Cfg.NumAddrPipes),
+        .NumLc   (NumWb)
     ) u_src2 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -264,9 +272,29 @@ module elm_int_iq
         .wk_pdst_i   (wk_pdst_i),
         .wk_spec_i   (wk_spec_i),
         .ldc_i       (ldc_i),
+        .lc_need_i   (uop_q[e].rs2_type == RtInt),
+        .lc_valid_i  (lc_valid_i),
+        .lc_pdst_i   (lc_pdst_i),
         .rdy_o       (s2_rdy[e]),
         .spec_o      (s2_spec[e])
     );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // ROB head: a serializing uop requests from the cycle after the head register of the ROB
+  // names it (a registered compare, off the select path). Once at the head it stays there
+  // until it issues and completes, so the flag is never stale while the entry waits.
+  // ---------------------------------------------------------------------------------------
+  logic [N-1:0] at_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_head_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < N; e++) begin
+        at_head_q[e] <= (alloc_any[e] ? ent_new_uop[e].rob_idx : uop_q[e].rob_idx) == rob_head_i;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -289,7 +317,7 @@ module elm_int_iq
         endcase
         req[k][e] = valid_q[e] && !issued_q[e] && (any_q[e] || (port_q[e] == PortW'(k))) &&
             allowed &&
-            s1_rdy[e] && s2_rdy[e] && (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
+            s1_rdy[e] && s2_rdy[e] && (!uop_q[e].serialize || at_head_q[e]);
       end
     end
   end

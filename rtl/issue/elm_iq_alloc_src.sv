@@ -1,7 +1,9 @@
 // elm_iq_alloc_src: readiness of one source of a uop entering an issue queue.
-// The rename busy bit already includes this cycle's wakeups and cancels. A register that the
-// busy table shows ready may still carry load speculation: it was woken in the last cycles by
-// a speculative wakeup. It is compared with this cycle's wakeups and with the recent
+// The rename busy bit is the registered table: it includes the wakeups and cancels up to the
+// previous cycle. A wakeup of this cycle makes the source ready (it wins over the busy bit);
+// a cancel of this cycle is applied in the next cycle by the entry (elm_iq_src, late
+// cancel). A register that the busy table shows ready may still carry load speculation: it
+// was woken in the last cycles by a speculative wakeup. It is compared with this cycle's wakeups and with the recent
 // speculative wakeups (port wakeups of the last cycle, load wakeups of the last two) to
 // inherit their mask; a recent wakeup already known to be cancelled (dead) makes the source
 // wait for the producer's next wakeup.

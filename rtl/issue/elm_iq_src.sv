@@ -11,6 +11,7 @@ module elm_iq_src
 #(
     parameter int unsigned NumWb    = 4,  // wakeup tags per cycle
     parameter int unsigned NumPipes = 2,  // address pipes (load wakeup sources)
+    parameter int unsigned NumLc    = 1,  // registered cancels of the previous cycle
     localparam int unsigned SpecW = LdShadow * NumPipes
 ) (
     // Clock and reset
@@ -28,6 +29,11 @@ module elm_iq_src
     input  logic          [NumWb-1:0][SpecW-1:0] wk_spec_i,
     // Registered load cancels, one per address pipe
     input  logic          [NumPipes-1:0]      ldc_i,
+    // Cancels (busy-table withdrawals) of the previous cycle, registered; lc_need_i: the
+    // entry's source reads a register of the cancels' class (from the entry's uop)
+    input  logic                              lc_need_i,
+    input  logic          [NumLc-1:0]         lc_valid_i,
+    input  elm_preg_t     [NumLc-1:0]         lc_pdst_i,
     // State
     output logic                              rdy_o,   // usable for select in this cycle
     output logic          [SpecW-1:0]         spec_o   // mask of the value in this cycle
@@ -36,6 +42,9 @@ module elm_iq_src
   if (LdShadow < 2) begin : gen_chk_shadow
     $fatal(1, "elm_iq_src: LdShadow must be at least 2");
   end
+  if (NumLc < 1) begin : gen_chk_numlc
+    $fatal(1, "elm_iq_src: NumLc must be at least 1");
+  end
 
   logic             rdy_q;
   logic [SpecW-1:0] spec_q;
@@ -43,6 +52,8 @@ module elm_iq_src
   logic             wk_hit;
   logic [SpecW-1:0] wk_spec;
   logic [SpecW-1:0] spec_aged;
+  logic             new_q;     // allocated in the previous cycle
+  logic             late_hit;  // withdrawn by a cancel of the allocation cycle
 
   always_comb begin
     cancel_hit = 1'b0;
@@ -72,8 +83,24 @@ module elm_iq_src
     end
   end
 
-  assign rdy_o  = rdy_q && !cancel_hit;
+  always_comb begin
+    late_hit = 1'b0;
+    for (int unsigned c = 0; c < NumLc; c++) begin
+      late_hit |= lc_valid_i[c] && (lc_pdst_i[c] == preg_i);
+    end
+    late_hit &= new_q && lc_need_i;
+  end
+
+  assign rdy_o  = rdy_q && !cancel_hit && !late_hit;
   assign spec_o = spec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_q <= 1'b0;
+    end else begin
+      new_q <= alloc_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -114,6 +114,7 @@ module elm_issue
   logic      [A-1:0] ldwk_fp;      // FP load wakeups (their values go to the FP side)
   logic      [A-1:0] ldc_q;        // cancel of either class
   logic      [A-1:0] ldc_int_q;    // cancel of an integer load (busy-table withdrawal)
+  logic      [A-1:0] ldc_fp_q;     // cancel of an FP load (FP busy-table withdrawal)
   elm_preg_t [A-1:0] ldc_pdst_q;
   logic      [A-1:0] ldf1_valid_q;  // FP load wakeups of the last cycle
   elm_preg_t [A-1:0] ldf1_pdst_q;
@@ -135,6 +136,7 @@ module elm_issue
     if (!rst_ni) begin
       ldc_q       <= '0;
       ldc_int_q   <= '0;
+      ldc_fp_q    <= '0;
       ldc_pdst_q  <= '0;
       ldf1_valid_q <= '0;
       ldf1_pdst_q  <= '0;
@@ -148,6 +150,7 @@ module elm_issue
       for (int unsigned p = 0; p < A; p++) begin
         ldc_q[p]      <= ld_cancel_i[p].valid;
         ldc_int_q[p]  <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+        ldc_fp_q[p]   <= ld_cancel_i[p].valid && ld_cancel_i[p].fp;
         ldc_pdst_q[p] <= ld_cancel_i[p].pdst;
       end
       ld1_valid_q <= ldwk_valid;
@@ -180,6 +183,11 @@ module elm_issue
   elm_preg_t [NumRc-1:0]            rc_pdst;
   logic      [NumRc-1:0][SpecW-1:0] rc_spec;
   logic      [NumRc-1:0]            rc_dead;
+  // Withdrawals of the previous cycle (late cancel of the sources allocated in that cycle)
+  logic      [NumWb-1:0]            lc_valid_q;
+  elm_preg_t [NumWb-1:0]            lc_pdst_q;
+  logic      [A-1:0]                fp_lc_valid_q;
+  elm_preg_t [A-1:0]                fp_lc_pdst_q;
 
   logic     [P-1:0]            allow_1c;
   logic     [P-1:0]            allow_mul;
@@ -214,6 +222,8 @@ module elm_issue
       .rc_spec_i  (rc_spec),
       .rc_dead_i  (rc_dead),
       .ldc_i      (ldc_q),
+      .lc_valid_i (lc_valid_q),
+      .lc_pdst_i  (lc_pdst_q),
       .rob_head_i (rob_head_i),
       .allow_1c_i (allow_1c),
       .allow_mul_i(allow_mul),
@@ -274,6 +284,10 @@ module elm_issue
       .fp_rc_pdst_i (fp_rc_pdst),
       .fp_rc_spec_i (fp_rc_spec),
       .ldc_i       (ldc_q),
+      .lc_valid_i  (lc_valid_q),
+      .lc_pdst_i   (lc_pdst_q),
+      .fp_lc_valid_i(fp_lc_valid_q),
+      .fp_lc_pdst_i (fp_lc_pdst_q),
       .rob_head_i  (rob_head_i),
       .mem_block_i (mem_block_i),
       .ssp_pred_i  (ssp_pred_i),
@@ -450,23 +464,64 @@ module elm_issue
     end
   end
 
-  // A withdrawal loses against a new wakeup of the same register in the same cycle.
+  // A withdrawal loses against a new wakeup of the same register in the same cycle on any
+  // port or load pipe (a replayed producer may issue again on another port): the register's
+  // value is scheduled again, and neither the busy table nor the late cancel of the queues
+  // may undo that wakeup.
+  function automatic logic woken_now(input elm_preg_t r);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned w = 0; w < NumWb; w++) begin
+      hit |= wk_valid[w] && (wk_pdst[w] == r);
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
       cancel_o[k].valid = wk2_valid_q[k] && (wk2_dead_q[k] || spec_hit(wk2_spec_q[k], ldc_q)) &&
-          !(wk_valid[k] && (wk_pdst[k] == wk2_pdst_q[k]));
+          !woken_now(wk2_pdst_q[k]);
       cancel_o[k].pdst = wk2_pdst_q[k];
       cancel_o[k].fp = 1'b0;
     end
     for (int unsigned p = 0; p < A; p++) begin
+      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !woken_now(ldc_pdst_q[p]);
+      cancel_o[P+p].pdst  = ldc_pdst_q[p];
+      cancel_o[P+p].fp    = 1'b0;
+    end
+  end
+
+  // FP load withdrawals (as elm_fp_issue sends them to the FP busy table), for the late
+  // cancel of FP store data
+  logic [A-1:0] fp_cancel_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < A; p++) begin
       logic rewake;
       rewake = 1'b0;
       for (int unsigned q = 0; q < A; q++) begin
-        rewake |= ldwk_valid[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
+        rewake |= ldwk_fp[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
       end
-      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !rewake;
-      cancel_o[P+p].pdst  = ldc_pdst_q[p];
-      cancel_o[P+p].fp    = 1'b0;
+      fp_cancel_valid[p] = ldc_fp_q[p] && !rewake;
+    end
+  end
+
+  // Late cancel: rename's busy table shows a withdrawal from the next cycle on, so the
+  // withdrawals of this cycle are registered and applied in the next cycle to the sources
+  // allocated in this one (elm_iq_src).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_valid_q    <= '0;
+      lc_pdst_q     <= '0;
+      fp_lc_valid_q <= '0;
+      fp_lc_pdst_q  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWb; w++) begin
+        lc_valid_q[w] <= cancel_o[w].valid;
+        lc_pdst_q[w]  <= cancel_o[w].pdst;
+      end
+      fp_lc_valid_q <= fp_cancel_valid;
+      fp_lc_pdst_q  <= ldc_pdst_q;
     end
   end
 

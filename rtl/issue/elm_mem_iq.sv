@@ -50,6 +50,12 @@ module elm_mem_iq
     input  logic           [NumFpRc-1:0][SpecW-1:0] fp_rc_spec_i,
     // Registered load cancels
     input  logic           [A-1:0]                ldc_i,
+    // Busy-table withdrawals of the previous cycle, registered (late cancel of new entries):
+    // integer ones and FP ones (FP store data)
+    input  logic           [NumWb-1:0]            lc_valid_i,
+    input  elm_preg_t      [NumWb-1:0]            lc_pdst_i,
+    input  logic           [A-1:0]                fp_lc_valid_i,  // FP load withdrawals
+    input  elm_preg_t      [A-1:0]                fp_lc_pdst_i,
     // Select conditions
     input  elm_rob_idx_t                          rob_head_i,
     input  logic           [A-1:0]                mem_block_i,
@@ -236,7 +242,8 @@ module elm_mem_iq
   for (genvar e = 0; e < N; e++) begin : gen_ent_src
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(A)
+        .NumPipes(A),
+        .NumLc   (NumWb)
     ) u_src1 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -248,12 +255,16 @@ module elm_mem_iq
         .wk_pdst_i   (wk_pdst_i),
         .wk_spec_i   (wk_spec_i),
         .ldc_i       (ldc_i),
+        .lc_need_i   ((uop_q[e].rs1_type == RtInt)),
+        .lc_valid_i  (lc_valid_i),
+        .lc_pdst_i   (lc_pdst_i),
         .rdy_o       (s1_rdy[e]),
         .spec_o      (s1_spec[e])
     );
     elm_iq_src #(
         .NumWb   (NumWb),
-        .NumPipes(A)
+        .NumPipes(A),
+        .NumLc   (NumWb)
     ) u_src2 (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -265,6 +276,9 @@ module elm_mem_iq
         .wk_pdst_i   (wk_pdst_i),
         .wk_spec_i   (wk_spec_i),
         .ldc_i       (ldc_i),
+        .lc_need_i   (has_data(uop_q[e].rs2_type, uop_q[e].fu)),
+        .lc_valid_i  (lc_valid_i),
+        .lc_pdst_i   (lc_pdst_i),
         .rdy_o       (s2_rdy[e]),
         .spec_o      (s2_spec[e])
     );
@@ -319,7 +333,8 @@ module elm_mem_iq
   for (genvar e = 0; e < N; e++) begin : gen_ent_fpd
     elm_iq_src #(
         .NumWb   (NumFpWk),
-        .NumPipes(A)
+        .NumPipes(A),
+        .NumLc   (A)
     ) u_fpd (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -331,6 +346,9 @@ module elm_mem_iq
         .wk_pdst_i   (fp_wk_pdst_i),
         .wk_spec_i   (fp_wk_spec_i),
         .ldc_i       (ldc_i),
+        .lc_need_i   (has_fp_data(uop_q[e].rs2_type, uop_q[e].fu)),
+        .lc_valid_i  (fp_lc_valid_i),
+        .lc_pdst_i   (fp_lc_pdst_i),
         .rdy_o       (fpd_rdy[e]),
         .spec_o      (fpd_spec[e])
     );
@@ -345,6 +363,21 @@ module elm_mem_iq
   logic [A-1:0][N-1:0] a_gnt;
   logic [N-1:0]      a_gnt_any;
   logic [N-1:0]      d_gnt;
+
+  // ROB head: a serializing uop requests from the cycle after the ROB's head register names
+  // it (a registered compare, off the select path); once at the head it stays there until
+  // it issues and completes.
+  logic [N-1:0] at_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_head_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < N; e++) begin
+        at_head_q[e] <= (alloc_any[e] ? ent_new_uop[e].rob_idx : uop_q[e].rob_idx) == rob_head_i;
+      end
+    end
+  end
 
   // Store-set wait: a predicted load or store waits for the address select of its set's
   // last fetched store (elm_mem_iq_ssdep), as for a source operand.
@@ -378,7 +411,7 @@ module elm_mem_iq
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       req[ReqAddr][e] = valid_q[e] && !a_iss_q[e] && !a_done_q[e] && s1_rdy[e] &&
-          !ss_block[e] && (!uop_q[e].serialize || (uop_q[e].rob_idx == rob_head_i));
+          !ss_block[e] && (!uop_q[e].serialize || at_head_q[e]);
       req[ReqData][e] = valid_q[e] && !d_iss_q[e] && !d_done_q[e] && s2_rdy[e] && fpd_rdy[e];
     end
   end

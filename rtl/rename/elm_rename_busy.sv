@@ -1,13 +1,16 @@
 // elm_rename_busy: busy table of one register class (one bit per physical register).
 // A register becomes busy when rename allocates it (D1), not busy on a wakeup of its tag,
 // and busy again on a cancel (a speculative wakeup withdrawn, for example behind a load
-// miss). Dispatch (D2) reads the table with this cycle's wakeups and cancels applied, so a
-// uop woken in the cycle it dispatches enters its issue queue ready; a cancel wins over a
-// wakeup of the same cycle. Wakeups and cancels carry their class (fp); those of the other
-// class are ignored. A commit flush clears every bit: the registers of the committed map
-// hold retired values and all others are free (set again when allocated).
+// miss). Dispatch (D2) reads the registered table: the wakeups and cancels of a cycle show
+// from the next cycle on. The issue queues match the wakeups of the dispatch cycle
+// themselves and apply its cancels one cycle later to the uops dispatched in it (late
+// cancel), so that no wakeup or cancel path of the issue units reaches dispatch in its cycle.
+// A wakeup wins over a cancel of the same register in the same cycle (the value is
+// scheduled again), an allocation over both. Wakeups and cancels carry their class (fp);
+// those of the other class are ignored. A commit flush clears every bit: the registers of
+// the committed map hold retired values and all others are free (set again when allocated).
 // ZeroReg = 1: physical register 0 (integer x0) is never busy.
-// Latency: reads combinational; updates at the clock edge.
+// Latency: reads combinational from the register; updates at the clock edge.
 module elm_rename_busy
   import elm_pkg::*;
 #(
@@ -42,7 +45,6 @@ module elm_rename_busy
   logic [NumPregs-1:0] wake_vec;
   logic [NumPregs-1:0] cancel_vec;
   logic [NumPregs-1:0] alloc_vec;
-  logic [NumPregs-1:0] busy_now;  // table with this cycle's wakeups and cancels
   logic [NumPregs-1:0] busy_d;
   logic [NumPregs-1:0] keep_mask;  // register 0 of the integer class is constant
 
@@ -69,8 +71,7 @@ module elm_rename_busy
   end
 
   assign keep_mask = ZeroReg ? {{(NumPregs - 1) {1'b1}}, 1'b0} : '1;
-  assign busy_now = ((busy_q & ~wake_vec) | cancel_vec) & keep_mask;
-  assign busy_d = flush_i ? '0 : ((busy_now | alloc_vec) & keep_mask);
+  assign busy_d = flush_i ? '0 : ((((busy_q | cancel_vec) & ~wake_vec) | alloc_vec) & keep_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +84,7 @@ module elm_rename_busy
   // Read through a table padded to the register-number range
   logic [MaxPhysRegs-1:0] busy_pad;
 
-  assign busy_pad = MaxPhysRegs'(busy_now);
+  assign busy_pad = MaxPhysRegs'(busy_q);
 
   for (genvar r = 0; r < NumRead; r++) begin : gen_read
     assign rd_busy_o[r] = busy_pad[rd_preg_i[r]];
@@ -93,14 +94,14 @@ module elm_rename_busy
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Registers allocated or cancelled in the previous cycle (none after a flush)
+  // Registers allocated, or cancelled and not woken, in the previous cycle (none after a flush)
   logic [NumPregs-1:0] sva_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sva_set_q <= '0;
     end else begin
-      sva_set_q <= flush_i ? '0 : ((alloc_vec | cancel_vec) & keep_mask);
+      sva_set_q <= flush_i ? '0 : ((alloc_vec | (cancel_vec & ~wake_vec)) & keep_mask);
     end
   end
 
@@ -108,7 +109,7 @@ module elm_rename_busy
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (busy_q == '0))
   else $error("elm_rename_busy: busy bits left after a flush");
 
-  // Allocation and cancel win over a wakeup of the same cycle.
+  // Allocation wins over a wakeup of the same cycle, a wakeup over a cancel.
   a_alloc_cancel_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_q & sva_set_q) == sva_set_q)
   else $error("elm_rename_busy: allocated or cancelled register not busy");

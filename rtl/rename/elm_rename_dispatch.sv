@@ -7,8 +7,8 @@
 // tails (a load's stq_idx is the store-queue tail after the older stores of the group, a
 // store's ldq_idx the load-queue tail after the older loads). All indices wrap by compare
 // with the queue size, which need not be a power of two. Uops with fu FuNone or an
-// exception go to the ROB only (complete at dispatch). The busy bits come from the busy
-// tables with this cycle's wakeups and cancels applied.
+// exception go to the ROB only (complete at dispatch). The busy bits are the registered
+// busy tables (the issue queues apply this cycle's wakeups and, a cycle later, its cancels).
 // Latency: combinational; the receivers write at the clock edge of the dispatch cycle.
 // The clock and reset serve the assertions only.
 module elm_rename_dispatch

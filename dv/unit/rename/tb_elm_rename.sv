@@ -412,19 +412,6 @@ module tb_elm_rename #(
       else if (int'(ckpt_take.ckpt) >= int'(Cfg.Checkpoints))
         m.error("ckpt_take_o.ckpt out of range");
     end
-    // 2. wakeups and cancels of this cycle
-    for (int w = 0; w < NumWb; w++) begin
-      if (trace && (plan_wake[w] >= 0)) $display("TRACE   wakeup p%0d", wakeup[w].pdst);
-      if (trace && (plan_cancel[w] >= 0)) $display("TRACE   cancel p%0d", cancel[w].pdst);
-      if (plan_wake[w] >= 0) begin
-        m.wakeup(m.live[plan_wake[w]].pdst);
-        n_wakeups++;
-      end
-      if (plan_cancel[w] >= 0) begin
-        m.cancel(m.live[plan_cancel[w]].pdst);
-        n_cancels++;
-      end
-    end
     if (plan_br && !plan_mis) m.ckpt_resolving[plan_br_ckpt] = 1'b1;
     // 3. dispatch (D2); dropped by every receiver in a flush cycle
     n_disp   = 0;
@@ -459,6 +446,20 @@ module tb_elm_rename #(
       // A uop with a decode-time exception takes no load- or store-queue entry
       if ((dis_uop[s].fu == FuLd) && !dis_uop[s].exc_valid) n_ld++;
       if ((dis_uop[s].fu == FuSt) && !dis_uop[s].exc_valid) n_st++;
+    end
+    // 3b. wakeups and cancels of this cycle: dispatch reads the registered busy table, so they
+    // count for the uops dispatched from the next cycle on
+    for (int w = 0; w < NumWb; w++) begin
+      if (trace && (plan_wake[w] >= 0)) $display("TRACE   wakeup p%0d", wakeup[w].pdst);
+      if (trace && (plan_cancel[w] >= 0)) $display("TRACE   cancel p%0d", cancel[w].pdst);
+      if (plan_wake[w] >= 0) begin
+        m.wakeup(m.live[plan_wake[w]].pdst);
+        n_wakeups++;
+      end
+      if (plan_cancel[w] >= 0) begin
+        m.cancel(m.live[plan_cancel[w]].pdst);
+        n_cancels++;
+      end
     end
     if (n_disp > rob_free) m.error($sformatf("%0d dispatched, rob_free_i %0d", n_disp, rob_free));
     if (n_int > int_iq_free) m.error($sformatf("%0d to the int IQ, free %0d", n_int, int_iq_free));

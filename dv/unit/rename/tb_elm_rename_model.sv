@@ -8,8 +8,9 @@
 // unresolved checkpoints older than the uop), br_tag (the checkpoint taken for it), rob_idx,
 // ldq_idx and stq_idx (tails in program order) and prs*_busy. The reset mapping is learned
 // from the first reads of each register and checked to be one-to-one.
-// Order of the events of one cycle: checkpoint takes, wakeups and cancels, dispatches,
-// retirements, branch update, flush, then the decode handshake.
+// Order of the events of one cycle: checkpoint takes, dispatches, wakeups and cancels (the
+// busy bits a dispatch reads are those of the previous cycle's end), retirements, branch
+// update, flush, then the decode handshake.
 package tb_elm_rename_model_pkg;
 
   import elm_pkg::*;
