@@ -143,6 +143,7 @@ rtl/fpu/elm_fpu_divsqrt.sv
 rtl/fpu/elm_fpu.sv
 rtl/fpu/elm_fp_exu.sv
 rtl/fpu/elm_fp_exu_f2i.sv
+rtl/fpu/elm_fp_exu_ecc.sv
 rtl/fpu/elm_fp_regfile.sv
 # (end of FPU)
 rtl/biu/elm_biu.sv

@@ -14,7 +14,7 @@ module elm_safety_probe_bind;
       .fault_fatal_i      (fault_fatal_o),
       .inj_i              (safety_inj),
       .race_i             (u_exu.u_ecc.ecc_cpl_v_q && u_exu.br_kill),
-      .race_fp_i          (u_fp_exu.ecc_cpl_v_q && u_fp_exu.br_kill),
+      .race_fp_i          (u_fp_exu.u_ecc.ecc_cpl_v_q && u_fp_exu.br_kill),
       .inj_done_i         (safety_inj_done),
       .core_clk_en_i      (core_clk_en)
   );

@@ -12,10 +12,9 @@
 // divider port (f2i_req_o/f2i_gnt_i, a grant possible in every cycle); the result follows two
 // cycles after the grant (f2i_res_o). f2i_allow_o admits such a uop only when every one in
 // flight has a buffer entry.
-// Register-file ECC: the I1 flags travel with the uop; in EX (M0 for store data) a flag counts
-// when the operand was not bypassed and the uop is live. The oldest flagged uop completes next
-// cycle (ecc_complete_o): refetch on a single-bit error, cause 19 on a double; err_o the lowest
-// flag (not the integer operand's single-bit error: elm_exu reports it with its scrub).
+// Register-file ECC (elm_fp_exu_ecc): the I1 flags travel with the uop and count in EX (M0
+// for store data) for a live, unbypassed operand; the oldest flagged uop is refetched (single)
+// or takes cause 19 (double); the FP file scrubs only the word of the reported read.
 // Kill: by branch mask in every stage, all on flush, from the registered kill of the previous
 // cycle (f2i_res_o this cycle's too). Latency: I1 1, then FMA 4, misc 3. Handshake: f2i_req/gnt.
 module elm_fp_exu
@@ -219,6 +218,8 @@ module elm_fp_exu
   logic      [NumRd-1:0]         rf_double;
   logic      [NumRd-1:0][7:0]    rf_syndrome;
   logic      [NumRd-1:0]         rf_read_used;
+  logic      [NumRd-1:0]         rf_scrub_sel;  // port of the word held for the scrub
+  logic                          rf_scrub_go;   // its error is reported now: write it
   logic      [NumFpWb-1:0]       rf_we;
   elm_preg_t [NumFpWb-1:0]       rf_waddr;
   logic      [NumFpWb-1:0][63:0] rf_wdata;
@@ -259,6 +260,9 @@ module elm_fp_exu
       .rd_single_o  (rf_single),
       .rd_double_o  (rf_double),
       .rd_syndrome_o(rf_syndrome),
+      .rd_scrub_i   (rf_read_used),
+      .scrub_sel_o  (rf_scrub_sel),
+      .scrub_go_i   (rf_scrub_go),
       .inj_i        (inj_i),
       .inj_done_o   (inj_done_o)
   );
@@ -394,62 +398,17 @@ module elm_fp_exu
   assign fp_std_data_o = bypass(sd_preg_q, sd_data_q, bus);
 
   // ---------------------------------------------------------------------------------------
-  // Register-file ECC recovery (the integer execution unit's convention, see the header)
+  // Register-file ECC recovery (elm_fp_exu_ecc)
   // ---------------------------------------------------------------------------------------
-  logic         [NumChk-1:0]      chk_single;
-  logic         [NumChk-1:0]      chk_double;
-  logic         [NumChk-1:0][7:0] chk_syndrome;
-  logic         [NumChk-1:0]      ecc_s_q;
-  logic         [NumChk-1:0]      ecc_d_q;
-  logic         [NumChk-1:0][7:0] ecc_syn_q;
-  elm_preg_t    [NumChk-1:0]      ecc_preg;
-  logic         [NumChk-1:0]      ecc_live;
-  logic         [NumChk-1:0]      ecc_flag;
-  elm_rob_idx_t [NumChk-1:0]      ecc_rob;
-  elm_br_mask_t [NumChk-1:0]      ecc_brm;
-  logic                           ecc_sel_v;
-  elm_rob_idx_t                   ecc_sel_rob;
-  elm_br_mask_t                   ecc_sel_brm;
-  logic                           ecc_sel_dbl;
-  logic                           ecc_cpl_v_q;
-  elm_rob_idx_t                   ecc_cpl_rob_q;
-  elm_br_mask_t                   ecc_cpl_brm_q;
-  logic                           ecc_cpl_dbl_q;
+  elm_preg_t    [NumChk-1:0] ecc_preg;
+  logic         [NumChk-1:0] ecc_live;
+  elm_rob_idx_t [NumChk-1:0] ecc_rob;
+  elm_br_mask_t [NumChk-1:0] ecc_brm;
+  logic                      int_used;  // the integer operand of port 1 in I1
 
-  // I1: the checks of the reads whose operand the uop uses
-  always_comb begin
-    for (int unsigned r = 0; r < NumRd; r++) begin
-      chk_single[r]   = rf_read_used[r] && rf_checked[r] && rf_single[r];
-      chk_double[r]   = rf_read_used[r] && rf_checked[r] && rf_double[r];
-      chk_syndrome[r] = rf_syndrome[r];
-    end
-    chk_single[ChkInt] = iss_valid_i[PortMisc] && (iss_uop_i[PortMisc].rs1_type == RtInt) &&
-        int_check_i.checked && int_check_i.single;
-    chk_double[ChkInt] = iss_valid_i[PortMisc] && (iss_uop_i[PortMisc].rs1_type == RtInt) &&
-        int_check_i.checked && int_check_i.dbl;
-    chk_syndrome[ChkInt] = int_check_i.syndrome;
-  end
+  assign int_used = iss_valid_i[PortMisc] && (iss_uop_i[PortMisc].rs1_type == RtInt);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_s_q <= '0;
-      ecc_d_q <= '0;
-    end else begin
-      ecc_s_q <= chk_single;
-      ecc_d_q <= chk_double;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < NumChk; r++) begin
-      if (chk_single[r] || chk_double[r]) begin
-        ecc_syn_q[r] <= chk_syndrome[r];
-      end
-    end
-  end
-
-  // EX (M0 for the store data): a flag counts for a live uop whose operand was not bypassed.
-  // The integer operand is not bypassed in EX (its value is the I1 read or forward).
+  // EX (M0 for the store data): the consumer of each read
   always_comb begin
     ecc_preg[0]      = ex_uop_q[PortFma].prs1;
     ecc_preg[1]      = ex_uop_q[PortFma].prs2;
@@ -474,91 +433,40 @@ module elm_fp_exu
     ecc_live[RdStd]  = std_live_i && sd_fp_q && !dead(sd_brm_q, kill_mask_q, kill_all_q);
     ecc_rob[RdStd]   = sd_rob_q;
     ecc_brm[RdStd]   = sd_brm_q & ~clear_bit;
-    for (int unsigned r = 0; r < NumChk; r++) begin
-      ecc_flag[r] = (ecc_s_q[r] || ecc_d_q[r]) && ecc_live[r];
-      if (r != ChkInt) begin
-        for (int unsigned w = 0; w < NumFpWb; w++) begin
-          if (bus[w].valid && (bus[w].pdst == ecc_preg[r])) begin
-            ecc_flag[r] = 1'b0;
-          end
-        end
-      end
-    end
   end
 
-  // Error report of the cycle: the lowest slot whose flag counts, one cycle after the read.
-  // A single-bit error of the integer operand is reported by the integer execution unit, with
-  // its scrub of the integer register file (here it only refetches the uop).
-  logic [NumChk-1:0] ecc_rep;
-
-  always_comb begin
-    ecc_rep = ecc_flag;
-    ecc_rep[ChkInt] = ecc_flag[ChkInt] && ecc_d_q[ChkInt];
-  end
-
-  always_comb begin
-    err_o = '0;
-    for (int r = NumChk - 1; r >= 0; r--) begin
-      if (ecc_rep[r]) begin
-        err_o.valid    = 1'b1;
-        err_o.src      = (r == ChkInt) ? ErrSrcIntRf : ErrSrcFpRf;
-        err_o.sev      = ecc_d_q[r] ? SevUncorrected : SevCorrected;
-        err_o.addr     = PaddrW'(ecc_preg[r]);
-        err_o.syndrome = 16'(ecc_syn_q[r]);
-      end
-    end
-  end
-
-  // Oldest flagged uop (a double-bit flag wins over a single-bit flag of the same uop)
-  always_comb begin
-    ecc_sel_v   = 1'b0;
-    ecc_sel_rob = '0;
-    ecc_sel_brm = '0;
-    ecc_sel_dbl = 1'b0;
-    for (int unsigned r = 0; r < NumChk; r++) begin
-      if (ecc_flag[r]) begin
-        if (!ecc_sel_v || elm_rob_older(ecc_rob[r], ecc_sel_rob)) begin
-          ecc_sel_v   = 1'b1;
-          ecc_sel_rob = ecc_rob[r];
-          ecc_sel_brm = ecc_brm[r];
-          ecc_sel_dbl = ecc_d_q[r];
-        end else if (ecc_rob[r] == ecc_sel_rob) begin
-          ecc_sel_dbl = ecc_sel_dbl || ecc_d_q[r];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_cpl_v_q   <= 1'b0;
-      ecc_cpl_brm_q <= '0;
-    end else begin
-      ecc_cpl_v_q   <= ecc_sel_v && !dead(ecc_sel_brm, kill_mask_q, kill_all_q);
-      ecc_cpl_brm_q <= ecc_sel_brm & ~clear_bit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ecc_sel_v) begin
-      ecc_cpl_rob_q <= ecc_sel_rob;
-      ecc_cpl_dbl_q <= ecc_sel_dbl;
-    end
-  end
-
-  always_comb begin
-    ecc_complete_o           = '0;
-    ecc_complete_o.valid     = ecc_cpl_v_q && !dead(ecc_cpl_brm_q, kill_mask_q, kill_all_q);
-    ecc_complete_o.rob_idx   = ecc_cpl_rob_q;
-    ecc_complete_o.exc_valid = ecc_cpl_dbl_q;
-    ecc_complete_o.exc_cause = elm_isa_pkg::ExcHwError;
-    ecc_complete_o.refetch   = !ecc_cpl_dbl_q;
-  end
+  elm_fp_exu_ecc #(
+      .Cfg    (Cfg),
+      .NumRd  (NumRd),
+      .NumFpWb(NumFpWb)
+  ) u_ecc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_used_i     (rf_read_used),
+      .rd_checked_i  (rf_checked),
+      .rd_single_i   (rf_single),
+      .rd_double_i   (rf_double),
+      .rd_syndrome_i (rf_syndrome),
+      .int_used_i    (int_used),
+      .int_check_i   (int_check_i),
+      .use_preg_i    (ecc_preg),
+      .use_live_i    (ecc_live),
+      .use_rob_i     (ecc_rob),
+      .use_br_mask_i (ecc_brm),
+      .bus_i         (bus),
+      .scrub_sel_i   (rf_scrub_sel),
+      .scrub_go_o    (rf_scrub_go),
+      .kill_mask_i   (kill_mask_q),
+      .kill_all_i    (kill_all_q),
+      .clear_bit_i   (clear_bit),
+      .err_o         (err_o),
+      .complete_o    (ecc_complete_o)
+  );
 
 `ifndef SYNTHESIS
   // The race of the test plan on the FP side: a mispredict in the cycle of an ECC completion.
   c_ecc_mispredict :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ecc_cpl_v_q && br_kill);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_ecc.ecc_cpl_v_q && br_kill);
 `endif
 
   // ---------------------------------------------------------------------------------------

@@ -6,8 +6,11 @@
 // I1). Each read of the array is checked by elm_secded_72_64_dec; the flags go out for the
 // error report, the data is used as read (no correction in the read path). A register not
 // written since reset holds no code word and is not checked (written_q). Scrub: the
-// corrected word of the lowest read port with a single-bit error is written back in the next
-// cycle, unless a write port writes that register then (the newer value wins).
+// corrected word of the lowest read port with a single-bit error among rd_scrub_i (reads of
+// live uops, whose error may be reported) is held for one cycle (scrub_sel_o names its port)
+// and written back at the end of that cycle when scrub_go_i says the error report of the
+// cycle is that read's, unless a write port writes the register then (the newer value wins).
+// An error that is not reported is not corrected: it is found again by a later read.
 // Injection: an armed inj_i flips one or two bits of the code word of the next write (to
 // inj_i.idx, or any register with any_idx) on the lowest matching port; inj_done_o pulses.
 // Latency: write at the end of the cycle; reads combinational. Handshake: none.
@@ -36,6 +39,11 @@ module elm_fp_regfile
     output logic      [NumRd-1:0]        rd_single_o,
     output logic      [NumRd-1:0]        rd_double_o,
     output logic      [NumRd-1:0][7:0]   rd_syndrome_o,
+    // Scrub: reads that may be scrubbed; the port of the held word (reads of the last cycle)
+    // and the write of it in this cycle (its error is reported now)
+    input  logic      [NumRd-1:0]        rd_scrub_i,
+    output logic      [NumRd-1:0]        scrub_sel_o,
+    input  logic                         scrub_go_i,
     // Fault injection (one-shot, from the safety unit)
     input  elm_inj_t                     inj_i,
     output logic                         inj_done_o
@@ -87,24 +95,31 @@ module elm_fp_regfile
 
   assign inj_done_o = |inj_hit;
 
-  // Scrub of a corrected single-bit error (one per cycle: the lowest port)
+  // Scrub of a corrected single-bit error (one per cycle: the lowest candidate port), held
+  // for the cycle of its error report
   logic             scrub_valid_q;
+  logic [NumRd-1:0] scrub_sel_q;
   elm_preg_t        scrub_addr_q;
   logic [63:0]      scrub_data_q;
   logic [CodeW-1:0] scrub_code;
   logic             scrub_set;
+  logic             scrub_wr;
+  logic [NumRd-1:0] scrub_sel_d;
   elm_preg_t        scrub_addr_d;
   logic [63:0]      scrub_data_d;
 
   always_comb begin
     scrub_set    = 1'b0;
+    scrub_sel_d  = '0;
     scrub_addr_d = '0;
     scrub_data_d = '0;
     for (int r = NumRd - 1; r >= 0; r--) begin
-      if (rd_checked_o[r] && rd_single_o[r]) begin
-        scrub_set    = 1'b1;
-        scrub_addr_d = raddr_i[r];
-        scrub_data_d = rd_corr[r];
+      if (rd_scrub_i[r] && rd_checked_o[r] && rd_single_o[r]) begin
+        scrub_set      = 1'b1;
+        scrub_sel_d    = '0;
+        scrub_sel_d[r] = 1'b1;
+        scrub_addr_d   = raddr_i[r];
+        scrub_data_d   = rd_corr[r];
       end
     end
   end
@@ -119,10 +134,14 @@ module elm_fp_regfile
 
   always_ff @(posedge clk_i) begin
     if (scrub_set) begin
+      scrub_sel_q  <= scrub_sel_d;
       scrub_addr_q <= scrub_addr_d;
       scrub_data_q <= scrub_data_d;
     end
   end
+
+  assign scrub_sel_o = scrub_valid_q ? scrub_sel_q : '0;
+  assign scrub_wr = scrub_valid_q && scrub_go_i;
 
   elm_secded_72_64_enc u_scrub_enc (
       .data_i(scrub_data_q),
@@ -151,7 +170,7 @@ module elm_fp_regfile
     logic             we;
     logic [CodeW-1:0] wd;
     always_comb begin
-      we = scrub_valid_q && (scrub_addr_q == PregW'(i));
+      we = scrub_wr && (scrub_addr_q == PregW'(i));
       wd = scrub_code;
       for (int unsigned w = 0; w < NumWr; w++) begin
         if (we_i[w] && (waddr_i[w] == PregW'(i))) begin
@@ -206,6 +225,12 @@ module elm_fp_regfile
   end
 
 `ifndef SYNTHESIS
+  a_scrub_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(scrub_sel_o))
+  else $error("elm_fp_regfile: scrub held for two read ports");
+  a_scrub_go_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_go_i |-> scrub_valid_q)
+  else $error("elm_fp_regfile: scrub write without a held word");
   for (genvar a = 0; a < NumWr; a++) begin : gen_sva_a
     for (genvar b = a + 1; b < NumWr; b++) begin : gen_sva_b
       a_one_writer :
