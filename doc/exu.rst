@@ -108,6 +108,18 @@ zero dividend, divide by zero, a dividend magnitude with fewer significant bits 
 divisor's); the Norm/Shift split keeps the leading-zero count and the 128-bit shift in separate
 cycles. One divide in flight; the uop leaves the issue queue at issue and younger uops proceed.
 
+The write-slot request (``div_wb_req_o``, through ``elm_exu_wb``) comes from the divider's
+registers (state Done, not yet granted): the branch resolution and the flush of its cycle do
+not kill it, so that they do not pass through the issue unit's grant, select and wakeups in
+one cycle (``elm_exu`` > ``elm_issue`` failed the Application stitch of ``d1034b0`` on that
+chain; see the issue chapter, Timing across units). A divide killed in the cycle of its
+grant goes idle and writes nothing: the granted slot of the last port stays unused. Its
+wakeup of that cycle names a register that rename frees in the same cycle (checkpoint restore
+or flush) and allocates again only after the kill, with its busy bit set at that allocation;
+every uop woken by it is younger than the killing branch and is killed in the same cycle.
+The FP-to-integer request that shares the slot (FP chapter, Crossings to the integer side)
+likewise carries no kill of its cycle.
+
 Hazards
 -------
 
@@ -144,7 +156,8 @@ Two valids are left without the kill of their cycle, for timing across units:
   the same cycle; the kill is no longer on the path from ``br_update_o`` and ``flush_i`` into
   the multiplier's first stage and the ALUs.
 
-The divider keeps the mask of the divide in flight. A correct resolution in the start cycle
+The divider keeps the mask of the divide in flight; its write-slot request does not carry the
+kill of its cycle (see Divider). A correct resolution in the start cycle
 clears its bit in the mask taken from E1 too (the checkpoint may be reused by a younger
 branch). An idle divider ignores the kill: the mask it holds belongs to an older divide, and
 the starting uop has already passed the E1 kill, so a mispredict or flush in the start cycle
@@ -216,6 +229,20 @@ wakeup withdrawn in M2 (``ld_cancel_i``) kills that consumer in E1, so a select 
 not write back serves only a dead uop. The write-back buses of the ports keep the tag compare.
 An assertion checks the select against the tag compare for every used source of a live uop.
 The address pipes' base and the store data (M0) keep the tag compare of every bus.
+
+Timing across units
+-------------------
+
+Pairs of the Application stitch of ``d1034b0`` (physical chapter, Stitched cores of this
+release) that start in this unit: ``elm_exu`` > ``elm_issue`` and ``elm_exu`` >
+``elm_fp_issue`` (the divider's request, cut as in Divider, and rename's dispatch, cut by its
+registered busy read) and ``elm_exu`` > ``elm_rename`` (the withdrawal into dispatch): see the
+issue chapter, Timing across units. ``elm_exu`` > ``elm_exu`` (-357.1 ps, 61 levels) passes
+through the LSU's load wakeup (the address pipe's M0 uop or the registered resolution, the
+LSU's M0, the wakeup into this unit's load-select registers); that stitch predates the load
+wakeup without the kill of its cycle (LSU chapter, Kill and flush), which took the resolution
+off the chain, and the rest of the chain is the LSU's: no change here. None of these pairs
+was measured after the changes (a stitch of all units was not run).
 
 Not yet built
 -------------

@@ -13,9 +13,10 @@ written with the FPU).
 
 Files: ``rtl/issue/elm_fp_issue.sv`` (wakeup schedule, integer-source table, I1 packets),
 ``rtl/issue/elm_fp_iq.sv`` (queue and select), ``rtl/fpu/elm_fp_exu.sv`` (register read,
-bypass, FPU requests, write-back, completion, register-file ECC recovery),
-``rtl/fpu/elm_fp_exu_f2i.sv`` (its sub-module for the FP-to-integer results: in-flight
-count, eight-entry buffer, write-slot request and the granted result),
+bypass, FPU requests, write-back, completion), ``rtl/fpu/elm_fp_exu_f2i.sv`` (its
+sub-module for the FP-to-integer results: in-flight count, eight-entry buffer, write-slot
+request and the granted result), ``rtl/fpu/elm_fp_exu_ecc.sv`` (its sub-module for the
+register-file ECC recovery: flags, error report, completion, the scrub's write),
 ``rtl/fpu/elm_fp_regfile.sv`` (FP physical register file). Rename of the FP class is in
 ``elm_rename`` (see the rename chapter).
 
@@ -143,7 +144,13 @@ Crossings to the integer side
   buffer has an entry; at one uop per cycle six are in flight or buffered, so the eight
   entries do not hold the stream back. A granted slot blocks the port's single-cycle select of
   that cycle (the slot is the port's write-back register) and a pending request holds off new
-  multiplies, as for the divider.
+  multiplies, as for the divider. The request comes from the buffer's registers and the
+  registered kill of the previous cycle: the resolution and the flush of its cycle do not
+  reach it (a head entry killed in that cycle may be granted; the kill of ``f2i_res_o`` drops
+  its result and the slot stays unused). Its path through the grant, the select and the
+  wakeups no longer continues into rename's dispatch (``elm_fp_exu`` > ``elm_issue`` and
+  ``elm_fp_exu`` > ``elm_fp_issue`` in the Application stitch of ``d1034b0``; the issue
+  chapter, Timing across units).
 * FP loads (FLW, FLD, C.FLD, C.FLDSP) run through the address pipes as integer loads do; the
   load pipe NaN-boxes FLW data and marks the result bus as FP.
 * FP stores (FSW, FSD, C.FSD, C.FSDSP): the memory queue's data part of an FP store waits for
@@ -179,9 +186,14 @@ Register file and errors
 ``elm_fp_regfile`` holds ``Cfg.FpPhysRegs`` registers in flops, each with a (72,64) SECDED
 code. Every register is real (there is no constant FP register). Single values are stored
 NaN-boxed. Reads forward the writes of the same cycle. Every read of the array is checked;
-the first port with an error in a cycle gives an error event (source ``ErrSrcFpRf``) toward
-the safety unit. Correction, scrubbing and the precise hardware-error exception are the
-safety unit's check-and-recover path, as for the integer file.
+an error counts for a read that a live uop uses (see Register-file ECC). Every correction
+is reported: the file holds the corrected word of the lowest such read with a single-bit
+error and writes it back only in the cycle whose error report (source ``ErrSrcFpRf``,
+corrected) is that read's. A read port that no live uop uses (an idle port holding an old
+address, or the read of a source without a register, which reads physical register 0)
+neither reports nor corrects: the error stays until a uop reads the register, or a write
+replaces it. The precise hardware-error exception is the check-and-recover path of the
+safety chapter, as for the integer file.
 
 Assertions
 ----------
@@ -247,12 +259,17 @@ bypassed there and the uop is live. The integer operand of port P1 (FCVT.*.X, FM
 through the FP side's port of the integer file, whose check ``elm_exu`` exports; it is flagged
 with the FP uop. The oldest flagged uop of the cycle gets an ECC completion in the next cycle:
 refetch for a single-bit error (the file has written the corrected word back in the cycle
-after the read, unless a result wrote the register then), exception cause 19 for a double.
+after the read, the cycle of its report, unless a result wrote the register then), exception
+cause 19 for a double. ``elm_fp_exu_ecc`` gives the file its write (``scrub_go``) only when the
+report of the cycle is the held read's, so no word is corrected without a corrected record.
 ``err_o`` carries the lowest counted flag (source FP register file, or integer register file
 for the integer operand) to the safety unit, one cycle after the read. The completion shares
 the ROB's ECC port with the integer side's: the older uop wins (see the safety chapter). The
 file takes the safety unit's one-shot injection (``InjFpRf``) on the next write.
-Tests: ``safety.*.fprf_ecc``, ``safety.*.fprf_inj_spike``.
+Tests: ``safety.*.fprf_ecc``, ``safety.*.fprf_inj_spike`` and ``safety.*.fprf_idle`` (an
+injection into physical register 0, which idle read ports read, must leave a corrected
+record when a uop reads the register; self-checking with the safety CSRs, so without
+Spike).
 
 Not yet built
 -------------

@@ -11,9 +11,11 @@ It drives the I1 issue packets of ``elm_exu`` and the wakeup and cancel lists of
 busy table.
 
 Files: ``elm_issue`` (top), ``elm_int_iq`` (integer queue), ``elm_mem_iq`` (memory queue),
+``elm_mem_iq_src`` (source readiness of the memory queue: address, integer and FP store data),
 ``elm_mem_iq_ssdep`` (store-set dependences of the memory queue),
 ``elm_iq_age_matrix`` (age order and picks), ``elm_iq_src`` (readiness of one entry source),
-``elm_iq_alloc_src`` (readiness of a source entering the queue).
+``elm_iq_alloc_src`` (readiness of a source entering the queue), ``elm_iq_dis_kill_chk``
+(simulation checker of the dispatch after a kill, used by this unit and the FP issue unit).
 
 Structures
 ----------
@@ -48,13 +50,18 @@ Pipeline
 --------
 
 * D2 (allocation): up to ``DecodeWidth`` uops enter the lowest free entries. Each source is
-  ready when the busy bit from rename is clear or a wakeup of the same cycle matches; its mask
+  ready when a wakeup of the same cycle matches or the busy bit from rename is clear; its mask
   is taken from the matching wakeup or from the recent speculative wakeups (port wakeups of the
   last cycle, load wakeups of the last two cycles). A recent wakeup that is already known to
-  be cancelled makes the source wait.
+  be cancelled makes the source wait. The busy bit is rename's registered table: it holds the
+  wakeups and cancels up to the previous cycle, so the wakeups of the dispatch cycle are
+  matched here and its cancels are applied in the next cycle (late cancel, below).
 * I0 (wakeup and select): a request is an entry that is valid, not issued, with both sources
   ready, of a class the port allows this cycle, (for ``serialize`` uops) at the ROB head, and
-  (address parts) not held by a store-set wait.
+  (address parts) not held by a store-set wait. The ROB head is a registered flag per entry,
+  set in the cycle after the ROB's head register names the entry's uop: a serializing uop
+  stays at the head until it issues and completes, so the flag is never stale, and the ROB's
+  head register reaches only that flag, not the select.
   The age matrix grants per port the requester with no older requester; the address pipes
   take the oldest and the second oldest (exactly one older requester), both computed in
   parallel. ``mem_block_i[p]`` takes pipe p out of the pick; the remaining pipe gets the
@@ -132,7 +139,25 @@ withdrawal only the integer ones:
 * ``cancel_o``: the load's own register in its resolve cycle (unless the LSU wakes it again in
   the same cycle), and each port wakeup two cycles after it was sent when its mask was
   cancelled. One withdrawal per port and per load pipe per cycle fits in ``NumWb`` entries.
-  A withdrawal loses against a new wakeup of the same register in the same cycle.
+  A withdrawal loses against a new wakeup of the same register in the same cycle on any port
+  or load pipe: a replayed producer may be selected again on another port in the cycle its
+  earlier wakeup is withdrawn, and its new wakeup must stand (rename's busy table also lets
+  a wakeup win over a cancel of the same cycle).
+
+Late cancel. Rename's dispatch reads the registered busy tables, so a withdrawal sent in cycle
+t marks its register busy for the uops dispatched from t+1 on; a uop dispatched in t may enter
+its queue with that source ready (the busy bit still clear, no recent wakeup covering it: the
+load's own register three cycles after its wakeup, a port wakeup two cycles after it was
+sent). Both issue units register the withdrawals of t (this unit its ``cancel_o`` and the FP
+load withdrawals for FP store data, the FP issue unit its ``fp_cancel_o``), and in t+1 every
+source allocated in t that reads a register of that class and matches one is not ready: it
+waits for the producer's next wakeup, which wins if it comes in t+1. A source allocated in t
+cannot request before t+1, so the late cancel reaches every such uop before its first select
+and costs no cycle. Hazards and why they do not arise: a source woken at allocation by a
+wakeup of t is not withdrawn late (the withdrawal of t loses against that wakeup and is not
+sent); a source that does not read a register of the class (x0, an FP store's integer data
+part, an integer store's FP data part) ignores the late cancel; a source allocated before t
+was covered by the recent wakeups and its mask, or by the busy bit.
 
 Kill and flush
 --------------
@@ -176,6 +201,54 @@ Free entries
 free in t minus the allocations of t. This is a lower bound of the free entries in t+1 (frees
 of t show one cycle later), so a dispatch that obeys it never overflows a queue.
 
+Timing across units
+-------------------
+
+The Application stitch of ``d1034b0`` (physical chapter, Stitched cores of this release)
+failed these pairs through this unit; each is cut in the RTL, none by a timing exception.
+Not measured: the pairs exist only in a stitch of all units, which was not run after the
+change (see the physical chapter for the runs of this release).
+
+* ``elm_exu`` > ``elm_issue`` (-824.0 ps, 67 levels) and ``elm_exu`` > ``elm_fp_issue``
+  (-772.6 ps): the registered branch resolution killed the divider's write-slot request in
+  its cycle; the request drove the grant, the last port's single-cycle select, the wakeups,
+  the withdrawal compare (``cancel_o``), rename's busy read and dispatch, and the queues'
+  allocation and load-speculation masks. Cut twice: the divider's request is taken from its
+  registers (integer execution chapter, Divider), and rename's dispatch reads the registered
+  busy tables (the late cancel above). The chain now ends at the queues' source registers,
+  the withdrawal registers and rename's busy registers. Cost: none on a measured path; a
+  divide killed in the cycle of its grant leaves that write slot unused (one single-cycle
+  select of the last port lost in a kill cycle).
+* ``elm_commit`` > ``elm_issue`` (-591.1 ps), ``elm_commit`` > ``elm_fp_issue`` (-539.6 ps):
+  the flush on the same chain (it also killed the divider's request). The same two cuts.
+* ``elm_rob`` > ``elm_issue`` (-557.5 ps), ``elm_rob`` > ``elm_fp_issue`` (-506.0 ps): the
+  ROB's head register compared with every entry's ROB index in the request of serializing
+  uops, then the select and the same chain. Cut by the registered head flag per entry
+  (Pipeline, I0) and the registered busy read. Cost: one cycle for a serializing uop (CSR
+  access, fence, SC, AMO, LR, privileged instructions, ECALL, EBREAK) that waits in its queue
+  for the head: it requests in the second cycle after the retirement that makes it the head
+  instead of the first. No measured path has a serializing uop; not measured.
+  The ROB's free count (a subtract of its head and tail registers) still reaches dispatch's
+  room check, its valids and the queues' allocation; that path does not pass the select.
+* ``elm_fp_exu`` > ``elm_issue`` (-523.3 ps), ``elm_fp_exu`` > ``elm_fp_issue`` (-471.8 ps):
+  the FP-to-integer write-slot request (from the FP-to-integer buffer's registers and the
+  registered kill of the previous cycle) through the grant, the select, the withdrawal
+  compare and rename's dispatch. Cut by the registered busy read; the request had no
+  resolution or flush of its cycle. Cost: none.
+* ``elm_exu`` > ``elm_rename`` (-188.1 ps, 54 levels): the withdrawal (``cancel_o``) into
+  rename's busy read and dispatch. The busy read is registered: the withdrawal ends at the
+  busy registers. Cost: none (late cancel).
+* ``elm_issue`` > ``elm_issue`` (-155.9 ps), ``elm_issue`` > ``elm_fp_issue`` (-104.5 ps):
+  select, wakeups and withdrawals, rename's busy read, dispatch, the queues' allocation
+  masks. Rename's dispatch no longer applies the wakeups or the withdrawals of its cycle: the
+  path from a select into another allocation is the queue's own wakeup compare of the
+  allocating uop. Cost: none.
+
+No cut adds a stage to the load-to-use path (3 cycles from the load's select to its
+consumer's), to branch resolution to correct-path rename or to the FP load use: the late
+cancel acts in the first cycle in which a new entry could request, and the divider's and the
+FP-to-integer requests keep their timing.
+
 Assertions
 ----------
 
@@ -185,9 +258,10 @@ speculatively ready) operands; no select on a blocked address pipe; divider gran
 request (consecutive grants allowed; ``elm_exu_wb`` checks that the divider drops its request
 after its grant); divide issue only to a free divider; at most one result per
 write-back slot of the multiply/divide port; a load cancel only two cycles after a wakeup of
-the same pipe; no dispatch in the two cycles after a mispredict or a flush; one-hot
-allocation vectors into free entries (age matrix). The free counts are
-``IqCntW`` (6) bits wide; the queue sizes are checked to fit at elaboration.
+the same pipe; no dispatch in the two cycles after a mispredict or a flush
+(``elm_iq_dis_kill_chk``, shared with the FP issue unit); one-hot allocation vectors into
+free entries (age matrix). The free counts are ``IqCntW`` (6) bits wide; the queue sizes are
+checked to fit at elaboration.
 
 Not yet built
 -------------

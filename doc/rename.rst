@@ -13,8 +13,9 @@ a mispredict and the committed state in one cycle on a commit flush.
 Files in ``rtl/rename/``: ``elm_rename.sv`` (top: stage control, D1/D2 register, uop
 assembly), ``elm_rename_group.sv`` (group cut), ``elm_rename_map.sv`` (map tables and their
 checkpoint copies, one per class), ``elm_rename_freelist.sv`` (one per class),
-``elm_rename_ckpt.sv`` (checkpoint allocation and masks), ``elm_rename_busy.sv`` (one per
-class), ``elm_rename_dispatch.sv`` (D2 room check and index assignment).
+``elm_rename_ckpt.sv`` (checkpoint allocation and masks), ``elm_rename_d2.sv`` (the D1/D2
+register, the busy-table reads and the dispatch), ``elm_rename_busy.sv`` (one per class),
+``elm_rename_dispatch.sv`` (D2 room check and index assignment).
 
 Structures
 ----------
@@ -89,7 +90,11 @@ rest in the D0/D1 register with ``start_q`` pointing at it.
 It assigns ``rob_idx = rob_tail_i + s``, and ``ldq_idx``/``stq_idx`` as the tails plus the
 older loads/stores of the group (own entry for a load/store, the other queue's tail for
 ordering), all with wrap bit and compare against the queue size. ``prs*_busy`` are read from
-the busy tables with this cycle's wakeups (clear) and cancels (set, winning) applied. Then
+the registered busy tables: the wakeups and cancels of this cycle count for the uops
+dispatched from the next cycle on. The issue queues match the wakeups of the dispatch cycle
+themselves and apply its cancels to the uops dispatched in it one cycle later (the issue
+chapter, Load speculation and replay: late cancel), so that no select, wakeup or withdrawal
+of the issue units reaches the dispatch or the queues' allocation in its cycle. Then
 ``dis_rob_valid_o`` is raised for every uop and ``dis_int/mem/fp_valid_o`` by ``iq``; the
 receivers write at the clock edge. The outputs are combinational from the D1/D2 register and
 the free counts; the receivers must count a dispatch in their free counts of the next cycle.
@@ -123,7 +128,10 @@ Busy table
 ----------
 
 Set at allocation (D1), cleared by a wakeup of its tag, set again by a cancel. Both arrive on
-``wakeup_i``/``cancel_i`` with their class in the ``fp`` bit. A commit flush clears every bit:
+``wakeup_i``/``cancel_i`` with their class in the ``fp`` bit; they update the table at the end
+of their cycle, and dispatch reads the table as registered. A wakeup wins over a cancel of
+the same register in the same cycle (the value is scheduled again; the issue units do not
+send such a cancel), an allocation over both. A commit flush clears every bit:
 registers of the committed map hold retired values, all others are free and are set again
 when allocated. The issue unit must not send a wakeup or cancel for a uop that has been
 killed, since its register may be reallocated.
@@ -167,9 +175,9 @@ Assertions
   reset inputs serve only these checks): a dispatched group within the free counts of the
   ROB, each issue queue and the load and store queues (counted independently of the room
   logic), at most one issue queue per uop, a uop with a functional unit names a queue.
-* Busy tables: a flush clears every bit, an allocated or cancelled register reads busy in
-  the next cycle, register 0 of the integer class is never busy, allocations in range and
-  distinct within a cycle.
+* Busy tables: a flush clears every bit, an allocated register, or a cancelled one not woken
+  in the same cycle, reads busy in the next cycle, register 0 of the integer class is never
+  busy, allocations in range and distinct within a cycle.
 * Decode side: the decode group is held until ``dec_ready_o``; a split group keeps its rest.
 
 FP class
@@ -195,10 +203,15 @@ cancels, random mispredicts and flushes, random issue-queue room) ran 20,000 cyc
 configuration on a fixed seed with all assertions on and random initial state, and passed;
 it checks every dispatched uop's ``prs``, ``old_pdst``, ``pdst`` uniqueness, busy bits,
 ``br_mask``, ``br_tag`` against ``ckpt_take_o``, queue indices and the dispatch decision.
-The committed unit testbench is still to be written from the specification.
+The unit testbench (``rename.app``, ``rename.mgmt``: ``tb_elm_rename`` against its reference
+model, 20,000 cycles per configuration) checks every dispatched uop's busy bits against the
+model's busy state before the wakeups and cancels of the dispatch cycle.
 
 Not yet built
 -------------
 
-* Timing has not been measured by synthesis. The longest D1 path is expected to be: head
-  pointer + k, 96:1 free-list read, pdst select, map and checkpoint write mux.
+* Timing across units: the issue units' withdrawals (``elm_exu`` > ``elm_rename`` and the
+  pairs into the issue units through dispatch, Application stitch of ``d1034b0``) no longer
+  reach dispatch (see the issue chapter, Timing across units); not measured in a stitch
+  after the change. The longest D1 path is expected to be: head pointer + k, 96:1 free-list
+  read, pdst select, map and checkpoint write mux.

@@ -65,6 +65,7 @@ rtl/decode/elm_decode_slot.sv
 rtl/rename/elm_rename.sv
 rtl/rename/elm_rename_busy.sv
 rtl/rename/elm_rename_ckpt.sv
+rtl/rename/elm_rename_d2.sv
 rtl/rename/elm_rename_dispatch.sv
 rtl/rename/elm_rename_freelist.sv
 rtl/rename/elm_rename_group.sv
@@ -86,9 +87,11 @@ rtl/issue/elm_fp_issue.sv
 rtl/issue/elm_int_iq.sv
 rtl/issue/elm_iq_age_matrix.sv
 rtl/issue/elm_iq_alloc_src.sv
+rtl/issue/elm_iq_dis_kill_chk.sv
 rtl/issue/elm_iq_src.sv
 rtl/issue/elm_issue.sv
 rtl/issue/elm_mem_iq_ssdep.sv
+rtl/issue/elm_mem_iq_src.sv
 rtl/issue/elm_mem_iq.sv
 rtl/exu/elm_alu.sv
 rtl/exu/elm_div.sv

@@ -1,10 +1,11 @@
 // elm_fp_exu_f2i: FP-to-integer results of the misc pipe and their integer write slot.
 // A misc response with an integer destination (conversions, moves, compares and classify to
 // the integer file) enters an eight-entry circular buffer in response order; its oldest live
-// entry requests the write slot of the integer multiplier/divider port (f2i_req_o). A grant (f2i_gnt_i) pops the
-// entry, whose result reaches the integer write-back register two cycles later (f2i_res_o);
-// grants may come in consecutive cycles, one result per cycle. The depth covers a uop per
-// cycle: I1, EX, FpMiscLatency stages and one buffer entry are in flight at once.
+// entry requests the write slot of the integer multiplier/divider port (f2i_req_o, from the
+// buffer's registers and the registered kill). A grant (f2i_gnt_i) pops the entry, whose
+// result reaches the integer write-back register two cycles later (f2i_res_o); grants may
+// come in consecutive cycles. The depth covers a uop per cycle: I1, EX, FpMiscLatency stages
+// and one buffer entry are in flight at once.
 // Admission: f2i_allow_o admits a new such uop in the FP issue unit only when every uop in
 // flight (I1, EX and the misc stages after EX, counted in a shadow pipe) and every buffer
 // entry fit the buffer, so that a response never finds it full.

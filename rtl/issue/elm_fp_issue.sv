@@ -483,25 +483,15 @@ module elm_fp_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sel_valid[PortMisc] && (sel_uop[PortMisc].fu == FuFdiv)) |-> allow_div)
   else $error("elm_fp_issue: divide issued to a busy unit");
-  // A load killed in M0 still wakes (elm_lsu_pipe): its register is free, and no uop is
-  // dispatched, in the two cycles of the recent load wakeups after the kill.
-  logic sva_kill;
-  logic sva_kill_q1;
-  logic sva_kill_q2;
-  assign sva_kill = br_kill || flush_i.valid;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_kill_q1 <= 1'b0;
-      sva_kill_q2 <= 1'b0;
-    end else begin
-      sva_kill_q1 <= sva_kill;
-      sva_kill_q2 <= sva_kill_q1;
-    end
-  end
-  a_no_dis_after_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sva_kill_q1 || sva_kill_q2) |-> !(dis_fp_valid_i != '0))
-  else $error("elm_fp_issue: dispatch within two cycles of a mispredict or a flush");
+  // No dispatch in the two cycles after a mispredict or a flush (killed loads still wake)
+  elm_iq_dis_kill_chk #(
+      .Unit("elm_fp_issue")
+  ) u_dis_kill_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .kill_i(br_kill || flush_i.valid),
+      .dis_i (dis_fp_valid_i != '0)
+  );
   for (genvar p = 0; p < A; p++) begin : gen_sva_ld
     a_cancel_after_wakeup :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,7 +7,8 @@
 // two oldest ready ALU uops issue together whatever their order of dispatch. An entry stays
 // allocated after select until its load speculation resolves: it is freed when the mask ages
 // out and returns to waiting when a load it depends on is cancelled. Serializing uops request
-// only at the ROB head (one cycle after the ROB's head register names them). A mispredict kills entries by branch mask, a flush kills all.
+// only at the ROB head (one cycle after the ROB's head register names them). A mispredict
+// kills entries by branch mask, a flush kills all.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
 // Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
 module elm_int_iq

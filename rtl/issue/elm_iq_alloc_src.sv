@@ -3,7 +3,7 @@
 // previous cycle. A wakeup of this cycle makes the source ready (it wins over the busy bit);
 // a cancel of this cycle is applied in the next cycle by the entry (elm_iq_src, late
 // cancel). A register that the busy table shows ready may still carry load speculation: it
-// was woken in the last cycles by a speculative wakeup. It is compared with this cycle's wakeups and with the recent
+// was woken in the last cycles by a speculative wakeup. It is compared with the recent
 // speculative wakeups (port wakeups of the last cycle, load wakeups of the last two) to
 // inherit their mask; a recent wakeup already known to be cancelled (dead) makes the source
 // wait for the producer's next wakeup.

@@ -1,16 +1,16 @@
 // elm_mem_iq: memory issue queue (Cfg.MemIqEntries entries) for loads, stores and AMOs.
 // Every entry has an address part (waits for prs1, issues to an address pipe) and, for
 // store data (stores, SC and AMOs with an integer rs2, FP stores), a data part (waits for
-// prs2, issues to the store-data port); the entry leaves when both parts are issued and their load
-// speculation is resolved. Age order is kept by an age matrix: the address pipes take the
-// oldest and second-oldest ready address parts, the store-data port the oldest ready data
-// part. mem_block_i[p] keeps pipe p free for the LSU in the next cycle's select; the other
-// pipe then takes the oldest.
-// Serializing uops request only at the ROB head; a load or store predicted dependent on a
-// store of its store set requests only after that store's address select (elm_mem_iq_ssdep). Kill by branch mask and flush as in the
-// integer queue. FP store data (rs2 in the FP file) waits for an FP wakeup of prs2; an FP
-// load's wakeup is speculative like an integer load's, so the FP data source carries a load-
-// speculation mask too (recent FP load wakeups at dispatch, fp_rc_*) and replays on a cancel.
+// prs2, issues to the store-data port); the entry leaves when both parts are issued and
+// their load speculation is resolved. Age order is kept by an age matrix: the address pipes
+// take the oldest and second-oldest ready address parts, the store-data port the oldest
+// ready data part. mem_block_i[p] keeps pipe p free for the LSU in the next cycle's select;
+// the other pipe then takes the oldest. Serializing uops request only at the ROB head (one
+// cycle after the ROB's head register names them); a load or store predicted dependent on a
+// store of its store set requests only after that store's address select (elm_mem_iq_ssdep).
+// Source readiness (elm_mem_iq_src): FP store data waits for an FP wakeup of prs2 and, as an
+// FP load's wakeup is speculative, carries a load-speculation mask and replays on a cancel.
+// Kill by branch mask and flush as in the integer queue.
 // Latency: allocation in t, select from t+1; a wakeup in t allows select in t+1.
 // Handshake: dispatch obeys free_o (a registered lower bound of the free entries).
 module elm_mem_iq
@@ -119,10 +119,12 @@ module elm_mem_iq
   logic         [SpecW-1:0] d_spec_q [N];
   elm_br_mask_t             brm_q   [N];
 
-  logic         [N-1:0]     s1_rdy;
-  logic         [N-1:0]     s2_rdy;
-  logic         [SpecW-1:0] s1_spec [N];
-  logic         [SpecW-1:0] s2_spec [N];
+  logic         [N-1:0]            s1_rdy;
+  logic         [N-1:0]            s2_rdy;
+  logic         [N-1:0]            fpd_rdy;
+  logic         [N-1:0][SpecW-1:0] s1_spec;
+  logic         [N-1:0][SpecW-1:0] s2_spec;
+  logic         [N-1:0][SpecW-1:0] fpd_spec;
 
   // ---------------------------------------------------------------------------------------
   // Allocation
@@ -132,10 +134,6 @@ module elm_mem_iq
   logic [W-1:0][N-1:0]        alloc_vec;
   logic [N-1:0]               alloc_any;
   logic [N-1:0][W-1:0]        alloc_slot;
-  logic [W-1:0]               slot_rdy1;
-  logic [W-1:0]               slot_rdy2;
-  logic [W-1:0][SpecW-1:0]    slot_spec1;
-  logic [W-1:0][SpecW-1:0]    slot_spec2;
 
   always_comb begin
     logic [SlotCntW-1:0] acc;
@@ -172,187 +170,80 @@ module elm_mem_iq
     end
   end
 
-  for (genvar s = 0; s < W; s++) begin : gen_alloc_src
-    elm_iq_alloc_src #(
-        .NumWb(NumWb),
-        .NumRc(NumRc),
-        .SpecW(SpecW)
-    ) u_src1 (
-        .needed_i  ((dis_uop_i[s].rs1_type == RtInt) && (dis_uop_i[s].prs1 != '0)),
-        .preg_i    (dis_uop_i[s].prs1),
-        .busy_i    (dis_uop_i[s].prs1_busy),
-        .wk_valid_i(wk_valid_i),
-        .wk_pdst_i (wk_pdst_i),
-        .wk_spec_i (wk_spec_i),
-        .rc_valid_i(rc_valid_i),
-        .rc_pdst_i (rc_pdst_i),
-        .rc_spec_i (rc_spec_i),
-        .rc_dead_i (rc_dead_i),
-        .rdy_o     (slot_rdy1[s]),
-        .spec_o    (slot_spec1[s])
-    );
-    elm_iq_alloc_src #(
-        .NumWb(NumWb),
-        .NumRc(NumRc),
-        .SpecW(SpecW)
-    ) u_src2 (
-        .needed_i  (has_data(dis_uop_i[s].rs2_type, dis_uop_i[s].fu) && (dis_uop_i[s].prs2 != '0)),
-        .preg_i    (dis_uop_i[s].prs2),
-        .busy_i    (dis_uop_i[s].prs2_busy),
-        .wk_valid_i(wk_valid_i),
-        .wk_pdst_i (wk_pdst_i),
-        .wk_spec_i (wk_spec_i),
-        .rc_valid_i(rc_valid_i),
-        .rc_pdst_i (rc_pdst_i),
-        .rc_spec_i (rc_spec_i),
-        .rc_dead_i (rc_dead_i),
-        .rdy_o     (slot_rdy2[s]),
-        .spec_o    (slot_spec2[s])
-    );
-  end
-
-  elm_uop_t             ent_new_uop [N];
-  logic     [N-1:0]     ent_new_rdy1;
-  logic     [N-1:0]     ent_new_rdy2;
-  logic     [SpecW-1:0] ent_new_spec1 [N];
-  logic     [SpecW-1:0] ent_new_spec2 [N];
+  elm_uop_t ent_new_uop[N];
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
-      ent_new_uop[e]   = '0;
-      ent_new_rdy1[e]  = 1'b0;
-      ent_new_rdy2[e]  = 1'b0;
-      ent_new_spec1[e] = '0;
-      ent_new_spec2[e] = '0;
+      ent_new_uop[e] = '0;
       for (int unsigned s = 0; s < W; s++) begin
         if (alloc_slot[e][s]) begin
           ent_new_uop[e] |= dis_uop_i[s];
-          ent_new_rdy1[e] |= slot_rdy1[s];
-          ent_new_rdy2[e] |= slot_rdy2[s];
-          ent_new_spec1[e] |= slot_spec1[s];
-          ent_new_spec2[e] |= slot_spec2[s];
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Sources: prs1 for the address, prs2 for store data
+  // Sources: prs1 for the address, prs2 for store data (integer or FP), elm_mem_iq_src
   // ---------------------------------------------------------------------------------------
-  for (genvar e = 0; e < N; e++) begin : gen_ent_src
-    elm_iq_src #(
-        .NumWb   (NumWb),
-        .NumPipes(A),
-        .NumLc   (NumWb)
-    ) u_src1 (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .preg_i      (uop_q[e].prs1),
-        .alloc_i     (alloc_any[e]),
-        .alloc_rdy_i (ent_new_rdy1[e]),
-        .alloc_spec_i(ent_new_spec1[e]),
-        .wk_valid_i  (wk_valid_i),
-        .wk_pdst_i   (wk_pdst_i),
-        .wk_spec_i   (wk_spec_i),
-        .ldc_i       (ldc_i),
-        .lc_need_i   ((uop_q[e].rs1_type == RtInt)),
-        .lc_valid_i  (lc_valid_i),
-        .lc_pdst_i   (lc_pdst_i),
-        .rdy_o       (s1_rdy[e]),
-        .spec_o      (s1_spec[e])
-    );
-    elm_iq_src #(
-        .NumWb   (NumWb),
-        .NumPipes(A),
-        .NumLc   (NumWb)
-    ) u_src2 (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .preg_i      (uop_q[e].prs2),
-        .alloc_i     (alloc_any[e]),
-        .alloc_rdy_i (ent_new_rdy2[e]),
-        .alloc_spec_i(ent_new_spec2[e]),
-        .wk_valid_i  (wk_valid_i),
-        .wk_pdst_i   (wk_pdst_i),
-        .wk_spec_i   (wk_spec_i),
-        .ldc_i       (ldc_i),
-        .lc_need_i   (has_data(uop_q[e].rs2_type, uop_q[e].fu)),
-        .lc_valid_i  (lc_valid_i),
-        .lc_pdst_i   (lc_pdst_i),
-        .rdy_o       (s2_rdy[e]),
-        .spec_o      (s2_spec[e])
-    );
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // FP store data: prs2 in the FP file, woken by the FP wakeups (an FP load's speculatively);
-  // at dispatch the busy bit and the recent FP load wakeups give its state. Integer data parts
-  // are always FP-ready.
-  // ---------------------------------------------------------------------------------------
-  logic [N-1:0]            fpd_rdy;
-  logic [SpecW-1:0]        fpd_spec [N];
-  logic [W-1:0]            slot_fpd_rdy;
-  logic [W-1:0][SpecW-1:0] slot_fpd_spec;
-  logic [N-1:0]            ent_new_fpd_rdy;
-  logic [SpecW-1:0]        ent_new_fpd_spec [N];
-
-  for (genvar s = 0; s < W; s++) begin : gen_alloc_fpd
-    elm_iq_alloc_src #(
-        .NumWb(NumFpWk),
-        .NumRc(NumFpRc),
-        .SpecW(SpecW)
-    ) u_fpd (
-        .needed_i  (has_fp_data(dis_uop_i[s].rs2_type, dis_uop_i[s].fu)),
-        .preg_i    (dis_uop_i[s].prs2),
-        .busy_i    (dis_uop_i[s].prs2_busy),
-        .wk_valid_i(fp_wk_valid_i),
-        .wk_pdst_i (fp_wk_pdst_i),
-        .wk_spec_i (fp_wk_spec_i),
-        .rc_valid_i(fp_rc_valid_i),
-        .rc_pdst_i (fp_rc_pdst_i),
-        .rc_spec_i (fp_rc_spec_i),
-        .rc_dead_i ('0),
-        .rdy_o     (slot_fpd_rdy[s]),
-        .spec_o    (slot_fpd_spec[s])
-    );
-  end
+  elm_preg_t [N-1:0] ent_prs1;
+  elm_preg_t [N-1:0] ent_prs2;
+  logic      [N-1:0] ent_need1;
+  logic      [N-1:0] ent_need2;
+  logic      [N-1:0] ent_need_fpd;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
-      ent_new_fpd_rdy[e]  = 1'b0;
-      ent_new_fpd_spec[e] = '0;
-      for (int unsigned s = 0; s < W; s++) begin
-        if (alloc_slot[e][s]) begin
-          ent_new_fpd_rdy[e] |= slot_fpd_rdy[s];
-          ent_new_fpd_spec[e] |= slot_fpd_spec[s];
-        end
-      end
+      ent_prs1[e]     = uop_q[e].prs1;
+      ent_prs2[e]     = uop_q[e].prs2;
+      ent_need1[e]    = uop_q[e].rs1_type == RtInt;
+      ent_need2[e]    = has_data(uop_q[e].rs2_type, uop_q[e].fu);
+      ent_need_fpd[e] = has_fp_data(uop_q[e].rs2_type, uop_q[e].fu);
     end
   end
 
-  for (genvar e = 0; e < N; e++) begin : gen_ent_fpd
-    elm_iq_src #(
-        .NumWb   (NumFpWk),
-        .NumPipes(A),
-        .NumLc   (A)
-    ) u_fpd (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .preg_i      (uop_q[e].prs2),
-        .alloc_i     (alloc_any[e]),
-        .alloc_rdy_i (ent_new_fpd_rdy[e]),
-        .alloc_spec_i(ent_new_fpd_spec[e]),
-        .wk_valid_i  (fp_wk_valid_i),
-        .wk_pdst_i   (fp_wk_pdst_i),
-        .wk_spec_i   (fp_wk_spec_i),
-        .ldc_i       (ldc_i),
-        .lc_need_i   (has_fp_data(uop_q[e].rs2_type, uop_q[e].fu)),
-        .lc_valid_i  (fp_lc_valid_i),
-        .lc_pdst_i   (fp_lc_pdst_i),
-        .rdy_o       (fpd_rdy[e]),
-        .spec_o      (fpd_spec[e])
-    );
-  end
+  elm_mem_iq_src #(
+      .Cfg    (Cfg),
+      .NumWb  (NumWb),
+      .NumRc  (NumRc),
+      .NumFpWk(NumFpWk),
+      .NumFpRc(NumFpRc)
+  ) u_src (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dis_uop_i     (dis_uop_i),
+      .alloc_slot_i  (alloc_slot),
+      .alloc_any_i   (alloc_any),
+      .ent_prs1_i    (ent_prs1),
+      .ent_prs2_i    (ent_prs2),
+      .ent_need1_i   (ent_need1),
+      .ent_need2_i   (ent_need2),
+      .ent_need_fpd_i(ent_need_fpd),
+      .wk_valid_i    (wk_valid_i),
+      .wk_pdst_i     (wk_pdst_i),
+      .wk_spec_i     (wk_spec_i),
+      .rc_valid_i    (rc_valid_i),
+      .rc_pdst_i     (rc_pdst_i),
+      .rc_spec_i     (rc_spec_i),
+      .rc_dead_i     (rc_dead_i),
+      .fp_wk_valid_i (fp_wk_valid_i),
+      .fp_wk_pdst_i  (fp_wk_pdst_i),
+      .fp_wk_spec_i  (fp_wk_spec_i),
+      .fp_rc_valid_i (fp_rc_valid_i),
+      .fp_rc_pdst_i  (fp_rc_pdst_i),
+      .fp_rc_spec_i  (fp_rc_spec_i),
+      .ldc_i         (ldc_i),
+      .lc_valid_i    (lc_valid_i),
+      .lc_pdst_i     (lc_pdst_i),
+      .fp_lc_valid_i (fp_lc_valid_i),
+      .fp_lc_pdst_i  (fp_lc_pdst_i),
+      .s1_rdy_o      (s1_rdy),
+      .s1_spec_o     (s1_spec),
+      .s2_rdy_o      (s2_rdy),
+      .s2_spec_o     (s2_spec),
+      .fpd_rdy_o     (fpd_rdy),
+      .fpd_spec_o    (fpd_spec)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Select (I0)

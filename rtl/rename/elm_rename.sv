@@ -1,9 +1,10 @@
 // elm_rename: register rename (D1) and dispatch (D2) of up to Cfg.DecodeWidth uops a cycle.
 // D1 renames the uops of the D0/D1 register: map-table reads with intra-group dependences,
 // free-list pops, busy bits set for the new registers, at most one checkpoint (the first
-// needs_ckpt uop; a second waits a cycle), result into the D1/D2 register. D2 dispatches the
-// whole D1/D2 group to the ROB, the issue queues and the load/store queues when all have
-// room. Latency: a group renamed in cycle t dispatches in t+1 at the earliest.
+// needs_ckpt uop; a second waits a cycle), result into the D1/D2 register. D2 (elm_rename_d2)
+// dispatches the whole D1/D2 group to the ROB, the issue queues and the load/store queues
+// when all have room, with the registered busy bits of its sources.
+// Latency: a group renamed in cycle t dispatches in t+1 at the earliest.
 // Handshakes: dec_valid_i/dec_ready_o take the decode group when its last uop renames;
 // dispatch has no ready: the free counts are checked before the dis_*_valid_o pulses.
 // Stalls (D1): D1/D2 occupied and not dispatching; fewer free registers of a class than the
@@ -210,13 +211,10 @@ module elm_rename
   // D1: stall and progress
   // -----------------------------------------------------------------------------------------
   logic regs_ok;
-  logic d2_accept;
+  logic d2_accept;  // the D1/D2 register is empty or dispatches in this cycle
   logic d1_fire;
-  logic d2_fire;
-  logic [Width-1:0] d2_valid_q;
 
   assign regs_ok = (32'(int_need) <= 32'(int_free_cnt)) && (32'(fp_need) <= 32'(fp_free_cnt));
-  assign d2_accept = !d2_valid_q[0] || d2_fire;
   assign d1_fire = sel[0] && regs_ok && d2_accept && !kill;
   assign ckpt_take = d1_fire && ckpt_in_grp;
   assign dec_ready_o = !dec_valid_i[0] || (d1_fire && rest_done);
@@ -434,151 +432,50 @@ module elm_rename
   end
 
   // -----------------------------------------------------------------------------------------
-  // D1/D2 register
+  // D1/D2 register and D2 dispatch (elm_rename_d2)
   // -----------------------------------------------------------------------------------------
-  elm_uop_t     [Width-1:0] d2_uop_q;
-  elm_br_mask_t [Width-1:0] d2_mask_q;  // kept apart: updated by branch resolutions
-  logic         [Width-1:0] d2_valid_d;
-  elm_br_mask_t             resolve_bit;
-
-  assign resolve_bit = resolve ? (elm_br_mask_t'(1) << br_update_i.ckpt) : '0;
-
-  always_comb begin
-    d2_valid_d = d2_valid_q;
-    if (kill) begin
-      d2_valid_d = '0;
-    end else if (d1_fire) begin
-      d2_valid_d = sel;
-    end else if (d2_fire) begin
-      d2_valid_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d2_valid_q <= '0;
-    end else begin
-      d2_valid_q <= d2_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (d1_fire) begin
-      d2_uop_q <= ren_uop;
-    end
-  end
-
-  // active_mask already excludes a checkpoint resolved in this cycle
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < Width; s++) begin
-      if (d1_fire) begin
-        d2_mask_q[s] <= ren_uop[s].br_mask;
-      end else if (resolve) begin
-        d2_mask_q[s] <= d2_mask_q[s] & ~resolve_bit;
-      end
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------
-  // D2: busy-table reads and dispatch
-  // -----------------------------------------------------------------------------------------
-  elm_uop_t  [Width-1:0]   d2_uop;  // register content with the current mask
-  elm_preg_t [3*Width-1:0] busy_rd_preg;
-  logic      [3*Width-1:0] int_busy;
-  logic      [3*Width-1:0] fp_busy;
-  logic      [Width-1:0]   prs1_busy;
-  logic      [Width-1:0]   prs2_busy;
-  logic      [Width-1:0]   prs3_busy;
-
-  function automatic logic busy_sel(elm_rtype_e t, logic int_b, logic fp_b);
-    return ((t == RtInt) && int_b) || ((t == RtFp) && fp_b);
-  endfunction
-
-  for (genvar s = 0; s < Width; s++) begin : gen_d2
-    always_comb begin
-      d2_uop[s] = d2_uop_q[s];
-      d2_uop[s].br_mask = d2_mask_q[s] & ~resolve_bit;
-    end
-    assign busy_rd_preg[3*s] = d2_uop_q[s].prs1;
-    assign busy_rd_preg[3*s+1] = d2_uop_q[s].prs2;
-    assign busy_rd_preg[3*s+2] = d2_uop_q[s].prs3;
-    assign prs1_busy[s] = busy_sel(d2_uop_q[s].rs1_type, int_busy[3*s], fp_busy[3*s]);
-    assign prs2_busy[s] = busy_sel(d2_uop_q[s].rs2_type, int_busy[3*s+1], fp_busy[3*s+1]);
-    assign prs3_busy[s] = busy_sel(d2_uop_q[s].rs3_type, int_busy[3*s+2], fp_busy[3*s+2]);
-  end
-
-  logic      [Width-1:0] int_alloc_en;
-  logic      [Width-1:0] fp_alloc_en;
-
-  assign int_alloc_en = d1_fire ? (int_dst & sel) : '0;
-  assign fp_alloc_en = d1_fire ? (fp_dst & sel) : '0;
-
-  elm_rename_busy #(
-      .NumPregs(Cfg.IntPhysRegs),
-      .NumRead (3 * Width),
-      .NumAlloc(Width),
-      .NumWb   (NumWb),
-      .IsFp    (1'b0),
-      .ZeroReg (1'b1)
-  ) u_int_busy (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_en_i  (int_alloc_en),
-      .alloc_preg_i(pdst),
-      .wakeup_i    (wakeup_i),
-      .cancel_i    (cancel_i),
-      .flush_i     (flush),
-      .rd_preg_i   (busy_rd_preg),
-      .rd_busy_o   (int_busy)
-  );
-
-  elm_rename_busy #(
-      .NumPregs(Cfg.FpPhysRegs),
-      .NumRead (3 * Width),
-      .NumAlloc(Width),
-      .NumWb   (NumFpWb),
-      .IsFp    (1'b1),
-      .ZeroReg (1'b0)
-  ) u_fp_busy (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_en_i  (fp_alloc_en),
-      .alloc_preg_i(pdst),
-      .wakeup_i    (fp_wakeup_i),
-      .cancel_i    (fp_cancel_i),
-      .flush_i     (flush),
-      .rd_preg_i   (busy_rd_preg),
-      .rd_busy_o   (fp_busy)
-  );
-
-  elm_rename_dispatch #(
-      .Cfg(Cfg)
-  ) u_dispatch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .valid_i        (d2_valid_q),
-      .uop_i          (d2_uop),
-      .prs1_busy_i    (prs1_busy),
-      .prs2_busy_i    (prs2_busy),
-      .prs3_busy_i    (prs3_busy),
-      .kill_i         (kill),
-      .rob_tail_i     (rob_tail_i),
-      .rob_free_i     (rob_free_i),
-      .int_iq_free_i  (int_iq_free_i),
-      .mem_iq_free_i  (mem_iq_free_i),
-      .fp_iq_free_i   (fp_iq_free_i),
-      .ldq_tail_i     (ldq_tail_i),
-      .ldq_free_i     (ldq_free_i),
-      .stq_tail_i     (stq_tail_i),
-      .stq_free_i     (stq_free_i),
-      .fire_o         (d2_fire),
-      .dis_uop_o      (dis_uop_o),
-      .dis_rob_valid_o(dis_rob_valid_o),
-      .dis_int_valid_o(dis_int_valid_o),
-      .dis_mem_valid_o(dis_mem_valid_o),
-      .dis_fp_valid_o (dis_fp_valid_o),
-      .stall_rob_o    (stall_rob_o),
-      .stall_iq_o     (stall_iq_o)
+  elm_rename_d2 #(
+      .Cfg    (Cfg),
+      .NumWb  (NumWb),
+      .NumFpWb(NumFpWb)
+  ) u_d2 (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .d1_fire_i        (d1_fire),
+      .sel_i            (sel),
+      .ren_uop_i        (ren_uop),
+      .int_alloc_i      (int_dst & sel),
+      .fp_alloc_i       (fp_dst & sel),
+      .pdst_i           (pdst),
+      .accept_o         (d2_accept),
+      .kill_i           (kill),
+      .resolve_i        (resolve),
+      .resolve_ckpt_i   (br_update_i.ckpt),
+      .flush_i          (flush),
+      .mispredict_i     (mispredict),
+      .mispredict_ckpt_i(br_update_i.ckpt),
+      .br_valid_i       (br_update_i.valid),
+      .active_mask_i    (active_mask),
+      .wakeup_i         (wakeup_i),
+      .cancel_i         (cancel_i),
+      .fp_wakeup_i      (fp_wakeup_i),
+      .fp_cancel_i      (fp_cancel_i),
+      .rob_tail_i       (rob_tail_i),
+      .rob_free_i       (rob_free_i),
+      .int_iq_free_i    (int_iq_free_i),
+      .mem_iq_free_i    (mem_iq_free_i),
+      .fp_iq_free_i     (fp_iq_free_i),
+      .ldq_tail_i       (ldq_tail_i),
+      .ldq_free_i       (ldq_free_i),
+      .stq_tail_i       (stq_tail_i),
+      .stq_free_i       (stq_free_i),
+      .dis_uop_o        (dis_uop_o),
+      .dis_rob_valid_o  (dis_rob_valid_o),
+      .dis_int_valid_o  (dis_int_valid_o),
+      .dis_mem_valid_o  (dis_mem_valid_o),
+      .dis_fp_valid_o   (dis_fp_valid_o),
+      .stall_rob_o      (stall_rob_o),
+      .stall_iq_o       (stall_iq_o)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -608,52 +505,6 @@ module elm_rename
   a_ckpt_take_needs_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_take_o.valid |-> d1_fire)
   else $error("elm_rename: checkpoint taken without a rename");
-
-  a_dis_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((dis_rob_valid_o & (dis_rob_valid_o + 1'b1)) == '0) &&
-      (((dis_int_valid_o | dis_mem_valid_o | dis_fp_valid_o) & ~dis_rob_valid_o) == '0))
-  else $error("elm_rename: dispatch slots not contiguous or queue slot without ROB slot");
-
-  a_no_dispatch_on_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) kill |-> (dis_rob_valid_o == '0))
-  else $error("elm_rename: dispatch in a mispredict or flush cycle");
-
-  for (genvar s = 0; s < Width; s++) begin : gen_chk_slot
-    // Every uop held here is younger than every executing branch: it carries all
-    // unresolved checkpoints, so a mispredict kills all of D1/D2
-    a_mask_has_ckpt :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mispredict && d2_valid_q[s] |-> d2_mask_q[s][br_update_i.ckpt])
-    else $error("elm_rename: uop in D2 does not depend on the mispredicted branch");
-
-    a_mask_allocated :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        d2_valid_q[s] && !br_update_i.valid |-> ((d2_mask_q[s] & ~active_mask) == '0))
-    else $error("elm_rename: uop in D2 names a free checkpoint");
-
-    // Dispatch index uniqueness within the group
-    for (genvar t = s + 1; t < Width; t++) begin : gen_pair
-      a_rob_idx_unique :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          dis_rob_valid_o[t] |-> (dis_uop_o[s].rob_idx != dis_uop_o[t].rob_idx))
-      else $error("elm_rename: two uops dispatched with the same ROB index");
-
-      a_ldq_idx_unique :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          dis_mem_valid_o[s] && dis_mem_valid_o[t] &&
-          (dis_uop_o[s].fu inside {FuLd, FuAmo}) && (dis_uop_o[t].fu inside {FuLd, FuAmo}) |->
-          (dis_uop_o[s].ldq_idx != dis_uop_o[t].ldq_idx))
-      else $error("elm_rename: two loads dispatched with the same load-queue index");
-
-      a_stq_idx_unique :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          dis_mem_valid_o[s] && dis_mem_valid_o[t] &&
-          (dis_uop_o[s].fu inside {FuSt, FuAmo}) && (dis_uop_o[t].fu inside {FuSt, FuAmo}) |->
-          (dis_uop_o[s].stq_idx != dis_uop_o[t].stq_idx))
-      else $error("elm_rename: two stores dispatched with the same store-queue index");
-    end
-  end
 
   // Register accounting, simulation only. Every physical register of a class is held
   // exactly once by the committed map or the free-list buffer (free part and in-flight
