@@ -157,7 +157,9 @@ and costs no cycle. Hazards and why they do not arise: a source woken at allocat
 wakeup of t is not withdrawn late (the withdrawal of t loses against that wakeup and is not
 sent); a source that does not read a register of the class (x0, an FP store's integer data
 part, an integer store's FP data part) ignores the late cancel; a source allocated before t
-was covered by the recent wakeups and its mask, or by the busy bit.
+was covered by the recent wakeups and its mask, or by the busy bit. The unit test ``issue.iq_src``
+(``tb_elm_iq_src``: directed cases of the late cancel, then 20,000 random cycles against a
+model of the entry source written from this section) checks ``elm_iq_src`` alone.
 
 Kill and flush
 --------------

@@ -11,7 +11,7 @@ COMMON_RTL_DIR := $(COMMON_UNIT_DIR)/../../../rtl/common
 
 COMMON_UNIT_TESTS := tb_elm_fifo tb_elm_rr_arb tb_elm_credit_cnt tb_elm_secded tb_elm_age_arb \
 	tb_elm_spill_reg tb_elm_ram tb_elm_ram_macro tb_elm_onehot_mux \
-	tb_elm_iq_age_matrix
+	tb_elm_iq_age_matrix tb_elm_iq_src
 
 COMMON_RTL_FILES := $(sort $(wildcard $(COMMON_RTL_DIR)/*.sv))
 # Property checkers of dv/formal (concurrent form of the proved properties) and their binds
@@ -39,6 +39,10 @@ COMMON_TB_TOP_tb_elm_ram_macro := tb_elm_ram
 COMMON_TB_SRC_tb_elm_iq_age_matrix := $(COMMON_UNIT_DIR)/../../../rtl/issue/elm_iq_age_matrix.sv \
 	$(COMMON_UNIT_DIR)/../../formal/elm_iq_age_matrix_props_bind.sv \
 	$(COMMON_UNIT_DIR)/tb_elm_iq_age_matrix.sv
+# One issue-queue entry source (rtl/issue), with the shared packages it uses
+COMMON_TB_SRC_tb_elm_iq_src := $(COMMON_UNIT_DIR)/../../../rtl/pkg/elm_isa_pkg.sv \
+	$(COMMON_UNIT_DIR)/../../../rtl/pkg/elm_pkg.sv \
+	$(COMMON_UNIT_DIR)/../../../rtl/issue/elm_iq_src.sv $(COMMON_UNIT_DIR)/tb_elm_iq_src.sv
 # The SECDED pair check is bound into the SECDED test itself.
 COMMON_TB_SRC_tb_elm_secded := $(COMMON_UNIT_DIR)/tb_elm_secded.sv \
 	$(COMMON_UNIT_DIR)/../../formal/elm_secded_props_bind.sv
