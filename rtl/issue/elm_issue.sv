@@ -468,11 +468,12 @@ module elm_issue
   // port or load pipe (a replayed producer may issue again on another port): the register's
   // value is scheduled again, and neither the busy table nor the late cancel of the queues
   // may undo that wakeup.
-  function automatic logic woken_now(input elm_preg_t r);
+  function automatic logic woken_now(input elm_preg_t r, input logic [NumWb-1:0] v,
+                                     input elm_preg_t [NumWb-1:0] t);
     logic hit;
     hit = 1'b0;
     for (int unsigned w = 0; w < NumWb; w++) begin
-      hit |= wk_valid[w] && (wk_pdst[w] == r);
+      hit |= v[w] && (t[w] == r);
     end
     return hit;
   endfunction
@@ -480,12 +481,14 @@ module elm_issue
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
       cancel_o[k].valid = wk2_valid_q[k] && (wk2_dead_q[k] || spec_hit(wk2_spec_q[k], ldc_q)) &&
-          !woken_now(wk2_pdst_q[k]);
+          !woken_now(wk2_pdst_q[k], wk_valid, wk_pdst);
       cancel_o[k].pdst = wk2_pdst_q[k];
       cancel_o[k].fp = 1'b0;
     end
     for (int unsigned p = 0; p < A; p++) begin
-      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !woken_now(ldc_pdst_q[p]);
+      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !woken_now(
+          ldc_pdst_q[p], wk_valid, wk_pdst
+      );
       cancel_o[P+p].pdst  = ldc_pdst_q[p];
       cancel_o[P+p].fp    = 1'b0;
     end
