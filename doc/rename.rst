@@ -189,9 +189,10 @@ busy table and checkpoint copies, taken and restored in the same cycle as the in
 (one checkpoint holds both classes). A uop's ``rd_type``, ``rs1_type``, ``rs2_type`` and
 ``rs3_type`` select the class of each register; FP uops read rs3 (fused multiply-add). The
 FP busy table is cleared by ``fp_wakeup_i`` (the FP side's wakeups: FMA and misc results
-scheduled by latency, divide/square-root grants and FP load data); FP wakeups are never
-withdrawn, so it takes no cancels. Retirement frees ``old_pdst`` into the list of the class
-given by ``rd_fp``.
+scheduled by latency, divide/square-root grants and the speculative FP load wakeups) and set
+again by ``fp_cancel_i``, the withdrawal of an FP load's wakeup (the only FP wakeup that is
+withdrawn), with the same timing as the integer table. Retirement frees ``old_pdst`` into the
+list of the class given by ``rd_fp``.
 
 Verification status
 -------------------
