@@ -254,9 +254,10 @@ select, the wakeup and the withdrawal compare to ``cancel_o`` (22 levels, input 
 ``elm_rename`` +939.1 (+950.8), ``rob_free_i`` to ``ckpt_take_o``; ``elm_fp_issue``
 +1,161.2 (+1,127.6); ``elm_fp_exu`` +622.3 (+617.4), the read address through the FP file's
 read and decode into the held scrub word; ``elm_exu`` +54.1 (+121.7, reproduced by the same
-command on the sources before the changes), the FP side's integer read ``fp_int_raddr_i`` to ``fp_int_check_o`` (30
-levels, input to output), logic these changes do not touch: the mapping of the unit moved
-(109,917 cells against 108,875), its register-to-register slack rose from +392.4 to +559.3.
+command on the sources before the changes), the FP side's integer read ``fp_int_raddr_i`` to
+``fp_int_check_o`` (30 levels, input to output), logic these changes do not touch: the
+mapping of the unit moved (109,917 cells against 108,875), its register-to-register slack
+rose from +392.4 to +559.3.
 The Application units were not synthesized after the changes.
 
 No cut adds a stage to the load-to-use path (3 cycles from the load's select to its

@@ -10,7 +10,9 @@
 // age three; FP store data takes the FP wakeups with their masks (an FP load's is speculative).
 // Cancelled uops are dropped by elm_exu before E1 and return to waiting here; cancel_o
 // withdraws the load's wakeup (in its resolve cycle) and each port's speculative wakeup two
-// cycles after it was sent. Port P0 alone takes branches and CSR
+// cycles after it was sent; rename's dispatch reads registered busy bits, so the withdrawals
+// are registered and applied to the sources allocated in their cycle one cycle later (late
+// cancel). Port P0 alone takes branches and CSR
 // uops; the last port takes multiplies and divides and keeps its write slot free for them.
 // Latency: ALU->ALU 1 cycle select to select, mul->ALU 3, load (M0 wakeup)->consumer select
 // 1 (3 from the load's select). Handshake: dispatch obeys int_free_o and mem_free_o.
