@@ -68,6 +68,7 @@ rtl/decode/elm_decode_slot.sv
 rtl/rename/elm_rename.sv
 rtl/rename/elm_rename_busy.sv
 rtl/rename/elm_rename_ckpt.sv
+rtl/rename/elm_rename_d2.sv
 rtl/rename/elm_rename_dispatch.sv
 rtl/rename/elm_rename_freelist.sv
 rtl/rename/elm_rename_group.sv
@@ -94,9 +95,11 @@ rtl/issue/elm_fp_issue.sv
 rtl/issue/elm_int_iq.sv
 rtl/issue/elm_iq_age_matrix.sv
 rtl/issue/elm_iq_alloc_src.sv
+rtl/issue/elm_iq_dis_kill_chk.sv
 rtl/issue/elm_iq_src.sv
 rtl/issue/elm_issue.sv
 rtl/issue/elm_mem_iq_ssdep.sv
+rtl/issue/elm_mem_iq_src.sv
 rtl/issue/elm_mem_iq.sv
 rtl/exu/elm_alu.sv
 rtl/exu/elm_div.sv
@@ -151,6 +154,7 @@ rtl/fpu/elm_fpu_divsqrt.sv
 rtl/fpu/elm_fpu.sv
 rtl/fpu/elm_fp_exu.sv
 rtl/fpu/elm_fp_exu_f2i.sv
+rtl/fpu/elm_fp_exu_ecc.sv
 rtl/fpu/elm_fp_regfile.sv
 # (end of FPU)
 rtl/biu/elm_biu.sv

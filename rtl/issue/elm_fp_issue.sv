@@ -201,9 +201,9 @@ module elm_fp_issue
   end
 
   // Source readiness at dispatch. An integer source produced by an older uop of the same
-  // group is not written yet; an FP source uses the rename busy bit (this cycle's FP wakeups
-  // and cancels already applied) and inherits the mask of a recent FP load wakeup
-  // (elm_iq_alloc_src).
+  // group is not written yet; an FP source uses the registered rename busy bit and this
+  // cycle's FP wakeups, inherits the mask of a recent FP load wakeup (elm_iq_alloc_src), and
+  // takes this cycle's FP withdrawals one cycle later (late cancel in elm_iq_src).
   logic [W-1:0][2:0]            dis_rdy;
   logic [W-1:0][2:0][SpecW-1:0] dis_spec;
   logic [W-1:0][2:0]            fp_src_rdy;
@@ -297,6 +297,10 @@ module elm_fp_issue
   logic                    allow_div;
   logic                    div_sel_q1;
   logic                    div_sel_q2;
+  // FP withdrawals of the previous cycle: the late cancel of the sources allocated in it
+  // (rename's FP busy table shows a withdrawal from the next cycle on)
+  logic      [NumFpWk-1:0] lc_valid_q;
+  elm_preg_t [NumFpWk-1:0] lc_pdst_q;
 
   // The busy flag of the unit rises the cycle after its start, two cycles after select.
   assign allow_div = !div_busy_i && !div_sel_q1 && !div_sel_q2;
@@ -319,6 +323,8 @@ module elm_fp_issue
       .int_wk_valid_i(int_wk_valid),
       .int_wk_pdst_i (int_wk_pdst),
       .ldc_i         (ldc_q),
+      .lc_valid_i    (lc_valid_q),
+      .lc_pdst_i     (lc_pdst_q),
       .allow_div_i   (allow_div),
       .allow_f2i_i   (f2i_allow_i),
       .br_update_i   (br_update_i),
@@ -436,6 +442,18 @@ module elm_fp_issue
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_valid_q <= '0;
+      lc_pdst_q  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumFpWk; w++) begin
+        lc_valid_q[w] <= fp_cancel_o[w].valid;
+        lc_pdst_q[w]  <= fp_cancel_o[w].pdst;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // I0/I1 registers
   // ---------------------------------------------------------------------------------------
@@ -465,25 +483,15 @@ module elm_fp_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sel_valid[PortMisc] && (sel_uop[PortMisc].fu == FuFdiv)) |-> allow_div)
   else $error("elm_fp_issue: divide issued to a busy unit");
-  // A load killed in M0 still wakes (elm_lsu_pipe): its register is free, and no uop is
-  // dispatched, in the two cycles of the recent load wakeups after the kill.
-  logic sva_kill;
-  logic sva_kill_q1;
-  logic sva_kill_q2;
-  assign sva_kill = br_kill || flush_i.valid;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_kill_q1 <= 1'b0;
-      sva_kill_q2 <= 1'b0;
-    end else begin
-      sva_kill_q1 <= sva_kill;
-      sva_kill_q2 <= sva_kill_q1;
-    end
-  end
-  a_no_dis_after_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sva_kill_q1 || sva_kill_q2) |-> !(dis_fp_valid_i != '0))
-  else $error("elm_fp_issue: dispatch within two cycles of a mispredict or a flush");
+  // No dispatch in the two cycles after a mispredict or a flush (killed loads still wake)
+  elm_iq_dis_kill_chk #(
+      .Unit("elm_fp_issue")
+  ) u_dis_kill_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .kill_i(br_kill || flush_i.valid),
+      .dis_i (dis_fp_valid_i != '0)
+  );
   for (genvar p = 0; p < A; p++) begin : gen_sva_ld
     a_cancel_after_wakeup :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

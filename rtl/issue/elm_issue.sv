@@ -10,7 +10,9 @@
 // age three; FP store data takes the FP wakeups with their masks (an FP load's is speculative).
 // Cancelled uops are dropped by elm_exu before E1 and return to waiting here; cancel_o
 // withdraws the load's wakeup (in its resolve cycle) and each port's speculative wakeup two
-// cycles after it was sent. Port P0 alone takes branches and CSR
+// cycles after it was sent; rename's dispatch reads registered busy bits, so the withdrawals
+// are registered and applied to the sources allocated in their cycle one cycle later (late
+// cancel). Port P0 alone takes branches and CSR
 // uops; the last port takes multiplies and divides and keeps its write slot free for them.
 // Latency: ALU->ALU 1 cycle select to select, mul->ALU 3, load (M0 wakeup)->consumer select
 // 1 (3 from the load's select). Handshake: dispatch obeys int_free_o and mem_free_o.
@@ -114,6 +116,7 @@ module elm_issue
   logic      [A-1:0] ldwk_fp;      // FP load wakeups (their values go to the FP side)
   logic      [A-1:0] ldc_q;        // cancel of either class
   logic      [A-1:0] ldc_int_q;    // cancel of an integer load (busy-table withdrawal)
+  logic      [A-1:0] ldc_fp_q;     // cancel of an FP load (FP busy-table withdrawal)
   elm_preg_t [A-1:0] ldc_pdst_q;
   logic      [A-1:0] ldf1_valid_q;  // FP load wakeups of the last cycle
   elm_preg_t [A-1:0] ldf1_pdst_q;
@@ -135,6 +138,7 @@ module elm_issue
     if (!rst_ni) begin
       ldc_q       <= '0;
       ldc_int_q   <= '0;
+      ldc_fp_q    <= '0;
       ldc_pdst_q  <= '0;
       ldf1_valid_q <= '0;
       ldf1_pdst_q  <= '0;
@@ -148,6 +152,7 @@ module elm_issue
       for (int unsigned p = 0; p < A; p++) begin
         ldc_q[p]      <= ld_cancel_i[p].valid;
         ldc_int_q[p]  <= ld_cancel_i[p].valid && !ld_cancel_i[p].fp;
+        ldc_fp_q[p]   <= ld_cancel_i[p].valid && ld_cancel_i[p].fp;
         ldc_pdst_q[p] <= ld_cancel_i[p].pdst;
       end
       ld1_valid_q <= ldwk_valid;
@@ -180,6 +185,11 @@ module elm_issue
   elm_preg_t [NumRc-1:0]            rc_pdst;
   logic      [NumRc-1:0][SpecW-1:0] rc_spec;
   logic      [NumRc-1:0]            rc_dead;
+  // Withdrawals of the previous cycle (late cancel of the sources allocated in that cycle)
+  logic      [NumWb-1:0]            lc_valid_q;
+  elm_preg_t [NumWb-1:0]            lc_pdst_q;
+  logic      [A-1:0]                fp_lc_valid_q;
+  elm_preg_t [A-1:0]                fp_lc_pdst_q;
 
   logic     [P-1:0]            allow_1c;
   logic     [P-1:0]            allow_mul;
@@ -214,6 +224,8 @@ module elm_issue
       .rc_spec_i  (rc_spec),
       .rc_dead_i  (rc_dead),
       .ldc_i      (ldc_q),
+      .lc_valid_i (lc_valid_q),
+      .lc_pdst_i  (lc_pdst_q),
       .rob_head_i (rob_head_i),
       .allow_1c_i (allow_1c),
       .allow_mul_i(allow_mul),
@@ -274,6 +286,10 @@ module elm_issue
       .fp_rc_pdst_i (fp_rc_pdst),
       .fp_rc_spec_i (fp_rc_spec),
       .ldc_i       (ldc_q),
+      .lc_valid_i  (lc_valid_q),
+      .lc_pdst_i   (lc_pdst_q),
+      .fp_lc_valid_i(fp_lc_valid_q),
+      .fp_lc_pdst_i (fp_lc_pdst_q),
       .rob_head_i  (rob_head_i),
       .mem_block_i (mem_block_i),
       .ssp_pred_i  (ssp_pred_i),
@@ -450,23 +466,67 @@ module elm_issue
     end
   end
 
-  // A withdrawal loses against a new wakeup of the same register in the same cycle.
+  // A withdrawal loses against a new wakeup of the same register in the same cycle on any
+  // port or load pipe (a replayed producer may issue again on another port): the register's
+  // value is scheduled again, and neither the busy table nor the late cancel of the queues
+  // may undo that wakeup.
+  function automatic logic woken_now(input elm_preg_t r, input logic [NumWb-1:0] v,
+                                     input elm_preg_t [NumWb-1:0] t);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned w = 0; w < NumWb; w++) begin
+      hit |= v[w] && (t[w] == r);
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
       cancel_o[k].valid = wk2_valid_q[k] && (wk2_dead_q[k] || spec_hit(wk2_spec_q[k], ldc_q)) &&
-          !(wk_valid[k] && (wk_pdst[k] == wk2_pdst_q[k]));
+          !woken_now(wk2_pdst_q[k], wk_valid, wk_pdst);
       cancel_o[k].pdst = wk2_pdst_q[k];
       cancel_o[k].fp = 1'b0;
     end
     for (int unsigned p = 0; p < A; p++) begin
+      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !woken_now(
+          ldc_pdst_q[p], wk_valid, wk_pdst
+      );
+      cancel_o[P+p].pdst  = ldc_pdst_q[p];
+      cancel_o[P+p].fp    = 1'b0;
+    end
+  end
+
+  // FP load withdrawals (as elm_fp_issue sends them to the FP busy table), for the late
+  // cancel of FP store data
+  logic [A-1:0] fp_cancel_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < A; p++) begin
       logic rewake;
       rewake = 1'b0;
       for (int unsigned q = 0; q < A; q++) begin
-        rewake |= ldwk_valid[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
+        rewake |= ldwk_fp[q] && (ld_wakeup_i[q].pdst == ldc_pdst_q[p]);
       end
-      cancel_o[P+p].valid = ldc_int_q[p] && (ldc_pdst_q[p] != '0) && !rewake;
-      cancel_o[P+p].pdst  = ldc_pdst_q[p];
-      cancel_o[P+p].fp    = 1'b0;
+      fp_cancel_valid[p] = ldc_fp_q[p] && !rewake;
+    end
+  end
+
+  // Late cancel: rename's busy table shows a withdrawal from the next cycle on, so the
+  // withdrawals of this cycle are registered and applied in the next cycle to the sources
+  // allocated in this one (elm_iq_src).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_valid_q    <= '0;
+      lc_pdst_q     <= '0;
+      fp_lc_valid_q <= '0;
+      fp_lc_pdst_q  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWb; w++) begin
+        lc_valid_q[w] <= cancel_o[w].valid;
+        lc_pdst_q[w]  <= cancel_o[w].pdst;
+      end
+      fp_lc_valid_q <= fp_cancel_valid;
+      fp_lc_pdst_q  <= ldc_pdst_q;
     end
   end
 
@@ -528,25 +588,15 @@ module elm_issue
       {mul_sel_q2, div_gnt, int_sel_valid[MdPort] && !int_sel_mul[MdPort] && !int_sel_div[MdPort]}
   ))
   else $error("elm_issue: two results claim one write-back slot");
-  // A load killed in M0 still wakes (elm_lsu_pipe): its register is free, and no uop is
-  // dispatched, in the two cycles of the recent load wakeups after the kill.
-  logic sva_kill;
-  logic sva_kill_q1;
-  logic sva_kill_q2;
-  assign sva_kill = br_kill || flush_i.valid;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_kill_q1 <= 1'b0;
-      sva_kill_q2 <= 1'b0;
-    end else begin
-      sva_kill_q1 <= sva_kill;
-      sva_kill_q2 <= sva_kill_q1;
-    end
-  end
-  a_no_dis_after_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sva_kill_q1 || sva_kill_q2) |-> !((dis_int_valid_i != '0) || (dis_mem_valid_i != '0)))
-  else $error("elm_issue: dispatch within two cycles of a mispredict or a flush");
+  // No dispatch in the two cycles after a mispredict or a flush (killed loads still wake)
+  elm_iq_dis_kill_chk #(
+      .Unit("elm_issue")
+  ) u_dis_kill_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .kill_i(br_kill || flush_i.valid),
+      .dis_i ((dis_int_valid_i != '0) || (dis_mem_valid_i != '0))
+  );
   for (genvar p = 0; p < A; p++) begin : gen_sva_ld
     a_cancel_after_wakeup :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
