@@ -108,6 +108,7 @@ rtl/lsu/elm_lsu_device.sv
 rtl/lsu/elm_lsu_amo.sv
 rtl/lsu/elm_lsu_ssp.sv
 rtl/lsu/elm_lsu_forward.sv
+rtl/lsu/elm_lsu_m2.sv
 rtl/lsu/elm_lsu_pipe.sv
 rtl/lsu/elm_lsu_trig.sv
 rtl/lsu/elm_lsu_replay.sv

@@ -10,7 +10,9 @@
 // completion port of the unit when the load has completed.
 // Latency: every event is applied at the end of its cycle; outputs come from registers
 // except the report pick (combinational over the registered entries) and slot_req_o of a
-// load whose beat is on dc_refill_i (registered in the D-cache) in the same cycle.
+// load whose beat is on dc_refill_i (registered in the D-cache) in the same cycle. Neither
+// carries the kill of the cycle: a killed entry is not written, so a report or a slot taken
+// for it is dropped downstream (elm_lsu's port register, the pipe's injection register).
 module elm_ldq
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -331,7 +333,7 @@ module elm_ldq
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      rpt_req[i] = valid[i] && !kill[i] && (ent_q[i].state == LqDone) && ent_q[i].refetch &&
+      rpt_req[i] = valid[i] && (ent_q[i].state == LqDone) && ent_q[i].refetch &&
           !ent_q[i].refetch_sent;
     end
   end
@@ -561,7 +563,7 @@ module elm_ldq
   assign valid_o = valid;
 
   for (genvar i = 0; i < N; i++) begin : gen_slot_req
-    assign slot_req_o[i] = valid[i] && !kill[i] &&
+    assign slot_req_o[i] = valid[i] &&
         ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult) || beat_now[i]);
   end
 

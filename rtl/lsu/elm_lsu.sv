@@ -260,7 +260,6 @@ module elm_lsu
       .cmpl_br_mask_o(st_cmpl_br_mask),
       .cmpl_take_i   (st_cmpl_take),
       .st_chk_i      (st_chk),
-      .rpt_pend_i    (rpt_valid),
       .retire_i      (retire_i),
       .br_i          (br),
       .flush_i       (flush)
@@ -551,39 +550,39 @@ module elm_lsu
 
   // ---------------------------------------------------------------------------------------------
   // Completion port of the unit: store completions and refetch reports, oldest first within
-  // each queue. A pending report goes first: the store queue holds its completions back while
-  // one is pending, so that a marked load's report reaches the ROB no later than the store.
+  // each queue. A pending report goes first: no store completion is taken while one is
+  // pending, so that a marked load's report reaches the ROB no later than the store.
+  // Both picks read registers only, and the take does not wait for the kill of its cycle
+  // (which would put the branch resolution and the flush in front of the queues' picks and
+  // of this register): the kill of the take cycle is registered beside the completion and
+  // drops it at the output, and the kill of the output cycle is the ROB's (it accepts a
+  // completion only for an allocated entry that the mispredict of that cycle does not kill,
+  // and none in a flush cycle; ROB chapter, Completion). A store or load killed in the
+  // cycle of its take is marked completed or reported in an entry that the kill frees.
   // ---------------------------------------------------------------------------------------------
   logic take_st;
+  logic own_dead;
   elm_complete_t own_cmpl_q;
   logic own_valid_q;
-  elm_br_mask_t own_mask_q;
+  logic own_dead_q;
 
   assign take_st = st_cmpl_valid && !rpt_valid;
-  assign st_cmpl_take = take_st && !flush &&
-      !lsu_killed(st_cmpl_br_mask, br);
-  assign rpt_take = rpt_valid && !take_st && !flush &&
-      !lsu_killed(rpt_br_mask, br);
+  assign st_cmpl_take = take_st;
+  assign rpt_take = rpt_valid;
+  assign own_dead = flush || lsu_killed(rpt_valid ? rpt_br_mask : st_cmpl_br_mask, br);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_valid_q <= 1'b0;
+      own_dead_q <= 1'b0;
     end else begin
-      own_valid_q <= st_cmpl_take || rpt_take;
+      own_valid_q <= take_st || rpt_take;
+      own_dead_q <= own_dead;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (st_cmpl_take) begin
-      own_cmpl_q.valid <= 1'b1;
-      own_cmpl_q.rob_idx <= st_cmpl.rob_idx;
-      own_cmpl_q.exc_valid <= st_cmpl.exc_valid;
-      own_cmpl_q.exc_cause <= st_cmpl.exc_cause;
-      own_cmpl_q.tval <= st_cmpl.tval;
-      own_cmpl_q.refetch <= 1'b0;
-      own_cmpl_q.fflags <= '0;
-      own_mask_q <= lsu_mask_clear(st_cmpl_br_mask, br);
-    end else if (rpt_take) begin
+    if (rpt_take) begin
       own_cmpl_q.valid <= 1'b1;
       own_cmpl_q.rob_idx <= rpt_rob_idx;
       own_cmpl_q.exc_valid <= 1'b0;
@@ -591,7 +590,14 @@ module elm_lsu
       own_cmpl_q.tval <= '0;
       own_cmpl_q.refetch <= 1'b1;
       own_cmpl_q.fflags <= '0;
-      own_mask_q <= lsu_mask_clear(rpt_br_mask, br);
+    end else if (take_st) begin
+      own_cmpl_q.valid <= 1'b1;
+      own_cmpl_q.rob_idx <= st_cmpl.rob_idx;
+      own_cmpl_q.exc_valid <= st_cmpl.exc_valid;
+      own_cmpl_q.exc_cause <= st_cmpl.exc_cause;
+      own_cmpl_q.tval <= st_cmpl.tval;
+      own_cmpl_q.refetch <= 1'b0;
+      own_cmpl_q.fflags <= '0;
     end
   end
 
@@ -601,8 +607,7 @@ module elm_lsu
 
   always_comb begin
     complete_o[NP] = own_cmpl_q;
-    complete_o[NP].valid = own_valid_q && !flush &&
-        !lsu_killed(own_mask_q, br);
+    complete_o[NP].valid = own_valid_q && !own_dead_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -626,6 +631,7 @@ module elm_lsu
   a_cmpl_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_cmpl_take && rpt_take))
   else $error("elm_lsu: two completions on the unit's completion port");
+
 `endif
 
 endmodule

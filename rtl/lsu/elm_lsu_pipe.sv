@@ -1,23 +1,20 @@
-// elm_lsu_pipe: one load/store address pipe.
+// elm_lsu_pipe: one load/store address pipe, stages M0 to M3 and their registers.
 // M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry
 //     (read from the queue one cycle ahead, at inject_next_i, into a register), byte mask and
 //     row-crossing check, D-cache index request (vidx = address[11:0]) and the speculative
 //     wakeup of a load with an integer or FP destination (ld_wakeup_o.fp gives the class).
 // M1: DTLB lookup request (registered response in M2), store-queue search on bits [11:0]
 //     for the youngest older overlapping store (elm_lsu_forward).
-// M2: DTLB response and fault checks, physical tag to the D-cache (dc_ld_tag_o) with its
-//     response in the same cycle, full physical compare of the forwarding store, byte merge
-//     of store and cache row, align and extend; the result is written into the load queue
-//     (data taken, miss, replay, forwarding stall, device, fault) and ld_cancel_o withdraws
-//     the wakeup of a load that will not write back in M3. A store writes its translated
-//     address into the store queue (and bypasses it to the M1 searches of all pipes).
-// M3: registered ld_wb_o (valid in M0 + 3) and complete_o; store ordering check to the
-//     load queue.
+// M2: elm_lsu_m2: faults, physical tag to the D-cache with its response in the same cycle,
+//     forwarding, merge, align; load outcome into the load queue, store address into the
+//     store queue, ld_cancel_o for a woken load that will not write back in M3.
+// M3: registered ld_wb_o (valid in M0 + 3), complete_o and the store ordering check.
 // Triggers: M1 sends the access (not a second pass) to elm_lsu_trig and registers the answer;
 //     a load or store address trigger firing in M2 is a breakpoint exception (tval = the
 //     address) before translation: no DTLB lookup (M1), no tag, no queue wait, no bus access.
-// Kill: br_i and flush_i kill the op in every stage, outputs included; the M0 wakeup is not
-// killed (M0 gives the reason).
+// Kill: br_i and flush_i (both from registers) drop the op at the M1, M2 and M3 registers and
+// gate the M1 lookup and the M2 queue writes, tag and cancel. M0's D-cache request and wakeup
+// and M3's outputs carry no kill of their own cycle (see the M0 and M3 sections).
 module elm_lsu_pipe
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -201,22 +198,24 @@ module elm_lsu_pipe
     m0.split = (m0.mask2 != '0) && (m0.kind != PkResult) && (m0.kind != PkAmo);
   end
 
-  // The wakeup depends on registers and the uop's fields only, not on the address add, the
-  // base bypass or the kill of this cycle, which would put them in front of the issue unit's
-  // wakeup, cancel and dispatch logic in the same cycle:
+  // The D-cache request and the wakeup depend on registers and the uop's fields only, not on
+  // the address add, the base bypass or the kill of this cycle, which would put them in front
+  // of the D-cache's bank arbitration and data-array address, and of the issue unit's wakeup,
+  // cancel and dispatch logic, in the same cycle:
   // - The first pass of a crossing load wakes too; it does not write back (the second pass
   //   does), so M2 cancels its wakeup as for a miss.
-  // - A load killed by the branch resolution or the flush of this cycle wakes only uops
-  //   younger than the killing branch (or all uops, on a flush), which the same resolution
-  //   kills in every queue and stage, and its register is free until rename allocates it
-  //   again, after the front end has been redirected (no dispatch in the two cycles after a
-  //   kill, the window of the issue unit's recent load wakeups). The access itself (D-cache
-  //   request, M1) is killed here.
+  // - A load killed by the branch resolution or the flush of this cycle still reads the
+  //   D-cache; the kill drops it at the M1 register, so its M2 sends no tag (dc_ld_tag_o
+  //   valid low) and the D-cache drops the access there: no MSHR, no queue write, no
+  //   cancel. It wakes only uops younger than the killing branch (or all uops, on a flush),
+  //   which the same resolution kills in every queue and stage, and its register is free
+  //   until rename allocates it again, after the front end has been redirected (no dispatch
+  //   in the two cycles after a kill, the window of the issue unit's recent load wakeups).
   assign m0_live = m0.valid && !flush_i && !lsu_killed(m0.br_mask, br_i);
   assign m0_wake = m0.valid && ((m0.rd_type == RtInt) || (m0.rd_type == RtFp)) &&
       ((m0.kind == PkLoad) || ((m0.kind == PkResult) && !m0.exc_valid));
 
-  assign dc_ld_req_o.valid = m0_live && (m0.kind == PkLoad);
+  assign dc_ld_req_o.valid = m0.valid && (m0.kind == PkLoad);
   assign dc_ld_req_o.vidx = m0.avaddr[PageOffW-1:0];
   assign ld_wakeup_o.valid = m0_wake;
   assign ld_wakeup_o.pdst = m0.pdst;
@@ -234,7 +233,7 @@ module elm_lsu_pipe
   always_comb begin
     m1_d = m0;
     m1_d.br_mask = lsu_mask_clear(m0.br_mask, br_i);
-    m1_d.woke = m0_wake;  // only a live M0 op enters M1
+    m1_d.woke = m0_wake;  // the M1 valid takes the kill
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,8 +244,10 @@ module elm_lsu_pipe
     end
   end
 
+  // The stage's data registers load with the valid of the stage before, not with its kill
+  // (the kill only reaches the valid register).
   always_ff @(posedge clk_i) begin
-    if (m0_live) begin
+    if (m0.valid) begin
       m1_q <= m1_d;
     end
   end
@@ -312,7 +313,7 @@ module elm_lsu_pipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (m1_live) begin
+    if (m1_valid_q) begin
       m2_q <= m2_d;
       m2_fwd_q <= (m1_q.kind == PkLoad) ? m1_fwd : '0;
       m2_trig_q <= trig_m1_res_i;
@@ -321,326 +322,61 @@ module elm_lsu_pipe
 
   assign m2_live = m2_valid_q && !flush_i && !lsu_killed(m2_q.br_mask, br_i);
 
-  // Translation and faults
-  logic [PaddrHiW-1:0] paddr_hi;
-  logic tlb_ok;
-  logic fault;
-  exc_cause_e fault_cause;
-  logic unaligned;
-  logic is_ld;
-  logic is_st;
-  logic is_amo;
-  logic st_like;
-  lsu_mask_t amask;
-  logic first_cross;
-  logic st_page2;
-
-  assign paddr_hi = tlb_rsp_i.paddr[PaddrW-1:PageOffW];
-  assign tlb_ok = tlb_rsp_i.valid && tlb_rsp_i.hit;
-  assign unaligned = lsu_unaligned(m2_q.vaddr[2:0], m2_q.size) || m2_q.split;
-  assign is_ld = m2_q.kind == PkLoad;
-  assign is_st = m2_q.kind == PkStore;
-  assign is_amo = m2_q.kind == PkAmo;
-  assign st_like = is_st || (is_amo && (m2_q.amo_op != F5Lr));
-  // Bytes of this pass in its row; the first pass of a crossing load keeps its bytes and
-  // asks for the second pass instead of writing back.
-  assign amask = m2_q.second ? m2_q.mask2 : m2_q.mask;
-  assign first_cross = m2_q.split && !m2_q.second;
-
-  // LR takes load causes, SC and AMOs store/AMO causes. A misaligned LR/SC/AMO raises the
-  // misaligned exception before translation; one to a region without AMO support (device
-  // regions included) an access fault.
-  // An address trigger comes before every other exception of the access.
-  logic trig_fire;
-
-  assign trig_fire = m2_trig_q.fire;
-  assign trig_evt_valid_o = m2_live && trig_fire;
+  assign trig_evt_valid_o = m2_live && m2_trig_q.fire;
   assign trig_evt_rob_idx_o = m2_q.rob_idx;
   assign trig_evt_br_mask_o = lsu_mask_clear(m2_q.br_mask, br_i);
   assign trig_evt_res_o = m2_trig_q;
 
-  always_comb begin
-    fault = 1'b0;
-    fault_cause = st_like ? ExcStoreAccess : ExcLoadAccess;
-    if (trig_fire) begin
-      fault = 1'b1;
-      fault_cause = ExcBreakpoint;
-    end else if (is_amo && unaligned) begin
-      fault = 1'b1;
-      fault_cause = st_like ? ExcStoreMisaligned : ExcLoadMisaligned;
-    end else if (tlb_ok && tlb_rsp_i.page_fault) begin
-      fault = 1'b1;
-      fault_cause = st_like ? ExcStorePage : ExcLoadPage;
-    end else if (tlb_ok && (tlb_rsp_i.access_fault || !tlb_rsp_i.pma.hit ||
-                            (is_st ? !tlb_rsp_i.pma.write : !tlb_rsp_i.pma.read) ||
-                            (tlb_rsp_i.pma.device && unaligned) ||
-                            (is_amo && (!tlb_rsp_i.pma.amo || tlb_rsp_i.pma.device ||
-                                        !tlb_rsp_i.pma.write)))) begin
-      // Misaligned device accesses raise an access fault.
-      fault = 1'b1;
-    end
-  end
+  elm_wb_t m2_wb;
+  elm_complete_t m2_cmpl;
+  lsu_st_chk_t m2_chk;
 
-  // A store that crosses into the next page translates the second page in a second pass; a
-  // store crossing a row or a line inside its page has both rows in the same page.
-  assign st_page2 = is_st && first_cross && (m2_q.vaddr[PageOffW-1:RowOffW] == '1) && tlb_ok &&
-      !fault;
-
-  // Forwarding: confirm the youngest older store found in M1 with the full address.
-  lsu_sq_entry_t fst;
-  logic s_live;
-  logic s_full;
-  logic [PaddrHiW-1:0] s_page;
-  lsu_mask_t fwd_mask;
-  lsu_row_t fwd_row;
-  lsu_row_t merged;
-  logic need_cache;
-  logic stall_data;
-  logic stall_drain;
-  logic [StqIdxW-1:0] s_pos;
-
-  assign s_pos = m2_fwd_q.idx;
-  assign fst = sq_entries_i[s_pos[SIdxW-1:0]];
-  assign s_live = m2_fwd_q.valid && sq_valid_i[s_pos[SIdxW-1:0]] && fst.addr_valid &&
-      !fst.device && !fst.exc_valid;
-  assign s_page = m2_fwd_q.half2 ? fst.paddr_hi2 : fst.paddr_hi;
-  assign s_full = s_live && (s_page == paddr_hi);
-  assign stall_data = s_full && !fst.data_valid;
-  assign stall_drain = (s_live && !s_full && m2_fwd_q.others_any) ||
-      (s_full && m2_fwd_q.others_only);
-
-  always_comb begin
-    if (m2_q.kind == PkResult) begin
-      fwd_mask = '1;
-      fwd_row = {m2_q.data, m2_q.data};
-    end else begin
-      fwd_mask = s_full ? ((m2_fwd_q.half2 ? fst.mask2 : fst.mask) & amask) : '0;
-      fwd_row = lsu_row_place2(fst.data, fst.vaddr[RowOffW-1:0], m2_fwd_q.half2);
-    end
-    for (int unsigned b = 0; b < RowBytes; b++) begin
-      merged[8*b+:8] = fwd_mask[b] ? fwd_row[8*b+:8] : dc_ld_rsp_i.data[8*b+:8];
-    end
-    need_cache = (amask & ~fwd_mask) != '0;
-  end
-
-  // Loaded bytes, byte 0 first. The second pass of a crossing load appends the bytes of the
-  // second row to the 16 - offset bytes the first pass kept.
-  logic [XLEN-1:0] row_bytes;
-  logic [XLEN-1:0] ld_raw;
-  logic [2:0] kept;
-  logic [XLEN-1:0] kept_mask;
-
-  assign kept = 3'(RowOffW'(0) - m2_q.vaddr[RowOffW-1:0]);
-  assign kept_mask = ~({XLEN{1'b1}} << {kept, 3'b000});
-  assign row_bytes = XLEN'(merged >> {m2_q.vaddr[RowOffW-1:0], 3'b000});
-
-  always_comb begin
-    if (m2_q.second) begin
-      ld_raw = (m2_q.data & kept_mask) | (merged[XLEN-1:0] << {kept, 3'b000});
-    end else begin
-      ld_raw = row_bytes;
-    end
-  end
-
-  // Store-set wait: the load's predicted store is older than the load and has no address.
-  lsu_lq_entry_t lq_ent;
-  lsu_sq_entry_t pst;
-  logic pred_wait;
-  logic pred_now;
-
-  assign lq_ent = lq_entries_i[m2_q.ldq_idx[LIdxW-1:0]];
-  assign pst = sq_entries_i[lq_ent.pred_stq[SIdxW-1:0]];
-
-  always_comb begin
-    logic older;
-    older = (sq_head_i[StqIdxW] == m2_q.stq_idx[StqIdxW]) ?
-        ((lq_ent.pred_stq[StqIdxW-1:0] >= sq_head_i[StqIdxW-1:0]) &&
-         (lq_ent.pred_stq[StqIdxW-1:0] < m2_q.stq_idx[StqIdxW-1:0])) :
-        ((lq_ent.pred_stq[StqIdxW-1:0] >= sq_head_i[StqIdxW-1:0]) ||
-         (lq_ent.pred_stq[StqIdxW-1:0] < m2_q.stq_idx[StqIdxW-1:0]));
-    pred_now = 1'b0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (sq_bypass_i[p].valid && !sq_bypass_i[p].tlb_miss && !sq_bypass_i[p].page2 &&
-          (sq_bypass_i[p].idx == lq_ent.pred_stq[StqIdxW-1:0])) begin
-        pred_now = 1'b1;
-      end
-    end
-    pred_wait = is_ld && lq_ent.pred && older && sq_valid_i[lq_ent.pred_stq[SIdxW-1:0]] &&
-        !pst.addr_valid && !pst.amo;
-  end
-
-  // Load outcome
-  lsu_lq_upd_t lq_upd;
-  logic wb_now;
-  logic cmpl_now;
-  logic cmpl_exc;
-  exc_cause_e cmpl_cause;
-  logic refill_now;
-  logic tag_valid;
-  logic taken;
-
-  assign tag_valid = m2_live && is_ld && tlb_ok && !fault && !tlb_rsp_i.pma.device;
-  assign refill_now = dc_refill_i.valid && (dc_refill_i.mshr_id == dc_ld_rsp_i.mshr_id) &&
-      (dc_refill_i.beat == m2_q.avaddr[LineOffW-1:RowOffW]);
-
-  always_comb begin
-    lq_upd = '0;
-    lq_upd.valid = m2_live && !is_st;
-    lq_upd.idx = m2_q.ldq_idx[LdqIdxW-1:0];
-    lq_upd.vaddr = m2_q.vaddr;
-    lq_upd.row = m2_q.avaddr[PageOffW-1:RowOffW];
-    lq_upd.paddr_hi = paddr_hi;
-    lq_upd.mask = m2_q.mask;
-    lq_upd.mask2 = m2_q.mask2;
-    lq_upd.split = m2_q.split;
-    lq_upd.pass2 = m2_q.second;
-    lq_upd.second = m2_q.second;
-    lq_upd.state = LqReplay;
-    lq_upd.mshr_id = dc_ld_rsp_i.mshr_id;
-    lq_upd.fwd = fwd_mask != '0;
-    lq_upd.data = m2_q.data;
-    lq_upd.exc_cause = fault_cause;
-    taken = 1'b0;
-    wb_now = 1'b0;
-    cmpl_now = 1'b0;
-    cmpl_exc = 1'b0;
-    cmpl_cause = fault_cause;
-    if (m2_q.kind == PkResult) begin
-      lq_upd.state_only = 1'b1;
-      lq_upd.state = LqDone;
-      wb_now = !m2_q.exc_valid;
-      cmpl_now = 1'b1;
-      cmpl_exc = m2_q.exc_valid;
-      cmpl_cause = m2_q.exc_cause;
-    end else if (fault) begin
-      lq_upd.state = LqDone;
-      lq_upd.exc_valid = 1'b1;
-      cmpl_now = 1'b1;
-      cmpl_exc = 1'b1;
-    end else if (!tlb_ok) begin
-      lq_upd.state = LqReplay;  // DTLB miss: the DTLB refills, try again
-    end else if (is_amo) begin
-      lq_upd.state = LqAmoWait;  // performed at the ROB head by elm_lsu_amo
-      lq_upd.addr_known = 1'b1;
-    end else if (tlb_rsp_i.pma.device) begin
-      lq_upd.state = LqDevWait;
-      lq_upd.addr_known = 1'b1;
-    end else begin
-      lq_upd.addr_known = 1'b1;
-      if (pred_wait) begin
-        // Predicted dependent on an older store without address: wait for that address
-        // (replay at once when it is written in this cycle: M1 did not see it).
-        lq_upd.state = pred_now ? LqReplay : LqWaitAddr;
-        lq_upd.wait_stq = lq_ent.pred_stq;
-      end else if (stall_data) begin
-        lq_upd.state = (std_evt_i.valid && (std_evt_i.idx == s_pos)) ? LqReplay : LqWaitData;
-        lq_upd.wait_stq = {1'b0, s_pos};
-      end else if (stall_drain) begin
-        lq_upd.state = (drain_evt_i.valid && (drain_evt_i.idx == s_pos)) ? LqReplay
-                                                                         : LqWaitDrain;
-        lq_upd.wait_stq = {1'b0, s_pos};
-      end else if (!need_cache) begin
-        taken = 1'b1;
-      end else if (dc_ld_rsp_i.nack) begin
-        lq_upd.state = LqReplay;
-      end else if (dc_ld_rsp_i.hit && dc_ld_rsp_i.ecc_double) begin
-        // Uncorrectable data error in a dirty line: precise hardware-error exception.
-        lq_upd.state = LqDone;
-        lq_upd.exc_valid = 1'b1;
-        lq_upd.exc_cause = ExcHwError;
-        cmpl_now = 1'b1;
-        cmpl_exc = 1'b1;
-        cmpl_cause = ExcHwError;
-      end else if (dc_ld_rsp_i.hit) begin
-        // A corrected single error completes with the corrected row; the D-cache scrubs the
-        // row in the background (a replay would never end on a stuck-at bit).
-        taken = 1'b1;
-      end else if (dc_ld_rsp_i.miss_ok) begin
-        lq_upd.exec = 1'b1;
-        lq_upd.state = LqMissWait;
-        // The refill beat of this bank may come in this very cycle.
-        if (refill_now) begin
-          if (dc_refill_i.err) begin
-            lq_upd.state = LqResult;
-            lq_upd.exc_valid = 1'b1;
-            lq_upd.exc_cause = ExcLoadAccess;
-          end else if ((fwd_mask == '0) && !m2_q.split && !lsu_dw_cross(
-                  m2_q.vaddr[2:0], m2_q.size
-              )) begin
-            lq_upd.state = LqResult;
-            lq_upd.data = m2_q.vaddr[3] ? dc_refill_i.data[127:64] : dc_refill_i.data[63:0];
-          end else begin
-            lq_upd.state = LqReplay;
-            lq_upd.exec = 1'b0;
-          end
-        end
-      end
-    end
-    if (taken) begin
-      lq_upd.exec = 1'b1;
-      if (first_cross) begin
-        // First row done: keep its bytes, replay for the second row.
-        lq_upd.state = LqReplay;
-        lq_upd.second = 1'b1;
-        lq_upd.data = row_bytes;
-      end else begin
-        lq_upd.state = LqDone;
-        wb_now = 1'b1;
-        cmpl_now = 1'b1;
-      end
-    end
-  end
-
-  logic lq_refetch;
-
-  assign lq_refetch = lq_ent.refetch;
-  always_comb begin
-    lq_upd_o = lq_upd;
-    lq_upd_o.refetch_sent = cmpl_now && lq_refetch;
-  end
-
-  assign dc_ld_tag_o.valid = tag_valid;
-  assign dc_ld_tag_o.paddr = {paddr_hi, m2_q.avaddr[PageOffW-1:0]};
-  assign dc_ld_tag_o.cacheable = tlb_rsp_i.pma.cacheable;
-  assign dc_ld_tag_o.ldq_idx = m2_q.ldq_idx;
-  assign dc_ld_tag_o.pc_valid = m2_q.pc_valid;
-  assign dc_ld_tag_o.pc = m2_q.pc_lo;
-
-  assign ld_cancel_o.valid = m2_live && m2_q.woke && !wb_now;
-  assign ld_cancel_o.pdst = m2_q.pdst;
-  assign ld_cancel_o.fp = (m2_q.rd_type == RtFp);
-
-  // Store outcome. The second pass of a page-crossing store writes the second page only.
-  always_comb begin
-    sq_upd_o = '0;
-    sq_upd_o.valid = m2_live && is_st;
-    sq_upd_o.idx = m2_q.stq_idx[StqIdxW-1:0];
-    sq_upd_o.rob_idx = m2_q.rob_idx;
-    sq_upd_o.tlb_miss = !tlb_ok && !trig_fire;
-    sq_upd_o.pass2 = m2_q.second;
-    sq_upd_o.page2 = st_page2;
-    sq_upd_o.vaddr = m2_q.vaddr;
-    sq_upd_o.paddr_hi = paddr_hi;
-    sq_upd_o.mask = m2_q.mask;
-    sq_upd_o.mask2 = m2_q.mask2;
-    sq_upd_o.split = m2_q.split;
-    sq_upd_o.paddr_hi2 = paddr_hi;
-    sq_upd_o.device = tlb_rsp_i.pma.device && !trig_fire;
-    sq_upd_o.exc_valid = fault;
-    sq_upd_o.exc_cause = fault_cause;
-  end
+  elm_lsu_m2 #(
+      .Cfg(Cfg)
+  ) u_m2 (
+      .m2_i        (m2_q),
+      .live_i      (m2_live),
+      .fwd_i       (m2_fwd_q),
+      .trig_fire_i (m2_trig_q.fire),
+      .lq_entries_i(lq_entries_i),
+      .sq_entries_i(sq_entries_i),
+      .sq_valid_i  (sq_valid_i),
+      .sq_head_i   (sq_head_i),
+      .sq_bypass_i (sq_bypass_i),
+      .std_evt_i   (std_evt_i),
+      .drain_evt_i (drain_evt_i),
+      .tlb_rsp_i   (tlb_rsp_i),
+      .dc_ld_tag_o (dc_ld_tag_o),
+      .dc_ld_rsp_i (dc_ld_rsp_i),
+      .dc_refill_i (dc_refill_i),
+      .ld_cancel_o (ld_cancel_o),
+      .lq_upd_o    (lq_upd_o),
+      .sq_upd_o    (sq_upd_o),
+      .wb_o        (m2_wb),
+      .cmpl_o      (m2_cmpl),
+      .chk_o       (m2_chk)
+  );
 
   // ---------------------------------------------------------------------------------------------
-  // M3
+  // M3. The valids are registered with the kill of the M2 cycle and carry no kill of their
+  // own cycle, so that neither the branch resolution nor the flush reaches the receivers'
+  // logic through them:
+  // - ld_wb_o of a load killed in its M3 cycle writes its destination, which the kill frees
+  //   (rename allocates it again only after the front end has been redirected, and every
+  //   uop that reads it is killed by the same resolution); a bypass that takes it feeds only
+  //   killed uops.
+  // - complete_o of such a load reaches the ROB, which accepts a completion only for an
+  //   allocated entry that the mispredict of the cycle does not kill, and none in a flush
+  //   cycle (ROB chapter, Completion).
+  // - st_chk_o of a store killed in its M3 cycle marks only loads younger than the store,
+  //   which the same resolution kills.
   // ---------------------------------------------------------------------------------------------
   elm_wb_t wb_q;
   elm_complete_t cmpl_q;
-  elm_br_mask_t m3_mask_q;
   lsu_st_chk_t chk_q;
   logic wb_valid_q;
   logic cmpl_valid_q;
   logic chk_valid_q;
-  logic m3_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -648,66 +384,34 @@ module elm_lsu_pipe
       cmpl_valid_q <= 1'b0;
       chk_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= m2_live && wb_now && (m2_q.rd_type != RtNone);
-      // A store completes through the store queue (the unit's port), never from the pipe.
-      cmpl_valid_q <= m2_live && !is_st && cmpl_now;
-      // The first pass of a page-crossing store checks nothing: its address is complete, and
-      // visible to the forwarding search, only after the second pass.
-      chk_valid_q <= sq_upd_o.valid && !sq_upd_o.tlb_miss && !fault && !tlb_rsp_i.pma.device &&
-          !st_page2;
+      wb_valid_q <= m2_wb.valid;
+      cmpl_valid_q <= m2_cmpl.valid;
+      chk_valid_q <= m2_chk.valid;
     end
   end
 
-  // A fault of a pass reports that pass's address: the access's own for the first, the
-  // second row's base for the second (the part of the access that faulted).
   always_ff @(posedge clk_i) begin
-    if (m2_live) begin
-      m3_mask_q <= lsu_mask_clear(m2_q.br_mask, br_i);
-      wb_q <= '{
-          valid: 1'b1,
-          pdst: m2_q.pdst,
-          fp: m2_q.rd_type == RtFp,
-          data: lsu_load_extend(ld_raw, m2_q.size, m2_q.is_unsigned, m2_q.rd_type == RtFp)
-      };
-      cmpl_q <= '{
-          valid: 1'b1,
-          rob_idx: m2_q.rob_idx,
-          exc_valid: cmpl_exc,
-          exc_cause: cmpl_cause,
-          tval: m2_q.avaddr,
-          refetch: lq_refetch,
-          fflags: '0
-      };
-      chk_q <= '{
-          valid: 1'b1,
-          idx: m2_q.stq_idx[StqIdxW-1:0],
-          paddr_hi: m2_q.second ? m2_q.paddr_hi1 : paddr_hi,
-          row: m2_q.vaddr[PageOffW-1:RowOffW],
-          mask: m2_q.mask,
-          split: m2_q.split,
-          paddr_hi2: paddr_hi,
-          mask2: m2_q.mask2,
-          ssit: sq_entries_i[m2_q.stq_idx[SIdxW-1:0]].ssit
-      };
+    if (m2_valid_q) begin
+      wb_q <= m2_wb;
+      cmpl_q <= m2_cmpl;
+      chk_q <= m2_chk;
     end
   end
-
-  assign m3_live = !flush_i && !lsu_killed(m3_mask_q, br_i);
 
   always_comb begin
     ld_wb_o = wb_q;
-    ld_wb_o.valid = wb_valid_q && m3_live;
+    ld_wb_o.valid = wb_valid_q;
     complete_o = cmpl_q;
-    complete_o.valid = cmpl_valid_q && m3_live;
+    complete_o.valid = cmpl_valid_q;
     st_chk_o = chk_q;
-    st_chk_o.valid = chk_valid_q && m3_live;  // a killed store orders no load
+    st_chk_o.valid = chk_valid_q;
   end
 
   // Fields of the entries and stage registers that this pipe does not read.
   logic unused_fields;
 
-  assign unused_fields = ^{inj_lq, inj_sq, fst, lq_ent, pst, dc_ld_rsp_i.ecc_single, m1_q.valid, m2_q.valid,
-                           wb_q.valid, cmpl_q.valid, chk_q.valid, m2_q.woke, m2_fwd_q};
+  assign unused_fields = ^{inj_lq, inj_sq, m1_q.valid, m2_q.valid, wb_q.valid, cmpl_q.valid,
+                           chk_q.valid, sq_valid_i};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -726,22 +430,27 @@ module elm_lsu_pipe
   // Forwarding only from a store older than the load.
   a_fwd_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (m2_live && is_ld && (fwd_mask != '0)) |->
+      (lq_upd_o.valid && (m2_q.kind == PkLoad) && lq_upd_o.fwd) |->
       ((sq_head_i[StqIdxW] == m2_q.stq_idx[StqIdxW]) ?
-       ((s_pos >= sq_head_i[StqIdxW-1:0]) && (s_pos < m2_q.stq_idx[StqIdxW-1:0])) :
-       ((s_pos >= sq_head_i[StqIdxW-1:0]) || (s_pos < m2_q.stq_idx[StqIdxW-1:0]))))
+       ((m2_fwd_q.idx >= sq_head_i[StqIdxW-1:0]) && (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0])) :
+       ((m2_fwd_q.idx >= sq_head_i[StqIdxW-1:0]) || (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0]))))
   else $error("elm_lsu_pipe: forwarding from a store that is not older than the load");
 
   a_tlb_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (m2_live && (is_ld || is_st || is_amo) && !trig_fire) |-> tlb_rsp_i.valid)
+      (m2_live && (m2_q.kind != PkResult) && !m2_trig_q.fire) |-> tlb_rsp_i.valid)
   else $error("elm_lsu_pipe: no DTLB response for the request of the previous cycle");
 
   // A fired trigger belongs to the first pass of a load, store or AMO.
   a_trig_first_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (m2_live && trig_fire) |-> ((m2_q.kind != PkResult) && !m2_q.second))
+      (m2_live && m2_trig_q.fire) |-> ((m2_q.kind != PkResult) && !m2_q.second))
   else $error("elm_lsu_pipe: address trigger on a second pass or a result write-back");
+
+  // A squashed M0 access sends no tag: the D-cache drops it in its M2.
+  a_no_tag_unless_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_ld_tag_o.valid |-> m2_live)
+  else $error("elm_lsu_pipe: D-cache tag of an op that is not live in M2");
 `endif
 
 endmodule

@@ -11,6 +11,10 @@
 // two-stage delay line here gives inject_next_o in t+2, where the pipe reads the entry into
 // its injection register. The queues mark a picked entry as in the pipe, so it is not picked
 // twice; the pipe drops an injection whose entry was killed meanwhile.
+// The pick reads registers only, without the branch kill or the flush of its cycle: an
+// entry killed then is not marked (the queues write no killed entry), the flush clears the
+// delay line, and the pipe's injection register drops a pick whose entry is no longer valid
+// and in the pipe; the reserved slot stays empty.
 // Latency: pick combinational from the queues' requests (registered state, plus the
 // registered refill broadcast for beat-cycle write-backs); inject_next_o two cycles later.
 module elm_lsu_replay
@@ -105,7 +109,7 @@ module elm_lsu_replay
 
     assign take_store = sq_any && (!lq_any || elm_rob_older(sq_rob, lq_rob));
 
-    assign pick_o[p].valid = (lq_any || sq_any) && !flush_i;
+    assign pick_o[p].valid = lq_any || sq_any;
     assign pick_o[p].is_store = take_store;
     assign pick_o[p].idx = take_store ? LdqIdxW'(sq_idx) : LdqIdxW'(lq_idx);
     assign mem_block_o[p] = pick_o[p].valid;

@@ -3,8 +3,8 @@
 // store buffer. Entries are allocated at dispatch in program order; the address pipes write
 // the translated address in M2 and store data arrives from std_issue_i; a store completes
 // (one per cycle, oldest first, through the unit's completion port) when both are in, or at
-// once with its address fault; it is not picked in the cycle of its own ordering check nor
-// while the load queue has a refetch report pending. retire_i commits at most one store per
+// once with its address fault; it is not picked in the cycle of its own ordering check, and
+// the pick reads registers only (no kill of the cycle). retire_i commits at most one store per
 // cycle. The store buffer drains one store per cycle from the head into the D-cache merge buffer
 // (dc_st_valid_o/dc_st_ready_i), data positioned in its 16-byte row with byte enables; a
 // device store, already performed at the ROB head, leaves without a D-cache request.
@@ -57,9 +57,8 @@ module elm_stq
     output elm_complete_t                          cmpl_o,
     output elm_br_mask_t                           cmpl_br_mask_o,
     input  logic                                   cmpl_take_i,
-    // Store-to-load ordering: checks in M3 and unreported refetch marks of the load queue
+    // Store-to-load ordering: checks in M3
     input  lsu_st_chk_t    [NP-1:0]                st_chk_i,
-    input  logic                                   rpt_pend_i,
     // Commit, branch resolution and flush (valid)
     input  elm_retire_t    [Cfg.CommitWidth-1:0]   retire_i,
     input  lsu_br_t                                br_i,
@@ -242,8 +241,11 @@ module elm_stq
   // that its address check marks, or both could retire together. The check runs in the M3
   // cycle after the address is written and its marks are visible one cycle later; a marked
   // load that has already completed is then reported through the unit's port. So a store is
-  // not picked in its M3 cycle, nor while any refetch report is pending (the report takes the
-  // port first and reaches the ROB no later than the store).
+  // not picked in its M3 cycle, and elm_lsu takes no store completion while a refetch report
+  // is pending (the report takes the port first and reaches the ROB no later than the store).
+  // The pick reads registers only: it does not wait for the branch kill or the flush of the
+  // cycle (a store killed in the cycle of its pick is dropped after the port's register, see
+  // elm_lsu) nor for the report pick of the load queue.
   logic [N-1:0] chk_now;
 
   always_comb begin
@@ -257,8 +259,8 @@ module elm_stq
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      cmpl_req[i] = valid[i] && !committed[i] && !kill[i] && !ent_q[i].completed &&
-          ent_q[i].addr_valid && !chk_now[i] && !rpt_pend_i &&
+      cmpl_req[i] = valid[i] && !committed[i] && !ent_q[i].completed &&
+          ent_q[i].addr_valid && !chk_now[i] &&
           (ent_q[i].exc_valid || (ent_q[i].device ? ent_q[i].dev_done : ent_q[i].data_valid));
       rob_age[i] = ent_q[i].rob_idx;
     end
@@ -400,7 +402,7 @@ module elm_stq
   assign valid_o = valid;
 
   for (genvar i = 0; i < N; i++) begin : gen_slot_req
-    assign slot_req_o[i] = valid[i] && !kill[i] && ent_q[i].addr_replay && !ent_q[i].in_pipe;
+    assign slot_req_o[i] = valid[i] && ent_q[i].addr_replay && !ent_q[i].in_pipe;
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -13,7 +13,9 @@
 // +lsu_dev (device-region loads and stores, checked against the device's access log: same
 // accesses in program order, none speculative, each with the store buffer empty) and
 // +lsu_amo (LR, SC and AMOs issued at the ROB head, younger uops refetched after SC and AMOs,
-// ordinary loads and stores to the same words). Prints counts of each kind of event.
+// ordinary loads and stores to the same words) and +lsu_br (branch resolutions with random
+// mispredicts that kill the ops after a virtual branch, issue included, and dispatch them
+// again; a completion is accepted as by the ROB). Prints counts of each kind of event.
 module tb_elm_lsu #(
     parameter int unsigned CfgSel = 0,
     parameter int unsigned NumOps = 1500
@@ -86,6 +88,7 @@ module tb_elm_lsu #(
   logic sb_empty;
   logic dev_ld_pending;
   elm_flush_t flush;
+  elm_br_update_t br_update;
   logic dtlb_miss_valid;
   elm_tlb_miss_t dtlb_miss;
   logic dtlb_miss_ready;
@@ -215,7 +218,7 @@ module tb_elm_lsu #(
       .dev_ld_pending_o (dev_ld_pending),
       .trig_cfg_i       ('0),  // no trigger armed
       .trig_rec_o       (),
-      .br_update_i      ('0),
+      .br_update_i      (br_update),
       .flush_i          (flush)
   );
 
@@ -317,8 +320,39 @@ module tb_elm_lsu #(
   int unsigned n_refetch;
   int unsigned n_split;
   int unsigned n_wait_addr;
+  // Branch resolution (+lsu_br): a virtual branch before an op holds a checkpoint and an ROB
+  // entry until it resolves, at random and out of order; a mispredict kills every op after
+  // the branch, which are dispatched again (the program does not change).
+  bit br_mode;
+  bit ck_live[Cfg.Checkpoints];
+  int unsigned ck_pos[Cfg.Checkpoints];  // first op after the branch
+  elm_rob_idx_t ck_rob[Cfg.Checkpoints];
+  elm_br_mask_t mask_of[NumOps];  // unresolved checkpoints of each op
+  int unsigned n_br_ok;
+  int unsigned n_br_kill;
+  int unsigned n_m0_kill;  // address parts issued in the cycle of their kill
+  int unsigned n_cpl_killed;  // completions presented for ops killed in that cycle
   elm_rob_idx_t rob_next;
   logic [NP-1:0][2:0] block_hist;
+
+  // ROB entries from a to b (b not included), in allocation order.
+  function automatic int unsigned rob_span(elm_rob_idx_t a, elm_rob_idx_t b);
+    return ((a[RobIdxW] != b[RobIdxW]) ? Cfg.RobEntries : 0) + int'(b[RobIdxW-1:0]) -
+        int'(a[RobIdxW-1:0]);
+  endfunction
+
+  // The ROB head: the oldest unresolved branch if it is older than the oldest op.
+  function automatic elm_rob_idx_t rob_oldest();
+    automatic int unsigned best = NumOps;
+    automatic elm_rob_idx_t r = (head < next) ? rob_of[head] : rob_next;
+    for (int unsigned c = 0; c < Cfg.Checkpoints; c++) begin
+      if (ck_live[c] && ck_pos[c] <= head && ck_pos[c] < best) begin
+        best = ck_pos[c];
+        r = ck_rob[c];
+      end
+    end
+    return r;
+  endfunction
 
   function automatic elm_rob_idx_t rob_inc(elm_rob_idx_t r);
     if (r[RobIdxW-1:0] == RobIdxW'(Cfg.RobEntries - 1)) return {!r[RobIdxW], RobIdxW'(0)};
@@ -363,7 +397,7 @@ module tb_elm_lsu #(
         prog[i].is_dev = 1;
         prog[i].addr = DevBase + (longint'($urandom_range(63)) & ~((64'd1 << prog[i].size) - 1));
       end
-      if (amo_mode && ($urandom_range(99) < 25)) begin
+      if (amo_mode && !prog[i].is_dev && ($urandom_range(99) < 25)) begin
         // naturally aligned words and doublewords of the AMO window, sometimes an AMO
         prog[i].size = 2 + $urandom_range(1);
         prog[i].addr = AmoBase + (longint'($urandom_range(31)) & ~((64'd1 << prog[i].size) - 1));
@@ -420,8 +454,10 @@ module tb_elm_lsu #(
     std_issue = '0;
     retire = '0;
     flush = '0;
+    br_update = '0;
+    br_update = '0;
     do_flush = 1'b0;
-    rob_head = (head < next) ? rob_of[head] : rob_next;
+    rob_head = rob_oldest();
     // Flush of the uops younger than a retired SC or AMO
     if (flush_next) begin
       flush_next = 0;
@@ -432,10 +468,11 @@ module tb_elm_lsu #(
       end
       if (head < next) rob_next = rob_of[head];
       next = head;
+      foreach (ck_live[c]) ck_live[c] = 0;
       return;
     end
     // Retirement of the oldest op (one per cycle), or its refetch flush
-    if (head < next && completed[head]) begin
+    if (head < next && completed[head] && (mask_of[head] == '0)) begin
       if (refetch[head]) begin
         do_flush = 1'b1;
         n_refetch++;
@@ -457,7 +494,18 @@ module tb_elm_lsu #(
       end
       next = head;
       rob_next = rob_of[head];
+      foreach (ck_live[c]) ck_live[c] = 0;
       return;
+    end
+    // Branch resolution of this cycle; the ops it kills may still issue in this cycle
+    if (br_mode && $urandom_range(3) == 0) begin
+      automatic int unsigned c = $urandom_range(Cfg.Checkpoints - 1);
+      if (ck_live[c]) begin
+        br_update.valid = 1'b1;
+        br_update.ckpt = elm_ckpt_t'(c);
+        br_update.rob_idx = ck_rob[c];
+        br_update.mispredict = $urandom_range(2) == 0;
+      end
     end
     // Issue: random address parts and one store-data part, ops dispatched in earlier cycles
     for (int unsigned p = 0; p < NP; p++) begin
@@ -468,7 +516,7 @@ module tb_elm_lsu #(
           automatic int unsigned i = head + $urandom_range((next > head) ? next - head - 1 : 0);
           // LR, SC and AMOs are serializing: their address part issues at the ROB head
           if (i < next && dispatched[i] && !addr_issued[i] && disp_cycle[i] < cycle &&
-              (!prog[i].is_amo || (i == head))) begin
+              (!prog[i].is_amo || ((i == head) && (mask_of[i] == '0)))) begin
             addr_issued[i] = 1;
             mem_issue[p].valid = 1'b1;
             mem_issue[p].uop = make_uop(i);
@@ -490,8 +538,31 @@ module tb_elm_lsu #(
         std_issue.stq_idx = stq_of[i];
         std_issue.rob_idx = rob_of[i];
         std_issue.data = prog[i].data;
+        std_issue.br_mask = mask_of[i];
         break;
       end
+    end
+    // The branch resolution: its checkpoint leaves every mask, or the ops after the branch
+    // are killed (no dispatch in a mispredict cycle, as in the core)
+    if (br_update.valid) begin
+      automatic int unsigned c = int'(br_update.ckpt);
+      ck_live[c] = 0;
+      if (br_update.mispredict) begin
+        automatic int unsigned pos = ck_pos[c];
+        n_br_kill++;
+        for (int unsigned p = 0; p < NP; p++) begin
+          if (mem_issue[p].valid && mem_issue[p].uop.br_mask[c]) n_m0_kill++;
+        end
+        for (int unsigned i = pos; i < next; i++) dispatched[i] = 0;
+        for (int unsigned c2 = 0; c2 < Cfg.Checkpoints; c2++) begin
+          if (ck_live[c2] && ck_pos[c2] >= pos) ck_live[c2] = 0;
+        end
+        next = pos;
+        rob_next = rob_inc(ck_rob[c]);
+        return;
+      end
+      n_br_ok++;
+      for (int unsigned i = head; i < next; i++) mask_of[i][c] = 1'b0;
     end
     // Dispatch in order
     nl = 0;
@@ -501,6 +572,8 @@ module tb_elm_lsu #(
            (prog[next].is_amo ? ((ns < stq_free) && (nl < ldq_free)) :
             prog[next].is_store ? (ns < stq_free) : (nl < ldq_free))) begin
       automatic int unsigned i = next;
+      // ROB entries in use: ops and unresolved branches
+      if (rob_span(rob_oldest(), rob_next) >= MaxInflight) break;
       dispatched[i] = 1;
       addr_issued[i] = 0;
       data_issued[i] = 0;
@@ -508,6 +581,20 @@ module tb_elm_lsu #(
       refetch[i] = 0;
       got_wb[i] = 0;
       disp_cycle[i] = cycle;
+      // A new branch before this op (not on the checkpoint resolved in this cycle)
+      if (br_mode && $urandom_range(5) == 0) begin
+        for (int unsigned c = 0; c < Cfg.Checkpoints; c++) begin
+          if (!ck_live[c] && !(br_update.valid && (int'(br_update.ckpt) == c))) begin
+            ck_live[c] = 1;
+            ck_pos[c] = i;
+            ck_rob[c] = rob_next;
+            rob_next = rob_inc(rob_next);
+            break;
+          end
+        end
+      end
+      mask_of[i] = '0;
+      for (int unsigned c = 0; c < Cfg.Checkpoints; c++) mask_of[i][c] = ck_live[c];
       rob_of[i] = rob_next;
       rob_next = rob_inc(rob_next);
       ldq_of[i] = ldq_add(ldq_tail, nl);
@@ -618,11 +705,17 @@ module tb_elm_lsu #(
     u.rob_idx = rob_of[i];
     u.ldq_idx = ldq_of[i];
     u.stq_idx = stq_of[i];
+    u.br_mask = mask_of[i];
     return u;
   endfunction
 
   task automatic sample_cycle();
     for (int unsigned p = 0; p <= NP; p++) begin
+      automatic bit known = complete[p].valid && by_rob.exists(int'(complete[p].rob_idx));
+      if (known && br_update.valid && br_update.mispredict &&
+          (by_rob[int'(complete[p].rob_idx)] >= next)) begin
+        n_cpl_killed++;
+      end
       if (complete[p].valid && by_rob.exists(int'(complete[p].rob_idx))) begin
         automatic int unsigned i = by_rob[int'(complete[p].rob_idx)];
         if (i >= head && i < next) begin
@@ -676,6 +769,14 @@ module tb_elm_lsu #(
     snoop_mode = $test$plusargs("lsu_snoop");
     dev_mode = $test$plusargs("lsu_dev");
     amo_mode = $test$plusargs("lsu_amo");
+    br_mode = $test$plusargs("lsu_br");
+    br_update = '0;
+    foreach (ck_live[c]) ck_live[c] = 0;
+    foreach (mask_of[i]) mask_of[i] = '0;
+    n_br_ok = 0;
+    n_br_kill = 0;
+    n_m0_kill = 0;
+    n_cpl_killed = 0;
     flush_next = 0;
     n_dev = 0;
     n_amo = 0;
@@ -696,6 +797,7 @@ module tb_elm_lsu #(
     std_issue = '0;
     retire = '0;
     flush = '0;
+    br_update = '0;
     rob_head = '0;
     gen_program();
     rst_n = 1'b0;
@@ -714,6 +816,7 @@ module tb_elm_lsu #(
     std_issue = '0;
     retire = '0;
     flush = '0;
+    br_update = '0;
     repeat (200) @(negedge clk);
     if (head < NumOps) begin
       $display("ERROR: only %0d of %0d operations retired in %0d cycles", head, NumOps, cycle);
@@ -746,6 +849,14 @@ module tb_elm_lsu #(
     $display(
         "INFO %0d operations, %0d cycles, %0d refetches, %0d split accesses issued, %0d store-set waits",
         NumOps, cycle, n_refetch, n_split, n_wait_addr);
+    $display("INFO branch resolutions %0d correct, %0d mispredicts (%0d address parts issued in",
+             n_br_ok, n_br_kill, n_m0_kill);
+    $display("INFO the cycle of their kill, %0d completions of ops killed in their cycle)",
+             n_cpl_killed);
+    if (br_mode && ((n_br_kill == 0) || (n_m0_kill == 0))) begin
+      $display("ERROR: +lsu_br ran without a mispredict or without an issue in a kill cycle");
+      errors++;
+    end
     if (errors == 0) $display("PASS tb_elm_lsu");
     else $display("FAIL tb_elm_lsu: %0d errors", errors);
     $finish;
