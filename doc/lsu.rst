@@ -15,7 +15,8 @@ Modules
 ``elm_lsu_pkg``          entry formats, pipe payloads, update records, mask and alignment helpers
 ``elm_ldq``              load queue: allocation, state of every load, wakeup events, ordering marks
 ``elm_stq``              store queue and store buffer: addresses, data, commit, drain, completion
-``elm_lsu_pipe``         one address pipe, stages M0 to M3
+``elm_lsu_pipe``         one address pipe: stages M0 to M3, their registers, M0, M1 and M3
+``elm_lsu_m2``           M2 of one address pipe: faults, forwarding, merge, align, load outcome
 ``elm_lsu_forward``      M1 store-queue search of one load (partial address compare, youngest pick)
 ``elm_lsu_replay``       picks of replay and write-back slots, ``mem_block_o``, two-cycle delay line
 ``elm_lsu_device``       device access sequencer (one at a time, single beat)
@@ -39,8 +40,9 @@ DTLB (``elm_tlb``)             32 entries,      8 entries,
 Both queues are circular with a wrap bit above the position. The sizes are not powers of two,
 so pointers advance by compare and subtract, never by modulo. An entry is valid when its
 position lies between head and tail; only the pointers are reset, entry fields are written at
-allocation. The store queue has three pointers: head (oldest), commit (first uncommitted) and
-tail; ``[head, commit)`` is the store buffer.
+allocation. The store queue has four pointers: keep, head (oldest), commit (first uncommitted)
+and tail; ``[head, commit)`` is the store buffer and ``[keep, head)`` the drained stores kept
+as forwarding sources (Drained stores as forwarding sources).
 
 A load-queue entry holds the uop fields needed to replay and write back (ROB index, branch
 mask, store-queue tail at dispatch, size, sign, destination), the virtual address, the physical
@@ -68,7 +70,8 @@ The queues write each uop into the entry named by its ``ldq_idx``/``stq_idx`` fr
 (the tail plus the older loads or stores of its group; an assertion checks it against the
 queue's own count), so that the branch kill of the cycle gates only the write.
 A load's ``stq_idx`` is the store-queue tail at its dispatch; the stores older than the load
-are the valid entries in ``[head, stq_idx)``. ``retire_i`` frees one load-queue entry per
+are the valid entries in ``[head, stq_idx)``, and its forwarding sources those in
+``[keep, stq_idx)``. ``retire_i`` frees one load-queue entry per
 retired load, in order, and commits at most one store per cycle (the commit pointer moves).
 
 Address pipe
@@ -79,7 +82,8 @@ Address pipe
 M0
   Address add ``base + sext(imm)`` (or the stored virtual address of an injected entry), the
   byte mask in the 16-byte row and the row-crossing check. Loads send ``dc_ld_req_o`` with
-  ``vidx = address[11:0]`` straight from the adder. A load with an integer or FP destination
+  ``vidx = address[11:0]`` straight from the adder; its valid comes from registers (the M0
+  select and the uop's kind), without the kill of the cycle (Kill and flush). A load with an integer or FP destination
   sends ``ld_wakeup_o`` (speculative: hit assumed). The M0 fields come from the injection
   register when ``inj_valid_q`` is set and from ``mem_issue_i`` otherwise (the two are never
   valid together: the injection's slot is reserved), so the issue valid is not on the
@@ -104,7 +108,8 @@ M1
   counts). It also records whether other candidates exist and whether they cover bytes that
   the youngest does not.
 M2
-  DTLB response, fault checks, ``dc_ld_tag_o`` (valid unless killed, faulting or device) with
+  ``elm_lsu_m2``: DTLB response, fault checks, ``dc_ld_tag_o`` (valid unless killed, faulting
+  or device) with
   ``dc_ld_rsp_i`` in the same cycle, the full physical compare of the picked store, byte merge
   of store bytes and cache row, align, sign extension or NaN boxing. The result is written into
   the load queue and ``ld_cancel_o`` withdraws the wakeup when the load will not write back in
@@ -112,7 +117,8 @@ M2
   queue.
 M3
   Registered ``ld_wb_o`` (valid in M0 + 3) and ``complete_o[p]`` of the pipe; the store
-  ordering check goes to the load queue (not for a store killed in that cycle).
+  ordering check goes to the load queue. The three valids are registered with the kill of
+  the M2 cycle and carry no kill of their own (Kill and flush).
 
 Load-to-use is three cycles: ``ld_wb_o`` is valid three cycles after the load's
 ``mem_issue_i`` (measured in the smoke test).
@@ -130,7 +136,9 @@ LR, SC or AMO (no fault)                          ``LqAmoWait`` (see LR, SC and 
 predicted store older, without address            ``LqWaitAddr`` (replay when it is written)
 youngest older store has no data yet              ``LqWaitData`` (replay when the data arrives)
 bytes from two stores, or the youngest matches    ``LqWaitDrain`` (replay when that store leaves the
-only on bits [11:0] while others overlap          store queue; all older stores have left by then)
+only on bits [11:0] while others overlap          store queue; all older stores have left by then);
+(the youngest not a kept drained store)           with a kept drained store as the youngest, the
+                                                  load takes its bytes and the rest from the cache
 every byte from the store                         write back, complete
 D-cache ``nack``                                  ``LqReplay``
 ``hit`` with ``ecc_double``                       complete with ``ExcHwError``
@@ -163,7 +171,10 @@ no doubleword crossing), and stores that missed the DTLB, request a slot on
 their home pipe (position modulo ``NumAddrPipes``, so the pipes pick in parallel). The oldest
 requester of each queue is its first requester from the queue head (the queues are in program
 order: for every position, a wide OR of the requests between the head and it), and the load
-and store winners are compared by ROB index. A pick in cycle t raises ``mem_block_o[p]``: the
+and store winners are compared by ROB index. The requests and the pick come from registers,
+without the kill or the flush of the cycle: an entry killed in the cycle of its pick is not
+marked (the queues write no killed entry), the flush clears the delay line, and the injection
+register drops the pick (its slot stays empty). A pick in cycle t raises ``mem_block_o[p]``: the
 issue unit selects nothing for pipe p in t+1, so no ``mem_issue_i[p]`` arrives in t+3. The
 pick goes through a two-stage delay line; in t+2 the pipe reads the entry from its queue into
 its injection register (the entry must still be valid and in the pipe, and not be killed in
@@ -201,10 +212,38 @@ A store completes through the unit's completion port ``complete_o[NumAddrPipes]`
 and data are in, or at once with its address fault (``ExcStoreMisaligned``, ``ExcStorePage``,
 ``ExcStoreAccess``, tval = address); one store completion per cycle, oldest first. The same
 port carries the refetch reports of loads; a pending report goes first (see Memory ordering).
+Both picks (the store queue's oldest completable store by ROB age, the load queue's first
+marked and completed load from its head) read registers only; the port register takes the
+winner without waiting for the kill of the cycle and registers that kill beside it (Kill and
+flush).
 
 The store buffer drains one store per cycle from the head: ``dc_st_req_o`` carries the row
 address, the data placed in the row and the byte enables, held until ``dc_st_ready_i``.
 ``sb_empty_o`` is high when no committed store is left and ``dc_st_idle_i`` is high.
+
+Drained stores as forwarding sources
+------------------------------------
+
+The D-cache does not forward from its store merge buffer: a load to the set and bank of a
+row it holds is nacked until the row is written, and a load to a row written in the previous
+cycle, or to a bank its controller uses (the read and the write of each store's
+read-modify-write), is nacked too (D-cache chapter, Load pipeline). A load that reads the row
+of a store just drained (the sort kernel's load of the element its last iteration stored)
+would replay on these nacks although its bytes are known. So a drained store stays in its
+queue entry as a forwarding source: ``[keep, head)`` holds up to ``KeepMax`` of them (4 with
+24 entries, 2 with 8), they count as used entries in ``stq_free_o`` (never allocated while
+kept), and the M1 search takes them as candidates like the older stores of the queue. They
+are older than every store in the queue, so when the youngest candidate is one of them every
+candidate is: the load takes the youngest's bytes and the others from the D-cache, whose
+answer includes every drained store (data, or a nack while the merge buffer still holds
+one), and it never waits for a drain (``LqWaitDrain`` waits for a store that is still to
+leave). They are released, keep moving to head: when ``dc_st_idle_i`` is high (the merge
+buffer is empty, every store it accepted is in the array); in the cycle of a snoop
+invalidation (from then on another agent may write a line we wrote, and a kept copy would
+be stale; a load whose M2 is in the snoop cycle still takes the value it may, our store
+being the latest of the line); on a flush (fences, SFENCE.VMA, SC and AMOs flush or wait for
+the empty merge buffer); and one by one, the oldest, when a drain would keep more than
+``KeepMax``. Device stores, LR/SC/AMO entries and faulting stores are never candidates.
 
 Memory ordering
 ---------------
@@ -216,8 +255,9 @@ load is marked; a marked load that completes sends its completion with ``refetch
 load already complete is reported through the unit's port. The ROB refetches from the load
 at its head. So that a marked load never retires together with the store that marks it, the
 store's completion reaches the ROB no earlier than the report: a store is not picked for
-completion in the cycle of its own check (its marks are written at the end of that cycle), nor
-while any refetch report is pending (the report takes the unit's port first). Loads in M1 in
+completion in the cycle of its own check (its marks are written at the end of that cycle), and
+no store completion is taken while any refetch report is pending (the report takes the unit's
+port first). Loads in M1 in
 the store's M2 cycle see the store through the bypass, so no window is left between the two
 checks.
 
@@ -247,33 +287,118 @@ Kill and flush
 A mispredict kills every entry and pipe stage whose ``br_mask`` has the checkpoint; the killed
 entries form a suffix of each queue, and the tail moves to the first of them (found by a
 parallel compare of each entry with its predecessor). A resolution clears the bit everywhere.
-Uops dispatched in the cycle of a mispredict that depend on it are not allocated. The outputs
-of M3 and of the unit's completion port are gated by the kill of the current cycle. A flush
+Uops dispatched in the cycle of a mispredict that depend on it are not allocated. A flush
 empties the load queue and the uncommitted part of the store queue (the tail moves to the
 commit pointer) and clears the pipes and the delay line; committed stores survive. A device
 access in flight at a flush still absorbs its response and drops its result.
 
-The M0 access (``dc_ld_req_o``, the M1 register) is killed in M0 by the resolution and the
-flush of that cycle; ``mem_issue_i`` arrives without them (``elm_exu`` kills the uop up to
-I1 only). The M0 load wakeup ``ld_wakeup_o`` is sent without that kill. With it, the
-registered resolution went through ``elm_exu``'s kill of M0, this M0, the issue unit's
-wakeup and load cancel, rename's busy table and the dispatch into the issue queues'
-load-speculation masks in one cycle: the failing chain of the Management stitch (57 logic
-levels, -148.6 ps; physical chapter). Of the cuts considered (no kill on the wakeup; no
-same-cycle cancel in rename's dispatch; a later kill of M0), the wakeup without the kill is
-the cheapest and changes no cycle. With it, the chain of a partial Management stitch (the
-execution, load-store, issue, FP issue, FP execution and rename units real, the others
-register stubs) started at the base bypass of ``elm_exu`` (a write-back tag compare) and
-went through the address add and the row-crossing check into the wakeup (-32.3 ps): the
-wakeup no longer waits for the crossing check either (a crossing first pass wakes and is
-cancelled in M2, one replay of its consumers on a rare access); the same partial stitch then
-has no failing pair between those units (+245.5 ps between ``elm_exu`` and ``elm_issue``). A killed load wakes only uops younger than the killing
-branch (on a flush, uops that the flush removes), which the same resolution kills in every
-queue and stage; the load itself leaves the pipe in M0, so no cancel follows; its register
-is free and is allocated again only after the front end has been redirected, later than the
-two cycles of recent load wakeups that dispatch compares against (an assertion of the issue
-units checks that no uop is dispatched then). The load queue's state, the ordering checks
-and the triggers see only live M1 to M3 ops and are unchanged.
+Both come from registers (``br_update_i`` is registered in ``elm_exu``, ``flush_i`` in
+``elm_commit``). In the unit they reach only short logic in front of registers: the kill
+compare of each pipe stage's valid register (M1, M2, M3) and of the injection register, the
+queues' entry write enables and tail pointers, and in M1 and M2 the DTLB request valid, the
+queue writes, ``dc_ld_tag_o`` valid and ``ld_cancel_o`` (the stage's branch mask against the
+registered resolution). They are not in front of any pick, search or output valid of
+another unit's logic:
+
+* The M0 access: ``dc_ld_req_o`` is sent without the kill of its cycle; ``mem_issue_i``
+  arrives without it too (``elm_exu`` kills the uop up to I1 only). A load killed in M0
+  reads the D-cache; the kill drops it at the M1 register, so its M2 sends no tag and the
+  D-cache drops the access there (it acts on a load in M2 only with a valid tag): no MSHR,
+  no prefetcher training, no load-queue write, no cancel. The M0 load wakeup
+  ``ld_wakeup_o`` is sent without that kill. With it, the
+  registered resolution went through ``elm_exu``'s kill of M0, this M0, the issue unit's
+  wakeup and load cancel, rename's busy table and the dispatch into the issue queues'
+  load-speculation masks in one cycle: the failing chain of the Management stitch (57 logic
+  levels, -148.6 ps; physical chapter). Of the cuts considered (no kill on the wakeup; no
+  same-cycle cancel in rename's dispatch; a later kill of M0), the wakeup without the kill is
+  the cheapest and changes no cycle. With it, the chain of a partial Management stitch (the
+  execution, load-store, issue, FP issue, FP execution and rename units real, the others
+  register stubs) started at the base bypass of ``elm_exu`` (a write-back tag compare) and
+  went through the address add and the row-crossing check into the wakeup (-32.3 ps): the
+  wakeup no longer waits for the crossing check either (a crossing first pass wakes and is
+  cancelled in M2, one replay of its consumers on a rare access); the same partial stitch then
+  has no failing pair between those units (+245.5 ps between ``elm_exu`` and ``elm_issue``).
+  A killed load wakes only uops younger than the killing branch (on a flush, uops that the
+  flush removes), which the same resolution kills in every queue and stage; its register is
+  free and is allocated again only after the front end has been redirected, later than the
+  two cycles of recent load wakeups that dispatch compares against (an assertion of the
+  issue units checks that no uop is dispatched then). A killed access costs a D-cache bank
+  for one cycle (a pipe-1 load to the same bank in another set is nacked).
+* M3: ``ld_wb_o``, ``complete_o[p]`` and the store ordering check are registered with the
+  kill of the M2 cycle and carry none of their own cycle. A load killed in its M3 cycle
+  writes its destination register, which the kill frees (it is allocated again only after
+  the redirect, and every uop that reads it is killed by the same resolution, so a bypass
+  that takes the value feeds only killed uops), and its completion reaches the ROB. A store
+  killed in its M3 cycle marks only loads younger than itself, which the same resolution
+  kills.
+* The unit's completion port (stores and refetch reports): the picks read registers only
+  and the port register takes the winner; the kill of the take cycle (the winner's branch
+  mask against the resolution, or the flush) is registered beside it and drops the
+  completion at the output. A store or report taken in the cycle of its kill is marked
+  completed or reported in an entry that the kill frees, which allocation rewrites.
+* The replay and write-back slot picks (Refill, replay and write-back slots) and the
+  prefetcher's choice of an idle DTLB port read registers only.
+
+The ROB's rules that these rely on (ROB chapter, Completion): a completion is accepted only
+for an allocated entry (a distance from the head below the count) that the mispredict of
+that cycle does not kill (the branch's ROB index older than the entry), and none in a flush
+cycle; the entries killed by a mispredict or a flush are no longer allocated from the next
+cycle, and are allocated again only by a dispatch after the redirect (no dispatch in the
+mispredict or flush cycle, and the front end's restart takes at least three cycles to
+rename). So the completion of a uop killed in its completion cycle is dropped by the ROB, and
+no completion of the unit reaches the ROB after the cycle of its uop's kill (M3 and the port
+register take the kill of the cycle before). The unit testbench accepts completions by these
+rules (``+lsu_br``).
+
+The load queue's state, the ordering checks and the triggers see only live M1 to M3 ops.
+
+Timing
+------
+
+The Application units of ``d1034b0`` (physical chapter, Application units of d1034b0 and
+Stitched cores of this release; ``make -f syn/syn.mk synth-core-units CFG=app``) had these
+failing paths through this unit; each is listed with its cause, read from the pair table
+(start, end, levels, the units crossed) and the RTL, and the change:
+
+* ``elm_lsu`` alone, ``br_update_i`` to the completion register (49 levels, -419.2 ps) and
+  ``u_ldq.head_o`` to it (register to register, -29.6 ps); ``elm_exu`` > ``elm_lsu``
+  (-536.4 ps, 58 levels) and ``elm_commit`` > ``elm_lsu`` (-183.1 ps, 54 levels): the
+  resolution and the flush killed the store queue's and the load queue's entries, the
+  killed entries were taken out of the store completion pick (a ROB-age arbiter over the
+  queue) and the report pick (a wide OR from the head), the pending report gated every store
+  request in front of the arbiter, and the take (again gated by the kill of the winner)
+  enabled the port register and the entries' completed flags. Now the picks read registers,
+  the pending report gates the take after the arbiter, and the kill is registered beside the
+  port (above).
+* ``elm_commit`` > ``elm_dcache`` (-1,233.4 ps, 39 levels) and ``elm_exu`` > ``elm_dcache``
+  (-1,113.6 ps, 38 levels): the flush and the resolution killed M0 in front of
+  ``dc_ld_req_o`` valid, the D-cache's bank arbitration and the data macros' address and
+  enable. Now the request's valid comes from registers (above).
+* The flush went straight through to ``dca_resv_clear_o``, into the D-cache's reservation
+  compare and its store ready (``resv_clear_i`` to ``st_ready_o``, 40 levels in the D-cache
+  alone) and back into the store buffer's drain here: a commit-to-unit path through two
+  units. Now ``dca_resv_clear_o`` is a register (LR, SC and AMOs).
+* ``elm_commit`` > ``elm_exu`` (-535.6 ps, 62 levels): the flush killed ``ld_wb_o`` valid,
+  which ``elm_exu`` compares in its bypass and register-file ECC check (an operand taken from
+  a result bus is not counted) in front of its ECC completion register. Now ``ld_wb_o`` valid
+  is a register.
+* ``elm_exu`` > ``elm_exu`` (-357.1 ps, 61 levels, through the LSU's load wakeup): the path
+  passes the unit only through M0's select of the injection register or the issued uop, the
+  uop's kind and destination type into ``ld_wakeup_o`` (a few levels, registers of
+  ``elm_exu`` and this unit as inputs); the wakeup's receivers are the issue units and
+  ``elm_exu``'s registered load select. Not changed here.
+* ``elm_lsu`` > ``elm_dcache`` (-596.5 ps, 28 levels, through ``elm_exu``'s base bypass): the
+  load write-back register ``ld_wb_o`` data through ``elm_exu``'s M0 base bypass, this
+  unit's address add and M0 select into ``dc_ld_req_o.vidx`` and the D-cache's data macro
+  address, in one cycle as the load-to-use of three cycles asks; the data comes from a
+  register here and the valid is no longer on the path. Not changed here.
+* ``elm_dcache`` > ``elm_lsu`` (-187.4 ps, 60 levels, the load response into the unit):
+  ``dc_ld_rsp_i`` of M2 (combinational in the D-cache after its tag compare) through the
+  load outcome into the load-queue entry and through the merge, align and extension into
+  the write-back register. Not changed here.
+
+The figures after these changes are in the physical chapter's measurements when they are
+made; the unit's synthesis of this RTL is named there by its commit.
 
 Misaligned accesses
 -------------------
@@ -333,9 +458,10 @@ buffer drained and rs2 in its store-queue entry; one ``elm_dca_req_t`` (``DcaLr`
 bus error is an access fault, an uncorrectable error cause 19. From the request until the uop
 retires, ``dev_ld_pending_o`` is high, so no interrupt is taken that would perform the uop
 twice. The store-queue entry is complete from allocation, never forwards, commits with the
-uop and leaves without a D-cache write. ``dca_resv_clear_o`` is the commit flush (traps,
-interrupts, refetches and serializing flushes clear the reservation; none occurs inside a
-constrained LR/SC loop). The D-cache holds the line unique for the read-modify-write and the
+uop and leaves without a D-cache write. ``dca_resv_clear_o`` is the commit flush registered
+(one cycle later: traps, interrupts, refetches and serializing flushes clear the reservation;
+none occurs inside a constrained LR/SC loop; no LR or SC starts in the cycle after a flush,
+the load queue being empty then). The D-cache holds the line unique for the read-modify-write and the
 reservation (see the D-cache chapter).
 
 Ordering (aq and rl): the uop is performed at the ROB head after every older access has
@@ -429,8 +555,10 @@ Assertions
   ``in_pipe``).
 * Reservation: no ``mem_issue_i[p]`` three cycles after ``mem_block_o[p]``; an injection only
   into a reserved slot; never both in one slot.
-* Forwarding only from a store older than the load.
+* Forwarding only from a store older than the load (a kept drained store included).
 * A DTLB response for every request of the previous cycle.
+* No D-cache tag for an op that is not live in M2 (a squashed M0 access is dropped there).
+* Store queue: at most ``KeepMax`` drained stores kept.
 
 Unit testbench
 --------------
@@ -453,7 +581,8 @@ of a non-device page (the testbench's MMU model gives M-mode identity entries), 
 program runs with DTLB slots and DTLB misses taken by prefetch lookups.
 
 The same binaries run with more traffic, selected by plusargs (tests ``lsu.app_miss``,
-``lsu.app_snoop``, ``lsu.app_dev``, ``lsu.app_amo`` and the ``lsu.mgmt_*`` ones):
+``lsu.app_snoop``, ``lsu.app_dev``, ``lsu.app_amo``, ``lsu.app_mb``, ``lsu.app_br`` and the
+``lsu.mgmt_*`` ones):
 
 =================  =====================================================================
 plusargs           traffic and checks
@@ -484,20 +613,43 @@ plusargs           traffic and checks
                    the A extension (reservation set: the line; SC and every flush end the
                    reservation); each atomic request must be for the ROB head with the
                    store buffer empty
+``+lsu_mb``        the D-cache model keeps every accepted store pending for 1 to 8 cycles
+                   (its data is in the memory at once), as a merge buffer: ``dc_st_idle_i``
+                   is low while one is pending and a load to the set and bank of a pending
+                   store is nacked; the run fails unless some load takes bytes from a kept
+                   drained store
+``+lsu_br``        virtual branches between the operations, each with a checkpoint and an
+                   ROB entry, resolved at random and out of order, a third of them
+                   mispredicted: the operations after the branch are killed (those issued
+                   in that cycle included) and dispatched again; completions are accepted
+                   by the ROB's rules (Kill and flush), an operation retires only when no
+                   older branch is unresolved, and LR, SC, AMOs and device accesses start
+                   only with no older branch; the run fails without a mispredict or without
+                   an address issue in the cycle of its kill
 =================  =====================================================================
 
-``+lsu_snoop``, ``+lsu_dev`` and ``+lsu_amo`` run with ``+lsu_miss``. Faults are not covered
+``+lsu_snoop``, ``+lsu_dev``, ``+lsu_amo`` and ``+lsu_mb`` run with ``+lsu_miss``; ``+lsu_br``
+with ``+lsu_mb``, ``+lsu_miss``, ``+lsu_dev`` and ``+lsu_amo``. Faults are not covered
 there (the top-level tests cover them). Counts printed by the runs with seed 1 (Application;
-Management in brackets): ``lsu.app_miss`` 103 misses, 587 merged loads, 412 beats (81, 190,
-324); ``lsu.app_snoop`` (80 snoop attempts per 1,000 cycles) 357 snoops, 254 checked shared loads,
-843 bytes that read a newer version than the previous load of the byte (388, 254, 837); ``lsu.app_dev`` 138 device
-accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs (162, 15). Tried by hand, one
+Management in brackets): ``lsu.app_miss`` 77 misses, 381 merged loads, 308 beats (85, 169,
+340); ``lsu.app_snoop`` (80 snoop attempts per 1,000 cycles) 317 snoops, 254 checked shared
+loads, 831 bytes that read a newer version than the previous load of the byte (366, 254,
+831); ``lsu.app_dev`` 138 device accesses (138); ``lsu.app_amo`` 162 atomics, 15 failed SCs
+(162, 15); ``lsu.app_mb`` 110 loads that took bytes from a kept drained store, 218 loads
+nacked for a pending store (57, 152); ``lsu.app_br`` 439 mispredicts and 899 correct
+resolutions, 230 address parts issued in the cycle of their kill, 148 completions presented
+for ops killed in that cycle, 42 loads forwarded from kept drained stores (199, 356, 68, 29,
+33). ``+lsu_br`` also fails on a completion in the cycle after its op's kill (the unit's
+promise, Kill and flush). Tried by hand, one
 fault at a time: with the snoop marks of the load queue removed, ``lsu.app_snoop`` fails with
 coherence errors (it passed at 20 snoop attempts per 1,000 cycles, hence the rate); with the
 MSHR identifier left out of the refill-beat match, ``lsu.app_miss`` fails on load values;
 with the store-buffer-empty condition left out of the atomic start, ``lsu.app_amo`` fails
-(atomic request with the store buffer not empty). The device run was not tried against a
-fault.
+(atomic request with the store buffer not empty); with the kill of the take cycle left out
+of the unit's completion port, ``lsu.mgmt_br`` fails (22 completions in the cycle after their
+op's kill; without that check it passed, as the old acceptance rule alone did not see them).
+The device run, the merge-buffer run and the kept-store release rules were not tried against
+a fault.
 
 Assumptions on the D-cache
 --------------------------
@@ -509,6 +661,13 @@ Assumptions on the D-cache
   the same cycle).
 * The D-cache invalidates a snooped line in the cycle of ``snoop_inv_valid_i``; loads that read
   the array later miss.
+* A load request of M0 whose tag two cycles later is not valid (``dc_ld_tag_o.valid`` low:
+  killed, faulting, device) has no effect but the bank read of its M0: no MSHR, no response
+  that counts, no prefetcher training.
+* ``dc_st_idle_i`` high means that every store the D-cache accepted is in its array (or
+  dropped on a bus error), so that its answer to a load no longer depends on a kept drained
+  store; before a snooped line can be written by another agent, ``snoop_inv_valid_i``
+  invalidates it here.
 
 Not yet built
 -------------

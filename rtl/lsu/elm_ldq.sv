@@ -440,37 +440,6 @@ module elm_ldq
         if (pick_i[p].valid && !pick_i[p].is_store && (pick_i[p].idx == PosW'(i))) begin
           ent_d[i].state = ((ent_q[i].state == LqResult) || beat_now[i]) ? LqWbPipe : LqInPipe;
         end
-        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && upd_i[p].state_only) begin
-          ent_d[i].state = upd_i[p].state;
-          ent_d[i].refetch_sent = ent_q[i].refetch_sent || upd_i[p].refetch_sent;
-          ent_d[i].refetch = ent_q[i].refetch || snoop_mark_upd[p];
-        end
-        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && !upd_i[p].state_only) begin
-          ent_d[i].state = upd_i[p].state;
-          ent_d[i].second = upd_i[p].second;
-          if (upd_i[p].pass2) begin
-            // Second row of a crossing load: the first row's address and mark stay.
-            ent_d[i].paddr_hi2 = upd_i[p].paddr_hi;
-            ent_d[i].exec2 = upd_i[p].exec;
-          end else begin
-            ent_d[i].addr_known = upd_i[p].addr_known;
-            ent_d[i].vaddr = upd_i[p].vaddr;
-            ent_d[i].paddr_hi = upd_i[p].paddr_hi;
-            ent_d[i].mask = upd_i[p].mask;
-            ent_d[i].mask2 = upd_i[p].mask2;
-            ent_d[i].split = upd_i[p].split;
-            ent_d[i].exec = upd_i[p].exec;
-            ent_d[i].exec2 = 1'b0;
-          end
-          ent_d[i].fwd = upd_i[p].fwd;
-          ent_d[i].mshr_id = upd_i[p].mshr_id;
-          ent_d[i].wait_stq = upd_i[p].wait_stq;
-          ent_d[i].data = upd_i[p].data;
-          ent_d[i].exc_valid = upd_i[p].exc_valid;
-          ent_d[i].exc_cause = upd_i[p].exc_cause;
-          ent_d[i].refetch_sent = ent_q[i].refetch_sent || upd_i[p].refetch_sent;
-          ent_d[i].refetch = ent_q[i].refetch || snoop_mark_upd[p];
-        end
       end
       if (dev_sent_i && (dev_idx_i == PosW'(i))) begin
         ent_d[i].state = LqDevPend;
@@ -500,6 +469,42 @@ module elm_ldq
       end
       if (rpt_take_i && rpt_gnt[i]) begin
         ent_d[i].refetch_sent = 1'b1;
+      end
+      // M2 results last, since they arrive late in the cycle (the D-cache's answer): none of
+      // the events above applies to an entry in the pipe, and the marks and the report flag
+      // set above are kept.
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && upd_i[p].state_only) begin
+          ent_d[i].state = upd_i[p].state;
+          ent_d[i].refetch_sent = ent_d[i].refetch_sent || upd_i[p].refetch_sent;
+          ent_d[i].refetch = ent_d[i].refetch || snoop_mark_upd[p];
+        end
+        if (upd_i[p].valid && (upd_i[p].idx == PosW'(i)) && !upd_i[p].state_only) begin
+          ent_d[i].state = upd_i[p].state;
+          ent_d[i].second = upd_i[p].second;
+          if (upd_i[p].pass2) begin
+            // Second row of a crossing load: the first row's address and mark stay.
+            ent_d[i].paddr_hi2 = upd_i[p].paddr_hi;
+            ent_d[i].exec2 = upd_i[p].exec;
+          end else begin
+            ent_d[i].addr_known = upd_i[p].addr_known;
+            ent_d[i].vaddr = upd_i[p].vaddr;
+            ent_d[i].paddr_hi = upd_i[p].paddr_hi;
+            ent_d[i].mask = upd_i[p].mask;
+            ent_d[i].mask2 = upd_i[p].mask2;
+            ent_d[i].split = upd_i[p].split;
+            ent_d[i].exec = upd_i[p].exec;
+            ent_d[i].exec2 = 1'b0;
+          end
+          ent_d[i].fwd = upd_i[p].fwd;
+          ent_d[i].mshr_id = upd_i[p].mshr_id;
+          ent_d[i].wait_stq = upd_i[p].wait_stq;
+          ent_d[i].data = upd_i[p].data;
+          ent_d[i].exc_valid = upd_i[p].exc_valid;
+          ent_d[i].exc_cause = upd_i[p].exc_cause;
+          ent_d[i].refetch_sent = ent_d[i].refetch_sent || upd_i[p].refetch_sent;
+          ent_d[i].refetch = ent_d[i].refetch || snoop_mark_upd[p];
+        end
       end
       // Allocation (the entry is free)
       for (int unsigned k = 0; k < DW; k++) begin
@@ -625,6 +630,23 @@ module elm_ldq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         upd_i[p].valid |-> valid[upd_i[p].idx[IdxW-1:0]])
     else $error("elm_ldq: address-pipe result for a free entry");
+
+    // The M2 result is applied after the other events of the cycle: none of them may name
+    // the same entry.
+    logic picked;
+
+    always_comb begin
+      picked = 1'b0;
+      for (int unsigned q = 0; q < NP; q++) begin
+        picked |= pick_i[q].valid && !pick_i[q].is_store && (pick_i[q].idx == upd_i[p].idx);
+      end
+    end
+
+    a_upd_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        upd_i[p].valid |-> !((dev_sent_i || dev_done_i) && (dev_idx_i == upd_i[p].idx)) &&
+        !((amo_sent_i || amo_done_i) && (head_q[PosW-1:0] == upd_i[p].idx)) && !picked)
+    else $error("elm_ldq: address-pipe result and another event for one entry");
   end
 
   a_rpt_take :

@@ -120,6 +120,8 @@ module elm_lsu
   elm_ldq_idx_t lq_head;
   lsu_sq_entry_t [NS-1:0] sq_entries;
   logic [NS-1:0] sq_valid;
+  logic [NS-1:0] sq_fwd_valid;
+  elm_stq_idx_t sq_keep;
   logic [NS-1:0] sq_slot_req;
   elm_stq_idx_t sq_head;
   elm_stq_idx_t sq_cmt;
@@ -238,6 +240,8 @@ module elm_lsu
       .free_o        (stq_free_o),
       .entries_o     (sq_entries),
       .valid_o       (sq_valid),
+      .fwd_valid_o   (sq_fwd_valid),
+      .keep_o        (sq_keep),
       .head_o        (sq_head),
       .cmt_o         (sq_cmt),
       .slot_req_o    (sq_slot_req),
@@ -249,6 +253,7 @@ module elm_lsu
       .dc_st_req_o   (dc_st_req_o),
       .dc_st_ready_i (dc_st_ready_i),
       .dc_st_idle_i  (dc_st_idle_i),
+      .snoop_inv_i   (snoop_inv_valid_i),
       .drain_evt_o   (drain_evt),
       .sb_empty_o    (sb_empty),
       .dev_sent_i    (dev_st_sent),
@@ -425,6 +430,8 @@ module elm_lsu
         .lq_valid_i  (lq_valid),
         .sq_entries_i(sq_entries),
         .sq_valid_i  (sq_valid),
+        .sq_fwd_valid_i(sq_fwd_valid),
+        .sq_keep_i   (sq_keep),
         .sq_head_i   (sq_head),
         .sq_bypass_i (sq_upd),
         .std_evt_i   (std_evt),

@@ -9,8 +9,8 @@
 // pending_o is high from the request until the uop retires: no interrupt may be taken in
 // between, or the uop would be performed twice. Younger uops are refetched after an SC or AMO
 // retires (decode gives them flush_after): acquire ordering and same-address order with
-// younger loads need no further tracking here. resv_clear_o clears the reservation on every
-// commit flush (traps, interrupts, refetches).
+// younger loads need no further tracking here. resv_clear_o clears the reservation in the cycle
+// after every commit flush (traps, interrupts, refetches), from a register.
 // Latency: request registered in the cycle after the conditions hold; result written into the
 // load queue in the response cycle.
 module elm_lsu_amo
@@ -115,7 +115,19 @@ module elm_lsu_amo
 
   assign dca_req_valid_o = req_valid_q;
   assign dca_req_o = req_q;
-  assign resv_clear_o = flush_i;
+  // The flush reaches the D-cache's reservation logic from a register: the clear comes one
+  // cycle after the flush, before any LR or SC can start again (the load queue is empty then).
+  logic resv_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_clear_q <= 1'b0;
+    end else begin
+      resv_clear_q <= flush_i;
+    end
+  end
+
+  assign resv_clear_o = resv_clear_q;
   assign sent_o = go;
 
   // Result in load form: the doubleword of the access, a word in both halves, so that the

@@ -31,6 +31,7 @@ module elm_lsu_m2
     input  lsu_lq_entry_t  [NL-1:0]                lq_entries_i,
     input  lsu_sq_entry_t  [NS-1:0]                sq_entries_i,
     input  logic           [NS-1:0]                sq_valid_i,
+    input  logic           [NS-1:0]                sq_fwd_valid_i,  // with the kept drained stores
     input  elm_stq_idx_t                           sq_head_i,
     input  lsu_sq_upd_t    [NP-1:0]                sq_bypass_i,
     input  lsu_sq_event_t                          std_evt_i,
@@ -129,17 +130,23 @@ module elm_lsu_m2
   logic need_cache;
   logic stall_data;
   logic stall_drain;
+  logic s_kept;
   logic [StqIdxW-1:0] s_pos;
 
+  // The candidate may be a drained store kept as a forwarding source (elm_stq): then every
+  // candidate is one (they are older than every store in the queue), the D-cache's answer
+  // includes them all (data, or a nack while its merge buffer holds one), and the load
+  // takes the youngest's bytes and the rest from the cache; it never waits for a drain.
   assign s_pos = fwd_i.idx;
   assign fst = sq_entries_i[s_pos[SIdxW-1:0]];
-  assign s_live = fwd_i.valid && sq_valid_i[s_pos[SIdxW-1:0]] && fst.addr_valid &&
+  assign s_live = fwd_i.valid && sq_fwd_valid_i[s_pos[SIdxW-1:0]] && fst.addr_valid &&
       !fst.device && !fst.exc_valid;
+  assign s_kept = !sq_valid_i[s_pos[SIdxW-1:0]];
   assign s_page = fwd_i.half2 ? fst.paddr_hi2 : fst.paddr_hi;
   assign s_full = s_live && (s_page == paddr_hi);
   assign stall_data = s_full && !fst.data_valid;
-  assign stall_drain = (s_live && !s_full && fwd_i.others_any) ||
-      (s_full && fwd_i.others_only);
+  assign stall_drain = !s_kept && ((s_live && !s_full && fwd_i.others_any) ||
+                                   (s_full && fwd_i.others_only));
 
   always_comb begin
     if (m2_i.kind == PkResult) begin
@@ -361,7 +368,6 @@ module elm_lsu_m2
     sq_upd_o.exc_valid = fault;
     sq_upd_o.exc_cause = fault_cause;
   end
-
 
   // ---------------------------------------------------------------------------------------------
   // Values of M3. A fault of a pass reports that pass's address: the access's own for the

@@ -36,6 +36,8 @@ module elm_lsu_pipe
     input  logic           [NL-1:0]                lq_valid_i,
     input  lsu_sq_entry_t  [NS-1:0]                sq_entries_i,
     input  logic           [NS-1:0]                sq_valid_i,
+    input  logic           [NS-1:0]                sq_fwd_valid_i,  // forwarding sources
+    input  elm_stq_idx_t                           sq_keep_i,       // oldest of them
     input  elm_stq_idx_t                           sq_head_i,
     input  lsu_sq_upd_t    [NP-1:0]                sq_bypass_i,
     input  lsu_sq_event_t                          std_evt_i,
@@ -280,8 +282,8 @@ module elm_lsu_pipe
       .Cfg(Cfg)
   ) u_forward (
       .entries_i   (sq_entries_i),
-      .valid_i     (sq_valid_i),
-      .head_i      (sq_head_i),
+      .valid_i     (sq_fwd_valid_i),
+      .head_i      (sq_keep_i),
       .bypass_i    (sq_bypass_i),
       .ld_stq_idx_i(m1_q.stq_idx),
       .ld_row_i    (m1_q.avaddr[PageOffW-1:RowOffW]),
@@ -341,6 +343,7 @@ module elm_lsu_pipe
       .lq_entries_i(lq_entries_i),
       .sq_entries_i(sq_entries_i),
       .sq_valid_i  (sq_valid_i),
+      .sq_fwd_valid_i(sq_fwd_valid_i),
       .sq_head_i   (sq_head_i),
       .sq_bypass_i (sq_bypass_i),
       .std_evt_i   (std_evt_i),
@@ -431,9 +434,9 @@ module elm_lsu_pipe
   a_fwd_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (lq_upd_o.valid && (m2_q.kind == PkLoad) && lq_upd_o.fwd) |->
-      ((sq_head_i[StqIdxW] == m2_q.stq_idx[StqIdxW]) ?
-       ((m2_fwd_q.idx >= sq_head_i[StqIdxW-1:0]) && (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0])) :
-       ((m2_fwd_q.idx >= sq_head_i[StqIdxW-1:0]) || (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0]))))
+      ((sq_keep_i[StqIdxW] == m2_q.stq_idx[StqIdxW]) ?
+       ((m2_fwd_q.idx >= sq_keep_i[StqIdxW-1:0]) && (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0])) :
+       ((m2_fwd_q.idx >= sq_keep_i[StqIdxW-1:0]) || (m2_fwd_q.idx < m2_q.stq_idx[StqIdxW-1:0]))))
   else $error("elm_lsu_pipe: forwarding from a store that is not older than the load");
 
   a_tlb_rsp :

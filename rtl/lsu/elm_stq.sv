@@ -31,6 +31,8 @@ module elm_stq
     // Queue contents for the address pipes, the load queue and the device unit
     output lsu_sq_entry_t  [N-1:0]                 entries_o,
     output logic           [N-1:0]                 valid_o,
+    output logic           [N-1:0]                 fwd_valid_o,   // forwarding sources
+    output elm_stq_idx_t                           keep_o,        // oldest of them
     output elm_stq_idx_t                           head_o,
     output elm_stq_idx_t                           cmt_o,
     output logic           [N-1:0]                 slot_req_o,    // address replay wanted
@@ -45,6 +47,7 @@ module elm_stq
     output elm_dc_st_req_t                         dc_st_req_o,
     input  logic                                   dc_st_ready_i,
     input  logic                                   dc_st_idle_i,
+    input  logic                                   snoop_inv_i,   // snoop invalidation
     output lsu_sq_event_t                          drain_evt_o,
     output logic                                   sb_empty_o,
     // Device stores: sent, response returned
@@ -69,6 +72,8 @@ module elm_stq
   localparam int unsigned DW = Cfg.DecodeWidth;
   localparam int unsigned CW = Cfg.CommitWidth;
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+  // Drained stores kept as forwarding sources at most
+  localparam int unsigned KeepMax = (N >= 16) ? 4 : 2;
 
   if (N < 2 || N > MaxStqEntries) begin : gen_chk_entries
     $fatal(1, "elm_stq: StqEntries must be between 2 and MaxStqEntries");
@@ -86,6 +91,12 @@ module elm_stq
     return r;
   endfunction
 
+  // Entries from lo to hi (hi not included).
+  function automatic logic [PosW:0] ptr_dist(elm_stq_idx_t lo, elm_stq_idx_t hi);
+    return (lo[PosW] == hi[PosW]) ? (PosW + 1)'(hi[PosW-1:0] - lo[PosW-1:0]) :
+        (PosW + 1)'(N) - (PosW + 1)'(lo[PosW-1:0]) + (PosW + 1)'(hi[PosW-1:0]);
+  endfunction
+
   function automatic logic in_range(logic [PosW-1:0] pos, elm_stq_idx_t lo, elm_stq_idx_t hi);
     logic ge_lo;
     logic lt_hi;
@@ -97,9 +108,11 @@ module elm_stq
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
+  elm_stq_idx_t keep_q;
   elm_stq_idx_t head_q;
   elm_stq_idx_t cmt_q;
   elm_stq_idx_t tail_q;
+  elm_stq_idx_t keep_d;
   elm_stq_idx_t head_d;
   elm_stq_idx_t cmt_d;
   elm_stq_idx_t tail_d;
@@ -107,11 +120,13 @@ module elm_stq
   lsu_sq_entry_t [N-1:0] ent_d;
   logic [N-1:0] ent_we;
   logic [N-1:0] valid;
+  logic [N-1:0] fwd_valid;
   logic [N-1:0] committed;
   logic [N-1:0] kill;
 
   for (genvar i = 0; i < N; i++) begin : gen_valid
     assign valid[i] = in_range(PosW'(i), head_q, tail_q);
+    assign fwd_valid[i] = in_range(PosW'(i), keep_q, tail_q);
     assign committed[i] = in_range(PosW'(i), head_q, cmt_q);
     assign kill[i] = valid[i] && !committed[i] &&
         (flush_i || lsu_killed(ent_q[i].br_mask, br_i));
@@ -191,6 +206,26 @@ module elm_stq
     kill_any = |kill;
   end
 
+  // Drained stores stay forwarding sources in [keep, head) while the D-cache may still hold
+  // them in its merge buffer, where it nacks loads to their rows instead of forwarding: a load
+  // whose bytes all come from such a store takes them here without a replay. They are
+  // released (keep moves to head) when the merge buffer is empty (every store it accepted is
+  // in the array, so the cache answers for them), on a snoop invalidation (a line we wrote may
+  // be written by another agent from then on, and a kept copy would be stale), on a flush
+  // (fences, SFENCE.VMA and atomics flush or wait for the empty merge buffer), and one by one
+  // beyond KeepMax. They hold queue entries (the free count includes them), so an entry is
+  // never allocated while it is kept.
+  always_comb begin
+    keep_d = keep_q;
+    if (flush_i || snoop_inv_i) begin
+      keep_d = head_d;
+    end else if (dc_st_idle_i) begin
+      keep_d = head_q;
+    end else if (drain && (ptr_dist(keep_q, head_q) == (PosW + 1)'(KeepMax))) begin
+      keep_d = ptr_add(keep_q, 3'd1);
+    end
+  end
+
   always_comb begin
     head_d = ptr_add(head_q, {2'b00, drain});
     cmt_d = ptr_add(cmt_q, {2'b00, commit});
@@ -205,10 +240,12 @@ module elm_stq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      keep_q <= '0;
       head_q <= '0;
       cmt_q <= '0;
       tail_q <= '0;
     end else begin
+      keep_q <= keep_d;
       head_q <= head_d;
       cmt_q <= cmt_d;
       tail_q <= tail_d;
@@ -391,15 +428,16 @@ module elm_stq
   // ---------------------------------------------------------------------------------------------
   logic [StqIdxW:0] count;
 
-  assign count = (tail_q[PosW] == head_q[PosW]) ?
-      (StqIdxW + 1)'(tail_q[PosW-1:0] - head_q[PosW-1:0]) :
-      (StqIdxW + 1)'(N) - (StqIdxW + 1)'(head_q[PosW-1:0]) + (StqIdxW + 1)'(tail_q[PosW-1:0]);
+  // Entries in use: the kept drained stores, the store buffer and the uncommitted stores.
+  assign count = ptr_dist(keep_q, tail_q);
   assign free_o = (StqIdxW + 1)'(N) - count;
   assign tail_o = tail_q;
   assign head_o = head_q;
   assign cmt_o = cmt_q;
   assign entries_o = ent_q;
   assign valid_o = valid;
+  assign fwd_valid_o = fwd_valid;
+  assign keep_o = keep_q;
 
   for (genvar i = 0; i < N; i++) begin : gen_slot_req
     assign slot_req_o[i] = valid[i] && ent_q[i].addr_replay && !ent_q[i].in_pipe;
@@ -484,6 +522,14 @@ module elm_stq
         alloc[k] |-> (dis_uop_i[k].stq_idx == cnt_idx[k]))
     else $error("elm_stq: dispatch store-queue index differs from the queue tail");
   end
+
+  logic [PosW:0] kept_cnt;
+
+  assign kept_cnt = ptr_dist(keep_q, head_q);
+
+  a_keep_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_cnt <= (PosW + 1)'(KeepMax))
+  else $error("elm_stq: more drained stores kept than KeepMax");
 
   a_cmpl_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_take_i |-> cmpl_valid_o)

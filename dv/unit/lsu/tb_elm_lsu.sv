@@ -15,7 +15,8 @@
 // +lsu_amo (LR, SC and AMOs issued at the ROB head, younger uops refetched after SC and AMOs,
 // ordinary loads and stores to the same words) and +lsu_br (branch resolutions with random
 // mispredicts that kill the ops after a virtual branch, issue included, and dispatch them
-// again; a completion is accepted as by the ROB). Prints counts of each kind of event.
+// again; a completion is accepted as by the ROB), +lsu_mb (the D-cache model's merge buffer:
+// stores stay pending, loads to their rows are nacked). Prints counts of each kind of event.
 module tb_elm_lsu #(
     parameter int unsigned CfgSel = 0,
     parameter int unsigned NumOps = 1500
@@ -71,6 +72,7 @@ module tb_elm_lsu #(
   logic dc_st_valid;
   elm_dc_st_req_t dc_st_req;
   logic dc_st_ready;
+  logic dc_st_idle;
   logic dev_req_valid;
   elm_biu_req_t dev_req;
   logic dev_req_ready;
@@ -200,7 +202,7 @@ module tb_elm_lsu #(
       .dc_st_valid_o    (dc_st_valid),
       .dc_st_req_o      (dc_st_req),
       .dc_st_ready_i    (dc_st_ready),
-      .dc_st_idle_i     (1'b1),
+      .dc_st_idle_i     (dc_st_idle),
       .snoop_inv_valid_i(snoop_valid),
       .snoop_inv_line_i (snoop_line),
       .dev_req_valid_o  (dev_req_valid),
@@ -247,6 +249,7 @@ module tb_elm_lsu #(
       .st_valid_i   (dc_st_valid),
       .st_req_i     (dc_st_req),
       .st_ready_o   (dc_st_ready),
+      .st_idle_o    (dc_st_idle),
       .snoop_valid_o(snoop_valid),
       .snoop_line_o (snoop_line),
       .dca_valid_i  (dca_req_valid),
@@ -332,6 +335,8 @@ module tb_elm_lsu #(
   int unsigned n_br_kill;
   int unsigned n_m0_kill;  // address parts issued in the cycle of their kill
   int unsigned n_cpl_killed;  // completions presented for ops killed in that cycle
+  int unsigned n_kept_fwd;  // loads that took bytes from a drained store kept by the queue
+  int unsigned killed_at[int unsigned];  // ROB index -> cycle of its op's last kill
   elm_rob_idx_t rob_next;
   logic [NP-1:0][2:0] block_hist;
 
@@ -465,6 +470,7 @@ module tb_elm_lsu #(
       model.flush();
       for (int unsigned i = head; i < next; i++) begin
         dispatched[i] = 0;
+        killed_at[int'(rob_of[i])] = cycle;
       end
       if (head < next) rob_next = rob_of[head];
       next = head;
@@ -491,6 +497,7 @@ module tb_elm_lsu #(
       model.flush();
       for (int unsigned i = head; i < next; i++) begin
         dispatched[i] = 0;
+        killed_at[int'(rob_of[i])] = cycle;
       end
       next = head;
       rob_next = rob_of[head];
@@ -553,7 +560,10 @@ module tb_elm_lsu #(
         for (int unsigned p = 0; p < NP; p++) begin
           if (mem_issue[p].valid && mem_issue[p].uop.br_mask[c]) n_m0_kill++;
         end
-        for (int unsigned i = pos; i < next; i++) dispatched[i] = 0;
+        for (int unsigned i = pos; i < next; i++) begin
+          dispatched[i] = 0;
+          killed_at[int'(rob_of[i])] = cycle;
+        end
         for (int unsigned c2 = 0; c2 < Cfg.Checkpoints; c2++) begin
           if (ck_live[c2] && ck_pos[c2] >= pos) ck_live[c2] = 0;
         end
@@ -712,6 +722,13 @@ module tb_elm_lsu #(
   task automatic sample_cycle();
     for (int unsigned p = 0; p <= NP; p++) begin
       automatic bit known = complete[p].valid && by_rob.exists(int'(complete[p].rob_idx));
+      automatic int unsigned r = int'(complete[p].rob_idx);
+      // The unit's promise (Kill and flush): no completion after the cycle of its op's kill
+      if (complete[p].valid && killed_at.exists(r) && (killed_at[r] == cycle - 1)) begin
+        $display("ERROR: completion port %0d: ROB index %0d completes in the cycle after its kill",
+                 p, complete[p].rob_idx);
+        errors++;
+      end
       if (known && br_update.valid && br_update.mispredict &&
           (by_rob[int'(complete[p].rob_idx)] >= next)) begin
         n_cpl_killed++;
@@ -762,6 +779,17 @@ module tb_elm_lsu #(
     end
   end
 
+  // Loads of each pipe that take bytes from a drained store the queue keeps
+  for (genvar p = 0; p < NP; p++) begin : gen_kept_cnt
+    always @(posedge clk) begin
+      if (rst_n && dut.gen_pipe[p].u_pipe.u_m2.lq_upd_o.valid &&
+          !dut.gen_pipe[p].u_pipe.u_m2.lq_upd_o.state_only &&
+          dut.gen_pipe[p].u_pipe.u_m2.lq_upd_o.fwd && dut.gen_pipe[p].u_pipe.u_m2.s_kept) begin
+        n_kept_fwd++;
+      end
+    end
+  end
+
   initial begin
     model = new();
     coh = new();
@@ -777,6 +805,7 @@ module tb_elm_lsu #(
     n_br_kill = 0;
     n_m0_kill = 0;
     n_cpl_killed = 0;
+    n_kept_fwd = 0;
     flush_next = 0;
     n_dev = 0;
     n_amo = 0;
@@ -853,6 +882,12 @@ module tb_elm_lsu #(
              n_br_ok, n_br_kill, n_m0_kill);
     $display("INFO the cycle of their kill, %0d completions of ops killed in their cycle)",
              n_cpl_killed);
+    $display("INFO loads forwarded from drained stores %0d, loads nacked for the merge buffer %0d",
+             n_kept_fwd, u_dcache.n_mb_nack);
+    if ($test$plusargs("lsu_mb") && (n_kept_fwd == 0)) begin
+      $display("ERROR: +lsu_mb ran without a load forwarded from a drained store");
+      errors++;
+    end
     if (br_mode && ((n_br_kill == 0) || (n_m0_kill == 0))) begin
       $display("ERROR: +lsu_br ran without a mispredict or without an issue in a kill cycle");
       errors++;

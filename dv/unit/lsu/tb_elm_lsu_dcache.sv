@@ -8,7 +8,10 @@
 // MSHR broadcasts four beats, one per cycle, critical row first, with the memory data of
 // that cycle; the line is present after the last beat.
 // Stores are accepted with random back-pressure and written at once, so a load whose M2 or
-// beat comes after the acceptance sees the store (the LSU's assumption on the D-cache).
+// beat comes after the acceptance sees the store (the LSU's assumption on the D-cache). With
+// +lsu_mb each accepted store also stays pending for 1 to +lsu_mb_lat (default 8) cycles, as
+// in a merge buffer: st_idle_o is low while one is pending, and a load to the set and bank
+// (address [11:4]) of a pending store is nacked, as the D-cache does.
 // Snoops (+lsu_snoop): another agent writes a whole line of the shared window (every byte
 // becomes the line's new version number) and the line is invalidated in the same cycle,
 // with snoop_inv_valid_o; lines under refill are not snooped.
@@ -33,6 +36,7 @@ module tb_elm_lsu_dcache #(
     input  logic                                    st_valid_i,
     input  elm_pkg::elm_dc_st_req_t                 st_req_i,
     output logic                                    st_ready_o,
+    output logic                                    st_idle_o,
     // snoop invalidation of a line
     output logic                                    snoop_valid_o,
     output logic [elm_pkg::PaddrW-1:elm_pkg::LineOffW] snoop_line_o,
@@ -52,6 +56,10 @@ module tb_elm_lsu_dcache #(
   bit [NP-1:0] nack_q;
   bit miss_en;
   bit snoop_en;
+  bit mb_en;
+  int unsigned mb_lat;
+  int unsigned mb_row[$];  // address [11:4] of the pending stores
+  int unsigned mb_cnt[$];  // cycles each stays pending
   int unsigned refill_lat;
   int unsigned snoop_per_mille;
   int unsigned evict_per_mille;
@@ -61,6 +69,7 @@ module tb_elm_lsu_dcache #(
   int unsigned n_beats;
   int unsigned n_snoop;
   int unsigned n_atomic;
+  int unsigned n_mb_nack;
 
   // MSHRs
   bit              m_valid [NumMshr];
@@ -86,6 +95,15 @@ module tb_elm_lsu_dcache #(
     return v;
   endfunction
 
+  function automatic bit mb_hit(logic [elm_pkg::PaddrW-1:0] a);
+    foreach (mb_row[k]) begin
+      if (mb_row[k] == int'(a[11:4])) return 1;
+    end
+    return 0;
+  endfunction
+
+  assign st_idle_o = mb_row.size() == 0;
+
   function automatic bit in_snoop_window(longint unsigned a);
     return (a >= SnoopBase) && (a < SnoopBase + 64 * SnoopLines);
   endfunction
@@ -93,6 +111,9 @@ module tb_elm_lsu_dcache #(
   initial begin
     miss_en = $test$plusargs("lsu_miss");
     snoop_en = $test$plusargs("lsu_snoop");
+    mb_en = $test$plusargs("lsu_mb");
+    if (!$value$plusargs("lsu_mb_lat=%d", mb_lat)) mb_lat = 8;
+    n_mb_nack = 0;
     if (!$value$plusargs("lsu_refill_lat=%d", refill_lat)) refill_lat = 30;
     if (!$value$plusargs("lsu_snoop_per_mille=%d", snoop_per_mille)) snoop_per_mille = 20;
     if (!$value$plusargs("lsu_evict_per_mille=%d", evict_per_mille)) evict_per_mille = 150;
@@ -137,7 +158,7 @@ module tb_elm_lsu_dcache #(
       automatic int unsigned bank = int'(tag_i[p].paddr[5:4]);
       kind[p] = RspNack;
       id[p] = 0;
-      if (nack_q[p] || !tag_i[p].valid) begin
+      if (nack_q[p] || !tag_i[p].valid || mb_hit(tag_i[p].paddr)) begin
         kind[p] = RspNack;
       end else if (!miss_en || present.exists(line)) begin
         kind[p] = RspHit;
@@ -223,6 +244,22 @@ module tb_elm_lsu_dcache #(
       int unsigned id  [NP];
       bit          beat_sent;
       decide(kind, id);
+      // Pending stores of the merge buffer; a load nacked for one is counted
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (tag_i[p].valid && !nack_q[p] && mb_hit(tag_i[p].paddr)) n_mb_nack++;
+      end
+      for (int k = mb_cnt.size() - 1; k >= 0; k--) begin
+        if (mb_cnt[k] <= 1) begin
+          mb_cnt.delete(k);
+          mb_row.delete(k);
+        end else begin
+          mb_cnt[k]--;
+        end
+      end
+      if (mb_en && st_valid_i && st_ready_o) begin
+        mb_row.push_back(int'(st_req_i.paddr[11:4]));
+        mb_cnt.push_back($urandom_range(mb_lat, 1));
+      end
       // Stores accepted in this cycle
       if (st_valid_i && st_ready_o) begin
         for (int b = 0; b < 16; b++) begin

@@ -66,15 +66,17 @@ endef
 $(foreach t,$(LSU_UNIT_TESTS),$(eval $(call LSU_UNIT_RULES,$(t))))
 
 # Runs of the same binaries with more traffic (plusargs of tb_elm_lsu): D-cache misses and
-# refills, snoops of a shared window, device accesses, LR/SC/AMOs, branch mispredicts that
-# kill and dispatch again the ops after a virtual branch. run-tb_elm_lsu_<cfg>_<kind>
+# refills, snoops of a shared window, device accesses, LR/SC/AMOs, the D-cache's merge-buffer
+# timing (stores pending, loads to their rows nacked), branch mispredicts that kill and
+# dispatch again the ops after a virtual branch. run-tb_elm_lsu_<cfg>_<kind>
 # runs tb_elm_lsu_<cfg> in $(BUILD)/unit/lsu/tb_elm_lsu_<cfg>_<kind>/.
 LSU_RUN_ARGS_miss := +lsu_miss
 LSU_RUN_ARGS_snoop := +lsu_snoop +lsu_miss +lsu_snoop_per_mille=80
 LSU_RUN_ARGS_dev := +lsu_dev +lsu_miss
 LSU_RUN_ARGS_amo := +lsu_amo +lsu_miss
-LSU_RUN_ARGS_br := +lsu_br +lsu_miss +lsu_dev +lsu_amo
-LSU_RUN_KINDS := miss snoop dev amo br
+LSU_RUN_ARGS_mb := +lsu_mb +lsu_miss
+LSU_RUN_ARGS_br := +lsu_br +lsu_mb +lsu_miss +lsu_dev +lsu_amo
+LSU_RUN_KINDS := miss snoop dev amo mb br
 
 define LSU_UNIT_RUN_RULES
 .PHONY: run-tb_elm_lsu_$(1)_$(2)
