@@ -212,8 +212,9 @@ A store completes through the unit's completion port ``complete_o[NumAddrPipes]`
 and data are in, or at once with its address fault (``ExcStoreMisaligned``, ``ExcStorePage``,
 ``ExcStoreAccess``, tval = address); one store completion per cycle, oldest first. The same
 port carries the refetch reports of loads; a pending report goes first (see Memory ordering).
-Both picks (the store queue's oldest completable store by ROB age, the load queue's first
-marked and completed load from its head) read registers only; the port register takes the
+Both picks (the store queue's first completable store from its head, the load queue's first
+marked and completed load from its head; the queues are in program order, so these are the
+oldest, found by one wide OR per position) read registers only; the port register takes the
 winner without waiting for the kill of the cycle and registers that kill beside it (Kill and
 flush).
 
@@ -244,6 +245,11 @@ be stale; a load whose M2 is in the snoop cycle still takes the value it may, ou
 being the latest of the line); on a flush (fences, SFENCE.VMA, SC and AMOs flush or wait for
 the empty merge buffer); and one by one, the oldest, when a drain would keep more than
 ``KeepMax``. Device stores, LR/SC/AMO entries and faulting stores are never candidates.
+The MMU's A/D compare-and-swap through the D-cache's atomic port does not release them: a
+load of a PTE word that a kept store wrote, after a walk set A or D in that word while the
+merge buffer was still busy with other stores and before any flush, takes the store's bytes
+without the A/D bits (a store to a PTE and an access through it without SFENCE.VMA in
+between, within a few cycles). Not tested.
 
 Memory ordering
 ---------------
@@ -368,8 +374,10 @@ failing paths through this unit; each is listed with its cause, read from the pa
   queue) and the report pick (a wide OR from the head), the pending report gated every store
   request in front of the arbiter, and the take (again gated by the kill of the winner)
   enabled the port register and the entries' completed flags. Now the picks read registers,
-  the pending report gates the take after the arbiter, and the kill is registered beside the
-  port (above).
+  the pending report gates the take after the pick, the kill is registered beside the port
+  (above), and the store pick is the first requester from the queue head (a wide OR per
+  position, as in the load queue) instead of the ROB-age compare tree (five compare levels
+  with 24 entries).
 * ``elm_commit`` > ``elm_dcache`` (-1,233.4 ps, 39 levels) and ``elm_exu`` > ``elm_dcache``
   (-1,113.6 ps, 38 levels): the flush and the resolution killed M0 in front of
   ``dc_ld_req_o`` valid, the D-cache's bank arbitration and the data macros' address and
@@ -648,8 +656,10 @@ with the store-buffer-empty condition left out of the atomic start, ``lsu.app_am
 (atomic request with the store buffer not empty); with the kill of the take cycle left out
 of the unit's completion port, ``lsu.mgmt_br`` fails (22 completions in the cycle after their
 op's kill; without that check it passed, as the old acceptance rule alone did not see them).
-The device run, the merge-buffer run and the kept-store release rules were not tried against
-a fault.
+with the drain wait left on for a kept drained store as the youngest candidate,
+``lsu.mgmt_mb`` and ``lsu.app_mb`` fail (operations left unretired after 200,000 cycles: the
+load waits for a drain that has happened). The device run and the kept-store release rules
+were not tried against a fault.
 
 Assumptions on the D-cache
 --------------------------

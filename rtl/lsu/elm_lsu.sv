@@ -8,6 +8,8 @@
 // D-cache atomic port (elm_lsu_amo); store-buffer drain into the D-cache.
 // Completion ports: one per address pipe (loads in M3) and the last one for the unit's own
 // completions (stores, refetch reports), oldest first; a pending report goes before stores.
+// No completion port carries the kill of its own cycle: the ROB drops a completion of an entry
+// that the mispredict of that cycle kills, and every port has the kill of the cycle before.
 // mem_block_o[p] in cycle t: the issue unit selects nothing for pipe p in t+1, so no
 // mem_issue_i[p] arrives in t+3 (that slot carries a replay or a refill write-back).
 // Loads wake their consumers in M0 (ld_wakeup_o) and cancel in M2 (ld_cancel_o) when they

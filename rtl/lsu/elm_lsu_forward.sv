@@ -1,6 +1,7 @@
 // elm_lsu_forward: M1 store-queue search of one load (combinational).
 // Compares the load's untranslated row (address bits [11:4]) and byte mask with every store
-// that is older than the load (in [head, load stq_idx)) and has its address: in the queue,
+// that is older than the load (in [head_i, load stq_idx): the queue's keep pointer, so that
+// the drained stores it keeps are candidates too) and has its address: in the queue,
 // or being written by an address pipe in this cycle (bypass, so that a store whose address
 // arrives while the load is in M1 is not missed). Device and faulting stores never forward.
 // Finds the youngest such store by parallel priority (the highest position below the load's

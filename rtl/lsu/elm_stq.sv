@@ -270,8 +270,6 @@ module elm_stq
   // ---------------------------------------------------------------------------------------------
   logic [N-1:0] cmpl_req;
   logic [N-1:0] cmpl_gnt;
-  logic [IdxW-1:0] cmpl_idx;
-  logic [N-1:0][RobIdxW:0] rob_age;
   lsu_sq_entry_t cmpl_ent;
 
   // Ordering hazard: a store must not reach the ROB before the refetch of a younger load
@@ -299,22 +297,27 @@ module elm_stq
       cmpl_req[i] = valid[i] && !committed[i] && !ent_q[i].completed &&
           ent_q[i].addr_valid && !chk_now[i] &&
           (ent_q[i].exc_valid || (ent_q[i].device ? ent_q[i].dev_done : ent_q[i].data_valid));
-      rob_age[i] = ent_q[i].rob_idx;
     end
   end
 
-  elm_age_arb #(
-      .N   (N),
-      .AgeW(RobIdxW + 1)
-  ) u_cmpl_arb (
-      .req_i    (cmpl_req),
-      .age_i    (rob_age),
-      .gnt_o    (cmpl_gnt),
-      .gnt_idx_o(cmpl_idx),
-      .valid_o  (cmpl_valid_o)
-  );
+  // Oldest requester: the queue is in program order, so it is the first requester from the
+  // head (no older request in [head, i): one wide OR per position, as in the load queue's
+  // picks, instead of a tree of ROB-age compares); its fields by a one-hot select.
+  logic unused_cmpl_pad;
 
-  assign cmpl_ent = ent_q[cmpl_idx];
+  always_comb begin
+    lsu_qvec_t older;
+    older = lsu_older_req(lsu_qvec_t'(cmpl_req), LsuQPosW'(head_q[PosW-1:0]));
+    cmpl_gnt = cmpl_req & ~older[N-1:0];
+    unused_cmpl_pad = ^older;
+    cmpl_valid_o = cmpl_req != '0;
+    cmpl_ent = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (cmpl_gnt[i]) begin
+        cmpl_ent = cmpl_ent | ent_q[i];
+      end
+    end
+  end
   assign cmpl_br_mask_o = cmpl_ent.br_mask;
 
   // Entry fields that the drain and completion outputs do not use.
@@ -530,6 +533,10 @@ module elm_stq
   a_keep_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kept_cnt <= (PosW + 1)'(KeepMax))
   else $error("elm_stq: more drained stores kept than KeepMax");
+
+  a_cmpl_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cmpl_gnt))
+  else $error("elm_stq: completion pick not one-hot");
 
   a_cmpl_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_take_i |-> cmpl_valid_o)
