@@ -344,6 +344,10 @@ another unit's logic:
   completed or reported in an entry that the kill frees, which allocation rewrites.
 * The replay and write-back slot picks (Refill, replay and write-back slots) and the
   prefetcher's choice of an idle DTLB port read registers only.
+* The store address of M2 goes to the M1 forwarding searches of all pipes (the bypass) with
+  the stage's valid, not its live valid: a store killed in that cycle is seen only by loads
+  younger than itself, which the same resolution kills. The store queue's write of the
+  address keeps the kill.
 
 The ROB's rules that these rely on (ROB chapter, Completion): a completion is accepted only
 for an allocated entry (a distance from the head below the count) that the mispredict of
@@ -378,6 +382,11 @@ failing paths through this unit; each is listed with its cause, read from the pa
   (above), and the store pick is the first requester from the queue head (a wide OR per
   position, as in the load queue) instead of the ROB-age compare tree (five compare levels
   with 24 entries).
+* In the Management unit synthesis after the changes above (``make -f syn/syn.mk synth
+  TOP=elm_lsu CFG=mgmt``), the branch resolution's worst path went through the kill of the M2
+  store address, its bypass into the M1 forwarding search and the search's
+  register (+905.7 ps, the worst path from ``br_update_i``). Now the bypass has the stage's
+  valid (above).
 * ``elm_commit`` > ``elm_dcache`` (-1,233.4 ps, 39 levels) and ``elm_exu`` > ``elm_dcache``
   (-1,113.6 ps, 38 levels): the flush and the resolution killed M0 in front of
   ``dc_ld_req_o`` valid, the D-cache's bank arbitration and the data macros' address and

@@ -130,6 +130,7 @@ module elm_lsu
   elm_stq_idx_t sq_tail;
   lsu_lq_upd_t [NP-1:0] lq_upd;
   lsu_sq_upd_t [NP-1:0] sq_upd;
+  lsu_sq_upd_t [NP-1:0] sq_byp;
   lsu_st_chk_t [NP-1:0] st_chk;
   lsu_inject_t [NP-1:0] pick;
   lsu_inject_t [NP-1:0] inject_next;
@@ -435,7 +436,7 @@ module elm_lsu
         .sq_fwd_valid_i(sq_fwd_valid),
         .sq_keep_i   (sq_keep),
         .sq_head_i   (sq_head),
-        .sq_bypass_i (sq_upd),
+        .sq_bypass_i (sq_byp),
         .std_evt_i   (std_evt),
         .drain_evt_i (drain_evt),
         .tlb_req_o   (pipe_tlb_req[p]),
@@ -452,6 +453,7 @@ module elm_lsu
         .complete_o  (complete_o[p]),
         .lq_upd_o    (lq_upd[p]),
         .sq_upd_o    (sq_upd[p]),
+        .sq_byp_o    (sq_byp[p]),
         .st_chk_o    (st_chk[p]),
         .trig_m1_valid_o(trig_m1_valid[p]),
         .trig_m1_vaddr_o(trig_m1_vaddr[p]),

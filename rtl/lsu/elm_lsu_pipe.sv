@@ -60,6 +60,7 @@ module elm_lsu_pipe
     // Results to the queues
     output lsu_lq_upd_t                            lq_upd_o,
     output lsu_sq_upd_t                            sq_upd_o,
+    output lsu_sq_upd_t                            sq_byp_o,   // sq_upd_o for the M1 searches
     output lsu_st_chk_t                            st_chk_o,
     // Load and store address triggers (elm_lsu_trig): M1 access and its result, M2 fire
     output logic                                   trig_m1_valid_o,
@@ -359,6 +360,15 @@ module elm_lsu_pipe
       .cmpl_o      (m2_cmpl),
       .chk_o       (m2_chk)
   );
+
+  // The store address of M2 is bypassed to the M1 forwarding searches of all pipes with the
+  // stage's valid, not its live valid: a store killed in this cycle is seen only by loads
+  // younger than itself, which the same resolution kills, and the kill does not reach the
+  // searches and their registers.
+  always_comb begin
+    sq_byp_o = sq_upd_o;
+    sq_byp_o.valid = m2_valid_q && (m2_q.kind == PkStore);
+  end
 
   // ---------------------------------------------------------------------------------------------
   // M3. The valids are registered with the kill of the M2 cycle and carry no kill of their
