@@ -32,6 +32,8 @@ DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_moni
                dv/tb/elm_perf_probe_misp.sv dv/tb/elm_perf_probe_bind.sv \
                dv/tb/elm_safety_probe.sv dv/tb/elm_safety_probe_bind.sv \
                dv/tb/elm_lsu_probe.sv dv/tb/elm_lsu_probe_bind.sv \
+               dv/tb/elm_lsu_replay_probe.sv dv/tb/elm_dc_nack_probe.sv \
+               dv/tb/elm_lsu_replay_probe_bind.sv \
                dv/tb/elm_coh_probe.sv dv/tb/elm_coh_checker.sv dv/tb/elm_coh_bind.sv \
                dv/tb/elm_dcache_probe.sv dv/tb/elm_dcache_probe_bind.sv \
                dv/tb/elm_mmu_probe.sv dv/tb/elm_mmu_probe_bind.sv \
