@@ -8,6 +8,8 @@
 // D-cache atomic port (elm_lsu_amo); store-buffer drain into the D-cache.
 // Completion ports: one per address pipe (loads in M3) and the last one for the unit's own
 // completions (stores, refetch reports), oldest first; a pending report goes before stores.
+// No completion port carries the kill of its own cycle: the ROB drops a completion of an entry
+// that the mispredict of that cycle kills, and every port has the kill of the cycle before.
 // mem_block_o[p] in cycle t: the issue unit selects nothing for pipe p in t+1, so no
 // mem_issue_i[p] arrives in t+3 (that slot carries a replay or a refill write-back).
 // Loads wake their consumers in M0 (ld_wakeup_o) and cancel in M2 (ld_cancel_o) when they
@@ -120,12 +122,15 @@ module elm_lsu
   elm_ldq_idx_t lq_head;
   lsu_sq_entry_t [NS-1:0] sq_entries;
   logic [NS-1:0] sq_valid;
+  logic [NS-1:0] sq_fwd_valid;
+  elm_stq_idx_t sq_keep;
   logic [NS-1:0] sq_slot_req;
   elm_stq_idx_t sq_head;
   elm_stq_idx_t sq_cmt;
   elm_stq_idx_t sq_tail;
   lsu_lq_upd_t [NP-1:0] lq_upd;
   lsu_sq_upd_t [NP-1:0] sq_upd;
+  lsu_sq_upd_t [NP-1:0] sq_byp;
   lsu_st_chk_t [NP-1:0] st_chk;
   lsu_inject_t [NP-1:0] pick;
   lsu_inject_t [NP-1:0] inject_next;
@@ -238,6 +243,8 @@ module elm_lsu
       .free_o        (stq_free_o),
       .entries_o     (sq_entries),
       .valid_o       (sq_valid),
+      .fwd_valid_o   (sq_fwd_valid),
+      .keep_o        (sq_keep),
       .head_o        (sq_head),
       .cmt_o         (sq_cmt),
       .slot_req_o    (sq_slot_req),
@@ -249,6 +256,7 @@ module elm_lsu
       .dc_st_req_o   (dc_st_req_o),
       .dc_st_ready_i (dc_st_ready_i),
       .dc_st_idle_i  (dc_st_idle_i),
+      .snoop_inv_i   (snoop_inv_valid_i),
       .drain_evt_o   (drain_evt),
       .sb_empty_o    (sb_empty),
       .dev_sent_i    (dev_st_sent),
@@ -260,7 +268,6 @@ module elm_lsu
       .cmpl_br_mask_o(st_cmpl_br_mask),
       .cmpl_take_i   (st_cmpl_take),
       .st_chk_i      (st_chk),
-      .rpt_pend_i    (rpt_valid),
       .retire_i      (retire_i),
       .br_i          (br),
       .flush_i       (flush)
@@ -426,8 +433,10 @@ module elm_lsu
         .lq_valid_i  (lq_valid),
         .sq_entries_i(sq_entries),
         .sq_valid_i  (sq_valid),
+        .sq_fwd_valid_i(sq_fwd_valid),
+        .sq_keep_i   (sq_keep),
         .sq_head_i   (sq_head),
-        .sq_bypass_i (sq_upd),
+        .sq_bypass_i (sq_byp),
         .std_evt_i   (std_evt),
         .drain_evt_i (drain_evt),
         .tlb_req_o   (pipe_tlb_req[p]),
@@ -444,6 +453,7 @@ module elm_lsu
         .complete_o  (complete_o[p]),
         .lq_upd_o    (lq_upd[p]),
         .sq_upd_o    (sq_upd[p]),
+        .sq_byp_o    (sq_byp[p]),
         .st_chk_o    (st_chk[p]),
         .trig_m1_valid_o(trig_m1_valid[p]),
         .trig_m1_vaddr_o(trig_m1_vaddr[p]),
@@ -551,39 +561,39 @@ module elm_lsu
 
   // ---------------------------------------------------------------------------------------------
   // Completion port of the unit: store completions and refetch reports, oldest first within
-  // each queue. A pending report goes first: the store queue holds its completions back while
-  // one is pending, so that a marked load's report reaches the ROB no later than the store.
+  // each queue. A pending report goes first: no store completion is taken while one is
+  // pending, so that a marked load's report reaches the ROB no later than the store.
+  // Both picks read registers only, and the take does not wait for the kill of its cycle
+  // (which would put the branch resolution and the flush in front of the queues' picks and
+  // of this register): the kill of the take cycle is registered beside the completion and
+  // drops it at the output, and the kill of the output cycle is the ROB's (it accepts a
+  // completion only for an allocated entry that the mispredict of that cycle does not kill,
+  // and none in a flush cycle; ROB chapter, Completion). A store or load killed in the
+  // cycle of its take is marked completed or reported in an entry that the kill frees.
   // ---------------------------------------------------------------------------------------------
   logic take_st;
+  logic own_dead;
   elm_complete_t own_cmpl_q;
   logic own_valid_q;
-  elm_br_mask_t own_mask_q;
+  logic own_dead_q;
 
   assign take_st = st_cmpl_valid && !rpt_valid;
-  assign st_cmpl_take = take_st && !flush &&
-      !lsu_killed(st_cmpl_br_mask, br);
-  assign rpt_take = rpt_valid && !take_st && !flush &&
-      !lsu_killed(rpt_br_mask, br);
+  assign st_cmpl_take = take_st;
+  assign rpt_take = rpt_valid;
+  assign own_dead = flush || lsu_killed(rpt_valid ? rpt_br_mask : st_cmpl_br_mask, br);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_valid_q <= 1'b0;
+      own_dead_q <= 1'b0;
     end else begin
-      own_valid_q <= st_cmpl_take || rpt_take;
+      own_valid_q <= take_st || rpt_take;
+      own_dead_q <= own_dead;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (st_cmpl_take) begin
-      own_cmpl_q.valid <= 1'b1;
-      own_cmpl_q.rob_idx <= st_cmpl.rob_idx;
-      own_cmpl_q.exc_valid <= st_cmpl.exc_valid;
-      own_cmpl_q.exc_cause <= st_cmpl.exc_cause;
-      own_cmpl_q.tval <= st_cmpl.tval;
-      own_cmpl_q.refetch <= 1'b0;
-      own_cmpl_q.fflags <= '0;
-      own_mask_q <= lsu_mask_clear(st_cmpl_br_mask, br);
-    end else if (rpt_take) begin
+    if (rpt_take) begin
       own_cmpl_q.valid <= 1'b1;
       own_cmpl_q.rob_idx <= rpt_rob_idx;
       own_cmpl_q.exc_valid <= 1'b0;
@@ -591,7 +601,14 @@ module elm_lsu
       own_cmpl_q.tval <= '0;
       own_cmpl_q.refetch <= 1'b1;
       own_cmpl_q.fflags <= '0;
-      own_mask_q <= lsu_mask_clear(rpt_br_mask, br);
+    end else if (take_st) begin
+      own_cmpl_q.valid <= 1'b1;
+      own_cmpl_q.rob_idx <= st_cmpl.rob_idx;
+      own_cmpl_q.exc_valid <= st_cmpl.exc_valid;
+      own_cmpl_q.exc_cause <= st_cmpl.exc_cause;
+      own_cmpl_q.tval <= st_cmpl.tval;
+      own_cmpl_q.refetch <= 1'b0;
+      own_cmpl_q.fflags <= '0;
     end
   end
 
@@ -601,8 +618,7 @@ module elm_lsu
 
   always_comb begin
     complete_o[NP] = own_cmpl_q;
-    complete_o[NP].valid = own_valid_q && !flush &&
-        !lsu_killed(own_mask_q, br);
+    complete_o[NP].valid = own_valid_q && !own_dead_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -626,6 +642,7 @@ module elm_lsu
   a_cmpl_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_cmpl_take && rpt_take))
   else $error("elm_lsu: two completions on the unit's completion port");
+
 `endif
 
 endmodule
