@@ -65,10 +65,19 @@ M0 and M1 are in ``elm_dcache_ldpipe``; M2 is ``elm_dcache_m2`` with one
 ``elm_dcache_lookup`` per pipe (both inside ``elm_dcache_pipe``).
 
 M0
-  The LSU sends ``vidx`` from the address adder. Bank arbitration per bank: the controller
-  (its bank use comes from its registers) wins and the load is nacked; otherwise pipe 0, then
-  pipe 1. A pipe-1 load to pipe 0's bank with a different set is nacked (bank conflict; the
-  younger load replays); with the same set both share the read. The bank is read in all ways.
+  The LSU sends ``vidx`` from the address adder; ``valid`` carries no kill of its cycle (a
+  load dropped since is told by ``ld_tag_i.valid`` low in M2, section Kill and flush). Bank
+  arbitration per bank: the controller (its requests come from registers) wins and the load
+  is nacked; otherwise pipe 0, then pipe 1. A pipe-1 load to pipe 0's bank with a different
+  set is nacked (bank conflict; the younger load replays); with the same set both share the
+  read. The bank is read in all ways. The macros see few levels after the load index: a
+  bank's row address is pipe 0's set when pipe 0 has a load to the bank, else pipe 1's, and
+  the controller's registered row when the controller uses the bank (two multiplexers, their
+  selects from ``valid`` and the bank bits [5:4]); a macro's enable is the OR of its own
+  controller enable flop and the bank's load read (``valid``, the bank bits and the
+  controller's registered bank use, no set compare: a pipe-1 load that loses the bank to
+  pipe 0 leaves the read to pipe 0's set); the write enable and the write data come from the
+  controller alone.
 M1
   The macros deliver the rows; the bank's rows are selected per pipe. The tags of the set are
   read from the flops with the registered index. Per way, still in M1: the entry's state and
@@ -96,6 +105,19 @@ M2
     MSHRs full.
   * a non-cacheable miss gets neither ``miss_ok`` nor ``nack``.
 
+  The flags are flat (each the AND of ``ld_tag_i.valid``, the nack causes and one lookup
+  result) and the MSHR grant of a new miss is one AND and one multiplexer after the request:
+  the MSHRs rank their free entries from registers and a load port takes the entry whose
+  rank is the number of lower load ports that request. ``data`` is the hit way's row (zero
+  without a hit way) or else the line buffer's row, and ``mshr_id`` the looked-up or granted
+  MSHR, neither gated by the flags: the LSU reads ``data`` only with ``hit`` and ``mshr_id``
+  only with ``miss_ok``. What remains on the response path, from ``ld_tag_i`` (the LSU's
+  translation of M2): the physical tag compare against the eight ways (44 bits), the MSHR
+  lookup on the line (50 bits against eight entries and the fill line buffer), the 8-to-1
+  one-hot row select (128 bits) and, for a new miss, the grant; ``ld_tag_i.valid`` gates every
+  flag in the last level. A registered response would add a cycle to the load-to-use latency
+  (3 cycles, M2 being the cycle of the data).
+
 Refill beats arrive from the BIU in cycle t, are written into the line buffer and broadcast on
 ``refill_o`` in t+1. A load told ``miss_ok`` in cycle t therefore always sees its beat on
 ``refill_o`` in t+1 or later; a load reaching M2 in t+1 or later is answered from the line
@@ -115,6 +137,17 @@ history). ``st_idle_o`` is high when the merge buffer is empty and no fill holds
 
 Maintenance controller
 ----------------------
+
+Data-array requests: the controller's requests to the four banks (bank use, write enable,
+one enable per macro of each bank and way, row) are registers loaded with the request of the
+next cycle, built from the values the line sequencer and the RMW stages take at the edge
+(the sequencer's next state with the way and set of the operation picked in the Idle cycle;
+R as it enters, W from D2 with its decode: no write for a clean line's double error nor for
+a scrub without a single error). No decode of the RMW stages or of the state lies between a
+register and a macro enable, and no RMW write valid reaches the load pipes' bank arbitration
+in its cycle. The write data stays combinational from registers (the encoders of the line
+register and of the W row). An assertion compares the registered request with the one
+computed from the registers of the cycle in every cycle.
 
 One operation at a time, in priority order: snoop, fill, repair, atomic lookup, store
 read-modify-write, prefetch lookup (the first lookup of an atomic after the fill of its line
@@ -217,7 +250,9 @@ LSU); a clean one is invalidated and the operation refills it. A trap pulses
 ``resv_clear_i``.
 
 Reservation: one line address. Lost on an SC, on ``resv_clear_i`` (in the SC's X cycle it
-makes the SC fail), on a new LR elsewhere, and when the line is invalidated by a snoop
+makes the SC fail; an SC whose lookup is in the cycle of the pulse is not answered at once
+but reads its line and fails in X: the lookup's early failure uses only registers, so
+``resv_clear_i`` reaches no output in its cycle), on a new LR elsewhere, and when the line is invalidated by a snoop
 (invalidate or clean-and-invalidate), evicted, or invalidated by a repair. A clean snoop
 keeps it. Forward progress: for ``ResvHoldCycles`` = 128 cycles after an LR (a parameter of
 ``elm_dcache_atomic``) a snoop to the reserved line is held before the controller applies it
@@ -562,9 +597,13 @@ cycles) are unchanged by the fill line buffer and next-page prefetching.
 Kill and flush
 --------------
 
-The D-cache holds no speculative state. A load whose ``ld_tag_i.valid`` is low in M2 gets no
-response and allocates nothing; an MSHR allocated for a load killed later still completes its
-fill. Stores are committed and never killed.
+The D-cache holds no speculative state. The M0 request's ``valid`` carries no kill; a load
+whose ``ld_tag_i.valid`` is low in M2 (a dead load) has read its bank (M0) and tags (M1) and
+does nothing else: no response, no MSHR allocation or merge, no prefetcher training, no
+error event, no repair request. Its only effects are those of a plain read: the bank in M0
+(a pipe-1 load to that bank in another set is nacked) and the registers of M1 and M2. An
+MSHR allocated for a load killed later still completes its fill. Stores are committed and
+never killed.
 
 Throughput
 ----------
@@ -592,8 +631,11 @@ count (at most one open); CR, CD and the I-cache invalidation held until ready. 
 hit ways and victim one-hot; write-back allocation only with room; no RMW during a fill or
 line read. RMW pipeline: R way one-hot; no read and write in one bank; elaboration checks of
 four banks, 16-byte rows and a merge buffer of at least two entries. Load pipe front end: a
-load granted in M0 uses no bank the controller uses and reads its own set; elaboration checks
-of one or two pipes, four banks and 64 sets. Tags: write way one-hot. M2 (``elm_dcache_m2``): at most one of hit,
+load granted in M0 uses no bank the controller uses and reads its own set in all ways; the
+controller enables macros and writes only in the banks it uses; elaboration checks of one or
+two pipes, four banks and 64 sets. Line sequencer: the registered data-array request equals
+the request computed from the registers of the cycle (bank use, write enable, macro enables,
+row, W-row select); a bank is used exactly when one of its macros is enabled. Tags: write way one-hot. M2 (``elm_dcache_m2``): at most one of hit,
 ``miss_ok``, ``nack``, none for a load not in M2, and an MSHR allocation only for a cacheable
 load.
 Fault injection: a double data flip within one code word, the number of flipped bits as
@@ -689,7 +731,6 @@ by ``run-dcache-unit`` and by the suite as ``dcache.*``):
   the prefetcher (prefetches counted).
 * ``dcache.ecc_app`` / ``_mgmt``: the error table with injected faults (section Errors) and
   the lost-store interrupt.
-
 Top-level: ``app.coh_snoop_hold_b`` and ``mgmt.coh_snoop_hold_b`` (section Snoop channel),
 ``app.rand_3_snoop`` (a random program with snoops and held B responses),
 ``app.bus_err_store`` and ``mgmt.bus_err_store`` (program ``bus_err_store``: a store to a page
@@ -707,9 +748,10 @@ Not yet built and known limits
   that would make the drop exact); a stream runs at most one page ahead.
 * A refill blocked by a full write-back buffer also holds off repairs and stores.
 * A store miss while the MSHRs are full retries the same merge-buffer entry.
-* M2 timing: tag compare and 8-way row multiplexer in series, then the LSU's alignment; M1
-  has a bank multiplexer and the SECDED decode of every way after the macro read (figures in
-  the physical chapter, section D-cache load path). The decode in M1 costs two decoders per
+* M2 timing: tag compare and 8-way row multiplexer in series, then the LSU's alignment; the
+  response flags also wait for the MSHR lookup (section Load pipeline, M2); M1 has a bank
+  multiplexer and the SECDED decode of every way after the macro read (figures in the
+  physical chapter, section D-cache load path). The decode in M1 costs two decoders per
   way and pipe (32 in the Application configuration, 4 in the Management one) instead of two
   per pipe.
 * ``err_o`` reduces the events of a cycle to the most severe one; ``err_all_o`` has them all.

@@ -104,7 +104,8 @@ module elm_dcache_atomic
   logic [HoldW-1:0]   snp_wait_q;   // cycles the current snoop has been held
   logic               resv_hold;    // the snoop waits for the LR/SC loop
   logic               fill_hold;    // the snoop waits for the fill of the operation's line
-  logic               resv_match;
+  logic               resv_look;    // the reservation holds the line (lookup)
+  logic               resv_match;   // and no trap clears it now (X)
   logic               sc_early_fail;
   logic               done_x;       // X cycle that answers (no retry)
   logic               retry_x;      // X cycle of a clean uncorrectable line: look again
@@ -141,10 +142,12 @@ module elm_dcache_atomic
   // ------------------------------------------------------------------------------------------
   // Reservation and snoop hold
   // ------------------------------------------------------------------------------------------
-  // A trap's clear in the SC's own X cycle makes the SC fail.
-  assign resv_match    = resv_valid_q && !resv_clear_i &&
-                         (resv_line_q == req_q.paddr[PaddrW-1:LineOffW]);
-  assign sc_early_fail = (state_q == ALook) && (req_q.op == DcaSc) && !resv_match;
+  // A trap's clear in the SC's own X cycle makes the SC fail. The lookup's early failure of
+  // an SC without a reservation uses only registers: resv_clear_i goes to no output in its
+  // cycle (an SC whose lookup meets the clear reads its line and fails in X instead).
+  assign resv_look     = resv_valid_q && (resv_line_q == req_q.paddr[PaddrW-1:LineOffW]);
+  assign resv_match    = resv_look && !resv_clear_i;
+  assign sc_early_fail = (state_q == ALook) && (req_q.op == DcaSc) && !resv_look;
   // The hold ends ResvHoldCycles after the LR, and no snoop is held longer than that in
   // total (a new LR cannot extend the wait of a snoop already held).
   assign resv_hold     = resv_valid_q && (hold_cnt_q != '0) && (snp_line_i == resv_line_q) &&
@@ -400,7 +403,7 @@ module elm_dcache_atomic
   else $error("elm_dcache_atomic: request not naturally aligned to 4 or 8 bytes");
   a_reserved_line_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == ALook) && (req_q.op == DcaSc) && resv_match |-> !miss_i)
+      (state_q == ALook) && (req_q.op == DcaSc) && resv_look |-> !miss_i)
   else $error("elm_dcache_atomic: reserved line missing from the cache");
 `endif
 

@@ -16,7 +16,7 @@
 // R, D1, D2, W in elm_dcache_rmw. elm_dcache_tagport compares the tags and drives the tag
 // write of the cycle; elm_dcache_line holds the line register, the data-array
 // requests and the shared SECDED decoders and encoders; elm_dcache_err the error event.
-// Bank use comes from registers only (R, V0, FW, W), so the top can nack loads in M0.
+// Data-array requests (R, V0, FW, W) come from registers, so the top can nack loads in M0.
 // Latency: see stages above. Handshakes: request/grant ports of the submodules.
 module elm_dcache_ctrl
   import elm_pkg::*;
@@ -181,6 +181,14 @@ module elm_dcache_ctrl
   logic       [1:0]            r_bank;
   logic       [SetW-1:0]       r_set;
   logic       [Ways-1:0]       r_way;
+  logic                        r_nx_valid;    // R and W of the next cycle (request registers)
+  logic       [1:0]            r_nx_bank;
+  logic       [SetW-1:0]       r_nx_set;
+  logic       [Ways-1:0]       r_nx_way;
+  logic                        w_nx_wr;
+  logic       [1:0]            w_nx_bank;
+  logic       [SetW-1:0]       w_nx_set;
+  logic       [Ways-1:0]       w_nx_way;
   logic                        w_wr;
   logic       [RowW-1:0]       w_code;        // W row, poisoned where needed
   logic                        w_valid;
@@ -450,9 +458,17 @@ module elm_dcache_ctrl
       .r_bank_o    (r_bank),
       .r_set_o     (r_set),
       .r_way_o     (r_way),
+      .r_nx_valid_o(r_nx_valid),
+      .r_nx_bank_o (r_nx_bank),
+      .r_nx_set_o  (r_nx_set),
+      .r_nx_way_o  (r_nx_way),
       .drdata_i    (drdata_i),
       .w_wr_o      (w_wr),
       .w_code_o    (w_code),
+      .w_nx_wr_o   (w_nx_wr),
+      .w_nx_bank_o (w_nx_bank),
+      .w_nx_set_o  (w_nx_set),
+      .w_nx_way_o  (w_nx_way),
       .w_valid_o   (w_valid),
       .w_scrub_o   (w_scrub),
       .w_dirty_o   (w_dirty),
@@ -574,6 +590,15 @@ module elm_dcache_ctrl
       .v2_single_o   (v2_single),
       .v2_double_o   (v2_double),
       .syn0_o        (syn0),
+      .r_nx_valid_i  (r_nx_valid),
+      .r_nx_bank_i   (r_nx_bank),
+      .r_nx_set_i    (r_nx_set),
+      .r_nx_way_i    (r_nx_way),
+      .w_nx_wr_i     (w_nx_wr),
+      .w_nx_bank_i   (w_nx_bank),
+      .w_nx_set_i    (w_nx_set),
+      .w_nx_way_i    (w_nx_way),
+      .w_code_i      (w_code),
       .r_valid_i     (r_valid),
       .r_bank_i      (r_bank),
       .r_set_i       (r_set),
@@ -582,7 +607,6 @@ module elm_dcache_ctrl
       .w_bank_i      (w_bank),
       .w_set_i       (w_set),
       .w_way_i       (w_way),
-      .w_code_i      (w_code),
       .d2_row_i      (d2_row),
       .d2_data_o     (d2_data),
       .d2_single_o   (d2_single),

@@ -1,8 +1,8 @@
 // elm_dcache_ldpipe: M0 and M1 stages of the load pipes and the data-array bank arbitration.
 // M0: each load takes the untranslated index; its bank (index [5:4]) is read in all ways
-// unless the maintenance controller uses the bank (its use comes from registers and wins) or,
-// for pipe 1, pipe 0 reads the same bank in another set (a load to pipe 0's bank and set
-// shares the read). The controller's requests pass to the data array unchanged.
+// unless the maintenance controller uses the bank (its requests come from registers and win)
+// or, for pipe 1, pipe 0 reads the same bank in another set (a load to pipe 0's bank and set
+// shares the read). Macro enables and rows are at most two levels from the load index.
 // M1: the tag entries of the set are read from flops; per way, the entry's state and parity
 // are checked and the load's row is SECDED-decoded (two elm_secded_72_64_dec), so that M2
 // holds only the tag compare and the way select. Tags, way flags (live, dirty, first way with
@@ -29,18 +29,17 @@ module elm_dcache_ldpipe
     input  logic                                    rst_ni,         // asynchronous reset
     // Load pipes: index in M0
     input  elm_dc_ld_req_t  [NP-1:0]                ld_req_i,       // valid and index
-    // Maintenance controller: bank use (from its registers) and tag write
+    // Maintenance controller: data-array requests (its registers) and tag write
     input  logic [Banks-1:0]                        ctl_dreq_i,     // bank used
     input  logic [Banks-1:0]                        ctl_dwe_i,      // write
-    input  logic [Banks-1:0][Ways-1:0]              ctl_dway_i,     // macros
+    input  logic [Banks-1:0][Ways-1:0]              ctl_dway_i,     // macro enables
     input  logic [Banks-1:0][SetW-1:0]              ctl_dset_i,     // row
     input  logic [Banks-1:0][RowW-1:0]              ctl_dwdata_i,   // encoded row
     input  logic                                    ctl_tw_en_i,    // tag write
     input  logic            [SetW-1:0]              ctl_tw_set_i,   // its set
     // Data array: one access per bank
-    output logic [Banks-1:0]                        d_req_o,        // bank used
+    output logic [Banks-1:0][Ways-1:0]              d_en_o,         // macro enables
     output logic [Banks-1:0]                        d_we_o,         // write
-    output logic [Banks-1:0][Ways-1:0]              d_way_o,        // macros
     output logic [Banks-1:0][SetW-1:0]              d_set_o,        // row
     output logic [Banks-1:0][RowW-1:0]              d_wdata_o,      // encoded row
     input  logic [Banks-1:0][Ways-1:0][RowW-1:0]    d_rdata_i,      // read rows (M1)
@@ -105,8 +104,12 @@ module elm_dcache_ldpipe
   logic [Banks-1:0][SetW-1:0]            hist_set_q;
 
   // ------------------------------------------------------------------------------------------
-  // M0: bank arbitration. The controller's bank use comes from its registers and wins; a
+  // M0: bank arbitration. The controller's requests come from its registers and win; a
   // second load to pipe 0's bank shares the read when the set is the same, else it is nacked.
+  // The macros see at most two levels after the load index: the row is pipe 0's set when
+  // pipe 0 reads the bank, else pipe 1's, then the controller's when it uses the bank; the
+  // enable is the controller's (one flop per macro) or the bank's load read, which needs no
+  // set compare (a pipe-1 load in another set of pipe 0's bank leaves the bank to pipe 0).
   // ------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NP; p++) begin : gen_m0
     logic clash;
@@ -119,24 +122,21 @@ module elm_dcache_ldpipe
     assign m0_go[p] = ld_req_i[p].valid && !ctl_dreq_i[ld_req_i[p].vidx[5:4]] && !clash;
   end
 
-  always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      d_req_o[b]   = ctl_dreq_i[b];
-      d_we_o[b]    = ctl_dwe_i[b];
-      d_way_o[b]   = ctl_dway_i[b];
-      d_set_o[b]   = ctl_dset_i[b];
-      d_wdata_o[b] = ctl_dwdata_i[b];
-      if (!ctl_dreq_i[b]) begin
-        for (int p = NP - 1; p >= 0; p--) begin
-          if (m0_go[p] && (ld_req_i[p].vidx[5:4] == 2'(b))) begin
-            d_req_o[b] = 1'b1;
-            d_we_o[b]  = 1'b0;
-            d_way_o[b] = '1;
-            d_set_o[b] = ld_req_i[p].vidx[11:6];
-          end
-        end
-      end
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    logic [NP-1:0]   ld_sel;   // pipe p has a load to this bank
+    logic            ld_rd;    // a load reads the bank
+    logic [SetW-1:0] ld_set;   // its row
+    for (genvar p = 0; p < NP; p++) begin : gen_sel
+      assign ld_sel[p] = ld_req_i[p].valid && (ld_req_i[p].vidx[5:4] == 2'(b));
     end
+    assign ld_rd  = (|ld_sel) && !ctl_dreq_i[b];
+    assign ld_set = ld_sel[0] ? ld_req_i[0].vidx[11:6] : ld_req_i[NP-1].vidx[11:6];
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      assign d_en_o[b][w] = ctl_dway_i[b][w] || ld_rd;
+    end
+    assign d_we_o[b]    = ctl_dwe_i[b];
+    assign d_set_o[b]   = ctl_dreq_i[b] ? ctl_dset_i[b] : ld_set;
+    assign d_wdata_o[b] = ctl_dwdata_i[b];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -237,6 +237,13 @@ module elm_dcache_ldpipe
   assign m2_double_o  = m2_double_q;
 
 `ifndef SYNTHESIS
+  // The controller enables macros only of the banks it uses, and writes only there.
+  for (genvar b = 0; b < Banks; b++) begin : gen_sva_bank
+    a_ctl_en_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((|ctl_dway_i[b]) || ctl_dwe_i[b]) |-> ctl_dreq_i[b])
+    else $error("elm_dcache_ldpipe: controller enables a bank it does not use");
+  end
   for (genvar p = 0; p < NP; p++) begin : gen_sva
     a_go_bank_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -244,8 +251,9 @@ module elm_dcache_ldpipe
     else $error("elm_dcache_ldpipe: load granted a bank the controller uses");
     a_go_read_set :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        m0_go[p] |-> (d_set_o[ld_req_i[p].vidx[5:4]] == ld_req_i[p].vidx[11:6]))
-    else $error("elm_dcache_ldpipe: granted load reads another set of its bank");
+        m0_go[p] |-> ((d_set_o[ld_req_i[p].vidx[5:4]] == ld_req_i[p].vidx[11:6]) &&
+                      (&d_en_o[ld_req_i[p].vidx[5:4]]) && !d_we_o[ld_req_i[p].vidx[5:4]]))
+    else $error("elm_dcache_ldpipe: granted load does not read its set in all ways");
     a_par_way_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) m2_valid_q[p] |-> $onehot0(
         m2_par_way_q[p]

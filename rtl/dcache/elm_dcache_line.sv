@@ -9,13 +9,14 @@
 // with the line's merge-buffer stores applied, its victim way and line), a line read for a
 // snoop or an atomic (way, set, line, dirty), and the atomic's decode results and new line.
 // Data array: the requests of the line sequences (V0 read of four banks, FW fill write, W
-// atomic write) from registers only, with the RMW pipeline's R read and W write of one bank.
+// atomic write) and of the RMW's R read and W write, registered from their next-cycle values
+// (enables, write enables and rows leave flops; the write data comes through the encoders).
 // Shared SECDED: four (72,64) decoder pairs decode the V1 rows in V2 (victim, snooped or
 // atomic line); bank 0's pair also decodes the RMW's D2 row outside V2. Four encoder pairs
 // encode the line register in FW and atomic W; bank 0's pair encodes the RMW's W row
 // otherwise. V2 decodes into the write-back buffer (fill) or the line register (atomic).
-// Latency: registers load in the controller's pick, V1, V2 and X cycles; requests and
-// decodes are combinational from them. Handshakes: none (the controller sequences it).
+// Latency: registers load in the controller's pick, V1, V2 and X cycles; decodes are
+// combinational from them. Handshakes: none (the controller sequences it).
 module elm_dcache_line
   import elm_pkg::*;
 #(
@@ -85,26 +86,35 @@ module elm_dcache_line
     output logic                                   v2_single_o,     // a corrected word
     output logic                                   v2_double_o,     // an uncorrectable word
     output logic            [15:0]                 syn0_o,          // bank 0 syndromes
-    // RMW pipeline: R read, W write, shared decoder (D2) and encoder (W) of bank 0
-    input  logic                                   r_valid_i,       // R reads a row
-    input  logic            [1:0]                  r_bank_i,        // its bank
-    input  logic            [SetW-1:0]             r_set_i,         // its set
-    input  logic            [Ways-1:0]             r_way_i,         // its way
-    input  logic                                   w_wr_i,          // W writes a row
-    input  logic            [1:0]                  w_bank_i,        // its bank
-    input  logic            [SetW-1:0]             w_set_i,         // its set
-    input  logic            [Ways-1:0]             w_way_i,         // its way
-    input  logic            [RowW-1:0]             w_code_i,        // its code
+    // RMW pipeline: R read and W write of the next cycle (the values R and W take at the
+    // edge), the W row's code, shared decoder (D2) and encoder (W) of bank 0
+    input  logic                                   r_nx_valid_i,    // R reads a row
+    input  logic            [1:0]                  r_nx_bank_i,     // its bank
+    input  logic            [SetW-1:0]             r_nx_set_i,      // its set
+    input  logic            [Ways-1:0]             r_nx_way_i,      // its way
+    input  logic                                   w_nx_wr_i,       // W writes a row
+    input  logic            [1:0]                  w_nx_bank_i,     // its bank
+    input  logic            [SetW-1:0]             w_nx_set_i,      // its set
+    input  logic            [Ways-1:0]             w_nx_way_i,      // its way
+    input  logic            [RowW-1:0]             w_code_i,        // code of the W row
+    input  logic                                   r_valid_i,       // R reads now (SVA)
+    input  logic            [1:0]                  r_bank_i,        // its bank (SVA)
+    input  logic            [SetW-1:0]             r_set_i,         // its set (SVA)
+    input  logic            [Ways-1:0]             r_way_i,         // its way (SVA)
+    input  logic                                   w_wr_i,          // W writes now (SVA)
+    input  logic            [1:0]                  w_bank_i,        // its bank (SVA)
+    input  logic            [SetW-1:0]             w_set_i,         // its set (SVA)
+    input  logic            [Ways-1:0]             w_way_i,         // its way (SVA)
     input  logic            [RowW-1:0]             d2_row_i,        // D2 raw row
     output logic            [RowDW-1:0]            d2_data_o,       // corrected row
     output logic            [1:0]                  d2_single_o,     // per word single error
     output logic            [1:0]                  d2_double_o,     // per word double error
     input  logic            [RowDW-1:0]            w_data_i,        // W merged row
     output logic            [RowW-1:0]             w_enc_o,         // its code
-    // Data array: one access per bank
+    // Data array: one access per bank, from registers
     output logic            [Banks-1:0]            dreq_o,          // bank used
     output logic            [Banks-1:0]            dwe_o,           // write
-    output logic            [Banks-1:0][Ways-1:0]  dway_o,          // macros
+    output logic            [Banks-1:0][Ways-1:0]  dway_o,          // macro enables
     output logic            [Banks-1:0][SetW-1:0]  dset_o,          // row
     output logic            [Banks-1:0][RowW-1:0]  dwdata_o,        // encoded row
     input  logic [Banks-1:0][Ways-1:0][RowW-1:0]   drdata_i         // read rows
@@ -133,7 +143,9 @@ module elm_dcache_line
   logic [DataW-1:0]                 fill_data_q;
   logic                             fill_dirty_q;
   logic [Ways-1:0]                  rd_way_q;
+  logic [Ways-1:0]                  rd_way_d;
   logic [SetW-1:0]                  rd_set_q;
+  logic [SetW-1:0]                  rd_set_d;
   logic [LineW-1:0]                 rd_line_q;
   logic                             rd_valid_q;
   logic                             rd_snoop_q;
@@ -155,6 +167,19 @@ module elm_dcache_line
   logic [Banks-1:0][RowDW-1:0]      enc_in;
   logic [Banks-1:0][RowW-1:0]       enc_out;
   logic                             unused_syn;
+  // Data-array request of the next cycle and its registers
+  logic                             line_rd_nx;    // V0 next: four banks read
+  logic                             line_wr_nx;    // FW or atomic W next: four banks written
+  logic [Banks-1:0]                 dreq_d;
+  logic [Banks-1:0]                 dreq_q;
+  logic [Banks-1:0]                 dwe_d;
+  logic [Banks-1:0]                 dwe_q;
+  logic [Banks-1:0][Ways-1:0]       den_d;
+  logic [Banks-1:0][Ways-1:0]       den_q;
+  logic [Banks-1:0][SetW-1:0]       dset_d;
+  logic [Banks-1:0][SetW-1:0]       dset_q;
+  logic [Banks-1:0]                 dwsel_d;       // the bank writes the RMW's W row
+  logic [Banks-1:0]                 dwsel_q;
 
   // Error records carry the syndromes of the first row only.
   assign unused_syn = ^dec_syn[Banks-1:1];
@@ -258,44 +283,90 @@ module elm_dcache_line
   end
 
   // ------------------------------------------------------------------------------------------
-  // Data array requests (from registers only)
+  // Data array requests, registered: the request of the next cycle is built from the values
+  // the sequencer and the RMW stages take at the edge, so every macro enable, write enable
+  // and row address leaves a flop (one enable flop per macro group, bank by way) and no
+  // decode of the RMW stages or the state sits between them and the macros.
   // ------------------------------------------------------------------------------------------
+  // Way and set of the line operation picked in this Idle cycle (the fill's set is rd_set)
   always_comb begin
-    dreq_o = '0;
-    dwe_o  = '0;
-    dway_o = '0;
+    rd_way_d = rd_way_q;
+    rd_set_d = rd_set_q;
+    if (go_fill_i) begin
+      rd_way_d = victim_i;
+      rd_set_d = fill_line_i[SetW-1:0];
+    end else if (go_snp_i) begin
+      rd_way_d = way_match_i;
+      rd_set_d = snp_line_i[SetW-1:0];
+    end else if (amo_go_i) begin
+      rd_way_d = way_match_i;
+      rd_set_d = amo_line_i[SetW-1:0];
+    end
+  end
+
+  // The atomic W writes unless X found a clean line uncorrectable (amo_inv at W).
+  assign line_rd_nx = (state_d == CRdV0);
+  assign line_wr_nx = (state_d == CFillW) ||
+                      ((state_d == CAmoW) && !(amo_dbl_q && !rd_dirty_q));
+
+  always_comb begin
+    dreq_d  = '0;
+    dwe_d   = '0;
+    den_d   = '0;
+    dwsel_d = '0;
     for (int unsigned b = 0; b < Banks; b++) begin
-      dset_o[b]   = rd_set_q;
-      dwdata_o[b] = enc_out[b];
+      dset_d[b] = rd_set_d;
     end
-    if (st_v0) begin
-      dreq_o = '1;
-      dway_o = {Banks{rd_way_q}};
-    end else if (st_fw) begin
-      dreq_o = '1;
-      dwe_o  = '1;
-      dway_o = {Banks{rd_way_q}};
-      for (int unsigned b = 0; b < Banks; b++) begin
-        dset_o[b] = fill_line_q[SetW-1:0];
+    // The whole line is written from the line register (no write mask in the macros)
+    if (line_rd_nx || line_wr_nx) begin
+      dreq_d = '1;
+      dwe_d  = {Banks{line_wr_nx}};
+      den_d  = {Banks{rd_way_d}};
+    end
+    if (r_nx_valid_i) begin
+      dreq_d[r_nx_bank_i] = 1'b1;
+      den_d[r_nx_bank_i]  = r_nx_way_i;
+      dset_d[r_nx_bank_i] = r_nx_set_i;
+    end
+    if (w_nx_wr_i) begin
+      dreq_d[w_nx_bank_i]  = 1'b1;
+      dwe_d[w_nx_bank_i]   = 1'b1;
+      den_d[w_nx_bank_i]   = w_nx_way_i;
+      dset_d[w_nx_bank_i]  = w_nx_set_i;
+      dwsel_d[w_nx_bank_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dreq_q  <= '0;
+      dwe_q   <= '0;
+      den_q   <= '0;
+      dwsel_q <= '0;
+    end else begin
+      dreq_q  <= dreq_d;
+      dwe_q   <= dwe_d;
+      den_q   <= den_d;
+      dwsel_q <= dwsel_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (dreq_d[b]) begin
+        dset_q[b] <= dset_d[b];
       end
-    end else if (st_amow && !amo_inv_q) begin
-      // The whole line is written back from the line register (no write mask in the macros)
-      dreq_o = '1;
-      dwe_o  = '1;
-      dway_o = {Banks{rd_way_q}};
     end
-    if (r_valid_i) begin
-      dreq_o[r_bank_i] = 1'b1;
-      dway_o[r_bank_i] = r_way_i;
-      dset_o[r_bank_i] = r_set_i;
-    end
-    if (w_wr_i) begin
-      dreq_o[w_bank_i]   = 1'b1;
-      dwe_o[w_bank_i]    = 1'b1;
-      dway_o[w_bank_i]   = w_way_i;
-      dset_o[w_bank_i]   = w_set_i;
-      dwdata_o[w_bank_i] = w_code_i;
-    end
+  end
+
+  // Write data: the line register's code (FW, atomic W) or the RMW's W row, combinational
+  // from registers through the encoders.
+  assign dreq_o = dreq_q;
+  assign dwe_o  = dwe_q;
+  assign dway_o = den_q;
+  assign dset_o = dset_q;
+  for (genvar b = 0; b < Banks; b++) begin : gen_dwdata
+    assign dwdata_o[b] = dwsel_q[b] ? w_code_i : enc_out[b];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -346,27 +417,25 @@ module elm_dcache_line
   // Registers (datapath; the controller's state says which are current)
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
+    if (go_fill_i || go_snp_i || amo_go_i) begin
+      rd_way_q <= rd_way_d;
+      rd_set_q <= rd_set_d;
+    end
     if (go_fill_i) begin
       fill_id_q    <= fill_id_i;
       fill_line_q  <= fill_line_i;
       fill_data_q  <= fill_merged;
       fill_dirty_q <= |mb_fm_hit_i;
-      rd_way_q     <= victim_i;
-      rd_set_q     <= fill_line_i[SetW-1:0];
       rd_line_q    <= {victim_tag_i, fill_line_i[SetW-1:0]};
       rd_valid_q   <= victim_valid_i;
       rd_snoop_q   <= 1'b0;
       rd_amo_q     <= 1'b0;
     end else if (go_snp_i) begin
-      rd_way_q   <= way_match_i;
-      rd_set_q   <= snp_line_i[SetW-1:0];
       rd_line_q  <= snp_line_i;
       rd_valid_q <= 1'b0;
       rd_snoop_q <= 1'b1;
       rd_amo_q   <= 1'b0;
     end else if (amo_go_i) begin
-      rd_way_q   <= way_match_i;
-      rd_set_q   <= amo_line_i[SetW-1:0];
       rd_line_q  <= amo_line_i;
       rd_valid_q <= 1'b0;
       rd_snoop_q <= 1'b0;
@@ -414,6 +483,55 @@ module elm_dcache_line
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (go_fill_i || go_snp_rd_i || amo_go_i) |-> (state_q == CIdle))
   else $error("elm_dcache_line: operation started outside Idle");
+  // Reference: the request as a function of this cycle's registers (the form before the
+  // request registers); the registered request must equal it.
+  logic [Banks-1:0]           ref_req;
+  logic [Banks-1:0]           ref_we;
+  logic [Banks-1:0][Ways-1:0] ref_en;
+  logic [Banks-1:0][SetW-1:0] ref_set;
+  always_comb begin
+    ref_req = '0;
+    ref_we  = '0;
+    ref_en  = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      ref_set[b] = rd_set_q;
+    end
+    if (st_v0 || st_fw || (st_amow && !amo_inv_q)) begin
+      ref_req = '1;
+      ref_we  = {Banks{!st_v0}};
+      ref_en  = {Banks{rd_way_q}};
+      if (st_fw) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          ref_set[b] = fill_line_q[SetW-1:0];
+        end
+      end
+    end
+    if (r_valid_i) begin
+      ref_req[r_bank_i] = 1'b1;
+      ref_en[r_bank_i]  = r_way_i;
+      ref_set[r_bank_i] = r_set_i;
+    end
+    if (w_wr_i) begin
+      ref_req[w_bank_i] = 1'b1;
+      ref_we[w_bank_i]  = 1'b1;
+      ref_en[w_bank_i]  = w_way_i;
+      ref_set[w_bank_i] = w_set_i;
+    end
+  end
+  for (genvar b = 0; b < Banks; b++) begin : gen_sva_req
+    a_req_reg :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dreq_q[b] == ref_req[b]) && (dwe_q[b] == ref_we[b]) && (den_q[b] == ref_en[b]) &&
+        (!ref_req[b] || (dset_q[b] == ref_set[b])))
+    else $error("elm_dcache_line: registered data-array request differs from its stages");
+    a_req_en :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dreq_q[b] == (|den_q[b]))
+    else $error("elm_dcache_line: bank use without a macro enable, or the reverse");
+    a_wsel_w :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dwsel_q[b] == (w_wr_i && (w_bank_i == 2'(b))))
+    else $error("elm_dcache_line: W row selected for a bank the RMW does not write");
+  end
   a_go_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({go_fill_i, go_snp_i, amo_go_i}))
   else $error("elm_dcache_line: two operations started in one cycle");

@@ -129,8 +129,10 @@ module elm_dcache_m2
     assign base_ok[p]    = act[p] && m2_go_i[p] && !hist_hit_i[p] && !mb_hit_i[p];
     assign nack_base[p]  = !base_ok[p] || l_par[p] || (l_hit[p] && l_double[p] && !l_dirty[p]) ||
                            (!l_hit[p] && mh_lk_hit_i[p] && mh_busy_i[p]);
-    assign miss_cand[p]  = act[p] && !nack_base[p] && !l_hit[p] && ld_tag_i[p].cacheable &&
-                           !mh_lk_hit_i[p];
+    // A cacheable load that misses the tags and the MSHRs, with a current row and no parity
+    // error (the other nack causes need a hit or an MSHR hit)
+    assign miss_cand[p]  = base_ok[p] && !l_par[p] && !l_hit[p] && !mh_lk_hit_i[p] &&
+                           ld_tag_i[p].cacheable;
     assign mh_lk_line_o[p] = ld_line[p];
     assign mh_lk_bank_o[p] = m2_idx_i[p][5:4];
 
@@ -146,30 +148,26 @@ module elm_dcache_m2
     assign mh_alloc_line_o[p] = ld_line[p];
     assign mh_alloc_row_o[p]  = ld_tag_i[p].paddr[5:4];
 
+    // Response, flat: each flag is an AND of act, the nack causes and one lookup result, so
+    // that the tag compare, the MSHR lookup and the MSHR grant meet in one or two levels. The
+    // row and the MSHR identifier are not gated (the LSU reads them only with hit or miss_ok):
+    // the row is the hit way's (zero without a hit way) or else the MSHR line buffer's.
     always_comb begin
-      ld_rsp_o[p] = '0;
-      if (act[p]) begin
-        if (nack_base[p]) begin
-          ld_rsp_o[p].nack = 1'b1;
-        end else if (l_hit[p]) begin
-          ld_rsp_o[p].hit        = 1'b1;
-          ld_rsp_o[p].data       = l_data[p];
-          ld_rsp_o[p].ecc_single = l_single[p];
-          ld_rsp_o[p].ecc_double = l_double[p];
-        end else if (mh_lk_hit_i[p] && mh_beat_ok_i[p]) begin
-          ld_rsp_o[p].hit  = 1'b1;
-          ld_rsp_o[p].data = mh_data_i[p];
-        end else if (mh_lk_hit_i[p]) begin
-          ld_rsp_o[p].miss_ok = ld_tag_i[p].cacheable;
-          ld_rsp_o[p].mshr_id = 3'(mh_lk_id_i[p]);
-        end else if (mh_alloc_gnt_i[p] || merged_p0[p]) begin
-          ld_rsp_o[p].miss_ok = 1'b1;
-          ld_rsp_o[p].mshr_id = 3'(mh_alloc_gnt_i[p] ? mh_alloc_id_i[p] : mh_alloc_id_i[0]);
-        end else begin
-          // MSHRs full (a non-cacheable miss gets neither miss_ok nor nack)
-          ld_rsp_o[p].nack = ld_tag_i[p].cacheable;
-        end
-      end
+      ld_rsp_o[p]            = '0;
+      ld_rsp_o[p].hit        = act[p] && !nack_base[p] &&
+                               (l_hit[p] || (mh_lk_hit_i[p] && mh_beat_ok_i[p]));
+      ld_rsp_o[p].data       = l_data[p] | (l_hit[p] ? '0 : mh_data_i[p]);
+      ld_rsp_o[p].ecc_single = act[p] && !nack_base[p] && l_hit[p] && l_single[p];
+      ld_rsp_o[p].ecc_double = act[p] && !nack_base[p] && l_hit[p] && l_double[p];
+      ld_rsp_o[p].miss_ok    = act[p] && !nack_base[p] && !l_hit[p] &&
+                               (mh_lk_hit_i[p] ? (!mh_beat_ok_i[p] && ld_tag_i[p].cacheable) :
+                                                 (mh_alloc_gnt_i[p] || merged_p0[p]));
+      ld_rsp_o[p].mshr_id    = mh_lk_hit_i[p]    ? 3'(mh_lk_id_i[p]) :
+                               mh_alloc_gnt_i[p] ? 3'(mh_alloc_id_i[p]) : 3'(mh_alloc_id_i[0]);
+      // MSHRs full (a non-cacheable miss gets neither miss_ok nor nack)
+      ld_rsp_o[p].nack       = act[p] && (nack_base[p] ||
+                               (!l_hit[p] && !mh_lk_hit_i[p] && ld_tag_i[p].cacheable &&
+                                !mh_alloc_gnt_i[p] && !merged_p0[p]));
     end
 
     // Error events of the pipe

@@ -97,6 +97,9 @@ module elm_dcache_mshr
   logic [N-1:0]                         ent_free;   // freed this cycle (move or snoop)
   logic [N-1:0]                         bcast;      // its beat is on refill_o now
   logic [NumAlloc-1:0][N-1:0]           alloc_oh;
+  logic [NumLd-1:0][N-1:0]              ld_kth;     // k-th entry a load port may take
+  logic [NumLd-1:0]                     ld_has;     // it exists
+  logic [N-1:0]                         st_first;   // first free entry (store port)
   logic [N-1:0]                         rsp_hit;
   logic                                 rsp_ok;
   logic [IdW-1:0]                       rsp_id;
@@ -239,18 +242,42 @@ module elm_dcache_mshr
     end
   end
 
+  // The entries a load port may take are ranked from registers (free and not broadcast now);
+  // a load port takes the entry whose rank is the number of lower load ports that request,
+  // so a grant is one AND and one multiplexer after the requests (M2 answers with it).
   always_comb begin
-    logic [N-1:0] free;
-    logic [N-1:0] avail;
-    logic         ld_any;
-    free   = ~valid_q;
-    ld_any = |alloc_req_i[NumLd-1:0];
+    logic [N-1:0] rest;
+    rest = ~valid_q & ~bcast;
+    for (int unsigned k = 0; k < NumLd; k++) begin
+      ld_kth[k] = rest & (~rest + 1'b1);
+      ld_has[k] = |rest;
+      rest      = rest & ~ld_kth[k];
+    end
+    st_first = ~valid_q & (valid_q + 1'b1);
+  end
+
+  always_comb begin
+    logic        ld_any;
+    int unsigned rank;
+    ld_any    = |alloc_req_i[NumLd-1:0];
     alloc_set = '0;
+    rank      = 0;
     for (int unsigned i = 0; i < NumAlloc; i++) begin
-      avail          = (i < NumLd) ? (free & ~bcast) : free;
-      alloc_oh[i]    = avail & (~avail + 1'b1);
-      alloc_gnt_o[i] = alloc_req_i[i] && (|avail) && ((i < NumLd) || !ld_any);
-      alloc_id_o[i]  = '0;
+      if (i < NumLd) begin
+        alloc_oh[i]    = '0;
+        alloc_gnt_o[i] = 1'b0;
+        for (int unsigned k = 0; k < NumLd; k++) begin
+          if (k == rank) begin
+            alloc_oh[i]    = ld_kth[k];
+            alloc_gnt_o[i] = alloc_req_i[i] && ld_has[k];
+          end
+        end
+        rank = rank + 32'(alloc_req_i[i]);
+      end else begin
+        alloc_oh[i]    = st_first;
+        alloc_gnt_o[i] = alloc_req_i[i] && !(&valid_q) && !ld_any;
+      end
+      alloc_id_o[i] = '0;
       for (int unsigned e = 0; e < N; e++) begin
         if (alloc_oh[i][e]) begin
           alloc_id_o[i] = alloc_id_o[i] | IdW'(e);
@@ -258,7 +285,6 @@ module elm_dcache_mshr
       end
       if (alloc_gnt_o[i]) begin
         alloc_set = alloc_set | alloc_oh[i];
-        free      = free & ~alloc_oh[i];
       end
     end
   end

@@ -84,9 +84,8 @@ module elm_dcache_pipe
 );
 
   // Data array
-  logic [Banks-1:0]                      d_req;
+  logic [Banks-1:0][Ways-1:0]            d_en;
   logic [Banks-1:0]                      d_we;
-  logic [Banks-1:0][Ways-1:0]            d_way;
   logic [Banks-1:0][SetW-1:0]            d_set;
   logic [Banks-1:0][RowW-1:0]            d_wdata;
   logic [Banks-1:0][Ways-1:0][RowW-1:0]  d_rdata;
@@ -129,9 +128,8 @@ module elm_dcache_pipe
       .ctl_dwdata_i (c_dwdata_inj),
       .ctl_tw_en_i  (ctl_tw_en_i),
       .ctl_tw_set_i (ctl_tw_set_i),
-      .d_req_o      (d_req),
+      .d_en_o       (d_en),
       .d_we_o       (d_we),
-      .d_way_o      (d_way),
       .d_set_o      (d_set),
       .d_wdata_o    (d_wdata),
       .d_rdata_i    (d_rdata),
@@ -155,9 +153,8 @@ module elm_dcache_pipe
       .Cfg(Cfg)
   ) u_data (
       .clk_i   (clk_i),
-      .req_i   (d_req),
+      .en_i    (d_en),
       .we_i    (d_we),
-      .way_en_i(d_way),
       .set_i   (d_set),
       .wdata_i (d_wdata),
       .rdata_o (d_rdata)

@@ -8,6 +8,7 @@
 // the entry and every younger stage back to Pend (the stages are cancelled).
 // Hazards: l_conflict_o flags an L row in the bank of D2 (that store would meet the W in R);
 // the controller holds the store, so an R never meets a W in the same bank.
+// r_nx_* and w_nx_* give the R read and W write of the next cycle (registered by the caller).
 // Latency: four cycles from L to the W write. Handshakes: none; l_valid is taken at once,
 // mb_done_o / mb_retry_o are one-cycle pulses per merge-buffer entry at W.
 module elm_dcache_rmw
@@ -45,9 +46,17 @@ module elm_dcache_rmw
     output logic            [1:0]                r_bank_o,       // its bank
     output logic            [SetW-1:0]           r_set_o,        // its set
     output logic            [Ways-1:0]           r_way_o,        // its way
+    output logic                                 r_nx_valid_o,   // R of the next cycle
+    output logic            [1:0]                r_nx_bank_o,    // its bank
+    output logic            [SetW-1:0]           r_nx_set_o,     // its set
+    output logic            [Ways-1:0]           r_nx_way_o,     // its way
     input  logic [Banks-1:0][Ways-1:0][RowW-1:0] drdata_i,       // read rows (D1)
     output logic                                 w_wr_o,         // W writes the row
     output logic            [RowW-1:0]           w_code_o,       // encoded row, poisoned
+    output logic                                 w_nx_wr_o,      // W writes next cycle
+    output logic            [1:0]                w_nx_bank_o,    // its bank
+    output logic            [SetW-1:0]           w_nx_set_o,     // its set
+    output logic            [Ways-1:0]           w_nx_way_o,     // its way
     // W stage state (tag write, LSU pulse, error event)
     output logic                                 w_valid_o,      // W holds a row
     output logic                                 w_scrub_o,      // it is a scrub
@@ -206,6 +215,20 @@ module elm_dcache_rmw
   assign w_syn_o    = w_syn_q;
   assign dec_row_o  = d2_row_q;
   assign enc_data_o = w_data_q;
+
+  // Data-array requests of the next cycle (the controller registers them): R and W as they
+  // are after the edge. The W write follows from D2's decode: no write for a double error in
+  // a clean line (invalidation) nor for a scrub without a single error.
+  assign r_nx_valid_o = r_d.valid && !w_inval_o;
+  assign r_nx_bank_o  = r_d.bank;
+  assign r_nx_set_o   = r_d.set;
+  assign r_nx_way_o   = r_d.way;
+  assign w_nx_wr_o    = d2_q.valid && !w_inval_o &&
+                        !(!d2_q.scrub && (|dec_double_i) && !d2_q.dirty) &&
+                        (!d2_q.scrub || (|dec_single_i));
+  assign w_nx_bank_o  = d2_q.bank;
+  assign w_nx_set_o   = d2_q.set;
+  assign w_nx_way_o   = d2_q.way;
 
   // A word with a double error that the store did not overwrite whole is poisoned: two check
   // bits are flipped so the next read reports the double error again.
