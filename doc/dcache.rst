@@ -603,7 +603,7 @@ does nothing else: no response, no MSHR allocation or merge, no prefetcher train
 error event, no repair request. Its only effects are those of a plain read: the bank in M0
 (a pipe-1 load to that bank in another set is nacked) and the registers of M1 and M2. An
 MSHR allocated for a load killed later still completes its fill. Stores are committed and
-never killed.
+never killed. Test: ``dcache.dead_app`` and ``dcache.dead_mgmt`` (section What was run).
 
 Throughput
 ----------
@@ -731,6 +731,19 @@ by ``run-dcache-unit`` and by the suite as ``dcache.*``):
   the prefetcher (prefetches counted).
 * ``dcache.ecc_app`` / ``_mgmt``: the error table with injected faults (section Errors) and
   the lost-store interrupt.
+* ``dcache.dead_app`` / ``_mgmt``: dead loads (M0 request without a kill, ``ld_tag_i.valid``
+  low in M2) mixed with live ones on every pipe: live loads to one set of lines, dead loads
+  to a second set of lines in the same sets and banks, to the first set (on refills in flight
+  and on present lines) and along a page with one PC and a line stride, with committed
+  stores, misses, write-backs and snoops of every op. Checks: no response to a dead load and
+  one to each live one, live hits and refill beats against the model's memory, no refill of
+  a line that only dead loads name nor of the dead stride page, no prefetch while only dead
+  loads carry a PC, snoops of the dead loads' lines find them absent, no error event, final
+  image after a clean-and-invalidate of every line; directed, a single-bit error injected
+  into a line's fill (``inj_data_i``) is neither reported nor scrubbed nor answered for dead
+  loads of its row and is reported with the corrected row for the next live load, and live
+  loads along a fresh page with that PC do issue prefetches.
+
 Top-level: ``app.coh_snoop_hold_b`` and ``mgmt.coh_snoop_hold_b`` (section Snoop channel),
 ``app.rand_3_snoop`` (a random program with snoops and held B responses),
 ``app.bus_err_store`` and ``mgmt.bus_err_store`` (program ``bus_err_store``: a store to a page

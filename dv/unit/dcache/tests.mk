@@ -7,7 +7,8 @@
 # and 1 (Management); tb_elm_dcache_app_s2 is the Application build on a second seed.
 # tb_elm_dcache_atomic_app and _mgmt are tb_elm_dcache_atomic (the atomic ports) likewise,
 # tb_elm_dcache_coh_app and _mgmt the memory scoreboard under snoops, tb_elm_dcache_ecc_app
-# and _mgmt the error handling with injected faults.
+# and _mgmt the error handling with injected faults, tb_elm_dcache_dead_app and _mgmt the
+# loads dropped at M2 (ld_tag_i valid low).
 # run-dcache-unit runs all tests, prints one line per test and a summary, and fails when any
 # test fails or cannot be built.
 
@@ -16,13 +17,14 @@ DCACHE_ROOT_DIR := $(DCACHE_UNIT_DIR)/../../..
 
 DCACHE_UNIT_TESTS := tb_elm_dcache_app tb_elm_dcache_mgmt tb_elm_dcache_app_s2 \
 	tb_elm_dcache_atomic_app tb_elm_dcache_atomic_mgmt tb_elm_dcache_coh_app tb_elm_dcache_coh_mgmt \
-	tb_elm_dcache_ecc_app tb_elm_dcache_ecc_mgmt
+	tb_elm_dcache_ecc_app tb_elm_dcache_ecc_mgmt tb_elm_dcache_dead_app tb_elm_dcache_dead_mgmt
 
 DCACHE_RTL_FILES := $(DCACHE_ROOT_DIR)/rtl/pkg/elm_isa_pkg.sv $(DCACHE_ROOT_DIR)/rtl/pkg/elm_pkg.sv \
 	$(sort $(wildcard $(DCACHE_ROOT_DIR)/rtl/common/*.sv)) \
 	$(sort $(wildcard $(DCACHE_ROOT_DIR)/rtl/dcache/*.sv))
 DCACHE_TB_FILES := $(DCACHE_UNIT_DIR)/tb_elm_dcache.sv $(DCACHE_UNIT_DIR)/tb_elm_dcache_atomic.sv \
-	$(DCACHE_UNIT_DIR)/tb_elm_dcache_coh.sv $(DCACHE_UNIT_DIR)/tb_elm_dcache_ecc.sv
+	$(DCACHE_UNIT_DIR)/tb_elm_dcache_coh.sv $(DCACHE_UNIT_DIR)/tb_elm_dcache_ecc.sv \
+	$(DCACHE_UNIT_DIR)/tb_elm_dcache_dead.sv
 DCACHE_UNIT_OUT := $(BUILD)/unit/dcache
 DCACHE_SIM_TIMEOUT := 600
 
@@ -51,6 +53,12 @@ DCACHE_RUN_ARGS_tb_elm_dcache_ecc_app := +verilator+seed+8
 DCACHE_RUN_ARGS_tb_elm_dcache_ecc_mgmt := +verilator+seed+9
 DCACHE_TB_TOP_tb_elm_dcache_ecc_app := tb_elm_dcache_ecc
 DCACHE_TB_TOP_tb_elm_dcache_ecc_mgmt := tb_elm_dcache_ecc
+DCACHE_TB_EXTRA_tb_elm_dcache_dead_app := -GCfgSel=0
+DCACHE_TB_EXTRA_tb_elm_dcache_dead_mgmt := -GCfgSel=1
+DCACHE_RUN_ARGS_tb_elm_dcache_dead_app := +verilator+seed+10
+DCACHE_RUN_ARGS_tb_elm_dcache_dead_mgmt := +verilator+seed+11
+DCACHE_TB_TOP_tb_elm_dcache_dead_app := tb_elm_dcache_dead
+DCACHE_TB_TOP_tb_elm_dcache_dead_mgmt := tb_elm_dcache_dead
 DCACHE_TB_TOP := tb_elm_dcache
 DCACHE_TB_TOP_tb_elm_dcache_atomic_app := tb_elm_dcache_atomic
 DCACHE_TB_TOP_tb_elm_dcache_atomic_mgmt := tb_elm_dcache_atomic
