@@ -46,7 +46,8 @@ Store merge buffer (rows)       4                       2
   hit logic, then the response, the MSHR allocation requests, the error events, the repair
   request and the prefetcher's training).
 * ``elm_dcache_ctrl``: the maintenance controller: every array access that is not a load.
-  It holds the operation choice and the store L stage, and instantiates
+  It instantiates ``elm_dcache_opsel`` (the operation choice of the Idle cycle, the set and
+  tag of the controller's tag read, and the store L stage's results and MSHR allocation),
   ``elm_dcache_tagport`` (the controller tag lookup, the victim choice, the tag write of
   the cycle, the snoop answer), ``elm_dcache_line`` (the line sequencer: states V0, V1, V2,
   FW, X, W, the line register, the data-array requests and the shared SECDED decoders and

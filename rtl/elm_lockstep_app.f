@@ -124,6 +124,7 @@ rtl/dcache/elm_dcache_lookup.sv
 rtl/dcache/elm_dcache_m2.sv
 rtl/dcache/elm_dcache_merge.sv
 rtl/dcache/elm_dcache_mshr.sv
+rtl/dcache/elm_dcache_opsel.sv
 rtl/dcache/elm_dcache_pipe.sv
 rtl/dcache/elm_dcache_prefetch.sv
 rtl/dcache/elm_dcache_repair.sv

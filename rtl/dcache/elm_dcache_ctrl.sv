@@ -13,10 +13,10 @@
 // probe cycle and a dirty line is read through V0-V2 for a cleaning op.
 // Atomic: V0-V2 line read, X (new dword from elm_dcache_atomic), W (line and tag Dirty).
 // Store RMW pipeline, one row per cycle: L here (tag lookup; a miss waits on an MSHR), then
-// R, D1, D2, W in elm_dcache_rmw. elm_dcache_tagport compares the tags and drives the tag
-// write of the cycle; elm_dcache_line holds the line register, the data-array
-// requests and the shared SECDED decoders and encoders; elm_dcache_err the error event.
-// Data-array requests (R, V0, FW, W) come from registers, so the top can nack loads in M0.
+// R, D1, D2, W in elm_dcache_rmw. elm_dcache_opsel chooses the operation, elm_dcache_tagport
+// compares the tags and drives the tag write of the cycle; elm_dcache_line holds the line
+// register, the data-array requests (registered: the top nacks loads in M0 on them) and the
+// shared SECDED decoders and encoders; elm_dcache_err the error event.
 // Latency: see stages above. Handshakes: request/grant ports of the submodules.
 module elm_dcache_ctrl
   import elm_pkg::*;
@@ -235,12 +235,12 @@ module elm_dcache_ctrl
   logic                        go_rep;
   logic                        go_st;
   logic                        go_amo;
-  logic                        go_pf;
-  logic                        pf_sel;
-  logic                        pf_alloc;
   logic                        amo_elig;
   logic                        amo_pri;       // atomic lookup before a snoop and a fill
-  logic                        fill_blocked;
+  logic                        idle_free;     // Idle with the RMW pipeline empty
+  logic                        snp_elig;
+  logic                        snp_on_mshr;
+  logic                        snp_kill;
   logic       [TagW-1:0]       cmp_tag;
   logic       [Ways-1:0]       way_match;
   logic       [Ways-1:0]       way_tag_eq;
@@ -255,7 +255,6 @@ module elm_dcache_ctrl
   logic                        lk_hit;
   logic                        lk_dirty;
   logic                        st_conflict;
-  logic                        snp_inv_op;
   // Shared ECC (elm_dcache_line)
   logic       [RowDW-1:0]      d2_data;
   logic       [1:0]            d2_single;
@@ -265,50 +264,81 @@ module elm_dcache_ctrl
   logic       [DataW-1:0]      vline;
   logic                        v2_single;
   logic                        v2_double;
-  assign snp_inv_op = (snp_op_i == SnoopInv) || (snp_op_i == SnoopCleanInv);
-
   // ------------------------------------------------------------------------------------------
-  // Operation choice and the controller tag read
+  // Operation choice and the controller tag read (elm_dcache_opsel)
   // ------------------------------------------------------------------------------------------
-  logic idle_free;
-  logic snp_elig;
-  logic snp_mshr_wait;
-  logic snp_on_mshr;
-  logic snp_kill;
-  assign idle_free = st_idle && !rmw_busy;
-  // A snoop never waits for a fill, a write-back entry or a B response. On a line under
-  // refill: an unsent read holds nothing (the snoop applies to the tags and the write-back
-  // buffer, and the read goes after it); a clean op is answered at once (nothing of the line
-  // is dirty: its stores are still in the merge buffer); an invalidating op waits only for
-  // the read's beats (R responses, which the L2 never holds behind a snoop) and then drops
-  // the MSHR without a fill: its loads have been served by the beats (the LSU orders younger
-  // ones by the lsu_snoop pulse), its stores and an atomic waiting on it allocate again.
-  assign snp_mshr_wait = snp_mshr_hit_i && snp_mshr_sent_i && !snp_mshr_full_i && snp_inv_op;
-  assign snp_elig      = snp_valid_i && !snp_mshr_wait && !amo_pri;
-  assign snp_on_mshr   = snp_mshr_hit_i && snp_mshr_sent_i;
-  assign snp_kill      = go_snp && snp_on_mshr && snp_inv_op && !snp_mshr_err_i;
-
-  always_comb begin
-    if (snp_elig) begin
-      tr_set_o = snp_line_i[SetW-1:0];
-      cmp_tag  = snp_line_i[LineW-1:SetW];
-    end else if (fill_req_i && !amo_pri) begin
-      tr_set_o = fill_line_i[SetW-1:0];
-      cmp_tag  = fill_line_i[LineW-1:SetW];
-    end else if (rep_q) begin
-      tr_set_o = rep_set_q;
-      cmp_tag  = rep_tag_q;
-    end else if (amo_elig) begin
-      tr_set_o = amo_line_i[SetW-1:0];
-      cmp_tag  = amo_line_i[LineW-1:SetW];
-    end else if (pf_sel) begin
-      tr_set_o = pf_line_i[SetW-1:0];
-      cmp_tag  = pf_line_i[LineW-1:SetW];
-    end else begin
-      tr_set_o = mb_pick_row_i[SetW+1:2];
-      cmp_tag  = mb_pick_row_i[RowAW-1:SetW+2];
-    end
-  end
+  elm_dcache_opsel #(
+      .Cfg      (Cfg),
+      .MbEntries(MbEntries)
+  ) u_opsel (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .st_idle_i      (st_idle),
+      .rmw_busy_i     (rmw_busy),
+      .st_conflict_i  (st_conflict),
+      .w_inval_i      (w_inval),
+      .snp_valid_i    (snp_valid_i),
+      .snp_op_i       (snp_op_i),
+      .snp_line_i     (snp_line_i),
+      .snp_mshr_hit_i (snp_mshr_hit_i),
+      .snp_mshr_sent_i(snp_mshr_sent_i),
+      .snp_mshr_full_i(snp_mshr_full_i),
+      .snp_mshr_err_i (snp_mshr_err_i),
+      .fill_req_i     (fill_req_i),
+      .fill_err_i     (fill_err_i),
+      .fill_line_i    (fill_line_i),
+      .wb_free_i      (wb_free_i),
+      .rep_valid_i    (rep_q),
+      .rep_set_i      (rep_set_q),
+      .rep_tag_i      (rep_tag_q),
+      .amo_look_i     (amo_look_i),
+      .amo_line_i     (amo_line_i),
+      .amo_row_i      (amo_row_i),
+      .amo_mb_hit_i   (amo_mb_hit_i),
+      .amo_first_i    (amo_first_i),
+      .pf_valid_i     (pf_valid_i),
+      .pf_line_i      (pf_line_i),
+      .mshr_pf_room_i (mshr_pf_room_i),
+      .bus_busy_i     (bus_busy_i),
+      .mb_pick_valid_i(mb_pick_valid_i),
+      .mb_pick_idx_i  (mb_pick_idx_i),
+      .mb_pick_row_i  (mb_pick_row_i),
+      .tr_set_o       (tr_set_o),
+      .cmp_tag_o      (cmp_tag),
+      .lk_hit_i       (lk_hit),
+      .victim_dirty_i (victim_dirty),
+      .way_par_i      (way_par),
+      .st_line_o      (st_line_o),
+      .st_row_o       (st_row_o),
+      .st_mshr_hit_i  (st_mshr_hit_i),
+      .st_mshr_id_i   (st_mshr_id_i),
+      .st_alloc_o     (st_alloc_o),
+      .st_alloc_pf_o  (st_alloc_pf_o),
+      .st_alloc_gnt_i (st_alloc_gnt_i),
+      .st_alloc_id_i  (st_alloc_id_i),
+      .idle_free_o    (idle_free),
+      .snp_elig_o     (snp_elig),
+      .snp_on_mshr_o  (snp_on_mshr),
+      .snp_kill_o     (snp_kill),
+      .go_snp_o       (go_snp),
+      .go_fill_o      (go_fill),
+      .go_fill_err_o  (go_fill_err),
+      .go_rep_o       (go_rep),
+      .go_amo_o       (go_amo),
+      .go_st_o        (go_st),
+      .rep_set_l_o    (rep_set_l),
+      .amo_elig_o     (amo_elig),
+      .amo_pri_o      (amo_pri),
+      .amo_go_o       (amo_go_o),
+      .amo_miss_o     (amo_miss_o),
+      .amo_miss_id_o  (amo_miss_id_o),
+      .pf_take_o      (pf_take_o),
+      .pf_issue_o     (pf_issue_o),
+      .mb_pick_o      (mb_pick_o),
+      .mb_wait_o      (mb_wait_o),
+      .mb_wait_idx_o  (mb_wait_idx_o),
+      .mb_wait_id_o   (mb_wait_id_o)
+  );
 
   elm_dcache_tagport #(
       .Cfg(Cfg)
@@ -375,66 +405,6 @@ module elm_dcache_ctrl
       .lsu_inv_o     (lsu_inv_o),
       .lsu_inv_line_o(lsu_inv_line_o)
   );
-
-  assign fill_blocked = victim_dirty && !wb_free_i;
-  assign go_snp       = idle_free && snp_elig;
-  assign go_fill_err  = idle_free && !snp_elig && !amo_pri && fill_req_i && fill_err_i;
-  assign go_fill      = idle_free && !snp_elig && !amo_pri && fill_req_i && !fill_err_i &&
-                        !fill_blocked;
-  assign go_rep       = idle_free && !snp_elig && (amo_pri || !fill_req_i) && rep_q;
-  // Atomic lookup: after the repair, before the stores; it waits while the merge buffer holds
-  // a store to its row (those go first) and while the RMW pipeline drains. Its first lookup
-  // after the fill of its line (amo_first_i) goes before a snoop and a fill: a snoop that
-  // waited for that fill (hold of elm_dcache_atomic) would otherwise take the line again. A
-  // pending repair still goes first; the priority lasts for that one lookup.
-  assign amo_elig     = amo_look_i && !amo_mb_hit_i;
-  assign amo_pri      = amo_first_i && amo_elig;
-  assign go_amo       = idle_free && !snp_elig && (amo_pri || !fill_req_i) && !rep_q &&
-                        amo_elig && !(|way_par);
-  // The store L stage shares the Idle cycle with a running RMW pipeline (st_conflict).
-  assign go_st        = st_idle && !snp_elig && !fill_req_i && !rep_q &&
-                        !amo_elig && mb_pick_valid_i && !st_conflict && !w_inval &&
-                        !(|way_par);
-  assign rep_set_l    = st_idle && !snp_elig && (amo_pri || !fill_req_i) && !rep_q &&
-                        (amo_elig || mb_pick_valid_i) && (|way_par);
-
-  // Prefetch: lowest priority, in an Idle cycle with no store waiting. The head allocates an
-  // MSHR (the store's port) when its line is neither present nor in an MSHR, an MSHR beyond
-  // the demand reservation is free and no refill request waits for the bus; it is dropped
-  // when the line is present, in an MSHR or in a set with a tag parity error, and otherwise
-  // stays at the head (the stream's next lines stay behind it, in order).
-  assign pf_sel     = !amo_elig && !mb_pick_valid_i && pf_valid_i;
-  assign go_pf      = st_idle && !snp_elig && !fill_req_i && !rep_q && pf_sel;
-  assign pf_alloc   = go_pf && !lk_hit && !(|way_par) && !st_mshr_hit_i && mshr_pf_room_i &&
-                      !bus_busy_i;
-  assign pf_issue_o = pf_alloc && st_alloc_gnt_i;
-  assign pf_take_o  = go_pf && (lk_hit || (|way_par) || st_mshr_hit_i || pf_issue_o);
-
-  // Atomic lookup result: a hit reads the line (V0-V2, X); a miss waits on an existing or
-  // new MSHR (the store's allocation port, unused in this cycle).
-  assign amo_go_o      = go_amo && lk_hit;
-  assign amo_miss_o    = go_amo && !lk_hit && (st_mshr_hit_i || st_alloc_gnt_i);
-  assign amo_miss_id_o = st_mshr_hit_i ? st_mshr_id_i : st_alloc_id_i;
-
-  // Store L stage: hit goes to R; a miss waits on an existing or new MSHR.
-  always_comb begin
-    if (amo_elig) begin
-      st_line_o = amo_line_i;
-      st_row_o  = amo_row_i;
-    end else if (pf_sel) begin
-      st_line_o = pf_line_i;
-      st_row_o  = 2'd0;
-    end else begin
-      st_line_o = mb_pick_row_i[RowAW-1:2];
-      st_row_o  = mb_pick_row_i[1:0];
-    end
-  end
-  assign st_alloc_o    = ((go_st || go_amo) && !lk_hit && !st_mshr_hit_i) || pf_alloc;
-  assign st_alloc_pf_o = pf_alloc;
-  assign mb_pick_o     = go_st && (lk_hit || st_mshr_hit_i || st_alloc_gnt_i);
-  assign mb_wait_o     = go_st && !lk_hit && (st_mshr_hit_i || st_alloc_gnt_i);
-  assign mb_wait_idx_o = mb_pick_idx_i;
-  assign mb_wait_id_o  = st_mshr_hit_i ? st_mshr_id_i : st_alloc_id_i;
 
   elm_dcache_rmw #(
       .Cfg      (Cfg),

@@ -1,7 +1,7 @@
 // elm_dcache_m2: M2 stage of the D-cache load pipes (one elm_dcache_lookup per pipe).
 // Per pipe: tag compare, hit way's row (corrected in M1) and error flags, then the
-// combinational response: hit (array row, or the MSHR line buffer when the bank's beat is in), miss_ok with
-// an MSHR (merged into the line's MSHR, a new one, or pipe 0's new one for the same line),
+// combinational response: hit (array row, or the MSHR line buffer when the bank's beat is
+// in), miss_ok with an MSHR (merged into the line's MSHR, a new one, or pipe 0's new one),
 // or nack (row not read or not current: bank taken, written in the last cycle, held in the
 // merge buffer; tag parity error; double error in a clean line; the line's MSHR has a bus
 // error or has started its fill; MSHRs full). A non-cacheable miss gets neither.

@@ -1,8 +1,9 @@
 // elm_dcache_pipe: load pipeline and arrays of the D-cache.
 // M0 and M1 (elm_dcache_ldpipe: bank arbitration between the controller and the load pipes,
 // data-macro read of one bank in all ways, tag read from the flops, entry checks and SECDED
-// decode of the row in every way, M2 registers and the write history), the data macros (elm_dcache_data), the tag flops (elm_dcache_tags) with the
-// controller's read and write ports, fault injection into the next fill write
+// decode of the row in every way, M2 registers and the write history), the data macros
+// (elm_dcache_data), the tag flops (elm_dcache_tags) with the controller's read and write
+// ports, fault injection into the next fill write
 // (elm_dcache_inj), and M2 (elm_dcache_m2: hit, miss_ok or nack per load, MSHR lookup and
 // allocation requests, error events, repair request, prefetcher training).
 // Latency: a load answers in M2, two cycles after M0; the controller's data reads return in

@@ -647,7 +647,8 @@ module tb_elm_dcache_coh #(
         sn_applied = 1'b1;
         cover_apply();
       end
-      if (sn_state != SnIdle && !sn_applied && u_dut.sn_valid && u_dut.u_ctrl.snp_mshr_wait) begin
+      if (sn_state != SnIdle && !sn_applied && u_dut.sn_valid &&
+          u_dut.u_ctrl.u_opsel.snp_mshr_wait) begin
         cov[CovRefillWait]++;
       end
       if (sn_state != SnIdle && !sn_applied && int'(u_dut.u_ctrl.u_line.state_q) >= 1 &&
@@ -819,7 +820,8 @@ module tb_elm_dcache_coh #(
           end else begin
             m0[p].valid = 1'b1;
             m0[p].retries = 0;
-            m0[p].addr = line_addr($urandom_range(NumLines - 1, 0)) + addr_t'($urandom_range(63, 0));
+            m0[p].addr = line_addr($urandom_range(NumLines - 1, 0)) +
+                addr_t'($urandom_range(63, 0));
             m0[p].pcv = 1'b0;
             // A quarter of the loads walk rows of two adjacent lines with one PC (a stream the
             // prefetcher learns; its targets lie beyond the test's lines)
