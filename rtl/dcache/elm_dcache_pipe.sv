@@ -1,8 +1,9 @@
 // elm_dcache_pipe: load pipeline and arrays of the D-cache.
 // M0 and M1 (elm_dcache_ldpipe: bank arbitration between the controller and the load pipes,
 // data-macro read of one bank in all ways, tag read from the flops, entry checks and SECDED
-// decode of the row in every way, M2 registers and the write history), the data macros (elm_dcache_data), the tag flops (elm_dcache_tags) with the
-// controller's read and write ports, fault injection into the next fill write
+// decode of the row in every way, M2 registers and the write history), the data macros
+// (elm_dcache_data), the tag flops (elm_dcache_tags) with the controller's read and write
+// ports, fault injection into the next fill write
 // (elm_dcache_inj), and M2 (elm_dcache_m2: hit, miss_ok or nack per load, MSHR lookup and
 // allocation requests, error events, repair request, prefetcher training).
 // Latency: a load answers in M2, two cycles after M0; the controller's data reads return in
@@ -84,9 +85,8 @@ module elm_dcache_pipe
 );
 
   // Data array
-  logic [Banks-1:0]                      d_req;
+  logic [Banks-1:0][Ways-1:0]            d_en;
   logic [Banks-1:0]                      d_we;
-  logic [Banks-1:0][Ways-1:0]            d_way;
   logic [Banks-1:0][SetW-1:0]            d_set;
   logic [Banks-1:0][RowW-1:0]            d_wdata;
   logic [Banks-1:0][Ways-1:0][RowW-1:0]  d_rdata;
@@ -129,9 +129,8 @@ module elm_dcache_pipe
       .ctl_dwdata_i (c_dwdata_inj),
       .ctl_tw_en_i  (ctl_tw_en_i),
       .ctl_tw_set_i (ctl_tw_set_i),
-      .d_req_o      (d_req),
+      .d_en_o       (d_en),
       .d_we_o       (d_we),
-      .d_way_o      (d_way),
       .d_set_o      (d_set),
       .d_wdata_o    (d_wdata),
       .d_rdata_i    (d_rdata),
@@ -155,9 +154,8 @@ module elm_dcache_pipe
       .Cfg(Cfg)
   ) u_data (
       .clk_i   (clk_i),
-      .req_i   (d_req),
+      .en_i    (d_en),
       .we_i    (d_we),
-      .way_en_i(d_way),
       .set_i   (d_set),
       .wdata_i (d_wdata),
       .rdata_o (d_rdata)
