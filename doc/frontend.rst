@@ -23,8 +23,12 @@ Modules
 ================== ============================================================================
 Module             Function
 ================== ============================================================================
-elm_frontend       top: kill conditions, F0 room, F1 stage, history and F3 state registers, the
-                   fetch-queue push, wiring
+elm_frontend       top: kill conditions, F0 room, the restart chase's conditions, the resumed
+                   and chased packets' state, the fetch-queue push, wiring
+elm_fe_f1          BTB and its training select, the F1 register, the F1 prediction and the
+                   fall-through allocation
+elm_fe_spec        speculative and lookup history, F3 carry state (straddle, last parcel, fetch
+                   halt), the registered F3 correction, the last resolved indirect target
 elm_fe_inflight    request bookkeeping: the F1 entry, its FIFO popped by the response, the
                    count of requests in flight
 elm_fe_f3          F2/F3 register, F3 scan, the fall-through (tail) scan for the resume buffer,

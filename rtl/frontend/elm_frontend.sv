@@ -50,7 +50,6 @@ module elm_frontend
   localparam int unsigned FqEntries = Cfg.FetchQueueEntries;
   localparam int unsigned FqCntW = $clog2(FqEntries + 1);
   localparam int unsigned Ways = Cfg.BtbWays;
-  localparam elm_parcel_idx_t LastParcel = elm_parcel_idx_t'(FetchParcels - 1);
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_frontend: configuration does not fit the shared struct widths");
@@ -121,7 +120,6 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   logic [GhistW-1:0]  ghist_q;        // after every packet that has left F1
   logic [GhistW-1:0]  lookup_ghist;
-  logic [GhistW-1:0]  ghist_chased;   // after a chased packet
   logic               straddle_q;     // the last queued packet ends with a split 32-bit instr
   logic [ParcelW-1:0] last_parcel_q;
   logic               halt_q;         // a faulting packet was queued: fetch waits for a flush
@@ -203,10 +201,6 @@ module elm_frontend
   elm_pc_t [Ways-1:0]         btb_target;
   logic                       gs_train;
   elm_pc_t                    br_end_pc;  // address of the resolved instruction's last parcel
-  logic                       btb_train;
-  elm_pc_t                    btb_train_pc;
-  elm_cf_e                    btb_train_cf;
-  elm_pc_t                    btb_train_target;
   elm_f3_scan_t               scan;
   logic                       f3_go;       // F3 packet processed this cycle
   logic                       f3_predict;  // ... as a normal packet
@@ -214,142 +208,80 @@ module elm_frontend
   assign br_end_pc = br_update_i.pc + (br_update_i.is_rvc ? PcW'(0) : PcW'(2));
   assign gs_train  = br_update_i.valid && !flush_i.valid && (br_update_i.cf == CfBranch);
 
-  // BTB training: taken branches and mispredicted jumps at resolution, else F3 corrections.
-  always_comb begin
-    btb_train        = 1'b0;
-    btb_train_pc     = br_end_pc;
-    btb_train_cf     = br_update_i.cf;
-    btb_train_target = br_update_i.target;
-    if (br_update_i.valid && !flush_i.valid && br_update_i.taken &&
-        (br_update_i.cf != CfNone) && ((br_update_i.cf == CfBranch) || br_update_i.mispredict))
-    begin
-      btb_train = 1'b1;
-    end else if (f3_predict && scan.train_valid) begin
-      btb_train        = 1'b1;
-      btb_train_pc     = scan.train_pc;
-      btb_train_cf     = scan.train_cf;
-      btb_train_target = scan.train_target;
-    end
-  end
-
   // Direction predictor of the configuration (elm_fe_dir, below the history): F1 directions,
   // the directions F3 checks, and the history field of a packet.
   logic [FetchParcels-1:0] f2_ctr_final;  // directions of the F2 response's packet for F3
   logic [GhistW-1:0]       dir_f1_hist;   // history field of the F1 packet
   logic [GhistW-1:0]       dir_rb_hist;   // history field of a resumed packet
   logic [GhistW-1:0]       dir_chase_hist;  // history field of a chased packet
-
-  elm_btb #(
-      .Cfg(Cfg)
-  ) u_btb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_valid_i(fire),
-      .lookup_pc_i   (fire_pc),
-      .hit_o         (btb_hit),
-      .offset_o      (btb_offset),
-      .cf_o          (btb_cf),
-      .target_o      (btb_target),
-      .train_valid_i (btb_train),
-      .train_pc_i    (btb_train_pc),
-      .train_cf_i    (btb_train_cf),
-      .train_target_i(btb_train_target)
-  );
-
   // ---------------------------------------------------------------------------------------------
-  // F1: prediction of the packet requested in the previous cycle
+  // BTB and F1 (elm_fe_f1): prediction of the packet requested in the previous cycle
   // ---------------------------------------------------------------------------------------------
-  logic              f1_valid_q;
-  elm_pc_t           f1_pc_q;
-  elm_fe_kind_e      f1_kind_q;
-  logic [GhistW-1:0] f1_ghist_q;
-  logic [RbIdxW-1:0] f1_rb_idx_q;   // entry to fill (bubble)
-  elm_pc_t           ras_top;
-  logic [RasPtrW-1:0] ras_ptr;
-  logic              rb_alloc_ok;
-  logic [RbIdxW-1:0] rb_alloc_idx;
-  logic              rb_alloc;      // fall-through entry of the F1 taken branch
-  logic              rb_alloc_bub;  // ... filled by the bubble packet (branch in parcel 7)
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire) begin
-      f1_pc_q     <= fire_pc;
-      f1_kind_q   <= fire_pf ? KindTarget :
-                     fire_bubble ? (rb_alloc_bub ? KindBubble : KindDrop) :
-                     (fire_drop ? KindDrop : KindPredict);
-      f1_ghist_q  <= lookup_ghist;
-      f1_rb_idx_q <= fire_pf ? pf_idx : rb_alloc_idx;
-    end
-  end
-
-  // Prediction select: the taken BTB hit with the lowest end parcel, and the packet's history
-  // contribution (BTB-known conditional branches up to the taken instruction; F3 finds the
-  // branches without a BTB entry, corrects the history and trains the BTB).
+  logic                    f1_valid_q;
+  elm_pc_t                 f1_pc_q;
+  elm_fe_kind_e            f1_kind_q;
+  logic [GhistW-1:0]       f1_ghist_q;
+  logic [RbIdxW-1:0]       f1_rb_idx_q;   // entry to fill (bubble)
+  elm_pc_t                 ras_top;
+  logic [RasPtrW-1:0]      ras_ptr;
+  logic                    rb_alloc_ok;
+  logic [RbIdxW-1:0]       rb_alloc_idx;
+  logic                    rb_alloc;      // fall-through entry of the F1 taken branch
+  logic                    f1_predict;    // normally predicted packet in F1
   logic                    f1_taken;
   elm_parcel_idx_t         f1_end;
-  elm_cf_e                 f1_cf;
   logic [FetchParcels-1:0] f1_br_mask;
-  logic [NbrW-1:0]         f1_n_nt;   // all of them: the packet predicted not taken
-  logic [NbrW-1:0]         f1_n;      // up to and including the taken instruction
-  logic                    f1_t_br;   // the taken instruction is a conditional branch
+  logic [NbrW-1:0]         f1_n;          // up to and including the taken instruction
+  logic                    f1_t_br;       // the taken instruction is a conditional branch
+  logic [NbrW-1:0]         f1_n_nt;       // all of them: the packet predicted not taken
 
-  elm_f1_predict #(
+  elm_fe_f1 #(
       .Cfg(Cfg)
-  ) u_f1_predict (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .first_i     (f1_pc_q[3:1]),
-      .btb_hit_i   (btb_hit),
-      .btb_offset_i(btb_offset),
-      .btb_cf_i    (btb_cf),
-      .btb_target_i(btb_target),
-      .ctr_taken_i (f1_ctr_taken),
-      .ras_top_i   (ras_top),
-      .taken_o     (f1_taken),
-      .end_o       (f1_end),
-      .cf_o        (f1_cf),
-      .target_o    (f1_target),
-      .br_mask_o   (f1_br_mask),
-      .n_nt_o      (f1_n_nt),
-      .n_o         (f1_n),
-      .t_br_o      (f1_t_br)
+  ) u_fe_f1 (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .kill_i           (kill_fe),
+      .fire_i           (fire),
+      .fire_pc_i        (fire_pc),
+      .fire_pf_i        (fire_pf),
+      .fire_bubble_i    (fire_bubble),
+      .fire_drop_i      (fire_drop),
+      .lookup_ghist_i   (lookup_ghist),
+      .pf_idx_i         (pf_idx),
+      .br_valid_i       (br_update_i.valid && !flush_i.valid),
+      .br_taken_i       (br_update_i.taken),
+      .br_mispredict_i  (br_update_i.mispredict),
+      .br_cf_i          (br_update_i.cf),
+      .br_target_i      (br_update_i.target),
+      .br_end_pc_i      (br_end_pc),
+      .f3_train_i       (f3_predict && scan.train_valid),
+      .f3_train_pc_i    (scan.train_pc),
+      .f3_train_cf_i    (scan.train_cf),
+      .f3_train_target_i(scan.train_target),
+      .ctr_taken_i      (f1_ctr_taken),
+      .ras_top_i        (ras_top),
+      .rb_alloc_ok_i    (rb_alloc_ok),
+      .rb_alloc_idx_i   (rb_alloc_idx),
+      .f1_valid_o       (f1_valid_q),
+      .f1_pc_o          (f1_pc_q),
+      .f1_kind_o        (f1_kind_q),
+      .f1_ghist_o       (f1_ghist_q),
+      .f1_rb_idx_o      (f1_rb_idx_q),
+      .btb_hit_o        (btb_hit),
+      .btb_offset_o     (btb_offset),
+      .btb_cf_o         (btb_cf),
+      .btb_target_o     (btb_target),
+      .predict_o        (f1_predict),
+      .taken_o          (f1_taken),
+      .redirect_o       (f1_redirect),
+      .end_o            (f1_end),
+      .target_o         (f1_target),
+      .br_mask_o        (f1_br_mask),
+      .n_o              (f1_n),
+      .t_br_o           (f1_t_br),
+      .n_nt_o           (f1_n_nt),
+      .rb_alloc_o       (rb_alloc)
   );
-
-  logic f1_predict;
-
-  assign f1_predict = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
-
-  // Lookup history of the request of this cycle. The packet in F1 is included: a request
-  // accepted next to an F1 taken prediction is the bubble, whose directions are not used, so
-  // only the not-taken count is forwarded (BTB hits only, no gshare direction in the path).
-  always_comb begin
-    if (flush_i.valid) begin
-      lookup_ghist = '0;
-    end else if (br_mispredict) begin
-      lookup_ghist = ghist_resumed;
-    end else if (chase_go) begin
-      lookup_ghist = ghist_chased;
-    end else if (f1_predict) begin
-      lookup_ghist = ghist_q << f1_n_nt;
-    end else begin
-      lookup_ghist = ghist_q;
-    end
-  end
-  assign f1_redirect = f1_predict && f1_taken;
-  // A resume-buffer entry for a taken conditional branch: its fall-through is the rest of its
-  // own packet (filled in F3 from the branch's packet) or, for a branch in the last parcel,
-  // the next packet (filled by the bubble request, which must be accepted in this cycle).
-  assign rb_alloc     = f1_redirect && (f1_cf == CfBranch) && rb_alloc_ok &&
-      ((f1_end != LastParcel) || fire_bubble);
-  assign rb_alloc_bub = rb_alloc && (f1_end == LastParcel);
 
   // Target prefetch of a weakly not-taken branch of the F1 packet, or its fill from a packet
   // captured from the fetch stream
@@ -520,7 +452,6 @@ module elm_frontend
     chase_pkt.fe_state.ras_top = ras_top;
   end
 
-  assign ghist_chased = (ghist_q << chase_data.n_br) | GhistW'(chase_data.taken_is_br);
 
   // Packet of a resume-buffer hit: front-end state after the restore
   elm_fe_packet_t rb_pkt;
@@ -538,23 +469,49 @@ module elm_frontend
     end
   end
 
-  // Speculative history: restored on a flush or mispredict, repaired on an F3 correction (the
-  // younger packets are dropped), else advanced by the F1 prediction.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ghist_q <= '0;
-    end else if (flush_i.valid) begin
-      ghist_q <= '0;
-    end else if (br_mispredict) begin
-      ghist_q <= ghist_resumed;
-    end else if (f3_predict && scan.redirect) begin
-      ghist_q <= f3_ghist_fix;
-    end else if (chase_go) begin
-      ghist_q <= ghist_chased;
-    end else if (f1_predict) begin
-      ghist_q <= (ghist_q << f1_n) | GhistW'(f1_t_br);
-    end
-  end
+  // Speculative history (restored on a flush or mispredict, repaired on an F3 correction,
+  // else advanced by a chased packet or the F1 prediction), the lookup history, the F3 carry
+  // state and the last resolved indirect target
+  elm_fe_spec u_fe_spec (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush_i.valid),
+      .mispredict_i        (br_mispredict),
+      .ghist_resumed_i     (ghist_resumed),
+      .rb_hit_i            (rb_hit),
+      .rb_straddle_i       (rb_hit_data.straddle),
+      .rb_fault_i          (rb_hit_data.pkt.fault),
+      .rb_last_parcel_i    (rb_hit_data.last_parcel),
+      .br_fix_i            (br_fix),
+      .br_fix_pc_i         (br_fix_pc),
+      .ind_resolve_i       (br_update_i.valid && !flush_i.valid &&
+                            ((br_update_i.cf == CfJalr) || (br_update_i.cf == CfCallInd))),
+      .ind_resolve_target_i(br_update_i.target),
+      .chase_i             (chase_go),
+      .chase_n_br_i        (chase_data.n_br),
+      .chase_t_br_i        (chase_data.taken_is_br),
+      .chase_straddle_i    (chase_data.straddle),
+      .chase_last_parcel_i (chase_data.last_parcel),
+      .f1_predict_i        (f1_predict),
+      .f1_n_nt_i           (f1_n_nt),
+      .f1_n_i              (f1_n),
+      .f1_t_br_i           (f1_t_br),
+      .f3_predict_i        (f3_predict),
+      .f3_redirect_i       (scan.redirect),
+      .f3_redirect_pc_i    (scan.redirect_pc),
+      .f3_ghist_fix_i      (f3_ghist_fix),
+      .f3_straddle_i       (scan.straddle),
+      .f3_fault_i          (scan.pkt.fault),
+      .f3_last_parcel_i    (scan.last_parcel),
+      .ghist_o             (ghist_q),
+      .lookup_ghist_o      (lookup_ghist),
+      .straddle_o          (straddle_q),
+      .last_parcel_o       (last_parcel_q),
+      .halt_o              (halt_q),
+      .f3_redir_o          (f3_redir_q),
+      .f3_redir_pc_o       (f3_redir_pc_q),
+      .ind_target_o        (ind_target_q)
+  );
 
   // Direction predictor. TAGE's own history follows the updates of ghist_q above (see the
   // TAGE chapter).
@@ -601,54 +558,6 @@ module elm_frontend
       .train_ghist_i   (saved.ghist)
   );
 
-  // F3 state registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      straddle_q    <= 1'b0;
-      halt_q        <= 1'b0;
-      f3_redir_q    <= 1'b0;
-    end else begin
-      f3_redir_q <= (f3_predict && scan.redirect) || br_fix;
-      if (flush_i.valid) begin
-        straddle_q <= 1'b0;
-        halt_q     <= 1'b0;
-      end else if (br_mispredict) begin
-        straddle_q <= rb_hit && rb_hit_data.straddle;
-        halt_q     <= rb_hit && rb_hit_data.pkt.fault;
-      end else if (chase_go) begin
-        straddle_q <= chase_data.straddle;
-      end else if (f3_predict) begin
-        straddle_q <= scan.straddle;
-        halt_q     <= scan.pkt.fault;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (br_fix) begin
-      f3_redir_pc_q <= br_fix_pc;
-    end else if (f3_predict && scan.redirect) begin
-      f3_redir_pc_q <= scan.redirect_pc;
-    end
-    if (br_mispredict && rb_hit) begin
-      last_parcel_q <= rb_hit_data.last_parcel;
-    end else if (chase_go) begin
-      last_parcel_q <= chase_data.last_parcel;
-    end else if (f3_predict) begin
-      last_parcel_q <= scan.last_parcel;
-    end
-  end
-
-  // Target of the last indirect jump or call resolved: the F3 prediction of an indirect jump
-  // that has no BTB entry.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ind_target_q <= '0;
-    end else if (br_update_i.valid && !flush_i.valid &&
-                 ((br_update_i.cf == CfJalr) || (br_update_i.cf == CfCallInd))) begin
-      ind_target_q <= br_update_i.target;
-    end
-  end
 
   elm_ras #(
       .Cfg(Cfg)
