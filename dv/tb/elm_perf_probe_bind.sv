@@ -5,8 +5,9 @@
 // room check of u_rename, the I-cache miss hold of u_icache, the MSHR valid bits of
 // u_dcache, the refetch decision of u_commit (also counted as ordering refetches), the front
 // end's resume-buffer hit and allocation, its capture fills and chased restart packets, the
-// rename D2 register, the branch unit's E1 resolution and the two issue queues' entry state.
-// Testbench only.
+// rename D2 register, the branch unit's E1 resolution and the two issue queues' entry state,
+// and for the front-end segment's causes rename's stall terms, the D2 free counts, the front
+// end's redirects, chase state and second queued packet. Testbench only.
 module elm_perf_probe_bind;
   bind elm_core elm_perf_probe #(
       .W(Cfg.DecodeWidth)
@@ -105,6 +106,33 @@ module elm_perf_probe_bind;
       .miq_req_i      (u_issue.u_mem_iq.req[0]),
       .miq_gnt_i      (u_issue.u_mem_iq.a_gnt_any),
       .miq_block_i    (u_issue.u_mem_iq.mem_block_q),
-      .miq_uop_i      (u_issue.u_mem_iq.uop_q)
+      .miq_uop_i      (u_issue.u_mem_iq.uop_q),
+      .fq_second_i    (u_frontend.fq_head_valid[1]),
+      .d1_valid_i     (dec_valid[0]),
+      .d1_fire_i      (u_rename.d1_fire),
+      .d1_rest_i      (u_rename.start_q != '0),
+      .d1_kill_i      (u_rename.kill),
+      .d1_ckpt_ok_i   (u_rename.sel[0]),
+      .d1_int_ok_i    (32'(u_rename.int_need) <= 32'(u_rename.int_free_cnt)),
+      .d1_fp_ok_i     (32'(u_rename.fp_need) <= 32'(u_rename.fp_free_cnt)),
+      .d2_accept_i    (u_rename.d2_accept),
+      .d2_to_int_i    (u_rename.u_dispatch.to_int),
+      .d2_to_mem_i    (u_rename.u_dispatch.to_mem),
+      .d2_to_fp_i     (u_rename.u_dispatch.to_fp),
+      .d2_to_ldq_i    (u_rename.u_dispatch.to_ldq),
+      .d2_to_stq_i    (u_rename.u_dispatch.to_stq),
+      .rob_free_i     (8'(rob_free)),
+      .int_iq_free_i  (8'(int_iq_free)),
+      .mem_iq_free_i  (8'(mem_iq_free)),
+      .fp_iq_free_i   (8'(fp_iq_free)),
+      .ldq_free_i     (8'(ldq_free)),
+      .stq_free_i     (8'(stq_free)),
+      .fe_restart_i   (u_frontend.kill_all),
+      .f1_redirect_i  (u_frontend.f1_redirect),
+      .f3_redirect_i  (u_frontend.f3_redir_q),
+      .chase_q_i      (u_frontend.u_rb_capture.chase_q),
+      .chase_match_i  (u_frontend.u_rb_capture.chase_vec_q != '0),
+      .fe_straddle_i  (u_frontend.straddle_q),
+      .ic_miss_i      (u_icache.u_lookup.f2_hold_q)
   );
 endmodule

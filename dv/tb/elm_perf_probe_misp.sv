@@ -14,6 +14,7 @@
 //   PERF misp_loop: n <n> <segment> <avg> ... total <avg>
 //   PERF misp_loop_hist <segment>: 0:<n> ... 15:<n> (15: fifteen or more cycles)
 //   PERF misp_load_wait: ... PERF misp_branch_wait: ... PERF misp_class: ...
+//   PERF misp_fe_cycles(_long): the front-end segment's cycles by cause (elm_perf_probe_fe)
 // The window is the kernel between the program's two reads of mcycle, as in the CPI stack.
 // Bound into elm_core by elm_perf_probe_bind; reads the core's own signals only.
 module elm_perf_probe_misp #(
@@ -79,8 +80,77 @@ module elm_perf_probe_misp #(
     input logic                   [NMem-1:0]      miq_req_i,
     input logic                   [NMem-1:0]      miq_gnt_i,
     input logic                   [NumAp-1:0]     miq_block_i,
-    input elm_pkg::elm_uop_t                      miq_uop_i      [NMem]
+    input elm_pkg::elm_uop_t                      miq_uop_i      [NMem],
+    // front-end segment causes (elm_perf_probe_fe): D0 window, D1 stall terms, D2 room
+    input logic                                   fq_second_i,
+    input logic                                   d1_valid_i,
+    input logic                                   d1_fire_i,
+    input logic                                   d1_rest_i,
+    input logic                                   d1_kill_i,
+    input logic                                   d1_ckpt_ok_i,
+    input logic                                   d1_int_ok_i,
+    input logic                                   d1_fp_ok_i,
+    input logic                                   d2_accept_i,
+    input logic                   [W-1:0]         d2_to_int_i,
+    input logic                   [W-1:0]         d2_to_mem_i,
+    input logic                   [W-1:0]         d2_to_fp_i,
+    input logic                   [W-1:0]         d2_to_ldq_i,
+    input logic                   [W-1:0]         d2_to_stq_i,
+    input logic                   [7:0]           rob_free_i,
+    input logic                   [7:0]           int_iq_free_i,
+    input logic                   [7:0]           mem_iq_free_i,
+    input logic                   [7:0]           fp_iq_free_i,
+    input logic                   [7:0]           ldq_free_i,
+    input logic                   [7:0]           stq_free_i,
+    // ... front-end redirects, the chase and the I-cache miss hold
+    input logic                                   fe_restart_i,
+    input logic                                   f1_redirect_i,
+    input logic                                   f3_redirect_i,
+    input logic                                   chase_q_i,
+    input logic                                   chase_match_i,
+    input logic                                   fe_straddle_i,
+    input logic                                   ic_miss_i
 );
+  // Cause of every rename cycle, summed over the front-end segment of each loop
+  elm_perf_probe_fe #(
+      .W(W)
+  ) u_fe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fe_valid_i   (fe_valid_i),
+      .fe_instr_i   (fe_instr_i),
+      .fe_ready_i   (fe_ready_i),
+      .fq_second_i  (fq_second_i),
+      .d1_valid_i   (d1_valid_i),
+      .d1_fire_i    (d1_fire_i),
+      .d1_rest_i    (d1_rest_i),
+      .d1_kill_i    (d1_kill_i),
+      .d1_ckpt_ok_i (d1_ckpt_ok_i),
+      .d1_int_ok_i  (d1_int_ok_i),
+      .d1_fp_ok_i   (d1_fp_ok_i),
+      .d2_accept_i  (d2_accept_i),
+      .d2_valid_i   (d2_valid_i),
+      .d2_to_int_i  (d2_to_int_i),
+      .d2_to_mem_i  (d2_to_mem_i),
+      .d2_to_fp_i   (d2_to_fp_i),
+      .d2_to_ldq_i  (d2_to_ldq_i),
+      .d2_to_stq_i  (d2_to_stq_i),
+      .rob_free_i   (rob_free_i),
+      .int_iq_free_i(int_iq_free_i),
+      .mem_iq_free_i(mem_iq_free_i),
+      .fp_iq_free_i (fp_iq_free_i),
+      .ldq_free_i   (ldq_free_i),
+      .stq_free_i   (stq_free_i),
+      .restart_i    (fe_restart_i),
+      .f1_redirect_i(f1_redirect_i),
+      .f3_redirect_i(f3_redirect_i),
+      .chase_q_i    (chase_q_i),
+      .chase_go_i   (chase_go_i),
+      .chase_match_i(chase_match_i),
+      .straddle_i   (fe_straddle_i),
+      .ic_miss_i    (ic_miss_i)
+  );
+
   localparam int unsigned RobSlots = 1 << elm_pkg::RobIdxW;
   localparam int unsigned Pregs = 1 << elm_pkg::PregW;
   typedef logic [elm_pkg::RobIdxW-1:0] rob_slot_t;
@@ -434,7 +504,10 @@ module elm_perf_probe_misp #(
       now = lcycle;
       if (csr_req_i.valid && csr_req_i.read && (csr_req_i.addr == 12'hB00)) begin
         lreads++;
-        if (lreads == 1) loop_clear();
+        if (lreads == 1) begin
+          loop_clear();
+          u_fe.clear();
+        end
         if (lreads == 2) lwin = 1'b0;
       end
       // Rename stamps: the D2 register holds the group D1 accepted in the previous cycle.
@@ -562,6 +635,7 @@ module elm_perf_probe_misp #(
             loop_add(LRedirToFe, lp_fe - lp_redir);
             loop_add(LFeToRen, lp_ren - lp_fe);
             loop_add(LRenToLdRen, r.ren - lp_ren);
+            u_fe.segment(lp_ren, r.ren);
             loop_add(LLdRenToDis, r.dis - r.ren);
             loop_add(LLdDisToIss, r.iss - r.dis);
             loop_add(LLdIssToWk, r.wk - r.iss);

@@ -29,7 +29,8 @@ DV_BFM_FILES := dv/tb/elm_coh_pkg.sv dv/bfm/elm_axi_mem_bfm.sv dv/bfm/elm_snoop_
                 dv/bfm/elm_safety_bfm.sv dv/bfm/elm_dmi_bfm.sv
 DV_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_commit_monitor.sv dv/tb/elm_commit_monitor_bind.sv \
                dv/tb/elm_perf_probe.sv dv/tb/elm_perf_probe_cpi.sv \
-               dv/tb/elm_perf_probe_misp.sv dv/tb/elm_perf_probe_bind.sv \
+               dv/tb/elm_perf_probe_fe.sv dv/tb/elm_perf_probe_misp.sv \
+               dv/tb/elm_perf_probe_bind.sv \
                dv/tb/elm_safety_probe.sv dv/tb/elm_safety_probe_bind.sv \
                dv/tb/elm_lsu_probe.sv dv/tb/elm_lsu_probe_bind.sv \
                dv/tb/elm_coh_probe.sv dv/tb/elm_coh_checker.sv dv/tb/elm_coh_bind.sv \
