@@ -25,8 +25,9 @@ Module             Function
 ================== ============================================================================
 elm_frontend       top: kill conditions, F0 room, the restart chase's conditions, the resumed
                    and chased packets' state, the fetch-queue push, wiring
-elm_fe_f1          BTB and its training select, the F1 register, the F1 prediction and the
-                   fall-through allocation
+elm_fe_f1          BTB and its training select, the next-fetch predictor's F1 check and
+                   training, the F1 register, the F1 prediction and the fall-through allocation
+elm_fe_nfp         next-fetch predictor: direct-mapped table of taken predictions read in F0
 elm_fe_spec        speculative and lookup history, F3 carry state (straddle, last parcel, fetch
                    halt), the registered F3 correction, the last resolved indirect target
 elm_fe_inflight    request bookkeeping: the F1 entry, its FIFO popped by the response, the
@@ -66,6 +67,8 @@ BTB entry (RAM per way)        tag 29 b, end parcel 3 b, class  tag 31 b, end pa
 BTB key copy (one RAM)         128 x 128 b (4 ways x 32 b)      32 x 136 b (4 ways x 34 b)
 BTB valid bits                 512 flops                        128 flops
 Return stack                   16 x 40 b flops                  8 x 40 b flops
+Next-fetch predictor           16 entries x 63 b + valid,       8 entries x 63 b + valid,
+                               flops (``4 * DecodeWidth``)      flops
 Checkpoint state               8 x ``elm_fe_state_t``           4 x ``elm_fe_state_t``
 Resume buffer                  4 entries (one packet each)      2 entries
 Capture slots                  4 packets (flops)                2 packets (flops)
@@ -102,8 +105,10 @@ F0
   stack top), with the fetch queue kept. The boot address is loaded into the next-request
   register in the first cycle after reset (no request in that cycle; the gshare reset sweep
   holds fetch much longer), so ``boot_addr_i`` does not reach the I-cache combinationally;
-  ``fetch_stop_i`` and the room check gate only the request valid. The request (aligned
-  packet address) is
+  ``fetch_stop_i`` and the room check gate only the request valid. The successor of an accepted
+  request (the next-request register) is the sequential packet, or the target of the
+  next-fetch predictor's entry for the request when it hits (below, Next fetch). The request
+  (aligned packet address) is
   issued when the fetch queue has room for one more packet counting every packet in flight,
   ``fetch_stop_i`` is low, the gshare reset sweep is done and fetch is not halted after a fault.
   The same address indexes the BTB ways and the gshare row; the row index is the packet address
@@ -112,8 +117,11 @@ F0
 F1
   BTB hit per way (valid, tag, end parcel at or after the first fetched parcel), direction from
   the gshare row for conditional branches, jumps always taken. The taken hit with the lowest end
-  parcel wins; a return takes the current return-stack top as target. A taken prediction writes
-  the F0 register (one bubble). A taken conditional branch gets a fall-through entry of the
+  parcel wins; a return takes the current return-stack top as target. A taken prediction that
+  the next-fetch predictor did not give writes the F0 register (one bubble); one that it gave,
+  with the same end parcel, target and history contribution, costs nothing (the request of
+  this cycle is its target); a next-fetch prediction that F1 does not confirm redirects F0 to
+  the F1 target, or to the sequential packet when F1 predicts nothing taken (one bubble). A taken conditional branch gets a fall-through entry of the
   resume buffer when one is free: for a branch before parcel 7 the entry is filled in F3 from
   the branch's own packet; for a branch in parcel 7 its fall-through starts the next packet,
   which is the request accepted in that cycle (the entry needs that request). The request
@@ -156,6 +164,34 @@ D0
   taken. Prediction, resume-buffer, front-end state and fault fields come from the packet holding
   the instruction's last parcel. Packets without remaining starts are popped (0 to 2 per cycle).
 
+Next fetch
+----------
+
+``elm_fe_nfp`` removes the F1 bubble of a taken branch that was predicted taken before. It is a
+direct-mapped table indexed by the request's packet address bits [4 +: log2(entries)] and
+tagged by the 12 bits above them and by the first fetched parcel; an entry holds what F1
+predicted for that request: the end parcel and target of the taken instruction, the number of
+BTB-known conditional branches up to it and whether it is one. The lookup is combinational from
+the F0 request address; on a hit ``elm_fetch_pc`` loads the target instead of the sequential
+packet into the next-request register when the request is accepted (not for a prefetch, nor
+for the bubble or delayed fall-through of an F1 redirect, whose successor the redirect
+overrides). The request carries this into F1, which compares the entry with its own
+prediction (taken, end parcel, target, both history fields): equal, there is no F1 redirect
+and the request accepted in that cycle is the target's packet, predicted normally; different,
+F1 redirects F0 to its own target, or to the sequential packet when it predicts nothing taken,
+and the request of that cycle is dropped (one bubble, as without the table). The lookup
+history of the target's request is the history shifted by the entry's count and taken bit,
+which is exact when F1 agrees (a request next to a disagreeing F1 is dropped).
+
+F1 writes the entry of a taken prediction of a normally predicted packet that the table did
+not give (a hit that disagreed included), except for a return (its target is the stack's) and
+a conditional branch in the last parcel (its fall-through entry is filled by the bubble
+request, which the table would remove); it clears the entry when it disagrees and writes
+nothing. A fall-through entry of a taken conditional branch before the last parcel is still
+allocated in F1 (filled from the branch's own packet in F3). Flushes keep the table; every
+entry is only a guess that F1 checks. The entries are flops (the table is read in F0 with the
+request address: one 16-to-1 select and a 15-bit compare beside the sequential increment).
+
 Prediction positions
 --------------------
 
@@ -175,7 +211,8 @@ The lookup of a packet uses the history after every older packet: the register, 
 request accepted in the cycle its predecessor is in F1, the register shifted by that
 predecessor's not-taken count (a request next to an F1 taken prediction is the bubble, whose
 directions are not used, so the forwarded value needs only the BTB hits, not the gshare
-directions). F3 counts the same BTB mask (carried with the packet) plus the branches it finds
+directions), or, when the predecessor's next-fetch entry gave the request, by the entry's
+count and taken bit (registered with the F1 packet). F3 counts the same BTB mask (carried with the packet) plus the branches it finds
 without an entry; a branch F1 did not count is an F3 correction (see F3) that repairs the
 history. The history therefore holds every conditional branch of the path once the BTB holds
 them all. The lookup history travels with the packet; ``fe_state.ghist`` of every instruction
@@ -297,7 +334,8 @@ cycle the first correct-path instruction is at ``dec_valid_o`` (I-cache hit, dec
 4 cycles without a resume-buffer hit (F0 +0, F1 +1, F2 +2, F3 +3, D0 +4), 1 cycle with a hit,
 2 cycles when the restart address is held in a capture slot (chase step at +1, D0 +2).
 Relative to branch resolution at the end of E1 this is D0 at +5 and +2, so rename at +6 and +3.
-An F1 taken prediction costs one bubble, an F3 correction three cycles. A resume-buffer hit
+An F1 taken prediction costs one bubble unless the next-fetch predictor gave it (then none), an
+F3 correction three cycles. A resume-buffer hit
 whose packet ends in a return requests the packet behind the entry first and the restored
 stack top one cycle later (the restart select's guess, see F0): the instructions of the
 resumed packet are not delayed, the return's target is one cycle later than before.

@@ -43,6 +43,7 @@ rtl/frontend/elm_predecode_f3.sv
 rtl/frontend/elm_fe_f3.sv
 rtl/frontend/elm_fe_dir.sv
 rtl/frontend/elm_fe_inflight.sv
+rtl/frontend/elm_fe_nfp.sv
 rtl/frontend/elm_fe_f1.sv
 rtl/frontend/elm_fe_spec.sv
 rtl/frontend/elm_ras.sv

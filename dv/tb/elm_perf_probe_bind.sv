@@ -83,7 +83,7 @@ module elm_perf_probe_bind;
       .fe_valid_i     (fe_valid),
       .fe_instr_i     (fe_instr),
       .fe_ready_i     (fe_ready),
-      .f1_taken_br_i  (u_frontend.f1_redirect && (u_frontend.u_fe_f1.f1_cf == elm_pkg::CfBranch)),
+      .f1_taken_br_i  (u_frontend.f1_pred_taken && (u_frontend.u_fe_f1.f1_cf == elm_pkg::CfBranch)),
       .f1_br_end_i    ({u_frontend.f1_pc_q[elm_pkg::PcW-1:4], u_frontend.f1_end, 1'b0}),
       .f1_rb_ok_i     (u_frontend.rb_alloc_ok),
       .rb_hit_straddle_i(u_frontend.rb_hit_data.straddle),

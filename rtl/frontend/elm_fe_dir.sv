@@ -50,7 +50,8 @@ module elm_fe_dir
     output logic [GhistW-1:0]       chase_hist_o,    // history field of the chased packet
     input  logic                    f1_predict_i,    // F1 predicted packet
     input  elm_pc_t                 f1_pc_i,
-    input  logic [NbrW-1:0]         f1_n_nt_i,
+    input  logic [NbrW-1:0]         f1_n_nt_i,       // forwarded to the next lookup
+    input  logic                    f1_fwd_t_br_i,   // ... with this taken bit
     input  logic [NbrW-1:0]         f1_n_i,
     input  logic                    f1_t_br_i,
     input  elm_ckpt_take_t          ckpt_take_i,
@@ -94,7 +95,7 @@ module elm_fe_dir
 
     assign unused_gshare = f1_push_i ^ kill_i ^ rsp_take_i ^ flush_i ^ mispredict_i ^
         rb_hit_i ^ ^rb_data_i ^ f3_fix_i ^ ^f3_meta_i ^ ^f3_scan_i ^ f1_predict_i ^
-        ^f1_pc_i ^ ^f1_n_nt_i ^ ^f1_n_i ^ f1_t_br_i ^ ^ckpt_take_i ^ ^br_update_i ^ chase_i ^
+        ^f1_pc_i ^ ^f1_n_nt_i ^ f1_fwd_t_br_i ^ ^f1_n_i ^ f1_t_br_i ^ ^ckpt_take_i ^ ^br_update_i ^ chase_i ^
         ^chase_data_i;
   end
 
@@ -140,6 +141,7 @@ module elm_fe_dir
         .f1_predict_i   (f1_predict_i),
         .f1_pc_i        (f1_pc_i),
         .f1_n_nt_i      (f1_n_nt_i),
+        .f1_fwd_t_br_i  (f1_fwd_t_br_i),
         .f1_n_i         (f1_n_i),
         .f1_t_br_i      (f1_t_br_i),
         .ckpt_take_i    (ckpt_take_i),

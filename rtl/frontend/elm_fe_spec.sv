@@ -35,7 +35,8 @@ module elm_fe_spec
     input  logic [ParcelW-1:0]   chase_last_parcel_i,
     // F1 prediction of a normal packet
     input  logic                 f1_predict_i,
-    input  logic [NbrW-1:0]      f1_n_nt_i,           // its branches, predicted not taken
+    input  logic [NbrW-1:0]      f1_fwd_n_i,          // its history bits up to the request
+    input  logic                 f1_fwd_t_br_i,       // ... the last one taken
     input  logic [NbrW-1:0]      f1_n_i,              // up to the taken instruction
     input  logic                 f1_t_br_i,
     // F3 scan of a normal packet
@@ -68,9 +69,10 @@ module elm_fe_spec
 
   assign ghist_chased = (ghist_q << chase_n_br_i) | GhistW'(chase_t_br_i);
 
-  // Lookup history of the request of this cycle. The packet in F1 is included: a request
-  // accepted next to an F1 taken prediction is the bubble, whose directions are not used, so
-  // only the not-taken count is forwarded (BTB hits only, no direction in the path).
+  // Lookup history of the request of this cycle. The packet in F1 is included (elm_fe_f1
+  // forwards its contribution without the F1 directions in the path: from the next-fetch
+  // entry when that gave this request, else every BTB-known branch not taken; a request next
+  // to an F1 redirect is dropped or is the bubble, whose directions are not used).
   always_comb begin
     if (flush_i) begin
       lookup_ghist_o = '0;
@@ -79,7 +81,7 @@ module elm_fe_spec
     end else if (chase_i) begin
       lookup_ghist_o = ghist_chased;
     end else if (f1_predict_i) begin
-      lookup_ghist_o = ghist_q << f1_n_nt_i;
+      lookup_ghist_o = (ghist_q << f1_fwd_n_i) | GhistW'(f1_fwd_t_br_i);
     end else begin
       lookup_ghist_o = ghist_q;
     end

@@ -12,6 +12,8 @@
 // ic_req_ready_i, unless a redirect flushes the I-cache in the same cycle (ic_flush_o). An F1
 // redirect that meets an unaccepted request waits until that request is accepted (it is then
 // discarded). The request of an ic_flush_o cycle is the first of the new path.
+// Next fetch: the successor of an accepted request is the next-fetch predictor's target when it
+// hits (nfp_used_o), so that a taken branch's target is requested in the next cycle.
 // Prefetch: in a cycle without a sequential or redirect request (no room, or stopped) and
 // without a held request, a resume-buffer prefetch (pf_i, pf_pc_i) is requested instead; it is
 // held like any request until accepted (fire_pf_o) and does not move the next-request address.
@@ -33,6 +35,10 @@ module elm_fetch_pc
     input  elm_pc_t     f3_pc_i,
     input  logic        f1_i,
     input  elm_pc_t     f1_pc_i,
+    // Next-fetch prediction of the request address (F0): the next request is its target
+    input  logic        nfp_hit_i,
+    input  elm_pc_t     nfp_pc_i,
+    output logic        nfp_used_o,       // the accepted request's successor is nfp_pc_i
     // Flow control
     input  logic        room_i,           // room for one more packet (without this cycle's kill)
     input  logic        stop_i,           // no new request
@@ -121,8 +127,14 @@ module elm_fetch_pc
   logic    f1_pend_d;
   elm_pc_t f1_pend_pc_d;
 
+  // The successor of an accepted normal request: the next-fetch target on a hit, else the
+  // sequential packet; an F1 redirect of the same cycle or a waiting one overrides it.
+  elm_pc_t succ_pc;
+
+  assign succ_pc = nfp_hit_i ? nfp_pc_i : next_packet(cur_pc[PcW-1:4]);
+
   always_comb begin
-    pc_d         = (fire && !pf_req) ? next_packet(cur_pc[PcW-1:4]) : cur_pc;
+    pc_d         = (fire && !pf_req) ? succ_pc : cur_pc;
     f1_pend_d    = f1_pend_q;
     f1_pend_pc_d = f1_pend_pc_q;
     if (redirect_now) begin
@@ -173,6 +185,7 @@ module elm_fetch_pc
   assign fire_pf_o      = fire && pf_req;
   assign fire_bubble_o  = fire && !pf_req && !redirect_now && f1_i;
   assign fire_drop_o    = fire && !pf_req && !redirect_now && !f1_i && f1_pend_q;
+  assign nfp_used_o     = fire && !pf_req && nfp_hit_i && (redirect_now || (!f1_i && !f1_pend_q));
 
 `ifndef SYNTHESIS
   a_req_held :

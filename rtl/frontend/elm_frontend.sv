@@ -131,7 +131,11 @@ module elm_frontend
   // F0: next-PC select and request
   // ---------------------------------------------------------------------------------------------
   logic            f1_redirect;
+  elm_pc_t         f1_redirect_pc;
   elm_pc_t         f1_target;
+  logic            nfp_hit;       // next-fetch predictor hit on the request address
+  elm_pc_t         nfp_target;
+  logic            nfp_used;      // ... and the next request is its target
   logic            room;
   logic            bp_busy;       // direction predictor: reset sweep
   logic            fire;
@@ -172,7 +176,10 @@ module elm_frontend
       .f3_i          (f3_redir_q || chase_go),
       .f3_pc_i       (({PcW{f3_redir_q}} & f3_redir_pc_q) | ({PcW{chase_go}} & chase_pc)),
       .f1_i          (f1_redirect),
-      .f1_pc_i       (f1_target),
+      .f1_pc_i       (f1_redirect_pc),
+      .nfp_hit_i     (nfp_hit),
+      .nfp_pc_i      (nfp_target),
+      .nfp_used_o    (nfp_used),
       .room_i        (room),
       .stop_i        (fetch_stop_i || bp_busy || (halt_q && !kill_all)),
       .pf_i          (pf_valid && (32'(inflight_q) < FqEntries)),
@@ -229,11 +236,13 @@ module elm_frontend
   logic                    rb_alloc;      // fall-through entry of the F1 taken branch
   logic                    f1_predict;    // normally predicted packet in F1
   logic                    f1_taken;
+  logic                    f1_pred_taken; // ... of a normally predicted packet
   elm_parcel_idx_t         f1_end;
   logic [FetchParcels-1:0] f1_br_mask;
   logic [NbrW-1:0]         f1_n;          // up to and including the taken instruction
   logic                    f1_t_br;       // the taken instruction is a conditional branch
-  logic [NbrW-1:0]         f1_n_nt;       // all of them: the packet predicted not taken
+  logic [NbrW-1:0]         f1_fwd_n;      // forwarded to the lookup history of this cycle
+  logic                    f1_fwd_t_br;
 
   elm_fe_f1 #(
       .Cfg(Cfg)
@@ -247,6 +256,7 @@ module elm_frontend
       .fire_bubble_i    (fire_bubble),
       .fire_drop_i      (fire_drop),
       .lookup_ghist_i   (lookup_ghist),
+      .nfp_used_i       (nfp_used),
       .pf_idx_i         (pf_idx),
       .br_valid_i       (br_update_i.valid && !flush_i.valid),
       .br_taken_i       (br_update_i.taken),
@@ -267,19 +277,24 @@ module elm_frontend
       .f1_kind_o        (f1_kind_q),
       .f1_ghist_o       (f1_ghist_q),
       .f1_rb_idx_o      (f1_rb_idx_q),
+      .nfp_hit_o        (nfp_hit),
+      .nfp_target_o     (nfp_target),
       .btb_hit_o        (btb_hit),
       .btb_offset_o     (btb_offset),
       .btb_cf_o         (btb_cf),
       .btb_target_o     (btb_target),
       .predict_o        (f1_predict),
       .taken_o          (f1_taken),
+      .pred_taken_o     (f1_pred_taken),
       .redirect_o       (f1_redirect),
+      .redirect_pc_o    (f1_redirect_pc),
       .end_o            (f1_end),
       .target_o         (f1_target),
       .br_mask_o        (f1_br_mask),
       .n_o              (f1_n),
       .t_br_o           (f1_t_br),
-      .n_nt_o           (f1_n_nt),
+      .fwd_n_o          (f1_fwd_n),
+      .fwd_t_br_o       (f1_fwd_t_br),
       .rb_alloc_o       (rb_alloc)
   );
 
@@ -343,7 +358,7 @@ module elm_frontend
       .f1_hist_i     (dir_f1_hist),
       .f1_ctr_taken_i(f1_ctr_taken),
       .f1_br_mask_i  (f1_br_mask),
-      .f1_taken_i    (f1_redirect),
+      .f1_taken_i    (f1_pred_taken),
       .f1_end_i      (f1_end),
       .f1_target_i   (f1_target),
       .f1_rb_idx_i   (f1_rb_idx_q),
@@ -493,7 +508,8 @@ module elm_frontend
       .chase_straddle_i    (chase_data.straddle),
       .chase_last_parcel_i (chase_data.last_parcel),
       .f1_predict_i        (f1_predict),
-      .f1_n_nt_i           (f1_n_nt),
+      .f1_fwd_n_i          (f1_fwd_n),
+      .f1_fwd_t_br_i       (f1_fwd_t_br),
       .f1_n_i              (f1_n),
       .f1_t_br_i           (f1_t_br),
       .f3_predict_i        (f3_predict),
@@ -550,7 +566,8 @@ module elm_frontend
       .chase_hist_o    (dir_chase_hist),
       .f1_predict_i    (f1_predict),
       .f1_pc_i         (f1_pc_q),
-      .f1_n_nt_i       (f1_n_nt),
+      .f1_n_nt_i       (f1_fwd_n),
+      .f1_fwd_t_br_i   (f1_fwd_t_br),
       .f1_n_i          (f1_n),
       .f1_t_br_i       (f1_t_br),
       .ckpt_take_i     (ckpt_take_i),

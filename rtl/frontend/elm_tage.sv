@@ -61,7 +61,8 @@ module elm_tage
     // F1 predicted packet
     input  logic                    f1_predict_i,
     input  elm_pc_t                 f1_pc_i,
-    input  logic [NbrW-1:0]         f1_n_nt_i,
+    input  logic [NbrW-1:0]         f1_n_nt_i,       // forwarded to the next lookup
+    input  logic                    f1_fwd_t_br_i,   // ... with this taken bit
     input  logic [NbrW-1:0]         f1_n_i,
     input  logic                    f1_t_br_i,
     // Checkpoint take (rename)
@@ -141,6 +142,7 @@ module elm_tage
       .f1_predict_i  (f1_predict_i),
       .f1_pc_i       (f1_pc_i),
       .f1_n_nt_i     (f1_n_nt_i),
+      .f1_fwd_t_br_i (f1_fwd_t_br_i),
       .f1_n_i        (f1_n_i),
       .f1_t_br_i     (f1_t_br_i),
       .ckpt_take_i   (ckpt_take_i),

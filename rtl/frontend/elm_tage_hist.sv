@@ -41,10 +41,12 @@ module elm_tage_hist
     input  logic [NbrW-1:0] chase_n_br_i,
     input  logic            chase_t_br_i,
     output tage_pos_t       head_o,         // position of a chased packet
-    // F1 predicted packet: not-taken count (lookup), count and taken bit (history)
+    // F1 predicted packet: forwarded count and taken bit (lookup of the request next to it:
+    // its BTB-known branches not taken, or a next-fetch entry's), count and taken bit (history)
     input  logic            f1_predict_i,
     input  elm_pc_t         f1_pc_i,
     input  logic [NbrW-1:0] f1_n_nt_i,
+    input  logic            f1_fwd_t_br_i,
     input  logic [NbrW-1:0] f1_n_i,
     input  logic            f1_t_br_i,
     // Checkpoint take (rename)
@@ -175,7 +177,7 @@ module elm_tage_hist
       lookup_path_o = shift_p(path_q, chase_n_br_i, path_bit(chase_pc_i[4]));
       lookup_pos_o  = head_q + TagePosW'(chase_n_br_i);
     end else if (f1_predict_i) begin
-      lookup_hist_o = shift_h(hist_q, f1_n_nt_i, 1'b0);
+      lookup_hist_o = shift_h(hist_q, f1_n_nt_i, f1_fwd_t_br_i);
       lookup_path_o = shift_p(path_q, f1_n_nt_i, path_bit(f1_pc_i[4]));
       lookup_pos_o  = head_q + TagePosW'(f1_n_nt_i);
     end else begin

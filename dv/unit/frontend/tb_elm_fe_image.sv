@@ -133,9 +133,11 @@ package tb_elm_fe_image_pkg;
       prog.ret($sformatf("ret_c%0d", d), d[0]);
     end
     // Entered and left by a commit flush: an always-taken loop branch with a history of its
-    // own outcomes only
+    // own outcomes only, at the start of a packet and after RVC instructions, so that it never
+    // ends in the packet's last parcel (the next-fetch check of the testbench applies to it)
+    prog.align(16, 0);
     prog.label("spin");
-    prog.fill(3);
+    prog.fill_rvc(3);
     prog.branch("spin", 3'b001, "spin", OcAlways);
     prog.fill(2);
     prog.label("g");

@@ -9,15 +9,15 @@
 // from the model's; wrong-path branches resolve as predicted. A mispredict kills the younger
 // instructions; a random commit flush restarts the program at its entry.
 // Checks besides the stream: an always-taken loop branch (entered and left by flushes) does not
-// mispredict after SpinWarm executions; every return predicted correctly after WarmRas cycles
+// mispredict after SpinWarm executions, and the request after its packet's is the loop head's
+// (next fetch; some in the very next cycle); every return predicted correctly after WarmRas cycles
 // (depth up to 14; also after mispredicts at depth 1 and 2 whose wrong path returned); from
 // br_update_i with a mispredict to the first dec_valid_o at most MaxRedirect cycles when the
 // I-cache hits, with and without a resume-buffer hit (both must occur); no new request while
 // fetch_stop_i; a fetch fault (at the flush target, or on the second half of a straddling
 // instruction) gives one instruction with fault (fault_hi) and then nothing. Prints
-// "FE_LATENCY redirect=<n> resume_hit=<m>" (worst clean cases). Inputs are driven 1 unit after
-// the rising edge, ic_rsp after ic_flush_o is known (+3), dec_ready_i after dec_valid_o (+5);
-// outputs are sampled at +9.
+// "FE_LATENCY redirect=<n> resume_hit=<m>" (worst clean cases). Inputs are driven at +1 after
+// the edge, ic_rsp at +3, dec_ready_i at +5; outputs are sampled at +9.
 module tb_elm_frontend;
   import elm_pkg::*;
   import tb_elm_fe_rvc_ref_pkg::*;
@@ -167,6 +167,13 @@ module tb_elm_frontend;
   bit               in_spin;
   int unsigned      spin_next;
   int unsigned      spin_exec;
+  // Taken-branch fetch in the spin loop: the request after the branch's packet is its target
+  bit               spin_br_known;
+  elm_pc_t          spin_br_end;     // last parcel of the spin branch
+  bit               spin_req_pend;   // the branch's packet was requested (warm spin loop)
+  int unsigned      n_spin_next;     // requests checked
+  int unsigned      n_spin_next_adj; // ... of them accepted in the very next cycle
+  int unsigned      spin_req_cycle;
   elm_pc_t          flush_pc;
   bit               arch_hist     [GhistW];
   bit               lookup_hists  [int unsigned];
@@ -483,6 +490,8 @@ module tb_elm_frontend;
         if (b.mis) br_mis[s.name]++;
         if (b.mis && (cycle >= WarmLoop)) br_mis_late[s.name]++;
         if (s.name == "spin") begin
+          spin_br_known = 1'b1;
+          spin_br_end   = s.pc + (s.rvc ? 0 : 2);
           spin_exec++;
           if (b.mis && (spin_exec > SpinWarm)) begin
             error($sformatf(
@@ -548,6 +557,28 @@ module tb_elm_frontend;
     is_mis    = !plan_flush && plan_br && outs[plan_br_i].correct && outs[plan_br_i].mis;
     rsp_given = rsp_driven && !ic_flush;
     req_fire  = ic_req_valid && ic_req_ready;
+    // Next fetch (the chapter's Pipeline, F0 and F1): once the spin branch is predicted taken
+    // from the next-fetch entry, the request accepted after its packet's request is the loop
+    // head's packet, with no sequential request between (a branch in the last parcel keeps
+    // the F1 bubble for its fall-through entry and is not checked).
+    if (ic_flush || !in_spin) spin_req_pend = 1'b0;
+    if (req_fire && !ic_flush && spin_req_pend) begin
+      n_spin_next++;
+      if (cycle == spin_req_cycle + 1) n_spin_next_adj++;
+      if (ic_req.vaddr[PcW-1:4] != prog.lab["spin"][PcW-1:4]) begin
+        error($sformatf(
+              "request %h after the spin branch's packet, expected the loop head %h",
+              ic_req.vaddr,
+              prog.lab["spin"]
+              ));
+      end
+      spin_req_pend = 1'b0;
+    end
+    if (req_fire && in_spin && !plan_flush && spin_br_known && (spin_exec > SpinWarm) &&
+        (spin_br_end[3:1] != 3'd7) && (ic_req.vaddr[PcW-1:4] == spin_br_end[PcW-1:4])) begin
+      spin_req_pend  = 1'b1;
+      spin_req_cycle = cycle;
+    end
     if (trace) begin
       $display("TRACE %0d req %b%b %h fl %b rsp %b dec %b/%b pc0 %h br %b take %b flush %b wp %b",
                cycle, ic_req_valid, ic_req_ready, ic_req.vaddr, ic_flush, rsp_given, dec_valid,
@@ -677,6 +708,12 @@ module tb_elm_frontend;
     fire_prev    = 1'b0;
     new_phase();
     in_spin      = 1'b0;
+    spin_br_known = 1'b0;
+    spin_br_end  = '0;
+    spin_req_pend = 1'b0;
+    n_spin_next  = 0;
+    n_spin_next_adj = 0;
+    spin_req_cycle = 0;
     fault_ep     = 0;
     fault_start  = 0;
     fault_next   = 5000;
@@ -749,6 +786,12 @@ module tb_elm_frontend;
     if (!br_exec.exists("spin") || (br_exec["spin"] < 200)) begin
       finish_fail("the spin loop branch ran too few times");
     end
+    $display("INFO spin loop: %0d requests after the branch's packet, %0d in the next cycle",
+             n_spin_next, n_spin_next_adj);
+    if (!spin_br_known || (spin_br_end[3:1] == 3'd7)) begin
+      finish_fail("the spin branch ends in the last parcel: the next-fetch check cannot run");
+    end
+    if (n_spin_next_adj == 0) finish_fail("no spin-loop target requested in the next cycle");
     if (lat_cnt[0] == 0) finish_fail("no clean redirect latency measured");
     if (lat_cnt[1] == 0) finish_fail("no resume-buffer hit observed");
     if (n_ret_deep == 0) finish_fail("no return at call depth 10 or more");

@@ -104,6 +104,7 @@ module tb_elm_tage;
       .f1_predict_i  (f1_predict),
       .f1_pc_i       (f1_pc),
       .f1_n_nt_i     (f1_n_nt),
+      .f1_fwd_t_br_i (1'b0),
       .f1_n_i        (f1_n),
       .f1_t_br_i     (f1_t_br),
       .ckpt_take_i   (ckpt_take),
