@@ -299,10 +299,12 @@ Capture slots and the restart chase
 its fetch address and its F3 scan in the resume-buffer entry format (the main scan of a
 normally predicted packet: its conditional branches as the gshare row of that fetch
 predicted them, its next fetch address, history bits, straddle state). A lookup that misses
-sets the single watch address: the registered target of a new target entry, or the address at
-which a restart chase ends. The next normally predicted packet that F3 scans at exactly that
-fetch address, with no instruction straddling in and no fetch fault, is written into the slot
-that already holds the address or the round-robin slot (an F3 correction of that packet does
+sets the single watch key: the registered target of a new target entry (no instruction
+straddling in), or the address and straddle state at which a restart chase ends. A slot is
+keyed by the fetch address and whether a 32-bit instruction straddles into the packet (its
+scan then starts at parcel 1 and joins the saved last parcel, as any F3 scan does). The next
+normally predicted packet that F3 scans at exactly that key, with no fetch fault, is written
+into the slot that already holds the key or the round-robin slot (an F3 correction of that packet does
 not stop the capture: the scan is the corrected one). A commit flush clears every slot, the
 watch and the chase (fence.i, an address-space or privilege change all flush).
 
@@ -310,13 +312,14 @@ Restart chase (gshare configurations; ``elm_core_app_tage`` has none: with the c
 on, TAGE's Sv39 kernel ran 1.9 times longer, see the TAGE chapter): a mispredict whose F0
 restart is not corrected in the next cycle registers its restart address (the resolved target on
 a refetch, the address behind the resumed packet on a buffer hit) and its slot match. In each
-following cycle in which the match holds a packet without a return-stack operation, no
-instruction straddles in, fetch is not stopped and the fetch queue has room for two more
-packets, the slot's packet is written into the fetch queue with the front-end state of that
+following cycle in which the match holds a packet without a return-stack operation, fetch is
+not stopped and the fetch queue has room for two more packets, the slot's packet is written into the fetch queue with the front-end state of that
 cycle, the history advances by its branches, its straddle state is taken, F0 restarts at its
 next address through the F3-correction input (the requests in flight and F1 to F3 are dropped,
-as after an F3 correction) and the match of that next address is registered. The chase ends at
-the first address without such a slot; a miss sets the watch, so the packet being fetched there
+as after an F3 correction) and the match of that next address, in the straddle state the
+chased packet leaves (the restart address of a resumed packet: in the state the resumed packet
+leaves; a resolved target: none), is registered. The chase ends at the first key without such
+a slot; a miss sets the watch, so the packet being fetched there
 is captured for the next restart. The match of the restart address is computed in the mispredict
 cycle and registered (a path from ``br_update_i`` to registers only); each later match is
 computed from the selected slot's registered ``next_pc`` and registered for the next cycle; the
@@ -637,7 +640,7 @@ Not yet built / known limits
 * Capture slots keep the scan of the fetch that captured them: a chased or target packet's
   conditional branches are predicted as the gshare row of that earlier fetch predicted them,
   not with the restored history (as for tail entries). A packet with a return-stack operation
-  is not chased, and the chase stops at a packet into which an instruction straddles.
+  is not chased.
 * With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
   the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
   entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194; the figures before

@@ -417,8 +417,9 @@ module elm_frontend
       .cap_data_o    (cap_f3_data)
   );
 
-  // Restart chase. A step needs room for its packet and the request behind it, no instruction
-  // straddling in and fetch running; the restart of a mispredict whose F0 guess is corrected is
+  // Restart chase. A step needs room for its packet and the request behind it and fetch
+  // running (a slot is keyed by address and straddle state, so the chase passes a packet into
+  // which an instruction straddles); the restart of a mispredict whose F0 guess is corrected is
   // not chased. The direction predictor's history takes the chased packet's bits. Off with TAGE:
   // its branches in chased packets have no prediction record, and the chase made the Sv39
   // kernel slower (see the TAGE chapter).
@@ -427,7 +428,7 @@ module elm_frontend
   elm_rb_data_t chase_data;
   logic         chase_ok;
 
-  assign chase_ok = !straddle_q && !halt_q && !f3_redir_q && !fetch_stop_i && !bp_busy &&
+  assign chase_ok = !halt_q && !f3_redir_q && !fetch_stop_i && !bp_busy &&
       (32'(fq_count) + 2 <= FqEntries);
 
   elm_rb_capture #(
@@ -442,11 +443,13 @@ module elm_frontend
       .look_data_o     (cap_data),
       .watch_i         (cap_watch),
       .watch_pc_i      (pf_pc),
-      .f3_valid_i      (f3_predict && !straddle_q && !f3_fault),
+      .f3_valid_i      (f3_predict && !f3_fault),
       .f3_pc_i         (f3_meta.pc),
+      .f3_sin_i        (straddle_q),
       .f3_data_i       (cap_f3_data),
       .chase_start_i   (br_mispredict && !br_fix),
       .chase_start_pc_i(rs_hit ? rs_pc : br_update_i.target),
+      .chase_start_sin_i(rs_hit && rb_hit_data.straddle),
       .chase_stop_i    (kill_all),
       .chase_ok_i      (chase_ok),
       .chase_go_o      (chase_go),

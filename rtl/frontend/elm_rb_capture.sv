@@ -1,15 +1,17 @@
 // elm_rb_capture: packets captured from the fetch stream, and the restart chase that serves a
 // mispredict's restart from them. A lookup that misses (a target entry of elm_rb_prefetch, or
-// a chase step) sets the watch address; the next normally predicted packet that F3 scans at
-// exactly that address (no instruction straddling in, no fetch fault) is written into a slot
-// (round robin, or the slot already holding that address) with its F3 scan. A target entry
-// for a captured address is filled from its slot in the cycle after its allocation.
+// a chase step) sets the watch address and straddle state; the next normally predicted packet
+// that F3 scans at exactly that address in that state (a 32-bit instruction straddling in or
+// not; no fetch fault) is written into a slot (round robin, or the slot already holding that
+// key) with its F3 scan. A target entry (no straddle in) is filled from its slot in the cycle
+// after its allocation.
 // Chase (ChaseEn): a mispredict registers its restart address (the target, or the address
 // behind the resumed packet) and its slot match; in each following cycle in which the match
 // holds a packet without a return-stack operation and the caller allows it (chase_ok_i), the
 // slot's packet is given to the fetch queue (chase_go_o) and fetch restarts behind it
-// (chase_pc_o), the requests in flight being dropped; the match of that address is
-// registered for the next cycle. The chase ends at the first address without a usable slot.
+// (chase_pc_o), the requests in flight being dropped; the match of that address, in the
+// straddle state the packet leaves, is registered for the next cycle. The chase ends at the
+// first key without a usable slot.
 // Latency: a packet of the restart path is queued one cycle after the mispredict instead of
 // four; one packet per cycle. Every slot, the watch and the chase are cleared by a commit flush.
 module elm_rb_capture
@@ -31,14 +33,16 @@ module elm_rb_capture
     input  logic         watch_i,
     input  elm_pc_t      watch_pc_i,
     // F3 packet: a normally predicted packet with its scan as resume-buffer content
-    input  logic         f3_valid_i,    // predicted packet, no straddle in, no fault
+    input  logic         f3_valid_i,    // predicted packet, no fault
     input  elm_pc_t      f3_pc_i,       // its fetch address ([3:1] first parcel)
+    input  logic         f3_sin_i,      // ... a 32-bit instruction straddles into it
     input  elm_rb_data_t f3_data_i,
     // Restart chase
     input  logic         chase_start_i,    // mispredict restart without an F0 correction
     input  elm_pc_t      chase_start_pc_i, // its restart address
+    input  logic         chase_start_sin_i,// ... entered with an instruction straddling in
     input  logic         chase_stop_i,     // flush, mispredict or F3 correction this cycle
-    input  logic         chase_ok_i,       // fetch-queue room, no straddle in, fetch running
+    input  logic         chase_ok_i,       // fetch-queue room, fetch running
     output logic         chase_go_o,       // queue chase_data_o, restart fetch at chase_pc_o
     output elm_rb_data_t chase_data_o,
     output elm_pc_t      chase_pc_o
@@ -52,23 +56,27 @@ module elm_rb_capture
 
   logic    [Slots-1:0] valid_q;
   elm_pc_t [Slots-1:0] pc_q;
+  logic    [Slots-1:0] sin_q;        // the slot's packet was scanned with a straddle in
   logic    [SlotW-1:0] rr_q;         // next slot to replace
   logic                watch_q;
   elm_pc_t             watch_pc_q;
+  logic                watch_sin_q;
   // Restart chase state (below)
   logic             chase_q;     // a restart is being chased
   logic [Slots-1:0] chase_vec_q; // usable slots of chase_pc_q (registered match)
   elm_pc_t          chase_pc_q;  // address of the next packet of the restart path
+  logic             chase_sin_q; // ... and its straddle state
   logic             chase_miss;  // the chase ends at an address no slot holds
 
-  // Lookup: slots hold distinct addresses (SVA below), so the select is AND-OR.
+  // Lookup (a target entry: no straddle in): slots hold distinct keys (SVA below), so the
+  // select is AND-OR.
   logic         [Slots-1:0] look_vec;
   elm_rb_data_t [Slots-1:0] slot_data;
 
   always_comb begin
     look_data_o = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      look_vec[s] = valid_q[s] && (pc_q[s] == look_pc_i);
+      look_vec[s] = valid_q[s] && !sin_q[s] && (pc_q[s] == look_pc_i);
       look_data_o = look_data_o | ({$bits(elm_rb_data_t){look_vec[s]}} & slot_data[s]);
     end
   end
@@ -80,12 +88,12 @@ module elm_rb_capture
   logic [Slots-1:0] same;       // slot already holding the address
   logic [SlotW-1:0] cap_slot;
 
-  assign cap = f3_valid_i && watch_q && (f3_pc_i == watch_pc_q);
+  assign cap = f3_valid_i && watch_q && (f3_pc_i == watch_pc_q) && (f3_sin_i == watch_sin_q);
 
   always_comb begin
     cap_slot = rr_q;
     for (int unsigned s = 0; s < Slots; s++) begin
-      same[s] = valid_q[s] && (pc_q[s] == watch_pc_q);
+      same[s] = valid_q[s] && (pc_q[s] == watch_pc_q) && (sin_q[s] == watch_sin_q);
       if (same[s]) begin
         cap_slot = SlotW'(s);
       end
@@ -115,12 +123,14 @@ module elm_rb_capture
     end
   end
 
-  // A chase that ends at an address no slot holds watches it (that address is being fetched).
+  // A chase that ends at a key no slot holds watches it (that address is being fetched).
   always_ff @(posedge clk_i) begin
     if (chase_miss) begin
-      watch_pc_q <= chase_pc_q;
+      watch_pc_q  <= chase_pc_q;
+      watch_sin_q <= chase_sin_q;
     end else if (watch_i) begin
-      watch_pc_q <= watch_pc_i;
+      watch_pc_q  <= watch_pc_i;
+      watch_sin_q <= 1'b0;
     end
   end
 
@@ -131,6 +141,7 @@ module elm_rb_capture
     always_ff @(posedge clk_i) begin
       if (cap && (cap_slot == SlotW'(s))) begin
         pc_q[s]  <= watch_pc_q;
+        sin_q[s] <= watch_sin_q;
         data_s_q <= f3_data_i;
       end
     end
@@ -141,12 +152,15 @@ module elm_rb_capture
   // ---------------------------------------------------------------------------------------------
   // Restart chase
   // ---------------------------------------------------------------------------------------------
-  // Slots that can be queued at address pc: valid, holding pc, no return-stack operation.
-  function automatic logic [Slots-1:0] usable(
-      elm_pc_t pc, logic [Slots-1:0] v, elm_pc_t [Slots-1:0] tags, elm_rb_data_t [Slots-1:0] d);
+  // Slots that can be queued at address pc in straddle state sin: valid, holding that key, no
+  // return-stack operation.
+  function automatic logic [Slots-1:0] usable(elm_pc_t pc, logic sin, logic [Slots-1:0] v,
+                                              elm_pc_t [Slots-1:0] tags, logic [Slots-1:0] sins,
+                                              elm_rb_data_t [Slots-1:0] d);
     logic [Slots-1:0] m;
     for (int unsigned k = 0; k < Slots; k++) begin
-      m[k] = v[k] && (tags[k] == pc) && (d[k].ras_op == RasNone) && !d[k].taken_is_ret;
+      m[k] = v[k] && (tags[k] == pc) && (sins[k] == sin) && (d[k].ras_op == RasNone) &&
+          !d[k].taken_is_ret;
     end
     return m;
   endfunction
@@ -179,11 +193,14 @@ module elm_rb_capture
 
     always_ff @(posedge clk_i) begin
       if (chase_start_i) begin
-        chase_vec_q <= usable(chase_start_pc_i, valid_q, pc_q, slot_data);
+        chase_vec_q <= usable(chase_start_pc_i, chase_start_sin_i, valid_q, pc_q, sin_q,
+                              slot_data);
         chase_pc_q  <= chase_start_pc_i;
+        chase_sin_q <= chase_start_sin_i;
       end else if (chase_go_o) begin
-        chase_vec_q <= usable(next_pc, valid_q, pc_q, slot_data);
+        chase_vec_q <= usable(next_pc, chase_data_o.straddle, valid_q, pc_q, sin_q, slot_data);
         chase_pc_q  <= next_pc;
+        chase_sin_q <= chase_data_o.straddle;
       end
     end
   end else begin : gen_no_chase
@@ -203,12 +220,13 @@ module elm_rb_capture
     always_ff @(posedge clk_i) begin
       chase_vec_q <= '0;
       chase_pc_q  <= '0;
+      chase_sin_q <= 1'b0;
     end
 
     logic unused_chase;
 
-    assign unused_chase = chase_start_i ^ ^chase_start_pc_i ^ chase_stop_i ^ chase_ok_i ^
-        chase_q ^ ^chase_vec_q ^ ^chase_pc_q;
+    assign unused_chase = chase_start_i ^ ^chase_start_pc_i ^ chase_start_sin_i ^ chase_stop_i ^
+        chase_ok_i ^ chase_q ^ ^chase_vec_q ^ ^chase_pc_q;
   end
 
 `ifndef SYNTHESIS
@@ -226,8 +244,8 @@ module elm_rb_capture
     for (genvar b = a + 1; b < Slots; b++) begin : gen_sva_b
       a_distinct :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(valid_q[a] && valid_q[b] && (pc_q[a] == pc_q[b])))
-      else $error("elm_rb_capture: two slots hold one address");
+          !(valid_q[a] && valid_q[b] && (pc_q[a] == pc_q[b]) && (sin_q[a] == sin_q[b])))
+      else $error("elm_rb_capture: two slots hold one key");
     end
   end
 
