@@ -318,8 +318,13 @@ cycle, the history advances by its branches, its straddle state is taken, F0 res
 next address through the F3-correction input (the requests in flight and F1 to F3 are dropped,
 as after an F3 correction) and the match of that next address, in the straddle state the
 chased packet leaves (the restart address of a resumed packet: in the state the resumed packet
-leaves; a resolved target: none), is registered. The chase ends at the first key without such
-a slot; a miss sets the watch, so the packet being fetched there
+leaves; a resolved target: none), is registered. The restart itself does not take a slot whose scan predicts the
+mispredicted branch the way it mispredicted (the slot's packet is the branch's packet, reaches
+the branch's last parcel, and ends taken there when the branch resolved not taken, or not
+there when it resolved taken): replaying it would repeat the mispredict, and a loop branch
+whose packet was captured once predicted not taken mispredicted on every restart (found by the
+unit testbench with a packet-aligned spin loop, seeds 113, 2002, 4004 and 7007). The chase ends
+at the first key without such a slot; a miss sets the watch, so the packet being fetched there
 is captured for the next restart. The match of the restart address is computed in the mispredict
 cycle and registered (a path from ``br_update_i`` to registers only); each later match is
 computed from the selected slot's registered ``next_pc`` and registered for the next cycle; the
@@ -513,6 +518,24 @@ that did not hit, and resolved taken with no target entry). It prints ``PERF mis
 (averages), ``PERF misp_loop_hist <segment>`` (0 to 15 or more cycles), ``PERF
 misp_load_wait``, ``PERF misp_branch_wait``, ``PERF misp_loop_start`` (loops by the kind of
 restart) and ``PERF misp_class``.
+
+``elm_perf_probe_fe`` (testbench, inside the loop probe) gives every rename (D1) cycle exactly
+one cause, and ``PERF misp_fe_cycles`` prints the average cycles per loop of the segment from
+the first correct-path rename to the critical load's rename, by cause (``PERF
+misp_fe_cycles_long``: the same for the loops whose segment is 15 cycles or more). A cycle
+that renames a group from its start is ``renamed_full``, or narrow: ``narrow_taken`` (its last
+instruction predicted taken), ``narrow_packet_boundary`` (the two-packet D0 window ended with
+both packets present), ``narrow_fetch_short`` (one packet queued); ``rename_split`` renames the
+rest of a group rename split (one checkpoint per cycle). A cycle with a group that does not
+rename is a stall: ``stall_checkpoint``, ``stall_free_int``, ``stall_free_fp``, or D2 waiting
+for ``stall_rob``, ``stall_int_iq``, ``stall_mem_iq``, ``stall_fp_iq``, ``stall_ldq``,
+``stall_stq`` (the first lacking, in that order). A cycle without a group is empty:
+``empty_icache_miss`` (an I-cache miss held in the last three cycles), else the latest
+front-end redirect of the last six cycles, ``empty_refetch`` (a restart, a chase step or the
+chase's end: the I-cache refetch behind it), ``empty_f1_bubble``, ``empty_f3_correction``,
+``empty_chase_straddle`` (the chase stopped with a slot for the next address while an
+instruction straddles in), else ``empty_fetch_queue``. The empty-cycle causes are attributed by
+recency, not traced to the missing packet; the causes of a loop add up to its segment.
 
 ``app.perf_sort_hash`` on this release's RTL before the changes below: 59,685 cycles, 69,010
 instructions, IPC 1.156, 2,224 mispredicts. 1,755 loops have a branch that waited for a load

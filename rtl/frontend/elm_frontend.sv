@@ -450,6 +450,8 @@ module elm_frontend
       .chase_start_i   (br_mispredict && !br_fix),
       .chase_start_pc_i(rs_hit ? rs_pc : br_update_i.target),
       .chase_start_sin_i(rs_hit && rb_hit_data.straddle),
+      .chase_br_end_i  (br_end_pc),
+      .chase_br_taken_i(br_update_i.taken),
       .chase_stop_i    (kill_all),
       .chase_ok_i      (chase_ok),
       .chase_go_o      (chase_go),

@@ -11,7 +11,9 @@
 // slot's packet is given to the fetch queue (chase_go_o) and fetch restarts behind it
 // (chase_pc_o), the requests in flight being dropped; the match of that address, in the
 // straddle state the packet leaves, is registered for the next cycle. The chase ends at the
-// first key without a usable slot.
+// first key without a usable slot. The restart does not take a slot whose scan predicts the
+// mispredicted branch the way it mispredicted (it would repeat the mispredict: a loop branch
+// captured once not taken would be replayed not taken at every restart).
 // Latency: a packet of the restart path is queued one cycle after the mispredict instead of
 // four; one packet per cycle. Every slot, the watch and the chase are cleared by a commit flush.
 module elm_rb_capture
@@ -41,6 +43,8 @@ module elm_rb_capture
     input  logic         chase_start_i,    // mispredict restart without an F0 correction
     input  elm_pc_t      chase_start_pc_i, // its restart address
     input  logic         chase_start_sin_i,// ... entered with an instruction straddling in
+    input  elm_pc_t      chase_br_end_i,   // last parcel of the mispredicted branch
+    input  logic         chase_br_taken_i, // ... its resolved direction
     input  logic         chase_stop_i,     // flush, mispredict or F3 correction this cycle
     input  logic         chase_ok_i,       // fetch-queue room, fetch running
     output logic         chase_go_o,       // queue chase_data_o, restart fetch at chase_pc_o
@@ -167,7 +171,22 @@ module elm_rb_capture
 
 
   if (ChaseEn) begin : gen_chase
-    elm_pc_t next_pc;
+    elm_pc_t          next_pc;
+    logic [Slots-1:0] stale;  // slots that predict the mispredicted branch as it mispredicted
+    logic             unused_br_bit;
+
+    assign unused_br_bit = chase_br_end_i[0];
+
+    always_comb begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        automatic elm_parcel_idx_t bp = chase_br_end_i[3:1];
+        automatic logic at_b = slot_data[s].pkt.taken && (slot_data[s].pkt.taken_end == bp);
+        automatic logic reach = (pc_q[s][3:1] <= bp) &&
+            !(slot_data[s].pkt.taken && (slot_data[s].pkt.taken_end < bp));
+        stale[s] = (pc_q[s][PcW-1:4] == chase_br_end_i[PcW-1:4]) && reach &&
+            (chase_br_taken_i ? !at_b : at_b);
+      end
+    end
 
     always_comb begin
       chase_data_o = '0;
@@ -194,7 +213,7 @@ module elm_rb_capture
     always_ff @(posedge clk_i) begin
       if (chase_start_i) begin
         chase_vec_q <= usable(chase_start_pc_i, chase_start_sin_i, valid_q, pc_q, sin_q,
-                              slot_data);
+                              slot_data) & ~stale;
         chase_pc_q  <= chase_start_pc_i;
         chase_sin_q <= chase_start_sin_i;
       end else if (chase_go_o) begin
@@ -226,7 +245,7 @@ module elm_rb_capture
     logic unused_chase;
 
     assign unused_chase = chase_start_i ^ ^chase_start_pc_i ^ chase_start_sin_i ^ chase_stop_i ^
-        chase_ok_i ^ chase_q ^ ^chase_vec_q ^ ^chase_pc_q;
+        chase_ok_i ^ chase_q ^ ^chase_vec_q ^ ^chase_pc_q ^ ^chase_br_end_i ^ chase_br_taken_i;
   end
 
 `ifndef SYNTHESIS
