@@ -141,6 +141,11 @@ exactly:
 
 * F1 predicted packet: its ``n`` history bits (zeros, the last one 1 when the taken
   instruction is a conditional branch) are written at ``head``; ``head`` advances by ``n``.
+  The lookup of the request accepted in that cycle has the packet's BTB-known branches
+  shifted in as not taken, or, when the front end's next-fetch predictor gave that request
+  (front-end chapter, Next fetch), the entry's count with its taken bit last
+  (``f1_fwd_t_br_i``), which equals ``n`` and the taken bit when F1 agrees (a request next to
+  a disagreeing F1 is dropped). The unit testbench ties the forwarded taken bit to zero.
 * F3 correction: the bits of the F3 packet (``n_br``, ``taken_is_br``) are written at the F3
   packet's position, ``head`` is that position plus ``n_br``; the shift registers are reloaded
   from the ring at the packet's position and shifted.
