@@ -50,7 +50,6 @@ module elm_frontend
   localparam int unsigned FqEntries = Cfg.FetchQueueEntries;
   localparam int unsigned FqCntW = $clog2(FqEntries + 1);
   localparam int unsigned Ways = Cfg.BtbWays;
-  localparam elm_parcel_idx_t LastParcel = elm_parcel_idx_t'(FetchParcels - 1);
 
   if (!elm_cfg_fits(Cfg)) begin : gen_chk_cfg
     $fatal(1, "elm_frontend: configuration does not fit the shared struct widths");
@@ -121,7 +120,6 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   logic [GhistW-1:0]  ghist_q;        // after every packet that has left F1
   logic [GhistW-1:0]  lookup_ghist;
-  logic [GhistW-1:0]  ghist_chased;   // after a chased packet
   logic               straddle_q;     // the last queued packet ends with a split 32-bit instr
   logic [ParcelW-1:0] last_parcel_q;
   logic               halt_q;         // a faulting packet was queued: fetch waits for a flush
@@ -133,7 +131,11 @@ module elm_frontend
   // F0: next-PC select and request
   // ---------------------------------------------------------------------------------------------
   logic            f1_redirect;
+  elm_pc_t         f1_redirect_pc;
   elm_pc_t         f1_target;
+  logic            nfp_hit;       // next-fetch predictor hit on the request address
+  elm_pc_t         nfp_target;
+  logic            nfp_used;      // ... and the next request is its target
   logic            room;
   logic            bp_busy;       // direction predictor: reset sweep
   logic            fire;
@@ -174,7 +176,10 @@ module elm_frontend
       .f3_i          (f3_redir_q || chase_go),
       .f3_pc_i       (({PcW{f3_redir_q}} & f3_redir_pc_q) | ({PcW{chase_go}} & chase_pc)),
       .f1_i          (f1_redirect),
-      .f1_pc_i       (f1_target),
+      .f1_pc_i       (f1_redirect_pc),
+      .nfp_hit_i     (nfp_hit),
+      .nfp_pc_i      (nfp_target),
+      .nfp_used_o    (nfp_used),
       .room_i        (room),
       .stop_i        (fetch_stop_i || bp_busy || (halt_q && !kill_all)),
       .pf_i          (pf_valid && (32'(inflight_q) < FqEntries)),
@@ -203,10 +208,6 @@ module elm_frontend
   elm_pc_t [Ways-1:0]         btb_target;
   logic                       gs_train;
   elm_pc_t                    br_end_pc;  // address of the resolved instruction's last parcel
-  logic                       btb_train;
-  elm_pc_t                    btb_train_pc;
-  elm_cf_e                    btb_train_cf;
-  elm_pc_t                    btb_train_target;
   elm_f3_scan_t               scan;
   logic                       f3_go;       // F3 packet processed this cycle
   logic                       f3_predict;  // ... as a normal packet
@@ -214,142 +215,88 @@ module elm_frontend
   assign br_end_pc = br_update_i.pc + (br_update_i.is_rvc ? PcW'(0) : PcW'(2));
   assign gs_train  = br_update_i.valid && !flush_i.valid && (br_update_i.cf == CfBranch);
 
-  // BTB training: taken branches and mispredicted jumps at resolution, else F3 corrections.
-  always_comb begin
-    btb_train        = 1'b0;
-    btb_train_pc     = br_end_pc;
-    btb_train_cf     = br_update_i.cf;
-    btb_train_target = br_update_i.target;
-    if (br_update_i.valid && !flush_i.valid && br_update_i.taken &&
-        (br_update_i.cf != CfNone) && ((br_update_i.cf == CfBranch) || br_update_i.mispredict))
-    begin
-      btb_train = 1'b1;
-    end else if (f3_predict && scan.train_valid) begin
-      btb_train        = 1'b1;
-      btb_train_pc     = scan.train_pc;
-      btb_train_cf     = scan.train_cf;
-      btb_train_target = scan.train_target;
-    end
-  end
-
   // Direction predictor of the configuration (elm_fe_dir, below the history): F1 directions,
   // the directions F3 checks, and the history field of a packet.
   logic [FetchParcels-1:0] f2_ctr_final;  // directions of the F2 response's packet for F3
   logic [GhistW-1:0]       dir_f1_hist;   // history field of the F1 packet
   logic [GhistW-1:0]       dir_rb_hist;   // history field of a resumed packet
   logic [GhistW-1:0]       dir_chase_hist;  // history field of a chased packet
-
-  elm_btb #(
-      .Cfg(Cfg)
-  ) u_btb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_valid_i(fire),
-      .lookup_pc_i   (fire_pc),
-      .hit_o         (btb_hit),
-      .offset_o      (btb_offset),
-      .cf_o          (btb_cf),
-      .target_o      (btb_target),
-      .train_valid_i (btb_train),
-      .train_pc_i    (btb_train_pc),
-      .train_cf_i    (btb_train_cf),
-      .train_target_i(btb_train_target)
-  );
-
   // ---------------------------------------------------------------------------------------------
-  // F1: prediction of the packet requested in the previous cycle
+  // BTB and F1 (elm_fe_f1): prediction of the packet requested in the previous cycle
   // ---------------------------------------------------------------------------------------------
-  logic              f1_valid_q;
-  elm_pc_t           f1_pc_q;
-  elm_fe_kind_e      f1_kind_q;
-  logic [GhistW-1:0] f1_ghist_q;
-  logic [RbIdxW-1:0] f1_rb_idx_q;   // entry to fill (bubble)
-  elm_pc_t           ras_top;
-  logic [RasPtrW-1:0] ras_ptr;
-  logic              rb_alloc_ok;
-  logic [RbIdxW-1:0] rb_alloc_idx;
-  logic              rb_alloc;      // fall-through entry of the F1 taken branch
-  logic              rb_alloc_bub;  // ... filled by the bubble packet (branch in parcel 7)
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire) begin
-      f1_pc_q     <= fire_pc;
-      f1_kind_q   <= fire_pf ? KindTarget :
-                     fire_bubble ? (rb_alloc_bub ? KindBubble : KindDrop) :
-                     (fire_drop ? KindDrop : KindPredict);
-      f1_ghist_q  <= lookup_ghist;
-      f1_rb_idx_q <= fire_pf ? pf_idx : rb_alloc_idx;
-    end
-  end
-
-  // Prediction select: the taken BTB hit with the lowest end parcel, and the packet's history
-  // contribution (BTB-known conditional branches up to the taken instruction; F3 finds the
-  // branches without a BTB entry, corrects the history and trains the BTB).
+  logic                    f1_valid_q;
+  elm_pc_t                 f1_pc_q;
+  elm_fe_kind_e            f1_kind_q;
+  logic [GhistW-1:0]       f1_ghist_q;
+  logic [RbIdxW-1:0]       f1_rb_idx_q;   // entry to fill (bubble)
+  elm_pc_t                 ras_top;
+  logic [RasPtrW-1:0]      ras_ptr;
+  logic                    rb_alloc_ok;
+  logic [RbIdxW-1:0]       rb_alloc_idx;
+  logic                    rb_alloc;      // fall-through entry of the F1 taken branch
+  logic                    f1_predict;    // normally predicted packet in F1
   logic                    f1_taken;
+  logic                    f1_pred_taken; // ... of a normally predicted packet
   elm_parcel_idx_t         f1_end;
-  elm_cf_e                 f1_cf;
   logic [FetchParcels-1:0] f1_br_mask;
-  logic [NbrW-1:0]         f1_n_nt;   // all of them: the packet predicted not taken
-  logic [NbrW-1:0]         f1_n;      // up to and including the taken instruction
-  logic                    f1_t_br;   // the taken instruction is a conditional branch
+  logic [NbrW-1:0]         f1_n;          // up to and including the taken instruction
+  logic                    f1_t_br;       // the taken instruction is a conditional branch
+  logic [NbrW-1:0]         f1_fwd_n;      // forwarded to the lookup history of this cycle
+  logic                    f1_fwd_t_br;
 
-  elm_f1_predict #(
+  elm_fe_f1 #(
       .Cfg(Cfg)
-  ) u_f1_predict (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .first_i     (f1_pc_q[3:1]),
-      .btb_hit_i   (btb_hit),
-      .btb_offset_i(btb_offset),
-      .btb_cf_i    (btb_cf),
-      .btb_target_i(btb_target),
-      .ctr_taken_i (f1_ctr_taken),
-      .ras_top_i   (ras_top),
-      .taken_o     (f1_taken),
-      .end_o       (f1_end),
-      .cf_o        (f1_cf),
-      .target_o    (f1_target),
-      .br_mask_o   (f1_br_mask),
-      .n_nt_o      (f1_n_nt),
-      .n_o         (f1_n),
-      .t_br_o      (f1_t_br)
+  ) u_fe_f1 (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .kill_i           (kill_fe),
+      .fire_i           (fire),
+      .fire_pc_i        (fire_pc),
+      .fire_pf_i        (fire_pf),
+      .fire_bubble_i    (fire_bubble),
+      .fire_drop_i      (fire_drop),
+      .lookup_ghist_i   (lookup_ghist),
+      .nfp_used_i       (nfp_used),
+      .pf_idx_i         (pf_idx),
+      .br_valid_i       (br_update_i.valid && !flush_i.valid),
+      .br_taken_i       (br_update_i.taken),
+      .br_mispredict_i  (br_update_i.mispredict),
+      .br_cf_i          (br_update_i.cf),
+      .br_target_i      (br_update_i.target),
+      .br_end_pc_i      (br_end_pc),
+      .f3_train_i       (f3_predict && scan.train_valid),
+      .f3_train_pc_i    (scan.train_pc),
+      .f3_train_cf_i    (scan.train_cf),
+      .f3_train_target_i(scan.train_target),
+      .ctr_taken_i      (f1_ctr_taken),
+      .ras_top_i        (ras_top),
+      .rb_alloc_ok_i    (rb_alloc_ok),
+      .rb_alloc_idx_i   (rb_alloc_idx),
+      .f1_valid_o       (f1_valid_q),
+      .f1_pc_o          (f1_pc_q),
+      .f1_kind_o        (f1_kind_q),
+      .f1_ghist_o       (f1_ghist_q),
+      .f1_rb_idx_o      (f1_rb_idx_q),
+      .nfp_hit_o        (nfp_hit),
+      .nfp_target_o     (nfp_target),
+      .btb_hit_o        (btb_hit),
+      .btb_offset_o     (btb_offset),
+      .btb_cf_o         (btb_cf),
+      .btb_target_o     (btb_target),
+      .predict_o        (f1_predict),
+      .taken_o          (f1_taken),
+      .pred_taken_o     (f1_pred_taken),
+      .redirect_o       (f1_redirect),
+      .redirect_pc_o    (f1_redirect_pc),
+      .end_o            (f1_end),
+      .target_o         (f1_target),
+      .br_mask_o        (f1_br_mask),
+      .n_o              (f1_n),
+      .t_br_o           (f1_t_br),
+      .fwd_n_o          (f1_fwd_n),
+      .fwd_t_br_o       (f1_fwd_t_br),
+      .rb_alloc_o       (rb_alloc)
   );
-
-  logic f1_predict;
-
-  assign f1_predict = f1_valid_q && !kill_fe && (f1_kind_q == KindPredict);
-
-  // Lookup history of the request of this cycle. The packet in F1 is included: a request
-  // accepted next to an F1 taken prediction is the bubble, whose directions are not used, so
-  // only the not-taken count is forwarded (BTB hits only, no gshare direction in the path).
-  always_comb begin
-    if (flush_i.valid) begin
-      lookup_ghist = '0;
-    end else if (br_mispredict) begin
-      lookup_ghist = ghist_resumed;
-    end else if (chase_go) begin
-      lookup_ghist = ghist_chased;
-    end else if (f1_predict) begin
-      lookup_ghist = ghist_q << f1_n_nt;
-    end else begin
-      lookup_ghist = ghist_q;
-    end
-  end
-  assign f1_redirect = f1_predict && f1_taken;
-  // A resume-buffer entry for a taken conditional branch: its fall-through is the rest of its
-  // own packet (filled in F3 from the branch's packet) or, for a branch in the last parcel,
-  // the next packet (filled by the bubble request, which must be accepted in this cycle).
-  assign rb_alloc     = f1_redirect && (f1_cf == CfBranch) && rb_alloc_ok &&
-      ((f1_end != LastParcel) || fire_bubble);
-  assign rb_alloc_bub = rb_alloc && (f1_end == LastParcel);
 
   // Target prefetch of a weakly not-taken branch of the F1 packet, or its fill from a packet
   // captured from the fetch stream
@@ -411,7 +358,7 @@ module elm_frontend
       .f1_hist_i     (dir_f1_hist),
       .f1_ctr_taken_i(f1_ctr_taken),
       .f1_br_mask_i  (f1_br_mask),
-      .f1_taken_i    (f1_redirect),
+      .f1_taken_i    (f1_pred_taken),
       .f1_end_i      (f1_end),
       .f1_target_i   (f1_target),
       .f1_rb_idx_i   (f1_rb_idx_q),
@@ -470,8 +417,9 @@ module elm_frontend
       .cap_data_o    (cap_f3_data)
   );
 
-  // Restart chase. A step needs room for its packet and the request behind it, no instruction
-  // straddling in and fetch running; the restart of a mispredict whose F0 guess is corrected is
+  // Restart chase. A step needs room for its packet and the request behind it and fetch
+  // running (a slot is keyed by address and straddle state, so the chase passes a packet into
+  // which an instruction straddles); the restart of a mispredict whose F0 guess is corrected is
   // not chased. The direction predictor's history takes the chased packet's bits. Off with TAGE:
   // its branches in chased packets have no prediction record, and the chase made the Sv39
   // kernel slower (see the TAGE chapter).
@@ -480,7 +428,7 @@ module elm_frontend
   elm_rb_data_t chase_data;
   logic         chase_ok;
 
-  assign chase_ok = !straddle_q && !halt_q && !f3_redir_q && !fetch_stop_i && !bp_busy &&
+  assign chase_ok = !halt_q && !f3_redir_q && !fetch_stop_i && !bp_busy &&
       (32'(fq_count) + 2 <= FqEntries);
 
   elm_rb_capture #(
@@ -495,11 +443,15 @@ module elm_frontend
       .look_data_o     (cap_data),
       .watch_i         (cap_watch),
       .watch_pc_i      (pf_pc),
-      .f3_valid_i      (f3_predict && !straddle_q && !f3_fault),
+      .f3_valid_i      (f3_predict && !f3_fault),
       .f3_pc_i         (f3_meta.pc),
+      .f3_sin_i        (straddle_q),
       .f3_data_i       (cap_f3_data),
       .chase_start_i   (br_mispredict && !br_fix),
       .chase_start_pc_i(rs_hit ? rs_pc : br_update_i.target),
+      .chase_start_sin_i(rs_hit && rb_hit_data.straddle),
+      .chase_br_end_i  (br_end_pc),
+      .chase_br_taken_i(br_update_i.taken),
       .chase_stop_i    (kill_all),
       .chase_ok_i      (chase_ok),
       .chase_go_o      (chase_go),
@@ -520,7 +472,6 @@ module elm_frontend
     chase_pkt.fe_state.ras_top = ras_top;
   end
 
-  assign ghist_chased = (ghist_q << chase_data.n_br) | GhistW'(chase_data.taken_is_br);
 
   // Packet of a resume-buffer hit: front-end state after the restore
   elm_fe_packet_t rb_pkt;
@@ -538,23 +489,50 @@ module elm_frontend
     end
   end
 
-  // Speculative history: restored on a flush or mispredict, repaired on an F3 correction (the
-  // younger packets are dropped), else advanced by the F1 prediction.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ghist_q <= '0;
-    end else if (flush_i.valid) begin
-      ghist_q <= '0;
-    end else if (br_mispredict) begin
-      ghist_q <= ghist_resumed;
-    end else if (f3_predict && scan.redirect) begin
-      ghist_q <= f3_ghist_fix;
-    end else if (chase_go) begin
-      ghist_q <= ghist_chased;
-    end else if (f1_predict) begin
-      ghist_q <= (ghist_q << f1_n) | GhistW'(f1_t_br);
-    end
-  end
+  // Speculative history (restored on a flush or mispredict, repaired on an F3 correction,
+  // else advanced by a chased packet or the F1 prediction), the lookup history, the F3 carry
+  // state and the last resolved indirect target
+  elm_fe_spec u_fe_spec (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush_i.valid),
+      .mispredict_i        (br_mispredict),
+      .ghist_resumed_i     (ghist_resumed),
+      .rb_hit_i            (rb_hit),
+      .rb_straddle_i       (rb_hit_data.straddle),
+      .rb_fault_i          (rb_hit_data.pkt.fault),
+      .rb_last_parcel_i    (rb_hit_data.last_parcel),
+      .br_fix_i            (br_fix),
+      .br_fix_pc_i         (br_fix_pc),
+      .ind_resolve_i       (br_update_i.valid && !flush_i.valid &&
+                            ((br_update_i.cf == CfJalr) || (br_update_i.cf == CfCallInd))),
+      .ind_resolve_target_i(br_update_i.target),
+      .chase_i             (chase_go),
+      .chase_n_br_i        (chase_data.n_br),
+      .chase_t_br_i        (chase_data.taken_is_br),
+      .chase_straddle_i    (chase_data.straddle),
+      .chase_last_parcel_i (chase_data.last_parcel),
+      .f1_predict_i        (f1_predict),
+      .f1_fwd_n_i          (f1_fwd_n),
+      .f1_fwd_t_br_i       (f1_fwd_t_br),
+      .f1_n_i              (f1_n),
+      .f1_t_br_i           (f1_t_br),
+      .f3_predict_i        (f3_predict),
+      .f3_redirect_i       (scan.redirect),
+      .f3_redirect_pc_i    (scan.redirect_pc),
+      .f3_ghist_fix_i      (f3_ghist_fix),
+      .f3_straddle_i       (scan.straddle),
+      .f3_fault_i          (scan.pkt.fault),
+      .f3_last_parcel_i    (scan.last_parcel),
+      .ghist_o             (ghist_q),
+      .lookup_ghist_o      (lookup_ghist),
+      .straddle_o          (straddle_q),
+      .last_parcel_o       (last_parcel_q),
+      .halt_o              (halt_q),
+      .f3_redir_o          (f3_redir_q),
+      .f3_redir_pc_o       (f3_redir_pc_q),
+      .ind_target_o        (ind_target_q)
+  );
 
   // Direction predictor. TAGE's own history follows the updates of ghist_q above (see the
   // TAGE chapter).
@@ -593,7 +571,8 @@ module elm_frontend
       .chase_hist_o    (dir_chase_hist),
       .f1_predict_i    (f1_predict),
       .f1_pc_i         (f1_pc_q),
-      .f1_n_nt_i       (f1_n_nt),
+      .f1_n_nt_i       (f1_fwd_n),
+      .f1_fwd_t_br_i   (f1_fwd_t_br),
       .f1_n_i          (f1_n),
       .f1_t_br_i       (f1_t_br),
       .ckpt_take_i     (ckpt_take_i),
@@ -601,54 +580,6 @@ module elm_frontend
       .train_ghist_i   (saved.ghist)
   );
 
-  // F3 state registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      straddle_q    <= 1'b0;
-      halt_q        <= 1'b0;
-      f3_redir_q    <= 1'b0;
-    end else begin
-      f3_redir_q <= (f3_predict && scan.redirect) || br_fix;
-      if (flush_i.valid) begin
-        straddle_q <= 1'b0;
-        halt_q     <= 1'b0;
-      end else if (br_mispredict) begin
-        straddle_q <= rb_hit && rb_hit_data.straddle;
-        halt_q     <= rb_hit && rb_hit_data.pkt.fault;
-      end else if (chase_go) begin
-        straddle_q <= chase_data.straddle;
-      end else if (f3_predict) begin
-        straddle_q <= scan.straddle;
-        halt_q     <= scan.pkt.fault;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (br_fix) begin
-      f3_redir_pc_q <= br_fix_pc;
-    end else if (f3_predict && scan.redirect) begin
-      f3_redir_pc_q <= scan.redirect_pc;
-    end
-    if (br_mispredict && rb_hit) begin
-      last_parcel_q <= rb_hit_data.last_parcel;
-    end else if (chase_go) begin
-      last_parcel_q <= chase_data.last_parcel;
-    end else if (f3_predict) begin
-      last_parcel_q <= scan.last_parcel;
-    end
-  end
-
-  // Target of the last indirect jump or call resolved: the F3 prediction of an indirect jump
-  // that has no BTB entry.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ind_target_q <= '0;
-    end else if (br_update_i.valid && !flush_i.valid &&
-                 ((br_update_i.cf == CfJalr) || (br_update_i.cf == CfCallInd))) begin
-      ind_target_q <= br_update_i.target;
-    end
-  end
 
   elm_ras #(
       .Cfg(Cfg)
