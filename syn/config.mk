@@ -67,6 +67,18 @@ else
     elm_pkg::elm_complete_ports($(ELM_CFG_PARAM))+elm_pkg::FpCompletePorts+1
   ELM_UNIT_PARAMS_elm_mmu := DcaClient elm_pkg::DcaPortMmu
   export VERILOG_TOP_PARAMS = Cfg $(ELM_CFG_PARAM) $(ELM_UNIT_PARAMS_$(TOP))
+  # A layout block below unit TOP (syn/syn.mk synth-block-<block>; the blocks of the
+  # block-by-block layout, doc/physical.rst): ELM_BLOCK names it and its flow folder. The flow
+  # runs twice there: with ELM_BLOCK_STEP = extract it elaborates the unit (DESIGN_NAME = TOP)
+  # and keeps the block's module (syn/block_extract.tcl, from the plan ELM_BLOCK_PLAN); then
+  # synthesis and layout run on that module with DESIGN_NAME = ELM_BLOCK.
+  ifneq ($(ELM_BLOCK),)
+    export DESIGN_NICKNAME = $(ELM_BLOCK)
+    export SYNTH_CANONICALIZE_TCL = $(ELM_ROOT)/syn/block_extract.tcl
+    ifneq ($(ELM_BLOCK_STEP),extract)
+      export DESIGN_NAME = $(ELM_BLOCK)
+    endif
+  endif
 endif
 
 # RAMs over 4,096 bits become fakeram macros (elm_ram_1p, elm_ram_1r1w).
@@ -121,3 +133,12 @@ export CORE_UTILIZATION  ?= $(or $(ELM_UTIL_$(TOP)),40)
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 export TNS_END_PERCENT   ?= 100
+# Run-time settings of the layout of a block with slack (ELM_PNR_FAST = 1, set by syn/syn.mk
+# from the block table: post-synthesis slack after repair_design at least PNR_FAST_SLACK):
+# global placement without timing-driven passes, timing repair of the worst 5 % of violating
+# end points and no last-gasp repair. Every sign-off check of the block is unchanged.
+ifeq ($(ELM_PNR_FAST),1)
+  export GPL_TIMING_DRIVEN = 0
+  export TNS_END_PERCENT   = 5
+  export SKIP_LAST_GASP    = 1
+endif

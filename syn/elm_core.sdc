@@ -50,7 +50,14 @@ proc elm_ports_except {all drop} {
   return $kept
 }
 
-create_clock -name clk_core -period $clk_period [get_ports clk_i]
+# A layout block without a clock port (a combinational sub-module of a unit) times its ports
+# against the same clock, a virtual one.
+set clk_ports [get_ports -quiet clk_i]
+if {[llength $clk_ports] > 0} {
+  create_clock -name clk_core -period $clk_period $clk_ports
+} else {
+  create_clock -name clk_core -period $clk_period
+}
 
 # Ports timed against the reference clock (core tops only).
 set ref_inputs [elm_ports {fault_*_ack_i safe_state_gnt_i}]
@@ -75,7 +82,7 @@ if {$has_ref_clock} {
 # unit): a fifth of the period outside.
 set reset_ports [elm_ports {rst_ni}]
 set core_inputs [elm_ports_except [all_inputs] \
-    [concat [get_ports clk_i] $ref_clock_ports $reset_ports $ref_inputs]]
+    [concat $clk_ports $ref_clock_ports $reset_ports $ref_inputs]]
 set core_outputs [elm_ports_except [all_outputs] $ref_outputs]
 if {[llength $core_inputs] > 0} {
   set_input_delay $core_io_delay -clock clk_core $core_inputs

@@ -1,19 +1,30 @@
 #!/usr/bin/env python3
-"""Layout figures of the units laid out by syn/syn.mk (pnr-unit-<unit>), one table row each.
+"""Layout results of the blocks of syn/syn.mk (pnr-block-<block>), one line each.
 
-pnr_report.py BUILD CFG UNIT...   prints one reStructuredText table row per unit: setup and hold
-                                  worst slack at the slow (WC) and fast (BC) corner, router DRC
-                                  count, utilization and total power; a unit without a finished
-                                  layout is a row "not run" with the stage its flow reached.
+pnr_report.py --record RESULTS [--commit C] BUILD BLOCK...
+    For each block: the hash of its synthesized netlist (BUILD/<block>/mgmt/results/...
+    1_2_yosys.v) and, when the flow finished a layout of that netlist (6_final.odb not older
+    than the netlist), its figures: every net routed (OpenROAD design_is_routed on the final
+    database), router DRC count (violations listed in 5_route_drc.rpt), setup and hold worst
+    slack at the slow (WC) and fast (BC) corner (the final database re-timed per corner with
+    its SDC and extracted parasitics), utilization and total power (6_report.json of the
+    finish stage). The layout is clean when every net is routed, the DRC count is 0 and the
+    four slacks are >= 0. Each finished layout is recorded in the results table RESULTS (one
+    line per block and netlist hash, replaced when read again). A block without a finished
+    layout of its current netlist keeps the recorded result of that hash. Exit status 1 when a
+    block has no clean result of its current netlist.
+pnr_report.py --clean RESULTS BUILD BLOCK
+    Exit status 0 when RESULTS records a clean layout of the block's current netlist.
 
-Per-corner slacks: the flow's own reports give the worst over both corners only, so OpenROAD
-re-times the final database (6_final.odb, its SDC and the extracted 6_final.spef) once per
-corner (environment: ELM_WC_LIBS and ELM_BC_LIBS, the corners' Liberty files, and OPENROAD).
-DRC: violations listed in 5_route_drc.rpt. Utilization and power: the finish stage's metrics
-(6_report.json: finish__design__instance__utilization, finish__power__total). A missing
-report, a failed timing run or an unparsed value is an error, never a zero.
+Netlist hash: SHA-256 (first 12 hex digits) of the netlist with its attributes and comments
+removed (they hold source paths of the checkout it was synthesized in), so that the same
+netlist from another checkout has the same hash. Environment of --record: ELM_WC_LIBS and
+ELM_BC_LIBS (the corners' Liberty files), OPENROAD. A missing report, a failed timing run or an
+unparsed value is an error, never a zero or a pass.
 """
 
+import datetime
+import hashlib
 import json
 import os
 import re
@@ -28,11 +39,22 @@ foreach f {{{bc}}} {{ read_liberty -corner BC $f }}
 read_db {odb}
 read_sdc {sdc}
 set sta_recovery_removal_checks_enabled 0
-{spef}
+read_spef {spef}
+puts "ELM_ROUTED [design_is_routed]"
 foreach c {{WC BC}} {{
   puts "ELM_SLACK $c setup [format %.1f [sta::worst_slack -max -corner $c]]"
   puts "ELM_SLACK $c hold [format %.1f [sta::worst_slack -min -corner $c]]"
 }}
+"""
+
+COLUMNS = ("block", "netlist", "commit", "date", "wc_setup", "wc_hold", "bc_setup", "bc_hold",
+           "drc", "routed", "util", "power_mw", "result")
+HEADER = """# Layout results of the Management blocks (syn/syn.mk pnr-report, syn/pnr_report.py):
+# one line per block and netlist hash, written by the reader from the block's finished layout.
+# netlist: hash of the synthesized netlist without attributes; commit: the tree laid out;
+# date: UTC end of the layout; slacks in ps (WC slow, BC fast corner, after routing); drc:
+# router violations; routed: every net routed (1); util: %; power: total, mW; result: clean
+# when routed, DRC 0 and every slack >= 0.
 """
 
 
@@ -41,20 +63,39 @@ def fail(msg):
     sys.exit(1)
 
 
+def dirs(build, block):
+    base = os.path.join(build, block, "mgmt")
+    sub = os.path.join("asap7", block, "mgmt")
+    return (os.path.join(base, "results", sub), os.path.join(base, "reports", sub),
+            os.path.join(base, "logs", sub))
+
+
+def netlist_hash(results):
+    path = os.path.join(results, "1_2_yosys.v")
+    if not os.path.exists(path):
+        fail(f"missing {path} (the block is not synthesized)")
+    with open(path, encoding="utf-8") as fh:
+        text = fh.read()
+    text = re.sub(r"\(\*.*?\*\)", "", text, flags=re.S)
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    lines = [" ".join(line.split()) for line in text.splitlines()]
+    body = "\n".join(line for line in lines if line)
+    return hashlib.sha256(body.encode()).hexdigest()[:12]
+
+
 def corner_slacks(results):
-    """{(corner, check): slack in ps} of the final database, re-timed per corner."""
+    """({(corner, check): slack in ps}, routed) of the final database, re-timed per corner."""
     odb = os.path.join(results, "6_final.odb")
     sdc = os.path.join(results, "6_final.sdc")
     spef = os.path.join(results, "6_final.spef")
-    for path in (odb, sdc):
+    for path in (odb, sdc, spef):
         if not os.path.exists(path):
             fail(f"missing {path}")
     libs = {c: os.environ.get(f"ELM_{c}_LIBS", "").split() for c in ("WC", "BC")}
     if not libs["WC"] or not libs["BC"]:
         fail("ELM_WC_LIBS and ELM_BC_LIBS must name the corners' Liberty files")
-    spef_cmd = f"read_spef {spef}" if os.path.exists(spef) else ""
     tcl = TCL.format(wc=" ".join(libs["WC"]), bc=" ".join(libs["BC"]), odb=odb, sdc=sdc,
-                     spef=spef_cmd)
+                     spef=spef)
     with tempfile.NamedTemporaryFile("w", suffix=".tcl", delete=False) as fh:
         fh.write(tcl)
         script = fh.name
@@ -64,14 +105,17 @@ def corner_slacks(results):
                              check=False)
     finally:
         os.unlink(script)
-    out = {}
+    out, routed = {}, None
     for line in run.stdout.splitlines():
         m = re.match(r"^ELM_SLACK (WC|BC) (setup|hold) (-?[\d.]+)$", line.strip())
         if m:
             out[(m.group(1), m.group(2))] = float(m.group(3))
-    if run.returncode != 0 or len(out) != 4:
+        m = re.match(r"^ELM_ROUTED ([01])$", line.strip())
+        if m:
+            routed = int(m.group(1))
+    if run.returncode != 0 or len(out) != 4 or routed is None:
         fail(f"timing of {odb} did not finish:\n{run.stdout[-2000:]}{run.stderr[-2000:]}")
-    return out, ("with" if spef_cmd else "without") + " extracted parasitics"
+    return out, routed
 
 
 def drc_count(reports):
@@ -94,32 +138,101 @@ def metric(logs, key):
 
 
 def reached(logs):
-    """Last flow stage with a log, for a unit whose layout did not finish."""
+    """Last flow stage with a log, for a block whose layout did not finish."""
     if not os.path.isdir(logs):
         return "no layout run"
-    stages = sorted(f for f in os.listdir(logs) if re.match(r"^\d_\d?_?.*\.log$", f))
-    return "stopped after " + stages[-1][:-4] if stages else "no layout log"
+    stages = sorted(f for f in os.listdir(logs) if re.match(r"^[2-6]_\d?_?.*\.log$", f))
+    return "stopped after " + stages[-1][:-4] if stages else "no layout run"
+
+
+def read_results(path):
+    rows = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as fh:
+            for line in fh:
+                if line.startswith("#") or not line.strip():
+                    continue
+                f = line.split()
+                if len(f) != len(COLUMNS):
+                    fail(f"unparsed line in {path}: {line.strip()}")
+                rows[(f[0], f[1])] = dict(zip(COLUMNS, f))
+    return rows
+
+
+def write_results(path, rows):
+    with open(path, "w", encoding="utf-8") as fh:
+        fh.write(HEADER)
+        for key in sorted(rows):
+            fh.write("  ".join(rows[key][c] for c in COLUMNS) + "\n")
+
+
+def read_layout(build, block, commit):
+    """The result row of the block's finished layout of its current netlist, or None."""
+    results, reports, logs = dirs(build, block)
+    odb = os.path.join(results, "6_final.odb")
+    netlist = os.path.join(results, "1_2_yosys.v")
+    if not os.path.exists(odb) or os.path.getmtime(odb) < os.path.getmtime(netlist):
+        return None
+    slack, routed = corner_slacks(results)
+    drc = drc_count(reports)
+    util = 100.0 * metric(logs, "finish__design__instance__utilization")
+    power = 1000.0 * metric(logs, "finish__power__total")
+    clean = routed == 1 and drc == 0 and min(slack.values()) >= 0.0
+    date = datetime.datetime.fromtimestamp(os.path.getmtime(odb), datetime.timezone.utc)
+    return {"block": block, "netlist": netlist_hash(results), "commit": commit or "unknown",
+            "date": date.strftime("%Y-%m-%dT%H:%MZ"),
+            "wc_setup": f"{slack[('WC', 'setup')]:.1f}", "wc_hold": f"{slack[('WC', 'hold')]:.1f}",
+            "bc_setup": f"{slack[('BC', 'setup')]:.1f}", "bc_hold": f"{slack[('BC', 'hold')]:.1f}",
+            "drc": str(drc), "routed": str(routed), "util": f"{util:.1f}",
+            "power_mw": f"{power:.3f}", "result": "clean" if clean else "failed"}
 
 
 def main(argv):
-    if len(argv) < 4:
-        fail("usage: pnr_report.py BUILD CFG UNIT...")
-    build, cfg, units = argv[1], argv[2], argv[3:]
-    for unit in units:
-        base = os.path.join(build, unit, cfg)
-        sub = os.path.join("asap7", unit, cfg)
-        results = os.path.join(base, "results", sub)
-        reports = os.path.join(base, "reports", sub)
-        logs = os.path.join(base, "logs", sub)
-        if not os.path.exists(os.path.join(results, "6_final.odb")):
-            print(f"{unit:<14}  not run ({reached(logs)})")
+    args = argv[1:]
+    if len(args) == 4 and args[0] == "--clean":
+        path, build, block = args[1:]
+        row = read_results(path).get((block, netlist_hash(dirs(build, block)[0])))
+        sys.exit(0 if row and row["result"] == "clean" else 1)
+    if len(args) < 3 or args[0] != "--record":
+        fail("usage: pnr_report.py --record RESULTS [--commit C] BUILD BLOCK... | "
+             "--clean RESULTS BUILD BLOCK")
+    path, args = args[1], args[2:]
+    commit = ""
+    if args and args[0] == "--commit":
+        commit, args = args[1], args[2:]
+    if len(args) < 2:
+        fail("no blocks given")
+    build, blocks = args[0], args[1:]
+    rows = read_results(path)
+    missing = []
+    fmt = "{:<34} {:<12} {:>8} {:>7} {:>8} {:>7} {:>5} {:>6} {:>5} {:>8}  {}"
+    print(fmt.format("block", "netlist", "WC setup", "WC hold", "BC setup", "BC hold", "DRC",
+                     "routed", "util", "power mW", "result"))
+    for block in blocks:
+        results, _, logs = dirs(build, block)
+        digest = netlist_hash(results)
+        row = read_layout(build, block, commit)
+        if row is not None:
+            rows[(block, digest)] = row
+            write_results(path, rows)
+            source = "this build"
+        else:
+            row = rows.get((block, digest))
+            source = "recorded" if row else None
+        if row is None:
+            print(fmt.format(block, digest, *["-"] * 8, f"not run ({reached(logs)})"))
+            missing.append(block)
             continue
-        slack, par = corner_slacks(results)
-        util = metric(logs, "finish__design__instance__utilization")
-        power = metric(logs, "finish__power__total")
-        print(f"{unit:<14}  {slack[('WC', 'setup')]:>8.1f}  {slack[('WC', 'hold')]:>7.1f}  "
-              f"{slack[('BC', 'setup')]:>8.1f}  {slack[('BC', 'hold')]:>7.1f}  "
-              f"{drc_count(reports):>5}  {100.0 * util:>6.1f}  {1000.0 * power:>9.3f}  {par}")
+        print(fmt.format(block, digest, row["wc_setup"], row["wc_hold"], row["bc_setup"],
+                         row["bc_hold"], row["drc"], row["routed"], row["util"],
+                         row["power_mw"], f"{row['result']} ({source}, {row['commit']}, "
+                         f"{row['date']})"))
+        if row["result"] != "clean":
+            missing.append(block)
+    if missing:
+        fail(f"{len(missing)} of {len(blocks)} blocks without a clean layout of their "
+             f"netlist: {' '.join(missing)}")
+    print(f"PASS pnr_report: {len(blocks)} blocks, every one with a clean layout of its netlist")
 
 
 if __name__ == "__main__":

@@ -34,11 +34,16 @@ set tag $::env(ELM_STA_TAG)
 set regs [all_registers]
 set ins [all_inputs -no_clocks]
 set outs [all_outputs]
-group_path -name reg2reg -from $regs -to $regs
-group_path -name in2reg -from $ins -to $regs
-group_path -name reg2out -from $regs -to $outs
-group_path -name in2out -from $ins -to $outs
-set groups {reg2reg in2reg reg2out in2out clk_core}
+# (a group only where both ends exist: a combinational layout block has no registers)
+set groups {}
+foreach {name from to} [list reg2reg $regs $regs in2reg $ins $regs reg2out $regs $outs \
+    in2out $ins $outs] {
+  if {[llength $from] > 0 && [llength $to] > 0} {
+    group_path -name $name -from $from -to $to
+    lappend groups $name
+  }
+}
+lappend groups clk_core
 
 # Five worst setup paths, one per end point, all path groups together.
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
@@ -46,9 +51,15 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
     > $out/${tag}_paths.rpt
 
 # The five worst register to register paths, one per end point.
-report_checks -path_delay max -path_group reg2reg -group_path_count 5 -endpoint_path_count 1 \
-    -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1 \
-    > $out/${tag}_reg2reg.rpt
+if {[lsearch -exact $groups reg2reg] >= 0} {
+  report_checks -path_delay max -path_group reg2reg -group_path_count 5 -endpoint_path_count 1 \
+      -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -digits 1 \
+      > $out/${tag}_reg2reg.rpt
+} else {
+  set fh [open $out/${tag}_reg2reg.rpt w]
+  puts $fh "no register to register path: the top has no registers"
+  close $fh
+}
 
 # The worst path of each path group (macro pins and reference-clock paths stay in the clock
 # groups).

@@ -55,7 +55,8 @@
 
 SYN_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_ROOT    := $(abspath $(SYN_DIR)/..)
-SYN_BUILD   ?= $(SYN_ROOT)/build/syn
+# (under BUILD when the repository Makefile passes one)
+SYN_BUILD   ?= $(if $(BUILD),$(abspath $(BUILD))/syn,$(SYN_ROOT)/build/syn)
 NUM_CORES   ?= 4
 TOP         ?= elm_core_mgmt
 # A core top carries its configuration in its name.
@@ -121,8 +122,8 @@ define syn_one
 
 endef
 
-.PHONY: synth synth-units synth-core-units stitch-core synth-lockstep pnr pnr-core pnr-units \
-  pnr-report
+.PHONY: synth synth-units synth-core-units stitch-core synth-lockstep pnr pnr-core pnr-blocks \
+  synth-block-run pnr-layouts pnr-report
 
 synth:
 	$(call syn_one,$(TOP),$(CFG))
@@ -255,9 +256,34 @@ synth-lockstep:
 	@cat $(LS_BUILD)/lockstep_rep_summary.rpt
 # ---- (end of the split-lock block) ----
 
-# Layout of the Management configuration: whole core or unit by unit, by cell count. The
-# count is the sum of the unit netlists (synth-units), so the whole core is synthesized only
-# when it is small enough to be laid out in one piece.
+# ---- Layout of the Management configuration, whole or block by block ----
+# The core is laid out whole when its units add up to at most PNR_MAX_CELLS cells (the sum of
+# the synth-units netlists), otherwise block by block: the blocks of syn/pnr_blocks.py (a unit
+# of at most PNR_MAX_CELLS cells; a larger unit as its sub-modules, one block per module, and
+# its glue), each synthesized by the flow from the same config and SDC and laid out unless the
+# results table records a clean layout of its current netlist; then the reader checks every
+# block (syn/pnr_report.py).
+PNR_PLAN        = $(SYN_BUILD)/pnr_plan.txt
+PNR_TABLE       = $(SYN_BUILD)/pnr_blocks.txt
+PNR_RESULTS    ?= $(SYN_DIR)/pnr_results.txt
+# Commit of the layouts recorded by pnr-report
+PNR_COMMIT     ?= $(shell git -C $(SYN_ROOT) rev-parse --short HEAD 2>/dev/null)
+# Command put before every layout run (for a lock or a job slot; empty: none)
+PNR_WRAP       ?=
+# Blocks of the table laid out or read (default: all); post-synthesis slack for ELM_PNR_FAST
+PNR_BLOCKS     ?=
+PNR_FAST_SLACK ?= 600
+export PNR_FAST_SLACK
+
+# Field of a block's line in the block table: $(call pnr_field,<block>,<column>) (shell)
+pnr_field = awk '$$1 == "$(1)" { print $$$(2) }' $(PNR_TABLE)
+# Unit of a block of the plan (shell)
+pnr_unit = awk '$$1 == "$(1)" { print $$2 }' $(PNR_PLAN)
+# The flow for block <block> below unit <unit>: $(call blk_orfs,<block>,<unit>)
+blk_orfs = $(call syn_orfs,$(2),mgmt) WORK_HOME=$(SYN_BUILD)/$(1)/mgmt ELM_BLOCK=$(1) \
+  ELM_BLOCK_PLAN=$(PNR_PLAN)
+blk_results = $(SYN_BUILD)/$(1)/mgmt/results/asap7/$(1)/mgmt
+
 pnr:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth-units CFG=mgmt
 	@cells=0; for u in $(SYN_UNITS); do \
@@ -268,21 +294,97 @@ pnr:
 	if [ $$cells -le $(PNR_MAX_CELLS) ]; then \
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-core; \
 	else \
-	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-units; \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-blocks && \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-layouts; \
+	  rc=$$?; $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-report || exit 1; \
+	  exit $$rc; \
 	fi
 
 pnr-core:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth TOP=elm_core_mgmt CFG=mgmt
 	$(call syn_orfs,elm_core_mgmt,mgmt) finish
 
-# One unit after the other (a layout takes NUM_CORES cores).
-pnr-units:
-	@fail=0; for u in $(SYN_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-unit-$$u || fail=1; \
+# The block table from the unit netlists of synth-units: plan the blocks, synthesize those
+# without a netlist (SYN_JOBS at a time), plan again (a sub-module over the limit is split),
+# until every block has a netlist; then the table, compared with the committed one.
+pnr-blocks:
+	@for round in 1 2 3 4; do \
+	  todo=$$($(PYTHON) $(SYN_DIR)/pnr_blocks.py plan $(SYN_BUILD) $(PNR_MAX_CELLS) \
+	    $(SYN_UNITS)) || exit 1; \
+	  [ -z "$$todo" ] && break; \
+	  echo "== blocks to synthesize: $$todo"; \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk -k -j$(SYN_JOBS) \
+	    $$(for b in $$todo; do echo synth-block-$$b; done) || exit 1; \
+	done
+	@$(PYTHON) $(SYN_DIR)/pnr_blocks.py table $(SYN_BUILD) $(PNR_MAX_CELLS) $(SYN_UNITS) \
+	  > $(PNR_TABLE); rc=$$?; cat $(PNR_TABLE); \
+	if cmp -s $(PNR_TABLE) $(SYN_DIR)/pnr_blocks.txt; then \
+	  echo "block table: as committed (syn/pnr_blocks.txt)"; \
+	else echo "block table: differs from syn/pnr_blocks.txt (netlists changed)"; fi; exit $$rc
+
+# Synthesis and post-synthesis timing of one block below a unit (a line of the plan): the flow
+# elaborates the unit and keeps the block's module (ELM_BLOCK_STEP=extract), then synthesizes
+# it; timing as for synth.
+synth-block-%:
+	@unit=$$($(call pnr_unit,$*)); [ -n "$$unit" ] || { echo "FAIL no plan line for $*"; exit 1; }; \
+	mkdir -p $(SYN_BUILD)/$*/mgmt; log=$(SYN_BUILD)/$*.mgmt.synth.log; \
+	echo "== synth block $* of $$unit, log in $$log"; \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk synth-block-run BLOCK=$* UNIT=$$unit \
+	  > $$log 2>&1 || { echo "FAIL synth block $*"; tail -20 $$log; exit 1; }; \
+	echo "PASS synth block $*"
+
+synth-block-run:
+	rm -f $(call blk_results,$(BLOCK))/1_*
+	$(call blk_orfs,$(BLOCK),$(UNIT)) ELM_BLOCK_STEP=extract \
+	  $(call blk_results,$(BLOCK))/1_1_yosys_canonicalize.rtlil
+	$(call blk_orfs,$(BLOCK),$(UNIT)) synth
+	cp $(SYN_BUILD)/$(BLOCK)/mgmt/reports/asap7/$(BLOCK)/mgmt/synth_stat.txt \
+	  $(SYN_BUILD)/$(BLOCK)/mgmt/synth_stat.txt
+	libs="$$($(call blk_orfs,$(BLOCK),$(UNIT)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	out=$(SYN_BUILD)/$(BLOCK)/mgmt; \
+	ELM_STA_LIBS="$$libs" ELM_STA_NETLIST=$(call blk_results,$(BLOCK))/1_2_yosys.v \
+	  ELM_STA_TOP=$(BLOCK) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out ELM_STA_TAG=sta_wc \
+	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc.log 2>&1 || \
+	  { tail -20 $$out/sta_wc.log; exit 1; }; \
+	ELM_STA_LIBS="$$libs" ELM_STA_ODB=$(call blk_results,$(BLOCK))/1_synth.odb \
+	  ELM_STA_TOP=$(BLOCK) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out \
+	  ELM_STA_TAG=sta_wc_rep $(OPENROAD) -threads 1 -no_init -no_splash -exit \
+	  $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc_rep.log 2>&1 || \
+	  { tail -20 $$out/sta_wc_rep.log; exit 1; }
+	cat $(SYN_BUILD)/$(BLOCK)/mgmt/sta_wc_rep_summary.rpt
+
+# Layout of every block of the table (or of PNR_BLOCKS) without a clean result of its current
+# netlist in the results table, smallest first, one after the other.
+pnr-layouts:
+	@test -s $(PNR_TABLE) || { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
+	@fail=0; for b in $$(awk '$$4 ~ /^[0-9,]+$$/ { c = $$4; gsub(",", "", c); print c, $$1 }' \
+	    $(PNR_TABLE) | sort -n | awk '{ print $$2 }'); do \
+	  case " $(or $(PNR_BLOCKS),$$b) " in *" $$b "*) ;; *) continue;; esac; \
+	  if $(PYTHON) $(SYN_DIR)/pnr_report.py --clean $(PNR_RESULTS) $(SYN_BUILD) $$b; then \
+	    echo "== $$b: clean layout of this netlist recorded, not laid out again"; continue; \
+	  fi; \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-block-$$b || fail=1; \
 	done; exit $$fail
 
-# Full flow of one unit of the Management configuration; final reports in
-# build/syn/<unit>/mgmt/reports/asap7/<unit>/mgmt/ (6_finish.rpt, 6_report.json).
+# Layout of one block of the table (a unit block in the unit's synth-units folder).
+pnr-block-%:
+	@test -s $(PNR_TABLE) || { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
+	@unit=$$($(call pnr_field,$*,2)); util=$$($(call pnr_field,$*,7)); \
+	fast=$$($(call pnr_field,$*,8)); [ -n "$$unit" ] || { echo "FAIL $* is not a block"; exit 1; }; \
+	log=$(SYN_BUILD)/$*.mgmt.pnr.log; \
+	echo "== pnr block $* (unit $$unit, utilization $$util %, fast $$fast), log in $$log"; \
+	if [ "$$unit" = "$*" ]; then \
+	  $(PNR_WRAP) $(call syn_orfs,$*,mgmt) CORE_UTILIZATION=$$util ELM_PNR_FAST=$$fast finish \
+	    > $$log 2>&1; \
+	else \
+	  $(PNR_WRAP) $(call blk_orfs,$*,$$unit) CORE_UTILIZATION=$$util ELM_PNR_FAST=$$fast finish \
+	    > $$log 2>&1; \
+	fi || { echo "FAIL pnr $*"; tail -20 $$log; exit 1; }; \
+	echo "PASS pnr $* (flow finished; make pnr-report reads it)"
+
+# Full flow of one unit of the Management configuration with the settings of syn/config.mk;
+# final reports in build/syn/<unit>/mgmt/reports/asap7/<unit>/mgmt/ (6_finish.rpt,
+# 6_report.json).
 pnr-unit-%:
 	@mkdir -p $(SYN_BUILD)
 	@echo "== pnr $* (mgmt), log in $(SYN_BUILD)/$*.mgmt.pnr.log"
@@ -290,13 +392,14 @@ pnr-unit-%:
 	  { echo "FAIL pnr $*"; tail -20 $(SYN_BUILD)/$*.mgmt.pnr.log; exit 1; }
 	@echo "PASS pnr $* (mgmt)"
 
-# Layout figures of the Management units (syn/pnr_report.py): setup and hold worst slack at
-# both corners, router DRC count, utilization and power; a unit without a finished layout is
-# listed as not run. make pnr-report [PNR_REPORT_UNITS=...]
-PNR_REPORT_UNITS ?= $(SYN_UNITS)
+# The reader: every block of the table (or PNR_BLOCKS) with its netlist hash and its layout
+# figures (syn/pnr_report.py); a finished layout of the current netlist is recorded in the
+# results table (PNR_RESULTS); fails for a block without a clean result of its netlist.
 pnr-report:
+	@test -s $(PNR_TABLE) || { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
 	@ELM_WC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-WC_LIB_FILES | \
 	  sed -n 's/^WC_LIB_FILES: //p')" \
 	ELM_BC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-BC_LIB_FILES | \
 	  sed -n 's/^BC_LIB_FILES: //p')" OPENROAD=$(OPENROAD) \
-	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD) mgmt $(PNR_REPORT_UNITS)
+	$(PYTHON) $(SYN_DIR)/pnr_report.py --record $(PNR_RESULTS) --commit "$(PNR_COMMIT)" \
+	  $(SYN_BUILD) $(or $(PNR_BLOCKS),$$(awk '$$4 ~ /^[0-9,]+$$/ { print $$1 }' $(PNR_TABLE)))
