@@ -11,9 +11,10 @@ pnr_blocks.py plan BUILD MAX UNIT...
     is one block; the rest of the unit is its glue block, with those instances cut out. A
     sub-module block over MAX cells (its own netlist) is split again the same way.
 pnr_blocks.py table BUILD MAX UNIT...
-    When every block of the plan has a netlist: prints the block table (reStructuredText,
-    the block list of syn/pnr_blocks.txt) and exits 1 when a block is over MAX cells or a
-    netlist or report is missing.
+    Prints the block table (reStructuredText, the block list of syn/pnr_blocks.txt): per
+    block its unit, instances, cells, area, port bits, layout utilization, run-time settings
+    (Fast) and post-synthesis slack; a planned block without a netlist is a row of "-".
+    Exit status 1 when a block is not synthesized or over MAX cells.
 
 The hierarchy is the unit's elaborated design as the flow keeps it (1_1_yosys_canonicalize.rtlil
 of its synth-units run): modules <module>$<path of their first instance>, one per
@@ -120,6 +121,10 @@ def plan(build, limit, units):
             base = child.split("$")[0]
             if child in mods and "$" in child and base not in common:
                 children.setdefault(child, []).append(inst)
+        if not children:
+            # nothing to split off: the module is one block (over the limit: the table fails)
+            blocks.append((prefix, unit, module, [], 1))
+            return
         glue = f"{prefix}__glue"
         blocks.append((glue, unit, module, [i for insts in children.values() for i in insts], 1))
         for child, insts in children.items():
@@ -160,22 +165,22 @@ def main(argv):
                 fh.write(" ".join([name, unit, module] + cut) + "\n")
         print(" ".join(todo))
         return
-    if todo:
-        fail("blocks without a netlist: " + " ".join(todo))
     fast_slack = float(os.environ.get("PNR_FAST_SLACK", "600"))
-    rows, bad = [], []
-    for name, unit, module, cut, insts in blocks:
-        cells, area, ports = stat(build, name)
-        wns = slack(build, name)
-        if wns is None:
-            fail(f"no post-synthesis timing of block {name}")
+    table, bad = [], []
+    for name, unit, _, _, insts in blocks:
+        st, wns = stat(build, name), slack(build, name)
+        if st is None or wns is None:
+            # a planned block not synthesized yet: listed, and the table fails
+            table.append((name, unit, str(insts)) + ("-",) * 6)
+            bad.append(name)
+            continue
+        cells, area, ports = st
         if cells > limit:
             bad.append(name)
-        rows.append((name, unit, insts, cells, area, ports, util(area, ports),
-                     1 if wns >= fast_slack else 0, wns))
+        table.append((name, unit, str(insts), f"{cells:,}", f"{area:,.1f}", f"{ports:,}",
+                      str(util(area, ports)), "1" if wns >= fast_slack else "0", f"{wns:.1f}"))
     head = ("Block", "Unit", "Inst", "Cells", "Area um2", "Ports", "Util", "Fast", "WNS ps")
-    table = [head] + [(r[0], r[1], str(r[2]), f"{r[3]:,}", f"{r[4]:,.1f}", f"{r[5]:,}",
-                       str(r[6]), str(r[7]), f"{r[8]:.1f}") for r in rows]
+    table = [head] + table
     width = [max(len(r[i]) for r in table) for i in range(len(head))]
     rule = "  ".join("=" * w for w in width)
     print(rule)
@@ -186,7 +191,7 @@ def main(argv):
             print(rule)
     print(rule)
     if bad:
-        fail("blocks over the cell limit: " + " ".join(bad))
+        fail("blocks not synthesized or over the cell limit: " + " ".join(bad))
 
 
 if __name__ == "__main__":

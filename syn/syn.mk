@@ -366,7 +366,9 @@ pnr-layouts:
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/syn.mk pnr-block-$$b || fail=1; \
 	done; exit $$fail
 
-# Layout of one block of the table (a unit block in the unit's synth-units folder).
+# Layout of one block of the table (a unit block in the unit's synth-units folder); a block
+# below a unit is elaborated again first if its sources changed (the extract step), so that
+# the flow never runs the unit's elaboration under the block's name.
 pnr-block-%:
 	@test -s $(PNR_TABLE) || { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
 	@unit=$$($(call pnr_field,$*,2)); util=$$($(call pnr_field,$*,7)); \
@@ -377,8 +379,10 @@ pnr-block-%:
 	  $(PNR_WRAP) $(call syn_orfs,$*,mgmt) CORE_UTILIZATION=$$util ELM_PNR_FAST=$$fast finish \
 	    > $$log 2>&1; \
 	else \
-	  $(PNR_WRAP) $(call blk_orfs,$*,$$unit) CORE_UTILIZATION=$$util ELM_PNR_FAST=$$fast finish \
-	    > $$log 2>&1; \
+	  $(PNR_WRAP) sh -c '$(call blk_orfs,$*,'"$$unit"') ELM_BLOCK_STEP=extract \
+	    $(call blk_results,$*)/1_1_yosys_canonicalize.rtlil && \
+	    $(call blk_orfs,$*,'"$$unit"') CORE_UTILIZATION='"$$util"' ELM_PNR_FAST='"$$fast"' \
+	    finish' > $$log 2>&1; \
 	fi || { echo "FAIL pnr $*"; tail -20 $$log; exit 1; }; \
 	echo "PASS pnr $* (flow finished; make pnr-report reads it)"
 
