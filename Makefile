@@ -9,6 +9,8 @@
 #               (dv/formal: complete or bounded, as the table says), summary table
 # make mutants - the one-line RTL faults of dv/mutants/mutants.tsv, each run against its test
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst
+# make gls-reset / make gls-test - netlist checks of the Management core (outside CI), see
+#              dv/gls/gls.mk and doc/physical.rst
 
 BUILD     ?= build
 VERILATOR ?= verilator
@@ -165,6 +167,7 @@ mutants:
 # synth, pnr (outside CI; OpenROAD flow in $(FLOW_HOME)): see doc/physical.rst
 # ---------------------------------------------------------------------------------------------
 include syn/syn.mk
+include dv/gls/gls.mk
 
 clean:
 	rm -rf $(BUILD)

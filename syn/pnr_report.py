@@ -7,7 +7,7 @@ pnr_report.py --record RESULTS [--commit C] BUILD BLOCK...
     than the netlist), its figures: every net routed (OpenROAD design_is_routed on the final
     database), router DRC count (violations listed in 5_route_drc.rpt), setup and hold worst
     slack at the slow (WC) and fast (BC) corner (the final database re-timed per corner with
-    its SDC and extracted parasitics), utilization and total power (6_report.json of the
+    its SDC, propagated clocks and its extracted parasitics), utilization and total power (6_report.json of the
     finish stage). The layout is clean when every net is routed, the DRC count is 0 and the
     four slacks are >= 0. Each finished layout is recorded in the results table RESULTS (one
     line per block and netlist hash, replaced when read again). A block without a finished
@@ -38,6 +38,7 @@ foreach f {{{wc}}} {{ read_liberty -corner WC $f }}
 foreach f {{{bc}}} {{ read_liberty -corner BC $f }}
 read_db {odb}
 read_sdc {sdc}
+set_propagated_clock [all_clocks]
 set sta_recovery_removal_checks_enabled 0
 read_spef {spef}
 puts "ELM_ROUTED [design_is_routed]"
@@ -142,7 +143,8 @@ def reached(logs):
     if not os.path.isdir(logs):
         return "no layout run"
     stages = sorted(f for f in os.listdir(logs) if re.match(r"^[2-6]_\d?_?.*\.log$", f))
-    return "stopped after " + stages[-1][:-4] if stages else "no layout run"
+    return ("no finished layout, last stage logged: " + stages[-1][:-4]) if stages \
+        else "no layout run"
 
 
 def read_results(path):

@@ -400,7 +400,8 @@ pnr-unit-%:
 # figures (syn/pnr_report.py); a finished layout of the current netlist is recorded in the
 # results table (PNR_RESULTS); fails for a block without a clean result of its netlist.
 pnr-report:
-	@test -s $(PNR_TABLE) || { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
+	@test -n "$(PNR_BLOCKS)" || test -s $(PNR_TABLE) || \
+	  { echo "FAIL no block table $(PNR_TABLE) (make pnr-blocks)"; exit 1; }
 	@ELM_WC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-WC_LIB_FILES | \
 	  sed -n 's/^WC_LIB_FILES: //p')" \
 	ELM_BC_LIBS="$$($(call syn_orfs,elm_decode,mgmt) print-BC_LIB_FILES | \
