@@ -38,6 +38,14 @@ Uncorrected fault output after detection   <= 16 core cycles  ``SAFETY uncorrect
                                                               ``latency worst``                  ``app.target_unc_latency_rf``
 =========================================  =================  =================================  ==========================
 
+Run on commit af31d7b (``python3 dv/suite/run_suite.py --select '^app\.target_' --jobs 3
+--build-threads 2 --build-jobs 1``, with the Application model built by the run): 5 passed,
+2 failed as known issues. ``TARGET ipc 1.192 >= 1.6 MISSED``, ``TARGET cycles_per_element
+1.809 <= 2 met``, ``TARGET load_to_use 3 <= 3 met`` (6,191 cycles), ``TARGET
+branch_to_rename 6 <= 8 met`` and ``TARGET branch_to_rename_resume_hit 3 <= 8 met``,
+``TARGET bytes_per_cycle 10.143 >= 12 MISSED``, ``TARGET unc_latency 13 <= 16 met``
+(``safety_unc_b2b``) and ``11 <= 16 met`` (``safety_rf``).
+
 Reading of the figures:
 
 * Load-to-use: the pointer chase of ``perf_load_use`` makes every load wait for the previous

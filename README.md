@@ -24,7 +24,7 @@ commit named (the chapter Sign-off gives each with its command and result):
 |---|---|---|
 | Lint | `make lint` | passed (commit f86ae00) |
 | Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt` |
-| Tests | `make test` | passed: 478 passed, 0 failed, no known-issue line (commit f86ae00, before the `app.target_*` lines; those that fail are in the chapter Known issues) |
+| Tests | `make test` | passed: 478 passed, 0 failed, no known-issue line (commit f86ae00, before the `app.target_*` lines); the target lines alone (af31d7b): 5 passed, `app.target_ipc` and `app.target_stream` fail as known issues |
 | Proofs | `make formal` | passed: 20 proved, 2 bounded (depths 12 and 8) |
 | Coverage | `make coverage COV_SELECT=@dv/cov/selection.txt` | passed: lines 95.9 %, branches 92.2 %, 477 of 477 bins (RTL of `d1034b0`) |
 | Mutants | `make mutants` | passed: 60 killed, 2 waived, 0 survived of 62 (RTL of `d1034b0`; the 17 rows moved since, again on 546cb31: 16 killed, 1 waived) |
