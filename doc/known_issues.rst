@@ -285,10 +285,11 @@ Failing tests
 A suite line named here as ``test:<name>`` fails today; the suite reports it as a known issue
 (``KNOWN``) and it does not fail ``make test``.
 
-- ``test:app.target_ipc``: IPC on the sort-and-hash kernel below the requirement's 1.6 (section
-  Missed targets).
+- ``test:app.target_ipc``: IPC on the sort-and-hash kernel below the requirement's 1.6
+  (``TARGET ipc 1.192 >= 1.6 MISSED``; section Missed targets).
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
-  requirement's 12 B/cycle (section Missed targets).
+  requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.143 >= 12 MISSED``; section Missed
+  targets).
 
 Weaknesses
 ----------
