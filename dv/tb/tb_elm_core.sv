@@ -158,7 +158,8 @@ module tb_elm_core #(
         .safe_state_req_o(safe_state_req),
         .safe_state_gnt_i(safe_state_gnt),
         .dmi_req_i(dmi_req),
-        .dmi_rsp_o(dmi_rsp)
+        .dmi_rsp_o(dmi_rsp),
+        .fault_cls_o()  // compared only by the lockstep top
     );
   end else if (CfgSel == CfgAppTage) begin : gen_app_tage
     elm_core_app_tage u_dut (
