@@ -353,13 +353,17 @@ and no change to what is injected. The fill's own path from the fill register th
 select into the RAM's write data is unchanged.
 
 Management unit synthesis after this change (``make -f syn/syn.mk synth TOP=elm_mmu CFG=mgmt
-SYN_BUILD=<build>/syn``): 79,520 cells, 13,482 flops, 11,583.1 um2, slack +959.4 ps as
-synthesized and after ``repair_design`` (worst path ``pmp_i`` to the fill stage's DTLB fill
-register, 21 levels; worst path from a register to an output +1,223.6 ps), against 78,386
-cells, 13,352 flops, 11,433.7 um2 and +928.5 ps in the physical chapter's Management table:
-the scrubs, the registered done pulses and the walk-cache scrub's event queue cost 130 flops
-and 1.3 % of the area. The micro-TLBs' scrubs and queues are in ``elm_lsu`` and
-``elm_icache``, which were not synthesized again.
+SYN_BUILD=<build>/syn``, the RTL of the stale rule of a control change included): 80,328
+cells, 13,558 flops, 11,677.8 um2, slack +982.3 ps as synthesized and after
+``repair_design`` (worst path ``pmp_i`` to the fill stage's DTLB fill register, 22 levels;
+worst path from a register to an output +1,241.5 ps), against 78,386 cells, 13,352 flops,
+11,433.7 um2 and +928.5 ps in the physical chapter's Management table: the scrubs, the
+registered done pulses, the walk-cache scrub's event queue and the previous copy of the
+translation control cost 206 flops and 2.1 % of the area. ``elm_safety`` (Management, same
+command) is unchanged: 29,798 cells, 4,087.2 um2, +370.8 ps. The micro-TLBs' scrubs and queues
+are in ``elm_lsu`` and ``elm_icache``, which were not synthesized again. The Application unit
+synthesis (``CFG=app``) and the Application stitch were not run for this change: the
+-1,082.3 ps path is cut in the RTL structure, not measured.
 
 Assertions
 ----------
