@@ -414,8 +414,35 @@ failing paths through this unit; each is listed with its cause, read from the pa
   load outcome into the load-queue entry and through the merge, align and extension into
   the write-back register. Not changed here.
 
-The figures after these changes are in the physical chapter's measurements when they are
-made; the unit's synthesis of this RTL is named there by its commit.
+Management unit synthesis (``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt``, slow corner,
+2500 ps, after ``repair_design``; slack of the worst path in ps, read from the run's
+``sta_wc_rep_levels.rpt``, and from an OpenSTA report of the worst path from each named input
+on its netlist as synthesized):
+
+=====================  ========  ========  =======================================================
+commit                 WNS       reg2reg   worst paths
+=====================  ========  ========  =======================================================
+``f941ef1``            +345.1    +743.0    ``br_update_i`` to the completion register (33 levels),
+(as ``d0d7ccd``)                           ``u_ldq.head_o`` to it (register to register); from
+                                           ``flush_i`` +447.9, from ``dc_ld_rsp_i`` +1,271.7
+``ba7ba49``            +857.0    +1,290.2  ``dtlb_fill_i`` to ``dtlb_inj_done_o`` (14 levels, the
+                                           DTLB's own input to output), ``dc_refill_i`` through
+                                           the replay pick into the delay line (+924.3, 21
+                                           levels); from ``br_update_i`` +1,034.5 (the M2 store
+                                           bypass, changed in the next commit), from ``flush_i``
+                                           +1,192.5, from ``dc_ld_rsp_i`` +1,286.3 (``ld_cancel_o``)
+``8e2c04f``            +790.0    +1,150.2  ``dtlb_fill_i`` to ``dtlb_inj_done_o`` (14 levels),
+                                           ``dc_refill_i`` into the delay line (+902.6, 23
+                                           levels); from ``br_update_i`` +1,118.3 (the M2 tag
+                                           valid, an output), from ``flush_i`` +1,192.5, from
+                                           ``dc_ld_rsp_i`` +1,337.4 (``ld_cancel_o``)
+=====================  ========  ========  =======================================================
+
+Cells 87,954 and 11,139.0 um2 at ``8e2c04f``, 88,146 and 11,189.9 um2 at ``ba7ba49`` (87,478 and 11,086.9 um2 at ``f941ef1``, the
+figures of ``d0d7ccd`` in the physical chapter, Stitched cores of this release). The
+Application unit synthesis of these changes did not run (a heavy run that took the machine's
+lock after the time allowed for it was stopped), so the Application figures above are still
+those of ``d1034b0``.
 
 Misaligned accesses
 -------------------
@@ -669,6 +696,24 @@ with the drain wait left on for a kept drained store as the youngest candidate,
 ``lsu.mgmt_mb`` and ``lsu.app_mb`` fail (operations left unretired after 200,000 cycles: the
 load waits for a drain that has happened). The device run and the kept-store release rules
 were not tried against a fault.
+
+Replays of the mispredict loop's critical load
+----------------------------------------------
+
+The mispredict loop of ``app.perf_sort_hash`` (``PERF misp_loop``; README, Performance) had
+LSU replays of the load its branch waits for in 283 of 1,777 loops: issue to wakeup 7 or 13
+cycles instead of 1 (one or two replays: M2, the slot pick, three cycles to M0). The kernel's
+insertion passes load ``a[j - gap]`` and ``v = a[i]`` right after the previous iteration's
+stores (``a[j] = v`` at the loop exit, ``a[j] = a[j - gap]`` in the shifts); in the gap-1
+pass the next iteration's ``a[j - gap]`` is the element just stored. When the load's M2 comes
+after its store has drained, the D-cache nacks it while the row is in the merge buffer, was
+written in the previous cycle, or its bank is read or written by the store's
+read-modify-write (D-cache chapter, Load pipeline): the load replays although its address
+and data are known. The drained stores kept as forwarding sources (above) remove the replays
+of the loads whose bytes all come from such a store; a load to other bytes of the row, or to
+another row of a bank the read-modify-write uses, is still nacked by the D-cache.
+``elm_lsu_replay_probe`` and ``elm_dc_nack_probe`` (testbench) count the outcome of every
+load pass in M2 and the reason of every D-cache nack (``PERF lsu_m2``, ``PERF dc_nack``).
 
 Assumptions on the D-cache
 --------------------------
