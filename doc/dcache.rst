@@ -713,6 +713,28 @@ could be allocated by a load in the cycle of that beat's broadcast failed
 its own): load ports no longer take that entry in that cycle (assertion
 ``a_alloc_no_bcast``).
 
+After the registered data-array requests, the two-level macro row and enable, the early SC
+failure from registers, the flat M2 response with the ranked MSHR grant, the dead-load test
+and the operation choice moved into ``elm_dcache_opsel``: Verilator ``-Wall`` and slang of
+``elm_dcache`` alone (Application) and the unit testbench builds of both configurations
+(Verilator warnings stop them); ``run-dcache-unit`` (eleven tests, with ``dcache.dead_app``
+and ``dcache.dead_mgmt``) on the state with the dead-load test and again after the split:
+all pass; three more seeds each of ``dcache.dead_app``, ``dcache.dead_mgmt``,
+``dcache.app``, ``dcache.coh_app`` and ``dcache.atomic_app`` pass. Two planted bugs on copies
+(the prefetcher trained by dead loads; the MSHR allocation, error and repair of a load
+without the M2 valid) each fail ``dcache.dead_app`` (the first by its prefetch and refill
+checks, the second by the M2 assertion on allocations). Management unit synthesis of the
+cuts (``make -f syn/syn.mk synth TOP=elm_dcache CFG=mgmt``, before the split): 113,101
+cells, 18,301.6 um2, after ``repair_design`` WNS +261.4 ps with no failing end point (+118.9
+ps and 114,275 cells on the release's RTL), register to register +425.0 ps (the
+prefetcher's training registers to its queue, 40 levels, not changed here), ``ld_tag_i`` to
+``ld_rsp_o`` +915.9 ps (16 cells after the input budget), ``resv_clear_i`` into registers
+only; the worst path runs from the atomic operation's line register through the
+controller's tag read, the tag parity check and the repair invalidation to
+``lsu_snoop_valid_o`` (35 levels). The Application synthesis of ``elm_dcache`` (a heavy run)
+started at the end of the window for such runs and was stopped within its first minutes,
+with no netlist: these changes have no Application figure.
+
 Unit tests of the atomic ports, coherence, errors and prefetcher (``dv/unit/dcache``, all run
 by ``run-dcache-unit`` and by the suite as ``dcache.*``):
 
@@ -769,6 +791,9 @@ Not yet built and known limits
   way and pipe (32 in the Application configuration, 4 in the Management one) instead of two
   per pipe.
 * ``err_o`` reduces the events of a cycle to the most severe one; ``err_all_o`` has them all.
+* The controller's tag write enable is combinational from the operation choice and the
+  controller's tag lookup into the tag flops and the load pipes' write history (the data
+  requests are registered, the tag write is not); its Application timing is not measured.
 * The tag array (24 Kbit in the Application configuration) is in flops, not behind the RAM
   wrappers: it is read by both load pipes (M1) and by the controller in the same cycle, a
   multi-ported structure, which the architecture's RAM rules keep in flops; one-port macros
