@@ -629,6 +629,68 @@ cycles on the resolved-taken loops; not built). The outer-loop path of a resumed
 (``0x174``, ``0x186``, then ``0x190``) has the same stop. The LSU replays (7 and 13 cycles in
 283 loops, 0.6 cycles per loop) and the address chain (3.51 cycles) are outside the front end.
 
+Next fetch, the straddle chase and the stale-slot rule
+------------------------------------------------------
+
+Measured together (one run of the sources with all three; the baseline run with the new
+accounting on the release's front end did not get a core slot, so the figures before are the
+release's, from the known-issues list and the tables above): ``python3 dv/suite/run_suite.py
+--jobs 3 --build-threads 2 --build-jobs 1 --select
+'^(app|mgmt|app_tage)\.(perf_\w+|fe_\w+|isa_rvc|isa_branch|kernel_sv39|rand_\w+)$'``, 135
+passed, 0 failed. MPKI is the window's mispredicts (``PERF resume_buffer``) per thousand
+instructions.
+
+==============================  =====================  =====================================
+Program                         Before                 After
+==============================  =====================  =====================================
+``app.perf_sort_hash``          57,905 cycles, IPC     57,124 cycles, IPC 1.208, MPKI 32.75
+                                1.192, MPKI 32.68      (2,260 mispredicts)
+``app.perf_mispredict``         IPC 0.928, MPKI 46.83  45,110 cycles, IPC 0.953, MPKI 47.60
+``app.perf_stream_mem30``       6,461 cycles, 10.14    6,464 cycles, 10.14 B/cycle
+                                B/cycle
+``app_tage.perf_sort_hash``     IPC 1.123, MPKI 32.26  60,485 cycles, IPC 1.141, MPKI 33.02
+``app_tage.perf_mispredict``    IPC 0.814, MPKI 47.55  52,630 cycles, IPC 0.817, MPKI 47.69
+``mgmt.perf_sort_hash``         76,491 cycles, IPC     75,989 cycles, IPC 0.908
+                                0.902
+``mgmt.perf_mispredict``        57,231 cycles, IPC     58,104 cycles, IPC 0.740
+                                0.751
+``mgmt.perf_stream_mem30``      52,326 cycles          52,326 cycles
+==============================  =====================  =====================================
+
+Mispredict loop of ``app.perf_sort_hash`` after (``PERF misp_loop``, 1,793 loops; before 1,777):
+25.44 cycles (25.70): redirect to the first D0 instruction 1.94 (1.69), to its rename 1.00, to
+the critical load's rename 8.36 (10.02; 15 cycles or more: 253 loops, from 384), load rename
+to dispatch 1.02, dispatch to issue 6.73 (5.51; operand wait 4.73, from 3.51), issue to wakeup
+2.38, wakeup to branch issue 2.03, branch issue to resolution 1.00, resolution to redirect
+1.00. The front-end segment is 1.66 cycles shorter, but the load now waits longer for its
+address chain (the chain's producers are not earlier), so the loop gains 0.26 cycles. Loop
+starts (``PERF misp_loop_start``): 1,105 refetches (27.71 cycles per loop), 1,033 buffer hits
+(24.85); restart capture: 4,645 chased packets in 1,409 restarts (2,801 in 1,845 before).
+
+The front-end segment after, by cause (``PERF misp_fe_cycles``, cycles per loop; all 1,793
+loops / the 253 of 15 cycles or more): renamed full 3.42 / 10.31, narrow at a taken branch
+2.05 / 6.48, narrow with one packet queued 1.40 / 3.38, narrow at the packet window's end
+0.00 / 0.03, rest of a split group 0.01 / 0.08, stall on a checkpoint 0.01 / 0.05, on the
+integer issue queue 0.18 / 1.27 (no other stall), empty behind a refetch 0.75 / 1.02, empty
+after an F1 taken-prediction bubble 0.54 / 1.35, empty after an F3 correction, an I-cache
+miss, at a chase straddle stop or with an empty queue otherwise 0.00; total 8.36 / 23.97.
+What is left is the width: a group ends at every predicted-taken instruction (2.05 cycles,
+the realigner does not pass a taken branch) and one 16-byte packet a cycle does not keep two
+packets queued (1.40); the F1 bubble remains for the taken predictions the next-fetch table
+does not hold or gets wrong (0.54). CPI stack after (``PERF cpi_stack``, slots of 228,496):
+base 17,267, narrow 2,741.8, mispredict 28,722.2, fetch empty 2,823, rename stall 129,
+issue queue full 5,417, other 24. With TAGE (``app_tage.perf_sort_hash``): segment 8.68,
+narrow at a taken branch 1.94, one packet queued 1.26, F1 bubble 0.56, refetch 0.45.
+
+Post-synthesis timing: the Application run (``make -f syn/syn.mk synth TOP=elm_frontend
+CFG=app``, a heavy run) did not run: it waited for the heavy lock from 03:13 UTC and had not
+got it when the window closed at 04:00. Management (``make -f syn/syn.mk synth
+TOP=elm_frontend CFG=mgmt NUM_CORES=1``, sources of this section, slow corner, 2.5 ns, after
+``repair_design``): WNS +505.7 ps, 0 failing end points, 76,110 cells, 10,775.4 um2; register
+to register +505.7 ps (a BTB way macro's read through F1 to the gshare lookup RAM's read
+address, 41 levels), input to register +720.5 ps, register to output +585.5 ps, input to output
++825.3 ps.
+
 Post-synthesis timing of the Application ``elm_frontend`` (``make -f syn/syn.mk synth
 TOP=elm_frontend CFG=app``, slow corner, 2.5 ns, worst slack after ``repair_design``): with
 attempt 1, +386.5 ps (reg2reg +508.1 ps), 83,424 cells; with attempts 1 and 3 (this
@@ -690,5 +752,14 @@ Not yet built / known limits
 * Every conditional branch takes a BTB entry (F3 trains the ones without); the F3 training
   of a cycle with a resolution training is dropped, and the branch is found again later.
 * The I-cache way predictor, ITLB and next-line prefetch are the I-cache's.
-* A D0 group spans at most two packets.
+* A D0 group spans at most two packets and ends at a predicted-taken instruction; fetch is one
+  16-byte packet a cycle. Together they are the largest remaining causes of the mispredict
+  loop's front-end segment (see Next fetch, the straddle chase and the stale-slot rule); a
+  32-byte fetch with a realigner that takes four instructions across a taken branch is not
+  built.
+* The next-fetch table removes the F1 bubble only for taken predictions it holds (not for
+  returns or conditional branches in the last parcel); it is not cleared by a flush.
+* A resumed packet enters D0 in the cycle after the hit, not in the cycle of the hit.
+* Target entries are allocated by the weakly-not-taken state of the branch's counter; an
+  allocation by a per-branch estimate of recent mispredicts is not in these sources.
 * Unit testbench: ``dv/unit/frontend`` (Application configuration only).
