@@ -43,15 +43,23 @@
 #     end points, WNS from the cores, to the record port, to the fault outputs, per clock),
 #     *_paths.rpt (worst paths), *_drv.rpt, glue_stat.txt (cells of the top without cores).
 # make pnr
-#     Full flow (floorplan to final report) of the Management configuration. The core is laid
-#     out whole when its units add up to at most PNR_MAX_CELLS cells, otherwise unit by unit
-#     (every unit in SYN_UNITS), from the same config and SDC.
+#     Layout of the Management configuration: whole when its units add up to at most
+#     PNR_MAX_CELLS cells, otherwise block by block (pnr-blocks, pnr-layouts, pnr-report):
+#     a unit of at most PNR_MAX_CELLS cells is a block, a larger one is laid out as its
+#     sub-modules (one block per module) and its glue, each from the same config and SDC.
+# make pnr-blocks
+#     The block table (syn/pnr_blocks.py) in build/syn/pnr_blocks.txt, every block
+#     synthesized (synth-block-<block>) and timed as synth does; compared with the committed
+#     syn/pnr_blocks.txt.
+# make pnr-block-<block>
+#     Full flow of one block of the table, with its utilization and run-time settings.
 # make pnr-unit-<unit>
-#     Full flow of one unit of the Management configuration.
-# make pnr-report [PNR_REPORT_UNITS=<units>]
-#     One table row per unit from its layout (syn/pnr_report.py): setup and hold worst slack
-#     at the slow and the fast corner (the final database re-timed per corner), router DRC
-#     count, utilization, power; a unit without a finished layout is listed as not run.
+#     Full flow of one unit of the Management configuration with the settings of config.mk.
+# make pnr-report [PNR_BLOCKS=<blocks>]
+#     The reader (syn/pnr_report.py): per block its netlist hash and, from its finished layout,
+#     routed, router DRC count, setup and hold worst slack at the slow and the fast corner (the
+#     final database re-timed per corner), utilization, power; recorded in PNR_RESULTS
+#     (syn/pnr_results.txt); fails for a block without a clean result of its netlist.
 
 SYN_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_ROOT    := $(abspath $(SYN_DIR)/..)
@@ -263,8 +271,9 @@ synth-lockstep:
 # its glue), each synthesized by the flow from the same config and SDC and laid out unless the
 # results table records a clean layout of its current netlist; then the reader checks every
 # block (syn/pnr_report.py).
-PNR_PLAN        = $(SYN_BUILD)/pnr_plan.txt
-PNR_TABLE       = $(SYN_BUILD)/pnr_blocks.txt
+PNR_PLAN       ?= $(SYN_BUILD)/pnr_plan.txt
+PNR_TABLE      ?= $(SYN_BUILD)/pnr_blocks.txt
+export PNR_PLAN
 PNR_RESULTS    ?= $(SYN_DIR)/pnr_results.txt
 # Commit of the layouts recorded by pnr-report
 PNR_COMMIT     ?= $(shell git -C $(SYN_ROOT) rev-parse --short HEAD 2>/dev/null)
