@@ -480,7 +480,28 @@ register-file array or the ROB status), never through a switch in the design.
 What was run
 ------------
 
-In this release, with the suite's runner (``run_suite.py --select 'lockstep\.mgmt\.'``) on the
+After the changes of the fault-class compare, the isolation, the reset values and the Debug
+Module's ready, with the suite's runner on the model of ``dv-build-lockstep-mgmt``
+(``run_suite.py --select`` on the ``lockstep.mgmt.*`` lines): every ``lockstep.mgmt.*`` line
+passed but ``unc_b2b_2``, ``unc_b2b_3`` and ``unc_b2b_4``. Those three stop at the first clock
+edge, before the reset has reached the cores' flops, on a D-cache assertion tripped by the
+random initial state of their testbench seeds (the bench weakness of random initial values
+behind the reset synchronizers, as for ``dbg_tcontrol`` in the debug chapter); they are kept
+and listed as known failures. Measured: ``flip_rf2`` now ends in the ``LsGrpFltCls`` group,
+fatal and request 15 core cycles after the first difference (bound 22; 25 cycles through the
+fault group before), ``flip_rf1`` and ``flip_rob`` 14 (AR group), ``selftest`` 13 with all 10
+core groups in ``first``; ``iso``: one valid of port set A waiting for its ready when the
+isolation started, held to its handshake, no new valid in 4,000 cycles, core A's own valids
+held back in 38 of them, the memory and snoop models' protocol checks on; ``dbg_halt``
+(``ls_dbg_csrs`` writing nothing first, the transport model on the top's reset input): 3
+halts, 2,956 DMI requests, halt latency 6 cycles, no lockstep error; ``csr_reset``: both logs
+equal to Spike's; ``unc_b2b_1``, ``unc_b2b_ack1``, ``unc_b2b_ack2``: 5, 9 and 10 uncorrected
+events of core A reached its reference domain in the cycle of the acknowledge's rise
+(``COVER ls_flt_ack_race``), no lockstep error, retire slots equal in all 20,050 compared
+cycles. The Application lockstep lines were not run after these changes (no core-build slot
+in the time).
+
+Before these changes, with the suite's runner (``run_suite.py --select 'lockstep\.mgmt\.'``) on the
 Verilator model of ``dv-build-lockstep-mgmt``: every ``lockstep.mgmt.*`` line passed (the
 ``dbg_halt`` line after the bench's fix of the transport model's reset and with its own
 program, see below).
