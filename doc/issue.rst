@@ -263,7 +263,18 @@ The Application units were not synthesized after the changes.
 No cut adds a stage to the load-to-use path (3 cycles from the load's select to its
 consumer's), to branch resolution to correct-path rename or to the FP load use: the late
 cancel acts in the first cycle in which a new entry could request, and the divider's and the
-FP-to-integer requests keep their timing.
+FP-to-integer requests keep their timing. Measured after the changes (the top-level lines
+``app.<test>`` and ``mgmt.<test>`` of the suite, ``dv/suite/run_suite.py --select``;
+Application, then Management; the kernels' ``mcycle`` as the programs print it):
+``perf_load_use`` 6,180 and 6,175 cycles; ``perf_daxpy`` 1,856 and 4,957;
+``perf_fp_load_use`` 5,149 and 5,151, ``PERF fp_load_use`` avg 3.00 (max 3) and 3.03 (max
+4); ``perf_fp_to_int`` 2,083 and 2,980; branch resolution to rename in ``perf_load_use``
+avg 6.20 and 5.75 cycles (max 7), 3 on a resume-buffer hit (``PERF branch_to_rename`` and
+``PERF branch_to_rename_resume_hit``). The figures of the FP chapter (Verification), taken
+with the same programs before these changes, are 5,148, 2,082 and 1,852 (Application) and
+2,980 and 4,956 (Management): zero to four cycles more per kernel after the changes, not
+measured apart; the serializing uops' cycle is a likely part (the kernels read ``mcycle``
+and ``minstret`` with CSR reads, which serialize).
 
 Assertions
 ----------
