@@ -269,7 +269,10 @@ file takes the safety unit's one-shot injection (``InjFpRf``) on the next write.
 Tests: ``safety.*.fprf_ecc``, ``safety.*.fprf_inj_spike`` and ``safety.*.fprf_idle`` (an
 injection into physical register 0, which idle read ports read, must leave a corrected
 record when a uop reads the register; self-checking with the safety CSRs, so without
-Spike).
+Spike; on the parent commit of this change, which scrubbed on the idle read, it fails with
+code 90 in both configurations). ``safety.mgmt.fp_ecc_race`` (random injections into
+``rand_fp_2``, seed 1) no longer meets an FP ECC completion in the cycle of a mispredict
+after the issue unit's timing cuts moved the program's schedule; seeds 3 and 4 meet it.
 
 Not yet built
 -------------

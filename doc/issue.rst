@@ -229,7 +229,8 @@ change (see the physical chapter for the runs of this release).
   (Pipeline, I0) and the registered busy read. Cost: one cycle for a serializing uop (CSR
   access, fence, SC, AMO, LR, privileged instructions, ECALL, EBREAK) that waits in its queue
   for the head: it requests in the second cycle after the retirement that makes it the head
-  instead of the first. No measured path has a serializing uop; not measured.
+  instead of the first (``isa_amo``: 33 cycles more in the Application configuration, 11 in
+  the Management one, below).
   The ROB's free count (a subtract of its head and tail registers) still reaches dispatch's
   room check, its valids and the queues' allocation; that path does not pass the select.
 * ``elm_fp_exu`` > ``elm_issue`` (-523.3 ps), ``elm_fp_exu`` > ``elm_fp_issue`` (-471.8 ps):
@@ -263,18 +264,17 @@ The Application units were not synthesized after the changes.
 No cut adds a stage to the load-to-use path (3 cycles from the load's select to its
 consumer's), to branch resolution to correct-path rename or to the FP load use: the late
 cancel acts in the first cycle in which a new entry could request, and the divider's and the
-FP-to-integer requests keep their timing. Measured after the changes (the top-level lines
-``app.<test>`` and ``mgmt.<test>`` of the suite, ``dv/suite/run_suite.py --select``;
-Application, then Management; the kernels' ``mcycle`` as the programs print it):
-``perf_load_use`` 6,180 and 6,175 cycles; ``perf_daxpy`` 1,856 and 4,957;
-``perf_fp_load_use`` 5,149 and 5,151, ``PERF fp_load_use`` avg 3.00 (max 3) and 3.03 (max
-4); ``perf_fp_to_int`` 2,083 and 2,980; branch resolution to rename in ``perf_load_use``
-avg 6.20 and 5.75 cycles (max 7), 3 on a resume-buffer hit (``PERF branch_to_rename`` and
-``PERF branch_to_rename_resume_hit``). The figures of the FP chapter (Verification), taken
-with the same programs before these changes, are 5,148, 2,082 and 1,852 (Application) and
-2,980 and 4,956 (Management): zero to four cycles more per kernel after the changes, not
-measured apart; the serializing uops' cycle is a likely part (the kernels read ``mcycle``
-and ``minstret`` with CSR reads, which serialize).
+FP-to-integer requests keep their timing. Measured with the top-level lines ``app.<test>``
+and ``mgmt.<test>`` of the suite (``dv/suite/run_suite.py --select``), the kernels' ``mcycle``
+as the programs print it, after the changes and, in brackets, on the parent commit of the
+changes: Application ``perf_load_use`` 6,180 (6,191), ``perf_daxpy`` 1,856 (1,852),
+``perf_fp_load_use`` 5,149 (5,148) with ``PERF fp_load_use`` avg 3.00, max 3 (the same),
+``perf_fp_to_int`` 2,083 (2,082); Management 6,175 (6,174), 4,957 (4,956), 5,151 (5,150) with
+avg 3.03, max 4 (the same), 2,980 (2,980). Branch resolution to rename in ``perf_load_use``:
+avg 6.20 (6.17) and 5.75 (5.50), 3 on a resume-buffer hit in both. The serializing uops'
+cycle: ``isa_amo`` 2,109 cycles (2,076) in the Application configuration, 1,781 (1,770) in
+the Management one (``PERF cpi_stack`` cycles); the kernels read ``mcycle`` and ``minstret``
+with CSR reads, which serialize.
 
 Assertions
 ----------
