@@ -733,7 +733,11 @@ only; the worst path runs from the atomic operation's line register through the
 controller's tag read, the tag parity check and the repair invalidation to
 ``lsu_snoop_valid_o`` (35 levels). The Application synthesis of ``elm_dcache`` (a heavy run)
 started at the end of the window for such runs and was stopped within its first minutes,
-with no netlist: these changes have no Application figure.
+with no netlist: these changes have no Application figure. ``make lint`` (Verilator
+``-Wall``, slang and Verible on the three core configurations and the split-lock tops) passes
+on the final state. The top-level programs of the suite were not run on these changes (no
+core-build slot in the time left): ``perf_stream``, ``perf_stream_mem30`` and
+``perf_load_use`` have no figure after them.
 
 Unit tests of the atomic ports, coherence, errors and prefetcher (``dv/unit/dcache``, all run
 by ``run-dcache-unit`` and by the suite as ``dcache.*``):
