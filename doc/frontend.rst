@@ -308,8 +308,8 @@ into the slot that already holds the key or the round-robin slot (an F3 correcti
 not stop the capture: the scan is the corrected one). A commit flush clears every slot, the
 watch and the chase (fence.i, an address-space or privilege change all flush).
 
-Restart chase (gshare configurations; ``elm_core_app_tage`` has none: with the chase switched
-on, TAGE's Sv39 kernel ran 1.9 times longer, see the TAGE chapter): a mispredict whose F0
+Restart chase (every configuration; with TAGE since the stale-slot rule below, see the TAGE
+chapter, Measured): a mispredict whose F0
 restart is not corrected in the next cycle registers its restart address (the resolved target on
 a refetch, the address behind the resumed packet on a buffer hit) and its slot match. In each
 following cycle in which the match holds a packet without a return-stack operation, fetch is
@@ -726,7 +726,7 @@ Not yet built / known limits
   conditional branches are predicted as the gshare row of that earlier fetch predicted them,
   not with the restored history (as for tail entries). A packet with a return-stack operation
   is not chased.
-* With TAGE (``elm_core_app_tage``, no chase) the capture fill of target entries costs IPC on
+* With TAGE (``elm_core_app_tage``) the capture fill of target entries costs IPC on
   the sort-and-hash kernel: 1.057 against 1.064 (``app_tage.perf_sort_hash``; 519 target
   entries, 424 filled from slots, 81 hits, 2,284 mispredicts against 2,194; the figures before
   are the TAGE chapter's, not rerun here). Gating the fill off for TAGE was not built.

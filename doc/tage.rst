@@ -150,8 +150,8 @@ exactly:
   packet's position, ``head`` is that position plus ``n_br``; the shift registers are reloaded
   from the ring at the packet's position and shifted.
 * Chased packet (the restart chase of the front-end chapter: a packet queued from a capture
-  slot without a lookup; ``elm_tage`` takes it, the front end does not chase in this
-  configuration, see Measured): its ``n_br`` bits (``taken_is_br`` last) are written at ``head``,
+  slot without a lookup; ``elm_tage`` takes it; the front end chases in this configuration
+  since the stale-slot rule of the front-end chapter, see Measured): its ``n_br`` bits (``taken_is_br`` last) are written at ``head``,
   ``head`` advances by ``n_br`` and the shift registers are shifted; the lookup of the request
   of that cycle (fetch behind the chased packet) has them. The packet's history field is the
   ``head`` before them. No F1 prediction or F3 correction is in a chase cycle (the chase drops
@@ -335,9 +335,19 @@ a record (gshare on the same kernel: 179 mispredicts, 2 restarts chased, ``app.k
 The capture slots replay the directions of the fetch that captured them and are refreshed
 only where a chase ends; with TAGE nearly every mispredict there was chased and mispredicted
 again, which is consistent with a replayed stale direction whose branch never trains; the
-mechanism was not traced. The chase therefore stays off with TAGE (``ChaseEn`` of the front
-end's ``elm_rb_capture`` instance); ``elm_tage`` keeps the chased-packet input, checked by the
-unit testbench.
+mechanism was not traced then. It is the one the front-end unit testbench later found with
+gshare (front-end chapter, Capture slots and the restart chase): a restart chased the slot of
+the mispredicted branch's own packet, which predicts the branch the way it mispredicted, so the
+mispredict repeated at every restart. With the restart skipping such a slot (and the next-fetch
+predictor and the straddle chase of the same sources), the chase switched on for TAGE gives
+``app_tage.kernel_sv39`` 196 mispredicts, 4 chased restarts and 57,199 cycles of the CPI
+stack's window, as with the chase off (196 mispredicts, 57,199 cycles);
+``app_tage.perf_sort_hash`` 59,626 cycles, IPC 1.157, MPKI 33.98 (chase off: 60,485, 1.141,
+33.02); ``app_tage.perf_mispredict`` 45,417 cycles, IPC 0.947, MPKI 47.64 (chase off: 52,630,
+0.817, 47.69). The chase is therefore on with TAGE (``ChaseEn`` of the front end's
+``elm_rb_capture`` instance); measured with ``python3 dv/suite/run_suite.py --jobs 3
+--build-threads 2 --build-jobs 1 --select '^app_tage\.'`` on a model of these sources, every
+``app_tage`` test of the suite passing.
 
 Timing
 ------

@@ -420,10 +420,9 @@ module elm_frontend
   // Restart chase. A step needs room for its packet and the request behind it and fetch
   // running (a slot is keyed by address and straddle state, so the chase passes a packet into
   // which an instruction straddles); the restart of a mispredict whose F0 guess is corrected is
-  // not chased. The direction predictor's history takes the chased packet's bits. Off with TAGE:
-  // its branches in chased packets have no prediction record, and the chase made the Sv39
-  // kernel slower (see the TAGE chapter).
-  localparam bit ChaseEn = (Cfg.BranchPredictor == BpGshare);
+  // not chased. The direction predictor's history takes the chased packet's bits (with TAGE
+  // too: elm_tage takes the chased packet; its branches have no prediction record).
+  localparam bit ChaseEn = 1'b1;
 
   elm_rb_data_t chase_data;
   logic         chase_ok;
