@@ -96,3 +96,23 @@ Clocks, resets and constraints
   running.
 * ``syn/`` holds the SDC and the OpenROAD flow settings (ASAP7, ``clk_i`` 2.5 ns,
   ``clk_ref_i`` 10 ns, the two clocks asynchronous to each other).
+
+Netlist simulation
+------------------
+
+* The Management core's synthesized netlist (the unit netlists and the glue of the stitched
+  timing, physical design chapter, Netlist checks) simulates with the platform's ASAP7
+  standard-cell models in Icarus. Its RAM macros (``fakeram7_64x21`` in the D-cache,
+  ``fakeram7_64x28`` in the I-cache, ``fakeregfile_32x46`` in the front end's BTB) need
+  behavioural models: the platform's are an empty black box or OR the write data into the
+  old word. ``dv/gls/elm_gls_macros.v`` models them from the RAM wrappers' contract: read
+  data one cycle after the read, undefined (X) after a write or a cycle without a read; an
+  integrator's memory compiler models replace them.
+* The struct ports of the core are plain vectors in the netlist, of the widths of the package
+  types (``elm_axi_req_t`` 320 bits, ``elm_axi_rsp_t`` 146, ``elm_snoop_req_t`` 55,
+  ``elm_snoop_rsp_t`` 135, ``elm_dmi_req_t`` 43, ``elm_dmi_rsp_t`` 36 in the Management
+  netlist), most significant field first.
+* Reset of the netlist from X (``make gls-reset``, every flop X at time 0, reset held 32 core
+  cycles): ``fault_corrected_o`` becomes unknown 19 core cycles after reset is released in
+  this release's Management netlist, with the other control outputs known up to then; the
+  source is not traced (known issues). An integrator's gate-level reset test will see it.

@@ -41,6 +41,11 @@ at the slow corner (WC: 0.63 V, 100 C) and the safety reference clock at 100 MHz
   ``syn/sta_levels.py`` - path summaries and the unit table.
 * ``syn/stitch_glue.tcl``, ``syn/stitch_ports.py``, ``syn/sta_stitch.tcl`` - timing of the
   whole core from its unit netlists (see Whole core from unit netlists).
+* ``syn/pnr_blocks.py``, ``syn/block_extract.tcl``, ``syn/pnr_report.py``,
+  ``syn/pnr_blocks.txt``, ``syn/pnr_results.txt`` - the block-by-block layout: the block
+  table's generator, the block synthesis hook, the reader, the block table and the results
+  table (see Layout block by block).
+* ``dv/gls/`` - the netlist checks of the Management core (see Netlist checks).
 
 Everything is written to ``build/syn/<top>/<cfg>/`` (flow results, logs and reports below
 it), never into the repository. Yosys runs with ``TMPDIR=/tmp`` and ``TERM=xterm``.
@@ -142,12 +147,24 @@ From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
    ``SYN_BUILD`` folder of ``synth-units``); reports in ``build/syn/stitch/<cfg>/``
    (see Whole core from unit netlists).
 ``make -f syn/syn.mk pnr``
-   Full flow of the Management configuration: the units are synthesized, and if their cells
-   add up to more than 40,000 (``PNR_MAX_CELLS``) each unit is laid out on its own
-   (``pnr-units``), else the whole core (``pnr-core``). ``NUM_CORES`` (default 4) is passed
-   to OpenROAD.
+   Layout of the Management configuration: the units are synthesized, and if their cells
+   add up to more than 40,000 (``PNR_MAX_CELLS``) the core is laid out block by block
+   (``pnr-blocks``, ``pnr-layouts``, ``pnr-report``; see Layout block by block), else whole
+   (``pnr-core``). ``NUM_CORES`` (default 4) is passed to OpenROAD.
+``make -f syn/syn.mk pnr-blocks``
+   The block table from the unit netlists (each block synthesized by ``synth-block-<block>``)
+   in ``build/syn/pnr_blocks.txt``, compared with the committed ``syn/pnr_blocks.txt``.
+``make -f syn/syn.mk pnr-block-<block>``
+   Full flow of one block of the table; final reports in
+   ``build/syn/<block>/mgmt/reports/``.
+``make -f syn/syn.mk pnr-report [PNR_BLOCKS=<blocks>]``
+   The reader: each block's netlist hash and layout figures, recorded in
+   ``syn/pnr_results.txt``; fails for a block without a clean result of its netlist.
 ``make -f syn/syn.mk pnr-unit-elm_decode``
-   Full flow of one unit; final reports in ``build/syn/<unit>/mgmt/reports/``.
+   Full flow of one unit with the settings of ``syn/config.mk`` alone; final reports in
+   ``build/syn/<unit>/mgmt/reports/``.
+``make gls-reset``, ``make gls-test``
+   The netlist checks of the Management core (see Netlist checks).
 
 When the repository Makefile includes ``syn/syn.mk``, the same targets are ``make synth``
 and ``make pnr``.
@@ -1544,13 +1561,319 @@ pipe, the store data and the FP side's integer operand; a write port per ALU and
 pipe; ``elm_fp_exu``: six reads, a write per FP result bus). The platform has one-port
 fakeram and 1R1W fakeregfile macros only.
 
-Layout
-------
+Layout block by block
+---------------------
 
-Layouts, read by ``make -f syn/syn.mk pnr-report`` (``syn/pnr_report.py``: the final
-database re-timed per corner with its extracted parasitics; DRC from ``5_route_drc.rpt``;
-utilization and total power from the finish stage's metrics). Slack in ps, power in mW. The
-one finished layout is the previous release's ``elm_decode`` (``make -f syn/syn.mk
+The requirement: ``make pnr`` takes the Management configuration through the stock OpenROAD
+flow, whole or, past 40,000 cells, unit by unit from one configuration and SDC (a repeated
+unit once), to every net routed, no router DRC violation and no negative setup or hold slack
+at the slow and the fast corner, at 2.5 ns (``clk_i``) and 10 ns (``clk_ref_i``), with the
+SDC's delays on every port. The Management core's units add up to about 840,000 cells, so it
+is laid out block by block:
+
+* A unit of at most 40,000 cells (``PNR_MAX_CELLS``; its ``synth-units`` netlist) is one
+  block.
+* A larger unit is laid out as its sub-modules and its glue. ``syn/pnr_blocks.py`` reads the
+  unit's elaborated hierarchy (the flow's ``1_1_yosys_canonicalize.rtlil`` of its
+  ``synth-units`` run, where ``read_slang`` names a module ``<module>$<path of its first
+  instance>``, one module per parameterization): every instance in the unit of a module of
+  the unit's own hierarchy is a block, one block per module, so that a repeated sub-module
+  (instances with the same parameters) is laid out once (in the Management core no split unit
+  has two such instances: the Inst column is 1 throughout); instances of ``rtl/common``
+  cells (FIFOs, RAM wrappers, arbiters) stay with their parent. The rest of the unit is its
+  glue block. A sub-module over 40,000 cells is split again the same way.
+* A block is synthesized by the flow from the same ``syn/config.mk`` and
+  ``syn/elm_core.sdc``, in two steps in its own folder (``make -f syn/syn.mk
+  synth-block-<block>``): the flow elaborates the unit with its ``Cfg`` and parameters and
+  ``syn/block_extract.tcl`` (the flow's ``SYNTH_CANONICALIZE_TCL``) keeps the block's module,
+  with the parameters of its instance in the unit, as the top named after the block; for a
+  glue block it cuts the sub-module instances out with Yosys ``expose -evert``, so that their
+  ports become ports of the glue (``<instance>__<port>``). Then the flow synthesizes it as
+  any top, and the post-synthesis timing of ``synth`` runs on it. Every port of a block gets
+  the SDC's budget of a unit port (500 ps outside, a fifth of the period); a block without a
+  clock port (a combinational sub-module) is timed against a virtual ``clk_core``.
+* The block table (``syn/pnr_blocks.txt``, generated by ``make -f syn/syn.mk pnr-blocks``
+  with ``syn/pnr_blocks.py``, not edited by hand) lists each block with its unit, its
+  instances, cells, area and port bits from its netlist, its layout utilization and its
+  post-synthesis slack. Utilization: 40 %, or less where the ports need a larger die
+  perimeter (0.096 um per port bit, two tracks apart on M4/M5, on a square die, 5 % margin:
+  the pin limit that stopped ``elm_biu`` and ``elm_decode`` at 40 %). A block with at least
+  600 ps of post-synthesis slack after ``repair_design`` (``PNR_FAST_SLACK``) is laid out
+  with the flow's run-time settings ``GPL_TIMING_DRIVEN=0`` (no timing-driven global
+  placement passes), ``TNS_END_PERCENT=5`` and ``SKIP_LAST_GASP=1`` (``ELM_PNR_FAST`` in
+  ``syn/config.mk``); every sign-off check stays as it is.
+* ``make -f syn/syn.mk pnr-block-<block>`` lays one block out (the flow's ``finish``, in the
+  block's folder; a unit block in its ``synth-units`` folder).
+* ``make -f syn/syn.mk pnr-report`` is the reader (``syn/pnr_report.py``). For each block
+  it takes the hash of its synthesized netlist (SHA-256 of ``1_2_yosys.v`` without its
+  attributes and comments, which hold the source paths of the checkout: the same netlist
+  from another checkout has the same hash; checked on ``elm_biu`` of two checkouts of the
+  same commit, both ``d25bd2dc00e3``) and, when the flow finished a layout of that netlist,
+  its figures: every net routed (OpenROAD ``design_is_routed`` on the final database), the
+  router's DRC count (``5_route_drc.rpt``), setup and hold worst slack at WC and BC (the
+  final database re-timed per corner with its SDC, propagated clocks and extracted
+  parasitics), utilization
+  and total power (``6_report.json``). The result is recorded in the results table
+  ``syn/pnr_results.txt`` (block, netlist hash, commit, date, figures). A block keeps its
+  recorded result while its netlist hash is unchanged; the reader fails for every block
+  without a clean result (routed, DRC 0, the four slacks >= 0) of its current netlist.
+* ``make pnr`` (``make -f syn/syn.mk pnr``): ``synth-units``, then ``pnr-blocks``, then
+  ``pnr-layouts`` (every block without a clean recorded result of its current netlist,
+  smallest first, one after the other; ``PNR_WRAP`` is put before each layout command, for
+  a lock or a job slot), then ``pnr-report``. It passes only when every block has a clean
+  result.
+
+Block table
+-----------
+
+``syn/pnr_blocks.txt``, generated by ``syn/pnr_blocks.py table`` from the unit netlists of
+``make -f syn/syn.mk synth-units CFG=mgmt NUM_CORES=1 SYN_JOBS=3`` of commit ``f941ef1``'s RTL
+(this chapter's run, 16 units, every one meeting 2500 ps after ``repair_design``, with the
+cell counts of the Management units of Stitched cores of this release but for
+``elm_dcache``, 114,275 cells with its atomic forward progress; 838,205 cells in all) and
+the block netlists of ``make -f
+syn/syn.mk pnr-blocks`` (with ``SYN_UNITS`` set to the split units in turn, ``SYN_JOBS=2`` or
+3): 71 blocks. Eight units are over 40,000 cells and are split (``elm_dcache``, ``elm_exu``,
+``elm_lsu``, ``elm_fp_exu``, ``elm_mmu``, ``elm_frontend``, ``elm_icache``, ``elm_fpu``);
+the other eight are one block each. Columns: instances of the block's module in its unit
+(a repeated sub-module is one block), cells, area and port bits of its netlist, the layout
+utilization (%), Fast (1: the run-time settings) and the post-synthesis WNS after
+``repair_design`` (slow corner, ps, the block's ports at the SDC's unit budget). A row of
+dashes is a planned block whose synthesis did not run in the release's time (Not run); the
+table then fails, and so does ``make pnr``.
+
+============================  ============  ====  ======  ========  ======  ====  ====  ======
+Block                         Unit          Inst   Cells  Area um2   Ports  Util  Fast  WNS ps
+============================  ============  ====  ======  ========  ======  ====  ====  ======
+elm_decode                    elm_decode       1   3,104     431.3   1,378  35.7     1  1140.3
+elm_rename                    elm_rename       1  30,878   3,841.5   1,842    40     1   950.8
+elm_rob                       elm_rob          1  27,887   3,612.2   1,699    40     1   962.0
+elm_commit                    elm_commit       1  24,815   3,221.8   3,129    40     1   646.2
+elm_frontend__glue            elm_frontend     1  12,409   1,048.5  17,326   0.5     1   728.6
+elm_frontend__u_fe_restore    elm_frontend     1   1,628     218.8     954  37.8     1   990.2
+elm_frontend__u_fetch_pc      elm_frontend     1   1,046     125.1     377    40     1  1079.6
+elm_frontend__u_btb           elm_frontend     1   5,672   1,671.8     315    40     1  1369.5
+elm_frontend__u_f1_predict    elm_frontend     1     858      85.0     305    40     1   823.7
+elm_frontend__u_rb_prefetch   elm_frontend     1     738      80.5     312    40     1   790.0
+elm_frontend__u_fe_inflight   elm_frontend     1   2,617     366.5     296    40     1  1440.4
+elm_frontend__u_fe_f3         elm_frontend     1  13,862   1,401.1   3,253  20.8     0   298.9
+elm_frontend__u_rb_capture    elm_frontend     1   7,592   1,194.5   2,193  39.1     1  1078.3
+elm_frontend__u_fe_dir        elm_frontend     1  14,716   1,915.4   2,672    40     1  1452.6
+elm_frontend__u_ras           elm_frontend     1   2,645     351.8     175    40     1  1620.9
+elm_frontend__u_resume_buf    elm_frontend     1   8,673   1,193.1   2,288  35.8     1  1186.0
+elm_frontend__u_fetch_queue   elm_frontend     1  13,466   1,818.8   1,679    40     1  1632.6
+elm_frontend__u_realign       elm_frontend     1   4,344     450.8   1,552  29.4     0   581.3
+elm_icache__glue              elm_icache       1   8,282     921.7   6,173   3.8     1   728.6
+elm_icache__u_arrays          elm_icache       1  34,543   8,713.8     975    40     1  1332.6
+elm_icache__u_pq              elm_icache       1   1,179     149.2     131    40     1  1672.0
+elm_icache__u_itlb            elm_icache       1   5,236     790.4     648    40     1   901.4
+elm_icache__u_lookup          elm_icache       1   2,483     364.6     921    40     1   889.9
+elm_icache__u_miss            elm_icache       1  10,738   1,301.3   1,811    40     1   937.2
+elm_biu                       elm_biu          1  14,409   2,003.4   3,594  24.4     1  1119.0
+elm_lsu__glue                 elm_lsu          1  32,249   2,500.2  32,475   0.3     1   728.6
+elm_lsu__u_ldq                elm_lsu          1  23,476   3,106.7   4,685  22.2     1   893.2
+elm_lsu__u_stq                elm_lsu          1  15,658   2,110.3   3,946  21.3     0   163.5
+elm_lsu__u_ssp                elm_lsu          1  17,198   2,065.3     636    40     1  1331.8
+elm_lsu__u_replay             elm_lsu          1     431      49.4   5,198   0.2     1   877.2
+elm_lsu__u_dtlb               elm_lsu          1   8,941   1,344.0     648    40     1   881.2
+elm_lsu__gen_pipe_0__u_pipe   elm_lsu          1  19,630   2,156.0   7,137   6.6     0   508.8
+elm_lsu__u_trig               elm_lsu          1   3,040     399.4     690    40     0   588.2
+elm_lsu__u_device             elm_lsu          1   2,078     249.8   1,742  12.9     1  1173.7
+elm_lsu__u_amo                elm_lsu          1   1,733     183.5   3,262   2.7     1  1194.9
+elm_issue                     elm_issue        1  30,251   4,768.0   1,732    40     1   649.0
+elm_fp_issue                  elm_fp_issue     1  19,189   2,939.1   1,559    40     1  1127.6
+elm_exu__glue                 elm_exu          1   8,299     801.9  10,114   1.2     1   728.6
+elm_exu__u_ecc                elm_exu          1   1,072     127.2     513    40     1   623.7
+elm_exu__u_int_rf             elm_exu          1  56,936   6,475.0     595    40     0   303.4
+elm_exu__u_mem                elm_exu          1   3,381     499.0   1,949  20.6     1  1214.9
+elm_exu__u_bypass             elm_exu          1     871     117.7     994  18.7     1  1215.3
+elm_exu__u_wb                 elm_exu          1   1,424     191.1   1,065  26.5     1  1298.4
+elm_exu__gen_port_0__u_alu    elm_exu          1   3,696     368.5     198    40     1   909.6
+elm_exu__u_branch             elm_exu          1   1,665     195.2     661    40     1   876.3
+elm_exu__u_csr                elm_exu          1     665     101.1     925  18.5     1  1293.5
+elm_exu__u_mul                elm_exu          1  28,925   3,572.1     349    40     0   596.8
+elm_exu__u_div                elm_exu          1   7,608     925.3     359    40     1  1237.9
+elm_fp_exu__glue              elm_fp_exu       1   6,281     777.4   3,594   9.4     1   728.6
+elm_fp_exu__u_fp_rf           elm_fp_exu       1       -         -       -     -     -       -
+elm_fp_exu__u_f2i             elm_fp_exu       1   5,138     714.7     233    40     1  1218.8
+elm_fpu__glue                 elm_fpu          1   1,085      82.0   1,915   3.5     1   728.6
+elm_fpu__u_divsqrt            elm_fpu          1   9,055   1,119.6     351    40     1   763.2
+elm_fpu__u_misc               elm_fpu          1  16,537   1,873.7     349    40     0   329.6
+elm_fpu__u_fma                elm_fpu          1  30,592   3,659.0     349    40     0   215.0
+elm_dcache__glue              elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_pipe            elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_mshr            elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_wbbuf           elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_merge           elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_snoop           elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_ctrl            elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_prefetch        elm_dcache       1       -         -       -     -     -       -
+elm_dcache__u_atomic          elm_dcache       1       -         -       -     -     -       -
+elm_mmu__glue                 elm_mmu          1   5,807     593.7   6,330   2.3     1   728.6
+elm_mmu__u_l2tlb              elm_mmu          1       -         -       -     -     -       -
+elm_mmu__gen_walker_0__u_ptw  elm_mmu          1       -         -       -     -     -       -
+elm_mmu__u_walk_cache         elm_mmu          1       -         -       -     -     -       -
+elm_mmu__u_fill               elm_mmu          1       -         -       -     -     -       -
+elm_mmu__u_err                elm_mmu          1       -         -       -     -     -       -
+elm_safety                    elm_safety       1  29,798   4,087.2   1,410    40     0   370.8
+============================  ============  ====  ======  ========  ======  ====  ====  ======
+
+What the table shows, beyond the cell counts:
+
+* One block is over 40,000 cells: ``elm_exu__u_int_rf``, the integer register file
+  (56,936 cells: 48 x 72 bits of flops, the read multiplexers of its ports, ECC check and
+  scrub), which has no sub-module to split off, so it cannot be a block of at most 40,000
+  cells under the rule (the table fails on it): it needs its read ports in a sub-module of
+  their own (an RTL change of ``elm_exu``, not made here), or a layout limit above 40,000
+  cells for it. The next largest are ``elm_icache__u_arrays`` (34,543 cells, its 48
+  ``fakeram7_64x28`` macros), ``elm_lsu__glue`` (32,249), ``elm_fpu__u_fma`` (30,592) and
+  ``elm_exu__u_mul`` (28,925). The FPU's blocks add up to 57,269 cells against
+  the unit's 53,692, the I-cache's to 62,461 against 57,212: logic that synthesis optimized
+  across a boundary is now on both sides, and ports are buffered.
+* Glue blocks are pin-limited: a glue has the ports of its unit and of every cut instance.
+  ``elm_lsu__glue`` has 32,475 port bits (its load and store queues' entry ports, the
+  pipe's), which need about 3.1 mm of die edge: 0.3 % utilization on a square die of about
+  820 um for 2,500 um2 of cells; ``elm_frontend__glue`` has 17,326 port bits,
+  ``elm_exu__glue`` 10,114, ``elm_icache__glue`` 6,173, and the LSU's replay block 5,198 bits
+  for 431 cells. The flow can lay such a block out at its computed utilization, but its die
+  is set by its pins, not its cells, and the wires between blocks are not timed by any
+  block's own layout (each port gets the SDC's 500 ps). Splitting the LSU at the level of
+  its entry arrays is what gives these port counts; a split along fewer, narrower interfaces
+  (the LSU as two blocks of at most 40,000 cells, say the queues with their glue and the
+  pipe with the TLB and the rest) would need a partition by hand, which the requirement's
+  rule (each sub-module a block) does not give.
+* Slack: every synthesized block meets 2.5 ns after ``repair_design`` with its ports at the
+  unit budget; the smallest are ``elm_lsu__u_stq`` +163.5 ps, ``elm_fpu__u_fma`` +215.0 ps,
+  ``elm_fpu__u_misc`` +329.6 ps and ``elm_safety`` +370.8 ps, which are laid out without the
+  run-time settings (Fast 0).
+
+Layouts of this release
+-----------------------
+
+Results table ``syn/pnr_results.txt`` (written by the reader): no block has a finished layout
+this release, so the table holds no row and ``make pnr`` fails (every block without a clean
+result of its netlist).
+
+``elm_biu`` (a unit block, 14,409 cells), second attempt: ``make -f syn/syn.mk
+pnr-unit-elm_biu NUM_CORES=3`` in a clone at ``f941ef1`` (the RTL of this chapter; the flow's
+own synthesis of the unit, netlist hash ``d25bd2dc00e3``, the same as the ``synth-units``
+netlist of this chapter's run), 25 % utilization, the flow's default run-time settings, from
+02:14 UTC. Stages (wall time on the loaded machine, load average 14 to 35 on 8 cores):
+floorplan and pin placement 3 minutes (the 3,594 port bits fit at 25 %), placement 10,
+clock tree synthesis 3, global routing 20 (done 35 minutes into the run), detailed routing
+from 02:49: pin access 16 minutes, the router's first pass 43 minutes (peak 6.3 GB) with
+5,165 violations left (1,010 at 30 % of the pass, 2,722 at 80 %), then its first repair
+iteration; the run was ended at 03:54 UTC (a termination signal, at 10 % of that iteration;
+not by this chapter's runs) before the heavy-run window closed. No routed figure: not run to
+the end, listed as not met after its two attempts (the first stopped at pin placement, at
+40 %). Best figures, after global routing (``5_global_route.rpt``, estimated parasitics,
+propagated clocks, the flow's worst over both corners): setup +748.0 ps, TNS 0, hold
++41.9 ps; no setup or hold violation. Cause: detailed routing of a block whose ports
+(3,594 bits, 250 per 1,000 cells) crowd its die edge; at about an hour for the first pass
+and thousands of violations left, it does not end within a session on this machine. What
+would change it: a die with more edge per port (a lower utilization or an aspect ratio from
+the port count), or the bus-side ports of the unit registered inside it so that the pins
+need not sit at the cell rows' ends (not done: the RTL of ``elm_biu`` is not changed in this
+release).
+
+Not laid out this release, each block of the table: the heavy-run window (one layout at a
+time machine-wide) was held by ``elm_biu`` until 03:54 UTC and by Application syntheses after
+it, and no layout may start after 04:00 UTC. ``elm_decode`` (3,104 cells, slack +1,140.3 ps,
+the next one queued, with the run-time settings) was taken off the queue at 03:18 UTC, as
+``elm_biu``'s router was then at 30 % of its first pass and ``elm_decode`` could not have
+ended by 04:15 UTC (its earlier layout took about 95 minutes). The FPU's datapath blocks
+(``elm_fpu__u_divsqrt`` 9,055 cells, ``elm_fpu__u_misc`` 16,537, ``elm_fpu__u_fma`` 30,592,
+``elm_fpu__glue`` 1,085) were synthesized as blocks at 03:55 UTC, after the window for a new
+layout had closed.
+
+The block-by-block flow was checked up to synthesis on ``elm_rename`` with a limit of 10,000
+cells (``make -f syn/syn.mk pnr-blocks SYN_UNITS=elm_rename PNR_MAX_CELLS=10000``, a test
+folder): the nine sub-module blocks and the glue (5,112 port bits, the cut instances'
+ports) synthesized and timed, the two map blocks over 10,000 cells split again (no blocks
+below them: each stays one block and the table fails, as it must); the blocks add up to
+34,015 cells against the unit's 30,878 (port buffers and logic no longer optimized across
+the boundaries).
+
+Netlist checks
+--------------
+
+The requirement: the synthesized netlist of the Management configuration passes one
+top-level test and, started from X in Icarus, leaves reset with every control output known.
+The netlist is the stitched core of ``make -f syn/syn.mk synth-core-units CFG=mgmt``: the glue
+of ``stitch-core`` (``elm_core_mgmt`` with its 16 unit instances as black boxes) and the 16
+unit netlists of ``synth-units``, linked by module name. Targets (``dv/gls/gls.mk``, included
+by the repository Makefile; outputs in ``$(BUILD)/gls``; the netlist in ``SYN_BUILD``, a missing
+file fails the target):
+
+``make gls-reset``
+   ``dv/gls/tb_gls_reset.v`` in Icarus: every flop starts X (the cell models' state is X at
+   time 0), ``rst_ni`` is low from time 0 for 32 core cycles with both clocks running, then
+   high for 96 core cycles; the core's inputs are idle and known (no AXI response, no snoop,
+   no DMI request, interrupts low). From the first core cycle to the end, the 14 control
+   outputs (AXI ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready``, snoop
+   ``ac_ready``, ``cr_valid``, ``cd_valid``, DMI ``req_ready``, ``rsp_valid``, the three fault
+   outputs and ``safe_state_req_o``) must be 0 or 1 at every falling clock edge, and the
+   address, length, size, burst and ID of an AXI request while its valid is high.
+``make gls-test``
+   The program ``dv/gls/gls_smoke.S`` (stores and loads to a cached line, adds, a multiply,
+   a divide, branches, a call; its results stored to signature words in the device region,
+   which reach the bus in program order; then ``tohost``) runs on Spike (commit log) and on
+   the netlist (``dv/gls/tb_gls_test.v`` with the AXI memory ``dv/gls/elm_gls_axi_mem.v``);
+   ``dv/gls/gls_tools.py compare`` checks that the netlist's signature stores are Spike's,
+   in order, and that the run ends with ``tohost`` = 1.
+
+Models: the platform's standard-cell models where they lie
+(``$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v``, not copied), zero
+delay (``-gno-specify``). The platform's RAM macro models are not usable (its
+``fakeram7_64x28`` is an empty black box; its ``fakeram7_64x21`` and ``fakeregfile_32x46`` OR
+the write data into the old word, ignore the write mask, and the latter does not parse), so
+``dv/gls/elm_gls_macros.v`` models the three macro shapes of the Management netlist from the
+macros' pins and the contract of the RAM wrappers (read data one cycle after the read,
+undefined after a write or a cycle without a read). The core's struct ports are vectors in the
+netlist; ``dv/gls/elm_gls_ports.sv`` names their fields with the package types and is
+converted to plain Verilog by Yosys (``read_slang``) at build time, since Icarus does not read
+the package; the port widths come from the glue netlist (``dv/gls/gls_tools.py widths``).
+
+Results of this release (the netlist of ``make -f syn/syn.mk synth-core-units CFG=mgmt
+NUM_CORES=1 SYN_JOBS=3`` of ``f941ef1``'s RTL, above):
+
+* Development on one unit netlist and on part of the core: the platform's cell models run in
+  Icarus 13 (a flip-flop and the asynchronous-reset flip-flop checked alone: reset, capture
+  of 1 and of 0; the models' ``ifnone`` timing paths are reported as not supported and are
+  ignored). ``elm_commit`` (24,815 cells) alone, inputs at 0: model build 32 s and 315 MB,
+  200 core cycles in 60 s (116 MB). The glue with six unit netlists (``elm_decode``,
+  ``elm_rename``, ``elm_rob``, ``elm_commit``, ``elm_icache``, ``elm_biu``: about 150,000
+  cells and the I-cache's 48 macros) and the ten other units as empty modules of their ports
+  (``stitch_unit_ports.v`` of the glue): ``tb_gls_reset`` builds in 122 s and 1.8 GB, runs its
+  128 cycles in 200 s (0.6 GB), and fails at cycle 2 on the snoop ``ac_ready`` of the empty
+  D-cache module (z), as it must; the testbench, the port widths and the netlist link were
+  checked with it.
+* ``make gls-reset`` on the whole core (``make gls-reset BUILD=<build> SYN_BUILD=<the
+  synth-core-units folder>``; the netlist was complete at 04:14 UTC, after the heavy-run
+  window had closed, so it ran as a core build, through the core-build slot, at 04:36 UTC):
+  model build 3 minutes 49
+  seconds (9.0 GB), run 5 minutes 32 seconds (3.2 GB) for 128 core cycles, about 2.6 s per
+  core cycle at a load average of 10 on 8 cores. **FAIL**: ``fault_corrected_o`` is X at core
+  cycle 51, 19 core cycles (about five reference cycles) after reset is released; the other
+  13 control outputs were known up to then (the bench prints its first unknown bit only). The
+  source (which error event reaches the safety unit's corrected-fault count unknown: a
+  real unknown of an unreset datapath register that a check reads, or X pessimism of the
+  gates) was not found in the release's time.
+* ``make gls-test``: not run to the end. At 2.6 s per core cycle (above), 1,000 core cycles
+  take about 45 minutes (the program's length on the netlist, from reset with cold caches,
+  was not measured), and no core-build slot was left for it in the release's time;
+  Spike's side runs (five signature stores, ``tohost`` 1; ``dv/gls/gls_tools.py compare``
+  checked against a log made from Spike's own stores and against one with a changed value,
+  which it fails). The target exists and fails until its run ends with a pass.
+
+Layouts of earlier releases
+---------------------------
+
+Layouts of earlier releases, read by the reader of their release (``syn/pnr_report.py``: the
+final database re-timed per corner with its extracted parasitics; DRC from
+``5_route_drc.rpt``; utilization and total power from the finish stage's metrics; no
+netlist hash). Slack in ps, power in mW. The one finished layout before this release is the
+previous release's ``elm_decode`` (``make -f syn/syn.mk
 pnr-unit-elm_decode NUM_CORES=2`` on the ``synth-units`` netlist of ``c425f43``):
 
 ==========  ========  =======  ========  =======  =====  ======  =====
@@ -1704,7 +2027,15 @@ In this release:
   synthesized again on the final RTL (same section).
 * Unit timing of the Application units with this release's changes other than those named
   above and ``elm_frontend`` with TAGE.
-* Layouts: see Layout (none of this release finished).
+* Layouts: none finished (Layouts of this release): ``elm_biu``'s second attempt ended in
+  detailed routing; no other block was started (one layout at a time on the machine, the
+  heavy-run window closed); ``make pnr`` fails for every block of the table.
+* Synthesis of the blocks the block table lists with dashes (Block table): not run in the
+  release's time (about 30 minutes of synthesis per 50,000 cells on the loaded machine).
+* ``make gls-test``: not run to the end (Netlist checks: hours of Icarus time for the
+  program on the whole netlist).
+* ``make gls-reset`` fails (Netlist checks): ``fault_corrected_o`` unknown 19 core cycles
+  after reset; its source was not traced.
 * The split-lock tops as a whole (two flat cores) and their floorplan: see Split-lock top;
   only the top with its cores as register stubs was synthesized and timed.
 * Debug units alone, Management, after ``repair_design`` (``make -f syn/syn.mk synth
