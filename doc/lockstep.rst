@@ -499,7 +499,12 @@ equal to Spike's; ``unc_b2b_1``, ``unc_b2b_ack1``, ``unc_b2b_ack2``: 5, 9 and 10
 events of core A reached its reference domain in the cycle of the acknowledge's rise
 (``COVER ls_flt_ack_race``), no lockstep error, retire slots equal in all 20,050 compared
 cycles. The Application lockstep lines were not run after these changes (no core-build slot
-in the time).
+in the time). The same bench and programs on the RTL before these changes (its fault-class
+compare tied off in the bench): ``csr_reset`` failed (the program read a non-zero CSR),
+``iso`` failed (the memory model's "AR valid dropped or payload changed before ready" at the
+isolation), ``unc_b2b_1`` and ``unc_b2b_ack2`` failed with a lockstep error in the fault group
+(the coalesced level), ``unc_b2b_ack1`` passed, and ``dbg_halt`` failed (the first DMI request
+was lost in the Debug Module's reset: no instruction was fed).
 
 Before these changes, with the suite's runner (``run_suite.py --select 'lockstep\.mgmt\.'``) on the
 Verilator model of ``dv-build-lockstep-mgmt``: every ``lockstep.mgmt.*`` line passed (the
