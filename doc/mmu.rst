@@ -508,6 +508,14 @@ and 44 Management lines: the VM, kernel, random, misaligned, coherence-random an
 injection tests), two at a time, all passed against Spike (``app.vm_dual_walk``: 2,702 cycles
 of two data walks; ``mgmt.vm_dual_walk``: none, one walker).
 
+Top-level runs after the scrubs, the per-pipe DTLB records, the registered injection done and
+the stale rule of a control change (``python3 dv/suite/run_suite.py --select ...``, both
+configurations): ``*.vm_basic``, ``*.vm_sfence_ad``, ``*.vm_sfence_fetch``, ``*.vm_dual_walk``,
+``*.vm_misaligned_fault``, ``*.kernel_sv39`` and its AXI seeds 2 and 3, ``*.rand_vm_1``,
+``safety.*.l2tlb_inj_spike``, ``safety.*.l2tlb_dbl_spike``, ``safety.*.wc_inj_spike``,
+``safety.*.wc_dbl_spike``, ``safety.*.utlb_inj_spike`` and ``spike.safety_vm_walk``: 29 passed,
+0 failed. The other lines of the suite were not run for this change.
+
 Measured effect (Application, cycles from ``PERF cpi_stack`` of ``python3
 dv/scripts/run_test.py --cfg app --max-cycles <n> <test>``, the previous release against this
 one):
