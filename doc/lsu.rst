@@ -715,6 +715,19 @@ another row of a bank the read-modify-write uses, is still nacked by the D-cache
 ``elm_lsu_replay_probe`` and ``elm_dc_nack_probe`` (testbench) count the outcome of every
 load pass in M2 and the reason of every D-cache nack (``PERF lsu_m2``, ``PERF dc_nack``).
 
+Measured on ``app.perf_sort_hash`` at ``040cbde`` (``dv/suite/run_suite.py --select``, the
+test's PERF lines, whole run for the two probes): loops with replays 234 of 1,773 (issue to
+wakeup 7 cycles in 128, 13 in 95, 15 or more in 11; 283 of 1,777 before), issue to wakeup
+2.19 (2.45), loop 25.34 cycles (25.70), 56,968 cycles, IPC 1.211 (57,905 and 1.192). Load
+passes in M2: pipe 0 8,378 (7,096 hits, 938 nacks, 299 forwards of which 245 from kept
+drained stores), pipe 1 837 (548 hits, 259 nacks, 9 forwards, 3 from kept stores). D-cache
+nacks of pipe 0: 1,190 (bank used by the read-modify-write 409, row written in the previous
+cycle 253, row in the merge buffer 528); pipe 1: 262 (175, bank taken by pipe 0 30, 25, 32).
+The probes were not run on the RTL before the change. The replays left are D-cache nacks of
+loads whose bytes are not all in one kept store; removing them needs the D-cache to answer
+such a load (forwarding from its merge buffer, or loads before the read-modify-write's bank
+use), not built.
+
 Assumptions on the D-cache
 --------------------------
 
