@@ -632,9 +632,22 @@ cycles on the resolved-taken loops; not built). The outer-loop path of a resumed
 Next fetch, the straddle chase and the stale-slot rule
 ------------------------------------------------------
 
-Measured together (one run of the sources with all three; the baseline run with the new
-accounting on the release's front end did not get a core slot, so the figures before are the
-release's, from the known-issues list and the tables above): ``python3 dv/suite/run_suite.py
+Before, with the accounting on the release's front end (the probe commit's sources, ``python3
+dv/suite/run_suite.py --jobs 3 --build-threads 2 --build-jobs 1 --select
+'^app\.(perf_sort_hash|perf_mispredict|perf_stream_mem30|perf_stream)$'``, which reproduces
+the release's 57,905 cycles and loop segments): the front-end segment of ``app.perf_sort_hash``,
+10.02 cycles per loop (1,777 loops / the 384 of 15 cycles or more), is renamed full 3.30 /
+8.58, narrow at a taken branch 2.16 / 5.78, narrow with one packet queued 1.67 / 3.34, narrow
+at the packet window's end 0.01 / 0.04, rest of a split group 0.01 / 0.04, stall on the
+integer issue queue 0.07 / 0.32, on a checkpoint 0.00 / 0.02, empty after an F1
+taken-prediction bubble 2.68 / 5.54, empty behind a refetch 0.12 / 0.18; no I-cache miss, F3
+correction or chase straddle stop (the chase stopped at a straddle while the packet behind was
+being fetched: those cycles count as the F1 bubbles and short queues of that fetch). CPI stack
+before: base 17,265, narrow 3,024.5, mispredict 27,584.5, fetch empty 6,183, rename stall 347,
+issue queue full 3,475. The largest causes were therefore the F1 bubble, the taken-branch cut
+of the D0 group and the one-packet fetch, in that order.
+
+Measured together after (one run of the sources with all three): ``python3 dv/suite/run_suite.py
 --jobs 3 --build-threads 2 --build-jobs 1 --select
 '^(app|mgmt|app_tage)\.(perf_\w+|fe_\w+|isa_rvc|isa_branch|kernel_sv39|rand_\w+)$'``, 135
 passed, 0 failed. MPKI is the window's mispredicts (``PERF resume_buffer``) per thousand
