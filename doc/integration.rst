@@ -114,5 +114,7 @@ Netlist simulation
   netlist), most significant field first.
 * Reset of the netlist from X (``make gls-reset``, every flop X at time 0, reset held 32 core
   cycles): ``fault_corrected_o`` becomes unknown 19 core cycles after reset is released in
-  this release's Management netlist, with the other control outputs known up to then; the
-  source is not traced (known issues). An integrator's gate-level reset test will see it.
+  this release's Management netlist, with the other control outputs known up to then; it
+  comes from the execution unit's error event (its valid bit X from 2 core cycles after
+  reset), traced no further (known issues). An integrator's gate-level reset test will
+  see it.

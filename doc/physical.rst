@@ -1855,10 +1855,14 @@ NUM_CORES=1 SYN_JOBS=3`` of ``f941ef1``'s RTL, above):
   seconds (9.0 GB), run 5 minutes 32 seconds (3.2 GB) for 128 core cycles, about 2.6 s per
   core cycle at a load average of 10 on 8 cores. **FAIL**: ``fault_corrected_o`` is X at core
   cycle 51, 19 core cycles (about five reference cycles) after reset is released; the other
-  13 control outputs were known up to then (the bench prints its first unknown bit only). The
-  source (which error event reaches the safety unit's corrected-fault count unknown: a
-  real unknown of an unreset datapath register that a check reads, or X pessimism of the
-  gates) was not found in the release's time.
+  13 control outputs were known up to then (the bench prints its first unknown bit only). A
+  second run of the same netlist and bench with a monitor of the safety unit's inputs
+  (not committed) shows the first unknown that reaches it: the valid bit of the execution
+  unit's error event (``ErrPortExu``, the integer register file's read checks of
+  ``elm_exu_ecc``) is X from 2 core cycles after reset is released and stays X; the D-cache,
+  MMU, BIU and TLB events stay known. Whether it is a real unknown (a check qualified by
+  unreset datapath state) or X pessimism of the gates was not traced further in the
+  release's time.
 * ``make gls-test``: not run to the end. At 2.6 s per core cycle (above), 1,000 core cycles
   take about 45 minutes (the program's length on the netlist, from reset with cold caches,
   was not measured), and no core-build slot was left for it in the release's time;
@@ -2035,7 +2039,7 @@ In this release:
 * ``make gls-test``: not run to the end (Netlist checks: hours of Icarus time for the
   program on the whole netlist).
 * ``make gls-reset`` fails (Netlist checks): ``fault_corrected_o`` unknown 19 core cycles
-  after reset; its source was not traced.
+  after reset, from the execution unit's error event; traced no further.
 * The split-lock tops as a whole (two flat cores) and their floorplan: see Split-lock top;
   only the top with its cores as register stubs was synthesized and timed.
 * Debug units alone, Management, after ``repair_design`` (``make -f syn/syn.mk synth
