@@ -1633,7 +1633,7 @@ cell counts of the Management units of Stitched cores of this release but for
 ``elm_dcache``, 114,275 cells with its atomic forward progress; 838,205 cells in all) and
 the block netlists of ``make -f
 syn/syn.mk pnr-blocks`` (with ``SYN_UNITS`` set to the split units in turn, ``SYN_JOBS=2`` or
-3): 71 blocks. Eight units are over 40,000 cells and are split (``elm_dcache``, ``elm_exu``,
+3): 71 blocks, 62 of them synthesized (the D-cache's nine were not). Eight units are over 40,000 cells and are split (``elm_dcache``, ``elm_exu``,
 ``elm_lsu``, ``elm_fp_exu``, ``elm_mmu``, ``elm_frontend``, ``elm_icache``, ``elm_fpu``);
 the other eight are one block each. Columns: instances of the block's module in its unit
 (a repeated sub-module is one block), cells, area and port bits of its netlist, the layout
@@ -1694,7 +1694,7 @@ elm_exu__u_csr                elm_exu          1     665     101.1     925  18.5
 elm_exu__u_mul                elm_exu          1  28,925   3,572.1     349    40     0   596.8
 elm_exu__u_div                elm_exu          1   7,608     925.3     359    40     1  1237.9
 elm_fp_exu__glue              elm_fp_exu       1   6,281     777.4   3,594   9.4     1   728.6
-elm_fp_exu__u_fp_rf           elm_fp_exu       1       -         -       -     -     -       -
+elm_fp_exu__u_fp_rf           elm_fp_exu       1  71,262   7,596.1     810    40     0   307.2
 elm_fp_exu__u_f2i             elm_fp_exu       1   5,138     714.7     233    40     1  1218.8
 elm_fpu__glue                 elm_fpu          1   1,085      82.0   1,915   3.5     1   728.6
 elm_fpu__u_divsqrt            elm_fpu          1   9,055   1,119.6     351    40     1   763.2
@@ -1710,22 +1710,24 @@ elm_dcache__u_ctrl            elm_dcache       1       -         -       -     -
 elm_dcache__u_prefetch        elm_dcache       1       -         -       -     -     -       -
 elm_dcache__u_atomic          elm_dcache       1       -         -       -     -     -       -
 elm_mmu__glue                 elm_mmu          1   5,807     593.7   6,330   2.3     1   728.6
-elm_mmu__u_l2tlb              elm_mmu          1       -         -       -     -     -       -
-elm_mmu__gen_walker_0__u_ptw  elm_mmu          1       -         -       -     -     -       -
-elm_mmu__u_walk_cache         elm_mmu          1       -         -       -     -     -       -
-elm_mmu__u_fill               elm_mmu          1       -         -       -     -     -       -
-elm_mmu__u_err                elm_mmu          1       -         -       -     -     -       -
+elm_mmu__u_l2tlb              elm_mmu          1  48,108   7,538.2     436    40     1  1057.0
+elm_mmu__gen_walker_0__u_ptw  elm_mmu          1   7,624     873.8   1,793    40     1  1276.5
+elm_mmu__u_walk_cache         elm_mmu          1  10,512   1,510.0     291    40     1   847.4
+elm_mmu__u_fill               elm_mmu          1  12,904   1,455.2   1,525    40     1  1005.3
+elm_mmu__u_err                elm_mmu          1   3,846     555.5     239    40     1  1655.1
 elm_safety                    elm_safety       1  29,798   4,087.2   1,410    40     0   370.8
 ============================  ============  ====  ======  ========  ======  ====  ====  ======
 
 What the table shows, beyond the cell counts:
 
-* One block is over 40,000 cells: ``elm_exu__u_int_rf``, the integer register file
-  (56,936 cells: 48 x 72 bits of flops, the read multiplexers of its ports, ECC check and
-  scrub), which has no sub-module to split off, so it cannot be a block of at most 40,000
-  cells under the rule (the table fails on it): it needs its read ports in a sub-module of
-  their own (an RTL change of ``elm_exu``, not made here), or a layout limit above 40,000
-  cells for it. The next largest are ``elm_icache__u_arrays`` (34,543 cells, its 48
+* Three blocks are over 40,000 cells, each a sub-module with no sub-module of its own to
+  split off, so none can be a block of at most 40,000 cells under the rule (the table fails
+  on them): the FP register file ``elm_fp_exu__u_fp_rf`` (71,262 cells), the integer
+  register file ``elm_exu__u_int_rf`` (56,936: 48 x 72 bits of flops, the read multiplexers
+  of its ports, ECC check and scrub) and the L2 TLB ``elm_mmu__u_l2tlb`` (48,108, its ways in
+  RAM wrappers, which stay with it). Each needs its read ports or ways in sub-modules of
+  their own (an RTL change, not made here) or a layout limit above 40,000 cells.
+  The next largest are ``elm_icache__u_arrays`` (34,543 cells, its 48
   ``fakeram7_64x28`` macros), ``elm_lsu__glue`` (32,249), ``elm_fpu__u_fma`` (30,592) and
   ``elm_exu__u_mul`` (28,925). The FPU's blocks add up to 57,269 cells against
   the unit's 53,692, the I-cache's to 62,461 against 57,212: logic that synthesis optimized
