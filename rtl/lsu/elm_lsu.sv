@@ -73,6 +73,9 @@ module elm_lsu
     // Snoop invalidation seen by the D-cache (load-load ordering)
     input  logic                                     snoop_inv_valid_i,
     input  logic            [PaddrW-1:LineOffW]      snoop_inv_line_i,
+    // A/D update of the MMU accepted by the D-cache's atomic port: it writes a word that a
+    // drained store kept as a forwarding source may hold (the kept stores are released)
+    input  logic                                     dca_ext_wr_i,
     // Device accesses through the bus interface unit
     output logic                                     dev_req_valid_o,
     output elm_biu_req_t                             dev_req_o,
@@ -257,6 +260,7 @@ module elm_lsu
       .dc_st_ready_i (dc_st_ready_i),
       .dc_st_idle_i  (dc_st_idle_i),
       .snoop_inv_i   (snoop_inv_valid_i),
+      .ext_wr_i      (dca_ext_wr_i),
       .drain_evt_o   (drain_evt),
       .sb_empty_o    (sb_empty),
       .dev_sent_i    (dev_st_sent),

@@ -48,6 +48,7 @@ module elm_stq
     input  logic                                   dc_st_ready_i,
     input  logic                                   dc_st_idle_i,
     input  logic                                   snoop_inv_i,   // snoop invalidation
+    input  logic                                   ext_wr_i,      // MMU A/D write accepted
     output lsu_sq_event_t                          drain_evt_o,
     output logic                                   sb_empty_o,
     // Device stores: sent, response returned
@@ -211,13 +212,15 @@ module elm_stq
   // whose bytes all come from such a store takes them here without a replay. They are
   // released (keep moves to head) when the merge buffer is empty (every store it accepted is
   // in the array, so the cache answers for them), on a snoop invalidation (a line we wrote may
-  // be written by another agent from then on, and a kept copy would be stale), on a flush
+  // be written by another agent from then on, and a kept copy would be stale), on an A/D
+  // update of the MMU accepted by the D-cache (its compare-and-swap writes a PTE word that a
+  // kept store may hold, at least a cycle after the acceptance), on a flush
   // (fences, SFENCE.VMA and atomics flush or wait for the empty merge buffer), and one by one
   // beyond KeepMax. They hold queue entries (the free count includes them), so an entry is
   // never allocated while it is kept.
   always_comb begin
     keep_d = keep_q;
-    if (flush_i || snoop_inv_i) begin
+    if (flush_i || snoop_inv_i || ext_wr_i) begin
       keep_d = head_d;
     end else if (dc_st_idle_i) begin
       keep_d = head_q;

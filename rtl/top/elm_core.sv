@@ -323,6 +323,7 @@ module elm_core
   logic         [DcaNumPorts-1:0] dca_req_valid;
   elm_dca_req_t [DcaNumPorts-1:0] dca_req;
   logic         [DcaNumPorts-1:0] dca_req_ready;
+  logic                           dca_mmu_cas;  // A/D update accepted (LSU's kept stores)
   elm_dca_rsp_t [DcaNumPorts-1:0] dca_rsp;
   logic                           dca_resv_clear;
 
@@ -343,6 +344,8 @@ module elm_core
   logic dca_unused;
   assign dca_unused = ^{dca_req_ready, dca_rsp};
   /* verilator lint_on UNUSEDSIGNAL */
+  assign dca_mmu_cas = dca_req_valid[DcaPortMmu] && dca_req_ready[DcaPortMmu] &&
+      (dca_req[DcaPortMmu].op == DcaCas);
 
   // (end of D-cache interconnect)
 
@@ -798,6 +801,7 @@ module elm_core
       .dc_st_idle_i     (dc_st_idle),
       .snoop_inv_valid_i(lsu_snoop_valid),
       .snoop_inv_line_i (lsu_snoop_line),
+      .dca_ext_wr_i     (dca_mmu_cas),
       .dev_req_valid_o  (dev_biu_req_valid),
       .dev_req_o        (dev_biu_req),
       .dev_req_ready_i  (dev_biu_req_ready),

@@ -204,6 +204,7 @@ module tb_elm_lsu #(
       .dc_st_ready_i    (dc_st_ready),
       .dc_st_idle_i     (dc_st_idle),
       .snoop_inv_valid_i(snoop_valid),
+      .dca_ext_wr_i     (1'b0),
       .snoop_inv_line_i (snoop_line),
       .dev_req_valid_o  (dev_req_valid),
       .dev_req_o        (dev_req),
