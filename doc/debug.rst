@@ -520,10 +520,11 @@ configurations; every program compared with Spike on every retired instruction):
   timers are off), so the hart waits at the fetch with the ROB empty. The log must show the
   delayed read and a halt latency under 1000 cycles; ``dpc`` (the function's first
   instruction) and the registers are compared with Spike's next pc and state; the program
-  finishes after the resume, once the line arrives. Management (first run): the read of
-  0x8001_0000 delayed, halt latency 6 cycles, ``dpc`` 0x8001_0000 after 97 instructions and 64
-  register values equal to Spike's (``run_test.py --dbg-check`` on that run's logs; the run
-  itself failed only on the pattern of the delayed-read line, corrected since);
+  finishes after the resume, once the line arrives. Management: the read of 0x8001_0000
+  delayed, halt latency 6 cycles, ``dpc`` 0x8001_0000 after 97 instructions, 64 register
+  values and the program's 111 instructions equal to Spike's (passed); on the RTL before the
+  change the same run halted only after the line arrived (halt latency 57,414 cycles: failed).
+  The Application line was not run;
 * ``dbg_halt_vm`` (``+dbg_seq=halt_regs`` on ``rand_vm_1``): halts of a random S- and U-mode
   program under Sv39 with hardware A/D updates, resumed into S or U with the translation on.
   Whether a halt request meets a page walk in flight is not observed here (see
