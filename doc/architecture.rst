@@ -10,7 +10,7 @@ interrupt controller and the safety manager are outside it.
 This chapter is the specification of the whole block; each unit's microarchitecture chapter
 elaborates its part, ``interfaces.rst`` fixes what passes between units, ``integration.rst``
 the ports, parameters and memory map, ``registers.rst`` the CSRs, and ``testplan.rst`` the
-verification. What is not yet built is named in the README's known-issues list.
+verification. What is not yet built is named in the chapter Known issues.
 
 Block diagram
 -------------

@@ -459,7 +459,7 @@ configuration with ``tcontrol`` was taken), slow corner, 2.5 ns, after ``repair_
 Not built
 ---------
 
-Listed in the known-issues list of the README:
+Listed in the chapter Known issues:
 
 * data-value matches (``select`` 1 never matches), ``size``, the mask matches 4 and 5,
   types 2, 4 and 5; ``tcontrol`` in the shipped configurations (built behind
@@ -555,7 +555,7 @@ configurations; every program compared with Spike on every retired instruction):
   ``tcontrol``). It runs at testbench seed 2: at seed 1 the random initial state of this
   model trips a D-cache assertion at the first clock edge, before the core's reset has
   reached its flops (a testbench weakness of random initial values behind the reset
-  synchronizers, in the README's known issues).
+  synchronizers, in the chapter Known issues).
 
 The Debug Module unit test's hart model (``dm.unit``) reports one in eight fed instructions
 other than DRET for a refeed instead of executing it, and fails unless the next instruction

@@ -23,6 +23,7 @@ Elmwood core specification
    dcache
    mmu
    hypervisor
+   vector
    biu
    safety
    lockstep

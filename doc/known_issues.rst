@@ -10,27 +10,20 @@ chapter Measured results.
 Missed targets
 --------------
 
-- IPC 1.192 against the target of 1.6 on the sort-and-hash kernel (``app.perf_sort_hash``,
-  57905 cycles), after the two attempts of this release at the mispredict loop (both kept):
-  target entries filled from packets captured from the fetch stream (59671 cycles, from 59685:
-  the entry is only allocated for a weakly-not-taken counter, which almost none of the 1,033
-  resolved-taken mispredicts has), and the restart chase from the capture slots (57905).
-  Measured loop (``PERF misp_loop``): 25.70 cycles against the budget's 17 (26.79 before):
-  restart to the first D0 instruction 1.69, to the critical load's rename 10.02 (the chase
-  stops at a packet into which an instruction straddles, so the load's packet is still
-  fetched), the load's address chain 3.51, issue to wakeup 2.45 with LSU replays in 283 loops,
-  branch issue to redirect 4.04. Earlier releases' attempts: resume-buffer target entries
-  prefetched in idle fetch cycles (kept), fall-through entries at any parcel (kept). Not
-  built: a capture slot keyed by address and straddle state (estimated 2 to 3 cycles on the
-  resolved-taken loops), the LSU replays, the I-cache refetch restart and way-mispredict cost.
-- TAGE: the restart chase is off in ``elm_core_app_tage``. Switched on (a build with the front
-  end's chase enable set for TAGE), it raised IPC on ``app_tage.perf_sort_hash`` (1.123 to
-  1.171) and ``app_tage.perf_mispredict`` (0.814 to 0.869) but made ``app_tage.kernel_sv39`` 1.9
-  times longer (57,666 to 109,812 cycles; 198 to 8,888 mispredicts, 8,710 restarts chased, 8,746
-  of 11,148 updates without a prediction record): the branches of a chased packet have no record
-  and do not train TAGE, and capture slots replay the directions of the fetch that captured
-  them; the mechanism of the kernel's loss was not traced (TAGE direction predictor, section
-  Measured).
+- IPC against the target of 1.6 on the sort-and-hash kernel (``app.perf_sort_hash``,
+  ``app.target_ipc``): 1.192 (57,905 cycles) at the start of this release's work; with the
+  next-fetch predictor, the capture slots keyed by straddle state and the stale-slot rule of
+  the front end alone 1.208 (57,124 cycles), with the LSU's kill cuts and kept drained stores
+  alone 1.211 (56,968 cycles); the figure of the merged tree is the ``TARGET ipc`` line of
+  ``app.target_ipc`` (chapter Measured results). Loop (``PERF misp_loop``) 25.44 cycles
+  against the budget's 17 with the front-end changes: front-end segment 8.36 cycles
+  (``PERF misp_fe_cycles``: 2.05 groups cut at a taken branch and 1.40 a single queued packet,
+  as there is no 32-byte fetch and the realigner does not pass a taken branch; 0.54 F1
+  bubbles; 0.75 behind a refetch), the critical load's operand wait up to 4.73. Not built: the
+  32-byte fetch and realigner, the resumed packet into D0 in the cycle of the hit;
+  confidence-driven allocation of target entries is written but not run on the core, so it is
+  not in this tree. Earlier attempts: resume-buffer target entries, fall-through entries at any
+  parcel, target entries from captured packets, the restart chase (all kept).
 - Chased and captured packets keep
   the predictions of the fetch that captured them (gshare row of that fetch, not the restored
   history); a packet with a return-stack operation is not chased.
@@ -45,6 +38,12 @@ Missed targets
   input register and 1.4 of waiting behind other lines on the read channel; the two registers
   stay (the bus unit's registered AXI signals). The Management prefetcher (4-entry table)
   does not train on the kernel's 8 load PCs (1.25 B/cycle).
+- LSU replays of the sort kernel's critical load in 234 of 1,773 mispredict loops (283 of
+  1,777 before; ``PERF misp_loop_hist``): D-cache nacks of loads to a row whose store is in
+  the merge buffer, was written in the previous cycle or whose bank the read-modify-write uses
+  (``PERF dc_nack``, pipe 0: 528, 253 and 409 of 1,190) for loads whose bytes are not all in
+  one kept drained store; the D-cache would have to answer such loads (load-store unit
+  chapter, Replays of the mispredict loop's critical load).
 - Branch resolution to correct-path rename exceeds 8 cycles when the correct-path target
   misses in the I-cache (up to 53 cycles in the programs against the random-latency memory
   model, 142 behind a fetch whose response times out in ``safety.mgmt.timeout``); on hits it
@@ -89,17 +88,30 @@ Missed targets
   tree's skew; hold sign-off needs the layouts (Management ``d0d7ccd``, as synthesized: +37.1 ps
   at the slow corner, +7.5 ps at the fast corner, no failing end point; the worst a flop
   straight into a BTB macro's write data against its 50 ps hold time).
-- Layouts of commit ``d1034b0`` (``make -f syn/syn.mk pnr-unit-<unit> NUM_CORES=2``, one after
-  the other from the release's start, smallest Management units first, read by ``make -f
-  syn/syn.mk pnr-report``; Physical design and timing, section Layout): none finished.
-  ``elm_biu``'s first attempt stopped at pin placement (3,594 port bits need 345 um of die
-  perimeter, 291 um at 40 % utilization); ``syn/config.mk`` now lays it out at 25 %, and its
-  second attempt was not started. ``elm_safety`` was stopped in detailed routing after about 3
-  hours on the loaded machine, to free its 7.5 GB for the release's other runs (global routing
-  34 minutes, the router's first pass 62 minutes, 6,733 violations left for its repair
-  iterations; after global routing setup +351.1 ps and hold +26.2 ps, not a routed figure).
-  ``elm_commit``, ``elm_fp_issue``, ``elm_rob``, ``elm_rename`` not started. The only routed
-  layout is still the previous release's ``elm_decode``.
+- ``make pnr`` (Management, block by block; chapter Physical design and timing, section
+  Layout) not met: 71 blocks (``syn/pnr_blocks.txt``), 62 synthesized as blocks, none laid out
+  to the end. ``elm_biu`` (14,409 cells, 25 % utilization): the router's first pass took 43
+  minutes and left 5,165 violations, and the run was stopped in its first repair iteration to
+  free the machine for the session's core builds (no result; after global routing setup
+  +748.0 ps, hold +41.9 ps); its first attempt stopped at pin placement. No other block was
+  started. The only routed layout is still the previous release's ``elm_decode``.
+- Three Management blocks are over the 40,000-cell limit of one layout with no sub-module to
+  split off: the FP register file of ``elm_fp_exu`` (71,262 cells), the integer register file
+  of ``elm_exu`` (56,936), the L2 TLB of ``elm_mmu`` (48,108); glue blocks are pin-limited
+  (``elm_lsu__glue`` 32,475 port bits). An RTL change (register files split by bank or port
+  group) is needed before they can be laid out.
+- Application unit synthesis of this release's timing cuts not run (the runs of ``elm_lsu``,
+  ``elm_dcache``, ``elm_issue``, ``elm_mmu`` and ``elm_frontend`` queued for the one heavy-run
+  slot were stopped at their start to free the machine for the core builds): the Application
+  figures of these units and of the stitched pairs are those of ``d1034b0``. Cut in the RTL and
+  measured in Management alone (``make -f syn/syn.mk synth TOP=<unit> CFG=mgmt``): ``elm_lsu``
+  +790.0 ps (+345.1 before), ``elm_dcache`` +261.4 ps (+118.9), ``elm_issue`` +679.7 ps,
+  ``elm_rename`` +939.1 ps, ``elm_fp_issue`` +1,161.2 ps, ``elm_fp_exu`` +622.3 ps, ``elm_exu``
+  +54.1 ps (+121.7 before, on the FP side's integer read, which was not changed), ``elm_mmu``
+  +982.3 ps, ``elm_frontend`` +505.7 ps. The LSU pairs ``elm_lsu`` > ``elm_dcache`` (through
+  ``elm_exu``'s base bypass) and ``elm_dcache`` > ``elm_lsu`` (the load response) were not
+  changed in the LSU (load-store unit chapter, Timing); the ROB's free count into dispatch
+  still comes through a subtraction of registers.
 
 Not built or not run
 --------------------
@@ -165,11 +177,6 @@ Not built or not run
   seed (the Management model with the same program at seed 2 stops at the first
   reference-clock edge on ``elm_safety_ref`` ``a_pend_low``). A testbench reset that needs no
   edge, or assertions disabled until the first clock edge after reset, is not built.
-- Safety: the FP register file (``elm_fp_regfile``) still scrubs a single-bit error found by
-  any checked read, also by a read port that no live FP uop uses, while ``elm_fp_exu`` reports
-  only the errors of live uops: an FP register error can be corrected with no record (found
-  by reading the RTL; no test shows it). The integer register file scrubs only a read whose
-  error is reported in the same cycle (``app.dbg_ecc``).
 - Safety: two reads of the same bad integer register in consecutive cycles (before the scrub
   lands at the end of the cycle after the first read) both report, so a record's count
   counts detections, not faults; a held FP-side integer read address that reads a bad
@@ -184,8 +191,7 @@ Not built or not run
 - Debug weaknesses: execute triggers are matched on the pc at the ROB head and abstract commands
   run as instructions fed in front of decode (the chapter gives the reasons); while an execute
   trigger or an icount trigger is armed for the current mode, retirement is one instruction per
-  cycle; a halt request waits for an instruction at the ROB head, so with fetch stalled forever
-  (a bus that never answers) the hart never halts; a load or store trigger keeps the DTLB lookup
+  cycle; a load or store trigger keeps the DTLB lookup
   of its access off through a combinational M1 term (the match result gates the lookup request
   in the same cycle; the Management LSU meets 2.5 ns with it: chapter Physical design and
   timing).
@@ -203,25 +209,11 @@ Not built or not run
   (``lockstep.mgmt.flip_rf1``); the D-cache's single data error at a load (corrected in line,
   scrubbed in the background) is not analysed to the cycle. Software that reads its safety
   records after a one-copy correction diverges (the records differ by copy).
-- Lockstep: a fault level raised in the reference cycle of its acknowledge may be coalesced in
-  one copy only (the checker's reference domain sees the event 0 or 1 edges later but its
-  acknowledge always one edge later): a false lockstep fatal for the uncorrected, fatal and
-  safe-state levels, never a missed one (not provoked by a test); comparing the cores'
-  core-domain fault-class counts instead would remove it (needs a new elm_core output).
-- Lockstep: state without a reset value (CSRs such as ``sscratch``, ``stvec``) differs between
-  the copies after power-up; a read of it before its first write, by software or the debugger,
-  is a lockstep mismatch (found by the DMI test on ``rand_2`` and ``dbg_regs``; the test program
-  ``ls_dbg_csrs`` writes that state first).
-- Lockstep: the isolation at the grant drops port set A's valids, possibly before their
-  handshake (an AXI rule broken; ``lockstep.mgmt.iso`` does not apply the memory model's
-  protocol check after the grant, and core A, which takes the grant too, raised a valid in only
-  2 of the 4,000 checked cycles). After a core's own fatal the two copies may step apart in the
-  safe-state sequence (not tested). Port set A's interrupt lines pass two more flops than in the
-  single-core top. In the fault tests the bench turns the assertions off at the first differing
-  output (Verilator applies ``$assertoff`` to the whole model).
-- Debug Module: ``req_ready`` of the DMI is high while the Debug Module is in reset, so a
-  request taken then is lost (the lockstep bench starts the transport model on the top's
-  synchronized reset to avoid it); not changed.
+- Lockstep: after a core's own fatal the two copies may step apart in the safe-state sequence
+  (not tested). Port set A's interrupt lines pass two more flops than in the single-core top.
+  In the fault tests the bench turns the assertions off at the first differing output
+  (Verilator applies ``$assertoff`` to the whole model). After the grant a W burst whose AW
+  was taken is left incomplete (no new W handshake), as in the single-core safe-state block.
 - TAGE (TAGE direction predictor chapter): an F3 override costs an F3 correction, and a branch
   that only TAGE predicts taken gets no resume-buffer entry (entries are allocated by the F1
   prediction, the base table's): resume-buffer hits 4 of 2,059 mispredicts on
@@ -268,8 +260,6 @@ Not built or not run
   on ``elm_tlb`` would remove this; not built). Next-page prefetching is tested in the
   Application configuration only (the Management prefetcher does not train on the loop); the
   D-cache unit testbenches tie its port off.
-- A bit injected into an L2 TLB, walk-cache or micro-TLB tag field can leave an entry that
-  no lookup matches, which is never reported.
 - ``vm_misaligned_fault`` and ``isa_misaligned_fault`` are self-checking, not compared with
   Spike (Spike traps on every misaligned access).
 - The top-level memory checker bounds a load's perform time by its dispatch, not by the
@@ -278,6 +268,11 @@ Not built or not run
   have none).
 - The rename unit testbench generates no FP registers (the FP class is checked by the
   top-level programs only).
+- Hypervisor extension: specified (chapter Hypervisor extension), not built. Vector unit:
+  specified (chapter Vector unit), not built; every vector instruction is illegal.
+- ``make gls-test`` (a top-level program on the Management netlist, compared with Spike) not
+  run to the end: the whole netlist runs at about 2.6 s per core cycle in Icarus (model build
+  9.0 GB); ``make gls-reset`` fails (section Failing tests).
 
 Failing tests
 -------------
@@ -290,6 +285,18 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
   requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.143 >= 12 MISSED``; section Missed
   targets).
+- ``test:safety.mgmt.fp_ecc_race``: after the issue unit's timing cuts the schedule of
+  ``rand_fp_2`` (testbench seed 1, FP register-file injections every 40 cycles) no longer puts
+  an FP ECC completion in the cycle of a mispredict in the Management configuration (seeds 3
+  and 4 meet it; ``safety.app.fp_ecc_race`` passes): the cover depends on one seed's timing.
+- ``test:lockstep.mgmt.unc_b2b_2``, ``test:lockstep.mgmt.unc_b2b_3``,
+  ``test:lockstep.mgmt.unc_b2b_4``: the random initial state of their seeds trips a D-cache
+  assertion (``a_snoop_no_axi_wait``) at the first clock edge, before the reset reaches the
+  flops behind the reset synchronizers (the testbench weakness of ``mgmt_tc.dbg_tcontrol``);
+  seed 1 and the ``ack1``/``ack2`` lines pass.
+- ``make gls-reset`` (not a suite line): on the Management netlist started from X in Icarus,
+  ``fault_corrected_o`` is unknown 19 core cycles after reset; the execution unit's error-event
+  valid is X from 2 cycles after reset; not traced to an RTL unknown or to gate X-pessimism.
 
 Weaknesses
 ----------
@@ -318,8 +325,6 @@ Weaknesses
   is reported as uncorrected; a double-bit error flag covers a 16-byte row, so a load of the
   row's good word takes cause 19 too. Tag injection ignores the double-bit setting (one
   parity bit cannot see two flips).
-- The DTLB reports one parity event per cycle: when both address pipes find a bad entry in
-  the same cycle, the second entry is invalidated and walked again without its own record.
 - A response that never comes keeps its AXI ID quarantined until reset; with every ID
   quarantined the BIU stops and the watchdog raises fatal.
 - The fault-class counts cross bit by bit in Gray code: ``syn/elm_core.sdc`` bounds every
@@ -377,19 +382,46 @@ Weaknesses
 - A resume-buffer target entry that is never prefetched stays reserved until the next
   I-cache flush.
 - Module size against the guideline of about 600 lines of logic per module:
-  ``elm_frontend.sv`` 757 lines (607 of logic, after the split into ``elm_fe_inflight``,
-  ``elm_fe_f3`` and ``elm_fe_dir``), ``elm_dcache_ctrl.sv`` about 705 lines (the atomic
-  forward-progress priority added to it), ``elm_mem_iq.sv`` 670 lines; ``elm_csr_file.sv`` is 657
-  lines (519 of logic, after the trap CSRs moved to ``elm_trap_csrs``); ``elm_core`` is the
-  top-level interconnect of the units (longer).
-- Repeated code that ``duplicates --change --base d1034b0`` lists for this release: the Sv39
-  page-table set-up, SFENCE and trap-handler sequences of the new assembly programs
-  (``cov_pf_s``, ``cov_trap_deleg``, ``dbg_halt_walk``, ``coh_amo_progress``, ``cov_mshr_snoop``,
-  ``dbg_tcontrol``) repeat those of earlier programs (a shared include would serve them), the
-  test configuration's instance in ``tb_elm_core`` is a copy of the Management one with its
-  own configuration, and the dispatch-after-kill assertion is written in both ``elm_issue``
-  and ``elm_fp_issue``. Not changed.
+  ``elm_frontend.sv`` 688 lines (about 564 of logic), ``elm_dcache_ctrl.sv`` 700 (457 code
+  lines), ``elm_dcache.sv`` 705 (interconnect: 545 code lines, about 330 of them port maps),
+  ``elm_dcache_prefetch.sv`` 642 (456 code lines), ``elm_csr_file.sv`` 657 (525 of logic): not
+  split; ``elm_core`` is the top-level interconnect of the units (longer).
+- Repeated code in the test programs (``duplicates --repo dv/tests/cases``: 140 pairs, 211
+  before the shared include ``dv/sw/elm_seq.h``): test bodies that differ by mode (the S/U
+  bodies of ``cov_pf_s`` and ``cov_vm_faults``, the per-mode injection loops of
+  ``cov_hwerr_su`` and ``cov_trap_deleg``), ``safety_unc_b2b``'s record search; the test
+  configuration's instance in ``tb_elm_core`` is a copy of the Management one with its own
+  configuration.
 - ``elm_issue``'s FP load wakeup registers (``ldf1_pdst_q``, ``ldf2_pdst_q``) duplicate the
   integer ones (``ld1_pdst_q``, ``ld2_pdst_q``); left for synthesis to merge.
 - The coherence and D-cache probes of the testbench read internal net names of the D-cache,
   LSU and I-cache; renaming those nets breaks the testbench build.
+- Serializing uops (CSR reads, fences, LR/SC/AMO, privileged instructions) request one cycle
+  later once they reach the ROB head (the issue queues' registered head flag, a timing cut):
+  ``isa_amo`` 2,109 cycles against 2,076 (Application), 1,781 against 1,770 (Management).
+- ``rand_fp_2`` with ``--seed 2`` in the Management configuration stops at 5 ns on
+  ``elm_safety_ref``'s ``a_pend_low`` assertion (a probe run; not checked on the earlier RTL).
+- MMU: the scrub bounds of the MMU chapter hold when no other bad entry is found meanwhile; a
+  burst of many bad TLB or walk-cache entries is reported entry by entry, 4 or 8 cycles apart,
+  and could overflow the MMU's error queue of four events (no test makes such a burst). The L2
+  TLB's scrub reads all ways of its three arrays once every 8 idle cycles (the read energy is
+  not measured). A change of the translation control (privilege, MPRV/MPP, SUM, MXR, satp)
+  answers every outstanding micro-TLB miss with a retry (cost at the top level not measured).
+- Lockstep: the integer and FP register files have no reset (``crt0`` writes every register
+  before ``main``); a debugger read of a register the program has not written (a halt on
+  reset) differs between the two copies: a lockstep mismatch (by reasoning, no test). The
+  payload of an empty safety record (errinfo, erraddr, errsynd) has no reset either.
+- D-cache: the controller's tag write enable is combinational from the operation choice and
+  the controller's tag lookup into the tag flops and the load pipes' write history (the other
+  end of the old failing path; not measured in the Application configuration).
+- LSU: drained stores kept as forwarding sources are released on an empty merge buffer, a
+  snoop invalidation, a flush and an A/D update of the MMU accepted by the D-cache; other
+  writers of a kept store's bytes were excluded by reasoning (the LSU's own atomics wait for
+  the empty merge buffer), and the A/D case has no test.
+- Front end: capture slots replay the directions of the fetch that captured them (a restart
+  skips a slot that would repeat the mispredicted branch's direction, later chase steps do
+  not); ``mgmt.perf_mispredict`` 58,104 cycles (IPC 0.740) against 57,231 (0.751) before the
+  next-fetch predictor (not analysed); the TAGE unit testbench ties the forwarded taken bit
+  (``f1_fwd_t_br_i``) to zero, so that input is exercised by the ``app_tage`` programs only;
+  the front-end segment's empty cycles (``PERF misp_fe_cycles``) are attributed to the latest
+  front-end event, not traced to the missing packet.

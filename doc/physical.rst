@@ -316,8 +316,8 @@ When this release was made one layout had finished: ``elm_decode`` (Management),
 routed, an empty router DRC report (``5_route_drc.rpt``), setup worst slack +1284.9 ps and
 hold worst slack +50.2 ps (``6_report.json``, ``finish__timing__setup__ws`` and
 ``finish__timing__hold__ws``), no setup or hold violation count; ``elm_rename`` was being laid
-out and the other nine units had not started. The D-cache path was listed in the README's
-known issues; section D-cache load path below gives the change made since and its figures.
+out and the other nine units had not started. The D-cache path was listed in the chapter
+Known issues; section D-cache load path below gives the change made since and its figures.
 
 D-cache load path
 -----------------
@@ -1765,10 +1765,9 @@ floorplan and pin placement 3 minutes (the 3,594 port bits fit at 25 %), placeme
 clock tree synthesis 3, global routing 20 (done 35 minutes into the run), detailed routing
 from 02:49: pin access 16 minutes, the router's first pass 43 minutes (peak 6.3 GB) with
 5,165 violations left (1,010 at 30 % of the pass, 2,722 at 80 %), then its first repair
-iteration; the run was ended at 03:54 UTC (a termination signal, at 10 % of that iteration;
-not by this chapter's runs) before the heavy-run window closed. No routed figure: not run to
-the end, listed as not met after its two attempts (the first stopped at pin placement, at
-40 %). Best figures, after global routing (``5_global_route.rpt``, estimated parasitics,
+iteration; the run was stopped at 03:54 UTC, at 10 % of that iteration, to free the machine
+for the session's top-level model builds (a run stopped for time: no result, and not counted
+as an attempt; the first attempt stopped at pin placement, at 40 %). Best figures, after global routing (``5_global_route.rpt``, estimated parasitics,
 propagated clocks, the flow's worst over both corners): setup +748.0 ps, TNS 0, hold
 +41.9 ps; no setup or hold violation. Cause: detailed routing of a block whose ports
 (3,594 bits, 250 per 1,000 cells) crowd its die edge; at about an hour for the first pass
@@ -1779,8 +1778,9 @@ need not sit at the cell rows' ends (not done: the RTL of ``elm_biu`` is not cha
 release).
 
 Not laid out this release, each block of the table: the heavy-run window (one layout at a
-time machine-wide) was held by ``elm_biu`` until 03:54 UTC and by Application syntheses after
-it, and no layout may start after 04:00 UTC. ``elm_decode`` (3,104 cells, slack +1,140.3 ps,
+time machine-wide) was held by ``elm_biu`` until 03:54 UTC; the Application unit syntheses
+queued behind it were stopped within their first minutes for the same reason, and no layout
+may start after 04:00 UTC. ``elm_decode`` (3,104 cells, slack +1,140.3 ps,
 the next one queued, with the run-time settings) was taken off the queue at 03:18 UTC, as
 ``elm_biu``'s router was then at 30 % of its first pass and ``elm_decode`` could not have
 ended by 04:15 UTC (its earlier layout took about 95 minutes). The FPU's datapath blocks

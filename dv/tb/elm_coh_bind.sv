@@ -1,7 +1,8 @@
 // elm_coh_bind: binds the coherence probe (elm_coh_probe) and the memory checker
 // (elm_coh_checker) into every elm_core instance. Hierarchical references: the D-cache's
 // MSHRs (u_dcache.u_mshr valid_q, sent_q, beat_q, line_q, alloc_set), the prefetcher's queue
-// and allocations (u_prefetch q_valid_q, q_line_q; pf_issue, sn_busy), write-back buffer (u_wbbuf valid_q,
+// and allocations (u_prefetch q_valid_q, q_line_q; pf_issue, sn_busy), write-back buffer (u_wbbuf
+// valid_q,
 // line_q), reservation (u_atomic resv_valid_q, resv_line_q) and merge buffer (u_merge state_q,
 // row_q); the LSU's queues (lq_entries, lq_valid, lq_head, sq_entries, sq_valid, sq_cmt), its
 // dispatch inputs, atomic response (amo_done, amo_data, amo_exc) and the load queue's snoop

@@ -332,7 +332,8 @@ module elm_coh_checker #(
           automatic logic [63:0] v;
           automatic bit no_rd;
           automatic bit fp = retire_i[k].rd_fp;
-          automatic logic [63:0] pc = {{24{retire_i[k].pc[$bits(retire_i[k].pc)-1]}}, retire_i[k].pc};
+          automatic logic [63:0] pc =
+              {{24{retire_i[k].pc[$bits(retire_i[k].pc)-1]}}, retire_i[k].pc};
           v = fp ? rf_val(fp_rf_i[int'(retire_i[k].pdst)]) : rf_val(rf_i[int'(retire_i[k].pdst)]);
           no_rd = !retire_i[k].rd_we || (!fp && retire_i[k].rd == 5'd0);
           if (!e.amo || e.amo_op == F5Lr) begin

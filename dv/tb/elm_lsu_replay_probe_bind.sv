@@ -1,5 +1,6 @@
 // elm_lsu_replay_probe_bind: binds elm_lsu_replay_probe into every elm_lsu_pipe (the M2
-// outcome of each address pipe, from its elm_lsu_m2) and elm_dc_nack_probe into every elm_dcache_pipe (the
+// outcome of each address pipe, from its elm_lsu_m2) and elm_dc_nack_probe into every
+// elm_dcache_pipe (the
 // reasons of the D-cache's load nacks). Testbench only.
 module elm_lsu_replay_probe_bind;
   bind elm_lsu_pipe elm_lsu_replay_probe u_replay_probe (

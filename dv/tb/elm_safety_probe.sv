@@ -4,7 +4,8 @@
 // Injection: +safety_inj_rf=N, +safety_inj_fprf=N, +safety_inj_ic=N, +safety_inj_ictag=N,
 // +safety_inj_dc=N, +safety_inj_dctag=N, +safety_inj_l2tlb=N, +safety_inj_wc=N,
 // +safety_inj_itlb=N, +safety_inj_dtlb=N re-arm the integer or FP register file, I-cache data
-// or tag, D-cache data or tag, L2 TLB, walk cache, ITLB or DTLB injection every N cycles while it is not armed (any index, a random bit; +safety_inj_dbl for
+// or tag, D-cache data or tag, L2 TLB, walk cache, ITLB or DTLB injection every N cycles while it
+// is not armed (any index, a random bit; +safety_inj_dbl for
 // two bits) by writing the injection CSRs through the safety unit's CSR write net
 // u_safety.csr_wr (forced for one cycle per write, by an upward reference from the bind), the
 // path a program's CSR write takes. Every array injected this way must have taken at least one

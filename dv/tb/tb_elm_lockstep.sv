@@ -7,7 +7,8 @@
 // Lock mode, independent of the design's comparator: core B's outputs against core A's of Delay
 // cycles before (payload only with its valid; AXI, snoop, DMI, and the uncorrected and fatal
 // fault-class counts; the corrected class is not compared: one copy may correct alone), the
-// two copies' safe-state requests on clk_ref, and the valid retire slots. A lockstep error fails unless +ls_expect_fatal:
+// two copies' safe-state requests on clk_ref, and the valid retire slots. A lockstep error fails
+// unless +ls_expect_fatal:
 // then the test ends at the fatal output and safe-state request, within the lockstep chapter's
 // bound after the first difference. Stimulus and checks: the plusargs at "Test control".
 // Coverage: "COVER ls_flt_ack_race" counts core A's uncorrected events that reach its reference

@@ -4,7 +4,8 @@
 // Events come registered from the trap controller (one cycle after the retirement they
 // describe); the units' performance events (perf_i) are registered here, so they count two
 // cycles after they happen. mhpmevent is WARL: a write of a value that is not an event
-// selector (elm_hpm_event_e) stores zero, no event. A CSR write in the same cycle as an increment wins over it. The CSR instruction
+// selector (elm_hpm_event_e) stores zero, no event. A CSR write in the same cycle as an increment
+// wins over it. The CSR instruction
 // that writes minstret does not count itself, so the next instruction reads the value written.
 // stop_i (debug mode with dcsr.stopcount) holds every counter.
 // Access checks (privilege, counteren) are done by the CSR file; this module only decodes.

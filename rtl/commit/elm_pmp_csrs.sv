@@ -144,7 +144,8 @@ module elm_pmp_csrs
     end else begin : gen_no_tor_lock
       assign addr_locked = cfg_q[i].l;
     end
-    assign addr_we = we_i && w_is_addr && (EntryW'(waddr_i - AddrPmpaddrFirst) == EntryW'(i)) && !addr_locked;
+    assign addr_we = we_i && w_is_addr && (EntryW'(waddr_i - AddrPmpaddrFirst) == EntryW'(i)) &&
+        !addr_locked;
 
     always_comb begin
       cfg_new.l = wbyte[7];

@@ -95,8 +95,8 @@ module elm_fe_dir
 
     assign unused_gshare = f1_push_i ^ kill_i ^ rsp_take_i ^ flush_i ^ mispredict_i ^
         rb_hit_i ^ ^rb_data_i ^ f3_fix_i ^ ^f3_meta_i ^ ^f3_scan_i ^ f1_predict_i ^
-        ^f1_pc_i ^ ^f1_n_nt_i ^ f1_fwd_t_br_i ^ ^f1_n_i ^ f1_t_br_i ^ ^ckpt_take_i ^ ^br_update_i ^ chase_i ^
-        ^chase_data_i;
+        ^f1_pc_i ^ ^f1_n_nt_i ^ f1_fwd_t_br_i ^ ^f1_n_i ^ f1_t_br_i ^ ^ckpt_take_i ^
+        ^br_update_i ^ chase_i ^ ^chase_data_i;
   end
 
   if (Cfg.BranchPredictor == BpTage) begin : gen_tage

@@ -9,7 +9,8 @@
 // is filled from the slot (cap_fill_o) and nothing is requested; on a miss the target becomes
 // the capture watch address (watch_o) and the prefetch waits as before.
 // Latency: allocation in F1; capture fill one cycle later; else request in the first idle F0
-// cycle after that. One prefetch waits and one is in flight at most. Everything pending is dropped with the requests in flight
+// cycle after that. One prefetch waits and one is in flight at most. Everything pending is dropped
+// with the requests in flight
 // (kill_i, which comes with an I-cache flush that also releases the entry's fill wait).
 module elm_rb_prefetch
   import elm_pkg::*;

@@ -4,7 +4,8 @@
 // mode, combined from both copies.
 // Compare: every signal but the first (corrected) is compared (in the lockstep top: the
 // safe-state request; the fault classes are compared as core-domain counts); two levels that
-// differ for FaultTol reference cycles set flt_mis_o, and fatal_o and req_o one edge later. A core-domain
+// differ for FaultTol reference cycles set flt_mis_o, and fatal_o and req_o one edge later. A
+// core-domain
 // lockstep error (err_i) reaches fatal_o and req_o three reference edges after it rises (four
 // when the first synchronizer flop resolves late).
 // Corrected: a rise of either copy's corrected output is a corrected event of the port

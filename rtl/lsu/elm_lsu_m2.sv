@@ -409,6 +409,8 @@ module elm_lsu_m2
   // Fields of the entries and of the op that this stage does not read.
   logic unused_fields;
 
-  assign unused_fields = ^{fst, lq_ent, pst, dc_ld_rsp_i.ecc_single, m2_i.valid, m2_i.br_mask, fwd_i};
+  assign unused_fields = ^{
+      fst, lq_ent, pst, dc_ld_rsp_i.ecc_single, m2_i.valid, m2_i.br_mask, fwd_i
+  };
 
 endmodule

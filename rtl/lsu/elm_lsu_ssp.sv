@@ -7,7 +7,8 @@
 // LFST entry), a load also pred_o; every store of a set becomes its set's last fetched store.
 // The memory issue queue holds the uop until that store has issued its address; the address
 // pipe parks a predicted load (LqWaitAddr) whose store still has no address (its address
-// pass did not write it). A stale LFST entry names an older store or none (both users check). Training: a load refetched at the ROB head
+// pass did not write it). A stale LFST entry names an older store or none (both users check).
+// Training: a load refetched at the ROB head
 // for a store's address check puts both PCs into one set (the store's, else the load's, else
 // a new one numbered from the store's index). Every 2**ClearLog2 cycles the SSIT is cleared;
 // a flush clears the LFST. The SSIT is flops (four reads and two writes per cycle); beyond

@@ -335,7 +335,8 @@ module elm_stq
     cmpl_o.exc_valid = cmpl_ent.exc_valid;
     cmpl_o.exc_cause = cmpl_ent.exc_cause;
     // A fault of the second page reports the address of that part of the access.
-    cmpl_o.tval = cmpl_ent.exc_second ? lsu_next_row(cmpl_ent.vaddr[XLEN-1:RowOffW]) : cmpl_ent.vaddr;
+    cmpl_o.tval = cmpl_ent.exc_second ? lsu_next_row(cmpl_ent.vaddr[XLEN-1:RowOffW]) :
+        cmpl_ent.vaddr;
   end
 
   // ---------------------------------------------------------------------------------------------

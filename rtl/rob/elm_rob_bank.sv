@@ -268,7 +268,8 @@ module elm_rob_bank
     else $error("elm_rob_bank: recorded exception cleared by a completion");
 
     a_exc_cause_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) sva_hold_q |-> (sva_cause == sva_cause_q))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sva_hold_q |-> (sva_cause == sva_cause_q))
     else $error("elm_rob_bank: recorded exception changed by a completion");
   end
 `endif

@@ -4,7 +4,8 @@
 // source and address equal those of a valid record counts in that record (saturating count,
 // severity raised to the worse one, latest syndrome); otherwise it takes the lowest free
 // record; with no free record the table-overflow bit is set. An event that reaches the table
-// in the cycle of a software clear starts its record anew (no event is lost to a clear). A push into a full queue sets the
+// in the cycle of a software clear starts its record anew (no event is lost to a clear). A push
+// into a full queue sets the
 // queue-overflow bit; neither case drops an event without a trace.
 // Latency: an event reaches its queue's output one cycle after its port reports it and the
 // table one cycle after the grant; a record read (rd_sel_i) is combinational.

@@ -7,7 +7,8 @@
 // debug-mode episodes (a flush to the feed address, fed instructions that retire, DRET's flush
 // to the saved pc). Whenever the ROB model is empty the module's next pc must be the pc of the
 // next instruction of the trace (the expected value is the trace itself); after reset, the
-// boot address. Stretches without branches longer than two ROB wraps age the branch record. CfgSel 0: Application (96 entries, 4 wide), 1: Management (32, 2).
+// boot address. Stretches without branches longer than two ROB wraps age the branch record. CfgSel
+// 0: Application (96 entries, 4 wide), 1: Management (32, 2).
 // Prints PASS tb_elm_commit_npc or FAIL with the reason; +cycles=N (default 200000).
 module tb_elm_commit_npc #(
     parameter int unsigned CfgSel = 0

@@ -4,7 +4,8 @@
 // (data CSR write, then done, exc for an absent or read-only CSR), leaves debug mode on
 // DRET. One in eight fed instructions other than DRET is first reported for a refeed instead
 // (not executed, as the commit unit flushes a refetch in debug mode); the next instruction
-// fed must then be the same one (an error stops the run). Instruction semantics are those of the RISC-V ISA for the instructions the Debug
+// fed must then be the same one (an error stops the run). Instruction semantics are those of the
+// RISC-V ISA for the instructions the Debug
 // Module feeds (CSR accesses, fmv, loads, stores, addi, fence.i, dret).
 module elm_dm_hart_model
   import elm_pkg::*;

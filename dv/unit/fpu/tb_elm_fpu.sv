@@ -8,7 +8,8 @@
 // when it is still live, expects none when killed, and issues a killed vector again later. The
 // divide write-slot grant is withheld at random. Data, fflags, tag and branch mask are
 // compared bit for bit; every response of P0 and P1 must have been announced by fma_tag_o /
-// misc_tag_o in the cycle before, and an announced one missing only after a kill. Plusargs: +vectors=FILE (required), +seed=N, +ports=MASK (bit n
+// misc_tag_o in the cycle before, and an announced one missing only after a kill. Plusargs:
+// +vectors=FILE (required), +seed=N, +ports=MASK (bit n
 // loads the vectors of port n; default all three).
 // Ends with "PASS tb_elm_fpu" or "FAIL tb_elm_fpu".
 module tb_elm_fpu;
