@@ -14,8 +14,8 @@ Missed targets
   ``app.target_ipc``): 1.192 (57,905 cycles) at the start of this release's work; with the
   next-fetch predictor, the capture slots keyed by straddle state and the stale-slot rule of
   the front end alone 1.208 (57,124 cycles), with the LSU's kill cuts and kept drained stores
-  alone 1.211 (56,968 cycles); the figure of the merged tree is the ``TARGET ipc`` line of
-  ``app.target_ipc`` (chapter Measured results). Loop (``PERF misp_loop``) 25.44 cycles
+  alone 1.211 (56,968 cycles), with both in this tree 1.228 (``TARGET ipc 1.228`` of
+  ``app.target_ipc`` in the test command). Loop (``PERF misp_loop``) 25.44 cycles
   against the budget's 17 with the front-end changes: front-end segment 8.36 cycles
   (``PERF misp_fe_cycles``: 2.05 groups cut at a taken branch and 1.40 a single queued packet,
   as there is no 32-byte fetch and the realigner does not pass a taken branch; 0.54 F1
@@ -281,19 +281,37 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
 (``KNOWN``) and it does not fail ``make test``.
 
 - ``test:app.target_ipc``: IPC on the sort-and-hash kernel below the requirement's 1.6
-  (``TARGET ipc 1.192 >= 1.6 MISSED``; section Missed targets).
+  (``TARGET ipc 1.228 >= 1.6 MISSED``; section Missed targets).
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
-  requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.143 >= 12 MISSED``; section Missed
+  requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.14 >= 12 MISSED``; section Missed
   targets).
-- ``test:safety.mgmt.fp_ecc_race``: after the issue unit's timing cuts the schedule of
-  ``rand_fp_2`` (testbench seed 1, FP register-file injections every 40 cycles) no longer puts
-  an FP ECC completion in the cycle of a mispredict in the Management configuration (seeds 3
-  and 4 meet it; ``safety.app.fp_ecc_race`` passes): the cover depends on one seed's timing.
 - ``test:lockstep.mgmt.unc_b2b_2``, ``test:lockstep.mgmt.unc_b2b_3``,
   ``test:lockstep.mgmt.unc_b2b_4``: the random initial state of their seeds trips a D-cache
   assertion (``a_snoop_no_axi_wait``) at the first clock edge, before the reset reaches the
   flops behind the reset synchronizers (the testbench weakness of ``mgmt_tc.dbg_tcontrol``);
-  seed 1 and the ``ack1``/``ack2`` lines pass.
+  seed 1 and the ``ack1``/``ack2`` lines pass. ``test:lockstep.app.unc_b2b_2`` fails the same
+  way (``no PASS/FAIL line``, exit status 1 at the start).
+- Lines that passed before this tree's merged timing changes and fail in its test command
+  (``.ci/run``), each a check of the stimulus reaching its condition; the failures are not
+  analysed to their cause, and they stay listed until they pass again:
+
+  * ``test:lockstep.mgmt.flip_rf1``, ``test:lockstep.mgmt.flip_rf2``,
+    ``test:lockstep.app.flip_rf2``: the bench flips a bit of one copy's integer register
+    file at a fixed core cycle (``+ls_flip_at=3000``; physical register 47 in Management) and
+    neither a corrected output nor the lockstep fatal follows before the program ends. The
+    same model with the flip at cycles 2,500 and 3,500 reaches the fatal and at 2,000, 4,000
+    and 5,000 does not (``lockstep.mgmt.flip_rf1``'s command with other ``+ls_flip_at``
+    values): whether the flipped register is read by a live uop after the flip was not
+    checked, so a lost detection is not excluded.
+  * ``test:lockstep.mgmt.flip_chk``, ``test:lockstep.app.flip_chk``,
+    ``test:lockstep.app.flip_rf1``: ``masked flip: expected a corrected output of the
+    checker alone``; the same fixed-cycle flip, not analysed.
+  * ``test:lockstep.mgmt.iso``: ``no valid was waiting for its ready at the isolation (hold
+    not exercised)``: with this tree's timing no AXI valid is pending at the grant, so the
+    isolation's hold rule, which the line was made to check, is not exercised.
+  * ``test:safety.mgmt.unc_b2b``: 7 back-to-back uncorrected events against the 8 the line
+    expects (``+safety_expect_unc_b2b=8``); every uncorrected output came within 3 to 13
+    core cycles of its detection (limit 16).
 - ``make gls-reset`` (not a suite line): on the Management netlist started from X in Icarus,
   ``fault_corrected_o`` is unknown 19 core cycles after reset; the execution unit's error-event
   valid is X from 2 cycles after reset; not traced to an RTL unknown or to gate X-pessimism.

@@ -62,7 +62,16 @@ Reading of the figures:
   ``app.target_unc_latency`` reads it from ``safety_unc_b2b`` (events back to back),
   ``app.target_unc_latency_rf`` from ``safety_rf`` (register-file double-bit errors).
 
-Figures (``make test`` of this release candidate):
+In the test command of the merged tree (``.ci/run`` from a clean clone, the front-end and
+LSU changes of the chapters Front end and Load-store unit together): ``TARGET ipc 1.228 >=
+1.6 MISSED``, ``TARGET cycles_per_element 1.809 <= 2 met``, ``TARGET load_to_use 3 <= 3
+met``, ``TARGET branch_to_rename 6 <= 8 met``, ``TARGET branch_to_rename_resume_hit 3 <= 8
+met``, ``TARGET bytes_per_cycle 10.14 >= 12 MISSED``, ``TARGET unc_latency 12 <= 16 met``
+(``safety_unc_b2b``) and 13 (``safety_rf``). The whole test command took about 22 minutes on
+the 8-core machine with nothing else running (the suite 1,288 s of it, against the ten
+minutes aimed at).
+
+Figures (``make test`` before the merged work; the table's IPC is 1.228 in the merged tree):
 
 ==========================================  ===============================================================  ==================================
 Measure                                     Measured                                                         Suite line

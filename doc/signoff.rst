@@ -45,9 +45,18 @@ pnr             ``make pnr``         layout with no DRC violation, setup
                                      and hold met (physical chapter)
 =============== ==================== =======================================
 
-Results of Release 1.0 as run (the test command of the README, ``.ci/run`` from a clean clone
-with an empty HOME on commit f86ae00, whose RTL and tests are those of the release; 1644 s
-wall on the 8-core machine with other runs beside it, the targets side by side):
+This tree is a release candidate: ``make pnr`` and the netlist checks have not passed and
+the Application configuration misses 2.5 ns. Its test command (``.ci/run`` from a clean clone
+with an empty HOME, on the tree of the merged work): lint, elab and formal passed (20 proved,
+2 bounded, 307 s); test 494 passed, 14 failed, every failure a line of the chapter Known
+issues (9 of them passed on the earlier tree, listed there with what was seen). Coverage and
+mutants were not run on this tree's RTL; the results below are those of the earlier tree.
+``make pnr`` is block by block now (chapter Physical design and timing, section Layout): no
+block laid out to the end.
+
+Results of the earlier tree as run (the test command of the README, ``.ci/run`` from a clean
+clone with an empty HOME on commit f86ae00; 1644 s wall on the 8-core machine with other runs
+beside it, the targets side by side):
 
 * lint: passed (``make lint``: every Verilator log clean, slang clean, Verible format check
   clean, the TAGE top and the two split-lock tops included).

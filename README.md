@@ -13,29 +13,31 @@ reason each, every missed target, feature not built or not run, failing test and
 ## Status: release candidate of Release 1.0
 
 This tree is a release candidate of Release 1.0, not a release: the layout check (`make
-pnr`) has not passed and the Application configuration misses the 2.5 ns clock. It runs
-RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with Sv39 translation and
-PMP through the whole out-of-order pipeline, compared with Spike on every retired
-instruction, CSR writes and trap entries included, in the Application and Management
-configurations of the requirements. The release checks, as run on this tree or on the
-commit named (the chapter Sign-off gives each with its command and result):
+pnr`) and the netlist checks have not passed and the Application configuration misses the
+2.5 ns clock. It runs RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with
+Sv39 translation and PMP through the whole out-of-order pipeline, compared with Spike on every
+retired instruction, CSR writes and trap entries included, in the Application and Management
+configurations of the requirements. The release checks, as run on this tree or on the commit
+named (the chapter Sign-off gives each with its command and result):
 
 | Check | Make target | State |
 |---|---|---|
-| Lint | `make lint` | passed (commit f86ae00) |
-| Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt` |
-| Tests | `make test` | passed: 478 passed, 0 failed, no known-issue line (commit f86ae00, before the `app.target_*` lines); the target lines alone (af31d7b): 5 passed, `app.target_ipc` and `app.target_stream` fail as known issues |
-| Proofs | `make formal` | passed: 20 proved, 2 bounded (depths 12 and 8) |
-| Coverage | `make coverage COV_SELECT=@dv/cov/selection.txt` | passed: lines 95.9 %, branches 92.2 %, 477 of 477 bins (RTL of `d1034b0`) |
-| Mutants | `make mutants` | passed: 60 killed, 2 waived, 0 survived of 62 (RTL of `d1034b0`; the 17 rows moved since, again on 546cb31: 16 killed, 1 waived) |
-| Synthesis, Management | `make -f syn/syn.mk synth-core-units CFG=mgmt` | passed: every unit and the stitched core meet 2.5 ns (WNS +48.6 ps; fast corner setup +443.3 ps, hold +7.5 ps; `d0d7ccd`) |
-| Synthesis, Application | `make -f syn/syn.mk synth-core-units CFG=app` | not passed: 14 of 16 units meet 2.5 ns (`elm_lsu` -419.2 ps, `elm_dcache` -539.9 ps); 21 failing pairs of units in the stitched core, the worst -1,233.4 ps (`d1034b0`) |
-| Layout | `make pnr` | not passed: no layout of this release finished |
+| Lint | `make lint` | passed (this tree, `.ci/run`) |
+| Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt` (this tree) |
+| Tests | `make test` | 494 passed, 14 failed, all 14 listed in the chapter Known issues (this tree, `.ci/run` from a clean clone: 9 lines that passed before fail after this tree's merged timing changes, listed there with what was seen) |
+| Proofs | `make formal` | passed: 20 proved, 2 bounded (depths 12 and 8), 307 s (this tree) |
+| Coverage | `make coverage COV_SELECT=@dv/cov/selection.txt` | passed on the RTL of `d1034b0` (lines 95.9 %, branches 92.2 %, 477 of 477 bins); not run on this tree's RTL |
+| Mutants | `make mutants` | passed on the RTL of `d1034b0` (60 killed, 2 waived, 0 survived of 62); not run on this tree's RTL (its rows follow their moved lines) |
+| Synthesis, Management | `make -f syn/syn.mk synth-core-units CFG=mgmt` | passed on the RTL of `f941ef1`: every unit and the stitched core meet 2.5 ns (WNS +48.6 ps; fast corner setup +443.3 ps, hold +7.5 ps); this tree's changed units meet alone (`synth TOP=<unit> CFG=mgmt`), its stitch was not run |
+| Synthesis, Application | `make -f syn/syn.mk synth-core-units CFG=app` | not passed: 14 of 16 units meet 2.5 ns (`elm_lsu` -419.2 ps, `elm_dcache` -539.9 ps); 21 failing pairs of units in the stitched core, the worst -1,233.4 ps (`d1034b0`); this tree's cuts of those paths were not synthesized in this configuration |
+| Layout | `make pnr` | not passed: block by block (71 blocks), none laid out to the end |
+| Netlist checks | `make gls-reset`, `make gls-test` | not passed: `gls-reset` fails (a fault output unknown after reset), `gls-test` not run to the end |
 
 Beside the two configurations the tree holds, for the next release, debug run control (a
 Debug Module on a DMI port; Sdtrig execute, load, store and icount triggers), a split-lock
 dual-core lockstep top and a TAGE-class direction predictor in a third top
-(`elm_core_app_tage`).
+(`elm_core_app_tage`); the hypervisor extension and the vector unit are specified (chapters
+Hypervisor extension and Vector unit) and not built.
 
 ## Block diagram
 
@@ -157,7 +159,7 @@ Application configuration, from `make test` (the suite prints each test's `PERF`
 
 | Measure | Target | Measured | Make target and suite line |
 |---|---|---|---|
-| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.192: missed | `make test`: `app.perf_sort_hash`, `app.target_ipc` |
+| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.228: missed | `make test`: `app.perf_sort_hash`, `app.target_ipc` |
 | DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.81 | `make test`: `app.perf_daxpy`, `app.target_daxpy` |
 | Load-to-use | 3 cycles | 3 (3.02 cycles per dependent load with the loop's start and end) | `make test`: `app.perf_load_use`, `app.target_load_use` |
 | Branch resolution to correct-path rename, I-cache hits | <= 8 cycles | 4 to 6 refetched, 3 from the resume buffer | `make test`: `app.perf_mispredict`, `app.target_branch` |
@@ -228,6 +230,9 @@ results (section Release checks).
   unit testbench first, the core only if the mutant survives; `MUTANT_BUILDS` builds and
   `MUTANT_SIMS` test runs at once; the copies share one compiler cache (`ccache`, when it is
   installed). Not in the test command.
+- `make gls-reset`, `make gls-test`: the netlist checks of the Management core's synthesized
+  netlist (started from X in Icarus, reset and control outputs; one program compared with
+  Spike), outside CI (chapter Physical design and timing, section Netlist checks).
 - `make synth`, `make pnr`: ASAP7 synthesis and layout with the OpenROAD flow, outside CI
   (chapter Physical design and timing); `make stitch-core CFG=app` (or `synth-core-units`):
   timing of the whole core from the unit netlists.
