@@ -268,6 +268,8 @@ Not built or not run
   have none).
 - The rename unit testbench generates no FP registers (the FP class is checked by the
   top-level programs only).
+- The test command takes about 22 minutes on the 8-core machine (``make test`` 1,288 s of
+  it, with 508 lines and seven top-level models to build) against the ten minutes aimed at.
 - Hypervisor extension: specified (chapter Hypervisor extension), not built. Vector unit:
   specified (chapter Vector unit), not built; every vector instruction is illegal.
 - ``make gls-test`` (a top-level program on the Management netlist, compared with Spike) not
