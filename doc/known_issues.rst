@@ -92,7 +92,7 @@ Missed targets
   Layout) not met: 71 blocks (``syn/pnr_blocks.txt``), 62 synthesized as blocks, none laid out
   to the end. ``elm_biu`` (14,409 cells, 25 % utilization): the router's first pass took 43
   minutes and left 5,165 violations, and the run was stopped in its first repair iteration to
-  free the machine for the session's core builds (no result; after global routing setup
+  free the machine for the top-level model builds (no result; after global routing setup
   +748.0 ps, hold +41.9 ps); its first attempt stopped at pin placement. No other block was
   started. The only routed layout is still the previous release's ``elm_decode``.
 - Three Management blocks are over the 40,000-cell limit of one layout with no sub-module to

@@ -1766,12 +1766,12 @@ clock tree synthesis 3, global routing 20 (done 35 minutes into the run), detail
 from 02:49: pin access 16 minutes, the router's first pass 43 minutes (peak 6.3 GB) with
 5,165 violations left (1,010 at 30 % of the pass, 2,722 at 80 %), then its first repair
 iteration; the run was stopped at 03:54 UTC, at 10 % of that iteration, to free the machine
-for the session's top-level model builds (a run stopped for time: no result, and not counted
+for the top-level model builds (a run stopped for time: no result, and not counted
 as an attempt; the first attempt stopped at pin placement, at 40 %). Best figures, after global routing (``5_global_route.rpt``, estimated parasitics,
 propagated clocks, the flow's worst over both corners): setup +748.0 ps, TNS 0, hold
 +41.9 ps; no setup or hold violation. Cause: detailed routing of a block whose ports
 (3,594 bits, 250 per 1,000 cells) crowd its die edge; at about an hour for the first pass
-and thousands of violations left, it does not end within a session on this machine. What
+and thousands of violations left, it does not end within a few hours on this machine. What
 would change it: a die with more edge per port (a lower utilization or an aspect ratio from
 the port count), or the bus-side ports of the unit registered inside it so that the pins
 need not sit at the cell rows' ends (not done: the RTL of ``elm_biu`` is not changed in this
