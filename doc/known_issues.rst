@@ -406,6 +406,9 @@ Weaknesses
   lines), ``elm_dcache.sv`` 705 (interconnect: 545 code lines, about 330 of them port maps),
   ``elm_dcache_prefetch.sv`` 642 (456 code lines), ``elm_csr_file.sv`` 657 (525 of logic): not
   split; ``elm_core`` is the top-level interconnect of the units (longer).
+- Eight testbench lines are over 100 columns: log messages of ``tb_elm_lockstep``,
+  ``tb_elm_lsu`` and ``tb_elm_commit_npc`` kept as one string each, because the suite's log
+  patterns match them whole.
 - Repeated code in the test programs (``duplicates --repo dv/tests/cases``: 140 pairs, 211
   before the shared include ``dv/sw/elm_seq.h``): test bodies that differ by mode (the S/U
   bodies of ``cov_pf_s`` and ``cov_vm_faults``, the per-mode injection loops of
