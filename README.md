@@ -143,8 +143,10 @@ tests.
   cycles, commit watchdog and safe state.
 - Debug run control: a Debug Module on a DMI port (halt, step, resume, reset halt, abstract
   register and memory access) and Sdtrig execute, load, store and icount triggers.
-- Split-lock lockstep: two unchanged cores, every output compared in ten groups, corrected
-  faults of one copy masked where they leave its timing alone.
+- Split-lock lockstep: two unchanged cores, every output compared in groups, the fault
+  classes as core-domain counts; corrected faults of one copy are meant to be masked where
+  they leave its timing alone, but the register-file flip lines fail in this tree (chapter
+  Known issues).
 - Testbench: Spike comparison of every retired instruction, an AXI slave model with random
   latency, reordering and errors, snoop, interrupt, safety and DMI models, a second coherent
   agent with a memory checker, constrained-random programs, unit testbenches with reference
