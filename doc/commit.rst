@@ -253,9 +253,6 @@ with a trap or refetch; no trap in the cycle of a CSR request; ``fencei_req_o`` 
 Not yet built
 -------------
 
-* misa reports I, M, C, S, U, F and D (the units that execute today); A is added when its
-  unit exists (``AmoPresent`` in ``elm_pkg``). The FP CSRs, FS and the flag accrual are
-  described in the registers chapter.
 * The safety CSRs 0x7C0 to 0x7CF are forwarded to the safety unit (``safety_csr_wr_o``,
   ``safety_csr_rdata_i``; see the safety chapter).
 * A trap is taken only at slot 0: a group stops before an excepting entry, which traps in

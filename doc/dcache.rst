@@ -313,7 +313,9 @@ the watchdog (no ``tohost`` write after 160,000 cycles).
 Snoop channel
 -------------
 
-One snoop at a time: an AC is taken when the previous one is fully answered. An invalidating op
+One snoop at a time: an AC is taken when the previous one is fully answered; ``ac_ready`` rises
+in the cycle after the handshake of the answer's last part (the CR without data, or the fourth
+CD beat), never in the cycle of that handshake. An invalidating op
 is sent to the I-cache at once (``ic_inv_valid_o`` until ``ic_inv_ready_i``); the CR waits for
 the controller's result and for the I-cache to take the invalidation. With ``data_follows``
 the CR is followed by four CD beats in line order, the last with ``last``.

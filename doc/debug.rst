@@ -45,8 +45,9 @@ Clocks and resets
 
 The DM runs on the free-running ``clk_i`` (not the gated core clock: a halt request must
 reach a hart asleep in WFI) and is reset only by the block reset ``rst_ni`` (power-on); while
-``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value
-(Debug Module Registers, ``dmcontrol``). ``ndmreset`` and ``hartreset`` both reset the whole
+``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value and a read of
+any DM register but ``dmcontrol`` returns 0 (Debug Module Registers, ``dmcontrol``: accesses
+may fail while the DM is inactive). ``ndmreset`` and ``hartreset`` both reset the whole
 core but the DM: the reset of the core and of the safety unit's reference domain is the
 block reset ORed with the two bits, through the existing reset synchronizers. The DM sees
 the core's reset state through a flag of its own in ``elm_core`` (``dm_core_unavail_q`` on
@@ -230,10 +231,11 @@ Halt on reset
 -------------
 
 ``setresethaltreq`` sets the DM's halt-on-reset bit, ``clrresethaltreq`` clears it (Debug
-Module Registers, ``dmcontrol``). The bit is in the DM, reset only by the block reset, so it
-acts on the resets the DM drives: after ``ndmreset`` or ``hartreset`` with the bit set, a halt
-request is pending from the release of the core reset until the hart halts, with cause 5, at
-its first instruction (``dpc`` = the boot address).
+Module Registers, ``dmcontrol``). The bit is in the DM, reset by the block reset and while
+``dmactive`` is 0, not by ``ndmreset`` or ``hartreset``, so it acts on the resets the DM
+drives: after ``ndmreset`` or ``hartreset`` with the bit set, a halt request is pending from
+the release of the core reset until the hart halts, with cause 5, at its first instruction
+(``dpc`` = the boot address).
 
 Safety unit in debug mode
 -------------------------

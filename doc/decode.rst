@@ -102,15 +102,13 @@ exception uop has ``exc_valid``, ``fu = FuNone``, ``iq = IqNone``, no register (
 ``RtNone``), no checkpoint and ``cf = CfNone``; ECALL and EBREAK keep their ``sys`` value and
 ``serialize``. It enters the ROB complete and traps at the head.
 
-Units not yet built
--------------------
+Extensions A, F and D
+---------------------
 
-The LR/SC/AMO path does not exist yet. Its instructions are decoded fully and then turned
-into illegal-instruction uops by the constant ``AmoPresent = 1'b0`` in ``elm_pkg``, checked in
-``elm_decode_slot``; setting it to ``1'b1`` is the whole change needed in decode when its unit
-lands. The FP unit is present (``FpuPresent = 1'b1``): F and D instructions (FP loads and
-stores included) are illegal only while ``mstatus.FS`` is Off, or for a reserved rounding
-mode.
+LR, SC and the AMOs decode to uops of the load-store unit (``AmoPresent = 1'b1`` in
+``elm_pkg``, checked in ``elm_decode_slot``). F and D instructions (FP loads and stores
+included) are illegal only while ``mstatus.FS`` is Off, or for a reserved rounding mode
+(``FpuPresent = 1'b1``).
 
 Assertions
 ----------

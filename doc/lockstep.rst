@@ -236,7 +236,9 @@ own ``elm_rst_sync``):
   as in the single-core safe-state block (safety chapter): a register per channel marks a port
   valid that was high without its ready at the last edge, and only such a valid passes; core A
   holds valid and payload until ready. A W burst whose AW was taken is not completed after the
-  grant (no new W handshake starts), like the single-core block.
+  grant (no new W handshake starts), like the single-core block. The snoop request channel
+  is not blocked: after the grant ACs may still be taken and get no CR, so the system resets
+  the cores before it relies on port set A's snoop channel again.
 
 Error record (status port)
 --------------------------

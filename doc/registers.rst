@@ -80,8 +80,8 @@ Machine CSRs
 Addr       Name               Fields and behavior
 =========  =================  ===============================================================
 0x300      mstatus            see below
-0x301      misa               read-only: MXL = 2 (RV64), extensions I, M, C, S, U
-                              (``0x8000_0000_0014_1104``); writes ignored
+0x301      misa               read-only: MXL = 2 (RV64), extensions A, C, D, F, I, M, S, U
+                              (``0x8000_0000_0014_112D``); writes ignored
 0x302      medeleg            writable bits 1-9, 12, 13, 15, 18, 19; bit 0 (misaligned
                               fetch: cannot occur with C), 11 (ECALL from M), 10, 14, 16
                               and 17 read zero (as on Spike; 18 is never raised)

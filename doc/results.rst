@@ -90,6 +90,10 @@ Uncorrected output after detection          5 to 13 cycles on every uncorrected 
                                                                                                              ``safety.*.unc_b2b``
 ==========================================  ===============================================================  ==================================
 
+The 30-cycle memory of the streaming lines is the AXI model run with ``+axi_fixed_latency=30``:
+the first R beat of every read 30 cycles after its AR handshake, the beats of a burst back to
+back, answers in request order, with no interleaving of bursts, no back-pressure and no gaps.
+
 Management configuration, same tests (no targets): IPC 0.902 on the sort-and-hash kernel
 (76,491 cycles), DAXPY 4.84 cycles per element (4,956 cycles), load-to-use 3.01 cycles
 (6,174), streaming 1.25 B/cycle (52,326 cycles) (``mgmt.perf_*`` lines).

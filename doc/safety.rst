@@ -134,7 +134,9 @@ already shown and waiting for its ready stays up until the handshake (neither AX
 channel lets a master withdraw a valid), also when the abandon step closes the bus with
 transactions open. ``elm_core`` keeps one flag per channel (valid at the port without ready at
 the last edge); assertions at the ports check that no valid falls before its handshake and that
-under the block a valid is high only where one was waiting. The test ``safety.app.safe_abandon``
+under the block a valid is high only where one was waiting. The snoop request channel is not
+blocked: under the block ACs may still be taken, and they get no CR, so the system resets the
+core before it relies on its snoop channel again. The test ``safety.app.safe_abandon``
 enters the abandon step while a read address waits on AR ready.
 With fetch stopped the uops already dispatched drain; a lost response is ended by the drain
 limit, so the request comes with no transaction open on the bus except those the
