@@ -146,6 +146,11 @@ Interrupts
   not be complete), no flush is in progress, the controller is not in the FENCE.I or WFI
   state, ``dev_ld_pending_i`` is low, and the CSR block is not active. mepc (or sepc) is the
   pc of the slot-0 instruction, which does not retire; the flush goes to the trap vector.
+  ``dev_ld_pending_i`` is high while a device access or an LR, SC or AMO has been performed
+  and has not retired (it falls in the cycle after the retirement); one that the load-store
+  unit sets up in cycle t is withdrawn by the flush before its request is presented (see the
+  load-store unit chapter), so the uop is performed once, after the trap. The same holds for
+  debug halts and triggers taken before slot 0.
 * Interrupts delegated to S are never taken in M-mode; S-level interrupts are taken in
   U-mode whatever ``sstatus.SIE`` is (``irq_s`` checks both, and the order MEI before SEI
   and MSI before SSI with the lines raised in the same cycle).

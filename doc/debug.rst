@@ -119,8 +119,9 @@ Debug mode is a state of the commit unit (``elm_dbg_csrs.dmode``). It is entered
 head, like a trap, with the younger work flushed:
 
 * a halt request (``haltreq``, or the halt-on-reset request below) is taken like an
-  interrupt: when no device load is outstanding (``dev_ld_pending``: it finishes first) and
-  the CSR block is not active. With slot 0 valid, ``dpc`` is the pc of the slot-0
+  interrupt: when no device access or LR, SC or AMO is performed and not yet retired
+  (``dev_ld_pending``: it retires first; one set up in the cycle of the halt is withdrawn
+  before its request, load-store unit chapter) and the CSR block is not active. With slot 0 valid, ``dpc`` is the pc of the slot-0
   instruction, which does not retire. With the ROB empty (fetch waiting on a refill, a page
   walk or a bus that does not answer, or the ROB not yet refilled after a flush) the entry is
   taken at once, with ``dpc`` the architectural next pc of the commit unit (the pc of the
@@ -138,8 +139,10 @@ head, like a trap, with the younger work flushed:
   instruction at the head (the correct path: a mispredicted one is flushed before it gets
   there), or at once with the ROB empty (the architectural next pc), so ``dpc`` is the next
   pc after the stepped instruction, or the trap handler's first instruction when it
-  trapped. With ``dcsr.stepie`` 0 no interrupt is taken while
-  stepping.
+  trapped. The pending halt holds the head, so nothing else retires or traps before it,
+  and the ``dev_ld_pending`` window of a stepped device access or LR, SC or AMO has closed
+  in the cycle after its retirement, so it does not delay the halt (SVA). With
+  ``dcsr.stepie`` 0 no interrupt is taken while stepping.
 
 Cause priorities (``dcsr.cause``, Debug Mode, Core Debug Registers): trigger (2) before
 EBREAK (1) before halt on reset (5) before halt request (3) before step (4). On entry

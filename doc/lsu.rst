@@ -284,8 +284,14 @@ only when it is the ROB head (the load-queue head or the first uncommitted store
 ``wstrb``, tag 0. A device load completes from the response (``err`` gives
 ``ExcLoadAccess``) through a write-back slot; a device store completes when its write response
 returns (``err`` gives ``ExcStoreAccess``), retires afterwards and then leaves the store buffer
-without a D-cache request. ``dev_ld_pending_o`` is high from the request until the access
-retires, or, after a flush while the access is out, until its response is absorbed.
+without a D-cache request. ``dev_ld_pending_o`` is high from the first cycle of the request
+until the access retires (it is low in the cycle the registered retirement report shows the
+access, the cycle after the retirement), or, after a flush while the access is out, until
+its response is absorbed; while it is high the commit unit takes no interrupt, debug halt or
+trigger, so the access is performed once. The request register loads in the cycle the access
+starts: an interrupt, halt or trigger taken in that cycle flushes in the next, the first
+request cycle, and the request is then withdrawn before it is presented, so the access is not
+performed (it starts again after the trap, or after the halt).
 
 Kill and flush
 --------------
@@ -499,9 +505,11 @@ support (``pma.amo``, every device region). The entry then waits in ``LqAmoWait`
 buffer drained and rs2 in its store-queue entry; one ``elm_dca_req_t`` (``DcaLr``, ``DcaSc``,
 ``DcaAmo`` with the funct5) is sent and held until ready, and the response completes the entry
 (``LqResult``, then a write-back slot): ``rdata``, or for SC 0 on success and 1 on failure; a
-bus error is an access fault, an uncorrectable error cause 19. From the request until the uop
-retires, ``dev_ld_pending_o`` is high, so no interrupt is taken that would perform the uop
-twice. The store-queue entry is complete from allocation, never forwards, commits with the
+bus error is an access fault, an uncorrectable error cause 19. ``dev_ld_pending_o`` is high
+from the first request cycle until the uop retires (low in the cycle of its registered
+retirement report), so no interrupt, debug halt or trigger is taken that would perform the
+uop twice; one taken in the cycle the request register loads withdraws the request before
+it is presented, as for device accesses. The store-queue entry is complete from allocation, never forwards, commits with the
 uop and leaves without a D-cache write. ``dca_resv_clear_o`` is the commit flush registered
 (one cycle later: traps, interrupts, refetches and serializing flushes clear the reservation;
 none occurs inside a constrained LR/SC loop; no LR or SC starts in the cycle after a flush,
@@ -591,7 +599,10 @@ Assertions
 * D-cache store handshake: valid held and payload stable until ready; only complete stores
   drain.
 * Device: request held and stable until ready, one access at a time, no response without a
-  request, ``dev_ld_pending_o`` high while an access is out.
+  request, ``dev_ld_pending_o`` high while an access is out; while the window is open the
+  retirement in slot 0 is the access itself.
+* LR, SC and AMOs: request held and stable until ready, no response without a request,
+  aligned; while the window is open the retirement in slot 0 is the uop itself.
 * Store queue: an address result only for an entry the store owns (valid, same ROB index;
   the write is also gated by that check, as for the store data); the first killed entry is
   one-hot.

@@ -7,8 +7,9 @@
 // is empty in t + 2. CSR state changes of a decision (trap entry, return, FP flags) are
 // visible from t + 1. CSR access: csr_rsp_o is registered from csr_rd_req_i (the next cycle);
 // a legal write of csr_req_i (registered by ALU0) takes effect at the end of its cycle.
-// Interrupts are blocked while dev_ld_pending_i is high and from the cycle csr_req_i.valid is
-// seen until that CSR uop retires (or a flush). fencei_req_o is held until fencei_done_i;
+// Interrupts, debug halts and triggers are blocked while dev_ld_pending_i is high (a device
+// access or atomic performed, not retired) and from the cycle csr_req_i.valid is seen until
+// that CSR uop retires (or a flush). fencei_req_o is held until fencei_done_i;
 // tlb_flush_o is a one-cycle pulse with the flush of its SFENCE.VMA, and sfence_o is valid in
 // that cycle with the fence's operands (taken from its request in ALU0); wfi_sleep_o stays high
 // from the cycle after a WFI retires until an interrupt is pending (mip & mie != 0).
@@ -44,7 +45,7 @@ module elm_commit
     output elm_csr_ctrl_t                          csr_ctrl_o,
     // Load-store unit state
     input  logic                                   sb_empty_i,       // store buffer drained
-    input  logic                                   dev_ld_pending_i, // device load in flight
+    input  logic                                   dev_ld_pending_i, // device access/atomic
     // Cache and TLB maintenance
     output logic                                   fencei_req_o,
     input  logic                                   fencei_done_i,

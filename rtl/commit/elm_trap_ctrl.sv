@@ -6,18 +6,18 @@
 // cycle. rob_retire_cnt_o is combinational; retire_o, flush_o, tlb_flush_o and the counter
 // events (elm_retire_report) are registered. Trap entry, MRET/SRET/DRET and FP flags go to the
 // CSR file on cmd_o and take effect at the end of the decision cycle.
-// Interrupts are taken before the head instruction, blocked while a device load is pending
-// and from a CSR request until that CSR uop retires. FENCE waits for the store buffer, FENCE.I
-// then holds fencei_req_o until fencei_done_i, SFENCE.VMA pulses tlb_flush_o, WFI retires and
-// holds wfi_sleep_o until an interrupt is pending. A next pc beyond PcW bits holds fetch
+// Interrupts, halts and triggers are taken before the head instruction, not while
+// dev_ld_pending_i (a device access or atomic performed and not retired) nor from a CSR request
+// until that CSR uop retires. FENCE waits for the store buffer, FENCE.I then holds
+// fencei_req_o until fencei_done_i, SFENCE.VMA pulses tlb_flush_o, WFI retires and holds
+// wfi_sleep_o until an interrupt is pending. A next pc beyond PcW bits holds fetch
 // (fetch_hold_o) and takes its fetch fault after the flush; fetch_hold_o covers WFI sleep too.
 // Debug mode (debug chapter): a halt request is taken like an interrupt, EBREAK with
-// dcsr.ebreakm/s/u and the end of a step enter it at the head; fetch is held, interrupts are
-// masked, a fed instruction's exception is reported on dbg_rsp_o, its refetch is flushed and
-// reported (refeed); DRET returns to dpc. Execute and icount triggers fire before the head
-// instruction; load/store triggers come from the LSU's record of the oldest fire (lsu_trig_i):
-// breakpoint (cause 3) or debug entry (cause 2). While a trigger can fire in the current mode,
-// instructions retire one per cycle.
+// dcsr.ebreakm/s/u and the end of a step (which holds the head) enter it at the head; fetch is
+// held, interrupts are masked, a fed instruction's exception is reported on dbg_rsp_o, its
+// refetch is flushed and reported (refeed); DRET returns to dpc. Execute and icount triggers
+// fire before the head; load/store triggers come from the LSU's oldest-fire record
+// (lsu_trig_i). While a trigger can fire in the current mode, instructions retire one per cycle.
 module elm_trap_ctrl
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -220,7 +220,9 @@ module elm_trap_ctrl
   // tval, which always fits.
   assign jalr_tgt_fault = head0_ok && head0.exc_valid && (head0.exc_cause == ExcInstrAccess) &&
       !elm_pc_fits(head0.tval);
-  assign head_hold = irq_take || dbg_halt_take || ic_take || trig_wait || trig_take;
+  // The halt after a step holds the head until it is taken: a step retires one instruction.
+  assign head_hold = irq_take || dbg_halt_take || step_done_q || ic_take || trig_wait ||
+      trig_take;
   assign exc_take_raw = active && !head_hold &&
       head0_ok && !jalr_tgt_fault &&
       (head0.exc_valid || sys_illegal || (head0.sys == SysEcall) || (head0.sys == SysEbreak));
@@ -710,6 +712,12 @@ module elm_trap_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dbg_halt_take && !rob_head_valid_i[0] |-> dbg_enter && (retire_cnt == '0) && !trap_take)
   else $error("elm_trap_ctrl: halt with the ROB empty not taken alone");
+
+  // The window of a stepped device access or atomic closes with the retirement report, so
+  // the halt after a step is taken in the first cycle it can be.
+  a_step_halt_prompt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_q && active |-> dbg_halt_take)
+  else $error("elm_trap_ctrl: halt after a step blocked");
 
   a_dbg_no_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dmode |-> !trap_take)

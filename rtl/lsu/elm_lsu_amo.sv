@@ -6,11 +6,14 @@
 // dca_req_ready_i; the response (always accepted) completes the load-queue entry with the
 // value in load form (SC: 0 on success, 1 on failure), a bus error as an access fault (LR
 // load, SC/AMO store/AMO cause), an uncorrectable data error as the hardware-error exception.
-// pending_o is high from the request until the uop retires: no interrupt may be taken in
-// between, or the uop would be performed twice. Younger uops are refetched after an SC or AMO
-// retires (decode gives them flush_after): acquire ordering and same-address order with
-// younger loads need no further tracking here. resv_clear_o clears the reservation in the cycle
-// after every commit flush (traps, interrupts, refetches), from a register.
+// pending_o is high from the first request cycle until the uop retires (low from the cycle
+// the registered retirement report shows it): no interrupt, halt or trigger is taken in
+// between, or the uop would be performed twice. A flush in the first request cycle comes from
+// a trap taken before the window opened: the request is withdrawn unpresented (not performed).
+// Younger uops are refetched after an SC or AMO retires (decode gives them flush_after):
+// acquire ordering and same-address order with younger loads need no further tracking here.
+// resv_clear_o clears the reservation in the cycle after every commit flush (traps,
+// interrupts, refetches), from a register.
 // Latency: request registered in the cycle after the conditions hold; result written into the
 // load queue in the response cycle.
 module elm_lsu_amo
@@ -59,7 +62,10 @@ module elm_lsu_amo
   logic is_lr;
   logic is_sc;
   logic rsp;
-  logic retire_ld;
+  logic retire_own;
+  logic pend_q;
+  logic fresh_q;  // first request cycle: the request register was loaded in the last cycle
+  logic cancel;   // flush in that cycle: the request is withdrawn unpresented
 
   assign sq_ent = sq_entries_i[lq_head_i.stq_idx[SIdxW-1:0]];
   assign is_lr = lq_head_i.amo_op == F5Lr;
@@ -68,38 +74,40 @@ module elm_lsu_amo
       (rob_head_i == lq_head_i.rob_idx) && sb_empty_i && sq_ent.data_valid && !busy_q &&
       !flush_i;
   assign rsp = dca_rsp_i.valid && (dca_rsp_i.client == 2'(DcaPortLsu)) && busy_q;
+  assign cancel = req_valid_q && fresh_q && flush_i;
 
-  always_comb begin
-    retire_ld = 1'b0;
-    for (int unsigned k = 0; k < Cfg.CommitWidth; k++) begin
-      retire_ld = retire_ld || (retire_i[k].valid && retire_i[k].is_load);
-    end
-  end
+  // The uop is the ROB head from its start until it retires, so it retires in slot 0, and no
+  // other instruction retires while pend_q is high (a_retire_own).
+  assign retire_own = retire_i[0].valid;
 
   // busy_q: one operation from its request to its response (absorbed even after a flush).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       req_valid_q <= 1'b0;
-      pending_o <= 1'b0;
+      fresh_q <= 1'b0;
+      pend_q <= 1'b0;
     end else begin
+      fresh_q <= go;
       if (go) begin
         busy_q <= 1'b1;
-      end else if (rsp) begin
+      end else if (rsp || cancel) begin
         busy_q <= 1'b0;
       end
       if (go) begin
         req_valid_q <= 1'b1;
-      end else if (dca_req_ready_i) begin
+      end else if (dca_req_ready_i || cancel) begin
         req_valid_q <= 1'b0;
       end
       if (go) begin
-        pending_o <= 1'b1;
-      end else if (retire_ld || flush_i) begin
-        pending_o <= 1'b0;
+        pend_q <= 1'b1;
+      end else if (retire_own || flush_i) begin
+        pend_q <= 1'b0;
       end
     end
   end
+
+  assign pending_o = pend_q && !retire_own;
 
   always_ff @(posedge clk_i) begin
     if (go) begin
@@ -113,7 +121,7 @@ module elm_lsu_amo
     end
   end
 
-  assign dca_req_valid_o = req_valid_q;
+  assign dca_req_valid_o = req_valid_q && !cancel;
   assign dca_req_o = req_q;
   // The flush reaches the D-cache's reservation logic from a register: the clear comes one
   // cycle after the flush, before any LR or SC can start again (the load queue is empty then).
@@ -143,7 +151,7 @@ module elm_lsu_amo
   // Fields of the entries that this unit does not read.
   logic unused_fields;
 
-  assign unused_fields = ^{lq_head_i, sq_ent};
+  assign unused_fields = ^{lq_head_i, sq_ent, retire_i};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -155,6 +163,21 @@ module elm_lsu_amo
       dca_req_o
   )))
   else $error("elm_lsu_amo: atomic request dropped or changed before it was accepted");
+
+  // While the window is open the uop is the ROB head: what retires first (slot 0) is the uop.
+  logic sva_retire_any;
+
+  always_comb begin
+    sva_retire_any = 1'b0;
+    for (int unsigned k = 0; k < Cfg.CommitWidth; k++) begin
+      sva_retire_any = sva_retire_any || retire_i[k].valid;
+    end
+  end
+
+  a_retire_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pend_q && sva_retire_any |-> retire_i[0].valid && retire_i[0].is_load && !busy_q)
+  else $error("elm_lsu_amo: retirement other than the pending atomic");
 
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

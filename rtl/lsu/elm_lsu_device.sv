@@ -7,9 +7,11 @@
 // a load gets its data or an access fault, a store its completion (a device store is thus
 // performed only when non-speculative and completes after its write response). A flush
 // while an access is outstanding drops its result; the response is still absorbed.
-// dev_ld_pending_o is high from the request of a device access until it retires, so that no
-// interrupt is taken between performing the access and retiring it (also for stores, which
-// must not be performed twice).
+// dev_ld_pending_o is high from the first request cycle of a device access until it retires
+// (low from the cycle the registered retirement report shows it), so that no interrupt, halt
+// or trigger is taken between performing the access and retiring it (also for stores, which
+// must not be performed twice). A flush in the first request cycle comes from a trap taken
+// before the window opened: the request is withdrawn before it is presented (not performed).
 // Latency: request registered one cycle after the head condition; events one cycle wide.
 module elm_lsu_device
   import elm_isa_pkg::*;
@@ -61,13 +63,15 @@ module elm_lsu_device
   logic is_load_q;
   logic drop_q;
   logic pend_q;
+  logic fresh_q;  // first request cycle: the request register was loaded in the last cycle
+  logic cancel;   // flush in that cycle: the request is withdrawn unpresented
   logic [LdqIdxW-1:0] idx_q;
   elm_biu_req_t req_q;
   elm_biu_req_t req_d;
   logic ld_go;
   logic st_go;
   logic rsp;
-  logic retire_match;
+  logic retire_own;
 
   assign ld_go = (state_q == DevIdle) && !flush_i && sb_empty_i && lq_head_valid_i &&
       (lq_head_i.state == LqDevWait) && (lq_head_i.rob_idx == rob_head_i);
@@ -75,6 +79,7 @@ module elm_lsu_device
       sq_cmt_valid_i && sq_cmt_i.device && sq_cmt_i.addr_valid && !sq_cmt_i.exc_valid &&
       sq_cmt_i.data_valid && !sq_cmt_i.dev_sent && (sq_cmt_i.rob_idx == rob_head_i);
   assign rsp = (state_q == DevRsp) && dev_rsp_i.valid;
+  assign cancel = (state_q == DevReq) && fresh_q && flush_i;
 
   always_comb begin
     req_d = '0;
@@ -98,20 +103,21 @@ module elm_lsu_device
     state_d = state_q;
     unique case (state_q)
       DevIdle: if (ld_go || st_go) state_d = DevReq;
-      DevReq: if (dev_req_ready_i) state_d = DevRsp;
+      DevReq: begin
+        if (cancel) begin
+          state_d = DevIdle;
+        end else if (dev_req_ready_i) begin
+          state_d = DevRsp;
+        end
+      end
       DevRsp: if (dev_rsp_i.valid) state_d = DevIdle;
       default: state_d = DevIdle;
     endcase
   end
 
-  // The access retires with the first retirement of its kind after its response.
-  always_comb begin
-    retire_match = 1'b0;
-    for (int unsigned k = 0; k < Cfg.CommitWidth; k++) begin
-      retire_match = retire_match || (retire_i[k].valid &&
-          (is_load_q ? retire_i[k].is_load : retire_i[k].is_store));
-    end
-  end
+  // The access is the ROB head from its start until it retires, so it retires in slot 0 after
+  // its response, and no other instruction retires before it (a_retire_own).
+  assign retire_own = retire_i[0].valid && (state_q == DevIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,18 +125,22 @@ module elm_lsu_device
       is_load_q <= 1'b0;
       drop_q <= 1'b0;
       pend_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      fresh_q <= ld_go || st_go;
       if (ld_go || st_go) begin
         is_load_q <= ld_go;
         drop_q <= 1'b0;
-      end else if (flush_i && (state_q != DevIdle)) begin
+      end else if (flush_i && (state_q != DevIdle) && !cancel) begin
         drop_q <= 1'b1;
       end
       // A flush while the access is out keeps pend_q until its response is absorbed.
       if (ld_go || st_go) begin
         pend_q <= 1'b1;
-      end else if ((state_q == DevIdle) && (flush_i || retire_match)) begin
+      end else if (cancel) begin
+        pend_q <= 1'b0;
+      end else if (((state_q == DevIdle) && flush_i) || retire_own) begin
         pend_q <= 1'b0;
       end else if (rsp && (drop_q || flush_i)) begin
         pend_q <= 1'b0;
@@ -145,7 +155,7 @@ module elm_lsu_device
     end
   end
 
-  assign dev_req_valid_o = state_q == DevReq;
+  assign dev_req_valid_o = (state_q == DevReq) && !cancel;
   assign dev_req_o = req_q;
   assign ld_sent_o = ld_go;
   assign st_sent_o = st_go;
@@ -154,12 +164,14 @@ module elm_lsu_device
   assign idx_o = (ld_go || st_go) ? (ld_go ? lq_head_pos_i : LdqIdxW'(sq_cmt_pos_i)) : idx_q;
   assign rdata_o = dev_rsp_i.data;
   assign err_o = dev_rsp_i.err != BusOkay;
-  assign dev_ld_pending_o = pend_q;
+  assign dev_ld_pending_o = pend_q && !retire_own;
 
-  // Entry fields and response fields that a device access does not use.
+  // Entry fields and response fields that a device access does not use; the retirement
+  // report's payload is only checked (a_retire_own).
   logic unused_fields;
 
-  assign unused_fields = ^{lq_head_i, sq_cmt_i, dev_rsp_i.tag, dev_rsp_i.beat, dev_rsp_i.last};
+  assign unused_fields = ^{lq_head_i, sq_cmt_i, dev_rsp_i.tag, dev_rsp_i.beat, dev_rsp_i.last,
+                           retire_i};
 
 `ifndef SYNTHESIS
   a_req_stable :
@@ -176,6 +188,23 @@ module elm_lsu_device
   a_pend_while_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != DevIdle) |-> pend_q)
   else $error("elm_lsu_device: dev_ld_pending_o low while a device access is out");
+
+  // While the window is open the access is the ROB head: what retires first (slot 0) is the
+  // access itself, after its response.
+  logic sva_retire_any;
+
+  always_comb begin
+    sva_retire_any = 1'b0;
+    for (int unsigned k = 0; k < Cfg.CommitWidth; k++) begin
+      sva_retire_any = sva_retire_any || retire_i[k].valid;
+    end
+  end
+
+  a_retire_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pend_q && !drop_q && sva_retire_any |-> retire_i[0].valid && (state_q == DevIdle) &&
+      (is_load_q ? retire_i[0].is_load : retire_i[0].is_store))
+  else $error("elm_lsu_device: retirement other than the pending device access");
 
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_rsp_i.valid |-> (state_q == DevRsp))
