@@ -66,9 +66,10 @@ In one cycle, counting from slot 0 (the oldest):
   6. SFENCE.VMA: waits until ``sb_empty_i`` (earlier page-table stores visible), retires,
      pulses ``tlb_flush_o`` and ``sfence_o`` and flushes to the next pc;
   7. MRET / SRET: retire, restore the status bits and privilege, flush to mepc / sepc;
-  8. WFI: retires; if no interrupt is pending (``mip & mie == 0``, whatever the global
-     enables) ``wfi_sleep_o`` (and ``fetch_hold_o``, which stops fetch) rises the next
-     cycle and stays high, with no retirement, until one is pending;
+  8. WFI: retires and flushes to the next pc (decode gives it ``flush_after``), so nothing
+     after it is performed during the sleep; if no interrupt is pending (``mip & mie == 0``,
+     whatever the global enables) ``wfi_sleep_o`` (and ``fetch_hold_o``, which stops fetch)
+     rises the next cycle and stays high, with no retirement, until one is pending;
   9. other serializing or ``flush_after`` instructions (CSR accesses): retire alone; with
      ``flush_after`` flush to pc + 2 (RVC) or pc + 4.
 
@@ -160,8 +161,9 @@ Interrupts
   released at the end of that cycle, or by a flush (a request seen in the flush cycle
   belongs to a killed uop and does not set it).
 * ``bus_err_irq_i`` pulses set ``mip`` bit 16 (sticky until software clears it).
-* ``wfi_sleep_o`` ends when ``mip & mie != 0``; the interrupt itself is then taken at the
-  next head instruction if it is enabled, otherwise execution continues after the WFI.
+* ``wfi_sleep_o`` ends when ``mip & mie != 0``; the interrupt itself is then taken, if it
+  is enabled, before the instruction after the WFI (fetched after the sleep; mepc = the WFI's
+  pc + 4), otherwise execution continues there.
 
 CSR access
 ----------
@@ -194,11 +196,11 @@ Counters
 ``mcycle`` counts every cycle unless inhibited; ``minstret`` counts the retired
 instructions (up to ``CommitWidth`` per cycle) from the registered retirement of the
 previous cycle; a CSR write wins over the increment of the same cycle, and the CSR
-instruction that writes ``minstret`` does not count itself (the next instruction reads the
-written value). ``mhpmcounter3`` to ``10`` count the event selected in ``mhpmevent3`` to
-``10`` (see the register chapter): the commit unit's own events and the fields of
-``elm_perf_events_t`` (``perf_i``, registered in ``elm_counters``), which the units drive
-in ``elm_core``: branch mispredicts from the branch update, the ordering refetch from the
+instruction that writes ``minstret`` or an hpm counter does not count itself (the next
+instruction reads the written value; register chapter). ``mhpmcounter3`` to ``10`` count
+the event selected in ``mhpmevent3`` to ``10`` (see the register chapter): the commit
+unit's own events and the fields of ``elm_perf_events_t`` (``perf_i``, registered in
+``elm_counters``), which the units drive in ``elm_core``: branch mispredicts from the branch update, the ordering refetch from the
 commit unit (``refetch_o``), issue-queue-full and ROB-full dispatch stalls from rename
 (``stall_iq_o``, ``stall_rob_o``: a group waits in D2 and that receiver lacks room), and
 fetch-queue-empty from the decode handshake. mcounteren and scounteren gate the user views

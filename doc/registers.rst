@@ -180,11 +180,14 @@ Addr       Name             Behavior
 0xC03-C1F  hpmcounter3-31   read-only views (11-31 read zero)
 =========  ===============  ===============================================================
 
-A write to minstret by a CSR instruction is seen by the next instruction: the writing
-instruction does not count itself. A CSR write to a counter wins over its increment in the
-same cycle. Commit events (1 to 10) come from the registered retirement report, one cycle
-after the retirement; the other units' events (11 and up) are registered at the counters'
-input and count two cycles after they happen. The counters count in every privilege mode.
+A write to minstret or to an mhpmcounter by a CSR instruction is seen by the next
+instruction: the writing instruction does not count itself (its retirement, and for an
+mhpmcounter every commit event of its retirement cycle, its flush included). A CSR write to a
+counter wins over its increment in the same cycle: mcycle and minstret drop that cycle's
+increment, an mhpmcounter the events of the write cycle. Both kinds of event reach the
+counters one cycle after their cycle: commit events (1 to 10) from the registered retirement
+report, the other units' events (11 and up) registered at the counters' input (18, taken
+from the registered report, one cycle more). The counters count in every privilege mode.
 
 Event selectors (``mhpmevent3`` to ``mhpmevent10``, bits 4:0; values 23-31 are not
 selectors and store 0). Events 11 and up come from ``elm_perf_events_t``; the unit named

@@ -1,12 +1,13 @@
 // elm_counters: machine counters and their CSRs: mcycle, minstret, mhpmcounter3-10 with
 // mhpmevent3-10, mcountinhibit, and the read-only user views cycle, time, instret and
 // hpmcounter3-31. mhpmcounter11-31 and mhpmevent11-31 read zero and ignore writes.
-// Events come registered from the trap controller (one cycle after the retirement they
-// describe); the units' performance events (perf_i) are registered here, so they count two
-// cycles after they happen. mhpmevent is WARL: a write of a value that is not an event
-// selector (elm_hpm_event_e) stores zero, no event. A CSR write in the same cycle as an increment
-// wins over it. The CSR instruction
-// that writes minstret does not count itself, so the next instruction reads the value written.
+// Events come registered from the trap controller (one cycle after the cycle they describe);
+// the units' performance events (perf_i) are registered here, so they too are added one cycle
+// after their cycle. mhpmevent is WARL: a write of a value that is not an event selector
+// (elm_hpm_event_e) stores zero, no event. A CSR write to a counter wins over the increment of
+// its cycle: an hpm counter drops the events of the write cycle, which arrive one cycle later.
+// The CSR instruction that writes minstret or an hpm counter does not count itself (its
+// retirement arrives after its write), so the next instruction reads the value written.
 // stop_i (debug mode with dcsr.stopcount) holds every counter.
 // Access checks (privilege, counteren) are done by the CSR file; this module only decodes.
 // Latency: rdata_o is combinational from raddr_i; writes take effect at the next edge.
@@ -70,6 +71,8 @@ module elm_counters
   elm_hpm_event_e            hpm_sel_q[NumHpm];
   logic [31:0]               inhibit_q;
   logic                      instret_skip_q;
+  logic [NumHpm-1:0]         hpm_wr_q;    // written in the last cycle
+  logic [NumHpm-1:0]         hpm_skip_q;  // written by a CSR uop that has not retired yet
   elm_perf_events_t          perf_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,16 +213,37 @@ module elm_counters
     end
   end
 
+  // An hpm counter drops every event of its write cycle (commit and unit events alike arrive
+  // one cycle later) and the commit events of its writer's retirement: the writer retires
+  // alone, so those are its own (retirement, flush).
   for (genvar i = 0; i < NumHpm; i++) begin : gen_hpm
+    logic               wr_this;
+    logic               drop_own;
+    elm_commit_events_t ev;
+    elm_perf_events_t   pe;
+
+    assign wr_this  = w_hpm && (wnum == cnt_num_t'(i + CntHpmFirst));
+    assign drop_own = hpm_skip_q[i] && (events_i.retired != '0);
+    assign ev       = (hpm_wr_q[i] || drop_own) ? '0 : events_i;
+    assign pe       = hpm_wr_q[i] ? '0 : perf_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hpm_q[i]     <= '0;
-        hpm_sel_q[i] <= EvNone;
+        hpm_q[i]      <= '0;
+        hpm_sel_q[i]  <= EvNone;
+        hpm_wr_q[i]   <= 1'b0;
+        hpm_skip_q[i] <= 1'b0;
       end else begin
-        if (w_hpm && (wnum == cnt_num_t'(i + CntHpmFirst))) begin
+        hpm_wr_q[i] <= wr_this;
+        if (wr_this) begin
+          hpm_skip_q[i] <= 1'b1;
+        end else if (events_i.retired != '0) begin
+          hpm_skip_q[i] <= 1'b0;
+        end
+        if (wr_this) begin
           hpm_q[i] <= wdata_i;
         end else if (!inhibit_q[i+CntHpmFirst] && !stop_i) begin
-          hpm_q[i] <= hpm_q[i] + 64'(event_amount(hpm_sel_q[i], events_i, perf_q));
+          hpm_q[i] <= hpm_q[i] + 64'(event_amount(hpm_sel_q[i], ev, pe));
         end
         if (w_event && (wnum == cnt_num_t'(i + CntHpmFirst))) begin
           hpm_sel_q[i] <= ((wdata_i[63:EventW] == '0) && (wdata_i[EventW-1:0] <= EvLast)) ?

@@ -379,6 +379,9 @@ module elm_decode_int
           illegal_o = !sys_priv_ok;
           uop_o.sys = sys_priv;
           uop_o.serialize = 1'b1;
+          // WFI: the younger uops are refetched after it, so none is performed during the
+          // sleep or before the interrupt that ends it is taken.
+          uop_o.flush_after = sys_priv == SysWfi;
           if (sys_priv == SysSfence) begin
             // Executed at the ROB head in ALU0 like a CSR access, which hands the vaddr and
             // ASID operands to the commit unit; the commit unit performs the fence.
