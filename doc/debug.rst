@@ -514,6 +514,13 @@ configurations; every program compared with Spike on every retired instruction):
   three halts of a loop of device loads and stores; the log must show a halt latency of at
   least 100 cycles (the entry waited for the outstanding device load); registers compared
   with Spike;
+* ``dbg_halt_dev`` and ``dbg_halt_amo`` (``+dbg_seq=halt_rand``, self-checking): 160 halts
+  at random gaps of 10 to 220 cycles over a loop of device stores and loads (the AXI model's
+  device test page counts every access at the bus: each performed once) and over a loop of
+  ``amoadd.d``/``amoadd.w`` on one counter (each AMO returns the count before it, the counter
+  equals the number of AMOs); ``dbg_step_dev`` (``+dbg_seq=step_one``, 60 single steps over
+  device stores and ``lr.d``): each step retires exactly one instruction (``minstret`` one
+  higher at each halt), ``dpc`` compared with Spike;
 * ``dbg_fetch_stall`` (``+dbg_seq=halt_regs`` on ``dbg_fetch_stall.S``, one halt at cycle
   3000): the program calls a function alone in the line at 0x8001_0000, whose first read the
   AXI model answers 60,000 cycles late (``+axi_drop_addr``, ``+axi_late_cycles``; the bus

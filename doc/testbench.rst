@@ -104,6 +104,23 @@ plusargs: section Coherence tests with a second agent); IRQ:
 m_ext, s_ext, m_timer, s_timer, m_soft, s_soft); safety: ``+safety_ack_max``,
 ``+safe_gnt_delay``.
 
+Device test page of the AXI model (``+axi_dev_regs=HEX``, a 4 KiB page of the device region;
+the programs use 0x6000_1000, ``dv/tests/cases/elm_devpage.h``): each read (at its AR) and
+write (at its W beat) of an 8-byte word at offsets 0x000 to 0x37F is counted, and the counts
+are kept in memory at offset 0x400 plus the word's offset (reads in bits 63:32, writes in
+bits 31:0), so a program reads back how often the bus saw each access. A write to 0x780 sets
+the interrupt lines of the page (bit 0 ``irq_m_ext_i``, bit 1 ``irq_m_timer_i``; the
+testbench ORs them with the interrupt model's) and cancels an armed timer; a write of D to
+0x788 raises ``irq_m_timer_i`` D core cycles later; a read of 0x790 is answered
+``+axi_dev_slow`` cycles (default 40) after its AR; ``+axi_dev_log`` prints every access.
+Random interrupt pulses: ``+irq_rand=MASK`` (bit i = line i in the order above),
+``+irq_rand_gap=G`` (low for 1 to 2G - 1 reference cycles, default 6), ``+irq_rand_hold=H``
+(high for H, default 1), ``+irq_rand_from``/``+irq_rand_until``, ``+irq_seed``. Debug model
+sequences ``halt_rand`` (``+dbg_halts`` halts at random gaps of ``+dbg_gap_min`` to
+``+dbg_gap_max`` cycles, default 10 to 220, seeded by ``+dbg_seed``; at the last halt it
+writes 1 to x27, the program's sign that the halts are over) and ``step_one`` (``+dbg_steps``
+single steps, each of which must raise ``minstret`` by exactly one).
+
 Running the suite
 -----------------
 
@@ -485,6 +502,22 @@ Test               What is checked
                    rises; the interrupt must not be taken at the load; mepc is the
                    dependent ADD after it or the CSR read after that (when the ADD retired
                    in the load's group), with the loaded value in place.
+``dev_irq_st``     ``--no-spike``, device test page: 24 rounds of a device store that raises
+                   ``irq_m_ext_i``, a load of the slow register, 0 to 5 NOPs, a store of
+                   0x7000 + k to a counted word; the word must have been written 24 times
+                   at the bus (an access performed at an interrupt and again after MRET
+                   makes more), every round's interrupt taken.
+``dev_irq_ld``     the same with a load of the counted word (read 24 times).
+``dev_irq_csr``    the same as ``dev_irq_st`` with ``csrrw t2, mscratch, t1`` in place of
+                   the slow load.
+``amo_irq``        ``--no-spike``, ``+irq_rand=1``: 160 ``amoadd.d``/``amoadd.w`` of 1 on one
+                   counter under random ``irq_m_ext_i`` pulses; each AMO returns the count
+                   before it, the counter ends at 160, at least 20 interrupts taken.
+``wfi_wake_mepc``  ``--no-spike``, device test page, refills of 0x8010_0000 to 0x8010_03FF
+                   answered 3600 cycles late: ten rounds of a marker store, the timer armed
+                   200 to 3200 cycles ahead, a store miss whose refill stays open through
+                   the sleep (the core clock keeps running), ``csrsi mstatus, 8``, WFI,
+                   ``csrci mstatus, 8``; every round traps with mepc = the WFI + 4.
 ``reset_traffic``  ``rand_1`` with ``+reset_at=4000`` (and ``_early``: 700): reset in the
                    middle of the run, the image reloaded, the program re-run and compared
                    with Spike after the ``# reset`` mark of the commit log.
@@ -498,9 +531,7 @@ region (the PMA gives an access fault before the bus) and on a refill that merge
 the error record itself (``erraddr``, ``errsynd``); ``+axi_drop_addr`` (a dropped response
 hangs the core until the response timers exist); supervisor interrupts and delegation of
 the testbench lines; interrupts with ``mtvec`` vectored from the testbench lines; nested or
-simultaneous interrupts and their priority; WFI wake-up from a line; that a device load is
-issued exactly once (the BFM device region has no read side effects, so only the
-architectural result, mepc, is checked); reset while an interrupt line is high.
+simultaneous interrupts and their priority; reset while an interrupt line is high.
 
 Coherence tests with a second agent
 -----------------------------------

@@ -58,7 +58,22 @@ Bus errors                         ``bus_err_fetch``, ``bus_err_load``,
                                    with Spike), ``bus_err_wb`` (interrupt 16, self-checking)
 Interrupts                         ``irq_timer``, ``irq_ext`` (testbench lines), and
                                    ``device_ld_irq`` (no interrupt while a device load is
-                                   outstanding), self-checking
+                                   outstanding), self-checking; ``dev_irq_st``,
+                                   ``dev_irq_ld``, ``dev_irq_csr`` (an interrupt swept
+                                   against the start of a device store or load: each
+                                   performed once at the bus, counted by the AXI model),
+                                   ``amo_irq`` (160 AMOs under random interrupt pulses, the
+                                   counter exact), ``wfi_wake_mepc`` (ten WFI wake-ups with
+                                   the core clock running: mepc = WFI + 4)
+Debug halts and steps over         ``dbg_halt_dev``, ``dbg_halt_amo`` (about 160 halts at
+accesses                           random gaps over device stores and loads, over AMOs: each
+                                   performed once), ``dbg_step_dev`` (60 single steps over
+                                   device stores and LR, each retiring one instruction,
+                                   ``dpc`` compared with Spike)
+Counter written by a CSR           ``counter_csrw_event`` (``mhpmcounter10`` counting retired
+instruction                        instructions, written by CSRW: its count equals
+                                   minstret's rule; minstret, mcycle and mhpmcounter10 read
+                                   by the instruction after their write), self-checking
 Misaligned accesses                ``isa_misaligned_row`` (inside a 16-byte row),
                                    ``isa_misaligned_cross`` (across a row, line or page),
                                    self-checking: Spike traps on misaligned accesses

@@ -29,6 +29,15 @@
 // snoop BFM for it, fclean_done_*_i reports its end (CR, and the CD data in memory), and the
 // read's beats start the cycle after, once no accepted write of the line still owes W beats
 // (+axi_no_fetch_clean: no clean snoops, fetches read memory as it is).
+// Device test page (+axi_dev_regs=HEX, a 4 KiB-aligned page of the device region; off without
+// it): every read (at its AR) and write (at its W beat) of an 8-byte word at page offset
+// 0x000-0x37F is counted, and the counts are kept in memory at offset 0x400 + the word's offset
+// ({reads[31:0], writes[31:0]}, read back by the program; the image load clears them). A write
+// to offset 0x780 sets the interrupt lines dev_irq_q (bit 0 irq_m_ext, bit 1 irq_m_timer, ORed
+// by the testbench with the interrupt model's) to its bits 1:0 and cancels an armed timer; a
+// write of D > 0 to 0x788 raises bit 1 D cycles after the write (until 0x780 is written); a
+// read of 0x790 is answered +axi_dev_slow=N cycles (default 40) after its AR.
+// +axi_dev_log prints every access to the page ("DEV rd/wr ...").
 // Seeded from +axi_seed (default +seed, default 1) with its own generator.
 module elm_axi_mem_bfm #(
     parameter type axi_req_t = elm_pkg::elm_axi_req_t,
@@ -253,6 +262,80 @@ module elm_axi_mem_bfm #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Device test page
+  // ---------------------------------------------------------------------------
+  localparam addr_t DevCntEnd = 56'h380;  // counted words: page offset below
+  localparam addr_t DevIrqOff = 56'h780;  // interrupt lines
+  localparam addr_t DevArmOff = 56'h788;  // timer arm
+  localparam addr_t DevSlowOff = 56'h790;  // slow read
+  bit dev_en;
+  bit dev_log;
+  addr_t dev_base;
+  int unsigned dev_slow;
+  longint dev_arm_cyc;  // cycle at which bit 1 rises, -1 when not armed
+  logic [1:0] dev_irq_q;  // interrupt lines, read by the testbench
+  int unsigned dev_n_rd, dev_n_wr;
+
+  initial begin
+    dev_en = $value$plusargs("axi_dev_regs=%h", dev_base);
+    if (!dev_en) dev_base = '0;
+    dev_base[11:0] = '0;
+    dev_log = $test$plusargs("axi_dev_log");
+    if (!$value$plusargs("axi_dev_slow=%d", dev_slow)) dev_slow = 40;
+    dev_arm_cyc = -1;
+    dev_irq_q = '0;
+    dev_n_rd = 0;
+    dev_n_wr = 0;
+    if (dev_en)
+      $display("INFO %m: device test page at %h, slow read %0d cycles", dev_base, dev_slow);
+  end
+
+  function automatic bit dev_hit(input addr_t a);
+    return dev_en && (a[AddrW-1:12] == dev_base[AddrW-1:12]);
+  endfunction
+
+  // count an access of a counted word (in memory at offset 0x400 + its offset)
+  function automatic void dev_count(input addr_t a, input bit is_write);
+    addr_t ca = {dev_base[AddrW-1:12], 2'b01, a[9:3], 3'd0};
+    logic [63:0] c = peek64(ca);
+    if (is_write) c[31:0] = c[31:0] + 1;
+    else c[63:32] = c[63:32] + 1;
+    row_write(ca, ca[3] ? {c, 64'd0} : {64'd0, c}, ca[3] ? 16'hFF00 : 16'h00FF);
+  endfunction
+
+  // a read of the page accepted at cycle cyc; returns the extra wait of a slow read
+  function automatic longint dev_read(input addr_t a, input longint cyc);
+    if (!dev_hit(a)) return 0;
+    if (dev_log) $display("DEV rd %h cycle %0d", a, cyc);
+    if (a[11:0] < DevCntEnd[11:0]) begin
+      dev_count(a, 1'b0);
+      dev_n_rd++;
+    end
+    return (a[11:3] == DevSlowOff[11:3]) ? longint'(dev_slow) : 0;
+  endfunction
+
+  // a write beat of the page performed at cycle cyc (data in its row lane)
+  function automatic void dev_write(input addr_t a, input data_t data, input longint cyc);
+    logic [63:0] v = a[3] ? data[127:64] : data[63:0];
+    if (!dev_hit(a)) return;
+    if (dev_log) $display("DEV wr %h %h cycle %0d", a, v, cyc);
+    if (a[11:0] < DevCntEnd[11:0]) begin
+      dev_count(a, 1'b1);
+      dev_n_wr++;
+    end
+    if (a[11:3] == DevIrqOff[11:3]) begin
+      dev_irq_q = v[1:0];
+      dev_arm_cyc = -1;
+    end
+    if (a[11:3] == DevArmOff[11:3] && v != 0) dev_arm_cyc = cyc + longint'(v);
+  endfunction
+
+  final begin
+    if (dev_en)
+      $display("INFO %m: device test page: %0d reads, %0d writes counted", dev_n_rd, dev_n_wr);
+  end
+
+  // ---------------------------------------------------------------------------
   // Address helpers
   // ---------------------------------------------------------------------------
   function automatic addr_t beat_addr(input txn_t t, input int unsigned beat);
@@ -466,6 +549,7 @@ module elm_axi_mem_bfm #(
       end
       if (aw_q[0].resp == RespOkay && !aw_q[0].drop) begin
         row_write(a, wb.data, wb.strb);
+        dev_write(a, wb.data, cyc_q);
         if (a[AddrW-1:4] == TohostAddr[AddrW-1:4] && wb.strb[7:0] != '0) begin
           th_hit = 1'b1;
         end
@@ -505,8 +589,14 @@ module elm_axi_mem_bfm #(
       b_q_out <= '0;
       tohost_valid_q <= 1'b0;
       tohost_data_q <= '0;
+      dev_irq_q = '0;
+      dev_arm_cyc = -1;
     end else begin
       cyc_q <= cyc_q + 1;
+      if (dev_arm_cyc >= 0 && cyc_q >= dev_arm_cyc) begin
+        dev_irq_q[1] = 1'b1;
+        dev_arm_cyc  = -1;
+      end
       tohost_valid_q <= 1'b0;
       fclean_valid_o <= 1'b0;
       // ---- request channels ----
@@ -516,6 +606,7 @@ module elm_axi_mem_bfm #(
         automatic line_t l = req_i.ar.addr[AddrW-1:6];
         automatic bit cacheable = (req_i.ar.cache == 4'b1111) && (req_i.ar.addr >= MainBase);
         t.ready_cyc = t.ready_cyc + cyc_q + longint'(latency());
+        t.ready_cyc = t.ready_cyc + dev_read(req_i.ar.addr, cyc_q);
         if (cacheable && !req_i.ar.prot[2]) core_unique[l] = 1'b1;
         if (fetch_clean_en && cacheable && req_i.ar.prot[2] && core_unique.exists(
                 l

@@ -25,6 +25,11 @@
 //               writes, write and read s1 by abstract commands until a write has taken it
 //               (each value read back must be the one written: corrected), restore s1,
 //               read the registers, find the record (source 6, corrected); resume
+//   halt_rand   K halts at random gaps of +dbg_gap_min .. +dbg_gap_max cycles (default 10 ..
+//               220; seeded from +dbg_seed, default +seed), dcsr.cause checked; at the last
+//               halt x27 is set to 1 (the program's sign that the halts are over)
+//   step_one    halt once, then S single steps; each must retire exactly one instruction
+//               (minstret one higher than at the previous halt), dpc and minstret printed
 // Every halt prints the cycles from the halt request to allhalted ("DBG halt latency").
 module elm_dmi_bfm #(
     parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
@@ -554,16 +559,78 @@ module elm_dmi_bfm #(
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Halts at random gaps and steps of one instruction (halt_rand, step_one)
+  // ---------------------------------------------------------------------------------------
+  longint unsigned rng_q;
+
+  // xorshift64 generator private to these sequences
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_q ^= rng_q << 13;
+    rng_q ^= rng_q >> 7;
+    rng_q ^= rng_q << 17;
+    return (range == 0) ? 0 : int'(rng_q[63:32] % range);
+  endfunction
+
+  task automatic seq_halt_rand(input int at, input int halts, input int gap_min, input int gap_max);
+    logic [63:0] dpc;
+    int unsigned seed;
+    if (!$value$plusargs("dbg_seed=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_q = 64'hd1b5_4a32_d192_ed03 ^ longint'(seed);
+    if (gap_max < gap_min) gap_max = gap_min;
+    wait_cycles(at);
+    for (int k = 0; k < halts; k++) begin
+      halt();
+      report_halt(3'(DbgCauseHaltreq), dpc);
+      if (k == halts - 1) write_reg(RegnoGprFirst + 16'd27, 64'd1);
+      resume();
+      wait_cycles(gap_min + int'(rnd(32'(gap_max - gap_min + 1))));
+    end
+  endtask
+
+  task automatic seq_step_one(input int at, input int steps);
+    logic [63:0] dpc, prev_dpc, dcsr, ins, prev_ins;
+    wait_cycles(at);
+    halt();
+    report_halt(3'(DbgCauseHaltreq), prev_dpc);
+    read_reg(16'h0B02, prev_ins);
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr | 64'(1 << DcsrStep));
+    for (int k = 0; k < steps; k++) begin
+      resume();
+      wait_status(9, "allhalted after a step");
+      report_halt(3'(DbgCauseStep), dpc);
+      read_reg(16'h0B02, ins);
+      if (ins != prev_ins + 1) begin
+        fail($sformatf(
+             "step %0d from dpc 0x%016h to 0x%016h retired %0d instructions",
+             k,
+             prev_dpc,
+             dpc,
+             ins - prev_ins
+             ));
+      end
+      prev_ins = ins;
+      prev_dpc = dpc;
+    end
+    read_reg(16'(CsrDcsr), dcsr);
+    write_reg(16'(CsrDcsr), dcsr & ~64'(1 << DcsrStep));
+    resume();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
   initial begin
     int at, gap;
     int halts, steps;
+    int gap_min, gap_max;
     if (!$value$plusargs("dbg_seq=%s", seq)) seq = "";
     if (!$value$plusargs("dbg_at=%d", at)) at = 3000;
     if (!$value$plusargs("dbg_halts=%d", halts)) halts = 3;
     if (!$value$plusargs("dbg_gap=%d", gap)) gap = 2000;
     if (!$value$plusargs("dbg_steps=%d", steps)) steps = 20;
+    if (!$value$plusargs("dbg_gap_min=%d", gap_min)) gap_min = 10;
+    if (!$value$plusargs("dbg_gap_max=%d", gap_max)) gap_max = 220;
     if (seq != "") begin
       @(posedge rst_ni);
       repeat (2) @(posedge clk_i);
@@ -580,6 +647,9 @@ module elm_dmi_bfm #(
         "wdog": seq_wdog(at, gap);
         "ecc": seq_ecc(at);
         "memory": seq_memory(at);
+        // halts at random gaps and one-instruction steps
+        "halt_rand": seq_halt_rand(at, halts, gap_min, gap_max);
+        "step_one": seq_step_one(at, steps);
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase
       $display("DBG end %s at cycle %0d", seq, cycle);

@@ -313,12 +313,17 @@ module tb_elm_core #(
     if (bad != 0) why = $sformatf("coherence checker: %0d bytes of the final image differ", bad);
   endtask
 
+  // the interrupt model's lines, ORed with those of the AXI model's device test page
+  logic irq_m_ext_bfm, irq_m_timer_bfm;
+  assign irq_m_ext   = irq_m_ext_bfm | u_axi.dev_irq_q[0];
+  assign irq_m_timer = irq_m_timer_bfm | u_axi.dev_irq_q[1];
+
   elm_irq_bfm u_irq (
       .clk_i(clk_ref),
       .rst_ni(rst_ref_n),
-      .irq_m_ext_o(irq_m_ext),
+      .irq_m_ext_o(irq_m_ext_bfm),
       .irq_s_ext_o(irq_s_ext),
-      .irq_m_timer_o(irq_m_timer),
+      .irq_m_timer_o(irq_m_timer_bfm),
       .irq_s_timer_o(irq_s_timer),
       .irq_m_soft_o(irq_m_soft),
       .irq_s_soft_o(irq_s_soft)

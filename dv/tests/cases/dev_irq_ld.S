@@ -1,0 +1,86 @@
+/*
+ * dev_irq_ld.S - an interrupt that becomes takeable in the cycle a device load starts is
+ * taken before the load or after it retires, never with the load performed and not retired.
+ *
+ * Run on the core with --no-spike and +axi_dev_regs=60001000 (device test page, see
+ * elm_devpage.h). 24 rounds k = 0..23 of: a device store that raises irq_m_ext; a load from
+ * the slow register (answered 40 cycles later: the line rises and settles meanwhile, and the
+ * interrupt waits for the load, which is a device access at the ROB head); k mod 6 NOPs; a
+ * load from a counted word. The handler clears the line, waits until mip.MEIP
+ * is low and returns. The rounds sweep the cycle in which the interrupt can be taken against
+ * the cycle in which the load starts (load-store unit chapter, Device accesses: no
+ * interrupt is taken that would perform the access twice).
+ * Checks: 1 the counted word was read 24 times at the bus (a load performed again after
+ * MRET makes it more) and written once (before the rounds), 2 the last load returned the
+ * value written, 3 every round's interrupt was taken (24), 4 every interrupt was an external
+ * one (mcause).
+ */
+#include "elm_test.h"
+#include "elm_devpage.h"
+#define ROUNDS   24
+#define W_OFF    0x100
+#define T_LIMIT  200000
+
+  .text
+  .globl main
+main:
+  li    tp, DEV_PAGE
+  li    s7, 0
+  li    s8, CAUSE_MEI
+  li    t0, MIP_MEIP
+  csrs  mie, t0
+  li    t0, 0x7777
+  sd    t0, W_OFF(tp)
+  csrsi mstatus, MSTATUS_MIE
+
+  .macro ROUND n
+  li    t1, DEV_IRQ_EXT
+  sd    t1, DEV_IRQ(tp)
+  ld    t2, DEV_SLOW(tp)
+  .rept \n
+  nop
+  .endr
+  ld    s3, W_OFF(tp)
+  .endm
+
+  .set  k, 0
+  .rept ROUNDS
+  ROUND (k % 6)
+  .set  k, k + 1
+  .endr
+
+  /* the last round's interrupt may still be on its way */
+1:
+  li    t0, ROUNDS
+  beq   s7, t0, 2f
+  csrr  t0, time
+  li    t1, T_LIMIT
+  bltu  t0, t1, 1b
+2:
+  csrci mstatus, MSTATUS_MIE
+  ld    t0, DEV_CNT + W_OFF(tp)
+  li    t1, (ROUNDS << 32) | 1
+  CHECK_REG(t0, t1, 1)
+  CHECK(s3, 0x7777, 2)
+  CHECK(s7, ROUNDS, 3)
+  CHECK(s8, CAUSE_MEI, 4)
+  li    a0, 0
+  ret
+
+/* Handler: count, keep a cause other than MEI, clear the line, wait for mip.MEIP low. */
+  .balign 4
+  .globl elm_trap_vector
+elm_trap_vector:
+  addi  s7, s7, 1
+  csrr  t4, mcause
+  li    t6, CAUSE_MEI
+  beq   t4, t6, 1f
+  mv    s8, t4
+1:
+  sd    zero, DEV_IRQ(tp)
+2:
+  csrr  t4, mip
+  li    t6, MIP_MEIP
+  and   t4, t4, t6
+  bnez  t4, 2b
+  mret
