@@ -95,7 +95,9 @@ are consumed (RREADY stays high) and discarded: no client response, no table upd
 record. The late last beat or B releases the ID (once the termination is also over). A
 reused client slot is therefore never touched by a late response, and the ID itself is not
 reused while its response may still arrive. ``quiet_o`` is high when no ID is outstanding
-except quarantined ones and nothing waits in the AR, AW and W buffers.
+except quarantined ones and nothing waits in the AR, AW and W buffers; ``idle_o`` when no ID
+is outstanding at all, quarantined ones included, and nothing waits (the condition of a Debug
+Module reset, debug chapter; its ``stop`` is ORed into the safety unit's).
 
 Assertions
 ----------

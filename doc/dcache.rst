@@ -313,7 +313,11 @@ the watchdog (no ``tohost`` write after 160,000 cycles).
 Snoop channel
 -------------
 
-One snoop at a time: an AC is taken when the previous one is fully answered. An invalidating op
+One snoop at a time: an AC is taken when the previous one is fully answered. ``ac_ready`` is
+high exactly while no snoop is open, from the first clock edge after the D-cache's reset (a
+ready flop that the reset clears: no AC is taken while the core is in reset, where it would
+leave no state); ``elm_core`` also holds it low while it closes the channel for a Debug Module
+reset (integration chapter, Clocks, resets and constraints). An invalidating op
 is sent to the I-cache at once (``ic_inv_valid_o`` until ``ic_inv_ready_i``); the CR waits for
 the controller's result and for the I-cache to take the invalidation. With ``data_follows``
 the CR is followed by four CD beats in line order, the last with ``last``.

@@ -48,7 +48,33 @@ reach a hart asleep in WFI) and is reset only by the block reset ``rst_ni`` (pow
 ``dmactive`` is 0 every DM register but ``dmactive`` is held at its reset value
 (Debug Module Registers, ``dmcontrol``). ``ndmreset`` and ``hartreset`` both reset the whole
 core but the DM: the reset of the core and of the safety unit's reference domain is the
-block reset ORed with the two bits, through the existing reset synchronizers. The DM sees
+block reset ORed with the core reset of ``elm_hart_rst`` (``rtl/top/``, free-running clock,
+block reset), through the existing reset synchronizers. The L2 and the interconnect are not
+reset with the core and still answer what it opened, so the DM's request (``core_reset_o``,
+the OR of the two bits) starts a sequence that finishes even if the bits are cleared:
+
+* Drain: fetch stops and the BIU grants no new transaction (the stop input of the safe
+  state, ORed); snoops are still taken and answered, as the core never makes a snoop answer
+  wait on an AXI response and the L2 may need a snoop answer to finish a read. A snoop on a
+  line whose refill read the D-cache presents to the BIU waits for that read's beats, so in
+  the cycle after one in which a snoop is owed while the D-cache presents a refill the stop
+  is lifted (with fetch stopped this grants a bounded number of transactions). The core
+  clock runs (a WFI wake-up source). The BIU's response timers keep running: a transaction
+  not answered within its timeout ends for its client with ``BusTimeout`` and is recorded as
+  at any time, and its ID waits in quarantine for the late response.
+* In the first cycle with the BIU idle (no ID outstanding, quarantined ones included, no AR,
+  AW or W to send), no snoop owed and no safe-state sequence running, the AC channel closes
+  (``ac_ready`` low in that cycle already) and the core reset is applied: no valid is
+  withdrawn and no response of a request of before the reset can arrive after it.
+* The core reset lasts 8 ``clk_i`` cycles, longer while the DM still requests it; then it is
+  released and the AC channel opens again (the D-cache's own ``ac_ready`` rises one cycle
+  after its reset).
+
+A transaction the interconnect never answers (with the response timers off, or a late
+response that never comes) keeps the reset pending until the block reset: the core then stays
+stopped, ``ndmresetpending`` reads 1 and a hart reset does not set ``havereset``, and a timeout
+record raised meanwhile stays. Once the safety unit's safe-state sequence has started, a
+Debug Module reset is not applied either (safe state ends with the block reset only). The DM sees
 the core's reset state through a flag of its own in ``elm_core`` (``dm_core_unavail_q`` on
 ``clk_i``): the synchronized core reset sets it asynchronously, and the first clock edge
 after the reset's release clears it. The core reset net therefore reaches reset pins only,
@@ -99,8 +125,8 @@ dmcontrol       0x10    ``haltreq`` (level, kept), ``resumereq`` (W1, clears
 dmstatus        0x11    ``version`` 3 (1.0), ``authenticated`` 1,
                         ``hasresethaltreq`` 1, ``impebreak`` 0, halted / running /
                         unavailable (core in reset) / resume ack / have reset of the
-                        selected hart, ``ndmresetpending`` while the core reset
-                        requested by ``ndmreset`` is not yet released.
+                        selected hart, ``ndmresetpending`` from ``ndmreset`` until
+                        the core reset it started has been applied and released.
 hartinfo        0x12    ``nscratch`` 2, ``dataaccess`` 0 (data registers shadowed by
                         CSRs), ``datasize`` 2, ``dataaddr`` 0x7B4.
 haltsum0        0x40    bit 0: hart 0 halted.

@@ -64,8 +64,10 @@ Snoop channel and coherence contract
 ------------------------------------
 
 * AC (L2 to core): ``op`` (invalidate, clean, clean-and-invalidate) and the physical line
-  address. CR (core to L2): one response per request, in request order, with ``hit``,
-  ``dirty`` and ``data_follows``. CD (core to L2): four 16-byte beats of the line, in line
+  address. ``ac_ready`` is low while the core is in reset (the block reset or a Debug Module
+  reset) and in the first ``clk_i`` cycle after it, so an AC raised from the first edge after
+  the L2's reset waits and is taken, never lost. CR (core to L2): one response per request,
+  in request order, with ``hit``, ``dirty`` and ``data_follows``. CD (core to L2): four 16-byte beats of the line, in line
   order, with ``last``, after a CR with ``data_follows``.
 * Invalidate drops the line; dirty data is discarded and reported with ``dirty``. Clean writes
   dirty data back through CD and keeps the line clean. Clean-and-invalidate does both.
@@ -97,6 +99,10 @@ Clocks, resets and constraints
 
 * The core clock may stop (clock gate in safe state and WFI); the reference domain keeps
   running.
+* A Debug Module reset (``ndmreset``, ``hartreset``) leaves the ports as an idle master: the
+  core is reset only when every AXI transaction it opened has had its last response, no AR,
+  AW or W is waiting and no snoop is owed its CR or CD, with ``ac_ready`` low from then to
+  the first cycle after the reset (debug chapter, Clocks and resets).
 * ``syn/`` holds the SDC and the OpenROAD flow settings (ASAP7, ``clk_i`` 2.5 ns,
   ``clk_ref_i`` 10 ns, the two clocks asynchronous to each other).
 

@@ -166,10 +166,18 @@ Not built or not run
   with Spike would differ. The test configuration ``mgmt_tc`` has it (``mgmt_tc.dbg_tcontrol``,
   self-checking from the specification); ``make test`` builds one more model for it
   (``@build.mgmt_tc``).
+- Debug, by decision: a Debug Module reset waits until every AXI transaction the core opened
+  has had its response; one the interconnect never answers (response timers off, or a late
+  response that never comes after a timeout) keeps the reset pending until the block reset
+  (``ndmresetpending`` stays 1), and a Debug Module reset requested once the safe-state
+  sequence has started waits for the block reset too. Resetting the core with the
+  transaction open would let its late response reach the reset core. No test runs either
+  case.
 - Testbench: ``mgmt_tc.dbg_tcontrol`` runs at ``--seed 2``: at seed 1 its model stops at the
   first clock edge on an assertion of the D-cache load pipe (``a_par_way_onehot``) before any
-  reset reached it. The core reset synchronizer's input is gated by two Debug Module
-  registers (ndmreset, hartreset) behind the Debug Module's own reset synchronizer; with
+  reset reached it. The core reset synchronizer's input is gated by the register of the
+  Debug Module reset sequencer (``elm_hart_rst``) behind the Debug Module's own reset
+  synchronizer; with
   Verilator's random initial values the synchronizer flops can start with their reset input
   already low and so see no falling edge, and the core's flops and assertions are then
   enabled with random state until the first clock edge applies the reset (silicon's

@@ -109,7 +109,8 @@ source 11 (watchdog) through the spare port.
 Safe-state sequencer
 --------------------
 
-Started by the first fatal, in the reference domain, it never returns before reset:
+Started by the first fatal, in the reference domain, it never returns before reset (the block
+reset: a Debug Module reset is not applied once the sequence has started):
 
 ==========  ============================================================================
 State       Action
@@ -148,7 +149,11 @@ Clock gating and WFI
 synchronizers and the interrupt synchronizers through one ``elm_clk_gate``
 (``u_core_clk_gate``). The enable is off after the safe-state grant, and in WFI sleep
 (``wfi_sleep`` of the commit unit) unless a wake-up source is active: a synchronized
-interrupt line, a snoop request (``ac_valid``), or an open bus transaction. The interrupt
+interrupt line, a snoop request (``ac_valid``) or a snoop taken and not yet fully answered
+(the L2 drops ``ac_valid`` at the handshake, and the answer needs the clock), an open bus
+transaction, a halt request, or the reset sequence of a Debug Module reset (debug chapter,
+Clocks and resets), which stops the BIU's grants through the same ``stop`` input as the
+Drain state. The interrupt
 lines are synchronized on the free-running clock, so a pending interrupt turns the clock on
 and the commit unit, now clocked, leaves WFI. A masked interrupt line that stays high keeps
 the clock on (correct, only less saving). The counters count core clock cycles: mcycle does

@@ -175,5 +175,6 @@ rtl/safety/elm_safety.sv
 rtl/debug/elm_dm_cmd.sv
 rtl/debug/elm_dm.sv
 # (end of Debug Module)
+rtl/top/elm_hart_rst.sv
 rtl/top/elm_core.sv
 rtl/top/elm_core_app.sv

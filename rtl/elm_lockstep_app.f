@@ -175,6 +175,7 @@ rtl/safety/elm_safety.sv
 rtl/debug/elm_dm_cmd.sv
 rtl/debug/elm_dm.sv
 # (end of Debug Module)
+rtl/top/elm_hart_rst.sv
 rtl/top/elm_core.sv
 # Split-lock lockstep top
 rtl/lockstep/elm_ls_pkg.sv

@@ -80,6 +80,7 @@ module elm_biu_fv
       .err_o          (err),
       .safety_i       (safety_i),
       .quiet_o        (quiet),
+      .idle_o         (),
       .err_to_o       (err_to)
   );
 

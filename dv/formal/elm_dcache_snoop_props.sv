@@ -19,6 +19,8 @@
 //                ready
 //   p_ic         an invalidating op sends one I-cache invalidation of its line; other ops none
 //   p_busy       busy_o is high exactly while a snoop is open
+//   p_ready      ac_ready is high exactly while no snoop is open, and never in the first cycle
+//                after reset (no AC is taken before the responder is out of reset)
 module elm_dcache_snoop_props
   import elm_pkg::*;
 #(
@@ -46,6 +48,7 @@ module elm_dcache_snoop_props
   localparam int unsigned RowW = AxiDataW;
 
   // model of the open snoop
+  logic                 m_up_q;      // a cycle after reset has passed
   logic                 m_open_q;
   elm_snoop_op_e        m_op_q;
   logic     [LineW-1:0] m_line_q;
@@ -77,6 +80,7 @@ module elm_dcache_snoop_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      m_up_q    <= 1'b0;
       m_open_q  <= 1'b0;
       m_res_q   <= 1'b0;
       m_cr_q    <= 1'b0;
@@ -86,6 +90,7 @@ module elm_dcache_snoop_props
       cd_wait_q <= 1'b0;
       ic_wait_q <= 1'b0;
     end else begin
+      m_up_q <= 1'b1;
       if (ac_hs) begin
         m_open_q  <= 1'b1;
         m_res_q   <= 1'b0;
@@ -122,7 +127,7 @@ module elm_dcache_snoop_props
   end
 
   logic r_done;
-  logic p_one, p_op, p_cr, p_cd, p_held, p_ic, p_busy;
+  logic p_one, p_op, p_cr, p_cd, p_held, p_ic, p_busy, p_ready;
 
   assign r_done = !op_done_i || (op_valid_o && m_open_q && !m_res_q);
 
@@ -141,6 +146,7 @@ module elm_dcache_snoop_props
       (!ic_wait_q || (ic_inv_valid_o && ic_inv_line_o == ic_line_prev_q));
   assign p_ic = !ic_inv_valid_o || (m_open_q && inv_op && !m_ic_q && ic_inv_line_o == m_line_q);
   assign p_busy = busy_o == m_open_q;
+  assign p_ready = snoop_rsp_o.ac_ready == (m_up_q && !m_open_q);
 
 `ifdef FORMAL
   always_comb begin
@@ -158,6 +164,7 @@ module elm_dcache_snoop_props
       assert (p_held);
       assert (p_ic);
       assert (p_busy);
+      assert (p_ready);
     end
   end
 `else
@@ -185,6 +192,9 @@ module elm_dcache_snoop_props
   p_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_busy)
   else $error("elm_dcache_snoop_props: busy_o differs from the open snoop");
+  p_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_ready)
+  else $error("elm_dcache_snoop_props: AC ready after reset too early or with a snoop open");
 `endif
 
 endmodule

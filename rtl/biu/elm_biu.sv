@@ -16,8 +16,9 @@
 // bus_err_irq_o. Timeouts (safety_i.timeout, or safety_i.abandon at the drain limit): the
 // client gets its missing beats or its B with BusTimeout, err_to_o records it, a write-back
 // timeout pulses bus_err_irq_o; the late response is discarded and releases the quarantined
-// ID. safety_i.stop grants nothing new; quiet_o: nothing open.
-// SVA: response IDs and burst lengths, ID pool and table, client request handshakes.
+// ID. safety_i.stop grants nothing new; quiet_o: nothing open but quarantined IDs; idle_o:
+// no ID outstanding (quarantined included), nothing to send. SVA: response IDs and burst
+// lengths, ID pool and table, client request handshakes.
 module elm_biu
   import elm_pkg::*;
 #(
@@ -60,6 +61,7 @@ module elm_biu
     // Response timers and safe-state drain (safety unit)
     input  elm_biu_safety_t safety_i,
     output logic           quiet_o,
+    output logic           idle_o,
     output elm_err_event_t err_to_o
 );
 
@@ -353,6 +355,8 @@ module elm_biu
   );
 
   assign quiet_o = ((~id_free_q & ~quar) == '0) && !term_valid && !chan_pending;
+  // A termination or a quarantine holds its ID, so a free pool means neither is left.
+  assign idle_o  = (&id_free_q) && !chan_pending;
 
   elm_biu_rsp_t [NumCli-1:0] cli_rsp;
 
@@ -575,6 +579,10 @@ module elm_biu
   a_gnt_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt & ~cli_valid) == '0)
   else $error("elm_biu: grant without request");
+
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> quiet_o)
+  else $error("elm_biu: idle but not quiet");
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> id_free_q[alloc_id])

@@ -1,5 +1,7 @@
 // elm_dcache_snoop: snoop channel front end (AC in, CR and CD out), one snoop at a time.
-// An AC is taken when the previous snoop is fully answered. An invalidating op (invalidate,
+// An AC is taken when the previous snoop is fully answered: ac_ready is high exactly while no
+// snoop is open, from the first clock edge after reset (a ready flop cleared by the reset, so
+// no AC is taken while the core is in reset). An invalidating op (invalidate,
 // clean-and-invalidate) is forwarded at once to the I-cache (ic_inv_valid_o until
 // ic_inv_ready_i); the LSU copy is pulsed by the controller when it applies the op.
 // The op goes to the maintenance controller, which applies it to the MSHRs, the write-back
@@ -64,19 +66,22 @@ module elm_dcache_snoop
   logic                 follows_q;
   logic     [DataW-1:0] data_q;
   logic     [1:0]       beat_q;
+  logic                 up_q;       // out of reset: an AC may be taken
+  logic                 ac_ready;
   logic                 ac_take;
   logic                 cr_take;
   logic                 cd_take;
   logic                 inv_op;
 
-  assign ac_take = (state_q == SnIdle) && snoop_req_i.ac_valid;
+  assign ac_ready = up_q && (state_q == SnIdle);
+  assign ac_take  = ac_ready && snoop_req_i.ac_valid;
   assign inv_op  = (snoop_req_i.ac.op == SnoopInv) || (snoop_req_i.ac.op == SnoopCleanInv);
   assign cr_take = snoop_rsp_o.cr_valid && snoop_req_i.cr_ready;
   assign cd_take = snoop_rsp_o.cd_valid && snoop_req_i.cd_ready;
 
   always_comb begin
     snoop_rsp_o                 = '0;
-    snoop_rsp_o.ac_ready        = (state_q == SnIdle);
+    snoop_rsp_o.ac_ready        = ac_ready;
     snoop_rsp_o.cr_valid        = (state_q == SnCr) && !ic_pend_q;
     snoop_rsp_o.cr.hit          = hit_q;
     snoop_rsp_o.cr.dirty        = dirty_q;
@@ -103,6 +108,16 @@ module elm_dcache_snoop
       SnCd:   if (cd_take && (beat_q == 2'd3)) state_d = SnIdle;
       default: state_d = SnIdle;
     endcase
+  end
+
+  // ac_ready stays low in reset and in the first cycle after it: the L2 may raise ac_valid from
+  // the first edge after its own reset, which can precede the release of this one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,6 +192,10 @@ module elm_dcache_snoop
       ic_inv_line_o
   ))
   else $error("elm_dcache_snoop: I-cache invalidation dropped before ready");
+  a_ac_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snoop_rsp_o.ac_ready |-> (state_q == SnIdle) && !busy_o)
+  else $error("elm_dcache_snoop: AC ready while a snoop is open");
   a_done_in_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_done_i |-> (state_q == SnOp))
   else $error("elm_dcache_snoop: controller result without a snoop");

@@ -9,8 +9,9 @@
 // after it, and while a response waits (one request outstanding). Every response is a
 // success: command errors are in cmderr.
 // Run control: dbg_req_o levels toward the commit unit; dbg_rsp_i reports debug mode and the
-// completion of each fed instruction. core_reset_o (registered) resets every unit of the
-// core but this one; core_unavail_i is a register of elm_core set by the core's reset.
+// completion of each fed instruction. core_reset_o (registered) requests the reset of every
+// unit of the core but this one; elm_hart_rst applies it once the ports are quiet and reports
+// core_reset_busy_i until it is released; core_unavail_i is set by the core's reset.
 // Data CSRs: data_o[0] is arg0 (data1:data0, or data0 sign-extended for a 32-bit command),
 // data_o[1] arg1 (data3:data2); data_wr_i writes them from a fed instruction.
 module elm_dm
@@ -27,8 +28,9 @@ module elm_dm
     // Debug Module Interface
     input  dmi_req_t                dmi_req_i,
     output dmi_rsp_t                dmi_rsp_o,
-    // Core reset: ndmreset or hartreset, and the core's reset state
+    // Core reset: ndmreset or hartreset request, the sequencer's state, the core's reset state
     output logic                    core_reset_o,
+    input  logic                    core_reset_busy_i,
     input  logic                    core_unavail_i,
     // Run control
     output elm_dbg_req_t            dbg_req_o,
@@ -286,9 +288,10 @@ module elm_dm
       end else if (halted) begin
         rsthalt_pend_q <= 1'b0;
       end
+      // The sequencer may apply the reset long after ndmreset has been cleared.
       if (ndmreset_q) begin
         ndm_pend_q <= 1'b1;
-      end else if (!unavail) begin
+      end else if (!core_reset_busy_i && !unavail) begin
         ndm_pend_q <= 1'b0;
       end
       // Resume: the sequencer feeds DRET; acknowledged when debug mode has been left

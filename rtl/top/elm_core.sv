@@ -79,10 +79,11 @@ module elm_core
   logic rst_core_n;  // core-domain reset, deasserted synchronously to clk_i
   logic rst_ref_n;  // reference-domain reset, deasserted synchronously to clk_ref_i
   logic rst_dm_n;  // Debug Module reset: the block reset only
-  logic dm_core_reset;  // ndmreset or hartreset of the Debug Module (registered)
+  logic dm_core_reset;  // ndmreset or hartreset of the Debug Module (registered request)
+  logic hart_rst;  // the reset sequencer resets the core (registered)
   logic rst_hart_n;  // block reset or a reset by the Debug Module
 
-  assign rst_hart_n = rst_ni && !dm_core_reset;
+  assign rst_hart_n = rst_ni && !hart_rst;
 
   elm_rst_sync u_rst_sync_core (
       .clk_i (clk_i),
@@ -430,6 +431,15 @@ module elm_core
 
   elm_lsu_trig_cfg_t             lsu_trig_cfg;  // load/store address triggers: state
   elm_lsu_trig_rec_t             lsu_trig_rec;  // and the LSU's oldest fire
+  // Reset sequencer of a Debug Module reset
+  logic                          hrst_busy;  // a requested reset is not yet released
+  logic                          hrst_fetch_stop;
+  logic                          hrst_biu_stop;
+  logic                          ac_close;  // no AC taken at the snoop port
+  logic                          snoop_owed;  // a snoop taken is not fully answered
+  logic                          biu_idle;
+  elm_biu_safety_t               biu_ctrl;  // the safety unit's BIU control, stop ORed
+  snoop_req_t                    snoop_req_dc;  // the snoop port's AC valid gated by ac_close
   // (end of Debug Module interconnect)
 
   // Interconnect of the front end and issue
@@ -457,7 +467,7 @@ module elm_core
       .ckpt_take_i   (ckpt_take),
       .br_update_i   (br_update),
       .flush_i       (flush),
-      .fetch_stop_i  (fetch_hold || safety_stop)
+      .fetch_stop_i  (fetch_hold || safety_stop || hrst_fetch_stop)
   );
 
   elm_icache #(
@@ -645,6 +655,7 @@ module elm_core
       .dmi_req_i     (dmi_req_i),
       .dmi_rsp_o     (dmi_rsp_o),
       .core_reset_o  (dm_core_reset),
+      .core_reset_busy_i(hrst_busy),
       .core_unavail_i(dm_core_unavail_q),
       .dbg_req_o     (dbg_req),
       .dbg_rsp_i     (dbg_rsp),
@@ -654,6 +665,41 @@ module elm_core
       .data_o        (dm_data),
       .data_wr_i     (dm_data_wr)
   );
+
+  // -----------------------------------------------------------------------------------------
+  // Reset sequencer of a Debug Module reset: the core is reset only with its ports quiet
+  // -----------------------------------------------------------------------------------------
+  // The L2 and the interconnect are not reset with the core, so the reset waits until no AXI
+  // transaction is open (every response in, no AR, AW or W to send) and no snoop is owed, and
+  // closes the AC channel in that cycle: no valid is withdrawn, no late response arrives after
+  // it, and the port-block flags (blk_pend_q) are clear when the reset clears them. The
+  // responder's ac_ready is low exactly while a snoop is open or the D-cache is in reset.
+  assign snoop_owed = !snoop_rsp_int.ac_ready;
+
+  always_comb begin
+    biu_ctrl      = biu_safety;
+    biu_ctrl.stop = biu_safety.stop || hrst_biu_stop;
+  end
+
+  elm_hart_rst u_hart_rst (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_dm_n),
+      .req_i         (dm_core_reset),
+      .busy_o        (hrst_busy),
+      .biu_idle_i    (biu_idle),
+      .refill_valid_i(dc_biu_req_valid),
+      .snoop_owed_i  (snoop_owed),
+      .safe_stop_i   (safety_stop),
+      .fetch_stop_o  (hrst_fetch_stop),
+      .biu_stop_o    (hrst_biu_stop),
+      .ac_close_o    (ac_close),
+      .hart_rst_o    (hart_rst)
+  );
+
+  always_comb begin
+    snoop_req_dc          = snoop_req_i;
+    snoop_req_dc.ac_valid = snoop_req_i.ac_valid && !ac_close;
+  end
 
   // -----------------------------------------------------------------------------------------
   // Issue and integer execution
@@ -857,7 +903,7 @@ module elm_core
       .dca_req_ready_o   (dca_req_ready),
       .dca_rsp_o         (dca_rsp),
       .resv_clear_i      (dca_resv_clear),
-      .snoop_req_i       (snoop_req_i),
+      .snoop_req_i       (snoop_req_dc),
       .snoop_rsp_o       (snoop_rsp_int),
       .ic_inv_valid_o    (ic_inv_valid),
       .ic_inv_line_o     (ic_inv_line),
@@ -903,8 +949,9 @@ module elm_core
       .axi_rsp_i      (axi_rsp_i),
       .bus_err_irq_o  (biu_bus_err_irq),
       .err_o          (biu_err),
-      .safety_i       (biu_safety),
+      .safety_i       (biu_ctrl),
       .quiet_o        (biu_quiet),
+      .idle_o         (biu_idle),
       .err_to_o       (biu_err_to)
   );
 
@@ -1121,10 +1168,11 @@ module elm_core
   // The commit watchdog is paused while the hart is halted in debug mode (debug chapter).
   assign retire_any = retire[0].valid || dbg_rsp.halted;
   // Wake-up sources of WFI sleep (all on the free-running clock or held while gated):
-  // interrupt lines (synchronized above), a snoop request, an open bus transaction.
-  // A halt request of the Debug Module ends WFI sleep too.
-  assign core_wake = (|irq_sync) || snoop_req_i.ac_valid || !biu_quiet || dbg_req.halt ||
-      dbg_req.reset_halt;
+  // interrupt lines (synchronized above), a snoop request or a snoop owed its answer (after
+  // the AC handshake the L2 drops ac_valid), an open bus transaction, the reset sequence of a
+  // Debug Module reset. A halt request of the Debug Module ends WFI sleep too.
+  assign core_wake = (|irq_sync) || snoop_req_i.ac_valid || snoop_owed || !biu_quiet ||
+      hrst_busy || dbg_req.halt || dbg_req.reset_halt;
 
   elm_safety #(
       .Cfg(Cfg)
@@ -1202,6 +1250,7 @@ module elm_core
   always_comb begin
     axi_req_o            = axi_req_int;
     snoop_rsp_o          = snoop_rsp_int;
+    snoop_rsp_o.ac_ready = snoop_rsp_int.ac_ready && !ac_close;
     axi_req_o.ar_valid   = blk_valid_out[BlkAr];
     axi_req_o.aw_valid   = blk_valid_out[BlkAw];
     axi_req_o.w_valid    = blk_valid_out[BlkW];
@@ -1223,6 +1272,13 @@ module elm_core
         blk_valid_out[c] && !blk_ready[c]
     ))
     else $error("elm_core: new handshake %0d under the safe-state bus block", c);
+    a_port_quiet_at_hart_rst :
+    assert property (@(posedge clk_i) disable iff (!rst_dm_n) $rose(
+        hart_rst
+    ) |-> !$past(
+        blk_valid_out[c]
+    ))
+    else $error("elm_core: port valid %0d up when the Debug Module reset is applied", c);
   end
 `endif
 

@@ -95,6 +95,7 @@ module tb_elm_biu #(
       .err_o          (err_ev),
       .safety_i       ('0),
       .quiet_o        (),
+      .idle_o         (),
       .err_to_o       ()
   );
 

@@ -36,6 +36,7 @@ module tb_elm_dm;
       .dmi_req_i     (req),
       .dmi_rsp_o     (rsp),
       .core_reset_o  (core_reset),
+      .core_reset_busy_i(1'b0),
       .core_unavail_i(1'b0),
       .dbg_req_o     (dbg_req),
       .dbg_rsp_i     (dbg_rsp),
