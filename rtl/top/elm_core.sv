@@ -650,20 +650,20 @@ module elm_core
       .dmi_req_t(dmi_req_t),
       .dmi_rsp_t(dmi_rsp_t)
   ) u_dm (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_dm_n),
-      .dmi_req_i     (dmi_req_i),
-      .dmi_rsp_o     (dmi_rsp_o),
-      .core_reset_o  (dm_core_reset),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_dm_n),
+      .dmi_req_i        (dmi_req_i),
+      .dmi_rsp_o        (dmi_rsp_o),
+      .core_reset_o     (dm_core_reset),
       .core_reset_busy_i(hrst_busy),
-      .core_unavail_i(dm_core_unavail_q),
-      .dbg_req_o     (dbg_req),
-      .dbg_rsp_i     (dbg_rsp),
-      .feed_valid_o  (dbg_feed_valid),
-      .feed_instr_o  (dbg_feed_instr),
-      .feed_taken_i  (dbg_feed_taken),
-      .data_o        (dm_data),
-      .data_wr_i     (dm_data_wr)
+      .core_unavail_i   (dm_core_unavail_q),
+      .dbg_req_o        (dbg_req),
+      .dbg_rsp_i        (dbg_rsp),
+      .feed_valid_o     (dbg_feed_valid),
+      .feed_instr_o     (dbg_feed_instr),
+      .feed_taken_i     (dbg_feed_taken),
+      .data_o           (dm_data),
+      .data_wr_i        (dm_data_wr)
   );
 
   // -----------------------------------------------------------------------------------------

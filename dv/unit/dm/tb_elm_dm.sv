@@ -31,20 +31,20 @@ module tb_elm_dm;
   elm_dm #(
       .Cfg(ElmCfgManagement)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .dmi_req_i     (req),
-      .dmi_rsp_o     (rsp),
-      .core_reset_o  (core_reset),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .dmi_req_i        (req),
+      .dmi_rsp_o        (rsp),
+      .core_reset_o     (core_reset),
       .core_reset_busy_i(1'b0),
-      .core_unavail_i(1'b0),
-      .dbg_req_o     (dbg_req),
-      .dbg_rsp_i     (dbg_rsp),
-      .feed_valid_o  (feed_valid),
-      .feed_instr_o  (feed_instr),
-      .feed_taken_i  (feed_taken),
-      .data_o        (data),
-      .data_wr_i     (data_wr)
+      .core_unavail_i   (1'b0),
+      .dbg_req_o        (dbg_req),
+      .dbg_rsp_i        (dbg_rsp),
+      .feed_valid_o     (feed_valid),
+      .feed_instr_o     (feed_instr),
+      .feed_taken_i     (feed_taken),
+      .data_o           (data),
+      .data_wr_i        (data_wr)
   );
 
   elm_dm_hart_model u_hart (
