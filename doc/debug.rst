@@ -489,6 +489,15 @@ the debugger wrote), ``dbg_wfi`` (halt out of WFI sleep), ``dbg_memory`` (Access
 ``hit0``) and ``dbg_trig`` (triggers with action 0 in M, S and U, equal, NAPOT, chained GE
 and LT, the MIE rule, compared with Spike on every retired instruction).
 
+Debug Module resets under traffic (both configurations, ``--no-spike``: each reset restarts
+the program): ``dbg_ndmreset_snoop``, ``dbg_hartreset_snoop`` (``+dbg_seq=ndmreset_loop`` or
+``hartreset_loop`` on ``dbg_reset_idle``) and ``dbg_ndmreset_bus``, ``dbg_hartreset_bus``
+(on ``dbg_reset_bus``, 40 to 300 cycles of read latency): six ``ndmreset`` or ``hartreset``
+pulses of 2 to 21 cycles at random points of a running program, with snoops on the port and
+AXI transactions open; every AC answered, no AXI protocol error, no design assertion, the
+last reset halting at the boot address with cause 5, then the program's pass
+(testbench chapter, section Tests).
+
 Load and store triggers, icount, the random generator and halts in hard places (both
 configurations; every program compared with Spike on every retired instruction):
 

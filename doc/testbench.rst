@@ -31,7 +31,11 @@ Architecture
   model and leave it off); ``+axi_no_fetch_clean`` turns it off. Code written by stores and run after FENCE.I is thus fetched with the stored
   bytes (``isa_fencei``, ``isa_fencei_snoop``).
 * ``dv/bfm/elm_snoop_bfm.sv``: snoop (AC/CR/CD) model and second agent; no random snoops by
-  default (section Coherence tests with a second agent); the fetch cleans above always.
+  default (section Coherence tests with a second agent); the fetch cleans above always. It
+  matches each CR with the oldest AC taken (one CR per AC, in AC order) and fails an
+  Invalidate answered with ``data_follows``, a ``data_follows`` that is not ``dirty`` and a
+  dirty answer of a cleaning op without data. An error in the 256 cycles the testbench runs
+  on after a passing ``tohost`` write still fails the test.
 * ``dv/bfm/elm_irq_bfm.sv``: six interrupt lines from a plusarg schedule; idle by
   default.
 * ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,
@@ -492,6 +496,52 @@ Test               What is checked
 ``rand_12``        ``+axi_lat_max=40`` (``_lat40``), both configurations.
 ================== ====================================================================
 
+Snoops out of reset, in WFI sleep and in Debug Module resets (both configurations; the snoop
+BFM's ``+snoop_cr_max`` and ``+snoop_reset_ac``, ``+snoop_wfi_*`` above; the DMI model's
+``ndmreset_loop`` and ``hartreset_loop`` below):
+
+========================== ============================================================
+Test                       What is checked
+========================== ============================================================
+``snoop_reset_ac``         program ``snoop_reset`` (stores only, over a 64 KB window):
+                           an Invalidate of 0x8800_0000, a line never read, presented
+                           from the first clock edge out of reset (the core still in
+                           its own reset); its CR within 144 cycles, a miss. Spike.
+``snoop_reset_rand``       the same, then random snoops of every op (5 % of cycles) over
+                           the window, whose lines the program makes dirty and never
+                           reads: every CR within 144 cycles and of its own AC's kind.
+``snoop_wfi``              program ``snoop_wfi``: nine WFI sleeps (M-mode, mie.MTIE set,
+                           mstatus.MIE clear), the line absent, clean or dirty, each op;
+                           the snoop 500 cycles into the sleep, the timer line 5500 cycles
+                           after it; CR and CD within 144 cycles, the cleaned lines read
+                           back. Spike.
+``dbg_ndmreset_snoop``,    program ``dbg_reset_idle`` (a register loop, restartable):
+``dbg_hartreset_snoop``    six Debug Module resets, the bit held 10 to 21 cycles, with
+                           random snoops of lines never read (20 % of cycles): every AC
+                           taken answered within 144 cycles; ``--no-spike``.
+``dbg_ndmreset_bus``,      program ``dbg_reset_bus`` (refills of 16 lines of one set,
+``dbg_hartreset_bus``      write-backs, device reads; restartable, each value checked):
+                           six resets, the bit held 2 to 21 cycles, 300 to 3000 cycles
+                           apart, read latency 40 to 300 cycles, timed snoops: no design
+                           assertion, the AXI model's checks (every R and B response of
+                           an outstanding transaction, no AR, AW or W valid withdrawn
+                           before its ready), one CR per AC within 2000 cycles;
+                           ``--no-spike``.
+========================== ============================================================
+
+DMI model sequences ``ndmreset_loop`` and ``hartreset_loop`` (``+dbg_seq``): ``+dbg_rst_n``
+resets (default 6), the first ``+dbg_at`` cycles after the start, each next one
+``+dbg_rst_gap_min`` to ``+dbg_rst_gap_max`` cycles (default 300 to 2000) after the previous
+release; each writes ``dmcontrol.ndmreset`` (or ``hartreset``) = 1 and, ``+dbg_rst_len_min``
+to ``+dbg_rst_len_max`` cycles (default 2 to 21) after that write's request, 0 (a DMI write
+takes about four cycles, so the shortest draws give two back-to-back writes), prints ``DBG
+<kind> <k> at cycle <c>``, waits for ``allhavereset`` and acknowledges it. The last reset is
+taken with ``setresethaltreq``: the hart must halt with cause 5 and ``dpc`` at the boot
+address (``DBG halt`` line); the bit is then cleared and the hart resumed, so the program runs
+to its pass. Draws from ``+dbg_seed`` (default ``+seed``). Each reset restarts the program at
+the boot address with memory as it was, so the programs for these sequences are restartable
+and run without Spike (the commit monitor marks only the block reset in its log).
+
 Not covered by these tests: SLVERR/DECERR on an instruction fetch of a non-cacheable
 region (the PMA gives an access fault before the bus) and on a refill that merged stores
 (the dropped stores are visible only in the error record, and the safety CSRs read zero);
@@ -531,6 +581,24 @@ Snoop BFM plusargs (besides ``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base`
   states in turn; ops on lines outside the agent region follow ``+snoop_no_inv``.
 * ``+snoop_race``: a line of the agent region whose refill has forwarded a beat to a load is
   invalidated (or cleaned and invalidated) at once, once per line.
+* ``+snoop_cr_max=N``: every AC taken must have its CR valid within N cycles of the AC
+  handshake, and every CD beat owed must be valid within N cycles of the previous CR or CD
+  valid; a missing or late answer fails when its N cycles are up. The snoop tests use the
+  D-cache chapter's bound, 144 cycles; with an invalidating op on a line under refill (the
+  R-beat case, not bounded by the chapter) a test sets a longer one. The final ``INFO`` line
+  gives the longest AC-to-CR handshake time seen.
+* ``+snoop_reset_ac=HEX``: an Invalidate of that line is presented from the first rising
+  clock edge after ``rst_ni`` rises (the AMBA AXI and ACE specification lets a master drive a
+  valid from then on); the line must be one the program never reads, and its CR must report
+  neither hit nor dirty. Other snoops follow it.
+* ``+snoop_wfi_line=HEX`` (WFI rounds, with ``+snoop_wfi_stride=HEX`` bytes between the
+  rounds' lines, default 0x40, and ``+snoop_wfi_rounds=K``, default 9): at the k-th time the
+  core clock stops (``sleep_i``: the safety probe's clock enable, low), the BFM presents one
+  snoop of line ``HEX + k * stride`` ``+snoop_wfi_delay`` cycles later (default 500), the ops
+  in turn (Invalidate, Clean, CleanInvalidate), and raises ``wake_irq_o``, ORed into
+  ``irq_m_timer_i`` by the testbench, ``+snoop_wfi_wake`` cycles after presenting it (default
+  5500) for ``+snoop_wfi_irq_len`` cycles (default 32). ``COVER snoop_wfi_rounds K`` at the
+  end gives the rounds done.
 * ``+snoop_mshr_pct=P``: in a cycle with no snoop open, P % chance of a snoop aimed at a
   D-cache MSHR line published by the probe, the three states in turn (refill read not sent;
   sent with no beat in; some beats in) and, per state, the three ops in turn (invalidate,

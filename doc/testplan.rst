@@ -107,6 +107,19 @@ Coherence with a second agent      ``coh_agent`` (flag and data shared with the 
                                    a cover point each, the memory checker on every load, SC
                                    and AMO and on the final image (``testbench.rst``, section
                                    Coherence tests with a second agent)
+Snoop answers and debug resets     ``snoop_reset_ac``, ``snoop_reset_rand`` (an AC from the
+                                   first clock edge out of reset, alone and before random
+                                   snoops), ``snoop_wfi`` (a snoop in each of nine WFI
+                                   sleeps: line absent, clean, dirty, each op), both
+                                   configurations: every CR within 144 cycles of its AC and
+                                   of its AC's kind; ``dbg_ndmreset_snoop``,
+                                   ``dbg_hartreset_snoop`` (Debug Module resets with snoops
+                                   on the port), ``dbg_ndmreset_bus``, ``dbg_hartreset_bus``
+                                   (Debug Module resets with refills, write-backs and device
+                                   reads open, 40 to 300 cycles of read latency): every AC
+                                   answered, the AXI model's checks, no design assertion,
+                                   the program's pass after the last reset (``testbench.rst``,
+                                   section Tests)
 Lost responses (safety)            ``safety.*.timeout`` (lost load refill, instruction refill
                                    and write response: access faults and the bus-error
                                    interrupt within the programmed timeout, records),

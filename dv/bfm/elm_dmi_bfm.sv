@@ -25,6 +25,8 @@
 //               writes, write and read s1 by abstract commands until a write has taken it
 //               (each value read back must be the one written: corrected), restore s1,
 //               read the registers, find the record (source 6, corrected); resume
+//   ndmreset_loop, hartreset_loop  Debug Module resets at random points of a running
+//               program (section Debug Module resets under traffic below)
 // Every halt prints the cycles from the halt request to allhalted ("DBG halt latency").
 module elm_dmi_bfm #(
     parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
@@ -554,6 +556,62 @@ module elm_dmi_bfm #(
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Debug Module resets under traffic (+dbg_seq=ndmreset_loop or hartreset_loop)
+  // ---------------------------------------------------------------------------------------
+  // +dbg_rst_n=K resets (default 6): the first +dbg_at cycles after the start, each next one
+  // +dbg_rst_gap_min..+dbg_rst_gap_max cycles after the previous release (default 300..2000).
+  // Each writes dmcontrol.ndmreset (or hartreset) = 1 and, +dbg_rst_len_min..+dbg_rst_len_max
+  // cycles after that write's request (default 2..21; a DMI write takes about four cycles, so
+  // the shortest pulses are two back-to-back writes), 0; then waits for allhavereset and
+  // acknowledges it. The last reset is taken with setresethaltreq: the hart must halt with
+  // cause 5 at the boot address; the bit is then cleared and the hart resumed, and the
+  // program runs to its end. Draws from +dbg_seed (default +seed, default 1).
+  longint unsigned rst_rng;
+
+  function automatic int unsigned rst_rnd(input int unsigned lo, input int unsigned hi);
+    rst_rng ^= rst_rng << 13;
+    rst_rng ^= rst_rng >> 7;
+    rst_rng ^= rst_rng << 17;
+    return (hi <= lo) ? lo : lo + int'(rst_rng[63:32] % (hi - lo + 1));
+  endfunction
+
+  task automatic seq_reset_loop(input int at, input bit hart);
+    int unsigned n, gap_min, gap_max, len_min, len_max, len, seed;
+    logic [31:0] rst_bit;
+    logic [63:0] dpc;
+    longint t0;
+    string name;
+    rst_bit = hart ? 32'h2000_0000 : 32'h0000_0002;
+    name = hart ? "hartreset" : "ndmreset";
+    if (!$value$plusargs("dbg_rst_n=%d", n)) n = 6;
+    if (!$value$plusargs("dbg_rst_gap_min=%d", gap_min)) gap_min = 300;
+    if (!$value$plusargs("dbg_rst_gap_max=%d", gap_max)) gap_max = 2000;
+    if (!$value$plusargs("dbg_rst_len_min=%d", len_min)) len_min = 2;
+    if (!$value$plusargs("dbg_rst_len_max=%d", len_max)) len_max = 21;
+    if (!$value$plusargs("dbg_seed=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
+    rst_rng = 64'h2545_f491_4f6c_dd1d ^ longint'(seed);
+    if (n == 0) fail("+dbg_rst_n=0: no reset to apply");
+    wait_cycles(at);
+    for (int unsigned k = 0; k < n; k++) begin
+      if (k != 0) wait_cycles(int'(rst_rnd(gap_min, gap_max)));
+      len = rst_rnd(len_min, len_max);
+      if (k == n - 1) wr(DmControl, 32'h0000_0009);  // setresethaltreq
+      t0 = cycle;
+      wr(DmControl, 32'h0000_0001 | rst_bit);
+      while (cycle < t0 + longint'(len)) @(posedge clk_i);
+      wr(DmControl, 32'h0000_0001);
+      $display("DBG %s %0d at cycle %0d, bit cleared after %0d cycles", name, k, t0, cycle - t0);
+      wait_status(19, $sformatf("allhavereset after %s %0d", name, k));
+      wr(DmControl, 32'h1000_0001);  // ackhavereset
+    end
+    wait_status(9, $sformatf("allhalted after the last %s", name));
+    report_halt(3'(DbgCauseResethalt), dpc);
+    if (dpc != BootAddr) fail($sformatf("dpc 0x%016h after %s, not the boot address", dpc, name));
+    wr(DmControl, 32'h0000_0005);  // clrresethaltreq
+    resume();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
   initial begin
@@ -580,6 +638,8 @@ module elm_dmi_bfm #(
         "wdog": seq_wdog(at, gap);
         "ecc": seq_ecc(at);
         "memory": seq_memory(at);
+        "ndmreset_loop": seq_reset_loop(at, 1'b0);
+        "hartreset_loop": seq_reset_loop(at, 1'b1);
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase
       $display("DBG end %s at cycle %0d", seq, cycle);

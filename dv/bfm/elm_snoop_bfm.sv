@@ -19,7 +19,11 @@
 // percent chance of a snoop aimed at a D-cache MSHR line (read not sent; sent, no beat; some
 // beats in), the three states in turn and, per state, the three ops in turn (an invalidate
 // only to an agent line under +snoop_no_inv). Seeded from +snoop_seed (default +seed,
-// default 1).
+// default 1). Answer checks: an Invalidate answered with data_follows, data_follows without
+// dirty, a dirty cleaning op without data_follows; +snoop_cr_max=N: a CR valid more than N
+// cycles after its AC handshake, or a CD beat more than N cycles after the previous handshake.
+// +snoop_reset_ac=HEX: that line's Invalidate is presented from the first clock edge out of
+// reset (its CR must be a miss); +snoop_wfi_line=HEX: WFI rounds (sleep_i, wake_irq_o).
 module elm_snoop_bfm #(
     parameter type snoop_req_t = elm_pkg::elm_snoop_req_t,
     parameter type snoop_rsp_t = elm_pkg::elm_snoop_rsp_t
@@ -51,6 +55,9 @@ module elm_snoop_bfm #(
     // end of test: clean the checker's lines, then report done
     input  logic                         flush_i,
     output logic                         flush_done_o,
+    // core clock gated (WFI sleep) and the wake-up interrupt of the WFI rounds
+    input  logic                         sleep_i = 1'b0,
+    output logic                         wake_irq_o,
     // protocol error seen (sticky)
     output logic                         error_o
 );
@@ -74,6 +81,9 @@ module elm_snoop_bfm #(
     elm_pkg::elm_snoop_ac_t ac;
     bit                     agent_wr;  // the agent writes the line at the end of this snoop
     bit                     fclean;    // clean snoop before a fetch read of the line
+    longint unsigned        t_ac;      // cycle of the AC handshake
+    bit                     late;      // reported as late (no CR within the bound)
+    bit                     reset_ac;  // the snoop presented from the first edge out of reset
   } out_t;
 
   out_t ac_out[$];
@@ -119,6 +129,32 @@ module elm_snoop_bfm #(
   int unsigned mshr_op[3];
   int unsigned n_mshr;
 
+  // ---- answer timing, the snoop out of reset and the WFI rounds ----
+  typedef enum int {
+    WfiWait,   // waiting for the core clock to stop (the WFI sleep)
+    WfiDelay,  // in the sleep, until the AC is due
+    WfiTimer,  // AC presented, until the wake-up interrupt is due
+    WfiIrq,    // wake-up interrupt high
+    WfiDone
+  } wfi_state_e;
+  int unsigned cr_max;  // bound from an AC handshake to its CR valid (0: not checked)
+  int unsigned cd_wait;  // cycles a CD beat owed has not been valid
+  bit cd_late;
+  longint unsigned lat_max;  // longest AC handshake to CR handshake seen
+  int unsigned n_late;
+  bit rst_ac_on;
+  bit rst_ac_pend;
+  bit ac_reset;  // the AC presented is the snoop out of reset
+  line_t rst_ac_line;
+  bit wfi_on;
+  bit ac_wfi;  // the AC presented is a WFI round's snoop
+  wfi_state_e wfi_st;
+  line_t wfi_line;
+  int unsigned wfi_rounds, wfi_delay, wfi_wake, wfi_irq_len, wfi_k;
+  logic [AddrW-1:0] wfi_stride;
+  longint unsigned wfi_t;
+  bit sleep_prev;
+
   initial begin
     int unsigned seed;
     logic [AddrW-1:0] base, lo, hi;
@@ -139,6 +175,18 @@ module elm_snoop_bfm #(
       hint_mask[HintRefillPartial] = 1'b0;
     end
     if (!$value$plusargs("snoop_mshr_pct=%d", mshr_pct)) mshr_pct = 0;
+    if (!$value$plusargs("snoop_cr_max=%d", cr_max)) cr_max = 0;
+    rst_ac_on = $value$plusargs("snoop_reset_ac=%h", lo);
+    rst_ac_line = lo[AddrW-1:6];
+    wfi_on = $value$plusargs("snoop_wfi_line=%h", lo);
+    wfi_line = lo[AddrW-1:6];
+    if (!$value$plusargs("snoop_wfi_stride=%h", wfi_stride)) wfi_stride = 'h40;
+    if (!$value$plusargs("snoop_wfi_rounds=%d", wfi_rounds)) wfi_rounds = 9;
+    if (!$value$plusargs("snoop_wfi_delay=%d", wfi_delay)) wfi_delay = 500;
+    if (!$value$plusargs("snoop_wfi_wake=%d", wfi_wake)) wfi_wake = 5500;
+    if (!$value$plusargs("snoop_wfi_irq_len=%d", wfi_irq_len)) wfi_irq_len = 32;
+    lat_max = 0;
+    n_late = 0;
     base_line = base[AddrW-1:6];
     err_cnt = 0;
     if ($value$plusargs("coh_agent_lo=%h", lo) && $value$plusargs("coh_agent_hi=%h", hi)) begin
@@ -176,6 +224,81 @@ module elm_snoop_bfm #(
   function automatic bit inv_op(input elm_pkg::elm_snoop_op_e op);
     return (op == elm_pkg::SnoopInv) || (op == elm_pkg::SnoopCleanInv);
   endfunction
+
+  // The CR taken answers the oldest AC: its fields must fit that AC's op
+  function automatic void check_cr(input out_t o, input elm_pkg::elm_snoop_cr_t cr);
+    string what = $sformatf("op %0d line %h", o.ac.op, {o.ac.line_addr, 6'd0});
+    if (o.ac.op == elm_pkg::SnoopInv && cr.data_follows) begin
+      snoop_error($sformatf("Invalidate answered with data_follows (%s)", what));
+    end
+    if (cr.data_follows && !cr.dirty) snoop_error($sformatf("data_follows, not dirty (%s)", what));
+    if (o.ac.op != elm_pkg::SnoopInv && cr.dirty && !cr.data_follows) begin
+      snoop_error($sformatf("dirty answer of a cleaning op without data (%s)", what));
+    end
+    if (o.reset_ac && (cr.hit || cr.dirty)) begin
+      snoop_error($sformatf("snoop of a line never read answered as a hit (%s)", what));
+    end
+  endfunction
+
+  // Every AC taken has its CR valid within cr_max cycles of the handshake; every CD beat owed
+  // is valid within cr_max cycles
+  function automatic void check_timing();
+    foreach (ac_out[i]) begin
+      automatic logic [AddrW-1:0] a = {ac_out[i].ac.line_addr, 6'd0};
+      if (!ac_out[i].late && (cycle - longint'(ac_out[i].t_ac) > longint'(cr_max)) &&
+          !(i == 0 && rsp_i.cr_valid)) begin
+        snoop_error($sformatf(
+                    "no CR %0d cycles after the AC handshake (op %0d line %h, cycle %0d)",
+                    cr_max,
+                    ac_out[i].ac.op,
+                    a,
+                    ac_out[i].t_ac
+                    ));
+        ac_out[i].late = 1'b1;
+        n_late++;
+      end
+    end
+    cd_wait = (cd_left != 0 && !rsp_i.cd_valid) ? cd_wait + 1 : 0;
+    if (cd_wait > cr_max && !cd_late) begin
+      snoop_error($sformatf(
+                  "no CD beat %0d cycles after the last one (line %h)", cr_max, {cd_line, 6'd0}));
+      cd_late = 1'b1;
+    end
+  endfunction
+
+  // Op of WFI round k: the three ops in turn (its line: wfi_stride bytes after the previous)
+  function automatic elm_pkg::elm_snoop_op_e wfi_op(input int unsigned k);
+    return elm_pkg::elm_snoop_op_e'(k % 3);
+  endfunction
+
+  // WFI rounds: the AC goes wfi_delay cycles into a sleep, the wake-up interrupt rises
+  // wfi_wake cycles after the AC and stays high for wfi_irq_len cycles
+  task automatic wfi_step();
+    case (wfi_st)
+      WfiWait: begin
+        if (sleep_i && !sleep_prev) begin
+          wfi_t = cycle;
+          wfi_st = WfiDelay;
+        end
+      end
+      WfiTimer: begin
+        if (cycle - wfi_t >= longint'(wfi_wake)) begin
+          wake_irq_o <= 1'b1;
+          wfi_t = cycle;
+          wfi_st = WfiIrq;
+        end
+      end
+      WfiIrq: begin
+        if (cycle - wfi_t >= longint'(wfi_irq_len)) begin
+          wake_irq_o <= 1'b0;
+          wfi_k++;
+          wfi_st = (wfi_k >= wfi_rounds) ? WfiDone : WfiWait;
+        end
+      end
+      default: ;
+    endcase
+    sleep_prev = sleep_i;
+  endtask
 
   function automatic bit line_in_agent(input line_t l);
     return in_agent(longint'({l, 6'd0}));
@@ -345,6 +468,16 @@ module elm_snoop_bfm #(
       mshr_st = 0;
       for (int s = 0; s < 3; s++) mshr_op[s] = 0;
       n_mshr = 0;
+      cd_wait = 0;
+      cd_late = 1'b0;
+      rst_ac_pend = rst_ac_on;
+      ac_reset = 1'b0;
+      ac_wfi = 1'b0;
+      wfi_st = wfi_on ? WfiWait : WfiDone;
+      wfi_k = 0;
+      wfi_t = 0;
+      sleep_prev = 1'b0;
+      wake_irq_o <= 1'b0;
     end else begin
       cycle++;
       wr_valid_o <= 1'b0;
@@ -355,6 +488,13 @@ module elm_snoop_bfm #(
         o.ac = req_o.ac;
         o.fclean = ac_fclean;
         o.agent_wr = !ac_fclean && inv_op(req_o.ac.op) && line_in_agent(req_o.ac.line_addr);
+        o.t_ac = cycle;
+        o.late = 1'b0;
+        o.reset_ac = ac_reset;
+        if (ac_wfi) begin
+          $display("INFO %m: WFI round %0d: op %0d line %h taken at cycle %0d", wfi_k, req_o.ac.op,
+                   {req_o.ac.line_addr, 6'd0}, cycle);
+        end
         ac_out.push_back(o);
         n_sent++;
       end
@@ -363,6 +503,13 @@ module elm_snoop_bfm #(
           snoop_error("CR without an outstanding AC");
         end else begin
           automatic out_t o = ac_out.pop_front();
+          check_cr(o, rsp_i.cr);
+          if (cycle - o.t_ac > lat_max) lat_max = cycle - o.t_ac;
+          if (wfi_on) begin
+            $display("INFO %m: CR of line %h at cycle %0d, %0d cycles after its AC (%s)", {
+                     o.ac.line_addr, 6'd0}, cycle, cycle - o.t_ac,
+                     rsp_i.cr.data_follows ? "data follows" : "no data");
+          end
           cd_line = o.ac.line_addr;
           cd_agent_wr = o.agent_wr;
           cd_fclean = o.fclean;
@@ -399,15 +546,29 @@ module elm_snoop_bfm #(
       if (!hint_valid[HintReserved]) resv_new = 1'b0;
       resv_prev = hint_valid[HintReserved];
       resv_prev_line = hint_line[HintReserved];
+      if (cr_max != 0) check_timing();
+      if (wfi_on) wfi_step();
       if (!req_o.ac_valid || rsp_i.ac_ready) begin
         automatic bit sent = 1'b0;
         req_o.ac_valid <= 1'b0;
         ac_fclean = 1'b0;
-        if (fc_q.size() != 0) begin
+        ac_reset = 1'b0;
+        ac_wfi = 1'b0;
+        if (rst_ac_pend) begin
+          // the first edge out of reset: the L2 may present an AC from here on
+          send(elm_pkg::SnoopInv, rst_ac_line);
+          ac_reset = 1'b1;
+          rst_ac_pend = 1'b0;
+        end else if (fc_q.size() != 0) begin
           // a fetch read waits for this clean: it goes before every other snoop
           send(elm_pkg::SnoopClean, fc_q.pop_front());
           ac_fclean = 1'b1;
           n_fclean++;
+        end else if (wfi_st == WfiDelay && cycle - wfi_t >= longint'(wfi_delay)) begin
+          send(wfi_op(wfi_k), wfi_line + line_t'(wfi_stride[AddrW-1:6] * wfi_k));
+          ac_wfi = 1'b1;
+          wfi_t = cycle;
+          wfi_st = WfiTimer;
         end else if (flush_i) begin
           // one clean per listed line, each after the previous is answered
           if (!ag_busy && !req_o.ac_valid && fl_idx < final_lines.size()) begin
@@ -478,6 +639,11 @@ module elm_snoop_bfm #(
                no_mem_wr ? " (not written to memory: checker self-test)" : "");
     end
     if (mshr_pct != 0) $display("INFO %m: %0d MSHR-timed snoops", n_mshr);
+    if (cr_max != 0 || rst_ac_on || wfi_on) begin
+      $display("INFO %m: AC to CR handshake at most %0d cycles, %0d CR late (bound %0d)", lat_max,
+               n_late, cr_max);
+    end
+    if (wfi_on) $display("COVER snoop_wfi_rounds %0d", wfi_k);
     if (agent_proto) begin
       $display("COVER coh_agent_rounds_done %0d",
                (ag_state == AgDone) ? ag_rounds : ((ag_round > 0) ? ag_round - 1 : 0));

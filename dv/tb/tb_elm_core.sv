@@ -84,6 +84,8 @@ module tb_elm_core #(
   logic [63:0] snoop_ack_data;
   logic snoop_flush;
   logic snoop_flush_done;
+  // WFI rounds of the snoop BFM: its wake-up interrupt, ORed into the machine timer line
+  logic snoop_wake_irq, irq_m_timer_bfm;
 
   initial forever #(CoreHalfPeriod) clk = ~clk;
   initial forever #(RefHalfPeriod) clk_ref = ~clk_ref;
@@ -264,6 +266,8 @@ module tb_elm_core #(
       .fclean_done_line_o(fclean_done_line),
       .flush_i(snoop_flush),
       .flush_done_o(snoop_flush_done),
+      .sleep_i(!elm_safety_probe_pkg::core_clk_en),
+      .wake_irq_o(snoop_wake_irq),
       .error_o(snoop_error)
   );
 
@@ -318,11 +322,13 @@ module tb_elm_core #(
       .rst_ni(rst_ref_n),
       .irq_m_ext_o(irq_m_ext),
       .irq_s_ext_o(irq_s_ext),
-      .irq_m_timer_o(irq_m_timer),
+      .irq_m_timer_o(irq_m_timer_bfm),
       .irq_s_timer_o(irq_s_timer),
       .irq_m_soft_o(irq_m_soft),
       .irq_s_soft_o(irq_s_soft)
   );
+
+  assign irq_m_timer = irq_m_timer_bfm || snoop_wake_irq;
 
   // Debug transport model on the DMI port (+dbg_seq=NAME; idle without it)
   elm_dmi_bfm u_dmi (
@@ -368,6 +374,10 @@ module tb_elm_core #(
     string safety_why;
     if (pass) begin
       repeat (DrainCycles) @(posedge clk);
+      if (snoop_error) begin
+        $display("FAIL %s: snoop protocol error (see ERROR lines above)", test_name);
+        $fatal(1, "test failed");
+      end
       if (elm_coh_pkg::checker_on) begin
         string coh_why;
         coh_final_image(coh_why);
