@@ -67,8 +67,8 @@ Snoop channel and coherence contract
   address. ``ac_ready`` is low while the core is in reset (the block reset or a Debug Module
   reset) and in the first ``clk_i`` cycle after it, so an AC raised from the first edge after
   the L2's reset waits and is taken, never lost. CR (core to L2): one response per request,
-  in request order, with ``hit``, ``dirty`` and ``data_follows``. CD (core to L2): four 16-byte beats of the line, in line
-  order, with ``last``, after a CR with ``data_follows``.
+  in request order, with ``hit``, ``dirty`` and ``data_follows``. CD (core to L2): four
+  16-byte beats of the line, in line order, with ``last``, after a CR with ``data_follows``.
 * Invalidate drops the line; dirty data is discarded and reported with ``dirty``. Clean writes
   dirty data back through CD and keeps the line clean. Clean-and-invalidate does both.
 * Every data read (D-cache refill) grants the core a unique copy; every fetch read grants a

@@ -152,12 +152,10 @@ synchronizers and the interrupt synchronizers through one ``elm_clk_gate``
 interrupt line, a snoop request (``ac_valid``) or a snoop taken and not yet fully answered
 (the L2 drops ``ac_valid`` at the handshake, and the answer needs the clock), an open bus
 transaction, a halt request, or the reset sequence of a Debug Module reset (debug chapter,
-Clocks and resets), which stops the BIU's grants through the same ``stop`` input as the
-Drain state. The interrupt
-lines are synchronized on the free-running clock, so a pending interrupt turns the clock on
-and the commit unit, now clocked, leaves WFI. A masked interrupt line that stays high keeps
-the clock on (correct, only less saving). The counters count core clock cycles: mcycle does
-not advance while the clock is gated.
+Clocks and resets). The interrupt lines are synchronized on the free-running clock, so a
+pending interrupt turns the clock on and the commit unit, now clocked, leaves WFI. A masked
+interrupt line that stays high keeps the clock on (correct, only less saving). The counters
+count core clock cycles: mcycle does not advance while the clock is gated.
 
 Fault injection
 ---------------

@@ -1280,6 +1280,12 @@ module elm_core
     ))
     else $error("elm_core: port valid %0d up when the Debug Module reset is applied", c);
   end
+  // No AC is taken while the Debug Module sees the core in reset: its flag, like the D-cache's
+  // ready flop, falls at the first edge after the release.
+  a_ac_closed_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_dm_n)
+      dm_core_unavail_q |-> !snoop_rsp_o.ac_ready)
+  else $error("elm_core: AC ready while the core is in reset");
 `endif
 
   /* verilator lint_off UNUSEDSIGNAL */
