@@ -315,7 +315,11 @@ Snoop channel
 
 One snoop at a time: an AC is taken when the previous one is fully answered; ``ac_ready`` rises
 in the cycle after the handshake of the answer's last part (the CR without data, or the fourth
-CD beat), never in the cycle of that handshake. An invalidating op
+CD beat), never in the cycle of that handshake. It is high only while no snoop is open and
+from the first clock edge after the D-cache's reset (a ready flop that the reset clears: no AC
+is taken while the core is in reset, where it would leave no state); ``elm_core`` also holds
+it low while it closes the channel for a Debug Module reset (integration chapter, Clocks,
+resets and constraints). An invalidating op
 is sent to the I-cache at once (``ic_inv_valid_o`` until ``ic_inv_ready_i``); the CR waits for
 the controller's result and for the I-cache to take the invalidation. With ``data_follows``
 the CR is followed by four CD beats in line order, the last with ``last``.
