@@ -66,19 +66,23 @@ M0 and M1 are in ``elm_dcache_ldpipe``; M2 is ``elm_dcache_m2`` with one
 ``elm_dcache_lookup`` per pipe (both inside ``elm_dcache_pipe``).
 
 M0
-  The LSU sends ``vidx`` from the address adder; ``valid`` carries no kill of its cycle (a
+  The LSU sends ``vidx`` from the address adder and ``oldest`` (below); ``valid`` carries no kill of its cycle (a
   load dropped since is told by ``ld_tag_i.valid`` low in M2, section Kill and flush). Bank
   arbitration per bank: the controller (its requests come from registers) wins and the load
-  is nacked; otherwise pipe 0, then pipe 1. A pipe-1 load to pipe 0's bank with a different
-  set is nacked (bank conflict; the younger load replays); with the same set both share the
-  read. The bank is read in all ways. The macros see few levels after the load index: a
-  bank's row address is pipe 0's set when pipe 0 has a load to the bank, else pipe 1's, and
-  the controller's registered row when the controller uses the bank (two multiplexers, their
-  selects from ``valid`` and the bank bits [5:4]); a macro's enable is the OR of its own
-  controller enable flop and the bank's load read (``valid``, the bank bits and the
-  controller's registered bank use, no set compare: a pipe-1 load that loses the bank to
-  pipe 0 leaves the read to pipe 0's set); the write enable and the write data come from the
-  controller alone.
+  is nacked; two loads to the bank in the same set share the read; in different sets (bank
+  conflict) pipe 0's load wins and pipe 1's is nacked, unless pipe 1's load has ``oldest``
+  set: then pipe 1's wins and pipe 0's is nacked. ``oldest`` comes from a register of the LSU
+  pipe: the load was injected as the load-queue head, which the load at the ROB head is, so
+  that no younger load keeps the head load out (a younger load that waits for the head, such
+  as one whose page needs A set, would otherwise meet it in every replay). The bank is read
+  in all ways. The macros see few levels after the load index: a bank's row address is pipe
+  0's set when pipe 0 has a load to the bank and pipe 1 has no ``oldest`` load to it, else
+  pipe 1's, and the controller's registered row when the controller uses the bank (two
+  multiplexers, their selects from ``valid``, the bank bits [5:4] and pipe 1's ``oldest``);
+  a macro's enable is the OR of its own controller enable flop and the bank's load read
+  (``valid``, the bank bits and the controller's registered bank use, no set compare: the
+  load that loses the bank leaves the read to the winner's set); the write enable and the
+  write data come from the controller alone.
 M1
   The macros deliver the rows; the bank's rows are selected per pipe. The tags of the set are
   read from the flops with the registered index. Per way, still in M1: the entry's state and
@@ -602,7 +606,7 @@ The D-cache holds no speculative state. The M0 request's ``valid`` carries no ki
 whose ``ld_tag_i.valid`` is low in M2 (a dead load) has read its bank (M0) and tags (M1) and
 does nothing else: no response, no MSHR allocation or merge, no prefetcher training, no
 error event, no repair request. Its only effects are those of a plain read: the bank in M0
-(a pipe-1 load to that bank in another set is nacked) and the registers of M1 and M2. An
+(the other pipe's load to that bank in another set may be nacked) and the registers of M1 and M2. An
 MSHR allocated for a load killed later still completes its fill. Stores are committed and
 never killed. Test: ``dcache.dead_app`` and ``dcache.dead_mgmt`` (section What was run).
 
@@ -632,8 +636,9 @@ count (at most one open); CR, CD and the I-cache invalidation held until ready. 
 hit ways and victim one-hot; write-back allocation only with room; no RMW during a fill or
 line read. RMW pipeline: R way one-hot; no read and write in one bank; elaboration checks of
 four banks, 16-byte rows and a merge buffer of at least two entries. Load pipe front end: a
-load granted in M0 uses no bank the controller uses and reads its own set in all ways; the
-controller enables macros and writes only in the banks it uses; elaboration checks of one or
+load granted in M0 uses no bank the controller uses and reads its own set in all ways; two
+loads granted one bank read one set; pipe 1's ``oldest`` load is granted unless the controller
+uses its bank; the controller enables macros and writes only in the banks it uses; elaboration checks of one or
 two pipes, four banks and 64 sets. Line sequencer: the registered data-array request equals
 the request computed from the registers of the cycle (bank use, write enable, macro enables,
 row, W-row select); a bank is used exactly when one of its macros is enabled. Tags: write way one-hot. M2 (``elm_dcache_m2``): at most one of hit,

@@ -54,8 +54,8 @@ register form, and the completed, in-pipe, device-sent and device-done flags.
 
 Load states: ``LqIdle`` (issued by the issue queue, not yet through M2), ``LqInPipe`` and
 ``LqWbPipe`` (picked for a replay or a write-back slot), ``LqReplay``, ``LqMissWait``,
-``LqWaitData``, ``LqWaitDrain``, ``LqWaitAddr`` (store-set wait), ``LqDevWait``,
-``LqDevPend``, ``LqAmoWait``, ``LqAmoPend``, ``LqResult``, ``LqDone``.
+``LqWaitData``, ``LqWaitDrain``, ``LqWaitAddr`` (store-set wait), ``LqWaitHead`` (A/D
+wait), ``LqDevWait``, ``LqDevPend``, ``LqAmoWait``, ``LqAmoPend``, ``LqResult``, ``LqDone``.
 
 Dispatch and retirement
 -----------------------
@@ -128,7 +128,9 @@ Load outcomes in M2, in priority order:
 ================================================  ==================================================
 condition                                         result
 ================================================  ==================================================
-DTLB miss (``hit = 0``)                           ``LqReplay``
+DTLB miss (``hit = 0``, no PMA)                   ``LqReplay``
+A/D wait (``hit = 0`` with the entry's PMA: A     ``LqWaitHead`` (replay as the load-queue head,
+clear, or D for an AMO, and not at the ROB head)  or once an instruction has retired)
 page fault / access fault, PMA not readable,      complete with ``ExcLoadPage`` / ``ExcLoadAccess``
 misaligned device access
 device region                                     ``LqDevWait``
@@ -167,7 +169,8 @@ row, replays instead.
 
 Entries in ``LqReplay`` or ``LqResult``, entries in ``LqMissWait`` that take their result
 from the refill beat of the current cycle (beat with ``err``, or no store bytes merged and
-no doubleword crossing), and stores that missed the DTLB, request a slot on
+no doubleword crossing), the load-queue head in ``LqWaitHead``, and stores that missed the
+DTLB, request a slot on
 their home pipe (position modulo ``NumAddrPipes``, so the pipes pick in parallel). The oldest
 requester of each queue is its first requester from the queue head (the queues are in program
 order: for every position, a wide OR of the requests between the head and it), and the load
@@ -179,7 +182,14 @@ issue unit selects nothing for pipe p in t+1, so no ``mem_issue_i[p]`` arrives i
 pick goes through a two-stage delay line; in t+2 the pipe reads the entry from its queue into
 its injection register (the entry must still be valid and in the pipe, and not be killed in
 that cycle), and the entry enters M0 at t+3 from that register, so that M0 and
-``ld_wakeup_o`` see a two-way select instead of a queue read. An injected load
+``ld_wakeup_o`` see a two-way select instead of a queue read. In the same cycle the pipe
+registers whether an injected load is the load-queue head (the position before it is free or
+holds the youngest load of the other lap, told by the wrap bits of the entries' indices); M0
+sends that register as the D-cache request's ``oldest`` flag, and the bank arbitration lets
+such a load win a bank over the other pipe's (D-cache chapter, Load pipeline), so that
+younger loads never keep the load at the ROB head out of the data array. A load that waits
+for the ROB head's A/D update does not replay ahead of it (``LqWaitHead``), so the replay
+picks, which take the issue unit's slots, carry only loads that progress. An injected load
 runs the whole pipe again; an injected result (``LqWbPipe``) sends a new ``ld_wakeup_o`` in
 M0 and writes back from the held doubleword in M3, three cycles later. A load picked in the
 cycle of its refill beat goes from ``LqMissWait`` straight to ``LqWbPipe`` with the beat's
@@ -408,7 +418,9 @@ failing paths through this unit; each is listed with its cause, read from the pa
   load write-back register ``ld_wb_o`` data through ``elm_exu``'s M0 base bypass, this
   unit's address add and M0 select into ``dc_ld_req_o.vidx`` and the D-cache's data macro
   address, in one cycle as the load-to-use of three cycles asks; the data comes from a
-  register here and the valid is no longer on the path. Not changed here.
+  register here and the valid is no longer on the path. Not changed here; since then the
+  D-cache's row select of a bank also takes pipe 1's bank bits and its registered ``oldest``
+  flag (one gate more on this path; D-cache chapter, Load pipeline).
 * ``elm_dcache`` > ``elm_lsu`` (-187.4 ps, 60 levels, the load response into the unit):
   ``dc_ld_rsp_i`` of M2 (combinational in the D-cache after its tag compare) through the
   load outcome into the load-queue entry and through the merge, align and extension into

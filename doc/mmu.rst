@@ -86,7 +86,10 @@ A/D. A hit with A clear (D clear for a store) answers ``hit = 0``. Only when ``a
 set (the LSU compares the uop's ROB index with the ROB head; the ITLB ties it high because
 the specification lets A be set as a result of speculation, which does not hold for D) the
 micro-TLB sends a miss with ``ad_update``; the walk sets the bits and the new entry replaces
-the old one. A data access that is not at the ROB head replays until it is.
+the old one. The answer carries the entry's PMA (a miss, a parity error and the cycle of a
+flush or SFENCE.VMA answer none), which tells the LSU that the access waits for the ROB head:
+a load parks in ``LqWaitHead`` and replays as the load-queue head or once an instruction has
+retired (Load-store unit chapter, Address pipe); a store replays until it is at the head.
 
 Flushes. ``flush_i`` (the cycle after a PMP CSR write) invalidates every entry and the fault
 records. ``sfence_i`` invalidates the matching translated entries: by address (any ASID,
@@ -501,6 +504,16 @@ retired instruction. The probe prints ``COVER mmu_dual_data_walk`` (cycles with 
 walking for data accesses), which the suite requires above zero on the Application
 configuration (``app.vm_dual_walk``; ``mgmt.vm_dual_walk`` runs the same program with one
 walker).
+
+``vm_ad_progress``: forward progress of the access at the ROB head while younger loads wait
+for it. S-mode (code in a global 2 MB page) runs twelve straight-line rounds of ``ld``,
+``lbu`` and two stores of the loaded values, each round on a fresh 4 KB page whose PTE has A
+clear (offsets drawn at random once), then six rounds of a device load, an ``amoadd.d`` to a
+page with A and D set and three loads to three more pages with A clear; M-mode checks the A
+and D bits afterwards and Spike compares every retired instruction
+(``*.vm_ad_progress``). ``vm_ad_store_wait``: eight rounds of a device load, a load whose
+address depends on it and sixteen stores to pages with D clear; it fails today (known
+issues).
 
 Runs of this release: the 102 lines of the suite whose names match
 ``vm|kernel|rand_[0-9]|misaligned|ptw|l2tlb|wc_|utlb`` (the Spike-only lines, 45 Application

@@ -105,7 +105,8 @@ Stimulus, 20,000 cycles in segments of 2,500 cycles, each followed by a quiescen
 * Loads on every pipe with the contract's timing: ``ld_req_i`` in M0 with ``vidx`` =
   address bits [11:0], ``ld_tag_i`` two cycles later with the address, ``cacheable`` = 1 and a
   random ``ldq_idx``; the response is checked in that cycle. 4 % of loads are killed in M2
-  (``ld_tag_i.valid`` low). Nacked loads are replayed.
+  (``ld_tag_i.valid`` low). Nacked loads are replayed. 30 % of pipe 1's loads have
+  ``oldest`` set.
 * Committed stores of 1 to 8 contiguous bytes anywhere in a row (``paddr`` is the row address,
   data in its byte lanes, ``be``), held until ready.
 * Refill responder: random ready; first beat 2-30 cycles after the request, then 1-3 cycles
@@ -131,6 +132,9 @@ Checks:
 * A ``miss_ok`` load is completed by the first later ``refill_o`` beat of its MSHR and bank,
   with the architectural row of its M2 cycle, or with ``err`` when its refill had a bus error;
   it must complete within 3,000 cycles. A load nacked 400 times fails.
+* Bank arbitration: a pipe-0 load whose bank pipe 1's ``oldest`` load takes in another set
+  (same bits [5:4], other bits [11:6]) is nacked; at least one such clash must occur
+  (``dcache.app``: 441).
 * ``refill_o`` repeats each BIU beat (MSHR = tag, beat, data, err) within four cycles; the
   ``mshr_id`` of a ``miss_ok`` must be the MSHR of that line.
 * Refill requests: ``BiuRdLine`` at a row of the range, tag a free MSHR, one per line at a time

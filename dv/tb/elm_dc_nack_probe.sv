@@ -1,11 +1,11 @@
-// elm_dc_nack_probe: reasons of the D-cache's load nacks, per load pipe (testbench only;
-// bound into elm_dcache_pipe by elm_lsu_replay_probe_bind). A load pipe's M0 request records
-// whether the controller uses its bank (bank_ctl) or pipe 0 reads the bank in another set
-// (bank_clash, pipes above 0); in M2 each nack of a live load (tag valid) is counted by its
-// first reason in the order of elm_dcache_m2: not granted in M0 (bank_ctl, bank_clash),
-// row written in the previous cycle (hist), row held in the store merge buffer (merge), and
-// the rest (tag parity, double error in a clean line, MSHR of the line busy, MSHRs full:
-// other). Printed at the end of the run, whole run:
+// elm_dc_nack_probe: reasons of the D-cache's load nacks, per load pipe (testbench only; bound into
+// elm_dcache_pipe by elm_lsu_replay_probe_bind). A load pipe's M0 request records whether the
+// controller uses its bank (bank_ctl) or the other pipe's load wins the bank in another set
+// (bank_clash: pipe 1's oldest load over pipe 0's, else pipe 0's); in M2 each nack of a live load
+// (tag valid) is counted by its first reason in the order of elm_dcache_m2: not granted in M0
+// (bank_ctl, bank_clash), row written in the previous cycle (hist), row held in the store merge
+// buffer (merge), and the rest (tag parity, double error in a clean line, MSHR of the line busy,
+// MSHRs full: other). Printed at the end of the run, whole run:
 //   PERF dc_nack <pipe>: loads <n> nack <n> bank_ctl <n> bank_clash <n> hist <n> merge <n>
 //     other <n>
 module elm_dc_nack_probe #(
@@ -28,7 +28,7 @@ module elm_dc_nack_probe #(
     input elm_pkg::elm_dc_ld_rsp_t [NP-1:0]         ld_rsp_i
 );
   logic [NP-1:0][1:0] ctl_q;  // M1, M2: the controller took the bank in M0
-  logic [NP-1:0][1:0] clash_q;  // M1, M2: pipe 0 took the bank in M0
+  logic [NP-1:0][1:0] clash_q;  // M1, M2: the other pipe took the bank in M0
   longint unsigned n_load[NP];
   longint unsigned n_nack[NP];
   longint unsigned n_ctl[NP];
@@ -52,9 +52,10 @@ module elm_dc_nack_probe #(
   always @(posedge clk_i) begin
     for (int p = 0; p < NP; p++) begin
       automatic logic ctl = ctl_dreq_i[ld_req_i[p].vidx[5:4]];
-      automatic logic clash = (p != 0) && ld_req_i[0].valid &&
-          (ld_req_i[0].vidx[5:4] == ld_req_i[p].vidx[5:4]) &&
-          (ld_req_i[0].vidx[11:6] != ld_req_i[p].vidx[11:6]);
+      automatic logic clash = (NP > 1) && ld_req_i[0].valid && ld_req_i[NP-1].valid &&
+          (ld_req_i[0].vidx[5:4] == ld_req_i[NP-1].vidx[5:4]) &&
+          (ld_req_i[0].vidx[11:6] != ld_req_i[NP-1].vidx[11:6]) &&
+          ((p == 0) == ld_req_i[NP-1].oldest);
       if (rst_ni && m2_valid_i[p] && ld_tag_i[p].valid) begin
         n_load[p]++;
         if (ld_rsp_i[p].nack) begin

@@ -4,8 +4,9 @@
 // the priority order of the pipe: fault, DTLB miss, device, store-set wait, store data wait,
 // drain wait, all bytes forwarded, D-cache nack, hit, miss accepted, other (a non-cacheable
 // miss); a hit or forward of the first pass of a crossing load is counted as cross. The
-// passes that end in LqReplay (nack, DTLB miss, cross and the waits replayed at once) are
-// the replays of a load whose operands were ready. fwd_kept counts the forwards (fwd) whose
+// passes that end in LqReplay (nack, DTLB miss other than an A/D wait, which parks in
+// LqWaitHead, cross and the waits replayed at once) are the replays of a load whose operands
+// were ready. fwd_kept counts the forwards (fwd) whose
 // store was a drained store kept by the store queue. Printed at the end of the run:
 //   PERF lsu_m2 <instance>: loads <n> fault <n> tlb_miss <n> device <n> wait_addr <n>
 //     wait_data <n> wait_drain <n> fwd <n> nack <n> hit <n> miss <n> other <n> cross <n>

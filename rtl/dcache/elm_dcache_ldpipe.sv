@@ -1,8 +1,10 @@
 // elm_dcache_ldpipe: M0 and M1 stages of the load pipes and the data-array bank arbitration.
 // M0: each load takes the untranslated index; its bank (index [5:4]) is read in all ways
 // unless the maintenance controller uses the bank (its requests come from registers and win)
-// or, for pipe 1, pipe 0 reads the same bank in another set (a load to pipe 0's bank and set
-// shares the read). Macro enables and rows are at most two levels from the load index.
+// or the other pipe's load wins the bank in another set: pipe 1's load when it is the oldest
+// (the load-queue head, a registered flag of the request), else pipe 0's (a load to the
+// other's bank and set shares the read). Macro enables and rows are at most two multiplexer
+// levels from the load index (the row select also takes pipe 1's registered oldest flag).
 // M1: the tag entries of the set are read from flops; per way, the entry's state and parity
 // are checked and the load's row is SECDED-decoded (two elm_secded_72_64_dec), so that M2
 // holds only the tag compare and the way select. Tags, way flags (live, dirty, first way with
@@ -104,33 +106,52 @@ module elm_dcache_ldpipe
   logic [Banks-1:0][SetW-1:0]            hist_set_q;
 
   // ------------------------------------------------------------------------------------------
-  // M0: bank arbitration. The controller's requests come from its registers and win; a
-  // second load to pipe 0's bank shares the read when the set is the same, else it is nacked.
-  // The macros see at most two levels after the load index: the row is pipe 0's set when
-  // pipe 0 reads the bank, else pipe 1's, then the controller's when it uses the bank; the
-  // enable is the controller's (one flop per macro) or the bank's load read, which needs no
-  // set compare (a pipe-1 load in another set of pipe 0's bank leaves the bank to pipe 0).
+  // M0: bank arbitration. The controller's requests come from its registers and win. Two
+  // loads to one bank in the same set share the read; in different sets pipe 0 wins, unless
+  // pipe 1's load is the oldest (the load-queue head: the load at the ROB head, when that is
+  // a load, so that younger loads never keep it out). The loser reaches M2 with m2_go_o low.
+  // The macros see at most two multiplexers after the load index: the row is pipe 1's set when
+  // pipe 1's oldest load reads the bank or pipe 0 does not, else pipe 0's (select from the
+  // valids, the bank bits and the oldest flag, no set compare), then the controller's when it
+  // uses the bank; the enable is the controller's (one flop per macro) or the bank's load
+  // read, which needs no set compare either (the losing load leaves the read to the winner).
   // ------------------------------------------------------------------------------------------
+  logic [NP-1:0] clash;  // the other pipe's load wins this pipe's bank in another set
+  logic          unused_oldest;
+
+  if (NP == 1) begin : gen_clash1
+    assign clash[0]      = 1'b0;
+    assign unused_oldest = ld_req_i[0].oldest;
+  end else begin : gen_clash2
+    logic diff_set;  // same bank, other set
+    assign diff_set = ld_req_i[0].valid && ld_req_i[1].valid &&
+                      (ld_req_i[0].vidx[5:4] == ld_req_i[1].vidx[5:4]) &&
+                      (ld_req_i[0].vidx[11:6] != ld_req_i[1].vidx[11:6]);
+    assign clash[0] = diff_set && ld_req_i[1].oldest;
+    assign clash[1] = diff_set && !ld_req_i[1].oldest;
+    // Pipe 0's flag is not needed: it wins a clash anyway.
+    assign unused_oldest = ld_req_i[0].oldest;
+  end
+
   for (genvar p = 0; p < NP; p++) begin : gen_m0
-    logic clash;
-    if (p == 0) begin : gen_p0
-      assign clash = 1'b0;
-    end else begin : gen_px
-      assign clash = ld_req_i[0].valid && (ld_req_i[0].vidx[5:4] == ld_req_i[p].vidx[5:4]) &&
-                     (ld_req_i[0].vidx[11:6] != ld_req_i[p].vidx[11:6]);
-    end
-    assign m0_go[p] = ld_req_i[p].valid && !ctl_dreq_i[ld_req_i[p].vidx[5:4]] && !clash;
+    assign m0_go[p] = ld_req_i[p].valid && !ctl_dreq_i[ld_req_i[p].vidx[5:4]] && !clash[p];
   end
 
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic [NP-1:0]   ld_sel;   // pipe p has a load to this bank
     logic            ld_rd;    // a load reads the bank
+    logic            sel_p0;   // the row is pipe 0's set
     logic [SetW-1:0] ld_set;   // its row
     for (genvar p = 0; p < NP; p++) begin : gen_sel
       assign ld_sel[p] = ld_req_i[p].valid && (ld_req_i[p].vidx[5:4] == 2'(b));
     end
-    assign ld_rd  = (|ld_sel) && !ctl_dreq_i[b];
-    assign ld_set = ld_sel[0] ? ld_req_i[0].vidx[11:6] : ld_req_i[NP-1].vidx[11:6];
+    assign ld_rd = (|ld_sel) && !ctl_dreq_i[b];
+    if (NP == 1) begin : gen_row1
+      assign sel_p0 = 1'b1;
+    end else begin : gen_row2
+      assign sel_p0 = ld_sel[0] && !(ld_sel[1] && ld_req_i[1].oldest);
+    end
+    assign ld_set = sel_p0 ? ld_req_i[0].vidx[11:6] : ld_req_i[NP-1].vidx[11:6];
     for (genvar w = 0; w < Ways; w++) begin : gen_way
       assign d_en_o[b][w] = ctl_dway_i[b][w] || ld_rd;
     end
@@ -243,6 +264,20 @@ module elm_dcache_ldpipe
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ((|ctl_dway_i[b]) || ctl_dwe_i[b]) |-> ctl_dreq_i[b])
     else $error("elm_dcache_ldpipe: controller enables a bank it does not use");
+  end
+  if (NP > 1) begin : gen_sva_clash
+    // Two granted loads in one bank read the same set; pipe 1's oldest load is granted
+    // whenever the controller leaves it the bank.
+    a_go_one_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (m0_go[0] && m0_go[1] && (ld_req_i[0].vidx[5:4] == ld_req_i[1].vidx[5:4])) |->
+        (ld_req_i[0].vidx[11:6] == ld_req_i[1].vidx[11:6]))
+    else $error("elm_dcache_ldpipe: two loads granted one bank in different sets");
+    a_oldest_go :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (ld_req_i[1].valid && ld_req_i[1].oldest && !ctl_dreq_i[ld_req_i[1].vidx[5:4]]) |->
+        m0_go[1])
+    else $error("elm_dcache_ldpipe: the oldest load on pipe 1 lost its bank to pipe 0");
   end
   for (genvar p = 0; p < NP; p++) begin : gen_sva
     a_go_bank_free :

@@ -2,10 +2,11 @@
 // Entries are allocated at dispatch in program order and freed in order at retirement; a
 // mispredict moves the tail back to the oldest killed entry, a flush empties the queue. Each
 // entry tracks one load through execution: the address pipes write the M2 result (data
-// taken, miss, replay, forwarding stall, device, fault); refill beats, store-data and
-// store-drain events and device responses move waiting loads on; loads that want a replay or
-// a write-back slot request one from elm_lsu_replay (a load that takes its result from a
-// refill beat requests in the beat's cycle). Ordering checks of store addresses (M3)
+// taken, miss, replay, forwarding stall, A/D wait, device, fault); refill beats, store-data
+// and store-drain events, retirements (A/D waits) and device responses move waiting loads on;
+// loads that want a replay or a write-back slot request one from elm_lsu_replay (a load that
+// takes its result from a refill beat requests in the beat's cycle; an A/D wait requests as
+// the load-queue head). Ordering checks of store addresses (M3)
 // and snoop invalidations mark executed loads for a refetch, which is reported through the
 // completion port of the unit when the load has completed.
 // Latency: every event is applied at the end of its cycle; outputs come from registers
@@ -161,11 +162,14 @@ module elm_ldq
   // Retirement
   // ---------------------------------------------------------------------------------------------
   logic [2:0] retire_cnt;
+  logic retire_any;  // an instruction retires (wakes the A/D waits)
 
   always_comb begin
     retire_cnt = '0;
+    retire_any = 1'b0;
     for (int unsigned k = 0; k < CW; k++) begin
       retire_cnt = retire_cnt + 3'(retire_i[k].valid && retire_i[k].is_load);
+      retire_any = retire_any || retire_i[k].valid;
     end
   end
 
@@ -375,9 +379,14 @@ module elm_ldq
 
   function automatic lsu_lq_entry_t wait_events(lsu_lq_entry_t e, elm_dc_refill_t rf,
                                                 lsu_sq_event_t sd, lsu_sq_event_t dr,
-                                                lsu_sq_upd_t [NP-1:0] sa);
+                                                lsu_sq_upd_t [NP-1:0] sa, logic rt);
     lsu_lq_entry_t r;
     r = e;
+    // An A/D wait replays once an instruction retires (an older access may have set its A/D
+    // bit, or it may now be at the ROB head); at the load-queue head it requests at once.
+    if ((e.state == LqWaitHead) && rt) begin
+      r.state = LqReplay;
+    end
     for (int unsigned p = 0; p < NP; p++) begin
       if ((e.state == LqWaitAddr) && sa[p].valid && !sa[p].tlb_miss && !sa[p].page2 &&
           (sa[p].idx == e.wait_stq[StqIdxW-1:0])) begin
@@ -428,7 +437,7 @@ module elm_ldq
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      ent_d[i] = wait_events(ent_q[i], dc_refill_i, std_evt_i, drain_evt_i, sq_addr_i);
+      ent_d[i] = wait_events(ent_q[i], dc_refill_i, std_evt_i, drain_evt_i, sq_addr_i, retire_any);
       for (int unsigned k = 0; k < DW; k++) begin
         if (pred_i[k].valid && (pred_i[k].ldq_pos == PosW'(i))) begin
           ent_d[i].pred = 1'b1;
@@ -567,9 +576,11 @@ module elm_ldq
   assign entries_o = ent_q;
   assign valid_o = valid;
 
+  // A load waiting for the ROB head (A/D update) requests only as the load-queue head.
   for (genvar i = 0; i < N; i++) begin : gen_slot_req
     assign slot_req_o[i] = valid[i] &&
-        ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult) || beat_now[i]);
+        ((ent_q[i].state == LqReplay) || (ent_q[i].state == LqResult) || beat_now[i] ||
+         ((ent_q[i].state == LqWaitHead) && (head_q[PosW-1:0] == PosW'(i))));
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -74,6 +74,10 @@ module elm_lsu_m2
 
   assign paddr_hi = tlb_rsp_i.paddr[PaddrW-1:PageOffW];
   assign tlb_ok = tlb_rsp_i.valid && tlb_rsp_i.hit;
+  // The DTLB holds the page, whose A (or D) bit only the access at the ROB head may set.
+  logic ad_wait;
+
+  assign ad_wait = tlb_rsp_i.valid && !tlb_rsp_i.hit && tlb_rsp_i.pma.hit;
   assign unaligned = lsu_unaligned(m2_i.vaddr[2:0], m2_i.size) || m2_i.split;
   assign is_ld = m2_i.kind == PkLoad;
   assign is_st = m2_i.kind == PkStore;
@@ -257,7 +261,9 @@ module elm_lsu_m2
       cmpl_now = 1'b1;
       cmpl_exc = 1'b1;
     end else if (!tlb_ok) begin
-      lq_upd.state = LqReplay;  // DTLB miss: the DTLB refills, try again
+      // DTLB miss: the DTLB refills, try again. A/D wait: wait to be the load-queue head (no
+      // replay ahead of the head access, which younger replays could keep out of the pipes)
+      lq_upd.state = ad_wait ? LqWaitHead : LqReplay;
     end else if (is_amo) begin
       lq_upd.state = LqAmoWait;  // performed at the ROB head by elm_lsu_amo
       lq_upd.addr_known = 1'b1;

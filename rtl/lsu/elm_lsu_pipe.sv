@@ -1,8 +1,9 @@
 // elm_lsu_pipe: one load/store address pipe, stages M0 to M3 and their registers.
 // M0: address add (base + sign-extended imm) or an injected load-queue/store-queue entry
 //     (read from the queue one cycle ahead, at inject_next_i, into a register), byte mask and
-//     row-crossing check, D-cache index request (vidx = address[11:0]) and the speculative
-//     wakeup of a load with an integer or FP destination (ld_wakeup_o.fp gives the class).
+//     row-crossing check, D-cache index request (vidx = address[11:0]; oldest: an injected
+//     load-queue head, for the bank arbitration) and the speculative wakeup of a load with an
+//     integer or FP destination (ld_wakeup_o.fp gives the class).
 // M1: DTLB lookup request (registered response in M2), store-queue search on bits [11:0]
 //     for the youngest older overlapping store (elm_lsu_forward).
 // M2: elm_lsu_m2: faults, physical tag to the D-cache with its response in the same cycle,
@@ -144,6 +145,24 @@ module elm_lsu_pipe
     end
   end
 
+  // Oldest load: the injected entry is the load-queue head when no live entry precedes it in
+  // program order. The position before it is free, or holds the entry before it (same wrap
+  // bit, or the other wrap bit across position 0), or, in a full queue at the head, the
+  // youngest load (the other case). Read in the injection cycle, so M0 sends a register.
+  logic [LIdxW-1:0] inj_pos;
+  logic [LIdxW-1:0] inj_prev;
+  logic inj_prev_wrap;
+  logic inj_pos_wrap;
+  logic inj_prev_older;
+  logic inj_oldest_q;
+
+  assign inj_pos = inject_next_i.idx[LIdxW-1:0];
+  assign inj_prev = (inj_pos == '0) ? LIdxW'(NL - 1) : (inj_pos - LIdxW'(1));
+  assign inj_prev_wrap = lq_entries_i[inj_prev].ldq_idx[LdqIdxW];
+  assign inj_pos_wrap = inj_lq.ldq_idx[LdqIdxW];
+  assign inj_prev_older = lq_valid_i[inj_prev] &&
+      ((inj_pos == '0) ? (inj_prev_wrap != inj_pos_wrap) : (inj_prev_wrap == inj_pos_wrap));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_valid_q <= 1'b0;
@@ -155,6 +174,7 @@ module elm_lsu_pipe
   always_ff @(posedge clk_i) begin
     if (inj_ld || inj_st) begin
       inj_q <= inj_d;
+      inj_oldest_q <= inj_ld && !inj_prev_older;
     end
   end
 
@@ -220,6 +240,7 @@ module elm_lsu_pipe
 
   assign dc_ld_req_o.valid = m0.valid && (m0.kind == PkLoad);
   assign dc_ld_req_o.vidx = m0.avaddr[PageOffW-1:0];
+  assign dc_ld_req_o.oldest = inj_valid_q && inj_oldest_q;
   assign ld_wakeup_o.valid = m0_wake;
   assign ld_wakeup_o.pdst = m0.pdst;
   assign ld_wakeup_o.fp = (m0.rd_type == RtFp);

@@ -32,7 +32,9 @@ package elm_lsu_pkg;
     LqAmoWait   = 4'd11,  // LR/SC/AMO translated: waits for the ROB head, the drained store
                           // buffer and its store data
     LqAmoPend   = 4'd12,  // LR/SC/AMO sent to the D-cache atomic port, waits for the response
-    LqWaitAddr  = 4'd13   // predicted dependent on store wait_stq: waits for its address
+    LqWaitAddr  = 4'd13,  // predicted dependent on store wait_stq: waits for its address
+    LqWaitHead  = 4'd14   // page needs A (D) set, done only at the ROB head: waits to be the
+                          // load-queue head, or replays once an instruction retires
   } lsu_lq_state_e;
 
   typedef struct packed {

@@ -2,8 +2,9 @@
 // reserves that slot in the issue unit.
 // Each entry has a home pipe (position modulo NumAddrPipes), so the pipes pick in parallel.
 // Per pipe the oldest requester wins: load-queue entries that want a replay or
-// a write-back slot (LqReplay, LqResult, or a missing load whose refill beat is on the
-// broadcast this cycle) and store-queue entries that want an address replay (DTLB miss).
+// a write-back slot (LqReplay, LqResult, a missing load whose refill beat is on the
+// broadcast this cycle, the load-queue head in LqWaitHead) and store-queue entries that want
+// an address replay (DTLB miss).
 // Within a queue the oldest is the first requester from the queue head (the queues are in
 // program order); the two queue winners are compared by ROB index.
 // The pick in cycle t raises mem_block_o for that pipe (the issue unit selects nothing for

@@ -9,8 +9,9 @@
 // an entry, a fault for the page (kept in the fault record of its slot: a page fault answers
 // every lookup of its page until the slot's next fault, a flush or SFENCE.VMA; an access fault
 // is taken by the first lookup of its page), or a retry. A hit with A clear (D clear for a
-// store) asks for an A/D update walk only when at_head_i (the ITLB ties it high), else it
-// answers hit = 0 and the access replays until it is at the ROB head.
+// store) asks for an A/D update walk only when at_head_i (the ITLB ties it high); it answers
+// hit = 0 with the entry's pma (the access waits for the ROB head; every other hit = 0 answer,
+// a miss, a parity error, a flush or SFENCE.VMA in the lookup cycle, has pma 0).
 // Parity (elm_tlb_err): an error on a matching entry invalidates the matching entries and
 // answers hit = 0 (the replay re-walks); a background scrub checks one entry per cycle; every
 // bad entry gives one corrected record on err_o. Injection: an armed inj_i flips bit bitpos
@@ -277,6 +278,7 @@ module elm_tlb
         want_miss[p] = req_i[p].valid;
       end
       if (flush_i || sfence_i.valid) begin
+        rsp_d[p].pma          = '0;
         rsp_d[p].hit          = 1'b0;
         rsp_d[p].page_fault   = 1'b0;
         rsp_d[p].access_fault = 1'b0;

@@ -869,6 +869,7 @@ package elm_pkg;
   typedef struct packed {
     logic                valid;
     logic [PageOffW-1:0] vidx;     // untranslated index: set [11:6], bank [5:4]
+    logic                oldest;   // from a register: the load is the load-queue head
   } elm_dc_ld_req_t;
 
   // Load PC bits [LdPcW:1] that come with a load to the D-cache (stride prefetcher training)

@@ -1,23 +1,23 @@
 // tb_elm_dcache: unit testbench of elm_dcache (parameter CfgSel: 0 Application, 1 Management).
-// Address range: 4 sets x 16 tags of main memory (64 lines, 256 rows), so evictions and
-// write-backs are frequent. Drivers: loads on every pipe with the contract's timing (ld_req_i
-// in M0 with vidx, ld_tag_i two cycles later with paddr and cacheable = 1, response checked in
-// that cycle; a few loads are killed in M2; nacked loads are replayed); committed stores of 1
-// to 8 bytes anywhere in a row (valid/ready); BIU responders for refills (random latency,
-// beats critical row first, random order among MSHRs, some with a bus error on every beat)
-// and write-backs (random latency); an L2-side snoop driver; the I-cache invalidation port.
-// Reference model written here: the memory image (updated by each write-back response and by
-// snoop CD data) and the architectural memory (updated by each accepted store). Checks: every
-// hit returns the architectural row (a store taken in the same cycle may or may not be seen);
-// every miss_ok load is completed by the refill_o beat of its bank with the architectural
-// row, or with err when its refill had one; refill_o repeats the BIU beats with the MSHR of the
-// request; one BiuRdLine per line at a time; no refill of a line whose write-back is not yet
-// answered; write-back and CD rows are values the row has had; a line refilled with an error
-// is not filled; snoop CR and CD against the model (exact while the cache is quiescent); one
-// ic_inv per invalidating snoop before its CR; st_idle_o after draining; a line refilled
-// without an error is requested again only after lsu_snoop_valid_o named it (its eviction or
-// invalidation reached the LSU); final image equal to the model after a clean-and-invalidate
-// of every line. Ends with "PASS tb_elm_dcache" or "FAIL tb_elm_dcache: reason" (watchdog).
+// Address range: 4 sets x 16 tags of main memory (64 lines, 256 rows), so evictions and write-backs
+// are frequent. Drivers: loads on every pipe with the contract's timing (ld_req_i in M0 with vidx,
+// pipe 1's flagged oldest at random; ld_tag_i two cycles later with paddr and cacheable = 1,
+// response checked in that cycle; a few loads are killed in M2; nacked loads are replayed);
+// committed stores of 1 to 8 bytes anywhere in a row (valid/ready); BIU responders for refills
+// (random latency, beats critical row first, random order among MSHRs, some with a bus error on
+// every beat) and write-backs (random latency); an L2-side snoop driver; the I-cache invalidation
+// port. Reference model written here: the memory image (updated by each write-back response and by
+// snoop CD data) and the architectural memory (updated by each accepted store). Checks: every hit
+// returns the architectural row (a store taken in the same cycle may or may not be seen); every
+// miss_ok load is completed by the refill_o beat of its bank with the architectural row, or with
+// err when its refill had one; refill_o repeats the BIU beats with the MSHR of the request; one
+// BiuRdLine per line at a time; no refill of a line whose write-back is not yet answered;
+// write-back and CD rows are values the row has had; a line refilled with an error is not filled;
+// snoop CR and CD against the model (exact while the cache is quiescent); one ic_inv per
+// invalidating snoop before its CR; st_idle_o after draining; a line refilled without an error is
+// requested again only after lsu_snoop_valid_o named it; a pipe-0 load loses its bank to pipe 1's
+// oldest load in another set (nack); final image equal to the model after a clean-and-invalidate of
+// every line. Ends with "PASS tb_elm_dcache" or "FAIL tb_elm_dcache: reason" (watchdog).
 module tb_elm_dcache #(
     parameter int unsigned CfgSel = 0
 );
@@ -227,6 +227,8 @@ module tb_elm_dcache #(
     bit          kill;      // ld_tag valid low in M2
     addr_t       addr;
     int unsigned retries;
+    bit          oldest;    // ld_req_i.oldest (pipe 1 only)
+    bit          lost;      // pipe 0: pipe 1's oldest load took the bank in another set
   } ld_t;
 
   typedef struct {
@@ -248,6 +250,7 @@ module tb_elm_dcache #(
   bit    stores_on;
   int    mshr_line[MaxMshrs];  // line of each MSHR as named by miss_ok or the refill, -1 none
   int unsigned n_hit, n_miss, n_nack, n_merge, n_refill_err, n_miss_after_err, n_wb, n_hazard;
+  int unsigned n_clash_old;  // pipe-0 loads that lost their bank to pipe 1's oldest load
   int unsigned n_st, n_cd_dirty, n_cr_absent, n_cr_clean_hit, n_snoops;
 
   // ---------------------------------------------------------------------------------------------
@@ -474,6 +477,12 @@ module tb_elm_dcache #(
                  rs.hit,
                  rs.miss_ok,
                  rs.nack
+                 ));
+          end else if (m2[p].lost && !rs.nack) begin
+            fail($sformatf(
+                 "pipe %0d addr %h: served although pipe 1's oldest load took its bank",
+                 p,
+                 m2[p].addr
                  ));
           end else if (rs.ecc_single || rs.ecc_double) begin
             fail($sformatf("pipe %0d addr %h: ECC flag without an injected fault", p, m2[p].addr));
@@ -822,13 +831,24 @@ module tb_elm_dcache #(
                 addr_t'($urandom_range(63, 0));
           end
           m0[p].kill = ($urandom_range(99, 0) < 4);
+          m0[p].oldest = (NP > 1) && (p == NP - 1) && ($urandom_range(99, 0) < 30);
+          m0[p].lost = 1'b0;
         end
         ld_req[p].valid <= m0[p].valid;
         ld_req[p].vidx <= m0[p].addr[PageOffW-1:0];
+        ld_req[p].oldest <= m0[p].valid && m0[p].oldest;
         ld_tag[p].valid <= m2[p].valid && !m2[p].kill;
         ld_tag[p].paddr <= m2[p].addr;
         ld_tag[p].cacheable <= 1'b1;
         ld_tag[p].ldq_idx <= 6'($urandom_range(31, 0));
+      end
+      // Bank arbitration rule: pipe 1's oldest load wins a bank clash (same bank, another set)
+      // over pipe 0's load, which must then be nacked.
+      if (NP > 1 && m0[0].valid && m0[NP-1].valid && m0[NP-1].oldest &&
+          (m0[0].addr[5:4] == m0[NP-1].addr[5:4]) &&
+          (m0[0].addr[11:6] != m0[NP-1].addr[11:6])) begin
+        m0[0].lost = 1'b1;
+        n_clash_old++;
       end
     end
   end
@@ -916,6 +936,7 @@ module tb_elm_dcache #(
     prev_st_acc = 1'b0;
     sn_state = SnIdle;
     n_hit = 0;
+    n_clash_old = 0;
     n_miss = 0;
     n_nack = 0;
     n_merge = 0;
@@ -1015,12 +1036,14 @@ module tb_elm_dcache #(
     $display("INFO refills with bus error %0d, misses after them %0d; write-backs %0d",
              n_refill_err, n_miss_after_err, n_wb);
     $display("INFO misses on a line whose write-back was not yet answered: %0d", n_hazard);
+    $display("INFO pipe-0 loads that lost their bank to pipe 1's oldest load: %0d", n_clash_old);
     $display("INFO snoops %0d: CD with data %0d, absent %0d, clean hits %0d", n_snoops, n_cd_dirty,
              n_cr_absent, n_cr_clean_hit);
     // The checks must have had something to check
     if (n_hit == 0 || n_miss == 0 || n_nack == 0 || n_merge == 0 || n_wb == 0 ||
         n_refill_err == 0 || n_miss_after_err == 0 || n_hazard == 0 || n_cd_dirty == 0 ||
-        n_cr_absent == 0 || n_cr_clean_hit == 0 || n_st == 0) begin
+        n_cr_absent == 0 || n_cr_clean_hit == 0 || n_st == 0 || (NP > 1 && n_clash_old == 0))
+        begin
       fail("a scenario of the test did not occur (see the INFO counts)");
     end
     if (errors == 0) begin
