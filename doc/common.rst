@@ -85,7 +85,11 @@ Clock and reset crossings
 ``elm_sync`` (``Stages`` >= 2, ``ResetValue``)
    Flop chain for a level, marked with the ``async_reg`` synthesis attribute. Latency
    ``Stages`` destination cycles (one less if the input changes just before an edge). Bits
-   synchronized by separate ``elm_sync`` cells may arrive in different cycles.
+   synchronized by separate ``elm_sync`` cells may arrive in different cycles. The input is
+   one flop of the sending domain or a top-level input port: a function of several flops that
+   change at one edge can glitch, and a first stage that samples the glitch passes it on as a
+   level. ``make elab`` checks it on every ``elm_sync`` of the elaborated design (those inside
+   ``elm_sync_pulse`` and ``elm_sync_handshake`` included).
 
 ``elm_sync_pulse`` (``Stages``, ``MinSpacing``)
    The source flips a toggle flop per pulse; ``elm_sync`` carries the level into the

@@ -354,6 +354,14 @@ Weaknesses
   116 ps after the core edge (19 ps of skew, +2344.2 ps against the bound), every
   synchronizer's first-to-second stage path 93.5 ps against its 500 ps bound; not checked on
   a stitched core or after placement.
+- Lockstep top: eight synchronizer inputs are logic, not one flop, and are waived by name in the
+  synchronizer check of ``make elab`` (glitch-free by reasoning, not shown): ``u_sync_mode``
+  (the mode strap XOR its register, which is static from the first edge after reset),
+  ``u_ref.u_sync_err`` (the OR of the two redundant lockstep error flops, both set-only) and
+  core B's six interrupt synchronizers (behind the split/lock input select, static after
+  reset). The port outputs ``fault_fatal_a_o`` and ``safe_state_req_a_o`` are the OR of two
+  reference-domain flops and ``fault_corrected_a_o`` a select of two (the check covers these
+  outputs on the core tops only).
 - A squashed younger instruction can consume an armed injection (software re-arms); a device
   load with an ECC-flagged base register may reach the bus before the refetch (not tested);
   a flagged store-data operand completes in the ROB one cycle after the data leaves (the

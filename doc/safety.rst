@@ -141,6 +141,21 @@ limit, so the request comes with no transaction open on the bus except those the
 interconnect has dropped. Reset values: drain limit 256, quiescence limit 1024 reference
 cycles.
 
+Crossings of the sequence: every level that crosses is one flop of its domain, so that no
+first synchronizer stage can sample a glitch of a decode. The sequencer's levels ``stop``,
+``abandon`` and ``gate`` and the port's ``safe_state_req_o`` are flops of their own, loaded
+from the next state (no cycle added: they change at the edge that enters the state), and
+``stop``, ``abandon`` and ``gate`` cross into the core domain through one ``elm_sync`` each.
+In the core domain the BIU's quiet while stopped is registered in one flop before
+``u_quiet_sync``: one core cycle from the BIU to the synchronizer, which delays quiet at the
+sequencer by at most one reference cycle (when a reference edge falls within that core
+cycle). The drain and quiescence limits count reference cycles in their
+state and are unchanged; a core that becomes quiet within that reference cycle of the limit
+takes the limit's step (Abandon from Drain, Request from Abandon), as with a later quiet.
+``make elab`` checks on the elaborated design that every ``elm_sync`` input is one flop or a
+top-level input port, and that the fault outputs and the safe-state request are flops (the
+synchronizer check of ``syn/elab.tcl``).
+
 Clock gating and WFI
 --------------------
 
@@ -249,11 +264,21 @@ Assertions
 Records: drain grant one-hot and only to a queue with an event, no two records of one source
 and address, a lost event always sets the queue-overflow bit. Safety: progress toggles spaced
 for the synchronizer, clock gated only after a stop, injection done only while armed.
-Fault classes: each Gray count changes at most one bit per cycle and matches its binary count.
-Reference part: each fault output held until its acknowledge and raised only with it low, a
-pending event only while the output is low, every new event raised, covered or pending, the
-safe-state request held, the clock gated only after a grant. BIU timers: a quarantined ID is not free, a terminated ID
-is outstanding, a late response only for a quarantined ID, no allocation of a quarantined ID.
+Synchronized ``stop``, ``abandon`` and ``gate`` never fall before reset; quiet is sent only while
+stopped. Fault classes: each Gray count changes at most one bit per cycle and matches its binary
+count. Reference part: each fault output held until its acknowledge and raised only with it
+low, a pending event only while the output is low, every new event raised, covered or pending,
+the safe-state request held, the clock gated only after a grant; the sequencer's level flops
+match its state, ``stop``, ``abandon`` and ``gate`` never fall before reset, and ``abandon``,
+the request and ``gate`` each come only with the levels of the states before them. BIU timers:
+a quarantined ID is not free, a terminated ID is outstanding, a late response only for a
+quarantined ID, no allocation of a quarantined ID.
+
+``make formal`` proves the reference part (``elm_safety_ref``, every input free, the
+watchdog and both limits included; complete by induction, ``dv/formal/elm_safety_ref.sby``):
+the state is one of the five, the level flops match it, never fall before reset and come in
+order, ``stop`` rises only on a fatal event and ``gate`` only on a grant, and each fault
+output falls only after its acknowledge and rises only with it low.
 
 Limits and hazards
 ------------------

@@ -1,9 +1,9 @@
 // elm_safety: safety unit. Core-domain part on the free-running core clock (error records,
 // custom CSRs 0x7C0-0x7CA, fault injection, escalation, bus-timer settings, core clock enable)
 // and the reference-domain part elm_safety_ref on clk_ref_i (fault outputs, commit watchdog,
-// safe-state sequencer). Crossings: one elm_sync per bit (the commit progress is a toggle
-// level that flips at most once per ProgSpacing core cycles; the fault classes are Gray
-// counts), elm_sync_handshake for the watchdog and sequencer limits.
+// safe-state sequencer). Crossings: one elm_sync per bit, each fed by one flop of the sending
+// domain (the commit progress is a toggle level that flips at most once per ProgSpacing core
+// cycles; the fault classes are Gray counts), elm_sync_handshake for the limits.
 // Fault classes: each class (corrected, uncorrected, fatal: severity fatal, a source in the
 // escalation mask, software fatal) keeps a Gray count of the core cycles with an event of
 // that class, advanced in the cycle after the event (before the record queue) and carried
@@ -331,6 +331,7 @@ module elm_safety
   // ---------------------------------------------------------------------------------------
   logic [NumCls-1:0][ClsCntW-1:0] cls_gray_r;
   logic              progress_r;
+  logic              quiet_q;  // BIU quiet while stopped, one flop before its synchronizer
   logic              quiet_r;
   logic              stop_r;
   logic              abandon_r;
@@ -357,10 +358,21 @@ module elm_safety
     end
   end
 
+  // The BIU's quiet is a function of several of its flops, which can change at one edge (a
+  // timer expiry, a response) and glitch; registered here, so that the synchronizer samples
+  // one flop (one core cycle from the BIU's quiet to the synchronizer).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= biu_quiet_i && stop_s;
+    end
+  end
+
   elm_sync u_quiet_sync (
       .clk_i (clk_ref_i),
       .rst_ni(rst_ref_ni),
-      .d_i   (biu_quiet_i && stop_s),
+      .d_i   (quiet_q),
       .q_o   (quiet_r)
   );
 
@@ -551,6 +563,22 @@ module elm_safety
         cls_gray_q[c] == (cls_bin_q[c] ^ (cls_bin_q[c] >> 1)))
     else $error("elm_safety: a fault-class Gray count does not match its binary count");
   end
+
+  a_stop_s_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_s |=> stop_s)
+  else $error("elm_safety: synchronized stop fell before reset");
+
+  a_abandon_s_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_s |=> abandon_s)
+  else $error("elm_safety: synchronized abandon fell before reset");
+
+  a_gate_s_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_s |=> gate_s)
+  else $error("elm_safety: synchronized clock gate fell before reset");
+
+  a_quiet_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> stop_s)
+  else $error("elm_safety: quiet reported to the sequencer without a stop");
 
   a_gate_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_s |-> stop_s)

@@ -12,9 +12,12 @@
 // transaction; wait for quiet_i, at most drain_limit_i cycles), Abandon (abandon_o: the BIU
 // ends every open transaction; wait for quiet_i, at most quiesce_limit_i cycles), Request
 // (safe_state_req_o until safe_state_gnt_i), Safe (request held, gate_o stops the core clock
-// until reset). A limit of 0 means one cycle.
+// until reset). A limit of 0 means one cycle. The sequencer levels (stop_o, abandon_o,
+// gate_o, safe_state_req_o) are one flop each, loaded from the next state, so that the levels
+// that cross into the core domain and the request at the port cannot glitch.
 // Latency: an output rises one reference cycle after the changed count arrives (two after the
-// acknowledge falls when the event was pending).
+// acknowledge falls when the event was pending); a sequencer level changes at the edge that
+// enters its state.
 module elm_safety_ref #(
     parameter int unsigned ClsCntW = 3
 ) (
@@ -140,6 +143,10 @@ module elm_safety_ref #(
   logic [15:0] seq_cnt_q;
   logic        seq_cnt_clr;
   logic        limit_hit;
+  logic        stop_q;
+  logic        abandon_q;
+  logic        req_q;
+  logic        gate_q;
 
   always_comb begin
     limit_hit = 1'b0;
@@ -196,11 +203,27 @@ module elm_safety_ref #(
     end
   end
 
-  assign stop_o           = (state_q != SsRun);
-  assign abandon_o        = (state_q == SsAbandon) || (state_q == SsRequest) ||
-                            (state_q == SsSafe);
-  assign safe_state_req_o = (state_q == SsRequest) || (state_q == SsSafe);
-  assign gate_o           = (state_q == SsSafe);
+  // Sequencer levels: decoded from the next state into flops of their own. Two transitions
+  // change several state bits at one edge (Drain to Abandon, Request to Safe), so a decode of
+  // state_q could pass through another state's value for the skew between its bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q    <= 1'b0;
+      abandon_q <= 1'b0;
+      req_q     <= 1'b0;
+      gate_q    <= 1'b0;
+    end else begin
+      stop_q    <= (state_d != SsRun);
+      abandon_q <= (state_d == SsAbandon) || (state_d == SsRequest) || (state_d == SsSafe);
+      req_q     <= (state_d == SsRequest) || (state_d == SsSafe);
+      gate_q    <= (state_d == SsSafe);
+    end
+  end
+
+  assign stop_o           = stop_q;
+  assign abandon_o        = abandon_q;
+  assign safe_state_req_o = req_q;
+  assign gate_o           = gate_q;
 
 `ifndef SYNTHESIS
   a_fault_held :
@@ -236,6 +259,30 @@ module elm_safety_ref #(
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_req_o |=> safe_state_req_o)
   else $error("elm_safety_ref: safe-state request dropped before reset");
+
+  a_levels_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stop_q == (state_q != SsRun)) &&
+      (abandon_q == ((state_q == SsAbandon) || (state_q == SsRequest) || (state_q == SsSafe))) &&
+      (req_q == ((state_q == SsRequest) || (state_q == SsSafe))) && (gate_q == (state_q == SsSafe)))
+  else $error("elm_safety_ref: a sequencer level does not match the sequencer state");
+
+  a_stop_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_o |=> stop_o)
+  else $error("elm_safety_ref: stop fell before reset");
+
+  a_abandon_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_o |=> abandon_o)
+  else $error("elm_safety_ref: abandon fell before reset");
+
+  a_gate_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_o |=> gate_o)
+  else $error("elm_safety_ref: core clock gate released before reset");
+
+  a_levels_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!abandon_o || stop_o) && (!safe_state_req_o || stop_o) && (!gate_o || safe_state_req_o))
+  else $error("elm_safety_ref: a sequencer level without the levels of the states before it");
 
   a_safe_after_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_o |-> safe_state_gnt_i || $past(
