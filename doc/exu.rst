@@ -43,7 +43,9 @@ Register file: ``u_int_rf`` (``elm_int_regfile``) stores ``rf_q[i][63:0]`` data 
 ``rf_q[i][71:64]`` the check bits of ``elm_secded_72_64_enc``, written on every write.
 Register 0 is constant zero. Read ports: two per ALU port, one per address pipe (base), one
 for store data. Write ports: one per ALU port (its write-back register) and one per load pipe
-(``ld_wb_i``). A read returns a write of the same cycle (forwarding in I1).
+(``ld_wb_i``). A read returns a write of the same cycle (forwarding in I1). The flops of
+``rf_q`` have no reset; a register not written since reset (``written_q``) reads 0 (the read
+data is ANDed with its ``written_q`` bit, one gate level after the read select).
 
 Pipeline
 --------

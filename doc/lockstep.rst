@@ -109,9 +109,14 @@ is the left-over of a register's random power-up value and differs between the t
 without any fault (the testbench sees this on the retire slots, whose invalid slots differ).
 Both copies reset every flop that drives a valid; the payloads are compared from the first
 valid. Nothing else is masked. Architectural state that software or the debugger can read
-before its first write (the CSRs, the trigger and debug registers, the counters) is reset in
-``elm_core`` (commit chapter), so a read of it gives the same value in both copies
-(``lockstep.*.csr_reset``, ``lockstep.mgmt.dbg_halt``).
+before its first write reads the same value in both copies: the CSRs, the trigger and debug
+registers, the counters and the Debug Module's registers are reset (commit and debug
+chapters); the integer and FP register files and the safety records' payload have flops without
+a reset whose reads are masked: a register not written since reset reads 0 (EXU chapter), an
+empty record reads 0 (safety chapter). Tests: ``lockstep.*.csr_reset`` (the program reads the
+CSRs first), ``lockstep.*.dbg_reset`` (the debugger halts the hart before its first
+instruction and reads every GPR, FPR, ``fcsr``, the CSRs without a write and every record:
+reset values, no lockstep error) and ``lockstep.mgmt.dbg_halt``.
 
 The compare starts in the cycle core B leaves reset (``cmp_en`` = lock mode and core B's reset
 released): from then on the delay line holds core A's outputs of its cycles out of reset. Before
@@ -381,9 +386,6 @@ Limits and hazards
 * After the grant a W burst whose AW handshake was done is left incomplete (no new W handshake);
   the system has granted the safe state and is expected to reset or fence the bus.
 * Interrupt latency is two core cycles longer on port set A than in the single-core top.
-* The register files' storage (integer and FP) has no reset; ``crt0`` writes every register
-  before ``main``. A debugger that reads a GPR or FPR the program has not written (a halt on
-  reset, before ``crt0``) reads different values in the two copies: a lockstep mismatch.
 * After a core's own fatal the two copies may step apart in the safe-state sequence (not tested).
 * The two-core top is timed with its cores as register stubs; the two cores flat were not
   synthesized (a single flat Application core does not finish on the machine, physical

@@ -23,9 +23,10 @@ Writes to WARL fields keep only legal values as described per register. Unless s
 reset values are zero. Every CSR of the core has a reset value, the scratch, trap-vector, epc,
 cause and tval CSRs, ``dpc``, ``dscratch0/1`` and ``tdata2`` included: a read before the first
 write gives the reset value (the same in both copies of the split-lock top, lockstep chapter).
-The safety records' ``errinfo``, ``erraddr`` and ``errsynd`` of an empty record are the
-exception: they read the record's payload registers, which have no reset (``errinfo.valid``
-reads 0).
+``errinfo``, ``erraddr`` and ``errsynd`` of an empty record read 0 (the record's payload flops
+have no reset; the read is masked with the record's valid bit). The integer and FP registers
+(not CSRs) read 0 until their first write, by a program or by the debugger's abstract
+commands (EXU chapter).
 
 Floating-point CSRs
 -------------------

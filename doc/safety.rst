@@ -44,7 +44,8 @@ and no match, the table-overflow bit is set. Records stay until software clears 
 cycle of a clear is not lost: if it would count in the record being cleared, it starts that
 record anew with count 1; in the cycle of a clear of all records it takes the first record.
 The address is the physical address for the caches and the bus, the physical register number
-for the register files.
+for the register files. A record's payload flops have no reset; an empty (or cleared) record
+reads 0 in ``errinfo``, ``erraddr`` and ``errsynd``.
 
 Fault classes and outputs
 -------------------------

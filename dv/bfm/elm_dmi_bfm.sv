@@ -25,6 +25,8 @@
 //               writes, write and read s1 by abstract commands until a write has taken it
 //               (each value read back must be the one written: corrected), restore s1,
 //               read the registers, find the record (source 6, corrected); resume
+//   reset_regs  halt before the first instruction; read every register without a write since
+//               reset (see the block "Sequence reset_regs"); resume
 // Every halt prints the cycles from the halt request to allhalted ("DBG halt latency").
 module elm_dmi_bfm #(
     parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
@@ -554,6 +556,160 @@ module elm_dmi_bfm #(
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Sequence reset_regs: reads before any write
+  // ---------------------------------------------------------------------------------------
+  // dmcontrol = dmactive, then dmactive | haltreq at once (the first fetch is still out: the
+  // hart halts at the boot address with minstret 0, which is checked). Abstract reads of
+  // x1..x31, f0..f31 and fcsr (mstatus.FS set to Initial for them, then mstatus restored),
+  // the CSRs of RstZero, which must read 0 (the registers chapter's reset values; Spike's as
+  // well), tdata1 of trigger 0 (type 15, off), the CSRs of RstAny (printed only: their values
+  // depend on the configuration or on the cycles since reset), and errinfo, erraddr and errsynd
+  // of every record (errsel 0 to 7; an empty record reads 0); errsel back to 0, resume.
+  // On the lockstep top every response is compared between the two copies.
+  localparam int unsigned RstZeroN = 65;
+  localparam logic [11:0] RstZero[RstZeroN] = '{
+      12'h140,
+      12'h105,
+      12'h141,
+      12'h143,
+      12'h142,  // sscratch stvec sepc stval scause
+      12'h340,
+      12'h341,
+      12'h343,
+      12'h305,
+      12'h342,  // mscratch mepc mtval mtvec mcause
+      12'h302,
+      12'h303,
+      12'h304,
+      12'h104,
+      12'h106,  // medeleg mideleg mie sie scounteren
+      12'h306,
+      12'h10A,
+      12'h30A,
+      12'h180,
+      12'h320,  // mcounteren senvcfg menvcfg satp inhibit
+      12'h323,
+      12'h324,
+      12'h325,
+      12'h326,
+      12'h327,
+      12'h328,
+      12'h329,
+      12'h32A,  // mhpmevent
+      12'hB03,
+      12'hB04,
+      12'hB05,
+      12'hB06,
+      12'hB07,
+      12'hB08,
+      12'hB09,
+      12'hB0A,  // mhpmcounter
+      12'h3A0,
+      12'h3A2,  // pmpcfg0, pmpcfg2
+      12'h3B0,
+      12'h3B1,
+      12'h3B2,
+      12'h3B3,
+      12'h3B4,
+      12'h3B5,
+      12'h3B6,
+      12'h3B7,  // pmpaddr
+      12'h3B8,
+      12'h3B9,
+      12'h3BA,
+      12'h3BB,
+      12'h3BC,
+      12'h3BD,
+      12'h3BE,
+      12'h3BF,
+      12'h7A0,
+      12'h7A2,
+      12'h7A3,
+      12'h7B3,  // tselect tdata2 tdata3 dscratch1
+      12'h7C0,
+      12'h7C4,
+      12'h7C5,
+      12'h7C6,
+      12'h7C7,
+      12'h7C8,
+      12'h7CA  // safety CSRs
+  };
+  localparam int unsigned RstAnyN = 13;
+  localparam logic [11:0] RstAny[RstAnyN] = '{
+      12'h300,
+      12'h100,
+      12'h301,
+      12'h344,
+      12'h144,
+      12'hB00,
+      12'h7A4,
+      12'h7C9,
+      12'hF11,
+      12'hF12,
+      12'hF13,
+      12'hF14,
+      12'hF15
+  };
+  localparam logic [63:0] MstatusFsInitial = 64'h2000;
+  localparam logic [63:0] Tdata1Off = 64'hF000_0000_0000_0000;
+
+  task automatic rst_expect(input string what, input logic [63:0] got, input logic [63:0] exp);
+    if (got != exp)
+      fail($sformatf("%s reads 0x%016h before any write, expected 0x%016h", what, got, exp));
+  endtask
+
+  task automatic seq_reset_regs();
+    logic [63:0] dpc, v, mstatus;
+    wr(DmControl, 32'h8000_0001);
+    wait_status(9, "allhalted");
+    wr(DmControl, 32'h0000_0001);
+    report_halt(3'(DbgCauseHaltreq), dpc);
+    read_reg(16'h0B02, v);
+    if (dpc != BootAddr || v != 0)
+      fail($sformatf("halt at 0x%016h, minstret %0d: not before the first instruction", dpc, v));
+    for (int r = 1; r < 32; r++) begin
+      read_reg(RegnoGprFirst + 16'(r), v);
+      $display("DBG reg x%0d 0x%016h", r, v);
+      rst_expect($sformatf("x%0d", r), v, '0);
+    end
+    read_reg(16'h0300, mstatus);
+    write_reg(16'h0300, mstatus | MstatusFsInitial);
+    for (int r = 0; r < 32; r++) begin
+      read_reg(RegnoFprFirst + 16'(r), v);
+      $display("DBG reg f%0d 0x%016h", r, v);
+      rst_expect($sformatf("f%0d", r), v, '0);
+    end
+    read_reg(16'h0003, v);
+    $display("DBG csr 0x003 0x%016h", v);
+    rst_expect("fcsr", v, '0);
+    write_reg(16'h0300, mstatus);
+    foreach (RstZero[i]) begin
+      read_reg(16'(RstZero[i]), v);
+      $display("DBG csr 0x%03h 0x%016h", RstZero[i], v);
+      rst_expect($sformatf("CSR 0x%03h", RstZero[i]), v, '0);
+    end
+    read_reg(16'(CsrTdata1), v);
+    $display("DBG csr 0x7a1 0x%016h", v);
+    rst_expect("tdata1", v, Tdata1Off);
+    foreach (RstAny[i]) begin
+      read_reg(16'(RstAny[i]), v);
+      $display("DBG csr 0x%03h 0x%016h", RstAny[i], v);
+    end
+    for (int i = 0; i < 8; i++) begin
+      write_reg(CsrErrsel, 64'(i));
+      read_reg(CsrErrinfo, v);
+      rst_expect($sformatf("errinfo of record %0d", i), v, '0);
+      read_reg(16'h07C2, v);
+      rst_expect($sformatf("erraddr of record %0d", i), v, '0);
+      read_reg(16'h07C3, v);
+      rst_expect($sformatf("errsynd of record %0d", i), v, '0);
+    end
+    write_reg(CsrErrsel, 64'd0);
+    $display("DBG reset_regs: %0d registers and CSRs read", 31 + 33 + RstZeroN + 1 + RstAnyN + 24);
+    resume();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
   initial begin
@@ -580,6 +736,7 @@ module elm_dmi_bfm #(
         "wdog": seq_wdog(at, gap);
         "ecc": seq_ecc(at);
         "memory": seq_memory(at);
+        "reset_regs": seq_reset_regs();
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase
       $display("DBG end %s at cycle %0d", seq, cycle);

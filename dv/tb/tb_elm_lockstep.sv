@@ -490,19 +490,35 @@ module tb_elm_lockstep #(
     $finish;
   endtask
 
+  // names of the groups of a record mask (elm_ls_grp_e), space-separated
+  function automatic string grp_names(input logic [LsNumGroups-1:0] m);
+    string n = "";
+    elm_ls_grp_e e;
+    for (int g = 0; g < int'(LsNumGroups); g++) begin
+      e = elm_ls_grp_e'(g);
+      if (m[g]) n = {n, (n == "") ? "" : " ", e.name()};
+    end
+    return (n == "") ? "none" : n;
+  endfunction
+
   function automatic string status_str(input elm_ls_status_t s);
-    return $sformatf(
-        "err %0b lock %0b selftest %0b mode_chg %0b first 0x%03h seen 0x%03h corr %0b%0b%0b",
-        s.err,
-        s.lock,
-        s.selftest,
-        s.mode_chg,
-        s.first,
-        s.seen,
-        s.corr_both,
-        s.corr_b,
-        s.corr_a
-    );
+    return {
+      $sformatf(
+          "err %0b lock %0b selftest %0b mode_chg %0b first 0x%03h seen 0x%03h corr %0b%0b%0b",
+          s.err,
+          s.lock,
+          s.selftest,
+          s.mode_chg,
+          s.first,
+          s.seen,
+          s.corr_both,
+          s.corr_b,
+          s.corr_a
+      ),
+      " (first: ",
+      grp_names(s.first),
+      ")"
+    };
   endfunction
 
   // flip bits of the checker's copy of the register written by its next retired integer write
@@ -695,7 +711,18 @@ module tb_elm_lockstep #(
           else done_b = 1'b1;
         end
         if (axi_error[p]) fail("AXI protocol error (see ERROR lines above)");
-        if (p == 0 && dmi_error) fail("debug transport model error (see ERROR lines above)");
+        if (p == 0 && dmi_error) begin
+          // a debugger read that differs between the copies: the design's lockstep error
+          // follows within the bound; the failure names both
+          repeat (int'(BoundCore)) @(posedge clk);
+          if (ls_status.err) begin
+            fail({
+                 "debug transport model error (see ERROR lines above); lockstep error: ",
+                 status_str(ls_status)
+                 });
+          end
+          fail("debug transport model error (see ERROR lines above)");
+        end
         if (snoop_error[p]) fail("snoop protocol error (see ERROR lines above)");
         if (safety_error[p]) fail("safety handshake error (see ERROR lines above)");
         if (safety_fault[p] && !allow_faults && !expect_fatal) begin

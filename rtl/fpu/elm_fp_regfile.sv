@@ -4,13 +4,14 @@
 // values are stored NaN-boxed as the FPU and the load pipes deliver them.
 // Read ports forward a write of the same cycle (register read in I1 sees the result buses of
 // I1). Each read of the array is checked by elm_secded_72_64_dec; the flags go out for the
-// error report, the data is used as read (no correction in the read path). A register not
-// written since reset holds no code word and is not checked (written_q). Scrub: the
-// corrected word of the lowest read port with a single-bit error among rd_scrub_i (reads of
-// live uops, whose error may be reported) is held for one cycle (scrub_sel_o names its port)
-// and written back at the end of that cycle when scrub_go_i says the error report of the
-// cycle is that read's, unless a write port writes the register then (the newer value wins).
-// An error that is not reported is not corrected: it is found again by a later read.
+// error report, the data is used as read (no correction in the read path). The storage has
+// no reset: a register not written since reset (written_q) reads zero and is not checked (one
+// AND level after the read select). Scrub: the corrected word of the lowest read port with a
+// single-bit error among rd_scrub_i (reads of live uops, whose error may be reported) is held
+// for one cycle (scrub_sel_o names its port) and written back at the end of that cycle when
+// scrub_go_i says the error report of the cycle is that read's, unless a write port writes
+// the register then (the newer value wins). An error that is not reported is not corrected:
+// it is found again by a later read.
 // Injection: an armed inj_i flips one or two bits of the code word of the next write (to
 // inj_i.idx, or any register with any_idx) on the lowest matching port; inj_done_o pulses.
 // Latency: write at the end of the cycle; reads combinational. Handshake: none.
@@ -148,7 +149,7 @@ module elm_fp_regfile
       .code_o(scrub_code)
   );
 
-  // Registers written since reset (the storage itself has no reset)
+  // Registers written since reset (the storage itself has no reset; reads are masked)
   logic [NumRegs-1:0] written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,7 +221,8 @@ module elm_fp_regfile
         .double_err_o(rd_double_o[r])
     );
 
-    assign rdata_o[r] = fwd ? fwd_data : code[63:0];
+    // A register not written since reset reads zero (its flops have no reset value).
+    assign rdata_o[r] = fwd ? fwd_data : (code[63:0] & {64{written}});
     assign rd_checked_o[r] = !fwd && written;
   end
 

@@ -7,6 +7,8 @@
 // in the cycle of a software clear starts its record anew (no event is lost to a clear). A push
 // into a full queue sets the
 // queue-overflow bit; neither case drops an event without a trace.
+// The payload of a record has no reset (datapath, written with an enable); the read view
+// of an empty record is zero.
 // Latency: an event reaches its queue's output one cycle after its port reports it and the
 // table one cycle after the grant; a record read (rd_sel_i) is combinational.
 // Handshake: the ports are one-cycle valid pulses (no back-pressure); clearing is a pulse.
@@ -236,8 +238,9 @@ module elm_safety_records
   // ---------------------------------------------------------------------------------------
   // Read view
   // ---------------------------------------------------------------------------------------
+  // The payload has no reset: an empty record (not valid) reads zero.
   always_comb begin
-    rd_rec_o       = rec_q[rd_sel_i];
+    rd_rec_o       = rec_valid_q[rd_sel_i] ? rec_q[rd_sel_i] : '0;
     rd_rec_o.valid = rec_valid_q[rd_sel_i];
     rd_count_o     = rec_cnt_q[rd_sel_i];
   end
