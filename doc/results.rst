@@ -23,42 +23,49 @@ issue until it is met). Run on their own with::
 =========================================  =================  =================================  ==========================
 Measure                                    Requirement        Read from                          Target line
 =========================================  =================  =================================  ==========================
-IPC, L1-resident sort-and-hash kernel      >= 1.6             ``PERF perf_sort_hash``: ``IPC``   ``app.target_ipc``
+IPC, L1-resident sort-and-hash kernel      >= 1.6             ``PERF perf_sort_hash``:           ``app.target_ipc``
+                                                              ``minstret`` / ``mcycle``
 DAXPY, double, L1-resident, unrolled 4     <= 2.0 cycles per  ``PERF perf_daxpy``: ``mcycle``    ``app.target_daxpy``
                                            element            / 1,024 elements
-Load-to-use                                3 cycles           ``PERF perf_load_use``: whole      ``app.target_load_use``
-                                                              cycles of ``mcycle`` / 2,048
-                                                              dependent loads
+Load-to-use                                3 cycles           ``PERF perf_load_use``:            ``app.target_load_use``
+                                                              ``mcycle`` / 1,024 dependent
+                                                              loads (two chases' difference)
 Branch resolution to correct-path rename   <= 8 cycles        ``PERF branch_to_rename`` and      ``app.target_branch``
 (I-cache hits)                                                ``..._resume_hit`` of
                                                               ``perf_mispredict``: ``max``
 Streaming loads, 30-cycle memory           >= 12 B/cycle      ``PERF perf_stream``: 65,536       ``app.target_stream``
                                                               bytes / ``mcycle``
 Uncorrected fault output after detection   <= 16 core cycles  ``SAFETY uncorrected``:            ``app.target_unc_latency``,
-                                                              ``latency worst``                  ``app.target_unc_latency_rf``
+                                                              ``latency worst`` of at least one  ``app.target_unc_latency_rf``
+                                                              measured event (``of``)
 =========================================  =================  =================================  ==========================
 
-Run on commit af31d7b (``python3 dv/suite/run_suite.py --select '^app\.target_' --jobs 3
---build-threads 2 --build-jobs 1``, with the Application model built by the run): 5 passed,
-2 failed as known issues. ``TARGET ipc 1.192 >= 1.6 MISSED``, ``TARGET cycles_per_element
-1.809 <= 2 met``, ``TARGET load_to_use 3 <= 3 met`` (6,191 cycles), ``TARGET
-branch_to_rename 6 <= 8 met`` and ``TARGET branch_to_rename_resume_hit 3 <= 8 met``,
-``TARGET bytes_per_cycle 10.143 >= 12 MISSED``, ``TARGET unc_latency 13 <= 16 met``
-(``safety_unc_b2b``) and ``11 <= 16 met`` (``safety_rf``).
+Run on the RTL of this tree with the Application and Management models built from it
+(``python3 dv/suite/run_suite.py --select`` of the seven ``app.target_*`` lines and
+``app.perf_load_use``, ``mgmt.perf_load_use``, ``--no-build``): 7 passed, 2 failed as known
+issues. ``TARGET ipc 1.228 >= 1.6 MISSED``, ``TARGET cycles_per_element 1.809 <= 2 met``,
+``TARGET load_to_use 3 <= 3 met`` (3,072 cycles for 1,024 loads), ``TARGET branch_to_rename
+6 <= 8 met`` and ``TARGET branch_to_rename_resume_hit 3 <= 8 met``, ``TARGET bytes_per_cycle
+10.14 >= 12 MISSED``, ``TARGET unc_latency 13 <= 16 met`` with ``TARGET unc_events 210 >= 1
+met`` (``safety_unc_b2b``) and ``12 <= 16 met`` with ``1 >= 1 met`` (``safety_rf``).
 
 Reading of the figures:
 
 * Load-to-use: the pointer chase of ``perf_load_use`` makes every load wait for the previous
-  one, so 2,048 loads of latency L take at least 2,048 L cycles; the kernel's cycles include
-  its start and end (6,191 cycles, 3.02 per load). Whole cycles per load at most 3 means L is
-  at most 3 cycles.
+  one. The program runs the same loop twice, 2,048 and 1,024 loads, and reports the
+  difference, so the start and end of a loop (counter reads, the pipeline filling before the
+  first load and draining after the last) cancel: 1,024 loads of latency L take 1,024 L
+  cycles, and ``mcycle`` / 1,024 is L itself (3,072 cycles, 3.00).
+* IPC: read from the integer counts, not from the rounded ``IPC`` field of the line.
 * Branch resolution: ``PERF branch_to_rename`` counts the redirects refetched through the
   I-cache, ``PERF branch_to_rename_resume_hit`` those served by the resume buffer; the probe
   does not tell I-cache hits from misses, and ``perf_mispredict``'s loop runs from the
   I-cache after its first pass, so its maximum bounds the hits (a miss could only raise it).
   On misses the figure exceeds 8 cycles (chapter Known issues).
 * Uncorrected output: the safety probe prints per run the worst latency of every uncorrected
-  event; the probe itself fails a run above 16 cycles (``+safety_max_unc_latency``).
+  event and their number (``of``; a run with none would print a worst of 0, so the target
+  lines also require one); the probe itself fails a run above 16 cycles
+  (``+safety_max_unc_latency``).
   ``app.target_unc_latency`` reads it from ``safety_unc_b2b`` (events back to back),
   ``app.target_unc_latency_rf`` from ``safety_rf`` (register-file double-bit errors).
 
@@ -71,14 +78,15 @@ met``, ``TARGET bytes_per_cycle 10.14 >= 12 MISSED``, ``TARGET unc_latency 12 <=
 the 8-core machine with nothing else running (the suite 1,288 s of it, against the ten
 minutes aimed at).
 
-Figures (``make test`` before the merged work; the table's IPC is 1.228 in the merged tree):
+Figures (``make test`` before the merged work, load-to-use from the run above; the table's IPC
+is 1.228 in the merged tree):
 
 ==========================================  ===============================================================  ==================================
 Measure                                     Measured                                                         Suite line
 ==========================================  ===============================================================  ==================================
 IPC, sort-and-hash kernel                   1.192 (57,905 cycles, 69,010 instructions): missed               ``app.perf_sort_hash``
 DAXPY                                       1.81 cycles per element (1,852 cycles, 1,024 elements)           ``app.perf_daxpy``
-Load-to-use                                 3.02 cycles per dependent load (6,191 cycles, 2,048 loads)       ``app.perf_load_use``
+Load-to-use                                 3.00 cycles per dependent load (3,072 cycles, 1,024 loads)       ``app.perf_load_use``
 Branch resolution to correct-path rename    refetch 4 to 6, mean 4.01 (1,058 mispredicts); resume-buffer     ``app.perf_mispredict``,
                                             hit 3 (958); ``perf_sort_hash``: refetch 4 to 7, mean 4.30       ``app.perf_sort_hash``
                                             (1,161), hit 3 (996)
@@ -91,8 +99,8 @@ Uncorrected output after detection          5 to 13 cycles on every uncorrected 
 ==========================================  ===============================================================  ==================================
 
 Management configuration, same tests (no targets): IPC 0.902 on the sort-and-hash kernel
-(76,491 cycles), DAXPY 4.84 cycles per element (4,956 cycles), load-to-use 3.01 cycles
-(6,174), streaming 1.25 B/cycle (52,326 cycles) (``mgmt.perf_*`` lines).
+(76,491 cycles), DAXPY 4.84 cycles per element (4,956 cycles), load-to-use 3.00 cycles
+(3,072 for 1,024 loads), streaming 1.25 B/cycle (52,326 cycles) (``mgmt.perf_*`` lines).
 
 Other figures
 -------------

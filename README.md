@@ -163,13 +163,13 @@ Application configuration, from `make test` (the suite prints each test's `PERF`
 |---|---|---|---|
 | IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.228: missed | `make test`: `app.perf_sort_hash`, `app.target_ipc` |
 | DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.81 | `make test`: `app.perf_daxpy`, `app.target_daxpy` |
-| Load-to-use | 3 cycles | 3 (3.02 cycles per dependent load with the loop's start and end) | `make test`: `app.perf_load_use`, `app.target_load_use` |
+| Load-to-use | 3 cycles | 3.00 (3,072 cycles for 1,024 dependent loads, the loop's start and end cancelled) | `make test`: `app.perf_load_use`, `app.target_load_use` |
 | Branch resolution to correct-path rename, I-cache hits | <= 8 cycles | 4 to 6 refetched, 3 from the resume buffer | `make test`: `app.perf_mispredict`, `app.target_branch` |
 | Streaming loads, 30-cycle memory | >= 12 B/cycle | 10.14: missed | `make test`: `app.perf_stream_mem30`, `app.target_stream` |
 | Uncorrected fault output after detection | <= 16 core cycles | 5 to 13 | `make test`: `safety.*.unc_b2b`, `safety.*.rf_ecc`, `app.target_unc_latency` |
 
 Management configuration (no targets): IPC 0.902, DAXPY 4.84 cycles per element,
-load-to-use 3.01 cycles, streaming 1.25 B/cycle (`make test`: the `mgmt.perf_*` lines).
+load-to-use 3.00 cycles, streaming 1.25 B/cycle (`make test`: the `mgmt.perf_*` lines).
 Timing: `make -f syn/syn.mk synth-core-units CFG=<cfg>` (release checks above; chapter
 Physical design and timing).
 
