@@ -74,41 +74,70 @@ ignored, no hold check        ``elm_sync`` first stage or is the data of an
                               has no bus-skew constraint, so the per-bit bound stands for it.
                               Clock groups are not used: they would cut these paths entirely.
 Synchronizer first stages:    every synchronizer of the design is an ``elm_sync`` chain
-``sync_q[0]`` to ``[1]``      (``elm_sync_pulse``, ``elm_sync_handshake`` and the crossings of
-``set_max_delay`` 500 ps      ``elm_safety`` use it): the first stage may go metastable, and the
-                              bound keeps the two flops together so that the second stage gets
-                              the rest of the destination period (at least 2000 ps of a core
-                              period, 9500 ps of a reference period) as resolution time. The
-                              SDC prints how many first stages it found, so a run shows whether
-                              the constraint applied (none in a unit without synchronizers)
-Core-domain inputs and        a fifth of the period (500 ps) on each side: the AXI, snoop,
-outputs: 500 ps               ``time_i`` and DMI (``dmi_req_i``, ``dmi_rsp_o``, on ``clk_i``,
-                              debug chapter) ports of the core face an interconnect or debug
-                              transport that registers them (clock-to-output and wire on the far
-                              side); on a unit top the same 500 ps stands for the neighbour's
-                              logic, so a unit's input-to-output path has 1500 ps and the
-                              stitched run checks the real neighbour
-Reference-domain ports:       a fifth of the reference period: the fault outputs and their
-2000 ps                       acknowledges and the safe-state request and grant are handshakes
-                              of the SoC's safety controller on that clock
-``rst_ni``: false path        synchronized inside (``elm_rst_sync``), not buffered before
-                              placement; recovery and removal are not checked
+``sync_q[0]`` to ``[1]``,     (``elm_sync_pulse``, ``elm_sync_handshake`` and the crossings of
+reset synchronizers           ``elm_safety`` use it) or, for a reset, an ``elm_rst_sync``
+``chain_q`` to ``rst_q``:     chain: the first stage may go metastable, and the bound keeps
+``set_max_delay`` 500 ps      the flops together so that the next stage gets the rest of the
+                              destination period (at least 2000 ps of a core period, 9500 ps
+                              of a reference period) as resolution time. The SDC prints how
+                              many first stages and reset synchronizers it found, so a run
+                              shows whether the constraint applied (none in a unit without
+                              synchronizers)
+Core-domain inputs and        at most a fifth of the period (500 ps) on each side: the AXI,
+outputs: ``-max`` 500 ps      snoop, ``time_i`` and DMI (``dmi_req_i``, ``dmi_rsp_o``, on
+                              ``clk_i``, debug chapter) ports and the fault-class counts
+                              ``fault_cls_o`` (integration chapter: ``clk_i``, registered Gray
+                              counts) of the core face an interconnect or debug transport that
+                              registers them (clock-to-output and wire on the far side); on a
+                              unit top the same 500 ps stands for the neighbour's logic, so a
+                              unit's input-to-output path has 1500 ps and the stitched run
+                              checks the real neighbour
+Every input: ``-min`` 27 ps   the hold side of an input: a neighbour's flip-flop straight on the
+                              port, no logic. 27 ps is the fastest clock-to-output of the
+                              library's flip-flops at the fast corner (DFFHQNx1, no load, ideal
+                              clock edge; 31 ps for DFFASRHQNx1, 59 ps for DFFHQNx1 at the slow
+                              corner, where the same 27 ps is on the safe side). Near zero, so
+                              that a port straight into a flip-flop, a macro pin or a reset pin
+                              is checked for hold or removal
+Every output: ``-min``        the hold side of an output: a neighbour's flip-flop straight
+-10 ps                        behind the port needs the data held for its hold time after the
+                              edge (DFFHQNx1 at the fast corner, 9.2 ps with ideal edges), so a
+                              path to the port must take at least 10 ps
+Reference-domain ports:       a fifth of the reference period at most: the fault outputs
+``-max`` 2000 ps              ``fault_corrected_o``, ``fault_uncorrected_o`` and
+                              ``fault_fatal_o``, named exactly, and their acknowledges, the
+                              safe-state request and grant are handshakes of the SoC's safety
+                              controller on that clock; on ``elm_safety`` also its
+                              reference-domain reset ``rst_ref_ni``, released by a flop of
+                              the core's reference reset synchronizer
+``rst_ni`` of a core top:     the pad reset: asserted without a clock, released into the reset
+false path                    synchronizers (``elm_rst_sync``); the SDC finds those (a top
+                              that holds one takes ``rst_ni`` from the pad). Their outputs are
+                              timed: recovery and removal from ``rst_q`` to every reset pin
 ``irq_*_i``: false path       asynchronous levels, synchronized by ``elm_sync``
 ``hart_id_i``,                straps: held by the SoC for as long as the core is out of reset
 ``boot_addr_i``: false path   (the front end fetches from ``boot_addr_i`` only until its first
                               request after reset is taken), so no edge samples a change
-Unit tops: ``rst_ni`` false   a top without ``clk_ref_i`` has no reference-domain ports; the
-path, every other port        interrupt levels (``elm_commit``'s ``irq_i``, the output of the
-500 ps                        core's synchronizers) and the straps (``hart_id_i``,
-                              ``boot_addr_i`` of ``elm_frontend``) that reach a unit get the
-                              500 ps budget of a neighbour's port instead of a false path
+Unit tops: every port but     a top without a reset synchronizer takes ``rst_ni`` from the
+the clocks, ``rst_ni``        core's: released by ``rst_q`` on ``clk_i``, a port of that clock
+included: 500 ps / 27 ps,     with the 500 ps and 27 ps of any input, checked by recovery and
+-10 ps outputs                removal at the unit's reset pins. A top without ``clk_ref_i``
+                              has no reference-domain ports; the interrupt levels
+                              (``elm_commit``'s ``irq_i``, the output of the core's
+                              synchronizers) and the straps (``hart_id_i``, ``boot_addr_i`` of
+                              ``elm_frontend``) that reach a unit get the budgets of a
+                              neighbour's port instead of a false path
 ============================  ===================================================================
 
 The table was compared line by line with ``syn/elm_core.sdc`` of this release: both clocks and
 their periods, the two ``set_max_delay -ignore_clock_latency`` crossings with the hold check
-dropped both ways, the io delays of both domains (a fifth of each period), the 500 ps bound
-between synchronizer stages, and the false paths (``rst_ni``; on a top with ``clk_ref_i`` also
-``irq_*_i``, ``hart_id_i`` and ``boot_addr_i``). There is no other constraint in the file.
+dropped both ways, the io delays of both domains (``-max`` a fifth of each period, ``-min``
+27 ps on inputs and -10 ps on outputs), the 500 ps bound between synchronizer stages (data
+and reset synchronizers), and the false paths (the pad ``rst_ni`` of a top with reset
+synchronizers; on a top with ``clk_ref_i`` also ``irq_*_i``, ``hart_id_i`` and
+``boot_addr_i``). There is no other constraint in the file. ``syn/elm_lockstep.sdc`` reads it
+and moves the fault levels, acknowledges, safe-state requests and grants of both port sets
+of a split-lock top to the reference clock with the same budgets.
 
 Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
 TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
@@ -132,12 +161,18 @@ From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
 ``make -f syn/syn.mk synth TOP=elm_lsu CFG=mgmt``
    Flow synthesis of one top, then timing at the slow corner, twice: on the netlist as
    synthesized (OpenSTA, reports ``sta_wc_*``) and after OpenROAD ``repair_design``, which
-   sizes and buffers nets that synthesis leaves with multi-ns slews (reports
-   ``sta_wc_rep_*``). Both use ideal clocks and no wire load, so they measure logic depth
-   only. Recovery and removal checks are off: the reset is not buffered before placement,
-   so only data pins are timed. ``sta_wc_rep_levels.rpt`` gives cells, area, WNS, TNS, WNS
-   per path group (reg2reg, in2reg, reg2out, in2out) and the five worst paths with start,
-   end and logic levels (cells between start and end, buffers included).
+   sizes and buffers nets that synthesis leaves with multi-ns slews, the reset nets among
+   them (reports ``sta_wc_rep_*``). Both use ideal clocks and no wire load, so they measure
+   logic depth only. Setup and recovery (the release of the resets at the reset pins) are
+   timed at the slow corner, hold and removal at the slow and the fast corner; the summary
+   gives them apart, with the hold of the paths from the inputs and to the outputs (the
+   ``-min`` delays). As synthesized, the reset is one unbuffered net, so recovery there is
+   that net's slew; the figure after ``repair_design`` is the design's.
+   ``sta_wc_rep_levels.rpt`` gives cells, area, WNS (setup and recovery), TNS, WNS per path
+   group (reg2reg, in2reg, reg2out, in2out), the per-corner recovery, removal, hold and port
+   hold figures and the five worst paths with start, end and logic levels (cells between
+   start and end, buffers included); ``sta_wc_rep_hold_paths.rpt`` the worst hold, port
+   hold, recovery and removal paths.
 ``make -f syn/syn.mk synth-units CFG=mgmt SYN_JOBS=4``
    ``synth`` for every unit, ``SYN_JOBS`` at once; table in ``build/syn/units_<cfg>.rpt``.
 ``make -f syn/syn.mk synth-core-units CFG=app``
@@ -554,8 +589,9 @@ stitch-core CFG=app`` (``synth-core-units`` runs ``synth-units`` first):
    the unit netlist, by name, direction and width; a difference fails the target.
 4. Timing at the slow and the fast corner (setup at both, hold at both; see Fast corner of
    the stitched timing) with the core SDC (``clk_i`` at 2500 ps, ``clk_ref_i`` at
-   10 ns, 500 ps outside the core's own ports), ideal clocks, no wire load, data pins only
-   (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
+   10 ns, 500 ps at most and 27 ps (inputs) or -10 ps (outputs) at least outside the core's
+   own ports), ideal clocks, no wire load, recovery and removal from the reset synchronizers
+   to every reset pin as well as the data pins (``syn/sta_synth.tcl``'s settings), twice: OpenSTA on the netlists as synthesized, the
    unit instances kept as hierarchy (reports ``stitch_*``), and OpenROAD after
    ``repair_design`` on the design linked flat (``stitch_rep_*``; ``STITCH_REPAIR=0`` leaves
    it out). A unit instance that links to no cell fails the run.
@@ -1239,11 +1275,14 @@ the fast corner BC (the flow's ``BC_LIB_FILES``), both read as corners of one ti
 have one Liberty view, which serves both corners. Each summary (``stitch_summary.rpt``,
 ``stitch_rep_summary.rpt``) keeps its slow-corner setup lines (``wns_ps``, ``tns_ps``,
 ``failing_endpoints``) and adds WNS, TNS and failing end points of setup and hold at each
-corner (``wc_setup_*``, ``wc_hold_*``, ``bc_setup_*``, ``bc_hold_*``); ``stitch.rpt`` and
-``stitch_rep.rpt`` open with the four lines and the 20 worst hold paths of each corner with
-the regions they pass (in full in ``stitch_hold_paths.rpt``); the worst paths, the pairs of
-units and the paths inside each unit stay setup at WC. The target fails when a corner's
-figures are missing from the timing log.
+corner (``wc_setup_*``, ``wc_hold_*``, ``bc_setup_*``, ``bc_hold_*``; every max and every min
+check, the reset pins included), then WNS and failing end points of recovery and removal at
+the reset pins alone (``wc_recovery_*``, ``wc_removal_*``, ``bc_recovery_*``,
+``bc_removal_*``); ``stitch.rpt`` and ``stitch_rep.rpt`` open with those lines and the 20
+worst hold paths of each corner with the regions they pass (in full, with the worst recovery
+and removal paths, in ``stitch_hold_paths.rpt``); the worst paths, the pairs of units and
+the paths inside each unit stay setup at WC. The target fails when a corner's figures are
+missing from the timing log.
 
 What the hold figures are: hold with ideal clocks before clock-tree synthesis, no wire load
 and no placement. Every flop's clock arrives at the same instant, so a hold check compares
@@ -1610,13 +1649,15 @@ is laid out block by block:
   from another checkout has the same hash; checked on ``elm_biu`` of two checkouts of the
   same commit, both ``d25bd2dc00e3``) and, when the flow finished a layout of that netlist,
   its figures: every net routed (OpenROAD ``design_is_routed`` on the final database), the
-  router's DRC count (``5_route_drc.rpt``), setup and hold worst slack at WC and BC (the
-  final database re-timed per corner with its SDC, propagated clocks and extracted
-  parasitics), utilization
-  and total power (``6_report.json``). The result is recorded in the results table
+  router's DRC count (``5_route_drc.rpt``), the worst slack of setup and hold (data pins)
+  and of recovery and removal (reset pins) at WC and BC (the final database re-timed per
+  corner with its SDC, propagated clocks and extracted parasitics), utilization and total
+  power (``6_report.json``). A missing, repeated or unparsed line of the timing run fails
+  the reader; recovery and removal may read ``none`` only for a block without reset pins.
+  ``pnr_report.py --timing FILE`` reads a saved output of that timing run the same way. The result is recorded in the results table
   ``syn/pnr_results.txt`` (block, netlist hash, commit, date, figures). A block keeps its
   recorded result while its netlist hash is unchanged; the reader fails for every block
-  without a clean result (routed, DRC 0, the four slacks >= 0) of its current netlist.
+  without a clean result (routed, DRC 0, the eight slacks >= 0) of its current netlist.
 * ``make pnr`` (``make -f syn/syn.mk pnr``): ``synth-units``, then ``pnr-blocks``, then
   ``pnr-layouts`` (every block without a clean recorded result of its current netlist,
   smallest first, one after the other; ``PNR_WRAP`` is put before each layout command, for

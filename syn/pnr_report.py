@@ -5,16 +5,21 @@ pnr_report.py --record RESULTS [--commit C] BUILD BLOCK...
     For each block: the hash of its synthesized netlist (BUILD/<block>/mgmt/results/...
     1_2_yosys.v) and, when the flow finished a layout of that netlist (6_final.odb not older
     than the netlist), its figures: every net routed (OpenROAD design_is_routed on the final
-    database), router DRC count (violations listed in 5_route_drc.rpt), setup and hold worst
-    slack at the slow (WC) and fast (BC) corner (the final database re-timed per corner with
-    its SDC, propagated clocks and its extracted parasitics), utilization and total power (6_report.json of the
-    finish stage). The layout is clean when every net is routed, the DRC count is 0 and the
-    four slacks are >= 0. Each finished layout is recorded in the results table RESULTS (one
-    line per block and netlist hash, replaced when read again). A block without a finished
-    layout of its current netlist keeps the recorded result of that hash. Exit status 1 when a
-    block has no clean result of its current netlist.
+    database), router DRC count (violations listed in 5_route_drc.rpt), worst slack of setup
+    and hold (data pins) and of recovery and removal (reset pins: the release of the
+    asynchronous resets) at the slow (WC) and fast (BC) corner (the final database re-timed
+    per corner with its SDC, propagated clocks and its extracted parasitics), utilization and
+    total power (6_report.json of the finish stage). The layout is clean when every net is
+    routed, the DRC count is 0 and the eight slacks are >= 0 (recovery and removal are
+    "none" only for a block without reset pins). Each finished layout is recorded in the
+    results table RESULTS (one line per block and netlist hash, replaced when read again). A
+    block without a finished layout of its current netlist keeps the recorded result of that
+    hash. Exit status 1 when a block has no clean result of its current netlist.
 pnr_report.py --clean RESULTS BUILD BLOCK
     Exit status 0 when RESULTS records a clean layout of the block's current netlist.
+pnr_report.py --timing FILE
+    Reads FILE as the output of the reader's timing script (the ELM_ lines OpenROAD prints)
+    and prints its figures; fails as --record does for a missing or unparsed line.
 
 Netlist hash: SHA-256 (first 12 hex digits) of the netlist with its attributes and comments
 removed (they hold source paths of the checkout it was synthesized in), so that the same
@@ -39,23 +44,78 @@ foreach f {{{bc}}} {{ read_liberty -corner BC $f }}
 read_db {odb}
 read_sdc {sdc}
 set_propagated_clock [all_clocks]
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 read_spef {spef}
 puts "ELM_ROUTED [design_is_routed]"
+set reset_pins [all_registers -async_pins]
+puts "ELM_RESET_PINS [llength $reset_pins]"
 foreach c {{WC BC}} {{
   puts "ELM_SLACK $c setup [format %.1f [sta::worst_slack -max -corner $c]]"
   puts "ELM_SLACK $c hold [format %.1f [sta::worst_slack -min -corner $c]]"
+  foreach {{check mm}} {{recovery max removal min}} {{
+    set w ""
+    if {{[llength $reset_pins] > 0}} {{
+      foreach pe [find_timing_paths -path_delay $mm -scenes $c -to $reset_pins \\
+          -group_path_count 1 -endpoint_path_count 1] {{
+        set v [sta::time_sta_ui [$pe slack]]
+        if {{$w eq "" || $v < $w}} {{ set w $v }}
+      }}
+    }}
+    if {{$w ne ""}} {{ set w [format %.1f $w] }} else {{ set w none }}
+    puts "ELM_SLACK $c $check $w"
+  }}
 }}
 """
 
+# Checks read per corner: setup and hold of the data pins, recovery and removal of the reset
+# pins (the release of the asynchronous resets; "none" only for a block without reset pins).
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+
+def parse_timing(text):
+    """({(corner, check): slack in ps or None}, routed, reset pins) of the timing script's
+    output; fails for a missing or unparsed line, never reads one as a zero or a pass."""
+    out, routed, pins = {}, None, None
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("ELM_"):
+            m = re.match(r"^ELM_SLACK (WC|BC) (\w+) (-?\d+(?:\.\d+)?|none)$", line)
+            if m and m.group(2) in CHECKS and (m.group(1), m.group(2)) not in out:
+                value = m.group(3)
+                out[(m.group(1), m.group(2))] = None if value == "none" else float(value)
+                continue
+            m = re.match(r"^ELM_ROUTED ([01])$", line)
+            if m and routed is None:
+                routed = int(m.group(1))
+                continue
+            m = re.match(r"^ELM_RESET_PINS (\d+)$", line)
+            if m and pins is None:
+                pins = int(m.group(1))
+                continue
+            fail(f"unparsed timing line: {line}")
+    missing = [f"{c} {k}" for c in ("WC", "BC") for k in CHECKS if (c, k) not in out]
+    if routed is None:
+        missing.append("routed")
+    if pins is None:
+        missing.append("reset pins")
+    if missing:
+        fail(f"timing report without {', '.join(missing)}")
+    for (corner, check), value in out.items():
+        if value is None and (check in ("setup", "hold") or pins > 0):
+            fail(f"no {corner} {check} slack ({pins} reset pins)")
+    return out, routed, pins
+
+
 COLUMNS = ("block", "netlist", "commit", "date", "wc_setup", "wc_hold", "bc_setup", "bc_hold",
-           "drc", "routed", "util", "power_mw", "result")
+           "wc_recovery", "wc_removal", "bc_recovery", "bc_removal", "drc", "routed", "util",
+           "power_mw", "result")
 HEADER = """# Layout results of the Management blocks (syn/syn.mk pnr-report, syn/pnr_report.py):
 # one line per block and netlist hash, written by the reader from the block's finished layout.
 # netlist: hash of the synthesized netlist without attributes; commit: the tree laid out;
-# date: UTC end of the layout; slacks in ps (WC slow, BC fast corner, after routing); drc:
-# router violations; routed: every net routed (1); util: %; power: total, mW; result: clean
-# when routed, DRC 0 and every slack >= 0.
+# date: UTC end of the layout; slacks in ps (WC slow, BC fast corner, after routing): setup
+# and hold of the data pins, recovery and removal of the reset pins (none: no reset pin);
+# drc: router violations; routed: every net routed (1); util: %; power: total, mW; result:
+# clean when routed, DRC 0 and every slack >= 0.
 """
 
 
@@ -85,7 +145,7 @@ def netlist_hash(results):
 
 
 def corner_slacks(results):
-    """({(corner, check): slack in ps}, routed) of the final database, re-timed per corner."""
+    """parse_timing of the final database, re-timed per corner."""
     odb = os.path.join(results, "6_final.odb")
     sdc = os.path.join(results, "6_final.sdc")
     spef = os.path.join(results, "6_final.spef")
@@ -106,17 +166,9 @@ def corner_slacks(results):
                              check=False)
     finally:
         os.unlink(script)
-    out, routed = {}, None
-    for line in run.stdout.splitlines():
-        m = re.match(r"^ELM_SLACK (WC|BC) (setup|hold) (-?[\d.]+)$", line.strip())
-        if m:
-            out[(m.group(1), m.group(2))] = float(m.group(3))
-        m = re.match(r"^ELM_ROUTED ([01])$", line.strip())
-        if m:
-            routed = int(m.group(1))
-    if run.returncode != 0 or len(out) != 4 or routed is None:
+    if run.returncode != 0:
         fail(f"timing of {odb} did not finish:\n{run.stdout[-2000:]}{run.stderr[-2000:]}")
-    return out, routed
+    return parse_timing(run.stdout)
 
 
 def drc_count(reports):
@@ -175,18 +227,20 @@ def read_layout(build, block, commit):
     netlist = os.path.join(results, "1_2_yosys.v")
     if not os.path.exists(odb) or os.path.getmtime(odb) < os.path.getmtime(netlist):
         return None
-    slack, routed = corner_slacks(results)
+    slack, routed, _ = corner_slacks(results)
     drc = drc_count(reports)
     util = 100.0 * metric(logs, "finish__design__instance__utilization")
     power = 1000.0 * metric(logs, "finish__power__total")
-    clean = routed == 1 and drc == 0 and min(slack.values()) >= 0.0
+    figures = [v for v in slack.values() if v is not None]
+    clean = routed == 1 and drc == 0 and min(figures) >= 0.0
     date = datetime.datetime.fromtimestamp(os.path.getmtime(odb), datetime.timezone.utc)
-    return {"block": block, "netlist": netlist_hash(results), "commit": commit or "unknown",
-            "date": date.strftime("%Y-%m-%dT%H:%MZ"),
-            "wc_setup": f"{slack[('WC', 'setup')]:.1f}", "wc_hold": f"{slack[('WC', 'hold')]:.1f}",
-            "bc_setup": f"{slack[('BC', 'setup')]:.1f}", "bc_hold": f"{slack[('BC', 'hold')]:.1f}",
-            "drc": str(drc), "routed": str(routed), "util": f"{util:.1f}",
-            "power_mw": f"{power:.3f}", "result": "clean" if clean else "failed"}
+    row = {"block": block, "netlist": netlist_hash(results), "commit": commit or "unknown",
+           "date": date.strftime("%Y-%m-%dT%H:%MZ"), "drc": str(drc), "routed": str(routed),
+           "util": f"{util:.1f}", "power_mw": f"{power:.3f}",
+           "result": "clean" if clean else "failed"}
+    for (corner, check), value in slack.items():
+        row[f"{corner.lower()}_{check}"] = "none" if value is None else f"{value:.1f}"
+    return row
 
 
 def main(argv):
@@ -195,9 +249,18 @@ def main(argv):
         path, build, block = args[1:]
         row = read_results(path).get((block, netlist_hash(dirs(build, block)[0])))
         sys.exit(0 if row and row["result"] == "clean" else 1)
+    if len(args) == 2 and args[0] == "--timing":
+        with open(args[1], encoding="utf-8") as fh:
+            slack, routed, pins = parse_timing(fh.read())
+        print(f"routed {routed} reset_pins {pins}")
+        for corner in ("WC", "BC"):
+            for check in CHECKS:
+                value = slack[(corner, check)]
+                print(f"{corner} {check} {'none' if value is None else f'{value:.1f}'}")
+        sys.exit(0)
     if len(args) < 3 or args[0] != "--record":
         fail("usage: pnr_report.py --record RESULTS [--commit C] BUILD BLOCK... | "
-             "--clean RESULTS BUILD BLOCK")
+             "--clean RESULTS BUILD BLOCK | --timing FILE")
     path, args = args[1], args[2:]
     commit = ""
     if args and args[0] == "--commit":
@@ -207,9 +270,10 @@ def main(argv):
     build, blocks = args[0], args[1:]
     rows = read_results(path)
     missing = []
-    fmt = "{:<34} {:<12} {:>8} {:>7} {:>8} {:>7} {:>5} {:>6} {:>5} {:>8}  {}"
-    print(fmt.format("block", "netlist", "WC setup", "WC hold", "BC setup", "BC hold", "DRC",
-                     "routed", "util", "power mW", "result"))
+    fmt = "{:<34} {:<12} " + "{:>8} " * 8 + "{:>5} {:>6} {:>5} {:>8}  {}"
+    print(fmt.format("block", "netlist", "WC setup", "WC hold", "BC setup", "BC hold", "WC recov",
+                     "WC remov", "BC recov", "BC remov", "DRC", "routed", "util", "power mW",
+                     "result"))
     for block in blocks:
         results, _, logs = dirs(build, block)
         digest = netlist_hash(results)
@@ -222,13 +286,11 @@ def main(argv):
             row = rows.get((block, digest))
             source = "recorded" if row else None
         if row is None:
-            print(fmt.format(block, digest, *["-"] * 8, f"not run ({reached(logs)})"))
+            print(fmt.format(block, digest, *["-"] * 12, f"not run ({reached(logs)})"))
             missing.append(block)
             continue
-        print(fmt.format(block, digest, row["wc_setup"], row["wc_hold"], row["bc_setup"],
-                         row["bc_hold"], row["drc"], row["routed"], row["util"],
-                         row["power_mw"], f"{row['result']} ({source}, {row['commit']}, "
-                         f"{row['date']})"))
+        print(fmt.format(block, digest, *[row[c] for c in COLUMNS[4:16]],
+                         f"{row['result']} ({source}, {row['commit']}, {row['date']})"))
         if row["result"] != "clean":
             missing.append(block)
     if missing:

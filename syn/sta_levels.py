@@ -115,6 +115,9 @@ def paths(path):
 
 
 TAGS = ("sta_wc", "sta_wc_rep")
+# Per-corner figures of the summary: reset release, hold, port hold
+MIN_KEYS = ("recovery_wns_ps", "removal_wns_ps", "hold_wns_ps", "hold_failing_endpoints",
+            "in_hold_wns_ps", "out_hold_wns_ps")
 
 
 def write_levels(top_dir, tag):
@@ -135,6 +138,10 @@ def write_levels(top_dir, tag):
         fh.write(f"failing_endpoints {summ.get('failing_endpoints', '?')}\n")
         for group in GROUPS:
             fh.write(f"wns_{group}_ps {summ.get(f'wns_{group}_ps', '-')}\n")
+        fh.write(f"reset_pins {summ.get('reset_pins', '-')}\n")
+        for corner in ("wc", "bc"):
+            for key in MIN_KEYS:
+                fh.write(f"{corner}_{key} {summ.get(f'{corner}_{key}', '-')}\n")
         for title, plist in (("five worst paths", plist), ("five worst reg2reg paths", r2r)):
             fh.write(f"{title}: slack_ps arrival_ps levels start -> end\n")
             for p in plist:
@@ -142,10 +149,24 @@ def write_levels(top_dir, tag):
                          f"{p['start']} -> {p['end']}\n")
 
 
+def both(summ, key):
+    """The worse of the WC and BC figures of a summary key ("-" when either is missing)."""
+    vals = [summ.get(f"{c}_{key}", "-") for c in ("wc", "bc")]
+    if "none" in vals:
+        return "none"
+    try:
+        return f"{min(float(v) for v in vals):.1f}"
+    except ValueError:
+        return "-"
+
+
 def table(build, cfg, units):
     print("WNS raw: netlist as synthesized; rep: after repair_design; r2r: register to register")
+    print("(WNS: setup and recovery, slow corner); after repair_design: recovery at WC, and")
+    print("removal, hold, input-port and output-port hold, the worse of WC and BC")
     print(f"{'unit':<14} {'cfg':<5} {'cells':>7} {'flops':>6} {'area_um2':>9} {'wns_raw':>8} "
-          f"{'wns_rep':>8} {'tns_rep':>9} {'fail_rep':>8} {'r2r_rep':>8}  "
+          f"{'wns_rep':>8} {'tns_rep':>9} {'fail_rep':>8} {'r2r_rep':>8} {'recov':>7} "
+          f"{'remov':>7} {'hold':>7} {'in_hold':>7} {'outhold':>7}  "
           f"worst path after repair (levels)")
     for u in units:
         d = os.path.join(build, u, cfg)
@@ -160,7 +181,9 @@ def table(build, cfg, units):
         print(f"{u:<14} {cfg:<5} {str(cells if cells is not None else '-'):>7} "
               f"{str(nff if nff is not None else '-'):>6} {area_s:>9} {raw.get('wns_ps', '-'):>8} {rep.get('wns_ps', '-'):>8} "
               f"{rep.get('tns_ps', '-'):>9} {rep.get('failing_endpoints', '-'):>8} "
-              f"{rep.get('wns_reg2reg_ps', '-'):>8}  {worst}")
+              f"{rep.get('wns_reg2reg_ps', '-'):>8} {rep.get('wc_recovery_wns_ps', '-'):>7} "
+              f"{both(rep, 'removal_wns_ps'):>7} {both(rep, 'hold_wns_ps'):>7} "
+              f"{both(rep, 'in_hold_wns_ps'):>7} {both(rep, 'out_hold_wns_ps'):>7}  {worst}")
 
 
 def main(argv):

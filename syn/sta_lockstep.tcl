@@ -11,13 +11,15 @@
 # core's reference-domain outputs (fault levels) are flops of clk_ref_i in the core: their
 # wire to the sampling flop of elm_ls_ref is a crossing of the stub's clock and is bounded by
 # the SDC's crossing delay, not by the reference period.
-# No wire load, ideal clocks, recovery and removal checks left out (the reset is not buffered
-# before placement). Reports in ELM_STA_OUT: <tag>_summary.rpt (WNS, TNS, failing end points,
-# WNS of the paths from the cores' outputs, into the cores, to the record port, to the fault
-# and safe-state outputs, per clock, and between the top's own core-domain registers),
+# No wire load, ideal clocks; recovery and removal (the release of the top's resets at its reset
+# pins) are checked with the data pins and reported apart (as synthesized, a reset net is
+# unbuffered, so its recovery figure there is that net's slew). Reports in ELM_STA_OUT:
+# <tag>_summary.rpt (WNS, TNS, failing end points, WNS of the paths from the cores' outputs,
+# into the cores, to the record port, to the fault and safe-state outputs, per clock, between
+# the top's own core-domain registers, and of recovery and removal at the reset pins),
 # <tag>_paths.rpt (the worst paths of each of those in full), <tag>_drv.rpt.
 
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 
 set repaired [expr {[info exists ::env(ELM_LS_LEFS)] && $::env(ELM_LS_LEFS) ne ""}]
 if {$repaired} {
@@ -106,6 +108,18 @@ foreach reg $core_regs {
 }
 puts $fh "wns_reg2reg_core_ps [worst -from $top_regs -to $top_regs]"
 puts $fh "wns_clk_ref_ps [worst -to [get_clocks clk_ref]]"
+set reset_pins [all_registers -async_pins]
+puts $fh "reset_pins [llength $reset_pins]"
+puts $fh "wns_recovery_ps [worst -to $reset_pins]"
+set removal ""
+foreach path_end [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+    -to $reset_pins] {
+  set slack [sta::time_sta_ui [$path_end slack]]
+  if {$removal eq "" || $slack < $removal} {
+    set removal $slack
+  }
+}
+puts $fh "wns_removal_ps [expr {$removal eq "" ? "" : [format %.1f $removal]}]"
 close $fh
 
 set fields {fanout}

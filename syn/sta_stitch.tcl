@@ -10,23 +10,26 @@
 # Run by OpenROAD with ELM_STITCH_LEFS (technology, cell and macro LEFs): the design is
 # linked flat and repair_design buffers and sizes the nets that synthesis left with slews of
 # several ns (those between units included), as syn/sta_synth.tcl does for one unit.
-# As syn/sta_synth.tcl: no wire load, ideal clocks, recovery and removal checks left out (the
-# reset is not buffered before placement), so only data pins are timed.
+# As syn/sta_synth.tcl: no wire load and ideal clocks; recovery and removal (the release of the
+# resets from the reset synchronizers of the glue to every reset pin) are checked with the
+# data pins and also reported apart. As synthesized, the core reset is one unbuffered net to
+# every unit, so its recovery figure there is that net's slew, not a design figure.
 # Reports in ELM_STA_OUT: <tag>_summary.rpt (WNS, TNS, failing end points of setup at WC,
-# then setup and hold at each corner), <tag>.rpt (the corner figures, the worst hold paths per
+# then setup and hold at each corner (every max and min check), then recovery and removal at
+# each corner (the reset pins only)), <tag>.rpt (the corner figures, the worst hold paths per
 # corner, and at WC the worst setup paths overall, the worst path per pair of start and end
 # unit and the worst path inside each unit), <tag>_paths.rpt (the worst setup paths in full),
-# <tag>_hold_paths.rpt (the worst hold paths of each corner in full), <tag>_pairs.rpt (the
-# worst path of every pair with negative slack in full), <tag>_drv.rpt (slew, capacitance
-# and fanout violations at WC). Hold is checked with ideal clocks before clock-tree
-# synthesis: no clock skew, so it shows only paths shorter than a hold time.
+# <tag>_hold_paths.rpt (the worst hold, recovery and removal paths of each corner in full),
+# <tag>_pairs.rpt (the worst path of every pair with negative slack in full), <tag>_drv.rpt
+# (slew, capacitance and fanout violations at WC). Hold is checked with ideal clocks before
+# clock-tree synthesis: no clock skew, so it shows only paths shorter than a hold time.
 # ELM_STITCH_STUBS names the units that are register stubs (syn/stitch_ports.py --stub), for a
 # partial timing: their region is <unit>:stub, and every report says so.
 # A unit is the instance of a unit module under the core; "glue" is the logic of the core top
 # itself (reset and interrupt synchronizers, clock gate, interconnect logic) and "port" a core
 # input or output port.
 
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 
 set repaired [expr {[info exists ::env(ELM_STITCH_LEFS)] && $::env(ELM_STITCH_LEFS) ne ""}]
 if {$repaired} {
@@ -203,10 +206,40 @@ proc corner_figures {corner min_max} {
       -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0.0]]
   return [list $wns $tns $viol]
 }
+# The same for the checks at the reset pins (recovery: max, removal: min).
+set reset_pins [all_registers -async_pins]
+proc reset_figures {corner min_max} {
+  global reset_pins
+  if {[llength $reset_pins] == 0} {
+    error "stitch: no reset pins: recovery and removal cannot be checked"
+  }
+  set wns ""
+  set viol 0
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -to $reset_pins \
+      -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0.0] {
+    incr viol
+  }
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -to $reset_pins \
+      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$wns eq "" || $slack < $wns} {
+      set wns $slack
+    }
+  }
+  if {$wns eq ""} {
+    error "stitch: no path to the [llength $reset_pins] reset pins at $corner ($min_max)"
+  }
+  return [list [format %.1f $wns] - $viol]
+}
 set figures [dict create]
 foreach corner $corners {
   foreach {check min_max} {setup max hold min} {
     dict set figures "$corner $check" [corner_figures $corner $min_max]
+  }
+}
+foreach corner $corners {
+  foreach {check min_max} {recovery max removal min} {
+    dict set figures "$corner $check" [reset_figures $corner $min_max]
   }
 }
 lassign [dict get $figures "WC setup"] wns tns viol
@@ -239,6 +272,12 @@ foreach corner $corners {
     lappend hold_rows [path_summary $path_end]
   }
   dict set hold_paths $corner [lrange [lsort -real -index 0 $hold_rows] 0 19]
+  foreach {check min_max} {recovery max removal min} {
+    puts "==== $check (reset pins), corner $corner"
+    report_checks -path_delay $min_max -scenes $corner -to $reset_pins -group_path_count 3 \
+        -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack -fields {fanout} \
+        -digits 1
+  }
 }
 sta::redirect_file_end
 

@@ -3,12 +3,14 @@
 #
 # make synth TOP=<top> CFG=<mgmt|app>
 #     Flow synthesis of one top (a unit such as elm_decode, or elm_core_mgmt / elm_core_app),
-#     then static timing at the slow corner (WC). Reports in build/syn/<top>/<cfg>/:
-#     synth_stat.txt (cells, area); for the netlist as synthesized (sta_wc_*) and after
-#     OpenROAD repair_design (sta_wc_rep_*): *_summary.rpt (WNS, TNS, failing end points,
-#     WNS per path group), *_paths.rpt and *_reg2reg.rpt (worst paths), *_drv.rpt (slew,
-#     capacitance and fanout violations), *_levels.rpt (cells, area, slacks and the five
-#     worst paths with start, end and logic levels).
+#     then static timing: setup and recovery at the slow corner (WC), hold and removal at WC
+#     and at the fast corner (BC). Reports in build/syn/<top>/<cfg>/: synth_stat.txt (cells,
+#     area); for the netlist as synthesized (sta_wc_*) and after OpenROAD repair_design
+#     (sta_wc_rep_*): *_summary.rpt (WNS, TNS, failing end points, WNS per path group, per
+#     corner recovery, removal, hold, input-port and output-port hold), *_paths.rpt,
+#     *_reg2reg.rpt and *_hold_paths.rpt (worst paths), *_drv.rpt (slew, capacitance and
+#     fanout violations), *_levels.rpt (cells, area, slacks and the five worst paths with
+#     start, end and logic levels).
 # make synth-units CFG=<mgmt|app>
 #     synth for every unit top in SYN_UNITS, SYN_JOBS at a time; table in
 #     build/syn/units_<cfg>.rpt.
@@ -113,14 +115,18 @@ define syn_one
 	@mkdir -p $(SYN_BUILD)/$(1)/$(2)
 	$(call syn_orfs,$(1),$(2)) synth
 	cp $(call syn_reports,$(1),$(2))/synth_stat.txt $(SYN_BUILD)/$(1)/$(2)/synth_stat.txt
-	@echo "== sta $(1) ($(2)), slow corner: as synthesized, then after repair_design"
+	@echo "== sta $(1) ($(2)), slow and fast corner: as synthesized, then after repair_design"
 	libs="$$($(call syn_orfs,$(1),$(2)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	bc_libs="$$($(call syn_orfs,$(1),$(2)) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"; \
+	[ -n "$$libs" ] && [ -n "$$bc_libs" ] || { echo "FAIL no Liberty files of WC or BC"; exit 1; }; \
 	out=$(SYN_BUILD)/$(1)/$(2); \
-	ELM_STA_LIBS="$$libs" ELM_STA_NETLIST=$(call syn_results,$(1),$(2))/1_2_yosys.v \
+	ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" \
+	  ELM_STA_NETLIST=$(call syn_results,$(1),$(2))/1_2_yosys.v \
 	  ELM_STA_TOP=$(1) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out ELM_STA_TAG=sta_wc \
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc.log 2>&1 || \
 	  { tail -20 $$out/sta_wc.log; exit 1; }; \
-	ELM_STA_LIBS="$$libs" ELM_STA_ODB=$(call syn_results,$(1),$(2))/1_synth.odb \
+	ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" \
+	  ELM_STA_ODB=$(call syn_results,$(1),$(2))/1_synth.odb \
 	  ELM_STA_TOP=$(1) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out \
 	  ELM_STA_TAG=sta_wc_rep $(OPENROAD) -threads 1 -no_init -no_splash -exit \
 	  $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc_rep.log 2>&1 || \
@@ -181,7 +187,8 @@ ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" ELM_STITCH_LEFS="$(3)" \
   ELM_STA_TAG=$(1) ELM_STITCH_SCAN=$(STITCH_SCAN) \
   $(2) -no_init -no_splash -exit $(SYN_DIR)/sta_stitch.tcl > $(STITCH_BUILD)/$(1).log 2>&1 || \
   { tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
-for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
+for c in "WC setup" "WC hold" "BC setup" "BC hold" "WC recovery" "WC removal" "BC recovery" \
+    "BC removal"; do \
   grep -q "^stitch: $$c WNS" $(STITCH_BUILD)/$(1).log || \
     { echo "FAIL $(1): $$c timing did not finish"; tail -20 $(STITCH_BUILD)/$(1).log; exit 1; }; \
 done; grep '^stitch: ' $(STITCH_BUILD)/$(1).log
@@ -350,12 +357,17 @@ synth-block-run:
 	cp $(SYN_BUILD)/$(BLOCK)/mgmt/reports/asap7/$(BLOCK)/mgmt/synth_stat.txt \
 	  $(SYN_BUILD)/$(BLOCK)/mgmt/synth_stat.txt
 	libs="$$($(call blk_orfs,$(BLOCK),$(UNIT)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	bc_libs="$$($(call blk_orfs,$(BLOCK),$(UNIT)) print-BC_LIB_FILES | \
+	  sed -n 's/^BC_LIB_FILES: //p')"; \
+	[ -n "$$libs" ] && [ -n "$$bc_libs" ] || { echo "FAIL no Liberty files of WC or BC"; exit 1; }; \
 	out=$(SYN_BUILD)/$(BLOCK)/mgmt; \
-	ELM_STA_LIBS="$$libs" ELM_STA_NETLIST=$(call blk_results,$(BLOCK))/1_2_yosys.v \
+	ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" \
+	  ELM_STA_NETLIST=$(call blk_results,$(BLOCK))/1_2_yosys.v \
 	  ELM_STA_TOP=$(BLOCK) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out ELM_STA_TAG=sta_wc \
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc.log 2>&1 || \
 	  { tail -20 $$out/sta_wc.log; exit 1; }; \
-	ELM_STA_LIBS="$$libs" ELM_STA_ODB=$(call blk_results,$(BLOCK))/1_synth.odb \
+	ELM_STA_LIBS="$$libs" ELM_STA_BC_LIBS="$$bc_libs" \
+	  ELM_STA_ODB=$(call blk_results,$(BLOCK))/1_synth.odb \
 	  ELM_STA_TOP=$(BLOCK) ELM_STA_SDC=$(SYN_DIR)/elm_core.sdc ELM_STA_OUT=$$out \
 	  ELM_STA_TAG=sta_wc_rep $(OPENROAD) -threads 1 -no_init -no_splash -exit \
 	  $(SYN_DIR)/sta_synth.tcl > $$out/sta_wc_rep.log 2>&1 || \
