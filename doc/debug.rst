@@ -515,8 +515,8 @@ configurations; every program compared with Spike on every retired instruction):
   store (cause 2, ``hit0``), the registers read there compared with Spike's state before it;
 * ``dbg_devld`` (``+dbg_seq=halt_regs`` on ``dbg_devld.S`` with 200-cycle memory latency):
   three halts of a loop of device loads and stores; the log must show a halt latency of at
-  least 100 cycles (the entry waited for the outstanding device load); registers compared
-  with Spike;
+  least 40 cycles, above the 6 to 30 cycles of a halt taken at once in this testbench (the
+  entry waited for the outstanding device access); registers compared with Spike;
 * ``dbg_halt_dev`` and ``dbg_halt_amo`` (``+dbg_seq=halt_rand``, self-checking): 160 halts
   at random gaps of 10 to 220 cycles over a loop of device stores and loads (the AXI model's
   device test page counts every access at the bus: each performed once) and over a loop of

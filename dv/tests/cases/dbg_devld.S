@@ -6,7 +6,8 @@
  * iteration of the loop loads a doubleword from the device region (0x6000_0100, performed
  * once at the ROB head, about 200 cycles each), so a halt request almost always finds one
  * outstanding; debug mode is entered after it completes (the halt latency the debug model
- * prints is then hundreds of cycles), the registers read are compared with Spike's state,
+ * prints is then the rest of that access, up to about 200 cycles, where a halt taken at once
+ * takes 6 to 30 cycles in this testbench), the registers read are compared with Spike's state,
  * and the resumed program ends normally, compared with Spike. (A latency much longer than
  * 200 cycles would not fit the testbench's drain time after the final tohost store, itself a
  * device store that retires after its response.)
