@@ -10,6 +10,7 @@
  * Checks: 1 the counter is 160 (an AMO performed and then run again after MRET makes it
  * more), 2 every AMO returned the count of the AMOs before it, 3 at least 20 interrupts were
  * taken (else the run says nothing), 4 every trap was an external interrupt.
+ * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"
 #include "elm_devpage.h"
@@ -59,8 +60,12 @@ loop:
 elm_trap_vector:
   addi  s7, s7, 1
   csrr  t4, mcause
-  li    t6, CAUSE_MEI
-  beq   t4, t6, 1f
+  bltz  t4, 3f
+  li    t5, 50                /* an exception: end the test (no return to it) */
+  j     elm_fail
+3:
+  li    t3, CAUSE_MEI
+  beq   t4, t3, 1f
   mv    s8, t4
 1:
   mret

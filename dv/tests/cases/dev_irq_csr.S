@@ -4,57 +4,61 @@
  * performed and not retired.
  *
  * Run on the core with --no-spike and +axi_dev_regs=60001000 (device test page, see
- * elm_devpage.h). 24 rounds k = 0..23 of: a device store that raises irq_m_ext;
- * li t1, 0x7000 + k; csrrw t2, mscratch, t1 (an interrupt is not taken while a CSR access is
- * out, commit chapter, Interrupts); k mod 6 NOPs; the store of t1 to a counted word. The
- * handler clears the line, waits until mip.MEIP is low and returns. The rounds sweep the cycle in which the interrupt can be taken against
- * the cycle in which the store starts (load-store unit chapter, Device accesses: no
- * interrupt is taken that would perform the access twice).
- * Checks: 1 the counted word was written 24 times at the bus (a store performed again after
- * MRET makes it more) and read never, 2 its last value is 0x7000 + 23, 3 every round's
- * interrupt was taken (24), 4 every interrupt was an external one (mcause).
+ * elm_devpage.h). ROUNDS rounds k of: a device store that arms irq_m_timer to rise 1 + k mod 48
+ * cycles after the store's write; li t1, 0x7000 + k; csrrw t2, mscratch, t1 (no interrupt
+ * is taken while a CSR access is out, commit chapter, Interrupts); (k / 48) mod 3 NOPs; the
+ * store of t1 to a counted word. The handler clears the line, waits until mip.MTIP is low and
+ * returns. The rounds sweep the cycle in which the line rises over the CSR access and the
+ * store after it (load-store unit chapter, Device accesses: no interrupt is taken that would
+ * perform the access twice).
+ * Checks: 1 the counted word was written ROUNDS times at the bus (a store performed again after
+ * MRET makes it more) and read never, 2 its last value is 0x7000 + ROUNDS - 1, 3 every round's
+ * interrupt was taken (ROUNDS), 4 every interrupt was a timer one (mcause), 5 a round's
+ * interrupt was taken within 20000 spins of its wait loop.
+ * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"
 #include "elm_devpage.h"
-#define ROUNDS   24
+#define ROUNDS   144
 #define W_OFF    0x100
-#define T_LIMIT  200000
 
   .text
   .globl main
 main:
   li    tp, DEV_PAGE
   li    s7, 0
-  li    s8, CAUSE_MEI
-  li    t0, MIP_MEIP
+  li    s8, CAUSE_MTI
+  li    t0, MIP_MTIP
   csrs  mie, t0
   csrsi mstatus, MSTATUS_MIE
 
   .macro ROUND k, n
-  li    t1, DEV_IRQ_EXT
-  sd    t1, DEV_IRQ(tp)
+  li    t1, 1 + (\k % 48)
+  sd    t1, DEV_ARM(tp)
   li    t1, 0x7000 + \k
   csrrw t2, mscratch, t1
   .rept \n
   nop
   .endr
   sd    t1, W_OFF(tp)
+  /* the round's interrupt is taken before the next round starts */
+  li    t0, \k + 1
+  li    t2, 20000
+9:
+  beq   s7, t0, 8f
+  addi  t2, t2, -1
+  bnez  t2, 9b
+  li    t5, 5
+  j     elm_fail
+8:
   .endm
 
   .set  k, 0
   .rept ROUNDS
-  ROUND k, (k % 6)
+  ROUND k, ((k / 48) % 3)
   .set  k, k + 1
   .endr
 
-  /* the last round's interrupt may still be on its way */
-1:
-  li    t0, ROUNDS
-  beq   s7, t0, 2f
-  csrr  t0, time
-  li    t1, T_LIMIT
-  bltu  t0, t1, 1b
-2:
   csrci mstatus, MSTATUS_MIE
   ld    t0, DEV_CNT + W_OFF(tp)
   li    t1, ROUNDS
@@ -62,24 +66,28 @@ main:
   ld    t0, W_OFF(tp)
   CHECK(t0, 0x7000 + ROUNDS - 1, 2)
   CHECK(s7, ROUNDS, 3)
-  CHECK(s8, CAUSE_MEI, 4)
+  CHECK(s8, CAUSE_MTI, 4)
   li    a0, 0
   ret
 
-/* Handler: count, keep a cause other than MEI, clear the line, wait for mip.MEIP low. */
+/* Handler: count, keep a cause other than MTI, clear the line, wait for mip.MTIP low. */
   .balign 4
   .globl elm_trap_vector
 elm_trap_vector:
   addi  s7, s7, 1
   csrr  t4, mcause
-  li    t6, CAUSE_MEI
-  beq   t4, t6, 1f
+  bltz  t4, 3f
+  li    t5, 50                /* an exception: end the test (no return to it) */
+  j     elm_fail
+3:
+  li    t3, CAUSE_MTI
+  beq   t4, t3, 1f
   mv    s8, t4
 1:
   sd    zero, DEV_IRQ(tp)
 2:
   csrr  t4, mip
-  li    t6, MIP_MEIP
-  and   t4, t4, t6
+  li    t3, MIP_MTIP
+  and   t4, t4, t3
   bnez  t4, 2b
   mret

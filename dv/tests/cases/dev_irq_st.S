@@ -12,13 +12,14 @@
  * interrupt is taken that would perform the access twice).
  * Checks: 1 the counted word was written 24 times at the bus (a store performed again after
  * MRET makes it more) and read never, 2 its last value is 0x7000 + 23, 3 every round's
- * interrupt was taken (24), 4 every interrupt was an external one (mcause).
+ * interrupt was taken (24), 4 every interrupt was an external one (mcause), 5 a round's
+ * interrupt was taken within 20000 spins of its wait loop.
+ * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"
 #include "elm_devpage.h"
 #define ROUNDS   24
 #define W_OFF    0x100
-#define T_LIMIT  200000
 
   .text
   .globl main
@@ -39,6 +40,16 @@ main:
   .endr
   li    t1, 0x7000 + \k
   sd    t1, W_OFF(tp)
+  /* the round's interrupt is taken before the next round starts */
+  li    t0, \k + 1
+  li    t2, 20000
+9:
+  beq   s7, t0, 8f
+  addi  t2, t2, -1
+  bnez  t2, 9b
+  li    t5, 5
+  j     elm_fail
+8:
   .endm
 
   .set  k, 0
@@ -47,14 +58,6 @@ main:
   .set  k, k + 1
   .endr
 
-  /* the last round's interrupt may still be on its way */
-1:
-  li    t0, ROUNDS
-  beq   s7, t0, 2f
-  csrr  t0, time
-  li    t1, T_LIMIT
-  bltu  t0, t1, 1b
-2:
   csrci mstatus, MSTATUS_MIE
   ld    t0, DEV_CNT + W_OFF(tp)
   li    t1, ROUNDS
@@ -72,14 +75,18 @@ main:
 elm_trap_vector:
   addi  s7, s7, 1
   csrr  t4, mcause
-  li    t6, CAUSE_MEI
-  beq   t4, t6, 1f
+  bltz  t4, 3f
+  li    t5, 50                /* an exception: end the test (no return to it) */
+  j     elm_fail
+3:
+  li    t3, CAUSE_MEI
+  beq   t4, t3, 1f
   mv    s8, t4
 1:
   sd    zero, DEV_IRQ(tp)
 2:
   csrr  t4, mip
-  li    t6, MIP_MEIP
-  and   t4, t4, t6
+  li    t3, MIP_MEIP
+  and   t4, t4, t3
   bnez  t4, 2b
   mret

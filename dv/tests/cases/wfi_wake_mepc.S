@@ -16,6 +16,7 @@
  * Checks per round r (code 10 + 4r + c): c = 0 one interrupt taken in the round, c = 1 mepc
  * is the instruction after the WFI, c = 2 mcause is the machine timer interrupt; at the end
  * 60 the marker word was written 10 times.
+ * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"
 #include "elm_devpage.h"
@@ -84,6 +85,10 @@ elm_trap_vector:
   addi  s7, s7, 1
   csrr  s8, mcause
   csrr  s9, mepc
+  bltz  s8, 2f
+  li    t5, 50                /* an exception: end the test (no return to it) */
+  j     elm_fail
+2:
   sd    zero, DEV_IRQ(tp)
 1:
   csrr  t4, mip
