@@ -506,10 +506,11 @@ Test               What is checked
                    ``irq_m_ext_i``, a load of the slow register, 0 to 5 NOPs, a store of
                    0x7000 + k to a counted word; the word must have been written 24 times
                    at the bus (an access performed at an interrupt and again after MRET
-                   makes more), every round's interrupt taken.
+                   makes more), each round's interrupt taken before the next round.
 ``dev_irq_ld``     the same with a load of the counted word (read 24 times).
-``dev_irq_csr``    the same as ``dev_irq_st`` with ``csrrw t2, mscratch, t1`` in place of
-                   the slow load.
+``dev_irq_csr``    144 rounds of a device store that arms ``irq_m_timer_i`` 1 to 48 cycles
+                   ahead, ``csrrw t2, mscratch, t1``, 0 to 2 NOPs, the store of t1 to a
+                   counted word (written 144 times at the bus).
 ``amo_irq``        ``--no-spike``, ``+irq_rand=1``: 160 ``amoadd.d``/``amoadd.w`` of 1 on one
                    counter under random ``irq_m_ext_i`` pulses; each AMO returns the count
                    before it, the counter ends at 160, at least 20 interrupts taken.
