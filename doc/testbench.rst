@@ -112,7 +112,8 @@ bits 31:0), so a program reads back how often the bus saw each access. A write t
 the interrupt lines of the page (bit 0 ``irq_m_ext_i``, bit 1 ``irq_m_timer_i``; the
 testbench ORs them with the interrupt model's) and cancels an armed timer; a write of D to
 0x788 raises ``irq_m_timer_i`` D core cycles later; a read of 0x790 is answered
-``+axi_dev_slow`` cycles (default 40) after its AR; ``+axi_dev_log`` prints every access.
+``+axi_dev_slow`` cycles (default 40) later than its latency gives; ``+axi_dev_log`` prints
+every access.
 Random interrupt pulses: ``+irq_rand=MASK`` (bit i = line i in the order above),
 ``+irq_rand_gap=G`` (low for 1 to 2G - 1 reference cycles, default 6), ``+irq_rand_hold=H``
 (high for H, default 1), ``+irq_rand_from``/``+irq_rand_until``, ``+irq_seed``. Debug model

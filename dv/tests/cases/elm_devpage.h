@@ -6,7 +6,7 @@
  *   DEV_PAGE + DEV_IRQ        a write sets irq_m_ext (bit 0) and irq_m_timer (bit 1) and
  *                             cancels an armed timer
  *   DEV_PAGE + DEV_ARM        a write of D > 0 raises irq_m_timer D core cycles later
- *   DEV_PAGE + DEV_SLOW       a read is answered +axi_dev_slow cycles (40) after its request
+ *   DEV_PAGE + DEV_SLOW       a read is answered +axi_dev_slow cycles (40) later than others
  */
 #ifndef ELM_DEVPAGE_H
 #define ELM_DEVPAGE_H
