@@ -338,6 +338,15 @@ Weaknesses
   not taken while a committed store to the same row waits in the merge buffer (stores go
   first), so a snoop may take the line again before the lookup (reasoned, not seen in a
   test).
+- Accesses at interrupts and halts: ``dev_irq_st``, ``dev_irq_ld`` and ``dev_irq_csr`` reach
+  the cycle in which a device access starts by a fixed sweep of NOPs and line delays, and
+  ``amo_irq``, ``dbg_halt_dev`` and ``dbg_halt_amo`` by random interrupt pulses and halt gaps.
+  The ``dev_irq_*`` programs fail unless some interrupt was taken at the access (mepc), but
+  none can tell the access's first cycle from the cycles before it, and the others report
+  nothing of the kind, so a change of pipeline timing can move that cycle out of reach while
+  the tests still pass (the first ``dev_irq_csr``, with the line raised before the CSR access,
+  never met it on either configuration). A trigger or an icount debug entry in that cycle has
+  no test.
 - A committed store whose refill returns a bus error twice is dropped (reported with an
   uncorrected record and the bus-error interrupt): data loss on a repeated bus error.
 - A tag parity error in a dirty D-cache line loses the line (uncorrected record, as the

@@ -111,9 +111,9 @@ are kept in memory at offset 0x400 plus the word's offset (reads in bits 63:32, 
 bits 31:0), so a program reads back how often the bus saw each access. A write to 0x780 sets
 the interrupt lines of the page (bit 0 ``irq_m_ext_i``, bit 1 ``irq_m_timer_i``; the
 testbench ORs them with the interrupt model's) and cancels an armed timer; a write of D to
-0x788 raises ``irq_m_timer_i`` D core cycles later; a read of 0x790 is answered
-``+axi_dev_slow`` cycles (default 40) later than its latency gives; ``+axi_dev_log`` prints
-every access.
+0x788 raises ``irq_m_timer_i`` D core cycles later; reads of the counted word 0x378 are
+answered ``+axi_dev_slow`` cycles (default 40) later than their latency gives;
+``+axi_dev_log`` prints every access.
 Random interrupt pulses: ``+irq_rand=MASK`` (bit i = line i in the order above),
 ``+irq_rand_gap=G`` (low for 1 to 2G - 1 reference cycles, default 6), ``+irq_rand_hold=H``
 (high for H, default 1), ``+irq_rand_from``/``+irq_rand_until``, ``+irq_seed``. Debug model
@@ -504,14 +504,16 @@ Test               What is checked
                    dependent ADD after it or the CSR read after that (when the ADD retired
                    in the load's group), with the loaded value in place.
 ``dev_irq_st``     ``--no-spike``, device test page: 24 rounds of a device store that raises
-                   ``irq_m_ext_i``, a load of the slow register, 0 to 5 NOPs, a store of
+                   ``irq_m_ext_i``, a load of the slow word, 0 to 5 NOPs, a store of
                    0x7000 + k to a counted word; the word must have been written 24 times
-                   at the bus (an access performed at an interrupt and again after MRET
-                   makes more), each round's interrupt taken before the next round.
+                   and the slow word read 24 times at the bus (an access performed at an
+                   interrupt and again after MRET makes more), each round's interrupt taken
+                   before the next round, at least one at the slow load (mepc).
 ``dev_irq_ld``     the same with a load of the counted word (read 24 times).
 ``dev_irq_csr``    144 rounds of a device store that arms ``irq_m_timer_i`` 1 to 48 cycles
                    ahead, ``csrrw t2, mscratch, t1``, 0 to 2 NOPs, the store of t1 to a
-                   counted word (written 144 times at the bus).
+                   counted word (written 144 times at the bus); at least one round's
+                   interrupt taken at that store (mepc).
 ``amo_irq``        ``--no-spike``, ``+irq_rand=1``: 160 ``amoadd.d``/``amoadd.w`` of 1 on one
                    counter under random ``irq_m_ext_i`` pulses; each AMO returns the count
                    before it, the counter ends at 160, at least 20 interrupts taken.

@@ -36,7 +36,8 @@
 // to offset 0x780 sets the interrupt lines dev_irq_q (bit 0 irq_m_ext, bit 1 irq_m_timer, ORed
 // by the testbench with the interrupt model's) to its bits 1:0 and cancels an armed timer; a
 // write of D > 0 to 0x788 raises bit 1 D cycles after the write (until 0x780 is written); a
-// read of 0x790 is answered +axi_dev_slow=N cycles (default 40) later than its latency gives.
+// read of the counted word 0x378 is answered +axi_dev_slow=N cycles (default 40) later than its
+// latency gives.
 // +axi_dev_log prints every access to the page ("DEV rd/wr ...").
 // Seeded from +axi_seed (default +seed, default 1) with its own generator.
 module elm_axi_mem_bfm #(
@@ -267,7 +268,7 @@ module elm_axi_mem_bfm #(
   localparam addr_t DevCntEnd = 56'h380;  // counted words: page offset below
   localparam addr_t DevIrqOff = 56'h780;  // interrupt lines
   localparam addr_t DevArmOff = 56'h788;  // timer arm
-  localparam addr_t DevSlowOff = 56'h790;  // slow read
+  localparam addr_t DevSlowOff = 56'h378;  // slow read (a counted word)
   bit dev_en;
   bit dev_log;
   addr_t dev_base;

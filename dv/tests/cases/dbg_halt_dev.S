@@ -7,18 +7,18 @@
  * Run on the core with --no-spike, +axi_dev_regs=60001000 (device test page, see
  * elm_devpage.h) and +dbg_seq=halt_rand (the debugger halts and resumes at random gaps of 10
  * to 220 cycles; at its last halt it sets s11 = x27 to 1). The loop stores its iteration
- * count n to counted word n mod 64 and loads counted word 111, until s11 is set (at least
+ * count n to counted word n mod 64 and loads counted word 110, until s11 is set (at least
  * 256 iterations, at most ITER_MAX).
  * Checks: 1 the halts ended within ITER_MAX iterations, 2 every word w < 64 was written
  * (n / 64) + (w < n mod 64 ? 1 : 0) times at the bus and read never (a store performed
- * twice makes a count higher), 3 word 111 was read n times and written never, 4 word w holds
+ * twice makes a count higher), 3 word 110 was read n times and written never, 4 word w holds
  * the last value stored to it.
  */
 #include "elm_test.h"
 #include "elm_devpage.h"
 #define ITER_MIN   256
 #define ITER_MAX   40000
-#define LD_OFF     0x378
+#define LD_OFF     0x370
 
   .text
   .globl main

@@ -27,6 +27,7 @@
 main:
   li    tp, DEV_PAGE
   li    s7, 0
+  li    s10, 0
   li    s8, CAUSE_MTI
   li    t0, MIP_MTIP
   csrs  mie, t0
@@ -40,6 +41,7 @@ main:
   .rept \n
   nop
   .endr
+7:
   sd    t1, W_OFF(tp)
   /* the round's interrupt is taken before the next round starts */
   li    t0, \k + 1
@@ -51,6 +53,11 @@ main:
   li    t5, 5
   j     elm_fail
 8:
+  /* rounds whose interrupt was taken at the access marked 7 */
+  la    t0, 7b
+  bne   s9, t0, 6f
+  addi  s10, s10, 1
+6:
   .endm
 
   .set  k, 0
@@ -67,6 +74,10 @@ main:
   CHECK(t0, 0x7000 + ROUNDS - 1, 2)
   CHECK(s7, ROUNDS, 3)
   CHECK(s8, CAUSE_MTI, 4)
+  bnez  s10, 1f
+  li    t5, 6                 /* no round met the access */
+  j     elm_fail
+1:
   li    a0, 0
   ret
 
@@ -75,6 +86,7 @@ main:
   .globl elm_trap_vector
 elm_trap_vector:
   addi  s7, s7, 1
+  csrr  s9, mepc
   csrr  t4, mcause
   bltz  t4, 3f
   li    t5, 50                /* an exception: end the test (no return to it) */

@@ -26,6 +26,7 @@
 main:
   li    tp, DEV_PAGE
   li    s7, 0
+  li    s10, 0
   li    s8, CAUSE_MEI
   li    t0, MIP_MEIP
   csrs  mie, t0
@@ -34,6 +35,7 @@ main:
   .macro ROUND k, n
   li    t1, DEV_IRQ_EXT
   sd    t1, DEV_IRQ(tp)
+7:
   ld    t2, DEV_SLOW(tp)
   .rept \n
   nop
@@ -50,6 +52,11 @@ main:
   li    t5, 5
   j     elm_fail
 8:
+  /* rounds whose interrupt was taken at the access marked 7 */
+  la    t0, 7b
+  bne   s9, t0, 6f
+  addi  s10, s10, 1
+6:
   .endm
 
   .set  k, 0
@@ -66,6 +73,13 @@ main:
   CHECK(t0, 0x7000 + ROUNDS - 1, 2)
   CHECK(s7, ROUNDS, 3)
   CHECK(s8, CAUSE_MEI, 4)
+  ld    t0, DEV_CNT + DEV_SLOW(tp)
+  li    t1, ROUNDS << 32
+  CHECK_REG(t0, t1, 7)
+  bnez  s10, 1f
+  li    t5, 6                 /* no round met the access */
+  j     elm_fail
+1:
   li    a0, 0
   ret
 
@@ -74,6 +88,7 @@ main:
   .globl elm_trap_vector
 elm_trap_vector:
   addi  s7, s7, 1
+  csrr  s9, mepc
   csrr  t4, mcause
   bltz  t4, 3f
   li    t5, 50                /* an exception: end the test (no return to it) */

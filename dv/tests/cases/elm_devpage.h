@@ -6,7 +6,8 @@
  *   DEV_PAGE + DEV_IRQ        a write sets irq_m_ext (bit 0) and irq_m_timer (bit 1) and
  *                             cancels an armed timer
  *   DEV_PAGE + DEV_ARM        a write of D > 0 raises irq_m_timer D core cycles later
- *   DEV_PAGE + DEV_SLOW       a read is answered +axi_dev_slow cycles (40) later than others
+ *   DEV_PAGE + DEV_SLOW       a counted word whose reads are answered +axi_dev_slow cycles (40)
+ *                             later than others
  */
 #ifndef ELM_DEVPAGE_H
 #define ELM_DEVPAGE_H
@@ -14,7 +15,7 @@
 #define DEV_CNT       0x400
 #define DEV_IRQ       0x780
 #define DEV_ARM       0x788
-#define DEV_SLOW      0x790
+#define DEV_SLOW      0x378
 #define DEV_IRQ_EXT   1
 #define DEV_IRQ_TIMER 2
 #define MIP_MTIP      0x80
