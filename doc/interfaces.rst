@@ -124,8 +124,9 @@ Memory
 * Committed stores leave the store buffer one per cycle (``dc_st_valid``/``dc_st_ready``) into
   the D-cache merge buffer; ``dc_st_idle`` means the merge buffer is empty.
 * Device accesses go from the LSU straight to the bus interface unit, only for the uop at the
-  ROB head, one at a time. ``dev_ld_pending`` blocks interrupts from the moment a device load is
-  sent until it retires.
+  ROB head, one at a time. ``dev_ld_pending`` blocks interrupts, debug halts and triggers from
+  the first request cycle of a device access or an LR, SC or AMO until it retires (load-store
+  unit chapter).
 
 Bus interface unit
 ------------------
