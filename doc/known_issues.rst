@@ -203,6 +203,10 @@ Not built or not run
   of its access off through a combinational M1 term (the match result gates the lookup request
   in the same cycle; the Management LSU meets 2.5 ns with it: chapter Physical design and
   timing).
+- Debug, by reasoning (no test): a single step over an instruction whose next pc is beyond the
+  pc width (a JALR, MRET or SRET to such an address) takes the fetch fault there before the
+  step's halt, so the hart halts at the fault's handler; the Debug Specification's step halts
+  before the next instruction, with dpc = that address.
 - Lockstep (Split-lock dual-core lockstep chapter): the two-core tops are timed with their cores
   as register stubs (``make -f syn/syn.mk synth-lockstep``); two flat cores were not synthesized
   and no floorplan was made. ``elm_lockstep_app`` is not in ``make elab``: its Yosys elaboration
@@ -353,6 +357,15 @@ Weaknesses
   not taken while a committed store to the same row waits in the merge buffer (stores go
   first), so a snoop may take the line again before the lookup (reasoned, not seen in a
   test).
+- Accesses at interrupts and halts: ``dev_irq_st``, ``dev_irq_ld`` and ``dev_irq_csr`` reach
+  the cycle in which a device access starts by a fixed sweep of NOPs and line delays, and
+  ``amo_irq``, ``dbg_halt_dev`` and ``dbg_halt_amo`` by random interrupt pulses and halt gaps.
+  The ``dev_irq_*`` programs fail unless some interrupt was taken at the access (mepc), but
+  none can tell the access's first cycle from the cycles before it, and the others report
+  nothing of the kind, so a change of pipeline timing can move that cycle out of reach while
+  the tests still pass (the first ``dev_irq_csr``, with the line raised before the CSR access,
+  never met it on either configuration). A trigger or an icount debug entry in that cycle has
+  no test.
 - A committed store whose refill returns a bus error twice is dropped (reported with an
   uncorrected record and the bus-error interrupt): data loss on a repeated bus error.
 - A tag parity error in a dirty D-cache line loses the line (uncorrected record, as the
