@@ -35,7 +35,9 @@ Architecture
   matches each CR with the oldest AC taken (one CR per AC, in AC order) and fails an
   Invalidate answered with ``data_follows``, a ``data_follows`` that is not ``dirty`` and a
   dirty answer of a cleaning op without data. An error in the 256 cycles the testbench runs
-  on after a passing ``tohost`` write still fails the test.
+  on after a passing ``tohost`` write still fails the test; with ``+snoop_cr_max`` the BFM
+  then starts no new snoop and every snoop taken must be answered within the bound (a lost
+  AC is found even when later answers, matched in order, hid it).
 * ``dv/bfm/elm_irq_bfm.sv``: six interrupt lines from a plusarg schedule; idle by
   default.
 * ``dv/bfm/elm_safety_bfm.sv``: acknowledges fault outputs after a random delay,

@@ -579,7 +579,7 @@ module elm_dmi_bfm #(
     int unsigned n, gap_min, gap_max, len_min, len_max, len, seed;
     logic [31:0] rst_bit;
     logic [63:0] dpc;
-    longint t0;
+    longint t0, t1;
     string name;
     rst_bit = hart ? 32'h2000_0000 : 32'h0000_0002;
     name = hart ? "hartreset" : "ndmreset";
@@ -599,8 +599,10 @@ module elm_dmi_bfm #(
       t0 = cycle;
       wr(DmControl, 32'h0000_0001 | rst_bit);
       while (cycle < t0 + longint'(len)) @(posedge clk_i);
+      t1 = cycle;
       wr(DmControl, 32'h0000_0001);
-      $display("DBG %s %0d at cycle %0d, bit cleared after %0d cycles", name, k, t0, cycle - t0);
+      $display("DBG %s %0d at cycle %0d, the write of 0 requested %0d cycles later", name, k, t0,
+               t1 - t0);
       wait_status(19, $sformatf("allhavereset after %s %0d", name, k));
       wr(DmControl, 32'h1000_0001);  // ackhavereset
     end

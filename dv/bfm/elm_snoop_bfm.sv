@@ -141,6 +141,7 @@ module elm_snoop_bfm #(
   int unsigned cd_wait;  // cycles a CD beat owed has not been valid
   bit cd_late;
   longint unsigned lat_max;  // longest AC handshake to CR handshake seen
+  int unsigned ac_wait, ac_wait_max;  // cycles the AC presented has waited for ac_ready
   int unsigned n_late;
   bit rst_ac_on;
   bit rst_ac_pend;
@@ -187,6 +188,7 @@ module elm_snoop_bfm #(
     if (!$value$plusargs("snoop_wfi_irq_len=%d", wfi_irq_len)) wfi_irq_len = 32;
     lat_max = 0;
     n_late = 0;
+    ac_wait_max = 0;
     base_line = base[AddrW-1:6];
     err_cnt = 0;
     if ($value$plusargs("coh_agent_lo=%h", lo) && $value$plusargs("coh_agent_hi=%h", hi)) begin
@@ -470,6 +472,7 @@ module elm_snoop_bfm #(
       n_mshr = 0;
       cd_wait = 0;
       cd_late = 1'b0;
+      ac_wait = 0;
       rst_ac_pend = rst_ac_on;
       ac_reset = 1'b0;
       ac_wfi = 1'b0;
@@ -546,6 +549,8 @@ module elm_snoop_bfm #(
       if (!hint_valid[HintReserved]) resv_new = 1'b0;
       resv_prev = hint_valid[HintReserved];
       resv_prev_line = hint_line[HintReserved];
+      ac_wait = (req_o.ac_valid && !rsp_i.ac_ready) ? ac_wait + 1 : 0;
+      if (ac_wait > ac_wait_max) ac_wait_max = ac_wait;
       if (cr_max != 0) check_timing();
       if (wfi_on) wfi_step();
       if (!req_o.ac_valid || rsp_i.ac_ready) begin
@@ -642,6 +647,7 @@ module elm_snoop_bfm #(
     if (cr_max != 0 || rst_ac_on || wfi_on) begin
       $display("INFO %m: AC to CR handshake at most %0d cycles, %0d CR late (bound %0d)", lat_max,
                n_late, cr_max);
+      $display("INFO %m: an AC waited for ac_ready at most %0d cycles", ac_wait_max);
     end
     if (wfi_on) $display("COVER snoop_wfi_rounds %0d", wfi_k);
     if (agent_proto) begin

@@ -12,7 +12,9 @@
 // (unless +safety_allow_faults), fails the test at once. On a pass, perf tests' raw mcycle
 // and minstret values at the start and end of their kernel (0x6000_0080..0x6000_009F) are
 // reported as "PERF <test> ..." differences. Final line: "PASS <test>" or "FAIL <test>: reason"
-// (+test=NAME); a failure then ends the simulation with a non-zero exit status.
+// (+test=NAME); a failure then ends the simulation with a non-zero exit status. With
+// +snoop_cr_max a pass also needs every snoop taken answered: after the drain the snoop BFM
+// starts no new snoop, and all must end within that bound.
 // Coherence: the snoop BFM's agent writes go to memory after its CD data; with the memory
 // checker on (+coh_check) a pass also needs the checker's verdict and its final memory image
 // (its lines cleaned through the snoop BFM, then compared).
@@ -372,8 +374,20 @@ module tb_elm_core #(
 
   task automatic finish(input bit pass, input string why);
     string safety_why;
+    int snoop_end_wait;
     if (pass) begin
       repeat (DrainCycles) @(posedge clk);
+      // with the snoop BFM's answer bound: no new snoop, and every one taken answered in time
+      if ($value$plusargs("snoop_cr_max=%d", snoop_end_wait)) begin
+        snoop_flush <= 1'b1;
+        for (int n = 0; n <= snoop_end_wait + 16 && !snoop_flush_done && !snoop_error; n++) begin
+          @(posedge clk);
+        end
+        if (!snoop_flush_done && !snoop_error) begin
+          $display("FAIL %s: snoops taken and not answered at the end of the test", test_name);
+          $fatal(1, "test failed");
+        end
+      end
       if (snoop_error) begin
         $display("FAIL %s: snoop protocol error (see ERROR lines above)", test_name);
         $fatal(1, "test failed");
