@@ -448,3 +448,10 @@ Weaknesses
   (``f1_fwd_t_br_i``) to zero, so that input is exercised by the ``app_tage`` programs only;
   the front-end segment's empty cycles (``PERF misp_fe_cycles``) are attributed to the latest
   front-end event, not traced to the missing packet.
+- Snoop and Debug Module reset tests: the snoop BFM bounds an AC from its handshake to its CR
+  (``+snoop_cr_max``), not its wait for ``ac_ready`` (the protocol allows a low ready), so a
+  core that keeps ``ac_ready`` low is found only by the end-of-run check or the watchdog; the
+  R-beat case has no bound in the D-cache chapter, so ``dbg_*reset_bus`` allow 2000 cycles.
+  The Debug Module reset lines run without Spike (each reset restarts the program and the
+  commit monitor marks only the block reset): their programs check their own values, and a
+  dirty line a reset discards is allowed for (its dword may read 0 afterwards).
