@@ -196,6 +196,7 @@ module tb_elm_lockstep #(
         .fclean_done_line_o(fclean_done_line),
         .flush_i           (1'b0),
         .flush_done_o      (),
+        .wake_irq_o        (),
         .error_o           (snoop_error[p])
     );
 
