@@ -515,6 +515,18 @@ and D bits afterwards and Spike compares every retired instruction
 address depends on it and sixteen stores to pages with D clear; it fails today (known
 issues).
 
+Runs with the load queue's A/D wait and the D-cache's ``oldest`` bank rule (``python3
+dv/suite/run_suite.py --no-build --select ...``): the ``app.`` and ``mgmt.`` lines of ``vm_*``,
+``kernel_sv39`` (with its AXI seeds), ``isa_ldst``, ``isa_misaligned_*``, ``coh_*``,
+``perf_load_use``, ``perf_stream``, ``perf_stream_mem30``, ``rand_vm_1..3``, ``rand_vmp_1..4``,
+``rand_1``, ``rand_2``, ``rand_su_1``, ``rand_amo_1`` (and ``app.rand_3_snoop``), the
+``app_tage.`` lines of ``kernel_sv39*``, ``vm_*``, ``rand_vm_1``, ``rand_vmp_1``,
+``cov_vm_faults``, ``perf_load_use`` and ``perf_stream``, the ``spike.vm_ad_*`` lines and the
+``lsu.*``, ``dcache.*`` and ``mmu.*`` unit lines: all passed except the three
+``vm_ad_store_wait`` lines (known issue). The PERF cycles of ``perf_load_use`` (Application
+6,180, Management 6,175), ``perf_stream`` (6,430 and 30,939) and ``perf_stream_mem30`` (6,463
+and 52,326) equal those of the tree without it. The lockstep lines were not run.
+
 Runs of this release: the 102 lines of the suite whose names match
 ``vm|kernel|rand_[0-9]|misaligned|ptw|l2tlb|wc_|utlb`` (the Spike-only lines, 45 Application
 and 44 Management lines: the VM, kernel, random, misaligned, coherence-random and safety
