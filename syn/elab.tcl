@@ -129,7 +129,7 @@ foreach chk $sync_checks {
   }
   if {!$waived} { lappend sync_bad "$what: $why" }
 }
-foreach b $sync_bad { puts "ELAB FAIL synchronizer input not a single flop: $b" }
+foreach b $sync_bad { puts "ELAB FAIL not driven by one flop or input port: $b" }
 if {[llength $sync_bad] > 0} {
   error "[llength $sync_bad] synchronizer inputs or reference outputs not driven by one flop"
 }
