@@ -430,10 +430,6 @@ Weaknesses
   TLB's scrub reads all ways of its three arrays once every 8 idle cycles (the read energy is
   not measured). A change of the translation control (privilege, MPRV/MPP, SUM, MXR, satp)
   answers every outstanding micro-TLB miss with a retry (cost at the top level not measured).
-- Lockstep: the integer and FP register files have no reset (``crt0`` writes every register
-  before ``main``); a debugger read of a register the program has not written (a halt on
-  reset) differs between the two copies: a lockstep mismatch (by reasoning, no test). The
-  payload of an empty safety record (errinfo, erraddr, errsynd) has no reset either.
 - D-cache: the controller's tag write enable is combinational from the operation choice and
   the controller's tag lookup into the tag flops and the load pipes' write history (the other
   end of the old failing path; not measured in the Application configuration).

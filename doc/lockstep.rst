@@ -523,17 +523,17 @@ grant too and stops). ``ecc_both``: ``corr_both`` set, no error. ``kernel_sv39``
 compared cycles. In the fault tests the checker's own protocol assertions would stop the
 simulation after its divergence (it then receives the responses to core A's requests): the
 bench turns the assertions off at the first differing output of a fault test (Verilator
-applies ``$assertoff`` to the whole model).
+applies ``$assertoff`` to the whole model). From time 0 until its reset input rises the bench
+keeps the assertions off: with random initial values a reset synchronizer may see no falling
+edge of its input, and the flops behind it keep their random state until the first clock edge
+applies the reset.
 
 The debug transport model starts two cycles after its reset rises; on the lockstep top the
 top's reset synchronizer adds a stage in front of core A's, and its first request reached the
 Debug Module in reset (whose ``req_ready`` is high there) and was lost: the first run of
-``dbg_halt`` saw no halt. The bench gives the model the top's synchronized reset. The next
-runs (programs ``rand_2`` and ``dbg_regs``) stopped with a lockstep error in the DMI response
-group: the debugger read a CSR the program had not written (``sscratch``, ``stvec``), whose
-flops have no reset and held a different power-up value in each copy (limits, below). The
-test runs ``ls_dbg_csrs``, which writes that state first: 3 halts, 2,961 DMI requests, 201
-register values equal to Spike's, no lockstep error.
+``dbg_halt`` saw no halt. The bench gives the model the top's synchronized reset. The
+test runs ``ls_dbg_csrs``: 3 halts, 2,961 DMI requests, 201 register values equal to Spike's,
+no lockstep error.
 
 On the model of ``dv-build-lockstep-app`` (built before the bench's last changes: the
 transport model's reset, the DMI handshake count and the wording of two messages, none of which

@@ -658,7 +658,13 @@ module tb_elm_lockstep #(
     rst_n <= 1'b1;
   endtask
 
+  // With random initial values of the flops a reset synchronizer may see no falling edge of
+  // its reset input: the flops behind it then keep random state until the first clock edge
+  // applies the reset, and their assertions would judge that state. The assertions are off
+  // from time 0 until the reset input rises (held for ResetCycles core cycles, the reset has
+  // reached every flop by then); a later reset (+reset_at) leaves them on.
   initial begin
+    $assertoff;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_elm_lockstep";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
@@ -695,6 +701,7 @@ module tb_elm_lockstep #(
     done_a = 1'b0;
     done_b = !split;
     apply_reset();
+    $asserton;
     forever begin
       @(posedge clk);
       cycles++;
