@@ -183,8 +183,9 @@ Not built or not run
   enabled with random state until the first clock edge applies the reset (silicon's
   level-sensitive resets do not have this). Another configuration may meet it at another
   seed (the Management model with the same program at seed 2 stops at the first
-  reference-clock edge on ``elm_safety_ref`` ``a_pend_low``). A testbench reset that needs no
-  edge, or assertions disabled until the first clock edge after reset, is not built.
+  reference-clock edge on ``elm_safety_ref`` ``a_pend_low``). ``tb_elm_core`` has neither a
+  testbench reset that needs no edge nor assertions disabled until the reset has reached the
+  flops; ``tb_elm_lockstep`` keeps the assertions off until its reset input rises.
 - Safety: two reads of the same bad integer register in consecutive cycles (before the scrub
   lands at the end of the cycle after the first read) both report, so a record's count
   counts detections, not faults; a held FP-side integer read address that reads a bad
@@ -306,12 +307,6 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
   cycles until it is at the ROB head; sixteen of them take every replay slot, which the issue
   unit keeps free, so no address pipe is left for the load. The load queue parks such loads
   (``LqWaitHead``); the store queue has no such wait yet.
-- ``test:lockstep.mgmt.unc_b2b_2``, ``test:lockstep.mgmt.unc_b2b_3``,
-  ``test:lockstep.mgmt.unc_b2b_4``: the random initial state of their seeds trips a D-cache
-  assertion (``a_snoop_no_axi_wait``) at the first clock edge, before the reset reaches the
-  flops behind the reset synchronizers (the testbench weakness of ``mgmt_tc.dbg_tcontrol``);
-  seed 1 and the ``ack1``/``ack2`` lines pass. ``test:lockstep.app.unc_b2b_2`` fails the same
-  way (``no PASS/FAIL line``, exit status 1 at the start).
 - Lines that passed before this tree's merged timing changes and fail in its test command
   (``.ci/run``), each a check of the stimulus reaching its condition; the failures are not
   analysed to their cause, and they stay listed until they pass again:
@@ -471,10 +466,6 @@ Weaknesses
   TLB's scrub reads all ways of its three arrays once every 8 idle cycles (the read energy is
   not measured). A change of the translation control (privilege, MPRV/MPP, SUM, MXR, satp)
   answers every outstanding micro-TLB miss with a retry (cost at the top level not measured).
-- Lockstep: the integer and FP register files have no reset (``crt0`` writes every register
-  before ``main``); a debugger read of a register the program has not written (a halt on
-  reset) differs between the two copies: a lockstep mismatch (by reasoning, no test). The
-  payload of an empty safety record (errinfo, erraddr, errsynd) has no reset either.
 - D-cache: the controller's tag write enable is combinational from the operation choice and
   the controller's tag lookup into the tag flops and the load pipes' write history (the other
   end of the old failing path; not measured in the Application configuration).

@@ -487,16 +487,15 @@ What was run
 After the changes of the fault-class compare, the isolation, the reset values and the Debug
 Module's ready, with the suite's runner on the model of ``dv-build-lockstep-mgmt``
 (``run_suite.py --select`` on the ``lockstep.mgmt.*`` lines): every ``lockstep.mgmt.*`` line
-passed but ``unc_b2b_2``, ``unc_b2b_3`` and ``unc_b2b_4``. Those three stop at the first clock
-edge, before the reset has reached the cores' flops, on a D-cache assertion tripped by the
-random initial state of their testbench seeds (the bench weakness of random initial values
-behind the reset synchronizers, as for ``dbg_tcontrol`` in the debug chapter); they are kept
-and listed as known failures. Measured: ``flip_rf2`` now ends in the ``LsGrpFltCls`` group,
-fatal and request 15 core cycles after the first difference (bound 22; 25 cycles through the
-fault group before), ``flip_rf1`` and ``flip_rob`` 14 (AR group), ``selftest`` 13 with all 10
-core groups in ``first``; ``iso``: one valid of port set A waiting for its ready when the
-isolation started, held to its handshake, no new valid in 4,000 cycles, core A's own valids
-held back in 38 of them, the memory and snoop models' protocol checks on; ``dbg_halt``
+passed but ``unc_b2b_2``, ``unc_b2b_3`` and ``unc_b2b_4``, which then stopped at the first
+clock edge on a D-cache assertion tripped by the random initial state of their seeds; they
+pass since the bench keeps the assertions off until its reset input rises (Tests). Measured:
+``flip_rf2`` now ends in the ``LsGrpFltCls`` group, fatal and request 15 core cycles after the
+first difference (bound 22; 25 cycles through the fault group before), ``flip_rf1`` and
+``flip_rob`` 14 (AR group), ``selftest`` 13 with all 10 core groups in ``first``; ``iso``: one
+valid of port set A waiting for its ready when the isolation started, held to its handshake, no
+new valid in 4,000 cycles, core A's own valids held back in 38 of them, the memory and snoop
+models' protocol checks on; ``dbg_halt``
 (``ls_dbg_csrs`` writing nothing first, the transport model on the top's reset input): 3
 halts, 2,956 DMI requests, halt latency 6 cycles, no lockstep error; ``csr_reset``: both logs
 equal to Spike's; ``unc_b2b_1``, ``unc_b2b_ack1``, ``unc_b2b_ack2``: 5, 9 and 10 uncorrected
@@ -525,17 +524,17 @@ grant too and stops). ``ecc_both``: ``corr_both`` set, no error. ``kernel_sv39``
 compared cycles. In the fault tests the checker's own protocol assertions would stop the
 simulation after its divergence (it then receives the responses to core A's requests): the
 bench turns the assertions off at the first differing output of a fault test (Verilator
-applies ``$assertoff`` to the whole model).
+applies ``$assertoff`` to the whole model). From time 0 until its reset input rises the bench
+keeps the assertions off: with random initial values a reset synchronizer may see no falling
+edge of its input, and the flops behind it keep their random state until the first clock edge
+applies the reset.
 
 The debug transport model starts two cycles after its reset rises; on the lockstep top the
 top's reset synchronizer adds a stage in front of core A's, and its first request reached the
 Debug Module in reset (whose ``req_ready`` is high there) and was lost: the first run of
-``dbg_halt`` saw no halt. The bench gives the model the top's synchronized reset. The next
-runs (programs ``rand_2`` and ``dbg_regs``) stopped with a lockstep error in the DMI response
-group: the debugger read a CSR the program had not written (``sscratch``, ``stvec``), whose
-flops have no reset and held a different power-up value in each copy (limits, below). The
-test runs ``ls_dbg_csrs``, which writes that state first: 3 halts, 2,961 DMI requests, 201
-register values equal to Spike's, no lockstep error.
+``dbg_halt`` saw no halt. The bench gives the model the top's synchronized reset. The
+test runs ``ls_dbg_csrs``: 3 halts, 2,961 DMI requests, 201 register values equal to Spike's,
+no lockstep error.
 
 On the model of ``dv-build-lockstep-app`` (built before the bench's last changes: the
 transport model's reset, the DMI handshake count and the wording of two messages, none of which
