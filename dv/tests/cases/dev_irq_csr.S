@@ -5,16 +5,17 @@
  *
  * Run on the core with --no-spike and +axi_dev_regs=60001000 (device test page, see
  * elm_devpage.h). ROUNDS rounds k of: a device store that arms irq_m_timer to rise 1 + k mod 48
- * cycles after the store's write; li t1, 0x7000 + k; csrrw t2, mscratch, t1 (no interrupt
- * is taken while a CSR access is out, commit chapter, Interrupts); (k / 48) mod 3 NOPs; the
- * store of t1 to a counted word. The handler clears the line, waits until mip.MTIP is low and
- * returns. The rounds sweep the cycle in which the line rises over the CSR access and the
- * store after it (load-store unit chapter, Device accesses: no interrupt is taken that would
- * perform the access twice).
+ * cycles after the store's write; li t1, 0x7000 + k; csrrw t2, mscratch, t1 (no interrupt is
+ * taken while a CSR access is out, commit chapter, Interrupts); (k / 48) mod 3 NOPs; the store
+ * of t1 to a counted word. The handler records mepc, clears the line, waits until mip.MTIP is
+ * low and returns. The rounds sweep the cycle in which the line rises over the CSR access and
+ * the store after it (load-store unit chapter, Device accesses: no interrupt is taken that
+ * would perform the access twice).
  * Checks: 1 the counted word was written ROUNDS times at the bus (a store performed again after
  * MRET makes it more) and read never, 2 its last value is 0x7000 + ROUNDS - 1, 3 every round's
  * interrupt was taken (ROUNDS), 4 every interrupt was a timer one (mcause), 5 a round's
- * interrupt was taken within 20000 spins of its wait loop.
+ * interrupt was taken within 20000 spins of its wait loop, 6 at least one round's interrupt was
+ * taken at the store (mepc).
  * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"

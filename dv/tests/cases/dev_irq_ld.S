@@ -3,17 +3,18 @@
  * taken before the load or after it retires, never with the load performed and not retired.
  *
  * Run on the core with --no-spike and +axi_dev_regs=60001000 (device test page, see
- * elm_devpage.h). 24 rounds k = 0..23 of: a device store that raises irq_m_ext; a load from the
- * slow register (answered 40 cycles later than other reads: the line rises and settles
- * meanwhile, and the interrupt waits for the load, which is a device access at the ROB head); k
- * mod 6 NOPs; a load from a counted word. The handler clears the line, waits until mip.MEIP is
- * low and returns. The rounds sweep the cycle in which the interrupt can be taken against the
- * cycle in which the load starts (load-store unit chapter, Device accesses: no interrupt is
- * taken that would perform the access twice).
- * Checks: 1 the counted word was read 24 times at the bus (a load performed again after
- * MRET makes it more) and written once (before the rounds), 2 the last load returned the
- * value written, 3 every round's interrupt was taken (24), 4 every interrupt was an external
- * one (mcause), 5 a round's interrupt was taken within 20000 spins of its wait loop.
+ * elm_devpage.h). 24 rounds k = 0..23 of: a device store that raises irq_m_ext; a load of the
+ * slow word (a counted word answered 40 cycles later than other reads); k mod 6 NOPs; a load of
+ * a counted word. The line rises while the store is out, so the interrupt meets the device
+ * accesses that follow it at the ROB head (load-store unit chapter, Device accesses: no
+ * interrupt is taken that would perform an access twice); each round waits until its interrupt
+ * was taken. The handler records mepc, clears the line, waits until mip.MEIP is low and
+ * returns.
+ * Checks: 1 the counted word was read 24 times at the bus (a load performed at an interrupt and
+ * again after MRET makes it more) and written once (before the rounds), 2 the last load
+ * returned the value written, 3 24 interrupts taken, 4 all external (mcause), 5 each round's
+ * interrupt taken within 20000 spins of its wait loop, 6 at least one taken at the slow load
+ * (mepc), 7 the slow word read 24 times and written never.
  * An exception (not an interrupt) ends the test from the handler with code 50.
  */
 #include "elm_test.h"
