@@ -587,8 +587,8 @@ Snoop BFM plusargs (besides ``+snoop_pct``, ``+snoop_ready_pct``, ``+snoop_base`
   handshake, and every CD beat owed must be valid within N cycles of the previous CR or CD
   valid; a missing or late answer fails when its N cycles are up. The snoop tests use the
   D-cache chapter's bound, 144 cycles; with an invalidating op on a line under refill (the
-  R-beat case, not bounded by the chapter) a test sets a longer one. The final ``INFO`` line
-  gives the longest AC-to-CR handshake time seen.
+  R-beat case, not bounded by the chapter) a test sets a longer one. The final ``INFO`` lines
+  give the longest AC-to-CR handshake time and the longest wait of an AC for ``ac_ready``.
 * ``+snoop_reset_ac=HEX``: an Invalidate of that line is presented from the first rising
   clock edge after ``rst_ni`` rises (the AMBA AXI and ACE specification lets a master drive a
   valid from then on); the line must be one the program never reads, and its CR must report
