@@ -87,7 +87,7 @@ module tb_elm_core #(
   logic snoop_flush;
   logic snoop_flush_done;
   // WFI rounds of the snoop BFM: its wake-up interrupt, ORed into the machine timer line
-  logic snoop_wake_irq, irq_m_timer_bfm;
+  logic snoop_wake_irq;
 
   initial forever #(CoreHalfPeriod) clk = ~clk;
   initial forever #(RefHalfPeriod) clk_ref = ~clk_ref;
@@ -319,10 +319,11 @@ module tb_elm_core #(
     if (bad != 0) why = $sformatf("coherence checker: %0d bytes of the final image differ", bad);
   endtask
 
-  // the interrupt model's lines, ORed with those of the AXI model's device test page
+  // the interrupt model's lines, ORed with those of the AXI model's device test page and, for
+  // the machine timer line, with the snoop BFM's wake-up interrupt
   logic irq_m_ext_bfm, irq_m_timer_bfm;
   assign irq_m_ext   = irq_m_ext_bfm | u_axi.dev_irq_q[0];
-  assign irq_m_timer = irq_m_timer_bfm | u_axi.dev_irq_q[1];
+  assign irq_m_timer = irq_m_timer_bfm | u_axi.dev_irq_q[1] | snoop_wake_irq;
 
   elm_irq_bfm u_irq (
       .clk_i(clk_ref),
@@ -334,8 +335,6 @@ module tb_elm_core #(
       .irq_m_soft_o(irq_m_soft),
       .irq_s_soft_o(irq_s_soft)
   );
-
-  assign irq_m_timer = irq_m_timer_bfm || snoop_wake_irq;
 
   // Debug transport model on the DMI port (+dbg_seq=NAME; idle without it)
   elm_dmi_bfm u_dmi (
