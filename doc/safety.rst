@@ -349,3 +349,17 @@ and ``mmu.app_s2`` with their tag-field injection and dual-pipe phases, the LSU 
 ``elm_safety`` (``make -f syn/syn.mk synth TOP=<unit> CFG=mgmt``; ``elm_safety``: 29,798
 cells, 4,087.2 um2, slack +370.8 ps, unchanged). The top-level runs of this change are listed in
 the MMU chapter.
+
+The crossings of the safe-state sequence (the sequencer's level flops, the registered quiet,
+the synchronizer check of ``make elab``, the ``elm_safety_ref`` proof): every ``safety.app.*``
+and ``safety.mgmt.*`` line (45), ``*.bus_err_*``, ``*.dcache_ecc`` and
+``app.target_unc_latency*`` passed, except ``safety.mgmt.unc_b2b``, which fails as the known
+issues list it, with the same ``SAFETY`` lines as the model of the tree without the change
+(7 events back to back). The safe-state grant came at the same core cycle as on that model
+in ``safety.app.wdog_safe`` (3153) and ``safety.app.safe_abandon`` (3625). The
+``lockstep.mgmt.*`` lines: 15 passed, and the 7 that the known issues list failed as listed.
+``make lint``, ``make elab`` (both configurations and ``elm_lockstep_mgmt``) and the two
+safety proofs of ``make formal`` passed; on the tree without the change the synchronizer
+check reports ``u_stop_sync``, ``u_abandon_sync``, ``u_gate_sync``, ``u_quiet_sync`` and
+``safe_state_req_o`` (Management core and both copies of the lockstep top). Not run: a
+synthesis of ``elm_safety``, the Application lockstep lines.
