@@ -255,9 +255,10 @@ Register-file ECC
 Each FP register holds a (72,64) SECDED word; every read of the array in I1 is checked
 (registers not written since reset are not checked: ``written_q``; they read 0, as in the
 integer file). The flags of the reads a uop uses travel to EX (M0 for the FP store data); a
-flag counts when its operand was not bypassed there and the uop is live. The integer operand of port P1 (FCVT.*.X, FMV.*.X) is read
-through the FP side's port of the integer file, whose check ``elm_exu`` exports; it is flagged
-with the FP uop. The oldest flagged uop of the cycle gets an ECC completion in the next cycle:
+flag counts when its operand was not bypassed there and the uop is live. The integer operand of
+port P1 (FCVT.*.X, FMV.*.X) is read through the FP side's port of the integer file, whose check
+``elm_exu`` exports; it is flagged with the FP uop. The oldest flagged uop of the cycle gets an
+ECC completion in the next cycle:
 refetch for a single-bit error (the file has written the corrected word back in the cycle
 after the read, the cycle of its report, unless a result wrote the register then), exception
 cause 19 for a double. ``elm_fp_exu_ecc`` gives the file its write (``scrub_go``) only when the

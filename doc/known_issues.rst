@@ -175,8 +175,9 @@ Not built or not run
   enabled with random state until the first clock edge applies the reset (silicon's
   level-sensitive resets do not have this). Another configuration may meet it at another
   seed (the Management model with the same program at seed 2 stops at the first
-  reference-clock edge on ``elm_safety_ref`` ``a_pend_low``). A testbench reset that needs no
-  edge, or assertions disabled until the first clock edge after reset, is not built.
+  reference-clock edge on ``elm_safety_ref`` ``a_pend_low``). ``tb_elm_core`` has neither a
+  testbench reset that needs no edge nor assertions disabled until the reset has reached the
+  flops; ``tb_elm_lockstep`` keeps the assertions off until its reset input rises.
 - Safety: two reads of the same bad integer register in consecutive cycles (before the scrub
   lands at the end of the cycle after the first read) both report, so a record's count
   counts detections, not faults; a held FP-side integer read address that reads a bad
@@ -287,12 +288,6 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
   requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.14 >= 12 MISSED``; section Missed
   targets).
-- ``test:lockstep.mgmt.unc_b2b_2``, ``test:lockstep.mgmt.unc_b2b_3``,
-  ``test:lockstep.mgmt.unc_b2b_4``: the random initial state of their seeds trips a D-cache
-  assertion (``a_snoop_no_axi_wait``) at the first clock edge, before the reset reaches the
-  flops behind the reset synchronizers (the testbench weakness of ``mgmt_tc.dbg_tcontrol``);
-  seed 1 and the ``ack1``/``ack2`` lines pass. ``test:lockstep.app.unc_b2b_2`` fails the same
-  way (``no PASS/FAIL line``, exit status 1 at the start).
 - Lines that passed before this tree's merged timing changes and fail in its test command
   (``.ci/run``), each a check of the stimulus reaching its condition; the failures are not
   analysed to their cause, and they stay listed until they pass again:

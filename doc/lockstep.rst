@@ -485,16 +485,15 @@ What was run
 After the changes of the fault-class compare, the isolation, the reset values and the Debug
 Module's ready, with the suite's runner on the model of ``dv-build-lockstep-mgmt``
 (``run_suite.py --select`` on the ``lockstep.mgmt.*`` lines): every ``lockstep.mgmt.*`` line
-passed but ``unc_b2b_2``, ``unc_b2b_3`` and ``unc_b2b_4``. Those three stop at the first clock
-edge, before the reset has reached the cores' flops, on a D-cache assertion tripped by the
-random initial state of their testbench seeds (the bench weakness of random initial values
-behind the reset synchronizers, as for ``dbg_tcontrol`` in the debug chapter); they are kept
-and listed as known failures. Measured: ``flip_rf2`` now ends in the ``LsGrpFltCls`` group,
-fatal and request 15 core cycles after the first difference (bound 22; 25 cycles through the
-fault group before), ``flip_rf1`` and ``flip_rob`` 14 (AR group), ``selftest`` 13 with all 10
-core groups in ``first``; ``iso``: one valid of port set A waiting for its ready when the
-isolation started, held to its handshake, no new valid in 4,000 cycles, core A's own valids
-held back in 38 of them, the memory and snoop models' protocol checks on; ``dbg_halt``
+passed but ``unc_b2b_2``, ``unc_b2b_3`` and ``unc_b2b_4``, which then stopped at the first
+clock edge on a D-cache assertion tripped by the random initial state of their seeds; they
+pass since the bench keeps the assertions off until its reset input rises (Tests). Measured:
+``flip_rf2`` now ends in the ``LsGrpFltCls`` group, fatal and request 15 core cycles after the
+first difference (bound 22; 25 cycles through the fault group before), ``flip_rf1`` and
+``flip_rob`` 14 (AR group), ``selftest`` 13 with all 10 core groups in ``first``; ``iso``: one
+valid of port set A waiting for its ready when the isolation started, held to its handshake, no
+new valid in 4,000 cycles, core A's own valids held back in 38 of them, the memory and snoop
+models' protocol checks on; ``dbg_halt``
 (``ls_dbg_csrs`` writing nothing first, the transport model on the top's reset input): 3
 halts, 2,956 DMI requests, halt latency 6 cycles, no lockstep error; ``csr_reset``: both logs
 equal to Spike's; ``unc_b2b_1``, ``unc_b2b_ack1``, ``unc_b2b_ack2``: 5, 9 and 10 uncorrected
