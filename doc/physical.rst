@@ -149,9 +149,11 @@ nine Gray-coded fault-class count bits reach their first stages (reference domai
 skew before placement is 19 ps; the worst crossing into the reference domain is
 ``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
 into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
-The stitched Management core (all 16 unit netlists of ``9fc27a4``) was timed with this SDC
-at both corners (Fast corner of the stitched timing; the run prints ``elm_core.sdc: 23
-synchronizer first stages``).
+These figures are of the maximum side, which the minimum delays do not change. The stitched
+Management core was timed with this SDC at both corners (section Reset release and port
+hold; the run prints ``elm_core.sdc: 3 reset synchronizer first stages, 3 last stages, rst_ni
+asynchronous (pad)`` and ``elm_core.sdc: 23 synchronizer first stages``): each reset
+synchronizer's ``chain_q`` to its last stage 93.5 ps against the 500 ps bound, +370.8 ps.
 
 How to run
 ----------
@@ -203,6 +205,80 @@ From the repository root (``FLOW_HOME`` set to the OpenROAD flow directory):
 
 When the repository Makefile includes ``syn/syn.mk``, the same targets are ``make synth``
 and ``make pnr``.
+
+Reset release and port hold, Management units
+---------------------------------------------
+
+Measured with ``make -f syn/syn.mk synth TOP=<unit> CFG=mgmt``, one unit after the other, on
+this tree (the constraints above), after ``repair_design``. Slack in ps: setup (the worst of
+setup and recovery) and recovery at the slow corner, removal, hold of the paths from the
+inputs (minimum input delay 27 ps, the reset ports left out) and hold of the paths to the
+outputs (minimum output delay -10 ps) at the slow / the fast corner; reset flops: flip-flops
+with an asynchronous set or reset. Ideal clocks, no wire load (a netlist check before
+placement, not a sign-off).
+
+============  =========  =========  ===============  ===============  ===============  ===========
+Unit          Setup      Recovery   Removal          Input hold       Output hold      Reset flops
+============  =========  =========  ===============  ===============  ===============  ===========
+``safety``    +370.8     +2,012.5   -15.8 / +1.2     +20.0 / +22.7    +39.3 / +28.3    810
+``biu``       +1,119.0   +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +70.3 / +28.5    90
+``commit``    +633.5     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +34.2 / +26.0    2,852
+``dm``        +1,558.7   +2,012.5   -15.8 / +1.2     +19.5 / +22.7    +78.3 / +33.5    210
+``decode``    +1,140.3   +2,015.8   -1.2 / +10.1     +41.1 / +31.9    +46.2 / +31.9    2
+``rob``       +962.0     +2,015.8   -1.2 / +10.1     +48.1 / +34.4    +79.3 / +34.1    17
+``rename``    +939.1     +2,012.5   -15.8 / +1.2     +19.5 / +18.9    +19.5 / +18.9    1,201
+``issue``     +679.7     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +34.2 / +26.0    752
+``fp_issue``  +1,161.2   +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +34.2 / +26.0    440
+``fpu``       +175.1     +2,015.8   -1.2 / +10.1     +8.1 / +17.0     +78.3 / +33.5    198
+``mmu``       +982.3     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +78.3 / +33.1    192
+``icache``    +955.9     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +59.6 / +23.5    270
+============  =========  =========  ===============  ===============  ===============  ===========
+
+``elm_fp_exu``, ``elm_dcache``, ``elm_frontend``, ``elm_exu`` and ``elm_lsu`` were not run
+with these checks (no time left in the release; chapter Known issues). Setup and recovery at
+the slow corner and hold at both corners, inside the units and at their ports, meet on every
+unit timed (the worst port hold: a port straight into a flip-flop, ``axi_rsp_i[0]`` into
+``elm_biu``'s ``r_valid_q``, 27 ps against a slow-corner hold time of 18.9 ps, +8.1 ps; every
+failing min end point is a reset pin). Removal fails at the
+slow corner on every unit: ``rst_ni`` drives the reset pins straight from the port (653 pins
+on one net in ``elm_safety``), with no buffer before placement and an ideal edge, so its
+arrival is the minimum input delay, 27 ps, against the slow-corner removal time of
+``DFFASRHQNx1`` (42.8 ps on a set pin, 28.2 ps on a reset pin): -15.8 ps on a unit with a
+flop reset to one, -1.2 ps on one with reset pins only. The 27 ps is the fast corner's
+clock-to-output, applied at both corners (the SDC has one value); the slow-corner
+clock-to-output of the flop that drives ``rst_ni`` (``rst_q``, ``DFFASRHQNx1``) is 65.5 ps,
+and after placement the reset net's buffer tree adds its delay; neither is in this figure.
+At the fast corner removal meets (+1.2 ps, +10.1 ps). The removal figure after layout is not
+measured: no layout ran (chapter Known issues). ``elm_safety``'s ``rst_ref_ni`` is timed on
+``clk_ref`` (recovery +8,012.5 ps against the 2000 ps input delay; removal as ``rst_ni``). On
+the netlist as synthesized (``sta_wc_*``) the figures are the same: the reset port of a unit
+has an ideal driver, so the unbuffered net adds no slew there.
+
+The stitched Management core with the same checks (``make -f syn/syn.mk stitch-core CFG=mgmt
+STITCH_UNITS_DIR=<the folder of the runs above> STITCH_STUB_UNITS="elm_fp_exu elm_dcache
+elm_frontend elm_exu elm_lsu"``, a partial timing: those five units are register stubs; glue
+2,468 cells; the port check passed for all 16 units). Slack in ps, slow / fast corner:
+
+==========================  =======================  =======================
+Figure                      As synthesized           After ``repair_design``
+==========================  =======================  =======================
+Recovery                    -39,492.4 / -15,370.7    -8,178.1 / -2,104.6
+Removal                     +101.8 / +54.1           +101.8 / +54.1
+Hold (every min check)      +8.1 / +17.0             +8.1 / +17.0
+Failing end points          6,686 / 6,686            6,686 / 6,686
+==========================  =======================  =======================
+
+Every failing end point is a reset pin (recovery); the data pins meet setup.
+
+Recovery fails on the core reset net alone: ``u_rst_sync_core``'s last stage drives all
+6,686 reset pins of the glue and the eleven units through one inverter (``INVx1``, resized to
+``INVx4`` by ``repair_design``, which inserts no buffer on it), so its slew is 17.5 ns after
+repair; the net is buffered in placement, which did not run. Every pair of units meets setup
+(the worst ``elm_rob`` > ``elm_commit`` > ``elm_safety``, +490.8 ps after repair); hold meets
+at both corners (the worst the core's ``axi_rsp_i[0]`` straight into ``elm_biu``, as in the
+unit). The pad ``rst_ni`` is a false path and each reset synchronizer's ``chain_q`` to its last
+stage meets its 500 ps bound (+370.8 ps). Run time 16 minutes (glue synthesis and the OpenSTA
+pass 5, the repaired pass 10).
 
 Results: post-synthesis timing, slow corner, 2500 ps
 ----------------------------------------------------
@@ -2094,6 +2170,11 @@ In this release:
 * The SDC's crossing and first-stage bounds on a synthesized core (checked on a synthesized
   ``elm_safety``, see Constraints; the hold side only on a two-clock test netlist: the hold
   check across is dropped).
+* The reset release and port hold checks (Reset release and port hold) on ``elm_fp_exu``,
+  ``elm_dcache``, ``elm_frontend``, ``elm_exu`` and ``elm_lsu`` (stubs in the stitched core),
+  on the Application units, the split-lock tops (``synth-lockstep``) and after any layout.
+  ``fault_cls_o`` as a core-clock output: no timed top has the port (the configuration tops
+  leave it open, the split-lock tops keep it inside); checked on a hand-written netlist.
 
 Earlier releases:
 

@@ -39,10 +39,14 @@ coverage        ``make coverage``    every run passes; lines and branches
 mutants         ``make mutants``     every mutant of the mutation table
                                      killed by its test or waived (at most
                                      two), none in error
-synth           ``make synth``       ASAP7 synthesis at the slow corner
-                                     meets 2.5 ns (physical chapter)
-pnr             ``make pnr``         layout with no DRC violation, setup
-                                     and hold met (physical chapter)
+synth           ``make synth``       ASAP7 synthesis meets 2.5 ns: setup
+                                     and recovery at the slow corner, hold
+                                     and removal at both corners, every
+                                     port with a maximum and a minimum
+                                     delay (physical chapter)
+pnr             ``make pnr``         layout with no DRC violation, setup,
+                                     hold, recovery and removal met at
+                                     both corners (physical chapter)
 =============== ==================== =======================================
 
 This tree is a release candidate: ``make pnr`` and the netlist checks have not passed and
@@ -53,6 +57,17 @@ issues (9 of them passed on the earlier tree, listed there with what was seen). 
 mutants were not run on this tree's RTL; the results below are those of the earlier tree.
 ``make pnr`` is block by block now (chapter Physical design and timing, section Layout): no
 block laid out to the end.
+
+Timing of this tree with the reset release (recovery, removal) and the ports' minimum delays
+checked (physical chapter, section Reset release and port hold): ``make -f syn/syn.mk synth
+TOP=<unit> CFG=mgmt`` for 11 of the 16 Management units and ``elm_dm``, then ``stitch-core
+CFG=mgmt`` with the other five units as register stubs. Setup and recovery at the slow
+corner and hold at both corners, inside the units and at their ports, meet on every unit;
+removal fails at the slow corner on every unit (-15.8 ps or -1.2 ps: ``rst_ni`` straight
+from the port into the reset pins before placement) and meets at the fast corner; in the
+stitched core recovery fails on the unbuffered core reset net (-8,178.1 ps after
+``repair_design``), every other check meets. No Application synthesis and no layout ran;
+the figures are listed in the chapter Known issues.
 
 Results of the earlier tree as run (the test command of the README, ``.ci/run`` from a clean
 clone with an empty HOME on commit f86ae00; 1644 s wall on the 8-core machine with other runs
