@@ -124,10 +124,11 @@ proc elm_flops {pat re} {
 
 # Reset synchronizers (elm_rst_sync: chain_q, then rst_q, which drives the reset pins of its
 # domain; synthesis names the rst_q flop after the output it drives, rst_no). A top that holds
-# them (the core tops, the split-lock tops) takes rst_ni from the pad: an asynchronous input. On every other top (a unit, a layout block, the Debug Module)
-# rst_ni is the core reset released by rst_q on clk_i, and elm_safety's rst_ref_ni the
-# reference reset released on clk_ref_i: a port of that clock like any other, so that the
-# release is timed by recovery and removal checks at the top's reset pins.
+# them (the core tops, the split-lock tops) takes rst_ni from the pad: an asynchronous input.
+# On every other top (a unit, a layout block, the Debug Module) rst_ni is the core reset
+# released by rst_q on clk_i, and elm_safety's rst_ref_ni the reference reset released on
+# clk_ref_i: a port of that clock like any other, so that the release is timed by recovery
+# and removal checks at the top's reset pins.
 set rst_chain [elm_flops *chain_q* {[./]chain_q(\\?\[[0-9]+\\?\])?[^./\[\]]*$}]
 set rst_last [elm_flops *rst_* {[./]rst_(q|no)[^./\[\]]*$}]
 set reset_ports [elm_ports {rst_ni}]
