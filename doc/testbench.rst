@@ -534,15 +534,16 @@ Test                       What is checked
 DMI model sequences ``ndmreset_loop`` and ``hartreset_loop`` (``+dbg_seq``): ``+dbg_rst_n``
 resets (default 6), the first ``+dbg_at`` cycles after the start, each next one
 ``+dbg_rst_gap_min`` to ``+dbg_rst_gap_max`` cycles (default 300 to 2000) after the previous
-release; each writes ``dmcontrol.ndmreset`` (or ``hartreset``) = 1 and, ``+dbg_rst_len_min``
-to ``+dbg_rst_len_max`` cycles (default 2 to 21) after that write's request, 0 (a DMI write
-takes about four cycles, so the shortest draws give two back-to-back writes), prints ``DBG
-<kind> <k> at cycle <c>``, waits for ``allhavereset`` and acknowledges it. The last reset is
-taken with ``setresethaltreq``: the hart must halt with cause 5 and ``dpc`` at the boot
-address (``DBG halt`` line); the bit is then cleared and the hart resumed, so the program runs
-to its pass. Draws from ``+dbg_seed`` (default ``+seed``). Each reset restarts the program at
-the boot address with memory as it was, so the programs for these sequences are restartable
-and run without Spike (the commit monitor marks only the block reset in its log).
+one was acknowledged; each writes ``dmcontrol.ndmreset`` (or ``hartreset``) = 1 and,
+``+dbg_rst_len_min`` to ``+dbg_rst_len_max`` cycles (default 2 to 21) after that write's
+request, 0 (a DMI write takes about four cycles, so the shortest draws give two back-to-back
+writes), prints ``DBG <kind> <k> at cycle <c>``, waits for ``allhavereset`` and acknowledges
+it. The last reset is taken with ``setresethaltreq``: the hart must halt with cause 5 and
+``dpc`` at the boot address (``DBG halt`` line); the bit is then cleared and the hart resumed,
+so the program runs to its pass. Draws from ``+dbg_seed`` (default ``+seed``). Each reset
+restarts the program at the boot address with memory as it was, so the programs for these
+sequences are restartable and run without Spike (the commit monitor marks only the block reset
+in its log).
 
 Not covered by these tests: SLVERR/DECERR on an instruction fetch of a non-cacheable
 region (the PMA gives an access fault before the bus) and on a refill that merged stores

@@ -559,11 +559,11 @@ module elm_dmi_bfm #(
   // Debug Module resets under traffic (+dbg_seq=ndmreset_loop or hartreset_loop)
   // ---------------------------------------------------------------------------------------
   // +dbg_rst_n=K resets (default 6): the first +dbg_at cycles after the start, each next one
-  // +dbg_rst_gap_min..+dbg_rst_gap_max cycles after the previous release (default 300..2000).
-  // Each writes dmcontrol.ndmreset (or hartreset) = 1 and, +dbg_rst_len_min..+dbg_rst_len_max
-  // cycles after that write's request (default 2..21; a DMI write takes about four cycles, so
-  // the shortest pulses are two back-to-back writes), 0; then waits for allhavereset and
-  // acknowledges it. The last reset is taken with setresethaltreq: the hart must halt with
+  // +dbg_rst_gap_min..+dbg_rst_gap_max cycles (default 300..2000) after the previous one was
+  // acknowledged. Each writes dmcontrol.ndmreset (or hartreset) = 1 and, +dbg_rst_len_min..
+  // +dbg_rst_len_max cycles after that write's request (default 2..21; a DMI write takes about
+  // four cycles, so the shortest pulses are two back-to-back writes), 0; then waits for
+  // allhavereset and acknowledges it. The last reset is taken with setresethaltreq: the hart must halt with
   // cause 5 at the boot address; the bit is then cleared and the hart resumed, and the
   // program runs to its end. Draws from +dbg_seed (default +seed, default 1).
   longint unsigned rst_rng;
