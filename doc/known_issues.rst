@@ -287,13 +287,6 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
   requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.14 >= 12 MISSED``; section Missed
   targets).
-- ``test:app.vm_ad_store_wait``, ``test:mgmt.vm_ad_store_wait``,
-  ``test:app_tage.vm_ad_store_wait``: watchdog (``no tohost write after 100000 core
-  cycles``; the load at the ROB head, still in the memory issue queue, never issues). A store
-  whose page needs D set answers a DTLB miss and replays from the store queue every few
-  cycles until it is at the ROB head; sixteen of them take every replay slot, which the issue
-  unit keeps free, so no address pipe is left for the load. The load queue parks such loads
-  (``LqWaitHead``); the store queue has no such wait yet.
 - ``test:lockstep.mgmt.unc_b2b_2``, ``test:lockstep.mgmt.unc_b2b_3``,
   ``test:lockstep.mgmt.unc_b2b_4``: the random initial state of their seeds trips a D-cache
   assertion (``a_snoop_no_axi_wait``) at the first clock edge, before the reset reaches the

@@ -189,7 +189,11 @@ sends that register as the D-cache request's ``oldest`` flag, and the bank arbit
 such a load win a bank over the other pipe's (D-cache chapter, Load pipeline), so that
 younger loads never keep the load at the ROB head out of the data array. A load that waits
 for the ROB head's A/D update does not replay ahead of it (``LqWaitHead``), so the replay
-picks, which take the issue unit's slots, carry only loads that progress. An injected load
+picks, which take the issue unit's slots, carry only loads that progress. A store that
+waits for the ROB head's D update replays like a DTLB miss, so a store address replay takes a
+pipe's slot at most every other cycle (the cycle after one, the pipe picks a load or
+nothing): stores never keep the issue unit off a pipe for longer than a cycle, while the
+access at the head may still wait in the memory issue queue. An injected load
 runs the whole pipe again; an injected result (``LqWbPipe``) sends a new ``ld_wakeup_o`` in
 M0 and writes back from the held doubleword in M3, three cycles later. A load picked in the
 cycle of its refill beat goes from ``LqMissWait`` straight to ``LqWbPipe`` with the beat's

@@ -512,20 +512,26 @@ clear (offsets drawn at random once), then six rounds of a device load, an ``amo
 page with A and D set and three loads to three more pages with A clear; M-mode checks the A
 and D bits afterwards and Spike compares every retired instruction
 (``*.vm_ad_progress``). ``vm_ad_store_wait``: eight rounds of a device load, a load whose
-address depends on it and sixteen stores to pages with D clear; it fails today (known
-issues).
+address depends on it (it waits in the memory issue queue) and sixteen stores to pages with D
+clear, which replay until each is at the ROB head; M-mode checks the D bits
+(``*.vm_ad_store_wait``).
 
-Runs with the load queue's A/D wait and the D-cache's ``oldest`` bank rule (``python3
-dv/suite/run_suite.py --no-build --select ...``): the ``app.`` and ``mgmt.`` lines of ``vm_*``,
-``kernel_sv39`` (with its AXI seeds), ``isa_ldst``, ``isa_misaligned_*``, ``coh_*``,
-``perf_load_use``, ``perf_stream``, ``perf_stream_mem30``, ``rand_vm_1..3``, ``rand_vmp_1..4``,
-``rand_1``, ``rand_2``, ``rand_su_1``, ``rand_amo_1`` (and ``app.rand_3_snoop``), the
-``app_tage.`` lines of ``kernel_sv39*``, ``vm_*``, ``rand_vm_1``, ``rand_vmp_1``,
-``cov_vm_faults``, ``perf_load_use`` and ``perf_stream``, the ``spike.vm_ad_*`` lines and the
-``lsu.*``, ``dcache.*`` and ``mmu.*`` unit lines: all passed except the three
-``vm_ad_store_wait`` lines (known issue). The PERF cycles of ``perf_load_use`` (Application
-6,180, Management 6,175), ``perf_stream`` (6,430 and 30,939) and ``perf_stream_mem30`` (6,463
-and 52,326) equal those of the tree without it. The lockstep lines were not run.
+Runs with the load queue's A/D wait, the D-cache's ``oldest`` bank rule and the store replay
+gap (``python3 dv/suite/run_suite.py --no-build --select ...``): the ``app.`` and ``mgmt.``
+lines of ``vm_*``, ``kernel_sv39*``, ``isa_ldst``, ``isa_misaligned_*``, ``coh_*``,
+``perf_load_use``, ``perf_stream*``, ``rand_vm_1..3``, ``rand_vmp_1..4``, ``rand_1``,
+``rand_2``, ``rand_su_1`` and ``rand_amo_1``; the ``app.`` lines of ``rand_3`` to ``rand_6``,
+``rand_7_bp50``, ``rand_7_lat40``, ``rand_3_snoop``, ``isa_amo``, ``fp_load_replay``,
+``perf_sort_hash``, ``perf_daxpy``, ``perf_mispredict``, ``target_load_use``,
+``cov_vm_faults``, ``cov_pf_s``, ``mut_fwd_miss`` and ``hazard_pairs``; the ``app_tage.`` lines
+of ``kernel_sv39*``, ``vm_*``, ``rand_vm_1``, ``rand_vmp_1``, ``cov_vm_faults``,
+``perf_load_use`` and ``perf_stream``; the ``spike.vm_ad_*`` lines and the ``lsu.*`` unit
+lines: all passed (the ``dcache.*`` and ``mmu.*`` unit lines passed without the replay gap,
+which they do not contain). PERF cycles equal those of the tree without the change:
+``perf_load_use`` 6,180 (Application) and 6,175 (Management), ``perf_stream`` 6,430 and 30,939,
+``perf_stream_mem30`` 6,463 and 52,326, ``app.perf_daxpy`` 1,852, ``app.perf_mispredict``
+45,110; ``app.perf_sort_hash`` takes 56,165 cycles (56,183 without it). The lockstep lines were
+not run.
 
 Runs of this release: the 102 lines of the suite whose names match
 ``vm|kernel|rand_[0-9]|misaligned|ptw|l2tlb|wc_|utlb`` (the Spike-only lines, 45 Application

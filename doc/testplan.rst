@@ -79,9 +79,9 @@ Sv39 MMU, PMP and PMA              ``mmu.app``, ``mmu.mgmt``: MMU with ITLB and 
                                    AMOs, LR/SC and lazy FP state; three AXI seeds),
                                    ``rand_vm_<seed>``, ``rand_vmp_<seed>`` (random
                                    permissions, SUM/MXR, MPRV/MPP, demand paging),
-                                   ``vm_sfence_ad``, ``vm_ad_progress`` (progress of
-                                   the ROB head access past younger A/D waits) compared
-                                   with Spike
+                                   ``vm_sfence_ad``, ``vm_ad_progress`` and
+                                   ``vm_ad_store_wait`` (progress of the ROB head access
+                                   past younger A/D waits) compared with Spike
 Performance                        ``perf_sort_hash`` (IPC), ``perf_load_use``,
                                    ``perf_mispredict`` (with the branch-to-rename probe),
                                    ``perf_stream`` and ``perf_stream_mem30`` (bytes per cycle,

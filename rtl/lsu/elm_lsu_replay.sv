@@ -1,12 +1,12 @@
 // elm_lsu_replay: picks load-queue and store-queue entries for an address-pipe slot and
 // reserves that slot in the issue unit.
 // Each entry has a home pipe (position modulo NumAddrPipes), so the pipes pick in parallel.
-// Per pipe the oldest requester wins: load-queue entries that want a replay or
-// a write-back slot (LqReplay, LqResult, a missing load whose refill beat is on the
-// broadcast this cycle, the load-queue head in LqWaitHead) and store-queue entries that want
-// an address replay (DTLB miss).
-// Within a queue the oldest is the first requester from the queue head (the queues are in
-// program order); the two queue winners are compared by ROB index.
+// Per pipe the oldest requester wins: load-queue entries that want a replay or a write-back slot
+// (LqReplay, LqResult, a missing load whose refill beat is on the broadcast this cycle, the
+// load-queue head in LqWaitHead) and store-queue entries that want an address replay (DTLB miss).
+// Within a queue the oldest is the first requester from the queue head (the queues are in program
+// order); the two queue winners are compared by ROB index; a store replay follows a store replay
+// of its pipe only after a cycle (issue slots for the access at the ROB head).
 // The pick in cycle t raises mem_block_o for that pipe (the issue unit selects nothing for
 // it in t+1, so its M0 slot in t+3 is free) and the entry is injected into M0 at t+3: a
 // two-stage delay line here gives inject_next_o in t+2, where the pipe reads the entry into
@@ -68,6 +68,8 @@ module elm_lsu_replay
     logic lq_any;
     logic sq_any;
     logic take_store;
+    logic sq_ok;
+    logic st_last_q;  // this pipe's pick of the last cycle was a store address replay
     logic unused_pad;
     lsu_inject_t [Stages-1:0] dly_q;
 
@@ -108,9 +110,13 @@ module elm_lsu_replay
       end
     end
 
-    assign take_store = sq_any && (!lq_any || elm_rob_older(sq_rob, lq_rob));
+    // A store address replay takes the pipe's slot at most every other cycle: stores that
+    // replay until they are at the ROB head (D to be set) never keep the issue unit off the
+    // pipe for longer than a cycle, since the access at the head may still wait there.
+    assign sq_ok = sq_any && !st_last_q;
+    assign take_store = sq_ok && (!lq_any || elm_rob_older(sq_rob, lq_rob));
 
-    assign pick_o[p].valid = lq_any || sq_any;
+    assign pick_o[p].valid = lq_any || sq_ok;
     assign pick_o[p].is_store = take_store;
     assign pick_o[p].idx = take_store ? LdqIdxW'(sq_idx) : LdqIdxW'(lq_idx);
     assign mem_block_o[p] = pick_o[p].valid;
@@ -122,6 +128,14 @@ module elm_lsu_replay
         dly_q <= '0;
       end else begin
         dly_q <= {dly_q[Stages-2:0], pick_o[p]};
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        st_last_q <= 1'b0;
+      end else begin
+        st_last_q <= take_store;
       end
     end
 
@@ -143,6 +157,11 @@ module elm_lsu_replay
         : ((lq_entries_i[pick_o[p].idx[LIdxW-1:0]].state != LqInPipe) &&
            (lq_entries_i[pick_o[p].idx[LIdxW-1:0]].state != LqWbPipe))))
     else $error("elm_lsu_replay: pick of an entry that is already in a pipe");
+
+    a_store_gap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (pick_o[p].valid && pick_o[p].is_store) |=> !(pick_o[p].valid && pick_o[p].is_store))
+    else $error("elm_lsu_replay: store replays picked in two cycles in a row");
 
     a_gnt_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
