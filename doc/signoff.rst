@@ -49,8 +49,9 @@ pnr             ``make pnr``         layout with no DRC violation, setup,
                                      both corners (physical chapter)
 =============== ==================== =======================================
 
-This tree is a release candidate: ``make pnr`` and the netlist checks have not passed and
-the Application configuration misses 2.5 ns. Its test command (``.ci/run`` from a clean clone
+This tree is a release candidate: ``make pnr`` and the netlist checks have not passed, the
+Management synthesis fails the restored reset-release checks (below) and the Application
+configuration misses 2.5 ns. Its test command (``.ci/run`` from a clean clone
 with an empty HOME, on the tree of the merged work): lint, elab and formal passed (20 proved,
 2 bounded, 307 s); test 494 passed, 14 failed, every failure a line of the chapter Known
 issues (9 of them passed on the earlier tree, listed there with what was seen). Coverage and
