@@ -94,7 +94,7 @@ Missed targets
   hold): -15.8 ps on a unit with a flip-flop reset to one (``elm_safety``, ``elm_biu``,
   ``elm_commit``, ``elm_dm``, ``elm_rename``, ``elm_issue``, ``elm_fp_issue``, ``elm_mmu``,
   ``elm_icache``, ``elm_dcache``; 810 end points in ``elm_safety``), -1.2 ps on the others (``elm_decode``,
-  ``elm_rob``, ``elm_fpu``). Reason: ``rst_ni`` reaches the reset pins straight from the port
+  ``elm_rob``, ``elm_fpu``, ``elm_fp_exu``). Reason: ``rst_ni`` reaches the reset pins straight from the port
   with an ideal edge, 27 ps after the clock (the minimum input delay, the fast corner's
   clock-to-output, applied at both corners), against ``DFFASRHQNx1``'s slow-corner removal
   time (42.8 ps on a set pin, 28.2 ps on a reset pin). At the fast corner removal meets
@@ -111,10 +111,10 @@ Missed targets
   ran with the restored checks. ``make pnr``'s reader (``syn/pnr_report.py``) times them at
   both corners and fails without them; it was run on given timing outputs and on the
   synthesized database of ``elm_safety`` only (``pnr_report.py --timing``).
-- Management units not synthesized with the restored checks: ``elm_fp_exu``,
-  ``elm_frontend``, ``elm_exu``, ``elm_lsu`` (no time left in the release); the stitched
-  Management core was timed with those four and ``elm_dcache`` (synthesized after it) as
-  register stubs (a partial timing).
+- Management units not synthesized with the restored checks: ``elm_frontend``, ``elm_exu``,
+  ``elm_lsu`` (no time left in the release); the stitched Management core was timed with
+  those three, ``elm_fp_exu`` and ``elm_dcache`` (both synthesized after it) as register
+  stubs (a partial timing).
 - ``fault_cls_o`` is a port of ``elm_core`` only: the configuration tops leave it unconnected
   and the split-lock tops keep it inside, so no timed top has it and its constraint (a
   core-clock output) was checked on a hand-written netlist only.
