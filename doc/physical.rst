@@ -236,9 +236,9 @@ Unit          Setup      Recovery   Removal          Input hold       Output hol
 ``fp_exu``    +622.3     +2,015.8   -1.2 / +10.1     +8.1 / +17.0     +34.2 / +26.0    1,051
 ============  =========  =========  ===============  ===============  ===============  ===========
 
-``elm_frontend``, ``elm_exu`` and ``elm_lsu`` were not run with these checks (no time left in the release; chapter Known issues). Setup and recovery at
-the slow corner and hold at both corners, inside the units and at their ports, meet on every
-unit timed (the worst port hold: a port straight into a flip-flop, ``axi_rsp_i[0]`` into
+``elm_frontend``, ``elm_exu`` and ``elm_lsu`` were not run with these checks (no time left
+in the release; chapter Known issues). Setup and recovery at the slow corner and hold at
+both corners, inside the units and at their ports, meet on every unit timed (the worst port hold: a port straight into a flip-flop, ``axi_rsp_i[0]`` into
 ``elm_biu``'s ``r_valid_q``, 27 ps against a slow-corner hold time of 18.9 ps, +8.1 ps; every
 failing min end point is a reset pin). Removal fails at the
 slow corner on every unit: ``rst_ni`` drives the reset pins straight from the port (653 pins
