@@ -234,18 +234,19 @@ Unit          Setup      Recovery   Removal          Input hold       Output hol
 ``icache``    +955.9     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +59.6 / +23.5    270
 ``dcache``    +377.0     +2,012.5   -15.8 / +1.2     +8.1 / +17.0     +38.7 / +27.6    6,749
 ``fp_exu``    +622.3     +2,015.8   -1.2 / +10.1     +8.1 / +17.0     +34.2 / +26.0    1,051
+``frontend``  +505.7     +2,012.5   -15.8 / +1.2     +37.6 / +29.9    +83.7 / +50.2    659
 ============  =========  =========  ===============  ===============  ===============  ===========
 
-``elm_frontend``, ``elm_exu`` and ``elm_lsu`` were not run with these checks (no time left in
-the release; chapter Known issues). Setup and recovery at the slow corner and hold at both
-corners, inside the units and at their ports, meet on every unit timed (the worst port hold: a
-port straight into a flip-flop, ``axi_rsp_i[0]`` into ``elm_biu``'s ``r_valid_q``, 27 ps
-against a slow-corner hold time of 18.9 ps, +8.1 ps; every failing min end point is a reset
-pin). Removal fails at the slow corner on every unit: ``rst_ni`` drives the reset pins straight
-from the port (653 pins on one net in ``elm_safety``), with no buffer before placement and an
-ideal edge, so its arrival is the minimum input delay, 27 ps, against the slow-corner removal
-time of ``DFFASRHQNx1`` (42.8 ps on a set pin, 28.2 ps on a reset pin): -15.8 ps on a unit with
-a flop reset to one, -1.2 ps on one with reset pins only. The 27 ps is the fast corner's
+``elm_exu`` and ``elm_lsu`` were not run with these checks (no time left in the release;
+chapter Known issues). Setup and recovery at the slow corner and hold at both corners, inside
+the units and at their ports, meet on every unit timed (the worst port hold: a port straight
+into a flip-flop, ``axi_rsp_i[0]`` into ``elm_biu``'s ``r_valid_q``, 27 ps against a
+slow-corner hold time of 18.9 ps, +8.1 ps; every failing min end point is a reset pin). Removal
+fails at the slow corner on every unit: ``rst_ni`` drives the reset pins straight from the port
+(653 pins on one net in ``elm_safety``), with no buffer before placement and an ideal edge, so
+its arrival is the minimum input delay, 27 ps, against the slow-corner removal time of
+``DFFASRHQNx1`` (42.8 ps on a set pin, 28.2 ps on a reset pin): -15.8 ps on a unit with a flop
+reset to one, -1.2 ps on one with reset pins only. The 27 ps is the fast corner's
 clock-to-output, applied at both corners (the SDC has one value); the slow-corner
 clock-to-output of the flop that drives ``rst_ni`` (``rst_q``, ``DFFASRHQNx1``) is 65.5 ps, and
 after placement the reset net's buffer tree adds its delay; neither is in this figure. At the
@@ -258,8 +259,9 @@ driver, so the unbuffered net adds no slew there.
 The stitched Management core with the same checks (``make -f syn/syn.mk stitch-core CFG=mgmt
 STITCH_UNITS_DIR=<the folder of the runs above> STITCH_STUB_UNITS="elm_fp_exu elm_dcache
 elm_frontend elm_exu elm_lsu"``, a partial timing: those five units are register stubs,
-``elm_dcache`` and ``elm_fp_exu`` because they were synthesized after this run; glue 2,468
-cells; the port check passed for all 16 units). Slack in ps, slow / fast corner:
+``elm_dcache``, ``elm_fp_exu`` and ``elm_frontend`` because they were synthesized after this
+run; glue 2,468 cells; the port check passed for all 16 units). Slack in ps, slow / fast
+corner:
 
 ==========================  =======================  =======================
 Figure                      As synthesized           After ``repair_design``
@@ -2172,9 +2174,9 @@ In this release:
 * The SDC's crossing and first-stage bounds on a synthesized core (checked on a synthesized
   ``elm_safety``, see Constraints; the hold side only on a two-clock test netlist: the hold
   check across is dropped).
-* The reset release and port hold checks (Reset release and port hold) on ``elm_frontend``,
-  ``elm_exu`` and ``elm_lsu`` (stubs in the stitched core, with ``elm_dcache`` and
-  ``elm_fp_exu``, which were synthesized after the stitch),
+* The reset release and port hold checks (Reset release and port hold) on ``elm_exu`` and
+  ``elm_lsu`` (stubs in the stitched core, with ``elm_dcache``, ``elm_fp_exu`` and
+  ``elm_frontend``, which were synthesized after the stitch),
   on the Application units, the split-lock tops (``synth-lockstep``) and after any layout.
   ``fault_cls_o`` as a core-clock output: no timed top has the port (the configuration tops
   leave it open, the split-lock tops keep it inside); checked on a hand-written netlist.

@@ -61,9 +61,9 @@ block laid out to the end.
 
 Timing of this tree with the reset release (recovery, removal) and the ports' minimum delays
 checked (physical chapter, section Reset release and port hold): ``make -f syn/syn.mk synth
-TOP=<unit> CFG=mgmt`` for 13 of the 16 Management units and ``elm_dm``, and ``stitch-core
-CFG=mgmt`` with five units as register stubs (the three not run, ``elm_dcache`` and
-``elm_fp_exu``). Setup and recovery at the slow
+TOP=<unit> CFG=mgmt`` for 14 of the 16 Management units and ``elm_dm``, and ``stitch-core
+CFG=mgmt`` with five units as register stubs (the two not run, ``elm_dcache``,
+``elm_fp_exu`` and ``elm_frontend``). Setup and recovery at the slow
 corner and hold at both corners, inside the units and at their ports, meet on every unit;
 removal fails at the slow corner on every unit (-15.8 ps or -1.2 ps: ``rst_ni`` straight
 from the port into the reset pins before placement) and meets at the fast corner; in the
