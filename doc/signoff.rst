@@ -49,8 +49,9 @@ pnr             ``make pnr``         layout with no DRC violation, setup,
                                      both corners (physical chapter)
 =============== ==================== =======================================
 
-This tree is a release candidate: ``make pnr`` and the netlist checks have not passed and
-the Application configuration misses 2.5 ns. Its test command (``.ci/run`` from a clean clone
+This tree is a release candidate: ``make pnr`` and the netlist checks have not passed, the
+Management synthesis fails the restored reset-release checks (below) and the Application
+configuration misses 2.5 ns. Its test command (``.ci/run`` from a clean clone
 with an empty HOME, on the tree of the merged work): lint, elab and formal passed (20 proved,
 2 bounded, 307 s); test 494 passed, 14 failed, every failure a line of the chapter Known
 issues (9 of them passed on the earlier tree, listed there with what was seen). Coverage and
@@ -60,8 +61,9 @@ block laid out to the end.
 
 Timing of this tree with the reset release (recovery, removal) and the ports' minimum delays
 checked (physical chapter, section Reset release and port hold): ``make -f syn/syn.mk synth
-TOP=<unit> CFG=mgmt`` for 11 of the 16 Management units and ``elm_dm``, then ``stitch-core
-CFG=mgmt`` with the other five units as register stubs. Setup and recovery at the slow
+TOP=<unit> CFG=mgmt`` for 14 of the 16 Management units and ``elm_dm``, and ``stitch-core
+CFG=mgmt`` with five units as register stubs (the two not run, ``elm_dcache``,
+``elm_fp_exu`` and ``elm_frontend``). Setup and recovery at the slow
 corner and hold at both corners, inside the units and at their ports, meet on every unit;
 removal fails at the slow corner on every unit (-15.8 ps or -1.2 ps: ``rst_ni`` straight
 from the port into the reset pins before placement) and meets at the fast corner; in the
