@@ -514,7 +514,7 @@ configurations; every program compared with Spike on every retired instruction):
   three halts of a loop of device loads and stores; the log must show a halt latency of at
   least 100 cycles (the entry waited for the outstanding device load); registers compared
   with Spike;
-* ``dbg_halt_dev`` and ``dbg_halt_amo`` (``+dbg_seq=halt_rand``, self-checking): 160 halts
+* ``dbg_halt_dev`` and ``dbg_halt_amo`` (``+dbg_seq=halt_gaps``, self-checking): 160 halts
   at random gaps of 10 to 220 cycles over a loop of device stores and loads (the AXI model's
   device test page counts every access at the bus: each performed once) and over a loop of
   ``amoadd.d``/``amoadd.w`` on one counter (each AMO returns the count before it, the counter

@@ -117,7 +117,7 @@ answered ``+axi_dev_slow`` cycles (default 40) later than their latency gives;
 Random interrupt pulses: ``+irq_rand=MASK`` (bit i = line i in the order above),
 ``+irq_rand_gap=G`` (low for 1 to 2G - 1 reference cycles, default 6), ``+irq_rand_hold=H``
 (high for H, default 1), ``+irq_rand_from``/``+irq_rand_until``, ``+irq_seed``. Debug model
-sequences ``halt_rand`` (``+dbg_halts`` halts at random gaps of ``+dbg_gap_min`` to
+sequences ``halt_gaps`` (``+dbg_halts`` halts at random gaps of ``+dbg_gap_min`` to
 ``+dbg_gap_max`` cycles, default 10 to 220, seeded by ``+dbg_seed``; at the last halt it
 writes 1 to x27, the program's sign that the halts are over) and ``step_one`` (``+dbg_steps``
 single steps, each of which must raise ``minstret`` by exactly one).

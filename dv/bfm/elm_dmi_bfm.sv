@@ -25,7 +25,7 @@
 //               writes, write and read s1 by abstract commands until a write has taken it
 //               (each value read back must be the one written: corrected), restore s1,
 //               read the registers, find the record (source 6, corrected); resume
-//   halt_rand   K halts at random gaps of +dbg_gap_min .. +dbg_gap_max cycles (default 10 ..
+//   halt_gaps   K halts at random gaps of +dbg_gap_min .. +dbg_gap_max cycles (default 10 ..
 //               220; seeded from +dbg_seed, default +seed), dcsr.cause checked; at the last
 //               halt x27 is set to 1 (the program's sign that the halts are over)
 //   step_one    halt once, then S single steps; each must retire exactly one instruction
@@ -559,7 +559,7 @@ module elm_dmi_bfm #(
   endtask
 
   // ---------------------------------------------------------------------------------------
-  // Halts at random gaps and steps of one instruction (halt_rand, step_one)
+  // Halts at random gaps and steps of one instruction (halt_gaps, step_one)
   // ---------------------------------------------------------------------------------------
   longint unsigned rng_q;
 
@@ -571,7 +571,7 @@ module elm_dmi_bfm #(
     return (range == 0) ? 0 : int'(rng_q[63:32] % range);
   endfunction
 
-  task automatic seq_halt_rand(input int at, input int halts, input int gap_min, input int gap_max);
+  task automatic seq_halt_gaps(input int at, input int halts, input int gap_min, input int gap_max);
     logic [63:0] dpc;
     int unsigned seed;
     if (!$value$plusargs("dbg_seed=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
@@ -648,7 +648,7 @@ module elm_dmi_bfm #(
         "ecc": seq_ecc(at);
         "memory": seq_memory(at);
         // halts at random gaps and one-instruction steps
-        "halt_rand": seq_halt_rand(at, halts, gap_min, gap_max);
+        "halt_gaps": seq_halt_gaps(at, halts, gap_min, gap_max);
         "step_one": seq_step_one(at, steps);
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase

@@ -3,7 +3,7 @@
  * before the AMO or after it retires (debug chapter, run control: a halt request is taken
  * like an interrupt; load-store unit chapter, LR, SC and AMOs: performed once).
  *
- * Run on the core with --no-spike and +dbg_seq=halt_rand (the debugger halts and resumes at
+ * Run on the core with --no-spike and +dbg_seq=halt_gaps (the debugger halts and resumes at
  * random gaps of 10 to 220 cycles; at its last halt it sets s11 = x27 to 1). The loop
  * alternates amoadd.d and amoadd.w of 1 on one counter in main memory, with a short
  * dependent multiply chain between them, until s11 is set (at least 400 AMOs, at most

@@ -5,7 +5,7 @@
  * accesses: performed once).
  *
  * Run on the core with --no-spike, +axi_dev_regs=60001000 (device test page, see
- * elm_devpage.h) and +dbg_seq=halt_rand (the debugger halts and resumes at random gaps of 10
+ * elm_devpage.h) and +dbg_seq=halt_gaps (the debugger halts and resumes at random gaps of 10
  * to 220 cycles; at its last halt it sets s11 = x27 to 1). The loop stores its iteration
  * count n to counted word n mod 64 and loads counted word 110, until s11 is set (at least
  * 256 iterations, at most ITER_MAX).
