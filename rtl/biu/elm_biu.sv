@@ -581,7 +581,7 @@ module elm_biu
   else $error("elm_biu: grant without request");
 
   a_idle_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> quiet_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |=> $past(quiet_o))
   else $error("elm_biu: idle but not quiet");
 
   a_alloc_free :

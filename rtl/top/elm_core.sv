@@ -1273,18 +1273,17 @@ module elm_core
     ))
     else $error("elm_core: new handshake %0d under the safe-state bus block", c);
     a_port_quiet_at_hart_rst :
-    assert property (@(posedge clk_i) disable iff (!rst_dm_n) $rose(
-        hart_rst
-    ) |-> !$past(
-        blk_valid_out[c]
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_dm_n)
+        (!hart_rst && blk_valid_out[c]) |=> !hart_rst)
     else $error("elm_core: port valid %0d up when the Debug Module reset is applied", c);
   end
   // No AC is taken while the Debug Module sees the core in reset: its flag, like the D-cache's
-  // ready flop, falls at the first edge after the release.
+  // ready flop, falls at the first edge after the release. Checked one edge later, as in
+  // elm_hart_rst.
   a_ac_closed_in_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_dm_n)
-      dm_core_unavail_q |-> !snoop_rsp_o.ac_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_dm_n) dm_core_unavail_q |=> !$past(
+      snoop_rsp_o.ac_ready
+  ))
   else $error("elm_core: AC ready while the core is in reset");
 `endif
 

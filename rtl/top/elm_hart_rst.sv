@@ -90,14 +90,18 @@ module elm_hart_rst #(
 
   assign busy_o       = (state_q != HrIdle);
   assign fetch_stop_o = (state_q != HrIdle);
-  assign biu_stop_o   = (state_q != HrIdle) && !pass_q;
+  assign biu_stop_o   = (state_q == HrReset) || ((state_q == HrDrain) && !pass_q);
   assign ac_close_o   = drain_done || (state_q == HrReset);
   assign hart_rst_o   = (state_q == HrReset);
 
 `ifndef SYNTHESIS
+  // Same-cycle rules are checked at the edge after, or hold in every state: a reset
+  // synchronizer that saw no falling input edge in simulation leaves random state here until
+  // its first clock edge.
   a_reset_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_done |-> biu_idle_i && !snoop_owed_i && biu_stop_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done |=> $past(
+      biu_idle_i && !snoop_owed_i && biu_stop_o
+  ))
   else $error("elm_hart_rst: core reset applied with the BIU or a snoop still open");
 
   a_hold :
