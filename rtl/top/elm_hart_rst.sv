@@ -51,6 +51,7 @@ module elm_hart_rst #(
   logic                  pass_q;     // grants allowed in this cycle (a snoop may wait on them)
   logic                  idle_q;     // the BIU was idle at the last edge, grants stopped
   logic      [CntW-1:0]  cnt_q;
+  logic                  hart_rst_q; // state_q == HrReset, as a flop of its own
   logic                  hold_done;
   logic                  drain_done;
 
@@ -76,8 +77,10 @@ module elm_hart_rst #(
       pass_q  <= 1'b0;
       idle_q  <= 1'b0;
       cnt_q   <= '0;
+      hart_rst_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      hart_rst_q <= (state_d == HrReset);
       pass_q  <= (state_q == HrDrain) && snoop_owed_i && refill_valid_i;
       idle_q  <= (state_q == HrDrain) && !pass_q && biu_idle_i;
       if (state_q != HrReset) begin
@@ -92,7 +95,8 @@ module elm_hart_rst #(
   assign fetch_stop_o = (state_q != HrIdle);
   assign biu_stop_o   = (state_q == HrReset) || ((state_q == HrDrain) && !pass_q);
   assign ac_close_o   = drain_done || (state_q == HrReset);
-  assign hart_rst_o   = (state_q == HrReset);
+  // The core reset is an asynchronous reset input downstream: a flop, not a state decode.
+  assign hart_rst_o   = hart_rst_q;
 
 `ifndef SYNTHESIS
   // Same-cycle rules are checked at the edge after, or hold in every state: a reset
@@ -112,6 +116,11 @@ module elm_hart_rst #(
   a_closed_in_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hart_rst_o |-> ac_close_o && biu_stop_o)
   else $error("elm_hart_rst: AC channel or BIU open while the core is reset");
+
+  a_hart_rst_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (hart_rst_q == (state_q == HrReset)))
+  else $error("elm_hart_rst: reset flop differs from the state");
 
   a_no_reset_in_safe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
