@@ -5,7 +5,7 @@
 # make test  - unit tests and the top-level suite; ends with "N passed, N failed"
 # make coverage - line, branch and functional coverage of both configurations (report in
 #               $(BUILD)/coverage/report.txt), see doc/testplan.rst
-# make formal  - SymbiYosys proofs of the common control cells and checks of five units
+# make formal  - SymbiYosys proofs of the common control cells and checks of six units
 #               (dv/formal: complete or bounded, as the table says), summary table
 # make mutants - the one-line RTL faults of dv/mutants/mutants.tsv, each run against its test
 # make synth / make pnr - ASAP7 synthesis and layout (outside CI), see doc/physical.rst

@@ -14,7 +14,8 @@ Missed targets
   ``app.target_ipc``): 1.192 (57,905 cycles) at the start of this release's work; with the
   next-fetch predictor, the capture slots keyed by straddle state and the stale-slot rule of
   the front end alone 1.208 (57,124 cycles), with the LSU's kill cuts and kept drained stores
-  alone 1.211 (56,968 cycles), with both in this tree 1.228 (``TARGET ipc 1.228`` of
+  alone 1.211 (56,968 cycles), with both 1.228, in this tree (with the
+  head load's bank priority of the D-cache) 1.229 (56,165 cycles; ``TARGET ipc 1.229`` of
   ``app.target_ipc`` in the test command). Loop (``PERF misp_loop``) 25.44 cycles
   against the budget's 17 with the front-end changes: front-end segment 8.36 cycles
   (``PERF misp_fe_cycles``: 2.05 groups cut at a taken branch and 1.40 a single queued packet,
@@ -311,8 +312,9 @@ Not built or not run
   have none).
 - The rename unit testbench generates no FP registers (the FP class is checked by the
   top-level programs only).
-- The test command takes about 22 minutes on the 8-core machine (``make test`` 1,288 s of
-  it, with 508 lines and seven top-level models to build) against the ten minutes aimed at.
+- The test command takes about 19 minutes on the 8-core machine (``.ci/run`` from a clean
+  clone, ``make test`` 1,151 s of it, with 554 lines and seven top-level models to build, 3,956
+  s of build and 3,551 s of test CPU time) against the ten minutes aimed at.
 - Hypervisor extension: specified (chapter Hypervisor extension), not built. Vector unit:
   specified (chapter Vector unit), not built; every vector instruction is illegal.
 - ``make gls-test`` (a top-level program on the Management netlist, compared with Spike) not
@@ -326,7 +328,7 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
 (``KNOWN``) and it does not fail ``make test``.
 
 - ``test:app.target_ipc``: IPC on the sort-and-hash kernel below the requirement's 1.6
-  (``TARGET ipc 1.228 >= 1.6 MISSED``; section Missed targets).
+  (``TARGET ipc 1.229 >= 1.6 MISSED``; section Missed targets).
 - ``test:app.target_stream``: streaming loads against the 30-cycle memory model below the
   requirement's 12 B/cycle (``TARGET bytes_per_cycle 10.14 >= 12 MISSED``; section Missed
   targets).
@@ -334,17 +336,18 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
   (``.ci/run``), each a check of the stimulus reaching its condition; the failures are not
   analysed to their cause, and they stay listed until they pass again:
 
-  * ``test:lockstep.mgmt.flip_rf1``, ``test:lockstep.mgmt.flip_rf2``,
-    ``test:lockstep.app.flip_rf2``: the bench flips a bit of one copy's integer register
+  * ``test:lockstep.mgmt.flip_rf1``, ``test:lockstep.mgmt.flip_rf2``: the bench flips a bit of one copy's integer register
     file at a fixed core cycle (``+ls_flip_at=3000``; physical register 47 in Management) and
     neither a corrected output nor the lockstep fatal follows before the program ends. The
     same model with the flip at cycles 2,500 and 3,500 reaches the fatal and at 2,000, 4,000
     and 5,000 does not (``lockstep.mgmt.flip_rf1``'s command with other ``+ls_flip_at``
     values): whether the flipped register is read by a live uop after the flip was not
     checked, so a lost detection is not excluded.
-  * ``test:lockstep.mgmt.flip_chk``, ``test:lockstep.app.flip_chk``,
-    ``test:lockstep.app.flip_rf1``: ``masked flip: expected a corrected output of the
-    checker alone``; the same fixed-cycle flip, not analysed.
+  * ``test:lockstep.mgmt.flip_chk``: ``masked flip: expected a corrected output of the
+    checker alone``; the same fixed-cycle flip, not analysed. The Application lines
+    ``lockstep.app.flip_rf1``, ``flip_rf2`` and ``flip_chk``, listed here before, pass in this
+    tree's test command; which change of the tree moved their fixed cycle onto a read of the
+    flipped register was not analysed.
   * ``test:lockstep.mgmt.iso``: ``no valid was waiting for its ready at the isolation (hold
     not exercised)``: with this tree's timing no AXI valid is pending at the grant, so the
     isolation's hold rule, which the line was made to check, is not exercised.

@@ -148,7 +148,8 @@ nine Gray-coded fault-class count bits reach their first stages (reference domai
 116 ps after the core clock edge, against the 2500 ps bound (+2344.2 ps at worst), so their
 skew before placement is 19 ps; the worst crossing into the reference domain is
 ``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
-into ``u_quiet_sync``, +1943.4 ps; from the reference domain into the core domain +2273.9 ps.
+into ``u_quiet_sync``, +1943.4 ps, measured before quiet was registered in the core domain
+(``quiet_q`` now feeds the synchronizer, a core-clock path); from the reference domain into the core domain +2273.9 ps.
 These figures are of the maximum side, which the minimum delays do not change. The stitched
 Management core was timed with this SDC at both corners (section Reset release and port
 hold; the run prints ``elm_core.sdc: 3 reset synchronizer first stages, 3 last stages, rst_ni

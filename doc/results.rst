@@ -69,17 +69,16 @@ Reading of the figures:
   ``app.target_unc_latency`` reads it from ``safety_unc_b2b`` (events back to back),
   ``app.target_unc_latency_rf`` from ``safety_rf`` (register-file double-bit errors).
 
-In the test command of the merged tree (``.ci/run`` from a clean clone, the front-end and
-LSU changes of the chapters Front end and Load-store unit together): ``TARGET ipc 1.228 >=
-1.6 MISSED``, ``TARGET cycles_per_element 1.809 <= 2 met``, ``TARGET load_to_use 3 <= 3
-met``, ``TARGET branch_to_rename 6 <= 8 met``, ``TARGET branch_to_rename_resume_hit 3 <= 8
-met``, ``TARGET bytes_per_cycle 10.14 >= 12 MISSED``, ``TARGET unc_latency 12 <= 16 met``
-(``safety_unc_b2b``) and 13 (``safety_rf``). The whole test command took about 22 minutes on
-the 8-core machine with nothing else running (the suite 1,288 s of it, against the ten
-minutes aimed at).
+In the test command of this tree (``.ci/run`` from a clean clone): ``TARGET ipc 1.229 >=
+1.6 MISSED`` (56,165 cycles), ``TARGET cycles_per_element 1.809 <= 2 met``, ``TARGET
+load_to_use 3 <= 3 met``, ``TARGET branch_to_rename 6 <= 8 met``, ``TARGET
+branch_to_rename_resume_hit 3 <= 8 met``, ``TARGET bytes_per_cycle 10.14 >= 12 MISSED``,
+``TARGET unc_latency 13 <= 16 met`` with 210 events (``safety_unc_b2b``) and 12 with 1 event
+(``safety_rf``). The whole test command took about 19 minutes on the 8-core machine with
+nothing else running (the suite 1,151 s of it, against the ten minutes aimed at).
 
 Figures (``make test`` before the merged work, load-to-use from the run above; the table's IPC
-is 1.228 in the merged tree):
+is 1.229 in this tree):
 
 ==========================================  ===============================================================  ==================================
 Measure                                     Measured                                                         Suite line
@@ -184,15 +183,18 @@ Release checks
 The checks of Release 1.0 as run on this tree or on the commit named (the chapter Sign-off
 gives each check with its result and command):
 
-* ``make lint``: passed (``.ci/run``, commit f86ae00).
-* ``make elab``: passed for ``elm_core_app``, ``elm_core_mgmt`` and ``elm_lockstep_mgmt``.
+* ``make lint``: passed (``.ci/run`` of this tree).
+* ``make elab``: passed for ``elm_core_app``, ``elm_core_mgmt`` and ``elm_lockstep_mgmt``
+  (``.ci/run`` of this tree), with the synchronizer-input check (23, 23 and 61 chains; 8
+  waived by name in the split-lock top, chapter Known issues).
   The split-lock Management top alone (Yosys, ``syn/elab.tcl`` with ``ELAB_TOP``): 66 s of
   user CPU time, 1.5 GB (6.8 minutes of wall time on the loaded machine); the whole ``make
   elab`` with it 366 s of user CPU time, 21 minutes of wall time on the loaded machine.
-* ``make test``: 478 passed, 0 failed, no known-issue line (before the target lines of the
-  section Performance targets were added).
-* ``make formal``: 20 complete proofs (abc pdr) and 2 bounded checks (depths 12 and 8), 554 s
-  beside the other targets of the test command (``.ci/run`` of f86ae00).
+* ``make test``: 547 passed, 7 failed, each of the 7 listed in the chapter Known issues
+  (``.ci/run`` of this tree).
+* ``make formal``: 21 complete proofs (20 by abc pdr, ``elm_safety_ref`` by induction) and 2
+  bounded checks (depths 12 and 8), 280 s beside the other targets of the test command
+  (``.ci/run`` of this tree).
 * ``make coverage COV_SELECT=@dv/cov/selection.txt``: passed as one run (116 lines, lines
   95.9 %, branches 92.2 %, 477 of 477 bins; commit 2076fb6, RTL of ``d1034b0``); the run and
   its figures are in the chapter Test plan, section Coverage.

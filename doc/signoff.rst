@@ -119,8 +119,8 @@ and free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiY
 ``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
 the checkers' immediate assertions over registered history are proved, the blocks' own
 concurrent assertions (which Yosys does not read) are left out. A task of ``mode prove`` uses
-``abc pdr`` (property-directed reachability), a complete method: a pass (PROVED) is a proof
-for every reachable state. A task of ``mode bmc`` (``smtbmc boolector``) checks every state
+``abc pdr`` (property-directed reachability) or, for ``elm_safety_ref``, ``smtbmc`` k-induction
+(depth 8), both complete methods: a pass (PROVED) is a proof for every reachable state. A task of ``mode bmc`` (``smtbmc boolector``) checks every state
 reachable within its depth from reset: a pass is reported BOUNDED with the depth and is never
 called a proof. ``dv/formal/run_formal.py`` runs the tasks two at a time and prints a table of
 block and parameter set, assertion count, engine, depth (last frame of a proof, or the bound),
@@ -209,6 +209,14 @@ Unit                      Parameters               Result    Properties
                                                              held with a stable payload; busy.
                                                              Rule: a result only for a waiting
                                                              snoop
+``elm_safety_ref``        3-bit class counts; every complete  the state is one of the five; the
+(safe-state sequencer,    input free, the watchdog           stop, abandon, gate and request
+reference domain)         and both limits                    flops match it, never fall before
+                                                             reset and come in order; stop rises
+                                                             only on a fatal event, gate only on
+                                                             a grant; each fault output falls
+                                                             only after its acknowledge and
+                                                             rises only with it low
 ``elm_safety_records``    2 ports, 2-entry queues, bounded,  against a queue-occupancy model: an
 (error records)           2 records                depth 12  event refused only by a full
                                                              queue, held events offered, a

@@ -13,8 +13,8 @@ reason each, every missed target, feature not built or not run, failing test and
 ## Status: release candidate of Release 1.0
 
 This tree is a release candidate of Release 1.0, not a release: the layout check (`make
-pnr`) and the netlist checks have not passed and the Application configuration misses the
-2.5 ns clock. It runs RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with
+pnr`) and the netlist checks have not passed, the Application configuration misses the
+2.5 ns clock and the Management synthesis misses the reset removal and recovery checks. It runs RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with
 Sv39 translation and PMP through the whole out-of-order pipeline, compared with Spike on every
 retired instruction, CSR writes and trap entries included, in the Application and Management
 configurations of the requirements. The release checks, as run on this tree or on the commit
@@ -23,9 +23,9 @@ named (the chapter Sign-off gives each with its command and result):
 | Check | Make target | State |
 |---|---|---|
 | Lint | `make lint` | passed (this tree, `.ci/run`) |
-| Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt` (this tree) |
-| Tests | `make test` | 494 passed, 14 failed, all 14 listed in the chapter Known issues (this tree, `.ci/run` from a clean clone: 9 lines that passed before fail after this tree's merged timing changes, listed there with what was seen) |
-| Proofs | `make formal` | passed: 20 proved, 2 bounded (depths 12 and 8), 307 s (this tree) |
+| Elaboration | `make elab` | passed: `elm_core_app`, `elm_core_mgmt`, `elm_lockstep_mgmt`, with every synchronizer input a flop or a port (this tree) |
+| Tests | `make test` | 547 passed, 7 failed, all 7 listed in the chapter Known issues (this tree, `.ci/run` from a clean clone: the two missed targets, five lockstep and safety lines listed there with what was seen) |
+| Proofs | `make formal` | passed: 21 proved, 2 bounded (depths 12 and 8), 280 s (this tree) |
 | Coverage | `make coverage COV_SELECT=@dv/cov/selection.txt` | passed on the RTL of `d1034b0` (lines 95.9 %, branches 92.2 %, 477 of 477 bins); not run on this tree's RTL |
 | Mutants | `make mutants` | passed on the RTL of `d1034b0` (60 killed, 2 waived, 0 survived of 62); not run on this tree's RTL (its rows follow their moved lines) |
 | Synthesis, Management | `make -f syn/syn.mk synth-core-units CFG=mgmt` | not passed with the reset release and port hold checked (this tree, `synth TOP=<unit> CFG=mgmt` for 14 of 16 units, `stitch-core` with 5 stubs): setup, recovery and hold meet in every unit; removal fails at the slow corner in every unit (-15.8 ps, the reset port straight into the reset pins before placement), recovery fails on the unbuffered core reset net of the stitched core (-8,178.1 ps after `repair_design`). Without those checks every unit and the stitched core met 2.5 ns on the RTL of `f941ef1` (WNS +48.6 ps) |
@@ -144,9 +144,10 @@ tests.
 - Debug run control: a Debug Module on a DMI port (halt, step, resume, reset halt, abstract
   register and memory access) and Sdtrig execute, load, store and icount triggers.
 - Split-lock lockstep: two unchanged cores, every output compared in groups, the fault
-  classes as core-domain counts; corrected faults of one copy are meant to be masked where
-  they leave its timing alone, but the register-file flip lines fail in this tree (chapter
-  Known issues).
+  classes as core-domain counts, registers not written since reset read as zero in both
+  copies; corrected faults of one copy are meant to be masked where they leave its timing
+  alone, but the Management register-file flip lines fail in this tree (chapter Known
+  issues).
 - Testbench: Spike comparison of every retired instruction, an AXI slave model with random
   latency, reordering and errors, snoop, interrupt, safety and DMI models, a second coherent
   agent with a memory checker, constrained-random programs, unit testbenches with reference
@@ -161,7 +162,7 @@ Application configuration, from `make test` (the suite prints each test's `PERF`
 
 | Measure | Target | Measured | Make target and suite line |
 |---|---|---|---|
-| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.228: missed | `make test`: `app.perf_sort_hash`, `app.target_ipc` |
+| IPC, L1-resident sort-and-hash kernel | >= 1.6 | 1.229: missed | `make test`: `app.perf_sort_hash`, `app.target_ipc` |
 | DAXPY, double, L1-resident, unrolled 4 | <= 2.0 cycles/element | 1.81 | `make test`: `app.perf_daxpy`, `app.target_daxpy` |
 | Load-to-use | 3 cycles | 3.00 (3,072 cycles for 1,024 dependent loads, the loop's start and end cancelled) | `make test`: `app.perf_load_use`, `app.target_load_use` |
 | Branch resolution to correct-path rename, I-cache hits | <= 8 cycles | 4 to 6 refetched, 3 from the resume buffer | `make test`: `app.perf_mispredict`, `app.target_branch` |
