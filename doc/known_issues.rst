@@ -336,13 +336,13 @@ A suite line named here as ``test:<name>`` fails today; the suite reports it as 
   (``.ci/run``), each a check of the stimulus reaching its condition; the failures are not
   analysed to their cause, and they stay listed until they pass again:
 
-  * ``test:lockstep.mgmt.flip_rf1``, ``test:lockstep.mgmt.flip_rf2``: the bench flips a bit of one copy's integer register
-    file at a fixed core cycle (``+ls_flip_at=3000``; physical register 47 in Management) and
-    neither a corrected output nor the lockstep fatal follows before the program ends. The
-    same model with the flip at cycles 2,500 and 3,500 reaches the fatal and at 2,000, 4,000
-    and 5,000 does not (``lockstep.mgmt.flip_rf1``'s command with other ``+ls_flip_at``
-    values): whether the flipped register is read by a live uop after the flip was not
-    checked, so a lost detection is not excluded.
+  * ``test:lockstep.mgmt.flip_rf1``, ``test:lockstep.mgmt.flip_rf2``: the bench flips a bit of
+    one copy's integer register file at a fixed core cycle (``+ls_flip_at=3000``; physical
+    register 47 in Management) and neither a corrected output nor the lockstep fatal follows
+    before the program ends. The same model with the flip at cycles 2,500 and 3,500 reaches the
+    fatal and at 2,000, 4,000 and 5,000 does not (``lockstep.mgmt.flip_rf1``'s command with
+    other ``+ls_flip_at`` values): whether the flipped register is read by a live uop after the
+    flip was not checked, so a lost detection is not excluded.
   * ``test:lockstep.mgmt.flip_chk``: ``masked flip: expected a corrected output of the
     checker alone``; the same fixed-cycle flip, not analysed. The Application lines
     ``lockstep.app.flip_rf1``, ``flip_rf2`` and ``flip_chk``, listed here before, pass in this

@@ -139,22 +139,22 @@ synchronizers; on a top with ``clk_ref_i`` also ``irq_*_i``, ``hart_id_i`` and
 and moves the fault levels, acknowledges, safe-state requests and grants of both port sets
 of a split-lock top to the reference clock with the same budgets.
 
-Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth
-TOP=elm_safety CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print
-``elm_core.sdc: 17 synchronizer first stages``), with OpenSTA on its netlist and this SDC
-(``report_checks`` from and to the stages and clocks named): every first-to-second stage
-path 93.5 ps (an inverter between the two flops) against the 500 ps bound, +370.8 ps; the
-nine Gray-coded fault-class count bits reach their first stages (reference domain) at 97 to
-116 ps after the core clock edge, against the 2500 ps bound (+2344.2 ps at worst), so their
-skew before placement is 19 ps; the worst crossing into the reference domain is
-``biu_quiet_i`` (500 ps input budget, one AND gate with the reference-domain stop level)
-into ``u_quiet_sync``, +1943.4 ps, measured before quiet was registered in the core domain
-(``quiet_q`` now feeds the synchronizer, a core-clock path); from the reference domain into the core domain +2273.9 ps.
-These figures are of the maximum side, which the minimum delays do not change. The stitched
-Management core was timed with this SDC at both corners (section Reset release and port
-hold; the run prints ``elm_core.sdc: 3 reset synchronizer first stages, 3 last stages, rst_ni
-asynchronous (pad)`` and ``elm_core.sdc: 23 synchronizer first stages``): each reset
-synchronizer's ``chain_q`` to its last stage 93.5 ps against the 500 ps bound, +370.8 ps.
+Checked on a synthesized ``elm_safety`` (Management, ``make -f syn/syn.mk synth TOP=elm_safety
+CFG=mgmt NUM_CORES=1``, the unit with both clocks; the timing runs print ``elm_core.sdc: 17
+synchronizer first stages``), with OpenSTA on its netlist and this SDC (``report_checks`` from
+and to the stages and clocks named): every first-to-second stage path 93.5 ps (an inverter
+between the two flops) against the 500 ps bound, +370.8 ps; the nine Gray-coded fault-class
+count bits reach their first stages (reference domain) at 97 to 116 ps after the core clock
+edge, against the 2500 ps bound (+2344.2 ps at worst), so their skew before placement is 19 ps;
+the worst crossing into the reference domain is ``biu_quiet_i`` (500 ps input budget, one AND
+gate with the reference-domain stop level) into ``u_quiet_sync``, +1943.4 ps, measured before
+quiet was registered in the core domain (``quiet_q`` now feeds the synchronizer, a core-clock
+path); from the reference domain into the core domain +2273.9 ps. These figures are of the
+maximum side, which the minimum delays do not change. The stitched Management core was timed
+with this SDC at both corners (section Reset release and port hold; the run prints
+``elm_core.sdc: 3 reset synchronizer first stages, 3 last stages, rst_ni asynchronous (pad)``
+and ``elm_core.sdc: 23 synchronizer first stages``): each reset synchronizer's ``chain_q`` to
+its last stage 93.5 ps against the 500 ps bound, +370.8 ps.
 
 How to run
 ----------

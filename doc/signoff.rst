@@ -113,21 +113,21 @@ Formal proofs (``make formal``)
 -------------------------------
 
 ``dv/formal/`` holds, per block, a property checker (``<block>_props.sv``), a harness
-(``<block>_fv.sv``: the block, its checker, free inputs, reset asserted in the first cycle
-and free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiYosys file
+(``<block>_fv.sv``: the block, its checker, free inputs, reset asserted in the first cycle and
+free afterwards), a ``read_slang`` command file (``<block>.f``) and a SymbiYosys file
 (``<block>.sby``) whose tasks are the parameter sets. Yosys reads the sources with
-``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined:
-the checkers' immediate assertions over registered history are proved, the blocks' own
-concurrent assertions (which Yosys does not read) are left out. A task of ``mode prove`` uses
-``abc pdr`` (property-directed reachability) or, for ``elm_safety_ref``, ``smtbmc`` k-induction
-(depth 8), both complete methods: a pass (PROVED) is a proof for every reachable state. A task of ``mode bmc`` (``smtbmc boolector``) checks every state
-reachable within its depth from reset: a pass is reported BOUNDED with the depth and is never
-called a proof. ``dv/formal/run_formal.py`` runs the tasks two at a time and prints a table of
-block and parameter set, assertion count, engine, depth (last frame of a proof, or the bound),
-result and seconds; a failed task, ERROR, UNKNOWN, a time-out, a missing status or a task
-without assertions fails the target. A ``# known-fail: <task> <reason>`` line of a ``.sby``
-file names a task that shows a known design issue: it is run, reported KNOWNFAIL when it
-fails, and fails the target when it passes (the issue is then gone and the line must go).
+``read_slang`` and ``FORMAL`` and ``SYNTHESIS`` defined: the checkers' immediate assertions over
+registered history are proved, the blocks' own concurrent assertions (which Yosys does not read)
+are left out. A task of ``mode prove`` uses ``abc pdr`` (property-directed reachability) or, for
+``elm_safety_ref``, ``smtbmc`` k-induction (depth 8), both complete methods: a pass (PROVED) is
+a proof for every reachable state. A task of ``mode bmc`` (``smtbmc boolector``) checks every
+state reachable within its depth from reset: a pass is reported BOUNDED with the depth and is
+never called a proof. ``dv/formal/run_formal.py`` runs the tasks two at a time and prints a
+table of block and parameter set, assertion count, engine, depth (last frame of a proof, or the
+bound), result and seconds; a failed task, ERROR, UNKNOWN, a time-out, a missing status or a
+task without assertions fails the target. A ``# known-fail: <task> <reason>`` line of a ``.sby``
+file names a task that shows a known design issue: it is run, reported KNOWNFAIL when it fails,
+and fails the target when it passes (the issue is then gone and the line must go).
 
 ========================= ============================ ==========================================
 Block                     Parameter sets               Properties

@@ -12,13 +12,14 @@ reason each, every missed target, feature not built or not run, failing test and
 
 ## Status: release candidate of Release 1.0
 
-This tree is a release candidate of Release 1.0, not a release: the layout check (`make
-pnr`) and the netlist checks have not passed, the Application configuration misses the
-2.5 ns clock and the Management synthesis misses the reset removal and recovery checks. It runs RV64GC programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with
-Sv39 translation and PMP through the whole out-of-order pipeline, compared with Spike on every
-retired instruction, CSR writes and trap entries included, in the Application and Management
-configurations of the requirements. The release checks, as run on this tree or on the commit
-named (the chapter Sign-off gives each with its command and result):
+This tree is a release candidate of Release 1.0, not a release: the layout check (`make pnr`)
+and the netlist checks have not passed, the Application configuration misses the 2.5 ns clock
+and the Management synthesis misses the reset removal and recovery checks. It runs RV64GC
+programs (RV64IMAFDC, Zicsr, Zifencei) in M, S and U modes with Sv39 translation and PMP through
+the whole out-of-order pipeline, compared with Spike on every retired instruction, CSR writes
+and trap entries included, in the Application and Management configurations of the requirements.
+The release checks, as run on this tree or on the commit named (the chapter Sign-off gives each
+with its command and result):
 
 | Check | Make target | State |
 |---|---|---|
