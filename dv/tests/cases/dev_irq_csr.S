@@ -82,25 +82,5 @@ main:
   li    a0, 0
   ret
 
-/* Handler: count, keep a cause other than MTI, clear the line, wait for mip.MTIP low. */
-  .balign 4
-  .globl elm_trap_vector
-elm_trap_vector:
-  addi  s7, s7, 1
-  csrr  s9, mepc
-  csrr  t4, mcause
-  bltz  t4, 3f
-  li    t5, 50                /* an exception: end the test (no return to it) */
-  j     elm_fail
-3:
-  li    t3, CAUSE_MTI
-  beq   t4, t3, 1f
-  mv    s8, t4
-1:
-  sd    zero, DEV_IRQ(tp)
-2:
-  csrr  t4, mip
-  li    t3, MIP_MTIP
-  and   t4, t4, t3
-  bnez  t4, 2b
-  mret
+/* Handler (elm_devpage.h). */
+  DEV_IRQ_HANDLER(CAUSE_MTI, MIP_MTIP)

@@ -23,4 +23,33 @@
 #define MSTATUS_MIE   0x8
 #define CAUSE_MEI     0x800000000000000b
 #define CAUSE_MTI     0x8000000000000007
+
+/*
+ * DEV_IRQ_HANDLER(CAUSE, MIP_BIT): the trap vector of the dev_irq programs. Counts the trap in
+ * s7 and its mepc in s9, keeps in s8 a cause other than CAUSE, ends the test on an exception
+ * (code 50), clears the page's interrupt lines and waits for MIP_BIT low in mip. Clobbers t3,
+ * t4 and t5.
+ */
+#define DEV_IRQ_HANDLER(CAUSE, MIP_BIT)                                          \
+  .balign 4;                                                                     \
+  .globl elm_trap_vector;                                                        \
+elm_trap_vector:                                                                 \
+  addi  s7, s7, 1;                                                               \
+  csrr  s9, mepc;                                                                \
+  csrr  t4, mcause;                                                              \
+  bltz  t4, 3f;                                                                  \
+  li    t5, 50;                                                                  \
+  j     elm_fail;                                                                \
+3:;                                                                              \
+  li    t3, CAUSE;                                                               \
+  beq   t4, t3, 1f;                                                              \
+  mv    s8, t4;                                                                  \
+1:;                                                                              \
+  sd    zero, DEV_IRQ(tp);                                                       \
+2:;                                                                              \
+  csrr  t4, mip;                                                                 \
+  li    t3, MIP_BIT;                                                             \
+  and   t4, t4, t3;                                                              \
+  bnez  t4, 2b;                                                                  \
+  mret
 #endif
