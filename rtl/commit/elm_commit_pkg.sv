@@ -19,7 +19,7 @@ package elm_commit_pkg;
     logic [4:0]  cause;     // exception or interrupt code
     logic [63:0] tval;      // trap value (zero for interrupts)
     logic [63:0] epc;       // pc of the trapping or interrupted instruction (or the target
-                            // whose fetch faults)
+                            // whose fetch faults); dpc on debug entry
     logic        mret;      // an MRET retires
     logic        sret;      // an SRET retires
     logic        fp_dirty;  // a retiring instruction wrote FP state
@@ -44,7 +44,7 @@ package elm_commit_pkg;
     logic        ebreakm;
     logic        ebreaks;
     logic        ebreaku;
-    logic [PcW-1:0] dpc;
+    logic [63:0] dpc;        // the whole address (bit 0 zero): it may not fit in PcW bits
   } elm_dbg_state_t;
 
   // CSR state used by the trap controller for trap, return and interrupt decisions.

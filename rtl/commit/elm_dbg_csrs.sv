@@ -5,7 +5,8 @@
 // dcsr: debugver 4, ebreakm/s/u, stepie, stopcount (reset 1), stoptime 0 (time_i is a
 // platform timer outside the block), cause, mprven, nmip 0, step, prv (WARL: M, S, U).
 // Entry (cmd_i.dbg_enter) writes dpc, cause and prv and sets debug mode; DRET (cmd_i.dret)
-// clears it. Both take effect at the end of their cycle, like trap entry.
+// clears it. Both take effect at the end of their cycle, like trap entry. dpc holds the whole
+// 64-bit address (bit 0 zero, as mepc), also one beyond the pc width.
 // Every register is reset (dpc and dscratch0/1 to 0): the debugger may read one before its
 // first write. Latency: rdata_o and hit_o combinational from addr_i; writes at the next edge.
 module elm_dbg_csrs
@@ -43,7 +44,7 @@ module elm_dbg_csrs
   logic           ebreaks_q;
   logic           ebreaku_q;
   elm_dbg_cause_e cause_q;
-  logic [PcW-1:1] dpc_q;
+  logic [63:1]    dpc_q;
   logic [63:0]    dscratch0_q;
   logic [63:0]    dscratch1_q;
 
@@ -68,7 +69,7 @@ module elm_dbg_csrs
     rdata_o = '0;
     unique case (addr_i)
       CsrDcsr:      rdata_o = dcsr;
-      CsrDpc:       rdata_o = elm_pc_sext({dpc_q, 1'b0});
+      CsrDpc:       rdata_o = {dpc_q, 1'b0};
       CsrDscratch0: rdata_o = dscratch0_q;
       CsrDscratch1: rdata_o = dscratch1_q;
       CsrDdata0:    rdata_o = dm_data_i[0];
@@ -128,9 +129,9 @@ module elm_dbg_csrs
       dscratch1_q <= '0;
     end else begin
       if (cmd_i.dbg_enter) begin
-        dpc_q <= cmd_i.epc[PcW-1:1];
+        dpc_q <= cmd_i.epc[63:1];
       end else if (wr(CsrDpc)) begin
-        dpc_q <= wdata_i[PcW-1:1];
+        dpc_q <= wdata_i[63:1];
       end
       if (wr(CsrDscratch0)) dscratch0_q <= wdata_i;
       if (wr(CsrDscratch1)) dscratch1_q <= wdata_i;
@@ -155,10 +156,9 @@ module elm_dbg_csrs
     state_o.dpc       = {dpc_q, 1'b0};
   end
 
-  // The upper bits of cmd_i.epc are the sign extension of the pc; the trap fields of cmd_i
-  // belong to the CSR file.
+  // Bit 0 of cmd_i.epc is zero; the trap fields of cmd_i belong to the CSR file.
   logic unused_cmd;
-  assign unused_cmd = ^{cmd_i.epc[63:PcW], cmd_i.epc[0], cmd_i.trap, cmd_i.irq, cmd_i.to_s,
+  assign unused_cmd = ^{cmd_i.epc[0], cmd_i.trap, cmd_i.irq, cmd_i.to_s,
                         cmd_i.cause, cmd_i.tval, cmd_i.mret, cmd_i.sret, cmd_i.fp_dirty,
                         cmd_i.fflags, cmd_i.trig_hit, cmd_i.icount_step, cmd_i.icount_en};
 

@@ -6,18 +6,18 @@
 // cycle. rob_retire_cnt_o is combinational; retire_o, flush_o, tlb_flush_o and the counter
 // events (elm_retire_report) are registered. Trap entry, MRET/SRET/DRET and FP flags go to the
 // CSR file on cmd_o and take effect at the end of the decision cycle.
-// Interrupts, halts and triggers are taken before the head instruction, not while
-// dev_ld_pending_i (a device access or atomic performed and not retired) nor from a CSR request
-// until that CSR uop retires. FENCE waits for the store buffer, FENCE.I then holds
-// fencei_req_o until fencei_done_i, SFENCE.VMA pulses tlb_flush_o, WFI retires and holds
-// wfi_sleep_o until an interrupt is pending. A next pc beyond PcW bits holds fetch
-// (fetch_hold_o) and takes its fetch fault after the flush; fetch_hold_o covers WFI sleep too.
-// Debug mode (debug chapter): a halt request is taken like an interrupt, EBREAK with
-// dcsr.ebreakm/s/u and the end of a step (which holds the head) enter it at the head; fetch is
-// held, interrupts are masked, a fed instruction's exception is reported on dbg_rsp_o, its
-// refetch is flushed and reported (refeed); DRET returns to dpc. Execute and icount triggers
-// fire before the head; load/store triggers come from the LSU's oldest-fire record
-// (lsu_trig_i). While a trigger can fire in the current mode, instructions retire one per cycle.
+// Interrupts, halts and triggers are taken before the head instruction, not while dev_ld_pending_i
+// (a device access or atomic performed and not retired) nor from a CSR request until that CSR uop
+// retires. FENCE waits for the store buffer, FENCE.I then holds fencei_req_o until fencei_done_i,
+// SFENCE.VMA pulses tlb_flush_o, WFI retires and holds wfi_sleep_o until an interrupt is pending. A
+// next pc beyond PcW bits holds fetch (fetch_hold_o, as WFI sleep does); after the flush a pending
+// halt enters debug mode (dpc = that pc), else an interrupt or the fetch fault is taken. Debug mode
+// (debug chapter): a halt request is taken like an interrupt, EBREAK with dcsr.ebreakm/s/u and the
+// end of a step (which holds the head) enter it at the head; fetch is held, interrupts are masked,
+// a fed instruction's exception is reported on dbg_rsp_o, its refetch is flushed and reported
+// (refeed); DRET returns to dpc. Execute and icount triggers fire before the head; load/store
+// triggers from the LSU's oldest-fire record (lsu_trig_i). While a trigger can fire in the current
+// mode, instructions retire one per cycle.
 module elm_trap_ctrl
   import elm_isa_pkg::*;
   import elm_pkg::*;
@@ -146,6 +146,8 @@ module elm_trap_ctrl
   logic            ic_dbg;         // with debug entry (action 1)
   logic            head_hold;      // slot 0 is not handled: interrupt, halt, trigger first
   logic            jalr_tgt_fault;  // JALR whose target is beyond PcW bits (exu's mark)
+  logic            tgt_dec;         // StTgt after the flush cycle: the fetch would be next
+  logic            tgt_halt;        // StTgt: a pending halt enters debug mode, dpc = tgt_q
   logic            tgt_take;        // StTgt: take the fetch fault at tgt_q
   logic            tgt_irq;         // StTgt: an interrupt comes first, epc = tgt_q
   logic            refetch_take;
@@ -244,11 +246,15 @@ module elm_trap_ctrl
   assign mem_trig_dbg = exc_take_raw && !dmode && mem_trig && lsu_trig_i.action;
   assign exc_take = (exc_take_raw && !dbg_ebreak && !dbg_exc && !mem_trig_dbg) || trig_exc ||
       ic_exc;
-  // An interrupt pending when the far target would be fetched is taken before the fetch,
-  // with epc = the target (the fault comes when the handler returns there).
-  assign tgt_irq = (state_q == StTgt) && !flush_q.valid && irq_cand_q.valid && !dev_ld_pending_i &&
+  // When the far target would be fetched (nothing is in flight, SVA): a halt request, halt on
+  // reset or the end of a step enters debug mode before the fetch with dpc = the target; else
+  // a pending interrupt is taken with epc = the target (the fault comes when the handler
+  // returns there); else the fetch fault.
+  assign tgt_dec  = (state_q == StTgt) && !flush_q.valid;
+  assign tgt_halt = tgt_dec && halt_pend;
+  assign tgt_irq  = tgt_dec && !halt_pend && irq_cand_q.valid && !dev_ld_pending_i &&
       !step_irq_mask;
-  assign tgt_take = (state_q == StTgt) && !flush_q.valid && !tgt_irq;
+  assign tgt_take = tgt_dec && !halt_pend && !tgt_irq;
   assign refetch_take = active && !head_hold &&
       head0_ok && !exc_take_raw && head0.refetch;
   // In debug mode fetch is held, so a refetch of a fed instruction (a corrected array error
@@ -384,7 +390,7 @@ module elm_trap_ctrl
         end
       end
       StTgt: begin
-        // left by tgt_take below
+        // left after the flush cycle (tgt_dec, below)
       end
       default: state_s0 = StRun;
     endcase
@@ -431,7 +437,8 @@ module elm_trap_ctrl
       ((csr_i.priv != PrivM) && csr_i.medeleg[sync_cause]);
   assign ret_mret   = slot0_retire && (head0.sys == SysMret) && !is_dret;
   assign ret_dret   = slot0_retire && is_dret;
-  assign dbg_enter  = dbg_halt_take || dbg_ebreak || trig_dbg || mem_trig_dbg || ic_dbg;
+  assign dbg_enter  = dbg_halt_take || tgt_halt || dbg_ebreak || trig_dbg || mem_trig_dbg ||
+      ic_dbg;
   assign ret_sret   = slot0_retire && (head0.sys == SysSret);
 
   // Trap vector (interrupt vectors precomputed from registers)
@@ -452,7 +459,7 @@ module elm_trap_ctrl
       // Fetch is held in debug mode: the pc only restarts the front end, which stays idle.
       flush_d = '{valid: 1'b1, pc: DbgFeedPc};
     end else if (ret_dret) begin
-      flush_d = '{valid: 1'b1, pc: csr_i.dbg.dpc};
+      flush_d = '{valid: 1'b1, pc: csr_i.dbg.dpc[PcW-1:0]};
     end else if (trap_take) begin
       flush_d = '{valid: 1'b1, pc: trap_target[PcW-1:0]};
     end else if (refetch_take) begin
@@ -466,14 +473,15 @@ module elm_trap_ctrl
     end
   end
 
-  // Next pc beyond PcW bits (JALR target, MRET/SRET return address, trap vector): the flush
-  // above restarts at a truncated pc, but fetch stays stopped in StTgt, and two cycles later
-  // (after the flush cycle) the fetch fault is taken with the whole address as epc and tval.
+  // Next pc beyond PcW bits (JALR target, MRET/SRET/DRET return address, trap vector): the
+  // flush above restarts at a truncated pc, but fetch stays stopped in StTgt, and two cycles
+  // later (after the flush cycle) the halt, interrupt or fetch fault above is taken with the
+  // whole address as dpc, epc and tval.
   always_comb begin
     state_d  = state_s0;
     tgt_load = 1'b0;
     tgt_d    = '0;
-    if (tgt_take || tgt_irq) begin
+    if (tgt_dec) begin
       state_d = StRun;
     end
     if (slot0_retire && jalr_tgt_fault) begin
@@ -485,6 +493,9 @@ module elm_trap_ctrl
     end else if (ret_sret && !elm_pc_fits(csr_i.sepc)) begin
       tgt_load = 1'b1;
       tgt_d    = csr_i.sepc;
+    end else if (ret_dret && !elm_pc_fits(csr_i.dbg.dpc)) begin
+      tgt_load = 1'b1;
+      tgt_d    = csr_i.dbg.dpc;
     end else if (trap_take && !trap_target_fits) begin
       tgt_load = 1'b1;
       tgt_d    = trap_target;
@@ -504,7 +515,7 @@ module elm_trap_ctrl
     cmd_o.to_s     = trap_to_s;
     cmd_o.cause    = trap_cause;
     cmd_o.tval     = trap_irq ? '0 : (tgt_take ? tgt_q : exc_tval);
-    cmd_o.epc      = (tgt_take || tgt_irq) ? tgt_q :
+    cmd_o.epc      = (state_q == StTgt) ? tgt_q :
         elm_pc_sext(rob_head_valid_i[0] ? head0.pc : npc);
     cmd_o.mret     = ret_mret;
     cmd_o.sret     = ret_sret;
@@ -733,8 +744,8 @@ module elm_trap_ctrl
       csr_req_valid_i && !flush_q.valid |-> !trap_take || trig_take)
   else $error("elm_trap_ctrl: trap in the cycle of a CSR request");
 
-  // A fetch fault at a target beyond the pc width: fetch stays stopped and nothing retires
-  // until the fault is taken, right after the flush cycle.
+  // A target beyond the pc width: fetch stays stopped and nothing retires until, right after
+  // the flush cycle, the fault is taken or debug mode is entered instead.
   a_tgt_no_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == StTgt) |-> (retire_cnt == '0) && fetch_hold_o && !wfi_sleep_o)
@@ -742,8 +753,30 @@ module elm_trap_ctrl
 
   a_tgt_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == StTgt) && !flush_q.valid |-> trap_take && !irq_take)
+      tgt_dec |-> (halt_pend ? (dbg_enter && !trap_take) : (trap_take && !irq_take)))
   else $error("elm_trap_ctrl: pending target fault not taken after the flush cycle");
+
+  // The halt before the fetch at the target is taken at once: nothing is in flight (the ROB
+  // was flushed, fetch is held) and the hart is not in debug mode.
+  a_tgt_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tgt_dec |-> !dev_ld_pending_i && !csr_block && !dmode)
+  else $error("elm_trap_ctrl: access, CSR request or debug mode with a target fault pending");
+
+  a_tgt_halt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tgt_dec && halt_pend |-> dbg_enter && !trap_take && (cmd_o.epc == tgt_q) &&
+      flush_d.valid && (flush_d.pc == DbgFeedPc) && (state_d == StRun))
+  else $error("elm_trap_ctrl: halt pending at a far target not taken with dpc = the target");
+
+  logic sva_dret_far;  // a DRET whose dpc does not fit in PcW bits
+
+  assign sva_dret_far = ret_dret && !elm_pc_fits(csr_i.dbg.dpc);
+
+  a_dret_tgt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sva_dret_far |-> tgt_load && (tgt_d == csr_i.dbg.dpc) && (state_d == StTgt))
+  else $error("elm_trap_ctrl: DRET to a dpc beyond the pc width without the target state");
 
   a_tgt_entry_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tgt_load |-> flush_d.valid)
