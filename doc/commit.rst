@@ -9,13 +9,13 @@ entry), with its own sub-blocks ``elm_irq_sel`` (interrupt selection, registered
 ``elm_trap_trig`` (execute-trigger match registers and icount enables at the head),
 ``elm_retire_report`` (the registered retirement report and counter events),
 ``elm_trap_vec`` (the trap vector and whether it fits in the pc width) and ``elm_commit_npc``
-(the architectural next pc, below); ``elm_csr_file`` (CSRs and privilege), ``elm_counters`` (counters), ``elm_pmp_csrs`` (PMP
-storage), ``elm_trap_csrs`` (the trap setup and handling CSRs of M and S: ``mtvec``,
-``stvec``, ``mscratch``, ``sscratch``, ``mepc``, ``sepc``, ``mcause``, ``scause``, ``mtval``,
-``stval``, with the trap entry's writes; a read port and a write port like the other
+(the architectural next pc, below); ``elm_csr_file`` (CSRs and privilege), ``elm_counters``
+(counters), ``elm_pmp_csrs`` (PMP storage), ``elm_trap_csrs`` (the trap setup and handling CSRs of M
+and S: ``mtvec``, ``stvec``, ``mscratch``, ``sscratch``, ``mepc``, ``sepc``, ``mcause``, ``scause``,
+``mtval``, ``stval``, with the trap entry's writes; a read port and a write port like the other
 sub-blocks of the CSR file, which keeps the access checks, the privilege, ``mstatus`` and the
-delegation and interrupt CSRs); internal types are in ``elm_commit_pkg``. The CSRs are listed
-in the register chapter.
+delegation and interrupt CSRs); internal types are in ``elm_commit_pkg``. The CSRs are listed in the
+register chapter.
 
 Every CSR register has a reset value, the datapath ones too (``mscratch``, ``sscratch``,
 ``stvec``, the epc, cause and tval CSRs, ``dpc``, ``dscratch0/1``, ``tdata2``): software and
@@ -110,7 +110,7 @@ The pc is ``PcW`` = 40 bits, sign-extended to 64. A next pc that is not a sign-e
 40-bit value cannot be fetched; it must take the instruction access fault (Bare, or M-mode
 fetch) or the instruction page fault (fetch translated by Sv39: such an address is not a
 valid virtual address) that the privileged specification gives a fetch from it, with
-epc = tval = the whole address. Three sources are handled, all at the ROB head:
+epc = tval = the whole address. Four sources are handled, all at the ROB head:
 
 * JALR: ALU0 computes the 64-bit target; when it does not fit, the JALR completes with an
   instruction access fault whose tval is the target (its own fetch faults carry its own
@@ -118,19 +118,28 @@ epc = tval = the whole address. Three sources are handled, all at the ROB head:
   retires (rd is written, as on the reference model) and the controller enters ``StTgt``.
 * MRET or SRET with an mepc or sepc that does not fit: the return retires (privilege and
   status change) and the controller enters ``StTgt``.
+* DRET with a ``dpc`` that does not fit (``dpc`` holds the whole address: debug chapter):
+  debug mode is left as by any DRET (the privilege becomes ``dcsr.prv``) and the controller
+  enters ``StTgt``. With ``dcsr.step`` set the fault is the stepped instruction's trap.
 * A trap whose vector (64-bit base plus the vectored offset) does not fit: the trap is
   taken (the trap CSRs are written) and the controller enters ``StTgt``.
 
 In ``StTgt`` fetch is held stopped through ``fetch_hold_o`` (the flush above restarts the
 front end at a truncated pc, which is never fetched); ``wfi_sleep_o`` stays low, so the
-safety unit does not gate the core clock while the fault is pending; after the flush cycle the fault is taken as an exception of
-the privilege now current, delegated by medeleg like any other, with epc = tval = the
-saved address. An interrupt that is pending and enabled at that point (the registered
-candidate, computed from the state after the return or trap) is taken instead, with
-epc = the saved address and tval = 0, as on the reference model: the fault follows when
-its handler returns there. A vector that still does not fit enters ``StTgt`` again, exactly as the
-reference model traps again at such a vector. JAL and branch targets are computed in
-``PcW`` bits and are not checked (a direct target beyond the pc width wraps).
+safety unit does not gate the core clock while the fault is pending; after the flush cycle
+the fault is taken as an exception of the privilege now current, delegated by medeleg like
+any other, with epc = tval = the saved address. A reason to halt at that point (a halt
+request, the halt on reset, the end of a single step) comes first: the hart enters debug
+mode with ``dpc`` = the saved address, no trap CSR written and ``dcsr.cause`` by the usual
+priorities, and the fault is taken when the hart resumes (DRET to that ``dpc``, above); the
+debug chapter (Run control in the core) gives what a single step over such a JALR, return
+or trap does. Otherwise an interrupt that is pending and enabled at that point (the
+registered candidate, computed from the state after the return or trap) is taken instead
+of the fault, with epc = the saved address and tval = 0, as on the reference model: the
+fault follows when its handler returns there. A vector that still does not fit enters
+``StTgt`` again, exactly as the reference model traps again at such a vector. JAL and branch
+targets are computed in ``PcW`` bits and are not checked (a direct target beyond the pc width
+wraps).
 
 Interrupts
 ----------
@@ -200,11 +209,11 @@ instruction that writes ``minstret`` or an hpm counter does not count itself (th
 instruction reads the written value; register chapter). ``mhpmcounter3`` to ``10`` count
 the event selected in ``mhpmevent3`` to ``10`` (see the register chapter): the commit
 unit's own events and the fields of ``elm_perf_events_t`` (``perf_i``, registered in
-``elm_counters``), which the units drive in ``elm_core``: branch mispredicts from the branch update, the ordering refetch from the
-commit unit (``refetch_o``), issue-queue-full and ROB-full dispatch stalls from rename
-(``stall_iq_o``, ``stall_rob_o``: a group waits in D2 and that receiver lacks room), and
-fetch-queue-empty from the decode handshake. mcounteren and scounteren gate the user views
-in S and U; mcountinhibit stops mcycle, minstret and the hpm counters.
+``elm_counters``), which the units drive in ``elm_core``: branch mispredicts from the branch update,
+the ordering refetch from the commit unit (``refetch_o``), issue-queue-full and ROB-full dispatch
+stalls from rename (``stall_iq_o``, ``stall_rob_o``: a group waits in D2 and that receiver lacks
+room), and fetch-queue-empty from the decode handshake. mcounteren and scounteren gate the user
+views in S and U; mcountinhibit stops mcycle, minstret and the hpm counters.
 
 PMP and translation control
 ---------------------------
@@ -220,7 +229,8 @@ Debug mode and triggers
 ``elm_trap_ctrl`` also enters and leaves debug mode at the head (halt request like an
 interrupt, EBREAK with ``dcsr.ebreakm/s/u``, the end of a single step, an execute trigger
 with action 1; a halt request or the end of a step is also taken with the ROB empty, with
-``dpc`` the architectural next pc below), masks interrupts and holds fetch in debug mode, reports each fed
+``dpc`` the architectural next pc below, or in ``StTgt`` the saved address: Targets beyond
+the pc width), masks interrupts and holds fetch in debug mode, reports each fed
 instruction's retirement or exception to the Debug Module (``dbg_rsp_o``) instead of
 trapping, and retires DRET (a ``SysMret`` uop with DRET's encoding) to ``dpc``. Execute
 triggers are matched on the pc of every head slot and registered; while one is armed the
@@ -232,7 +242,8 @@ Architectural next pc
 ---------------------
 
 ``elm_commit_npc`` keeps the pc of the next instruction to retire, for a halt taken while the
-ROB is empty (instruction fetch stalled, or the ROB not yet refilled after a flush): the
+ROB is empty (instruction fetch stalled, or the ROB not yet refilled after a flush; not in
+``StTgt``, whose flush restarts at a truncated pc): the
 restart pc of the last commit flush (DRET's included, not a flush to the debug feed address);
 else, after a retirement outside debug mode, the successor of the last retired instruction:
 its pc + 2 or 4, the target of a JAL or C.J (pc + the immediate of its encoding), or for a
@@ -253,9 +264,10 @@ Assertions
 At most ``CommitWidth`` and at most one store retire per cycle; every retired slot is
 valid, complete, without exception or refetch; ``retire_o`` valid bits equal the slots
 counted by ``rob_retire_cnt_o`` one cycle before, with the pc, destination, old destination
-and store flag of those head entries (``elm_commit``, against copies of the head entries); no decision in a flush cycle; no retirement
-with a trap or refetch; no trap in the cycle of a CSR request; ``fencei_req_o`` held until
-``fencei_done_i``; no CSR write in the cycle of a trap or return; trap, MRET and SRET one-hot.
+and store flag of those head entries (``elm_commit``, against copies of the head entries); no
+decision in a flush cycle; no retirement with a trap or refetch; no trap in the cycle of a CSR
+request; ``fencei_req_o`` held until ``fencei_done_i``; no CSR write in the cycle of a trap or
+return; trap, MRET and SRET one-hot.
 
 Not yet built
 -------------

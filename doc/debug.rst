@@ -148,11 +148,12 @@ head, like a trap, with the younger work flushed:
 * a halt request (``haltreq``, or the halt-on-reset request below) is taken like an
   interrupt: when no device access or LR, SC or AMO is performed and not yet retired
   (``dev_ld_pending``: it retires first; one set up in the cycle of the halt is withdrawn
-  before its request, load-store unit chapter) and the CSR block is not active. With slot 0 valid, ``dpc`` is the pc of the slot-0
-  instruction, which does not retire. With the ROB empty (fetch waiting on a refill, a page
-  walk or a bus that does not answer, or the ROB not yet refilled after a flush) the entry is
-  taken at once, with ``dpc`` the architectural next pc of the commit unit (the pc of the
-  next instruction to retire: the restart pc of the last flush or the successor of the last
+  before its request, load-store unit chapter) and the CSR block is not active. With slot 0
+  valid, ``dpc`` is the pc of the slot-0 instruction, which does not retire. With the ROB
+  empty (fetch waiting on a refill, a page walk or a bus that does not answer, or the ROB not
+  yet refilled after a flush; a next pc beyond the pc width: below) the entry is taken at
+  once, with ``dpc`` the architectural next pc of the commit unit (the pc of the next
+  instruction to retire: the restart pc of the last flush or the successor of the last
   retired instruction, commit chapter), which is the Debug Specification's address of the
   next instruction to execute; the instructions still in the front end are flushed and
   fetched again after DRET. A fetch, refill or walk in flight completes in debug mode
@@ -164,12 +165,28 @@ head, like a trap, with the younger work flushed:
 * single step: the DRET that resumes with ``dcsr.step`` set arms a one-instruction limit:
   the first instruction retires alone (or traps), and the halt is then taken at the next
   instruction at the head (the correct path: a mispredicted one is flushed before it gets
-  there), or at once with the ROB empty (the architectural next pc), so ``dpc`` is the next
-  pc after the stepped instruction, or the trap handler's first instruction when it
-  trapped. The pending halt holds the head, so nothing else retires or traps before it,
-  and the ``dev_ld_pending`` window of a stepped device access or LR, SC or AMO has closed
-  in the cycle after its retirement, so it does not delay the halt (SVA). With
+  there), or at once with the ROB empty (the architectural next pc; a next pc beyond the pc
+  width: below), so ``dpc`` is the next pc after the stepped instruction, or the trap
+  handler's first instruction when it trapped. The pending halt holds the head, so nothing else
+  retires or traps before it, and the ``dev_ld_pending`` window of a stepped device access or LR, SC
+  or AMO has closed in the cycle after its retirement, so it does not delay the halt (SVA). With
   ``dcsr.stepie`` 0 no interrupt is taken while stepping.
+
+A next pc beyond the pc width (a JALR, MRET, SRET or DRET to an address that is not a
+sign-extended ``PcW``-bit value, or a trap to such a vector) is not fetched: fetch is held and
+the fetch fault is taken after the flush cycle (commit chapter, Targets beyond the pc width). A
+reason to halt at that point (a halt request, the halt on reset, the end of a step) comes first,
+before an interrupt pending then and before the fault: the hart enters debug mode with ``dpc``
+the whole address (not the truncated restart pc of the flush), no trap CSR written and
+``dcsr.cause`` by the priorities below, and the fault is taken when the hart resumes (DRET to
+that ``dpc``). So a single step over a JALR, MRET or SRET to such an address halts with cause
+4, ``minstret`` one higher, the trap CSRs unchanged and ``dpc`` the target, as the Debug
+Specification asks (single step, ``dcsr.step``: the exception of a fetch at the new pc does not
+occur until the hart is next resumed). A step over an instruction that traps to a vector that
+does not fit completes with that trap (its trap CSRs written) and halts with ``dpc`` the vector:
+debug mode is entered once the pc has changed to the handler (same section). A step resumed
+by DRET to a ``dpc`` that does not fit takes the fetch fault as its trap and halts at the
+handler's first instruction (``dpc`` the vector).
 
 Cause priorities (``dcsr.cause``, Debug Mode, Core Debug Registers): trigger (2) before
 EBREAK (1) before halt on reset (5) before halt request (3) before step (4). On entry
@@ -192,14 +209,19 @@ stop (the specification lets an implementation not support the bit).
 reads 0 (no NMI). ``dcsr.debugver`` is 4.
 
 DRET leaves debug mode: the privilege becomes ``dcsr.prv`` (MPRV cleared when that is not
-M, as the specification's DRET asks), fetch restarts at ``dpc``. Outside debug mode DRET is
+M, as the specification's DRET asks), fetch restarts at ``dpc``; a ``dpc`` that does not fit
+in the pc width takes its fetch fault like an MRET or SRET to such an address (in the privilege
+DRET restored, with epc = tval = ``dpc``: above). Outside debug mode DRET is
 an illegal instruction. Decode sends DRET as a return uop (``SysMret``); the commit unit
 tells it from MRET by its encoding at the head.
 
 Debug CSRs: ``dcsr`` 0x7B0, ``dpc`` 0x7B1, ``dscratch0`` 0x7B2, ``dscratch1`` 0x7B3, and the
 data CSRs 0x7B4 (arg0: ``data1:data0``) and 0x7B5 (arg1: ``data3:data2``), all accessible in
 debug mode only (illegal instruction otherwise), as the specification reserves 0x7B0 to
-0x7BF for debug mode.
+0x7BF for debug mode. ``dpc`` (Core Debug Registers) holds the whole 64-bit address, bit 0
+not stored (it reads 0), as ``mepc``: debug entry writes it, a write (a fed ``csrw``, as the
+Access Register command gives) writes bits 63:1, and a read returns the stored value
+unchanged.
 
 Abstract commands by instruction feed
 -------------------------------------
@@ -219,10 +241,10 @@ of ordinary instructions, fed one at a time in front of decode while the hart is
 * nothing in the issue queues, the execution units or the LSU knows about debug mode.
 
 Each fed instruction has pc 0x800 (``DbgFeedPc``; the specification's usual debug ROM
-address, which no program of the testbench uses; no fed instruction uses its pc) and is an ordinary 32-bit instruction; the DM waits
-for its retirement (or its exception) before feeding the next one. ``s0`` is saved in
-``dscratch0`` around sequences that need a scratch register (``dscratch1`` when the command
-accesses ``dscratch0`` itself); the restore is fed even after an exception. Sequences
+address, which no program of the testbench uses; no fed instruction uses its pc) and is an ordinary
+32-bit instruction; the DM waits for its retirement (or its exception) before feeding the next one.
+``s0`` is saved in ``dscratch0`` around sequences that need a scratch register (``dscratch1`` when
+the command accesses ``dscratch0`` itself); the restore is fed even after an exception. Sequences
 (``DD0`` is CSR 0x7B4):
 
 ===========================  ==============================================================
@@ -446,8 +468,8 @@ Timing
 ``elm_dm`` alone, Management configuration, slow corner, 2.5 ns:
 ``make -f syn/syn.mk synth TOP=elm_dm CFG=mgmt NUM_CORES=1 ELM_UNIT_FOLDER_elm_dm=debug``
 (the unit lives in ``rtl/debug``; ``syn/config.mk`` now has the folder entry, so the
-variable is no longer needed): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI request into
-the sequencer's start), register to register +1895 ps, no failing endpoint.
+variable is no longer needed): 2185 cells, 278 um2, worst slack +1514 ps (input to register: the DMI
+request into the sequencer's start), register to register +1895 ps, no failing endpoint.
 
 The units changed for the load/store and icount triggers, Management configuration, slow
 corner, 2.5 ns, after ``repair_design`` (``sta_wc_rep_levels.rpt``). The ``elm_lsu`` figure
