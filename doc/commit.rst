@@ -120,7 +120,8 @@ epc = tval = the whole address. Four sources are handled, all at the ROB head:
   status change) and the controller enters ``StTgt``.
 * DRET with a ``dpc`` that does not fit (``dpc`` holds the whole address: debug chapter):
   debug mode is left as by any DRET (the privilege becomes ``dcsr.prv``) and the controller
-  enters ``StTgt``. With ``dcsr.step`` set the fault is the stepped instruction's trap.
+  enters ``StTgt``. With ``dcsr.step`` set the fault (or an interrupt taken in its place)
+  completes the step.
 * A trap whose vector (64-bit base plus the vectored offset) does not fit: the trap is
   taken (the trap CSRs are written) and the controller enters ``StTgt``.
 

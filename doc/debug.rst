@@ -185,7 +185,8 @@ Specification asks (single step, ``dcsr.step``: the exception of a fetch at the 
 occur until the hart is next resumed). A step over an instruction that traps to a vector that
 does not fit completes with that trap (its trap CSRs written) and halts with ``dpc`` the vector:
 debug mode is entered once the pc has changed to the handler (same section). A step resumed
-by DRET to a ``dpc`` that does not fit takes the fetch fault as its trap and halts at the
+by DRET to a ``dpc`` that does not fit is completed by the fetch fault (or, with
+``dcsr.stepie`` 1, by an interrupt pending then, taken in its place) and halts at the
 handler's first instruction (``dpc`` the vector).
 
 Cause priorities (``dcsr.cause``, Debug Mode, Core Debug Registers): trigger (2) before
