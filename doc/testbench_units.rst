@@ -1,5 +1,5 @@
-Unit testbenches of rename and the front end
-=============================================
+Unit testbenches of rename, the front end and the trap controller
+==================================================================
 
 The rename unit and the front end have testbenches of their own. Both are written from the
 unit interfaces chapter, the architecture chapter and the units' own chapters; every expected
@@ -119,3 +119,54 @@ Not checked: the Management configuration; indirect jumps and calls other than r
 comparison; ``fe_state`` contents (opaque); prediction accuracy of branches with random
 neighbours (reported, not limited); page faults; I-cache response fault on a wrong path;
 the gshare reset sweep timing.
+
+Trap controller (``dv/unit/commit/``)
+-------------------------------------
+
+Files: ``tb_elm_trap_ctrl.sv`` (top; parameter ``CfgSel``: 0 Application, 1 Management; plays
+the ROB, the CSR file and the Debug Module), ``tb_elm_trap_ctrl_ref.sv`` (reference model of
+``elm_trap_ctrl`` for that stimulus, with the bench's CSR file), ``tests.mk``
+(``run-tb_elm_trap_ctrl``, both configurations; suite line ``commit.trap_ctrl_unit``). It is
+written from the commit chapter (retirement, interrupts, Targets beyond the pc width), the
+debug chapter (run control) and the RISC-V Debug Specification (single step, DRET, the
+priorities of ``dcsr.cause``). Build and run options as above; the test prints one ``SCN
+<name>: PASS`` or ``FAIL <reason>`` line per scenario, then ``PASS tb_elm_trap_ctrl`` or
+``FAIL tb_elm_trap_ctrl``, and exits non-zero on a failure. Logs are in
+``$(BUILD)/unit/commit/<app|mgmt>/trap_ctrl/run.log``; ``+trace`` prints one line per cycle,
+``+cycles=<n>`` sets the random cycles (40,000), ``+verilator+seed+<n>`` the seed.
+
+Stimulus: ROB entries that arrive in groups of up to the commit width and complete out of
+order: plain instructions, JALR with the execution unit's far-target mark (instruction access
+fault, tval the target), fetch faults (tval the own pc), ECALL, MRET, SRET, and in debug mode
+fed instructions and DRET (``SysMret`` with DRET's encoding); halt requests, halt on reset,
+``dcsr.step`` and ``stepie``, ``dcsr.prv``, ``dpc`` (the whole address, bit 0 not stored),
+``mepc``, ``sepc``, trap vectors, delegation, Sv39 fetch and the interrupt lines (``irq_pend``,
+``mstatus.MIE`` and ``SIE``). The bench's CSR file applies ``cmd_o`` at the end of the cycle
+(trap CSRs and privilege on a trap, MRET and SRET, ``dmode``, ``dpc = epc`` and the cause on
+debug entry, the privilege on DRET); the flush empties the ROB; fetch refills it after a
+random delay unless the model holds fetch.
+
+Checks, every cycle, against the model: the retire count, ``cmd_o.trap`` with its interrupt
+bit, delegation, cause, epc and tval, MRET, SRET and DRET, debug entry with its epc and cause,
+the flush and its pc in the next cycle (not checked for a next pc beyond the pc width, which
+is never fetched), ``fetch_hold_o``, ``dbg_rsp_o.halted``, no WFI sleep nor FENCE.I request;
+no trap while a reason to halt is pending after the flush of a next pc beyond the pc width;
+from a DRET with ``dcsr.step`` to the next debug entry at most one retirement, or one trap
+and none retired. Directed scenarios, each with its own end check, for the targets
+0x0000_0100_0000_0000, 0x8000_0000_0000_0000 and 0x0000_0080_8000_0000: (1) a step over a far
+JALR: one retirement, then debug entry with dpc the target, cause step, no trap; (2) the
+same over MRET and SRET with a far ``mepc`` or ``sepc``; (3) without a step the fetch fault
+after the flush cycle, epc = tval = the target (access fault in M, page fault in U with Sv39
+fetch); (4) a halt request raised in the flush cycle (cause 3), halt on reset there (cause
+5), a halt request raised in the cycle after it (cause 3): debug entry with dpc the target;
+(5) DRET with a far ``dpc``: the fault, epc = tval = ``dpc``; with ``dcsr.step`` the halt
+then comes at the handler; (6) a step over an ECALL whose vector does not fit: the trap
+(epc the ECALL), then debug entry with dpc the vector. Scenario 7 runs random sequences of
+these with interrupts and random gaps, and fails unless it saw at least 20 step episodes,
+5 halts for a step and 5 for a halt request at a far next pc, 20 fetch faults and 2
+interrupts taken there, 5 far DRETs and 5 far trap vectors.
+
+Not checked: ``retire_o``, ``events_o``, ``dbg_rsp_o`` other than ``halted``, ``trig_hit``,
+``icount_*``, FP flags; CSR requests and the CSR block, device accesses
+(``dev_ld_pending_i``), fences, WFI, triggers, refetches, exceptions of fed instructions and
+illegal returns; the reference model is the bench's reading of the specification, not Spike.
