@@ -428,6 +428,10 @@ module tb_elm_trap_ctrl #(
     end
   endfunction
 
+  function automatic bit flushes(kind_e k);
+    return k inside {KJalrFar, KFault, KEcall, KMret, KSret};
+  endfunction
+
   // Fill the ROB model at the end of a cycle
   function automatic void fill(tb_trap_exp_t e);
     int unsigned n;
@@ -472,6 +476,9 @@ module tb_elm_trap_ctrl #(
       return;
     end
     if (ref_m.tgt_pend || $urandom_range(0, 2) == 0) return;
+    // A directed program is not fetched past an instruction that flushes, so that no item
+    // of it is lost with the younger entries
+    if (!random_mode && rob_q.size() != 0 && flushes(rob_q[$].kind)) return;
     n = $urandom_range(1, W);
     for (int i = 0; i < int'(n); i++) begin
       item_t it;
@@ -493,6 +500,7 @@ module tb_elm_trap_ctrl #(
       s.e.complete = ($urandom_range(0, 1) == 0);
       rob_q.push_back(s);
       fetch_pc = {{(64 - PcW) {1'b0}}, PcW'(fetch_pc + (rvc ? 64'd2 : 64'd4))};
+      if (!random_mode && flushes(it.kind)) break;
     end
   endfunction
 
