@@ -235,10 +235,6 @@ Not built or not run
   of its access off through a combinational M1 term (the match result gates the lookup request
   in the same cycle; the Management LSU meets 2.5 ns with it: chapter Physical design and
   timing).
-- Debug, by reasoning (no test): a single step over an instruction whose next pc is beyond the
-  pc width (a JALR, MRET or SRET to such an address) takes the fetch fault there before the
-  step's halt, so the hart halts at the fault's handler; the Debug Specification's step halts
-  before the next instruction, with dpc = that address.
 - Lockstep (Split-lock dual-core lockstep chapter): the two-core tops are timed with their cores
   as register stubs (``make -f syn/syn.mk synth-lockstep``); two flat cores were not synthesized
   and no floorplan was made. ``elm_lockstep_app`` is not in ``make elab``: its Yosys elaboration

@@ -300,7 +300,7 @@ Address  Name          Access
                        configuration ``mgmt_tc``): mte (3), mpte (7), reset 0
 0x7B0    dcsr          debug mode only; debugver 4, ebreakm/s/u, stepie, stopcount
                        (reset 1), stoptime 0, cause, mprven, nmip 0, step, prv
-0x7B1    dpc           debug mode only
+0x7B1    dpc           debug mode only; [63:1], the whole address; bit 0 reads zero
 0x7B2    dscratch0     debug mode only (used by the Debug Module's sequences)
 0x7B3    dscratch1     debug mode only (used by the Debug Module's sequences)
 0x7B4    ddata0        debug mode only, custom: the Debug Module's arg0 (data1:data0)
