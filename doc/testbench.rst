@@ -128,6 +128,27 @@ sequences ``halt_gaps`` (``+dbg_halts`` halts at random gaps of ``+dbg_gap_min``
 writes 1 to x27, the program's sign that the halts are over) and ``step_one`` (``+dbg_steps``
 single steps, each of which must raise ``minstret`` by exactly one).
 
+Sequence ``step_far`` (``dv/bfm/elm_dmi_seq_step_far.svh``, included by the DMI model), test
+``dbg_step_far`` (Application, Management, Application with TAGE, and the split-lock top in
+lock mode; ``--no-spike``): the program publishes in s2 to s7 the addresses of a
+``jalr ra, 0(a0)``, an MRET, an SRET, an ECALL, a handler that spins and its exit, and waits in
+a loop. The sequence halts it and steps each site to the three targets 0x0000_0100_0000_0000,
+0x8000_0000_0000_0000 and 0x0000_0080_8000_0000, none a sign-extended 40-bit value: in a0 for
+the JALR, in ``mepc`` (MPP M) for the MRET, in ``sepc`` (SPP S, U, S) for the SRET, as
+``mtvec`` (direct) for the ECALL. Each step must halt with cause 4 before the fetch fault:
+``dpc`` the target, ``minstret`` one higher (unchanged for the ECALL, which traps: ``mcause``
+11, ``mepc`` its pc, ``mtval`` 0), the trap CSRs otherwise unchanged, ``ra`` the JALR's pc + 4,
+``dcsr.prv`` the new privilege and the return's ``mstatus`` update. The resume after it (step
+clear, ``mtvec`` at the handler) must take the fault: a halt in the handler reads ``mcause`` 1,
+``mepc`` = ``mtval`` = the target and MPP the privilege at the target. A step by DRET to each
+far ``dpc`` (privilege M, U, S) must halt at the handler's first instruction with that fault
+taken and ``minstret`` unchanged; a resume with step clear to each far ``dpc`` must take it.
+Expected values from the Debug Specification (single step: the fetch exception waits for the
+next resume) and the commit chapter (Targets beyond the pc width). A mismatch prints an
+``ERROR`` line and the cases go on; the line ``DBG step_far 18 cases, 0 mismatches`` is
+required, and with a mismatch the hart stays halted and the test fails. Not tested: a halt
+request while the far fetch is pending (not reachable by DMI timing).
+
 Running the suite
 -----------------
 

@@ -70,6 +70,11 @@ accesses                           random gaps over device stores and loads, ove
                                    performed once), ``dbg_step_dev`` (60 single steps over
                                    device stores and LR, each retiring one instruction,
                                    ``dpc`` compared with Spike)
+Single steps to targets beyond     ``dbg_step_far`` (JALR, MRET, SRET, an ECALL to a far
+the pc width                       vector and DRET to three targets that are not
+                                   sign-extended 40-bit values: the step halts before
+                                   the fetch fault, the next resume takes it; DRET steps
+                                   halt at the fault's handler), self-checking
 Counter written by a CSR           ``counter_csrw_event`` (``mhpmcounter10`` counting retired
 instruction                        instructions, written by CSRW: its count equals
                                    minstret's rule; minstret, mcycle and mhpmcounter10 read

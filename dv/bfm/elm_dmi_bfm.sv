@@ -34,6 +34,7 @@
 //               program (section Debug Module resets under traffic below)
 //   reset_regs  halt before the first instruction; read every register without a write since
 //               reset (see the block "Sequence reset_regs"); resume
+//   step_far    steps whose next pc is beyond the 40-bit pc (elm_dmi_seq_step_far.svh)
 // Every halt prints the cycles from the halt request to allhalted ("DBG halt latency").
 module elm_dmi_bfm #(
     parameter type dmi_req_t = elm_pkg::elm_dmi_req_t,
@@ -833,6 +834,8 @@ module elm_dmi_bfm #(
     resume();
   endtask
 
+  `include "elm_dmi_seq_step_far.svh"
+
   // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
@@ -869,6 +872,7 @@ module elm_dmi_bfm #(
         "ndmreset_loop": seq_reset_loop(at, 1'b0);
         "hartreset_loop": seq_reset_loop(at, 1'b1);
         "reset_regs": seq_reset_regs();
+        "step_far": seq_step_far(at);
         default: fail($sformatf("unknown +dbg_seq=%s", seq));
       endcase
       $display("DBG end %s at cycle %0d", seq, cycle);

@@ -49,7 +49,7 @@ DV_VJOBS ?= 0
 DV_OPT_FAST ?= -O1
 DV_VEXTRA ?=
 DV_VOPT := -MAKEFLAGS OPT_FAST=$(DV_OPT_FAST) $(DV_VEXTRA)
-DV_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
+DV_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common -Idv/bfm \
              --top-module tb_elm_core -o Vtb_elm_core -j $(DV_VJOBS) \
              --x-assign unique --x-initial unique $(DV_VOPT)
 # the repository package (with elm_isa_pkg first), else a private copy in the build folder
@@ -148,7 +148,7 @@ dv-spike-selftest: dv-bfm-selftest
 #   dv-build-lockstep-app / dv-build-lockstep-mgmt  Verilator model per configuration
 #   (run_test.py --tb lockstep runs a program on it)
 DV_LS_TB_FILES := $(DV_BFM_FILES) dv/tb/elm_ls_commit_log.sv dv/tb/tb_elm_lockstep.sv
-DV_LS_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common \
+DV_LS_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -Irtl/pkg -Irtl/common -Idv/bfm \
                 --top-module tb_elm_lockstep -o Vtb_elm_lockstep -j $(DV_VJOBS) \
                 --x-assign unique --x-initial unique $(DV_VOPT)
 
