@@ -625,7 +625,15 @@ configurations; every program compared with Spike on every retired instruction):
   ``tcontrol``). It runs at testbench seed 2: at seed 1 the random initial state of this
   model trips a D-cache assertion at the first clock edge, before the core's reset has
   reached its flops (a testbench weakness of random initial values behind the reset
-  synchronizers, in the chapter Known issues).
+  synchronizers, in the chapter Known issues);
+* ``dbg_step_far`` (``+dbg_seq=step_far`` on ``dbg_step_far.S``, self-checking, no Spike;
+  Application, Management, Application with TAGE and the split-lock top): single steps over a
+  JALR, MRET and SRET to three targets beyond the pc width, over an ECALL with such a vector,
+  and resumes with and without a step to such a ``dpc``, each checked against the values of
+  the Debug Specification and the commit chapter (testbench chapter, section Tests); the
+  trap controller's unit test ``commit.trap_ctrl_unit`` runs the same cases and random ones
+  against a reference model at the unit's ports (chapter Unit testbenches of rename, the
+  front end and the trap controller).
 
 The Debug Module unit test's hart model (``dm.unit``) reports one in eight fed instructions
 other than DRET for a refeed instead of executing it, and fails unless the next instruction

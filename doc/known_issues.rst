@@ -235,6 +235,13 @@ Not built or not run
   of its access off through a combinational M1 term (the match result gates the lookup request
   in the same cycle; the Management LSU meets 2.5 ns with it: chapter Physical design and
   timing).
+- Debug differences from Spike at a next pc beyond the pc width, by reasoning and a Spike run (no
+  test of the core): an execute trigger on such an address does not fire (execute triggers are
+  matched at the ROB head, which a pc that cannot be fetched never reaches): the fetch fault is
+  taken, where Spike takes the breakpoint with epc = tval = that address (the privileged
+  specification puts the address breakpoint before the fetch faults); an icount trigger pending
+  there fires only at the fault handler's first instruction, where the Sdtrig order takes it
+  before the fault.
 - Lockstep (Split-lock dual-core lockstep chapter): the two-core tops are timed with their cores
   as register stubs (``make -f syn/syn.mk synth-lockstep``); two flat cores were not synthesized
   and no floorplan was made. ``elm_lockstep_app`` is not in ``make elab``: its Yosys elaboration

@@ -1,11 +1,11 @@
 Unit testbenches of rename, the front end and the trap controller
 ==================================================================
 
-The rename unit and the front end have testbenches of their own. Both are written from the
-unit interfaces chapter, the architecture chapter and the units' own chapters; every expected
-value comes from a reference model in the testbench, never from the design. Both build with
-``verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique`` and run
-with ``+verilator+rand+reset+2 +verilator+seed+1`` on a fixed testbench seed; each prints
+The rename unit, the front end and the trap controller have testbenches of their own. Each is
+written from the unit interfaces chapter, the architecture chapter and the units' own chapters;
+every expected value comes from a reference model in the testbench, never from the design. Each
+builds with ``verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique``
+and runs with ``+verilator+rand+reset+2 +verilator+seed+1`` on a fixed testbench seed; each prints
 ``PASS <top>`` or ``FAIL <top>: reason``, exits non-zero on a failure, and a watchdog fails a
 hang. An assertion of the design that fires also fails the test.
 
