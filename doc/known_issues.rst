@@ -204,6 +204,11 @@ Not built or not run
   sequence has started waits for the block reset too. Resetting the core with the
   transaction open would let its late response reach the reset core. No test runs either
   case.
+- Testbench, found by a probe run: ``run_test.py --dbg-check`` compares each halt's ``dpc`` with
+  the pc of Spike's next retired instruction, so a halt taken before an instruction that traps
+  (its pc, or a target beyond the pc width whose fetch faults) is reported as a mismatch
+  against the trap handler's first pc; ``dbg_step_far`` therefore runs self-checking without
+  Spike, and no ``--dbg-check`` line is known to halt before a trapping instruction.
 - Testbench: ``mgmt_tc.dbg_tcontrol`` runs at ``--seed 2``: at seed 1 its model stops at the
   first clock edge on an assertion of the D-cache load pipe (``a_par_way_onehot``) before any
   reset reached it. The core reset synchronizer's input is gated by the register of the
